@@ -1,0 +1,202 @@
+===================================
+Kokopu-RDC Microarchitecture
+===================================
+
+.. sectnum::
+
+Units
+=====
+
+The block is built from eleven units under ``kkp_top``. Every unit runs on ``clk``
+with the synchronized ``rst_n``. The common library (``kkp_ram_*``, ``kkp_cdc_*``,
+``kkp_rst_sync``, ``kkp_fifo``) is not counted as a unit.
+
+The units and their module names are listed in the following table.
+
+====================== ============ =============================================
+Unit                   Module       Instances
+====================== ============ =============================================
+Front end              kkp_fe       One per reader
+Timing recovery        kkp_itr      One (both readers), with ``kkp_gbox``
+Equalizer              kkp_eq       One
+Loop detector          kkp_ldet     One
+Sync-mark detector     kkp_smd      One
+Soft detector          kkp_sdet     Streaming instance (iterative instance later)
+Sector buffer          kkp_sbuf     One
+LDPC decoder           kkp_ldpc     One
+Write path             kkp_wr       One
+Servo demodulator      kkp_servo    One
+Control                kkp_ctrl     One
+====================== ============ =============================================
+
+Read-path streams
+=================
+
+No read-path stream has a ready. Markers travel with the samples, so no unit behind
+the front end looks at a gate. ``sof`` marks the cycle that carries the first sample
+or baud of a fragment (in lane 0), ``eof`` the cycle that carries its last, and
+``sof_cmd`` is high with ``sof`` when the fragment is the first of its command. Lane
+``l`` of reader ``r`` of a per-reader bus is at ``[(r*LANES + l)*W +: W]``.
+
+Front-end stream
+----------------
+
+``kkp_fe`` drives the following signals per reader. The prefix is ``fe_``.
+
+============ ================= ================================================
+Signal       Width             Content
+============ ================= ================================================
+fe_vld       1                 Samples valid (follows ``adc_vld``)
+fe_smp       LANES*10          Corrected samples, signed
+fe_era       LANES             Asperity flag per sample
+fe_sof       1                 Fragment start marker
+fe_sof_cmd   1                 First fragment of a command
+fe_eof       1                 Fragment end marker
+============ ================= ================================================
+
+Baud stream
+-----------
+
+``kkp_itr`` drives one partial group per cycle to the equalizer and loop detector.
+Bauds are packed from lane 0. Both readers' samples of one baud are in the same lane
+and cycle.
+
+============ ======================= ==========================================
+Signal       Width                   Content
+============ ======================= ==========================================
+bd_cnt       4                       Bauds in this cycle, 0 to LANES
+bd_smp       READERS*LANES*10        Baud samples, signed
+bd_era       LANES                   Erasure flag per baud
+bd_sof       1                       Fragment start (first baud in lane 0)
+bd_sof_cmd   1                       First fragment of a command
+bd_eof       1                       Fragment end (last baud in lane bd_cnt-1)
+============ ======================= ==========================================
+
+Equalized stream
+----------------
+
+``kkp_eq`` drives the equalized samples of each partial group with the prefix
+``eq_`` (``eq_cnt``, ``eq_smp`` of LANES*8 bits, ``eq_era``, ``eq_sof``,
+``eq_sof_cmd``, ``eq_eof``) and the target in force as ``eq_tgt`` (three signed
+8-bit taps, g0 in the low byte, LSB 1/32). ``eq_tgt`` changes only between cycles
+and is the value the loop detector and the soft detector use.
+
+Decision stream
+---------------
+
+``kkp_ldet`` drives partial groups in which each lane pairs a baud's equalized
+sample with its decision. Its cycle-to-cycle counts and markers are those of the
+equalized stream a fixed number of cycles earlier, while the bauds themselves lag by
+D bauds. The prefix is ``ld_``.
+
+============ ======================= ==========================================
+Signal       Width                   Content
+============ ======================= ==========================================
+ld_cnt       4                       Bauds in this cycle
+ld_smp       LANES*8                 Equalized sample of the decided baud
+ld_dec       LANES                   NRZ decision (1 for +1)
+ld_ideal     LANES*8                 Target-filtered decision, saturated
+ld_yg        LANES*3*16              Sample times g0, g1, g2, signed, LSB 1/32
+ld_era       LANES                   Erasure flag
+ld_sof       1                       Fragment start
+ld_sof_cmd   1                       First fragment of a command
+ld_eof       1                       Fragment end
+============ ======================= ==========================================
+
+Packed stream
+-------------
+
+``kkp_gbox`` packs the decision stream into full groups, at most one per cycle. The
+last group of a fragment is flushed with ``pk_cnt`` below LANES. The prefix is
+``pk_`` (``pk_vld``, ``pk_cnt``, ``pk_smp``, ``pk_dec``, ``pk_era``, ``pk_sof``,
+``pk_sof_cmd``, ``pk_eof``), with the widths of the decision stream. The baud index
+of a fragment counts packed bauds from 0 at ``pk_sof``.
+
+Sync events
+-----------
+
+``kkp_smd`` reports each fragment's outcome with the prefix ``sm_``.
+
+============== ====== ========================================================
+Signal         Width  Content
+============== ====== ========================================================
+sm_pre         1      Preamble found (pulse)
+sm_track       1      Switch timing and gain loops to tracking (pulse)
+sm_align       1      Data alignment known (pulse)
+sm_align_idx   16     Baud index of the fragment's data bit 0
+sm_align_rec   1      Alignment taken from SM2
+sm_fail        1      Both marks missed (pulse)
+============== ====== ========================================================
+
+``sm_track`` is raised once per fragment, when SM1 is found or its window closes.
+``sm_align`` or ``sm_fail`` is raised exactly once per fragment that reaches its
+preamble search, and ``sm_fail`` also for a fragment whose preamble is never found.
+
+LLR stream
+----------
+
+The streaming ``kkp_sdet`` drives one 6-bit LLR per lane with the prefix ``sd_``
+(``sd_vld``, ``sd_cnt``, ``sd_llr`` of LANES*6 bits, ``sd_sof``, ``sd_eof``), a
+fixed number of cycles behind the packed stream and with its counts and markers. A
+positive LLR favours a 1.
+
+Control interfaces
+==================
+
+Fragment descriptors
+--------------------
+
+``kkp_ctrl`` gates the read path with ``ctl_rd_gate``, which is ``rd_gate``
+delayed by one register and held low outside fragments of the active read command.
+``ctl_rd_cmd_first`` is high with it during the first fragment of a command. The
+zone entry of the active command is driven on ``ctl_zone`` (256 bits) from its
+dispatch until the next dispatch.
+
+With each rise of ``ctl_rd_gate``, and for every read sector that will have no
+fragment, ``kkp_ctrl`` pushes a 64-bit descriptor to ``kkp_sbuf`` (``ctl_fd_vld``,
+``ctl_fd_rdy``, ``ctl_fd_data``). The descriptors stay in command order.
+
+========= ============ ============================================================
+Bits      Field        Meaning
+========= ============ ============================================================
+31:0      lba          Low 32 bits of the sector's LBA
+44:32     split_bytes  Split offset B of this sector
+45        split        The sector has two fragments
+46        second       This descriptor is the second fragment
+47        discard      Samples of this fragment arrive and are discarded
+48        nocap        No samples arrive (status-only sector)
+49        illegal      Report the sector with the illegal-command flag
+50        aborted      Report the sector with the aborted flag
+54:51     budget       Global-iteration budget of the zone
+55        cmd_first    First fragment of a command
+========= ============ ============================================================
+
+Read status
+-----------
+
+``kkp_sbuf`` hands each read sector's status word to ``kkp_ctrl`` after its last
+data beat (``sb_stat_vld``, ``sb_stat_rdy``, ``sb_stat_data``), and ``kkp_ctrl``
+merges them with write statuses onto ``m_stat`` in command order.
+
+Registers to units
+------------------
+
+``kkp_ctrl`` drives each configuration register to the units as a whole 32-bit
+value named ``cfg_`` and the register's name (``cfg_ta_thr``, ``cfg_sm_win`` and so
+on). The fields inside are defined by the unit that uses them, in its numerics
+chapter. The soft detector's table is written through ``cfg_np_wr``,
+``cfg_np_idx`` and ``cfg_np_data``.
+
+Decoder job interface
+---------------------
+
+``kkp_sbuf`` runs ``kkp_ldpc`` as a job server. One pass at a time is started with
+``dj_start`` and its arguments (``dj_slot``, ``dj_lba``, ``dj_iters``,
+``dj_final``), and ``dj_abort`` ends a pass in any cycle. The decoder loads the 96
+LLR columns through a request port (``dl_req``, ``dl_col``, ``dl_gnt``), whose data
+returns in order (``dl_vld``, ``dl_data`` of 2,304 bits). It writes descrambled
+information columns (``dw_vld``, ``dw_col``, ``dw_data`` of 384 bits, ``dw_rdy``)
+and, after a non-final failed pass, extrinsic LLR columns (``dx_vld``, ``dx_col``,
+``dx_data`` of 2,304 bits, ``dx_rdy``). The pass ends with ``dj_done`` and its
+result (``dj_ok`` when the syndrome was satisfied, ``dj_crc_ok``, ``dj_unsat``,
+``dj_iters_used``).

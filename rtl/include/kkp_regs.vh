@@ -1,0 +1,87 @@
+// ============================================================================
+// kkp_regs.vh : register map, zone entry, command and status fields
+// ============================================================================
+
+// ---------------------------------------------------------------------------
+// Register addresses (byte offsets, 32-bit registers)
+// ---------------------------------------------------------------------------
+localparam [11:0] KKP_R_ID          = 12'h000;
+localparam [11:0] KKP_R_BUILD       = 12'h004;
+localparam [11:0] KKP_R_CTRL        = 12'h008;
+localparam [11:0] KKP_R_STATUS      = 12'h00C;
+localparam [11:0] KKP_R_IRQ_STAT    = 12'h010;
+localparam [11:0] KKP_R_IRQ_EN      = 12'h014;
+localparam [11:0] KKP_R_TIMEOUT     = 12'h018;
+localparam [11:0] KKP_R_ERR_GATE    = 12'h01C;
+localparam [11:0] KKP_R_ERR_CMD     = 12'h020;
+localparam [11:0] KKP_R_ERR_ABORT   = 12'h024;
+
+localparam [11:0] KKP_R_TA_THR      = 12'h040;
+localparam [11:0] KKP_R_TA_GUARD    = 12'h044;
+localparam [11:0] KKP_R_SM_CFG      = 12'h048;
+localparam [11:0] KKP_R_SM_WIN      = 12'h04C;
+localparam [11:0] KKP_R_LOOP_GAIN   = 12'h050;
+localparam [11:0] KKP_R_LMS_GAIN    = 12'h054;
+localparam [11:0] KKP_R_SKEW        = 12'h058;
+localparam [11:0] KKP_R_DEC_CFG     = 12'h05C;
+localparam [11:0] KKP_R_FE_CFG      = 12'h060;
+localparam [11:0] KKP_R_NP_IDX      = 12'h068;
+localparam [11:0] KKP_R_NP_DATA     = 12'h06C;
+
+localparam [11:0] KKP_R_ZONE_CMD    = 12'h080;
+localparam [11:0] KKP_R_ZONE_W0     = 12'h0A0; // W0 to W7 at 0x0A0 to 0x0BC
+
+localparam [11:0] KKP_R_STAT_SNAP   = 12'h0C0;
+localparam [11:0] KKP_R_STAT_OK     = 12'h0C4;
+localparam [11:0] KKP_R_STAT_FAIL   = 12'h0C8;
+localparam [11:0] KKP_R_STAT_SNR    = 12'h0CC;
+localparam [11:0] KKP_R_STAT_HIST   = 12'h0D0; // 16 bins at 0x0D0 to 0x10C
+
+// ---------------------------------------------------------------------------
+// Zone entry (256 bits, eight 32-bit words)
+// ---------------------------------------------------------------------------
+localparam integer KKP_ZONE_BITS    = 256;
+localparam integer KKP_Z_STEP_LSB   = 0;   // W0[23:0]  NCO step, LSB 2^-22
+localparam integer KKP_Z_BUDGET_LSB = 24;  // W0[27:24] global-iteration budget
+localparam integer KKP_Z_FREEZE     = 28;  // W0[28]    adaptation frozen
+localparam integer KKP_Z_VALID      = 31;  // W0[31]    entry valid
+localparam integer KKP_Z_TGT_LSB    = 32;  // W1[23:0]  target g0, g1, g2
+localparam integer KKP_Z_SEED0_LSB  = 64;  // W2 to W4  reader 0 seed, tap 0 first
+localparam integer KKP_Z_SEED1_LSB  = 160; // W5 to W7  reader 1 seed
+
+// ---------------------------------------------------------------------------
+// Command words
+// ---------------------------------------------------------------------------
+localparam [3:0]  KKP_OP_READ       = 4'h1;
+localparam [3:0]  KKP_OP_WRITE      = 4'h2;
+localparam [3:0]  KKP_OP_SERVO      = 4'h3;
+localparam integer KKP_C_OP_LSB     = 60;  // [63:60]
+localparam integer KKP_C_ZONE_LSB   = 54;  // [59:54]
+localparam integer KKP_C_COUNT_LSB  = 45;  // [53:45] 1 to 256
+localparam integer KKP_C_SPLIT      = 44;  // [44]
+localparam integer KKP_C_SSECT_LSB  = 36;  // [43:36]
+localparam integer KKP_C_SBYTE_LSB  = 23;  // [35:23]
+localparam integer KKP_C_WEDGE_LSB  = 44;  // [59:44] servo wedge number
+
+// ---------------------------------------------------------------------------
+// Status words
+// ---------------------------------------------------------------------------
+localparam [3:0]  KKP_ST_READ       = 4'h1;
+localparam [3:0]  KKP_ST_WRITE      = 4'h2;
+localparam integer KKP_S_KIND_LSB   = 60;  // [63:60]
+localparam integer KKP_S_OK         = 59;
+localparam integer KKP_S_FLAG_LSB   = 48;  // [57:48]
+localparam integer KKP_S_ITER_LSB   = 44;  // [47:44]
+localparam integer KKP_S_UNSAT_LSB  = 32;  // [43:32]
+localparam integer KKP_S_LBA_LSB    = 0;   // [31:0]
+
+localparam integer KKP_F_RECOVERED  = 0;
+localparam integer KKP_F_TRUNCATED  = 1;
+localparam integer KKP_F_FORCED     = 2;
+localparam integer KKP_F_OVERRUN    = 3;
+localparam integer KKP_F_SYNCFAIL   = 4;
+localparam integer KKP_F_MISCORR    = 5;
+localparam integer KKP_F_ILLEGAL    = 6;
+localparam integer KKP_F_ABORTED    = 7;
+localparam integer KKP_F_WFAULT     = 8;
+localparam integer KKP_FLAGS        = 10;

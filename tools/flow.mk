@@ -48,3 +48,18 @@ elab-%:
 	gatesyn lint --top kkp_top --rules chip --no-latches -f rtl/kkp_$*.f \
 	  > $(BUILD)/elab/$*/elab.log 2>&1 || (cat $(BUILD)/elab/$*/elab.log; exit 1)
 	@echo "elab $*: clean"
+
+# -----------------------------------------------------------------------------
+# Test elaboration only (mutant build check)
+# -----------------------------------------------------------------------------
+elabtest-%:
+	@mkdir -p $(BUILD)/elabtest/$*
+	@cd $(BUILD)/elabtest/$* && $(SIM) elab -F $(CURDIR)/$($*_F) --top $($*_TOP) > elab.log 2>&1
+
+# -----------------------------------------------------------------------------
+# Tools present
+# -----------------------------------------------------------------------------
+tools-check:
+	@for tool in poppy gatesyn verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done

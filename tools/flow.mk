@@ -32,20 +32,21 @@ test-%:
 # -----------------------------------------------------------------------------
 lint-%:
 	@mkdir -p $(BUILD)/lint/$*
-	$(VERILATOR) --lint-only -Wall -Wno-fatal -f rtl/lint_waivers.f -F rtl/kkp_$*.f \
+	$(VERILATOR) --lint-only -Wall -Wno-fatal rtl/lint.vlt -F rtl/kkp_$*.f \
 	  --top-module kkp_top > $(BUILD)/lint/$*/verilator.log 2>&1; \
 	  rc=$$?; cat $(BUILD)/lint/$*/verilator.log; \
 	  if grep -q '^%Warning\|^%Error' $(BUILD)/lint/$*/verilator.log || [ $$rc -ne 0 ]; then exit 1; fi
-	$(SLANG) -f rtl/kkp_$*.f --top kkp_top -Weverything -Wno-unused-but-set-net \
+	$(SLANG) -F rtl/kkp_$*.f --top kkp_top $(SLANG_WAIVERS) \
 	  > $(BUILD)/lint/$*/slang.log 2>&1 || (cat $(BUILD)/lint/$*/slang.log; exit 1)
-	@grep -E 'warning|error' $(BUILD)/lint/$*/slang.log && exit 1 || echo "lint $*: clean"
+	@if grep -E 'warning|error' $(BUILD)/lint/$*/slang.log; then exit 1; else echo "lint $*: clean"; fi
 
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 elab-%:
 	@mkdir -p $(BUILD)/elab/$*
-	gatesyn lint --top kkp_top --rules chip --no-latches -f rtl/kkp_$*.f \
+	gatesyn lint --top kkp_top --rules chip --no-latches --ours syn/kkp_macros.v \
+	  --empty-blackboxes -F rtl/kkp_$*.f \
 	  > $(BUILD)/elab/$*/elab.log 2>&1 || (cat $(BUILD)/elab/$*/elab.log; exit 1)
 	@echo "elab $*: clean"
 

@@ -36,6 +36,46 @@ APB half of the register bridge. It is 333.33 MHz (3.0 ns) in the reference flow
 ``presetn`` are active-low asynchronous resets, each released synchronously to its
 own clock inside the block.
 
+Registers, the zone table, the command queues and the statistics are all in the
+``clk`` domain. Each APB access is carried to the ``clk`` domain by a request and
+acknowledge handshake and completes there, and ``pready`` stays low until the
+answer is back. An access takes about three ``pclk`` cycles plus three ``clk``
+cycles. The bridge assumes that ``pclk`` is no faster than ``clk``.
+
+Reset of clk alone
+------------------
+
+A reset of ``clk`` alone returns every register to its reset value, clears the
+valid bits of the zone table (the entries themselves are kept, but every entry
+reads as not valid until it is written again), and drops every queued and active
+command, every descriptor and every status word not yet taken. No status word is
+sent for a dropped command. While ``rst_n`` is low the block accepts nothing:
+``s_cmd_tready``, ``m_stat_tvalid``, ``m_rdata_tvalid``, ``s_wdata_tready``,
+``m_nrz_valid`` and ``m_servo_tvalid`` are low and the gates are ignored.
+
+An APB access made while the ``clk`` side is in reset completes with ``pslverr``
+high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most eight
+``clk`` cycles plus three ``pclk`` cycles after ``rst_n`` is released, and an
+access that starts before then also completes with ``pslverr`` and no effect.
+An access in flight when ``rst_n`` falls completes with ``pslverr``. Whatever it
+did is undone by the reset.
+
+``s_cmd_tready`` rises within four ``clk`` cycles after ``rst_n`` is released. A
+command word offered from the first cycle waits for it and is not lost.
+
+Reset of pclk alone
+-------------------
+
+A reset of ``pclk`` alone resets only the APB half of the bridge. The channel
+keeps running, with its registers, commands, gates and statuses untouched. An
+access in flight when ``presetn`` falls is completed on the ``clk`` side at most
+once, and its answer is dropped. While ``presetn`` is low ``pready`` is low.
+
+After ``presetn`` is released the bridge waits eight ``pclk`` cycles, and then for
+any access still completing on the ``clk`` side, before it starts the next access.
+An access that starts in the first cycle after the reset is therefore taken
+normally, with ``pready`` held low a few cycles longer.
+
 Ports
 =====
 
@@ -247,6 +287,158 @@ Bits      Field         Meaning
 7:0       flags         Bit 0 mark missing, bit 1 low confidence
 ========= ============= ===========================================================
 
+Command acceptance
+------------------
+
+Every word offered on ``s_cmd`` is taken in order. The first word of a read or a
+write is held until its second word arrives, and the command then joins the read
+and write queue. A servo command joins the servo queue. A first word whose op is
+not 1, 2 or 3 is taken as a one-word command and dropped. It is counted in
+``ERR_CMD`` and sets ``IRQ_STAT.CMD``. No status word is sent for it.
+
+A read or write is outstanding from the cycle its second word is taken until its
+last status word has left on ``m_stat``. At most eight reads and writes (QDEPTH,
+reported in ``BUILD``) may be outstanding. Within that limit, and while fewer than
+four servo commands wait for their servo gates, ``s_cmd_tready`` is never low. The
+second word of a ninth outstanding read or write is held off, at most until the
+last status word of the oldest command has left on ``m_stat``, and every first
+word is held off while four servo commands wait. Nothing is lost in either case. A formatter that keeps within the
+limit can therefore issue a servo command at any time and have it taken at once,
+however long the reads and writes ahead of it take.
+
+Dispatch and fragments
+----------------------
+
+Reads and writes are dispatched one at a time, in order. A command is dispatched
+when the previous one has ended, and it then reads its zone entry from the zone
+table and decides whether it is legal (see `Illegal commands`_). A legal command
+drives its zone entry on the read path's zone port from dispatch until the next
+dispatch. A command ends when all of its fragments have been taken and the gate
+of its last fragment has fallen. A command of count zero ends at once.
+
+Each rise of ``rd_gate`` or ``wr_gate`` while the active command expects a
+fragment of that kind takes the next fragment of the command. A command has
+count fragments, plus one when split is set. Sector ``k`` is one fragment, except
+the split sector, which is two fragments in a row (its first and second part).
+The split sector is sector ``split_sector``, or the last sector when
+``split_sector`` is not below count (which makes the command illegal). The gate
+is passed to the read or write path one ``clk`` cycle later and held until the
+input gate falls.
+
+The formatter must keep these timing rules, which let the dispatch finish before
+the next gate.
+
+* A read or write command is taken on ``s_cmd`` at least four ``clk`` cycles
+  before its first gate rises.
+* A gate is low for at least four consecutive ``clk`` cycles between two
+  fragments, also between fragments of consecutive commands.
+* A servo command is taken at least two ``clk`` cycles before its servo gate
+  rises.
+
+A rise of ``rd_gate`` or ``wr_gate`` that no command expects is ignored for the
+whole of that assertion. This is the case with no active command, with an active
+command of the other kind or with all its fragments taken, during an abort, and
+while the gate of the other kind is still passed. The edge is counted in
+``ERR_GATE`` and sets ``IRQ_STAT.GATE``. A rise of ``servo_gate`` with no servo
+command waiting is handled in the same way.
+
+Illegal commands
+----------------
+
+A read or write is illegal when, at its dispatch, its zone entry is not valid,
+its count is zero or above 256, or split is set and either split_sector is not
+below count or split_bytes lies outside 256 to 4,352. Its illegality is decided
+at dispatch, so a zone-table write made while the command waits in the queue
+counts. An illegal command is counted in ``ERR_CMD`` and sets ``IRQ_STAT.CMD``.
+
+An illegal command is dispatched in turn and takes exactly its fragments (count,
+plus one when split is set, also for a count above 256). Its gates are passed as
+for a legal command, its samples and write data arrive and are discarded, and no
+NRZ is driven. Each of its sectors reports failed with the illegal flag, with
+iterations and unsat zero. An illegal command whose zone entry is not valid leaves
+the read path's zone port at the previous command's entry, so the read path never
+runs on an illegal step. After a reset of ``clk`` that port holds a default entry
+with step 8,388,608, budget 1 and every other field zero.
+
+Abort and timeout
+-----------------
+
+Firmware aborts the reads and writes by writing one to ``CTRL.ABORT``. The
+next-fragment timeout does the same when ``TIMEOUT`` is not zero and the active
+command has waited ``TIMEOUT`` consecutive ``clk`` cycles for its next fragment.
+The wait is counted from dispatch and from the fall of each fragment's gate, and
+restarts at each fragment. When the path has room for it, the first aborted
+descriptor of a timeout is offered at the rising ``clk`` edge that comes
+``TIMEOUT`` + 3 edges after the first edge at which the gate is sampled low. The
+timeout is counted in ``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
+
+An abort fails every sector that has not yet been started, of the active command
+and of every read and write queued at that moment, in command order. A sector has
+been started when the gate of its first fragment has risen. A sector whose
+fragment is being taken when the abort comes completes normally. A split sector
+whose first fragment was taken and whose second was not reports aborted. Each
+aborted sector reports failed with the aborted flag (and the illegal flag too if
+its command was illegal), with iterations and unsat zero, and yields its 512 data
+beats of zero on ``m_rdata`` if it is a read sector. The aborted sectors are
+counted in ``ERR_ABORT``. When the last of them has been handed to the read and
+write paths, ``IRQ_STAT.ABORT`` is set. Commands taken after the abort are not
+affected, and run normally once the aborted ones have been handed over.
+
+An aborted write sector is consumed in full. The formatter supplies all 512
+beats of every aborted write sector on ``s_wdata`` (beats already taken count),
+the write path discards them and drives no NRZ for them, and only then is that
+sector's aborted status sent. A write sector whose data has not started yet
+therefore still needs its 512 beats.
+
+An abort with no active or queued read or write does nothing. A second abort
+during an abort takes in the commands queued by then.
+
+Status order
+------------
+
+Status words leave on ``m_stat`` in command order across reads and writes. The
+read path hands each read sector's status after its last data beat, the write
+path hands each write sector's status when the sector is complete, and the
+statuses of one command leave before those of the next. ``m_stat`` never waits
+for a later command. A command of count zero has no status word.
+
+Servo commands
+--------------
+
+Servo commands are served in order, one per servo gate. At the rise of
+``servo_gate`` with a servo command waiting, the gate is passed to the servo
+demodulator one ``clk`` cycle later together with the command's wedge number.
+Servo commands wait neither for reads and writes nor for their status words.
+
+Concurrent requests
+-------------------
+
+The outcome of requests that meet on one resource is given in the following
+table.
+
+====================================== =============================================================
+Case                                   Outcome
+====================================== =============================================================
+Zone-table write during a command      The active and earlier commands keep the entry they read at
+                                       dispatch. Commands dispatched after the write completes on the
+                                       ``clk`` side read the new entry. A write and a dispatch in the
+                                       same cycle are ordered dispatch first.
+Register write during a read           Takes effect on the unit's configuration input in the cycle
+                                       after the write completes. Commands and gates are not held.
+                                       A unit that needs a steady value within a fragment samples it
+                                       at the fragment start, as its own numerics chapter states.
+APB access while ``clk`` is in reset   Completes with ``pslverr`` and no effect.
+Reads and writes beyond the limit      ``s_cmd`` holds off the second word without loss.
+Gate edge with no command              Ignored for the whole assertion, counted in ``ERR_GATE``,
+                                       ``IRQ_STAT.GATE`` set.
+Reset of ``clk`` alone                 As described in `Reset of clk alone`_.
+Reset of ``pclk`` alone                As described in `Reset of pclk alone`_.
+Abort of a write command               Every not-yet-started write sector is consumed in full (512
+                                       beats) before its aborted status is sent.
+Abort and timeout in one cycle         One abort.
+Abort during a gate                    The sector of that fragment completes normally.
+====================================== =============================================================
+
 Zone table
 ==========
 
@@ -274,3 +466,150 @@ Bits      Field         Meaning
 An entry is valid only if its valid bit is set, its step lies between 4,236,686
 (ratio 0.99) and 8,388,608 (ratio 0.5) inclusive, and its budget is not zero. A
 command naming an entry that is not valid is illegal.
+
+Registers
+=========
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned byte addresses, and the two low
+address bits are ignored. Writes honour ``pstrb`` byte by byte, also for the
+registers whose writes act (a byte not strobed writes zeros). ``pprot`` is
+ignored. A read or write of an address not in the map completes with ``pslverr``
+high, ``prdata`` zero and no effect. A write to a read-only register is ignored
+without an error. Bits not listed read as zero.
+
+The registers are listed in the following table. Access RW is read and write, RO
+is read-only, W1C is write one to clear and WO reads as zero.
+
+======= ============ ====== ============= ==========================================================
+Address Name         Access Reset         Content
+======= ============ ====== ============= ==========================================================
+0x000   ID           RO     0x4B4B0001    Block identification
+0x004   BUILD        RO     build         [7:0] READERS, [15:8] LANES, [23:16] SLOTS, [31:24] QDEPTH
+0x008   CTRL         WO     0             Actions, see below
+0x00C   STATUS       RO     0             Queue and command state, see below
+0x010   IRQ_STAT     W1C    0             Interrupt causes, see below
+0x014   IRQ_EN       RW     0             Interrupt enables, bits as IRQ_STAT
+0x018   TIMEOUT      RW     0             Next-fragment timeout in ``clk`` cycles, 0 is off
+0x01C   ERR_GATE     RO     0             [15:0] read and write gate edges with no command,
+                                          [31:16] servo gate edges with no command
+0x020   ERR_CMD      RO     0             [15:0] illegal reads and writes, [31:16] illegal opcodes
+0x024   ERR_ABORT    RO     0             [15:0] aborted sectors, [31:16] timeouts
+0x028   SNR_THR      RW     0             [15:0] SNR threshold, signed, LSB 1/16 dB
+0x040   TA_THR       RW     0             Front end, asperity threshold
+0x044   TA_GUARD     RW     0             Front end, asperity guard spans
+0x048   SM_CFG       RW     0             Sync-mark detector
+0x04C   SM_WIN       RW     0             Sync-mark search windows
+0x050   LOOP_GAIN    RW     0             Timing and gain loops
+0x054   LMS_GAIN     RW     0             Equalizer adaptation
+0x058   SKEW         RW     0             Down-track reader skew
+0x05C   DEC_CFG      RW     0             Decoder and scheduler
+0x060   FE_CFG       RW     0             Front-end corrections
+0x068   NP_IDX       RW     0             Soft-detector table index
+0x06C   NP_DATA      RW     0             Soft-detector table data, a write stores the entry
+0x080   ZONE_CMD     RW     0             [5:0] entry, [8] operation (0 write, 1 read back)
+0x084   ZONE_VLD0    RO     0             Entries 0 to 31 valid, bit n for entry n
+0x088   ZONE_VLD1    RO     0             Entries 32 to 63 valid, bit n for entry 32 + n
+0x0A0   ZONE_W0..W7  RW     0             Zone entry staging, W0 at 0x0A0 to W7 at 0x0BC
+0x0C0   STAT_SNAP    WO     0             A write of any value takes a statistics snapshot
+0x0C4   STAT_OK      RO     0             Read sectors reported ok
+0x0C8   STAT_FAIL    RO     0             Read sectors reported failed
+0x0CC   STAT_SNR     RO     0x7FFF0000    [15:0] latest SNR margin, [31:16] lowest since clear
+0x0D0   STAT_HIST    RO     0             16 words at 0x0D0 to 0x10C, word n counts read sectors
+                                          that used n global iterations
+======= ============ ====== ============= ==========================================================
+
+Control and state
+-----------------
+
+The bits of ``CTRL`` act in the cycle the write completes on the ``clk`` side and
+are listed in the following table.
+
+==== ========== ===================================================================
+Bit  Name       Action of a one
+==== ========== ===================================================================
+0    ABORT      Abort the active and queued reads and writes (`Abort and timeout`_)
+1    STAT_CLR   Clear the live statistics (counts, histogram and SNR margins)
+2    ERR_CLR    Clear ``ERR_GATE``, ``ERR_CMD`` and ``ERR_ABORT``
+==== ========== ===================================================================
+
+The fields of ``STATUS`` are listed in the following table.
+
+======= =============== ==============================================================
+Bits    Field           Meaning
+======= =============== ==============================================================
+3:0     outstanding     Reads and writes taken whose last status is not yet merged
+7:4     queued          Reads and writes waiting for dispatch
+10:8    servo           Servo commands waiting for their servo gates
+16      active          A read or write is dispatched
+17      active_write    The dispatched command is a write
+18      aborting        An abort is in progress
+======= =============== ==============================================================
+
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STAT`` is set together with the same bit of
+``IRQ_EN``. It is a register and follows a change within two ``clk`` cycles. A
+cause arriving in the cycle of a clearing write wins. The causes are listed in the
+following table.
+
+==== ========== ===================================================================
+Bit  Name       Set when
+==== ========== ===================================================================
+0    GATE       A read, write or servo gate edge came with no command
+1    CMD        An illegal read or write was dispatched, or an illegal opcode taken
+2    TIMEOUT    The next-fragment timeout fired
+3    ABORT      An abort has handed over the last of its aborted sectors
+4    FAIL       A status word with ok clear passed to ``m_stat``
+==== ========== ===================================================================
+
+The error counters stop at 0xFFFF and the statistics counters at 0xFFFFFFFF.
+
+Zone table access
+-----------------
+
+A write of ``ZONE_CMD`` with operation 0 copies ``ZONE_W0`` to ``ZONE_W7`` into
+the entry and decides its validity by the rules of `Zone table`_. A write with
+operation 1 loads the entry into ``ZONE_W0`` to ``ZONE_W7``, where bit 31 of
+``ZONE_W0`` then reads as the entry's validity and not as its stored valid bit.
+In both cases the APB access completes only when the table has been written or
+read, a few cycles after the write of ``ZONE_CMD``. An entry never written since
+power-up reads back an undefined value.
+
+Configuration registers
+-----------------------
+
+The configuration registers from ``TA_THR`` to ``FE_CFG`` are passed whole to the
+units that use them, which define their fields in their numerics chapters. They
+reset to zero. A write of ``NP_DATA`` stores the value and writes it, at the index
+held in ``NP_IDX``, into the soft detector's table in the following cycle. The
+table cannot be read back, and ``NP_DATA`` reads the last value written.
+
+Statistics
+----------
+
+The statistics are kept live and read through a snapshot. A write of
+``STAT_SNAP`` copies the live values into ``STAT_OK``, ``STAT_FAIL``,
+``STAT_SNR`` and ``STAT_HIST`` at once, and ``CTRL.STAT_CLR`` clears the live
+values and leaves the snapshot. Every read status word that passes to ``m_stat``
+adds one to ``STAT_OK`` or ``STAT_FAIL`` by its ok bit, and one to the histogram
+word selected by its iterations field. Write statuses are not counted.
+
+The SNR margin is taken from the equalizer's mean squared error ``E`` (16 bits,
+unsigned) of each sector's last fragment. Its error power in dB is found without
+a divide, and it agrees with 10 log10 ``E`` within 0.45 dB.
+
+* ``L`` is the position of the highest one in ``E``, or 0 when ``E`` is 0 or 1.
+* ``F`` is bits 14 to 11 of ``E`` shifted left by 15 - ``L``, that is the four
+  bits below the highest one.
+* ``Q`` = 16 ``L`` + ``F`` is the base-2 logarithm, LSB 1/16.
+* ``D`` = 3 ``Q`` + floor(``Q`` / 64) is the error power, LSB 1/16 dB.
+* The margin is ``SNR_THR`` - ``D``, signed 16 bits with LSB 1/16 dB, held at
+  -32,768 if it would be lower.
+
+``SNR_THR`` is therefore the signal power in dB less the SNR that the drive
+requires. Each new margin replaces the latest one, and the lowest one is kept
+since the last clear, which sets it to 0x7FFF (none yet) and the latest to zero.

@@ -178,14 +178,59 @@ Read status
 data beat (``sb_stat_vld``, ``sb_stat_rdy``, ``sb_stat_data``), and ``kkp_ctrl``
 merges them with write statuses onto ``m_stat`` in command order.
 
+Descriptor queues
+-----------------
+
+Each descriptor port has a four-entry queue in ``kkp_ctrl``. A descriptor pushed
+at a gate rise must find room in it, so ``kkp_sbuf`` and ``kkp_wr`` each take a
+descriptor before four more fragments of their kind have started, and a bound
+assertion checks it. Abort descriptors wait for room. A descriptor with
+``nocap`` and ``second`` set closes a split sector whose first fragment was taken
+before an abort, and that sector is reported aborted.
+
+Write descriptors and statuses
+------------------------------
+
+``kkp_ctrl`` gates the write path with ``ctl_wr_gate`` and ``ctl_wr_cmd_first``,
+formed from ``wr_gate`` as the read gate is formed from ``rd_gate``. With each
+rise of ``ctl_wr_gate``, and for every write sector that will have no fragment,
+it pushes a descriptor to ``kkp_wr`` (``ctl_wd_vld``, ``ctl_wd_rdy``,
+``ctl_wd_data``) with the fields and order of the read descriptors. With
+``discard`` set, the fragment's write data are taken from ``s_wdata`` and
+dropped, and no NRZ is driven. With ``nocap`` set, no write gate comes for the
+sector, and the write path takes the sector's remaining beats of its 512 from
+``s_wdata``, drops them and drives no NRZ. ``kkp_wr`` hands each write sector's
+status word (kind 2) back on ``wr_stat_vld``, ``wr_stat_rdy`` and
+``wr_stat_data``, in sector order, only after all 512 beats of the sector have
+been taken.
+
+Servo commands
+--------------
+
+``ctl_sv_gate`` is ``servo_gate`` delayed by one register and held low for a
+wedge that has no servo command waiting at the gate's rise. ``ctl_sv_cmd_vld``
+rises in the same cycle as ``ctl_sv_gate``, with the wedge number on
+``ctl_sv_cmd_wedge`` (16 bits), and is held until ``ctl_sv_cmd_rdy``. The servo
+demodulator must take it before the next servo gate rises, or that wedge is
+ignored as a gate edge with no command.
+
+Equalizer statistics
+--------------------
+
+``kkp_eq`` pulses ``eq_mse_vld`` for one cycle once per sector, with the mean
+squared error of the sector's last fragment on ``eq_mse`` (16 bits, unsigned,
+scaled as its numerics chapter states). ``kkp_ctrl`` turns it into the SNR margin
+of the statistics registers.
+
 Registers to units
 ------------------
 
 ``kkp_ctrl`` drives each configuration register to the units as a whole 32-bit
 value named ``cfg_`` and the register's name (``cfg_ta_thr``, ``cfg_sm_win`` and so
 on). The fields inside are defined by the unit that uses them, in its numerics
-chapter. The soft detector's table is written through ``cfg_np_wr``,
-``cfg_np_idx`` and ``cfg_np_data``.
+chapter. Each is a register that takes a new value in the cycle after the APB
+write completes on the ``clk`` side. The soft detector's table is written through
+``cfg_np_wr``, ``cfg_np_idx`` and ``cfg_np_data``.
 
 Decoder job interface
 ---------------------

@@ -15,6 +15,7 @@ localparam [11:0] KKP_R_TIMEOUT     = 12'h018;
 localparam [11:0] KKP_R_ERR_GATE    = 12'h01C;
 localparam [11:0] KKP_R_ERR_CMD     = 12'h020;
 localparam [11:0] KKP_R_ERR_ABORT   = 12'h024;
+localparam [11:0] KKP_R_SNR_THR     = 12'h028;
 
 localparam [11:0] KKP_R_TA_THR      = 12'h040;
 localparam [11:0] KKP_R_TA_GUARD    = 12'h044;
@@ -29,6 +30,8 @@ localparam [11:0] KKP_R_NP_IDX      = 12'h068;
 localparam [11:0] KKP_R_NP_DATA     = 12'h06C;
 
 localparam [11:0] KKP_R_ZONE_CMD    = 12'h080;
+localparam [11:0] KKP_R_ZONE_VLD0   = 12'h084; // valid entries 0 to 31
+localparam [11:0] KKP_R_ZONE_VLD1   = 12'h088; // valid entries 32 to 63
 localparam [11:0] KKP_R_ZONE_W0     = 12'h0A0; // W0 to W7 at 0x0A0 to 0x0BC
 
 localparam [11:0] KKP_R_STAT_SNAP   = 12'h0C0;

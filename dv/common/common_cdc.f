@@ -1,0 +1,4 @@
++incdir+../../rtl/include
+-F ../../rtl/common/files.f
+-F ../../rtl/common/chk.f
+tb_kkp_cdc_hs.sv

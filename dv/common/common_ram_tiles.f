@@ -1,0 +1,5 @@
++define+KKP_RAM_TILE_MODEL
++incdir+../../rtl/include
+-F ../../rtl/common/files.f
+-F ../../rtl/common/chk.f
+tb_kkp_ram.sv

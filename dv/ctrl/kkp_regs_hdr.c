@@ -1,0 +1,61 @@
+/* ============================================================================
+ * kkp_regs_hdr.c : register header values for the testbench
+ * ============================================================================ */
+
+#include <stdint.h>
+#include "../../sw/include/kkp_regs.h"
+
+/* Some simulators build this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Offsets in the order of the testbench's list */
+static const uint32_t offsets[] = {
+    KKP_R_ID,        KKP_R_BUILD,      KKP_R_CTRL,      KKP_R_STATUS,    KKP_R_IRQ_STAT,
+    KKP_R_IRQ_EN,    KKP_R_TIMEOUT,    KKP_R_ERR_GATE,  KKP_R_ERR_CMD,   KKP_R_ERR_ABORT,
+    KKP_R_SNR_THR,   KKP_R_TA_THR,     KKP_R_TA_GUARD,  KKP_R_SM_CFG,    KKP_R_SM_WIN,
+    KKP_R_LOOP_GAIN, KKP_R_LMS_GAIN,   KKP_R_SKEW,      KKP_R_DEC_CFG,   KKP_R_FE_CFG,
+    KKP_R_NP_IDX,    KKP_R_NP_DATA,    KKP_R_ZONE_CMD,  KKP_R_ZONE_VLD0, KKP_R_ZONE_VLD1,
+    KKP_R_ZONE_W(0), KKP_R_STAT_SNAP,  KKP_R_STAT_OK,   KKP_R_STAT_FAIL, KKP_R_STAT_SNR,
+    KKP_R_STAT_HIST(0)};
+
+int kkp_hdr_offset(int index) {
+  if (index < 0 || index >= (int)(sizeof(offsets) / sizeof(offsets[0]))) return -1;
+  return (int)offsets[index];
+}
+
+/* A read command of the customer's example and a servo command */
+long long kkp_hdr_cmd_example(int which) {
+  switch (which) {
+    case 0:  return (long long)KKP_CMD_RW(KKP_OP_READ, 14, 32, 1, 9, 1874);
+    case 1:  return (long long)KKP_CMD_RW(KKP_OP_WRITE, 63, 256, 1, 255, 4352);
+    case 2:  return (long long)KKP_CMD_SERVO(417);
+    default: return (long long)KKP_CMD_LBA(0xFFFFFFFFFFFFFFFFull);
+  }
+}
+
+/* Status fields of a word */
+int kkp_hdr_status_field(long long word, int field) {
+  uint64_t w = (uint64_t)word;
+  switch (field) {
+    case 0:  return (int)KKP_S_KIND(w);
+    case 1:  return (int)KKP_S_OK(w);
+    case 2:  return (int)KKP_S_FLAGS(w);
+    case 3:  return (int)KKP_S_ITER(w);
+    case 4:  return (int)KKP_S_UNSAT(w);
+    default: return (int)KKP_S_LBA(w);
+  }
+}
+
+/* Zone entry word 0 fields */
+int kkp_hdr_zone_w0(int step, int budget, int freeze, int valid) {
+  uint32_t w = ((uint32_t)step & KKP_Z_STEP_MASK) |
+               (((uint32_t)budget << KKP_Z_BUDGET_SHIFT) & KKP_Z_BUDGET_MASK) |
+               (freeze ? KKP_Z_FREEZE : 0u) | (valid ? KKP_Z_VALID : 0u);
+  return (int)w;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,613 @@
+// ============================================================================
+// tb_kkp_ctrl_tests.svh : directed and random scenarios for kkp_ctrl
+// ============================================================================
+
+// -----------------------------------------------------------------------------
+// Shared helpers
+// -----------------------------------------------------------------------------
+// First aborted descriptor after the timeout, in cycles past TIMEOUT
+localparam int TIMEOUT_LATENCY = 3;
+
+int cycle = 0;
+int last_fall = 0;
+logic gates_prev = 1'b0;
+
+always @(posedge clk) begin
+  cycle <= cycle + 1;
+  gates_prev <= rd_gate || wr_gate;
+  if (gates_prev && !(rd_gate || wr_gate)) last_fall <= cycle;
+end
+
+logic [31:0] np_log[$];
+
+always @(posedge clk) begin
+  if (rst_n && cfg_np_wr) begin
+    np_log.push_back(cfg_np_idx);
+    np_log.push_back(cfg_np_data);
+  end
+end
+
+function automatic void model_reset_clk();
+  cmds.delete();
+  active = -1;
+  next_dispatch = 0;
+  aborted_sector.delete();
+  model_outstanding = 0;
+  model_servo_pending = 0;
+  stat_cmd = 0;
+  stat_sector = 0;
+  servo_expect.delete();
+  fd_expect.delete();
+  wd_expect.delete();
+  fd_budget_known.delete();
+  wd_budget_known.delete();
+  gate_err_rw = 0;
+  gate_err_servo = 0;
+  cmd_err = 0;
+  opcode_err = 0;
+  aborted_count = 0;
+  timeout_count = 0;
+  stat_ok = 0;
+  stat_fail = 0;
+  foreach (stat_hist[b]) stat_hist[b] = 0;
+  foreach (zone_valid[z]) zone_valid[z] = 0;
+  model_ctl_zone = ZONE_IDLE;
+  word_q.delete();
+endfunction
+
+task automatic check_zone_valid_regs();
+  logic [63:0] expected;
+  foreach (zone_valid[z]) expected[z] = zone_valid[z];
+  reg_expect(KKP_R_ZONE_VLD0, expected[31:0], "ZONE_VLD0");
+  reg_expect(KKP_R_ZONE_VLD1, expected[63:32], "ZONE_VLD1");
+endtask
+
+task automatic fw_abort();
+  model_abort(0);
+  reg_write(KKP_R_CTRL, 32'h1);
+endtask
+
+// -----------------------------------------------------------------------------
+// C register header against the Verilog definitions
+// -----------------------------------------------------------------------------
+import "DPI-C" function int kkp_hdr_offset(input int index);
+import "DPI-C" function longint kkp_hdr_cmd_example(input int which);
+import "DPI-C" function int kkp_hdr_status_field(input longint word, input int field);
+import "DPI-C" function int kkp_hdr_zone_w0(input int step, input int budget, input int freeze,
+                                           input int valid);
+
+task automatic check_header();
+  logic [11:0] offsets[$] = '{
+      KKP_R_ID, KKP_R_BUILD, KKP_R_CTRL, KKP_R_STATUS, KKP_R_IRQ_STAT, KKP_R_IRQ_EN,
+      KKP_R_TIMEOUT, KKP_R_ERR_GATE, KKP_R_ERR_CMD, KKP_R_ERR_ABORT, KKP_R_SNR_THR, KKP_R_TA_THR,
+      KKP_R_TA_GUARD, KKP_R_SM_CFG, KKP_R_SM_WIN, KKP_R_LOOP_GAIN, KKP_R_LMS_GAIN, KKP_R_SKEW,
+      KKP_R_DEC_CFG, KKP_R_FE_CFG, KKP_R_NP_IDX, KKP_R_NP_DATA, KKP_R_ZONE_CMD, KKP_R_ZONE_VLD0,
+      KKP_R_ZONE_VLD1, KKP_R_ZONE_W0, KKP_R_STAT_SNAP, KKP_R_STAT_OK, KKP_R_STAT_FAIL,
+      KKP_R_STAT_SNR, KKP_R_STAT_HIST};
+  logic [63:0] status;
+  logic [31:0] w0;
+  logic [31:0] header_w0;
+  foreach (offsets[i]) check_eq($sformatf("header offset %0d", i), kkp_hdr_offset(i), offsets[i]);
+  check_eq("header read command", kkp_hdr_cmd_example(0), rw_word(0, 14, 32, 1, 9, 1874));
+  check_eq("header write command", kkp_hdr_cmd_example(1), rw_word(1, 63, 256, 1, 255, 4352));
+  check_eq("header servo command", kkp_hdr_cmd_example(2), {KKP_OP_SERVO, 16'd417, 44'd0});
+  check_eq("header LBA mask", kkp_hdr_cmd_example(3), 64'h0000_FFFF_FFFF_FFFF);
+  status = sector_status(0, 32'h1234_5679, 0, 0);
+  check_eq("header status kind", kkp_hdr_status_field(status, 0), status[63:60]);
+  check_eq("header status ok", kkp_hdr_status_field(status, 1), status[59]);
+  check_eq("header status flags", kkp_hdr_status_field(status, 2), status[57:48]);
+  check_eq("header status iterations", kkp_hdr_status_field(status, 3), status[47:44]);
+  check_eq("header status unsat", kkp_hdr_status_field(status, 4), status[43:32]);
+  check_eq("header status lba", kkp_hdr_status_field(status, 5), status[31:0]);
+  w0 = '0;
+  w0[KKP_Z_STEP_LSB+:24] = 24'd5000000;
+  w0[KKP_Z_BUDGET_LSB+:4] = 4'd9;
+  w0[KKP_Z_FREEZE] = 1'b1;
+  w0[KKP_Z_VALID] = 1'b1;
+  header_w0 = kkp_hdr_zone_w0(5000000, 9, 1, 1);
+  check_eq("header zone word 0", header_w0, w0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Register access, errors and interrupt
+// -----------------------------------------------------------------------------
+task automatic test_apb();
+  logic [31:0] data;
+  logic [31:0] value;
+  logic [31:0] old;
+  logic [31:0] mask;
+  bit err;
+  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h03C, 12'h064, 12'h070, 12'h07C, 12'h08C,
+                               12'h09C, 12'h110, 12'h200, 12'hFFC};
+  logic [11:0] readonly[$] = '{KKP_R_ID, KKP_R_BUILD, KKP_R_STATUS, KKP_R_ERR_GATE,
+                               KKP_R_ZONE_VLD0, KKP_R_STAT_OK, KKP_R_STAT_HIST};
+
+  check_header();
+  reg_expect(KKP_R_ID, 32'h4B4B_0001, "ID");
+  reg_expect(KKP_R_BUILD, {8'd8, 8'd4, 8'd8, 8'd2}, "BUILD");
+  reg_expect(KKP_R_STATUS, 32'd0, "STATUS after reset");
+  reg_expect(KKP_R_CTRL, 32'd0, "CTRL");
+  reg_expect(KKP_R_STAT_SNR, 32'h7FFF_0000, "STAT_SNR after reset");
+
+  // Configuration registers and their outputs
+  for (int i = 0; i < 9; i++) begin
+    reg_expect(CFG_ADDR[i], 32'd0, "configuration reset value");
+    value = rand_word();
+    reg_write(CFG_ADDR[i], value);
+    reg_expect(CFG_ADDR[i], value, "configuration read-back");
+    check_eq("cfg output", cfg_word[i], value);
+  end
+
+  // Byte strobes
+  for (int i = 0; i < 16; i++) begin
+    logic [3:0] strb;
+    strb = 4'(i);
+    reg_read(KKP_R_LOOP_GAIN, old);
+    value = rand_word();
+    apb_access(1, KKP_R_LOOP_GAIN, value, strb, data, err);
+    check_eq("strobed write error", err, 0);
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    reg_expect(KKP_R_LOOP_GAIN, (old & ~mask) | (value & mask), "strobed write");
+  end
+
+  // Other writable registers
+  reg_write(KKP_R_IRQ_EN, 32'hFFFF_FFFF);
+  reg_expect(KKP_R_IRQ_EN, 32'h0000_001F, "IRQ_EN mask");
+  reg_write(KKP_R_IRQ_EN, 32'd0);
+  reg_write(KKP_R_TIMEOUT, 32'h8765_4321);
+  reg_expect(KKP_R_TIMEOUT, 32'h8765_4321, "TIMEOUT");
+  reg_write(KKP_R_TIMEOUT, 32'd0);
+  reg_write(KKP_R_SNR_THR, 32'hFFFF_9ABC);
+  reg_expect(KKP_R_SNR_THR, 32'h0000_9ABC, "SNR_THR");
+
+  // Soft-detector table port
+  np_log.delete();
+  reg_write(KKP_R_NP_IDX, 32'd37);
+  reg_write(KKP_R_NP_DATA, 32'hCAFE_0042);
+  reg_write(KKP_R_NP_IDX, 32'd38);
+  reg_write(KKP_R_NP_DATA, 32'h0000_1234);
+  check_eq("table writes", np_log.size(), 4);
+  if (np_log.size() == 4) begin
+    check_eq("table index 0", np_log[0], 37);
+    check_eq("table data 0", np_log[1], 32'hCAFE_0042);
+    check_eq("table index 1", np_log[2], 38);
+    check_eq("table data 1", np_log[3], 32'h0000_1234);
+  end
+  reg_expect(KKP_R_NP_DATA, 32'h0000_1234, "NP_DATA read-back");
+
+  // Read-only registers ignore writes
+  foreach (readonly[i]) begin
+    reg_read(readonly[i], old);
+    apb_access(1, readonly[i], 32'h5A5A_5A5A, 4'hF, data, err);
+    check_eq($sformatf("write to read-only %h error", readonly[i]), err, 0);
+    reg_expect(readonly[i], old, "read-only unchanged");
+  end
+
+  // Unmapped addresses
+  foreach (unmapped[i]) begin
+    apb_access(0, unmapped[i], 0, 0, data, err);
+    check_eq($sformatf("read of %h PSLVERR", unmapped[i]), err, 1);
+    check_eq("unmapped read data", data, 0);
+    apb_access(1, unmapped[i], 32'h1234_5678, 4'hF, data, err);
+    check_eq($sformatf("write of %h PSLVERR", unmapped[i]), err, 1);
+  end
+
+  // Zone table, validity rules and read-back
+  setup_zones();
+  check_zone_valid_regs();
+  for (int i = 0; i < 4; i++) begin
+    int z;
+    z = (i == 0) ? 3 : (i == 1) ? 40 : (i == 2) ? 41 : 63;
+    for (int w = 0; w < 8; w++) reg_write(KKP_R_ZONE_W0 + 12'(4 * w), 32'hDEAD_0000 + w);
+    reg_write(KKP_R_ZONE_CMD, 32'h100 | z);
+    reg_expect(KKP_R_ZONE_CMD, 32'h100 | z, "ZONE_CMD read-back");
+    for (int w = 0; w < 8; w++) begin
+      value = zone_words[z][w*32+:32];
+      if (w == 0) value[31] = zone_valid[z];
+      reg_expect(KKP_R_ZONE_W0 + 12'(4 * w), value, $sformatf("zone %0d word %0d", z, w));
+    end
+  end
+
+  // Gate edges with no command, an illegal opcode and the interrupt
+  check_eq("irq idle", irq, 0);
+  gate_fragment(0, 5);
+  gate_fragment(1, 5);
+  servo_wedge(5);
+  word_q.push_back(64'h0000_0000_0000_0001);
+  word_q.push_back(64'hF000_0000_0000_0000);
+  wait_words_taken();
+  reg_expect(KKP_R_IRQ_STAT, 32'h3, "IRQ_STAT after gate and opcode errors");
+  check_eq("irq masked", irq, 0);
+  reg_write(KKP_R_IRQ_EN, 32'h1);
+  repeat (4) @(posedge clk);
+  check_eq("irq enabled", irq, 1);
+  reg_write(KKP_R_IRQ_STAT, 32'h1);
+  repeat (4) @(posedge clk);
+  check_eq("irq after clear", irq, 0);
+  reg_expect(KKP_R_IRQ_STAT, 32'h2, "IRQ_STAT after write-one-to-clear");
+  check_error_counters();
+
+  // Counter clear
+  reg_write(KKP_R_CTRL, 32'h4);
+  gate_err_rw = 0;
+  gate_err_servo = 0;
+  opcode_err = 0;
+  check_error_counters();
+  reg_expect(KKP_R_STAT_SNAP, 32'd0, "STAT_SNAP reads zero");
+endtask
+
+// -----------------------------------------------------------------------------
+// Each reset alone in mid-traffic
+// -----------------------------------------------------------------------------
+task automatic test_reset();
+  logic [31:0] data;
+  logic [31:0] old_timeout;
+  bit err;
+  bit first_err;
+
+  setup_zones();
+  reg_write(KKP_R_TIMEOUT, 32'd5000);
+  reg_write(KKP_R_SKEW, 32'h0000_0123);
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+  send_rw(0, 1, 6, 1, 2, 700, 48'h10_0000);
+  send_rw(1, 2, 4, 0, 0, 0, 48'h20_0000);
+  wait_words_taken();
+  for (int i = 0; i < 4; i++) gate_fragment(0, rand_range(3, 10));
+
+  // Channel reset alone, with a command word offered throughout
+  @(posedge clk);
+  #1;
+  rst_n = 0;
+  model_reset_clk();
+  send_rw(0, 1, 2, 0, 0, 0, 48'h30_0000);
+  repeat (3) @(posedge clk);
+  checks++;
+  if (s_cmd_tready || m_stat_tvalid || ctl_fd_vld || ctl_rd_gate || irq)
+    fail("port open while clk is in reset");
+  apb_access(1, KKP_R_TIMEOUT, 32'd99, 4'hF, data, err);
+  check_eq("write during clk reset PSLVERR", err, 1);
+  apb_access(0, KKP_R_ID, 0, 0, data, err);
+  check_eq("read during clk reset PSLVERR", err, 1);
+  repeat (10) @(posedge clk);
+
+  // Access in the first cycle after the reset ends
+  fork
+    begin
+      @(posedge pclk);
+      #2;
+      rst_n = 1;
+    end
+    begin
+      @(posedge pclk);
+      apb_access(1, KKP_R_SNR_THR, 32'h0000_0055, 4'hF, data, first_err);
+    end
+  join
+  $display("first APB access after the clk reset: PSLVERR=%0b", first_err);
+  reg_expect(KKP_R_SNR_THR, first_err ? 32'd0 : 32'h55, "first access after clk reset");
+  reg_expect(KKP_R_TIMEOUT, 32'd0, "TIMEOUT reset");
+  reg_expect(KKP_R_SKEW, 32'd0, "SKEW reset");
+  check_eq("cfg_skew reset", cfg_word[6], 0);
+  reg_expect(KKP_R_IRQ_EN, 32'd0, "IRQ_EN reset");
+  check_zone_valid_regs();
+
+  // The command offered from the first cycle names a zone now invalid
+  wait_words_taken();
+  reg_expect(KKP_R_STATUS, 32'h0001_0001, "STATUS with the first command after reset");
+  run_all_fragments();
+  wait_quiet();
+  setup_zones();
+  send_rw(0, 3, 3, 0, 0, 0, 48'h40_0000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+  check_error_counters();
+
+  // APB reset alone while the channel runs
+  send_rw(0, 4, 10, 1, 5, 4352, 48'h50_0000);
+  send_rw(1, 5, 6, 0, 0, 0, 48'h60_0000);
+  wait_words_taken();
+  reg_read(KKP_R_TIMEOUT, old_timeout);
+  fork
+    run_all_fragments();
+    begin
+      fork
+        apb_access(1, KKP_R_TIMEOUT, 32'd7777, 4'hF, data, err);
+      join_none
+      repeat (rand_range(2, 3)) @(posedge pclk);
+      #1;
+      presetn = 0;
+      repeat (4) @(posedge pclk);
+      #1;
+      presetn = 1;
+      #1;
+      // First cycle after the APB reset ends
+      apb_access(1, KKP_R_SNR_THR, 32'h0000_1234, 4'hF, data, err);
+      check_eq("first access after pclk reset PSLVERR", err, 0);
+      reg_expect(KKP_R_SNR_THR, 32'h0000_1234, "first access after pclk reset");
+      reg_read(KKP_R_TIMEOUT, data);
+      checks++;
+      if (data != old_timeout && data != 32'd7777) fail("access in flight over pclk reset corrupted");
+      $display("access in flight over the pclk reset %s", data == 32'd7777 ? "completed" : "dropped");
+    end
+  join
+  wait_quiet();
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Random commands over every field
+// -----------------------------------------------------------------------------
+task automatic test_cmd();
+  logic [15:0] mse_values[$];
+  logic [15:0] thr;
+  int batches;
+  if (!$value$plusargs("batches=%d", batches)) batches = 12;
+  setup_zones();
+  thr = 16'sd400;
+  reg_write(KKP_R_SNR_THR, 32'(thr));
+
+  // Field extremes first: all count, split and LBA bits
+  send_rw(0, 63, 256, 1, 255, 4352, 48'hFFFF_FFFF_FFF0);
+  send_rw(1, 0, 3, 1, 0, 256, 48'h8000_0000_0000);
+  send_servo(16'hFFFF);
+  wait_words_taken();
+  run_all_fragments();
+  servo_wedge(8);
+  wait_quiet();
+
+  for (int b = 0; b < batches; b++) begin
+    int n;
+    int servos;
+    fd_ready_pct = rand_range(20, 100);
+    stat_ready_pct = rand_range(20, 100);
+    n = rand_range(1, 7);
+    servos = 0;
+    for (int i = 0; i < n; i++) begin
+      int zone;
+      int count;
+      bit split;
+      zone = (rand_range(0, 8) == 8) ? 63 : rand_range(0, 7);
+      count = rand_range(1, 10);
+      split = rand_range(0, 1);
+      send_rw(rand_range(0, 1), zone, count, split, rand_range(0, count - 1),
+              (rand_range(0, 3) == 0) ? ((rand_range(0, 1) == 0) ? 256 : 4352) :
+              rand_range(256, 4352), {rand_word(), rand_word()} & 48'hFFFF_FFFF_FFFF);
+      // Fewer than four servo commands wait for their gates
+      if (rand_range(0, 3) == 0 && servos < SQDEPTH - 1) begin
+        send_servo(rand_word());
+        servos++;
+      end
+    end
+    wait_words_taken();
+    fork
+      run_all_fragments();
+      begin
+        repeat (rand_range(1, 4)) begin
+          logic [15:0] mse;
+          mse = (rand_range(0, 5) == 0) ? 16'(rand_range(0, 2)) :
+              (rand_range(0, 5) == 0) ? 16'hFFFF : 16'(rand_word());
+          mse_values.push_back(mse);
+          drive_mse(mse);
+          repeat (rand_range(10, 100)) @(posedge clk);
+        end
+      end
+    join
+    while (model_servo_pending > 0) servo_wedge(rand_range(3, 10));
+    wait_quiet();
+  end
+  check_statistics(thr, mse_values);
+  check_error_counters();
+
+  // Statistics clear
+  reg_write(KKP_R_CTRL, 32'h2);
+  reg_write(KKP_R_STAT_SNAP, 0);
+  reg_expect(KKP_R_STAT_OK, 0, "STAT_OK after clear");
+  reg_expect(KKP_R_STAT_FAIL, 0, "STAT_FAIL after clear");
+  reg_expect(KKP_R_STAT_HIST + 12'd4, 0, "STAT_HIST after clear");
+  reg_expect(KKP_R_STAT_SNR, 32'h7FFF_0000, "STAT_SNR after clear");
+endtask
+
+// -----------------------------------------------------------------------------
+// Illegal commands keep the gate mapping of later commands
+// -----------------------------------------------------------------------------
+task automatic test_illegal();
+  setup_zones();
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+
+  // Illegal read (zone valid bit clear), then a legal read
+  send_rw(0, 40, 3, 0, 0, 0, 48'h1000);
+  send_rw(0, 1, 2, 0, 0, 0, 48'h2000);
+  // Illegal write (split offset too large), then a legal write
+  send_rw(1, 2, 3, 1, 1, 4353, 48'h3000);
+  send_rw(1, 2, 2, 1, 1, 4352, 48'h4000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+
+  // Count zero, step out of range, budget zero, split sector beyond count
+  send_rw(0, 1, 0, 0, 0, 0, 48'h5000);
+  send_rw(0, 3, 2, 0, 0, 0, 48'h6000);
+  send_rw(1, 41, 2, 1, 5, 300, 48'h7000);
+  send_rw(0, 42, 1, 0, 0, 0, 48'h8000);
+  send_rw(1, 43, 1, 0, 0, 0, 48'h9000);
+  send_rw(0, 2, 2, 1, 0, 255, 48'hA000);
+  word_q.push_back(64'h7000_0000_0000_0000);
+  send_rw(1, 4, 2, 0, 0, 0, 48'hB000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+
+  // Count above 256, then a legal read
+  send_rw(0, 5, 257, 0, 0, 0, 48'hC000);
+  send_rw(0, 5, 1, 0, 0, 0, 48'hD000);
+  wait_words_taken();
+  // Four low cycles between fragments, the least the specification allows
+  gap_min = 3;
+  gap_max = 6;
+  run_all_fragments();
+  gap_min = 6;
+  gap_max = 20;
+  wait_quiet();
+
+  // Gate edges with no command and of the wrong kind
+  gate_fragment(0, 4);
+  send_rw(0, 6, 2, 0, 0, 0, 48'hE000);
+  wait_words_taken();
+  gate_fragment(1, 4);
+  servo_wedge(4);
+  run_all_fragments();
+  wait_quiet();
+
+  reg_expect(KKP_R_IRQ_STAT, 32'h13, "IRQ_STAT after illegal commands and gates");
+  check_eq("irq", irq, 1);
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Firmware abort and next-fragment timeout
+// -----------------------------------------------------------------------------
+task automatic test_abort();
+  setup_zones();
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+
+  // Abort with nothing to abort
+  reg_write(KKP_R_CTRL, 32'h1);
+  repeat (10) @(posedge clk);
+  reg_expect(KKP_R_IRQ_STAT, 32'h0, "abort with no command");
+
+  // Active read with its split sector half taken, queued write and read
+  send_rw(0, 1, 6, 1, 2, 1000, 48'h1_0000);
+  send_rw(1, 2, 3, 0, 0, 0, 48'h2_0000);
+  send_rw(0, 3, 2, 1, 0, 512, 48'h3_0000);
+  send_rw(0, 40, 2, 0, 0, 0, 48'h3_8000);
+  wait_words_taken();
+  for (int i = 0; i < 3; i++) gate_fragment(0, rand_range(3, 8));
+  fw_abort();
+  wait_quiet();
+  reg_expect(KKP_R_IRQ_STAT, 32'h1A, "IRQ_STAT after abort");
+  reg_write(KKP_R_IRQ_STAT, 32'h1F);
+  reg_expect(KKP_R_STATUS, 32'd0, "STATUS after abort");
+
+  // Abort with a fragment in progress; that sector completes normally
+  send_rw(1, 4, 4, 0, 0, 0, 48'h4_0000);
+  send_rw(0, 5, 3, 0, 0, 0, 48'h5_0000);
+  wait_words_taken();
+  fork
+    gate_fragment(1, 400);
+    begin
+      repeat (100) @(posedge clk);
+      fw_abort();
+    end
+  join
+  wait_quiet();
+
+  // Legal commands after the abort
+  send_rw(0, 4, 3, 1, 1, 2000, 48'h6_0000);
+  send_rw(1, 6, 2, 0, 0, 0, 48'h7_0000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+
+  // Next-fragment timeout
+  reg_write(KKP_R_IRQ_STAT, 32'h1F);
+  reg_write(KKP_R_TIMEOUT, 32'd300);
+  send_rw(1, 2, 4, 1, 3, 4000, 48'h8_0000);
+  send_rw(0, 1, 2, 0, 0, 0, 48'h9_0000);
+  wait_words_taken();
+  gate_fragment(1, 5);
+  model_abort(1);
+  while (!(ctl_wd_vld && ctl_wd_data[48])) @(posedge clk);
+  $display("timeout descriptor %0d cycles after the gate fell", cycle - last_fall);
+  check_eq("timeout latency", cycle - last_fall, 300 + TIMEOUT_LATENCY);
+  wait_quiet();
+  reg_expect(KKP_R_IRQ_STAT, 32'h1C, "IRQ_STAT after timeout");
+  reg_write(KKP_R_TIMEOUT, 32'd0);
+
+  // Recovery
+  send_rw(0, 7, 2, 0, 0, 0, 48'hA_0000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Outstanding limit with a servo command behind it
+// -----------------------------------------------------------------------------
+task automatic test_limit();
+  logic [31:0] data;
+  int waited;
+  setup_zones();
+  stat_ready_pct = 100;
+  for (int i = 0; i < QDEPTH; i++)
+    send_rw(i % 2, i % 8, 2, i % 3 == 0, 1, 1024, 48'h100 * (i + 1));
+  wait_words_taken();
+  reg_expect(KKP_R_STATUS, 32'h0001_0078, "STATUS at the limit");
+
+  // Servo command taken at once and served at the next servo gate
+  send_servo(417);
+  waited = 0;
+  while (word_q.size() != 0 || s_cmd_tvalid) begin
+    @(posedge clk);
+    waited++;
+  end
+  check_eq("servo command taken within two cycles", waited <= 2, 1);
+  servo_wedge(10);
+  check_eq("servo command served", model_servo_pending, 0);
+
+  // A ninth read is held on its second word, without loss
+  send_rw(0, 1, 1, 0, 0, 0, 48'hFFFF);
+  repeat (50) @(posedge clk);
+  check_eq("second word held", word_q.size(), 1);
+  check_eq("s_cmd_tready low", s_cmd_tready, 0);
+  run_all_fragments();
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+  check_eq("commands completed", stat_cmd, QDEPTH + 1);
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Zone-table and register writes during a command
+// -----------------------------------------------------------------------------
+task automatic test_zone();
+  logic [255:0] first_entry;
+  logic [255:0] second_entry;
+  logic [255:0] third_entry;
+  logic [31:0] skew;
+  setup_zones();
+  first_entry = make_entry(1, 5000000, 2, 501);
+  second_entry = make_entry(1, 7000000, 9, 502);
+  third_entry = make_entry(1, 4500000, 4, 503);
+  zone_write(5, first_entry);
+  zone_write(6, make_entry(0, 6000000, 3, 504));
+
+  send_rw(0, 5, 4, 1, 1, 3000, 48'h5_0000);
+  send_rw(0, 5, 2, 0, 0, 0, 48'h6_0000);
+  send_rw(1, 6, 2, 0, 0, 0, 48'h7_0000);
+  wait_words_taken();
+  gate_fragment(0, 5);
+  gate_fragment(0, 5);
+
+  // New entries while the first command is active
+  zone_write(5, second_entry);
+  zone_write(6, third_entry);
+  check_eq("active command keeps its entry", ctl_zone[63:0], first_entry[63:0]);
+
+  // Register write during a read fragment
+  skew = rand_word();
+  fork
+    gate_fragment(0, 600);
+    begin
+      repeat (20) @(posedge clk);
+      reg_write(KKP_R_SKEW, skew);
+      check_eq("gate still passed during a register write", ctl_rd_gate, 1);
+    end
+  join
+  check_eq("cfg_skew after the write", cfg_word[6], skew);
+  run_all_fragments();
+  wait_quiet();
+  check_eq("later command uses the new entry", ctl_zone[63:0], third_entry[63:0]);
+  check_error_counters();
+endtask

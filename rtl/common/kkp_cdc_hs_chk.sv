@@ -1,0 +1,69 @@
+// ============================================================================
+// kkp_cdc_hs_chk.sv : clock-crossing handshake assertions
+// ============================================================================
+
+module kkp_cdc_hs_chk #(
+    parameter int REQ_W = 32
+) (
+    input logic             src_clk,
+    input logic             src_rst_n,
+    input logic             src_vld,
+    input logic             src_rdy,
+    input logic             src_done,
+    input logic [      1:0] src_state_q,
+    input logic             dst_clk,
+    input logic             dst_rst_n,
+    input logic             dst_start,
+    input logic             dst_done,
+    input logic [REQ_W-1:0] dst_data,
+    input logic             busy_q,
+    input logic             ack_q
+);
+
+  // Source side
+  // Reset held over a clock edge, so that a random start state has met it
+  logic reset_held = 1'b0;
+  always @(posedge src_clk) reset_held <= !src_rst_n;
+
+  a_src_closed :
+  assert property (@(posedge src_clk) !src_rst_n && reset_held |-> !src_rdy && !src_done)
+  else $error("kkp_cdc_hs: source open in reset");
+
+  a_src_done_answers :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_done |-> $past(
+      src_state_q == 2'd2 || (src_vld && src_rdy)
+  ))
+  else $error("kkp_cdc_hs: completion without a request");
+
+  // Destination side
+  a_dst_start_idle :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_start |-> !busy_q && !ack_q)
+  else $error("kkp_cdc_hs: start while busy");
+
+  a_dst_done_busy :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_done |-> busy_q)
+  else $error("kkp_cdc_hs: done without a request");
+
+  a_dst_data_stable :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) busy_q |-> $stable(dst_data))
+  else $error("kkp_cdc_hs: request data changed during the access");
+
+endmodule
+
+bind kkp_cdc_hs kkp_cdc_hs_chk #(
+    .REQ_W(REQ_W)
+) u_kkp_cdc_hs_chk (
+    .src_clk    (src_clk),
+    .src_rst_n  (src_rst_n),
+    .src_vld    (src_vld),
+    .src_rdy    (src_rdy),
+    .src_done   (src_done),
+    .src_state_q(src_state_q),
+    .dst_clk    (dst_clk),
+    .dst_rst_n  (dst_rst_n),
+    .dst_start  (dst_start),
+    .dst_done   (dst_done),
+    .dst_data   (dst_data),
+    .busy_q     (busy_q),
+    .ack_q      (ack_q)
+);

@@ -1,0 +1,2 @@
+kkp_ctrl_chk.sv
+kkp_ctrl_cmd_chk.sv

@@ -1,0 +1,196 @@
+// ============================================================================
+// kkp_ctrl_chk.sv : control unit port assertions
+// ============================================================================
+
+module kkp_ctrl_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        pclk,
+    input logic        presetn,
+    input logic        psel,
+    input logic        penable,
+    input logic        pready,
+    input logic        s_cmd_tready,
+    input logic        m_stat_tvalid,
+    input logic        m_stat_tready,
+    input logic [63:0] m_stat_tdata,
+    input logic        rd_gate,
+    input logic        wr_gate,
+    input logic        servo_gate,
+    input logic        ctl_rd_gate,
+    input logic        ctl_rd_cmd_first,
+    input logic        ctl_wr_gate,
+    input logic        ctl_wr_cmd_first,
+    input logic        ctl_fd_vld,
+    input logic        ctl_fd_rdy,
+    input logic [63:0] ctl_fd_data,
+    input logic        ctl_wd_vld,
+    input logic        ctl_wd_rdy,
+    input logic [63:0] ctl_wd_data,
+    input logic        sb_stat_vld,
+    input logic        sb_stat_rdy,
+    input logic [63:0] sb_stat_data,
+    input logic        wr_stat_vld,
+    input logic        wr_stat_rdy,
+    input logic [63:0] wr_stat_data,
+    input logic        ctl_sv_gate,
+    input logic        ctl_sv_cmd_vld,
+    input logic        ctl_sv_cmd_rdy,
+    input logic [15:0] ctl_sv_cmd_wedge,
+    input logic        irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Closed in reset
+  // ---------------------------------------------------------------------------
+  // Reset held over a clock edge, so that a random start state has met it
+  logic reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
+  // Reset held over a clock edge, so that a random start state has met it
+  logic preset_held = 1'b0;
+  always @(posedge pclk) preset_held <= !presetn;
+
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !s_cmd_tready && !m_stat_tvalid && !ctl_fd_vld &&
+                   !ctl_wd_vld && !sb_stat_rdy && !wr_stat_rdy && !ctl_sv_cmd_vld)
+  else $error("kkp_ctrl: port open while clk is in reset");
+
+  a_apb_reset_closed :
+  assert property (@(posedge pclk) !presetn && preset_held |-> !pready)
+  else $error("kkp_ctrl: pready while pclk is in reset");
+
+  // ---------------------------------------------------------------------------
+  // Handshakes hold until taken
+  // ---------------------------------------------------------------------------
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_stat_tvalid && !m_stat_tready |=> m_stat_tvalid && $stable(
+      m_stat_tdata
+  ))
+  else $error("kkp_ctrl: m_stat changed before it was taken");
+
+  a_fd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_fd_vld && !ctl_fd_rdy |=> ctl_fd_vld && $stable(
+      ctl_fd_data
+  ))
+  else $error("kkp_ctrl: read descriptor changed before it was taken");
+
+  a_wd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_wd_vld && !ctl_wd_rdy |=> ctl_wd_vld && $stable(
+      ctl_wd_data
+  ))
+  else $error("kkp_ctrl: write descriptor changed before it was taken");
+
+  a_sv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_sv_cmd_vld && !ctl_sv_cmd_rdy |=> ctl_sv_cmd_vld && $stable(
+      ctl_sv_cmd_wedge
+  ))
+  else $error("kkp_ctrl: servo command changed before it was taken");
+
+  a_apb_ready_access :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable)
+  else $error("kkp_ctrl: pready outside an access phase");
+
+  a_apb_ready_pulse :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready)
+  else $error("kkp_ctrl: pready longer than one cycle");
+
+  // ---------------------------------------------------------------------------
+  // Statuses keep their kind
+  // ---------------------------------------------------------------------------
+  a_read_status_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_stat_vld && sb_stat_rdy |-> sb_stat_data[63:60] == 4'h1)
+  else $error("kkp_ctrl: read status of another kind");
+
+  a_write_status_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_stat_vld && wr_stat_rdy |-> wr_stat_data[63:60] == 4'h2)
+  else $error("kkp_ctrl: write status of another kind");
+
+  // ---------------------------------------------------------------------------
+  // Gates
+  // ---------------------------------------------------------------------------
+  a_one_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ctl_rd_gate && ctl_wr_gate))
+  else $error("kkp_ctrl: read and write gates together");
+
+  a_rd_gate_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rd_gate |-> $past(rd_gate))
+  else $error("kkp_ctrl: ctl_rd_gate without rd_gate");
+
+  a_wr_gate_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_wr_gate |-> $past(wr_gate))
+  else $error("kkp_ctrl: ctl_wr_gate without wr_gate");
+
+  a_sv_gate_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_sv_gate |-> $past(servo_gate))
+  else $error("kkp_ctrl: ctl_sv_gate without servo_gate");
+
+  a_rd_first_in_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rd_cmd_first |-> ctl_rd_gate)
+  else $error("kkp_ctrl: ctl_rd_cmd_first outside a fragment");
+
+  a_wr_first_in_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_wr_cmd_first |-> ctl_wr_gate)
+  else $error("kkp_ctrl: ctl_wr_cmd_first outside a fragment");
+
+  a_rd_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ctl_rd_gate) |-> ctl_fd_vld)
+  else $error("kkp_ctrl: read fragment without a descriptor");
+
+  a_wr_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ctl_wr_gate) |-> ctl_wd_vld)
+  else $error("kkp_ctrl: write fragment without a descriptor");
+
+  a_sv_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ctl_sv_gate) |-> ctl_sv_cmd_vld)
+  else $error("kkp_ctrl: servo gate without its command");
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else $error("kkp_ctrl: unknown interrupt");
+
+endmodule
+
+bind kkp_ctrl kkp_ctrl_chk u_kkp_ctrl_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pclk            (pclk),
+    .presetn         (presetn),
+    .psel            (psel),
+    .penable         (penable),
+    .pready          (pready),
+    .s_cmd_tready    (s_cmd_tready),
+    .m_stat_tvalid   (m_stat_tvalid),
+    .m_stat_tready   (m_stat_tready),
+    .m_stat_tdata    (m_stat_tdata),
+    .rd_gate         (rd_gate),
+    .wr_gate         (wr_gate),
+    .servo_gate      (servo_gate),
+    .ctl_rd_gate     (ctl_rd_gate),
+    .ctl_rd_cmd_first(ctl_rd_cmd_first),
+    .ctl_wr_gate     (ctl_wr_gate),
+    .ctl_wr_cmd_first(ctl_wr_cmd_first),
+    .ctl_fd_vld      (ctl_fd_vld),
+    .ctl_fd_rdy      (ctl_fd_rdy),
+    .ctl_fd_data     (ctl_fd_data),
+    .ctl_wd_vld      (ctl_wd_vld),
+    .ctl_wd_rdy      (ctl_wd_rdy),
+    .ctl_wd_data     (ctl_wd_data),
+    .sb_stat_vld     (sb_stat_vld),
+    .sb_stat_rdy     (sb_stat_rdy),
+    .sb_stat_data    (sb_stat_data),
+    .wr_stat_vld     (wr_stat_vld),
+    .wr_stat_rdy     (wr_stat_rdy),
+    .wr_stat_data    (wr_stat_data),
+    .ctl_sv_gate     (ctl_sv_gate),
+    .ctl_sv_cmd_vld  (ctl_sv_cmd_vld),
+    .ctl_sv_cmd_rdy  (ctl_sv_cmd_rdy),
+    .ctl_sv_cmd_wedge(ctl_sv_cmd_wedge),
+    .irq             (irq)
+);

@@ -16,7 +16,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 # -----------------------------------------------------------------------------
 # Top-level targets
 # -----------------------------------------------------------------------------
-.PHONY: all ci lint test elab mutants clean test-summary list-tests
+.PHONY: all ci lint test test-long elab mutants clean list-tests
 all: lint test elab
 
 ci: lint test elab mutants
@@ -25,8 +25,15 @@ lint: $(addprefix lint-,$(BUILDS))
 
 elab: $(addprefix elab-,$(BUILDS))
 
-test: $(addprefix test-,$(TESTS))
-	@python3 dv/scripts/summary.py $(BUILD) $(TESTS) --xfail "$(XFAIL)"
+# Tests named *_long are regressions outside CI
+CI_TESTS   = $(filter-out %_long,$(TESTS))
+LONG_TESTS = $(filter %_long,$(TESTS))
+
+test: $(addprefix test-,$(CI_TESTS))
+	@python3 dv/scripts/summary.py $(BUILD) $(CI_TESTS) --xfail "$(XFAIL)"
+
+test-long: $(addprefix test-,$(LONG_TESTS))
+	@python3 dv/scripts/summary.py $(BUILD) $(LONG_TESTS) --xfail "$(XFAIL)"
 
 mutants: test
 	@python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)

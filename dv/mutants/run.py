@@ -71,20 +71,26 @@ def main():
             errors.append(f"{row['id']}: {problem}")
             continue
         build = copy / "build"
-        if make(copy, build, f"elabtest-{row['test']}").returncode != 0:
+        tests = row["test"].split("+")
+        if any(make(copy, build, f"elabtest-{test}").returncode != 0 for test in tests):
             errors.append(f"{row['id']}: does not build")
             continue
-        make(copy, build, f"test-{row['test']}")
-        result_file = build / "test" / row["test"] / "result"
-        result = result_file.read_text().strip() if result_file.exists() else "MISSING"
-        if result == "FAIL":
+        outcome = {}
+        for test in tests:
+            make(copy, build, f"test-{test}")
+            result_file = build / "test" / test / "result"
+            outcome[test] = result_file.read_text().strip() if result_file.exists() else "MISSING"
+            if outcome[test] == "FAIL":
+                break
+        catchers = [test for test, result in outcome.items() if result == "FAIL"]
+        if catchers:
             killed.append(row["id"])
-            print(f"{row['id']} killed by {row['test']}")
+            print(f"{row['id']} killed by {catchers[0]}")
         elif row["id"] in waived:
             print(f"{row['id']} survived, waived: {waived[row['id']]}")
         else:
-            survived.append(f"{row['id']} ({result})")
-            print(f"{row['id']} SURVIVED {row['test']} ({result})")
+            survived.append(f"{row['id']} ({', '.join(f'{k} {v}' for k, v in outcome.items())})")
+            print(f"{row['id']} SURVIVED {row['test']}")
         shutil.rmtree(copy, ignore_errors=True)
 
     for line in errors:

@@ -42,7 +42,8 @@ def candidates(unit):
         rel = path.relative_to(ROOT)
         for number, text in enumerate(path.read_text().splitlines(), 1):
             body = text.split("//")[0]
-            if not body.strip() or body.lstrip().startswith(("localparam", "parameter", "`")):
+            if not body.strip() or body.lstrip().startswith(("localparam", "parameter", "`", "for ")) \
+                    or "for (" in body:
                 continue
             ops = [op for op in OPERATORS if re.search(op[1], body)]
             if not ops:

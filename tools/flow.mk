@@ -24,6 +24,7 @@ test-%:
 	  rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log; then echo PASS > result; \
 	  elif [ $$rc -eq 124 ]; then echo TIMEOUT > result; \
+	  elif grep -qE '^poppy: error: the C sources|^[^ ]+:[0-9]+: error: ' sim.log; then echo BUILDERR > result; \
 	  else echo FAIL > result; fi; \
 	  echo "$*: $$(cat result)"
 

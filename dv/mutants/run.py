@@ -60,12 +60,13 @@ def main():
         copy = (ROOT / args.build / "mutants" / row["id"]).resolve()
         shutil.rmtree(copy, ignore_errors=True)
         copy.mkdir(parents=True)
-        for part in ("rtl", "dv", "tools", "Makefile"):
-            source = ROOT / part
-            if source.is_dir():
-                shutil.copytree(source, copy / part)
+        for part in ROOT.iterdir():
+            if part.name in ("build", ".git"):
+                continue
+            if part.is_dir():
+                shutil.copytree(part, copy / part.name)
             else:
-                shutil.copy(source, copy / part)
+                shutil.copy(part, copy / part.name)
         problem = apply(copy, row)
         if problem:
             errors.append(f"{row['id']}: {problem}")
@@ -83,7 +84,9 @@ def main():
             if outcome[test] == "FAIL":
                 break
         catchers = [test for test, result in outcome.items() if result == "FAIL"]
-        if catchers:
+        if "BUILDERR" in outcome.values():
+            errors.append(f"{row['id']}: does not build")
+        elif catchers:
             killed.append(row["id"])
             print(f"{row['id']} killed by {catchers[0]}")
         elif row["id"] in waived:

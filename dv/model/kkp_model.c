@@ -1,0 +1,1927 @@
+/* ============================================================================
+ * kkp_model.c : script interpreter, time line and testbench interface
+ * ============================================================================ */
+#include <ctype.h>
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "kkp_mdl.h"
+#include "kkp_mdl_read.h"
+#include "kkp_model.h"
+
+/* ---------------------------------------------------------------------------
+ * Register map
+ * ------------------------------------------------------------------------- */
+#define REG_SNR_THR   0x028
+#define REG_TA_THR    0x040
+#define REG_TA_GUARD  0x044
+#define REG_SM_CFG    0x048
+#define REG_SM_WIN    0x04C
+#define REG_LOOP_GAIN 0x050
+#define REG_LMS_GAIN  0x054
+#define REG_SKEW      0x058
+#define REG_DEC_CFG   0x05C
+#define REG_FE_CFG    0x060
+#define REG_NP_IDX    0x068
+#define REG_NP_DATA   0x06C
+#define REG_ZONE_CMD  0x080
+#define REG_ZONE_W0   0x0A0
+#define REG_STAT_SNAP 0x0C0
+#define REG_STAT_OK   0x0C4
+#define REG_STAT_FAIL 0x0C8
+#define REG_STAT_SNR  0x0CC
+#define REG_STAT_HIST 0x0D0
+
+#define ZONES         64
+#define MAX_LANES     8
+#define MAX_READERS   2
+#define STREAMS       7
+#define REC_WORDS     20
+
+#define ACT_STAT_OK   100 /* turned into an APB read when taken */
+#define ACT_STAT_FAIL 101
+#define ACT_STAT_HIST 102
+#define ACT_STAT_SNR  103
+
+#define CMD_READ      1
+#define CMD_WRITE     2
+#define CMD_SERVO     3
+
+/* ---------------------------------------------------------------------------
+ * Growable queues
+ * ------------------------------------------------------------------------- */
+typedef struct {
+    void  *data;
+    size_t size;
+    size_t head;
+    size_t tail;
+    size_t cap;
+    size_t popped;
+} queue_t;
+
+static void queue_init(queue_t *q, size_t size)
+{
+    memset(q, 0, sizeof *q);
+    q->size = size;
+}
+
+static void queue_push(queue_t *q, const void *item)
+{
+    if (q->tail == q->cap) {
+        if (q->head > 0) {
+            memmove(q->data, (char *)q->data + q->head * q->size, (q->tail - q->head) * q->size);
+            q->tail -= q->head;
+            q->head = 0;
+        }
+        if (q->tail == q->cap) {
+            q->cap = q->cap ? 2 * q->cap : 256;
+            q->data = realloc(q->data, q->cap * q->size);
+            if (!q->data) {
+                fprintf(stderr, "kkp_model: out of memory\n");
+                exit(2);
+            }
+        }
+    }
+    memcpy((char *)q->data + q->tail * q->size, item, q->size);
+    q->tail++;
+}
+
+static int queue_pop(queue_t *q, void *item)
+{
+    if (q->head == q->tail)
+        return 0;
+    memcpy(item, (char *)q->data + q->head * q->size, q->size);
+    q->head++;
+    q->popped++;
+    return 1;
+}
+
+/* Sequence number the next pushed item will get. */
+static size_t queue_seq(const queue_t *q)
+{
+    return q->popped + (q->tail - q->head);
+}
+
+/* Item with sequence number seq, or NULL once it was popped. */
+static void *queue_at(queue_t *q, size_t seq)
+{
+    if (seq < q->popped || seq >= queue_seq(q))
+        return NULL;
+    return (char *)q->data + (q->head + seq - q->popped) * q->size;
+}
+
+static const void *queue_head(const queue_t *q)
+{
+    return q->head == q->tail ? NULL : (const char *)q->data + q->head * q->size;
+}
+
+static void queue_free(queue_t *q)
+{
+    free(q->data);
+    memset(q, 0, sizeof *q);
+}
+
+/* ---------------------------------------------------------------------------
+ * Records
+ * ------------------------------------------------------------------------- */
+typedef struct {
+    int       kind;
+    long long a;
+    long long b;
+} action_t;
+
+typedef struct {
+    unsigned int word[REC_WORDS];
+} record_t;
+
+typedef struct {
+    long long word;
+    long long mask;
+    int       ready;
+    long long last_frag;   /* read sector's last fragment, -1 otherwise */
+} expect_t;
+
+typedef struct {
+    long long beat;
+    int       last;
+    int       known;
+    int       ready;
+} beat_t;
+
+/* A read sector waiting for its fragments to pass the read chain */
+typedef struct {
+    uint32_t lba;
+    int      frags;
+    int      complete;
+    int      flags;
+    int      iters;
+    size_t   stat_seq;
+    size_t   beat_seq;
+    int8_t  *llr;
+} cap_sector_t;
+
+typedef struct {
+    int      sector;     /* index into the capture sectors, -1 discarded */
+    int      bits;       /* n, data bits of the fragment               */
+    int      first;      /* p, codeword position of data bit 0         */
+    int      outcome;    /* 0 pending, 1 aligned, 2 failed             */
+    int      align;
+    int      recovered;
+    int      placed_last;
+    int      sd_done;
+    int      done;
+    int      mse;
+    int      mse_known;
+} cap_frag_t;
+
+typedef struct {
+    int data;
+    int pcomp;
+} nrz_t;
+
+typedef struct {
+    uint32_t word[8];
+    double   ratio;
+    int      loaded;
+} zone_t;
+
+typedef struct {
+    int            sector;
+    int            frag;
+    int            is_drop;
+    kkp_asperity_t asp;
+    double         drop_at;
+} impair_t;
+
+typedef struct {
+    int            kind;
+    int            index;
+    int            zone;
+    int            count;
+    int            split;
+    int            split_sector;
+    int            split_bytes;
+    uint64_t       lba;
+    int            wedge;
+    int            illegal;
+    double         ratio;
+    kkp_chan_cfg_t chan;
+    uint64_t       data_seed;
+    int            impairs;
+    impair_t      *impair;
+    rd_cfg_t       regs;
+} command_t;
+
+/* One fragment on the time line, positions in bits from the session origin */
+typedef struct {
+    double  start;
+    int     bits;
+    double  gate_on;
+    double  gate_off;
+    int     write_words;
+} frag_t;
+
+typedef struct {
+    int            active;
+    command_t      copy;
+    const command_t *cmd;
+    double         pos;
+    double         advance;
+    double         end;
+    int            frags;
+    frag_t        *frag;
+    int            trans_count;
+    kkp_trans_t   *trans;
+    int            first[MAX_READERS];
+    double         level[MAX_READERS];
+    int            asps;
+    kkp_asperity_t *asp;
+    int            words_taken;
+    int            servo_left;
+    int            servo_lead;
+} session_t;
+
+struct kkp_model {
+    int            readers;
+    int            lanes;
+    int            slots;
+    char           error[256];
+    kkp_code_t     code;
+    int            code_ok;
+    char           code_error[256];
+
+    kkp_chan_cfg_t chan;
+    uint64_t       data_seed;
+    int            precomp_table[4];
+    zone_t         zone[ZONES];
+    double         last_ratio;
+
+    int            pending;
+    impair_t      *pend;
+
+    int            commands;
+    command_t     *command;
+    int            played;
+
+    queue_t        actions;
+    queue_t        wdata;
+    queue_t        stat;
+    queue_t        rdata;
+    queue_t        nrz;
+    queue_t        servo;
+
+    session_t      session;
+    rd_chain_t    *rd;
+    rd_cfg_t       regs;
+    uint32_t       np_idx;
+    uint32_t       zone_port[8];
+    long long      stat_ok;
+    long long      stat_fail;
+    long long      stat_hist[16];
+    int            snr_latest;
+    int            snr_lowest;
+    int            snr_unknown;
+    size_t         mse_frag;
+    rd_cfg_t       active_regs;
+    int            gate_before;
+    int            frag_before;
+    int            watch;
+    queue_t        stream[STREAMS];
+    queue_t        cap_sector;
+    queue_t        cap_frag;
+    size_t         sm_frag;
+    size_t         sd_frag;
+    long long      sd_baud;
+    int            sd_active;
+    uint32_t       dec_cfg;
+    uint32_t       snr_thr;
+    kkp_rng_t      rng;
+    long long      cycle;
+    double         true_pos[MAX_READERS][MAX_LANES];
+};
+
+typedef struct kkp_model model_t;
+
+static int fail(model_t *m, const char *fmt, ...)
+{
+    va_list args;
+
+    va_start(args, fmt);
+    vsnprintf(m->error, sizeof m->error, fmt, args);
+    va_end(args);
+    return -1;
+}
+
+/* ---------------------------------------------------------------------------
+ * Model life
+ * ------------------------------------------------------------------------- */
+void *kkp_model_new(int readers, int lanes, int slots)
+{
+    model_t *m;
+    int k;
+
+    if (!((readers == 1 && lanes == 4 && slots == 2) ||
+          (readers == 2 && lanes == 8 && slots == 4)))
+        return NULL;
+    m = (model_t *)calloc(1, sizeof *m);
+    if (!m)
+        return NULL;
+    m->readers = readers;
+    m->lanes = lanes;
+    m->slots = slots;
+    m->code_ok = kkp_code_load(&m->code, m->code_error, sizeof m->code_error) == 0;
+    kkp_chan_defaults(&m->chan);
+    kkp_rng_seed(&m->rng, m->chan.seed);
+    m->data_seed = 0x4B4F4B4F50550001ull;
+    m->precomp_table[0] = 0;
+    m->precomp_table[1] = 0;
+    m->precomp_table[2] = 1;
+    m->precomp_table[3] = 2;
+    m->last_ratio = 0.9375;
+    queue_init(&m->actions, sizeof(action_t));
+    queue_init(&m->wdata, sizeof(beat_t));
+    queue_init(&m->stat, sizeof(expect_t));
+    queue_init(&m->rdata, sizeof(beat_t));
+    queue_init(&m->nrz, sizeof(nrz_t));
+    queue_init(&m->servo, sizeof(expect_t));
+    for (k = 0; k < STREAMS; k++)
+        queue_init(&m->stream[k], sizeof(record_t));
+    m->rd = rd_new(readers, lanes);
+    queue_init(&m->cap_sector, sizeof(cap_sector_t));
+    queue_init(&m->cap_frag, sizeof(cap_frag_t));
+    m->watch = (1 << (KKP_STREAM_SD + 1)) - 1;
+    m->regs.np[8] = 3u << 4;
+    m->snr_lowest = 0x7FFF;
+
+    /* zone port after reset: step 8,388,608, budget 1 */
+    m->zone_port[0] = 8388608u | (1u << 24);
+    memcpy(m->active_regs.zone, m->zone_port, sizeof m->zone_port);
+    return m;
+}
+
+static void session_clear(session_t *s)
+{
+    free(s->frag);
+    free(s->trans);
+    free(s->asp);
+    memset(s, 0, sizeof *s);
+}
+
+void kkp_model_free(void *model)
+{
+    model_t *m = (model_t *)model;
+    int k;
+
+    if (!m)
+        return;
+    session_clear(&m->session);
+    for (k = 0; k < m->commands; k++)
+        free(m->command[k].impair);
+    free(m->command);
+    free(m->pend);
+    queue_free(&m->actions);
+    queue_free(&m->wdata);
+    queue_free(&m->stat);
+    queue_free(&m->rdata);
+    queue_free(&m->nrz);
+    queue_free(&m->servo);
+    for (k = 0; k < STREAMS; k++)
+        queue_free(&m->stream[k]);
+    for (k = 0; (size_t)k < m->cap_sector.tail; k++)
+        free(((cap_sector_t *)m->cap_sector.data)[k].llr);
+    queue_free(&m->cap_sector);
+    queue_free(&m->cap_frag);
+    rd_free(m->rd);
+    free(m);
+}
+
+const char *kkp_model_error(void *model)
+{
+    return ((model_t *)model)->error;
+}
+
+/* ---------------------------------------------------------------------------
+ * Tokens
+ * ------------------------------------------------------------------------- */
+#define MAX_TOKENS 24
+
+typedef struct {
+    int   count;
+    char *key[MAX_TOKENS];
+    char *value[MAX_TOKENS];
+    int   used[MAX_TOKENS];
+} tokens_t;
+
+static int tokenize(char *text, tokens_t *t)
+{
+    char *cursor = text;
+
+    t->count = 0;
+    for (;;) {
+        char *equal;
+
+        while (*cursor && isspace((unsigned char)*cursor))
+            cursor++;
+        if (!*cursor || *cursor == '#')
+            break;
+        if (t->count == MAX_TOKENS)
+            return -1;
+        t->key[t->count] = cursor;
+        while (*cursor && !isspace((unsigned char)*cursor))
+            cursor++;
+        if (*cursor)
+            *cursor++ = '\0';
+        equal = strchr(t->key[t->count], '=');
+        if (equal) {
+            *equal = '\0';
+            t->value[t->count] = equal + 1;
+        } else {
+            t->value[t->count] = NULL;
+        }
+        t->used[t->count] = 0;
+        t->count++;
+    }
+    return 0;
+}
+
+static const char *find(tokens_t *t, const char *key)
+{
+    int k;
+
+    for (k = 1; k < t->count; k++) {
+        if (t->value[k] && strcmp(t->key[k], key) == 0) {
+            t->used[k] = 1;
+            return t->value[k];
+        }
+    }
+    return NULL;
+}
+
+static int leftover(model_t *m, tokens_t *t, int from)
+{
+    int k;
+
+    for (k = from; k < t->count; k++)
+        if (!t->used[k])
+            return fail(m, "unknown field '%s'", t->key[k]);
+    return 0;
+}
+
+static int parse_int(model_t *m, const char *text, long long low, long long high,
+                     long long *out)
+{
+    char *end;
+    long long value;
+
+    if (!text || !*text)
+        return fail(m, "missing number");
+    value = strtoll(text, &end, 0);
+    if (*end)
+        return fail(m, "'%s' is not an integer", text);
+    if (value < low || value > high)
+        return fail(m, "%s is outside %lld to %lld", text, low, high);
+    *out = value;
+    return 0;
+}
+
+/* Real number; a trailing '%' divides by 100. */
+static int parse_real(model_t *m, const char *text, double *out)
+{
+    char *end;
+    double value;
+
+    if (!text || !*text)
+        return fail(m, "missing number");
+    value = strtod(text, &end);
+    if (*end == '%') {
+        value /= 100.0;
+        end++;
+    }
+    if (*end || value != value)
+        return fail(m, "'%s' is not a number", text);
+    *out = value;
+    return 0;
+}
+
+static int parse_list(model_t *m, const char *text, double *out, int count)
+{
+    char buffer[256];
+    char *item;
+    int k = 0;
+
+    if (!text || strlen(text) >= sizeof buffer)
+        return fail(m, "bad list");
+    strcpy(buffer, text);
+    item = buffer;
+    for (;;) {
+        char *comma = strchr(item, ',');
+
+        if (comma)
+            *comma = '\0';
+        if (k == count)
+            return fail(m, "list '%s' has more than %d values", text, count);
+        if (parse_real(m, item, &out[k]) != 0)
+            return -1;
+        k++;
+        if (!comma)
+            break;
+        item = comma + 1;
+    }
+    if (k != count)
+        return fail(m, "list '%s' needs %d values", text, count);
+    return 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Zone entries
+ * ------------------------------------------------------------------------- */
+static int fixed(double value, double scale)
+{
+    double scaled = value * scale;
+    int rounded = (int)(scaled >= 0.0 ? floor(scaled + 0.5) : -floor(-scaled + 0.5));
+
+    if (rounded > 127)
+        rounded = 127;
+    if (rounded < -128)
+        rounded = -128;
+    return rounded;
+}
+
+static int target_preset(const char *name, double *taps)
+{
+    static const struct {
+        const char *name;
+        double      taps[3];
+    } presets[] = {
+        {"pr2",  {1.0, 2.0,  1.0  }},
+        {"gpr1", {1.0, 0.5,  0.0  }},
+        {"gpr2", {1.0, 1.0,  0.25 }},
+        {"gpr3", {1.0, 1.25, 0.375}},
+    };
+    size_t k;
+
+    for (k = 0; k < sizeof presets / sizeof presets[0]; k++) {
+        if (strcmp(presets[k].name, name) == 0) {
+            memcpy(taps, presets[k].taps, sizeof presets[k].taps);
+            return 0;
+        }
+    }
+    return -1;
+}
+
+static void put_field(uint32_t *word, int lsb, int width, uint32_t value)
+{
+    int k;
+
+    for (k = 0; k < width; k++) {
+        int bit = lsb + k;
+        uint32_t one = 1u << (bit % 32);
+
+        if ((value >> k) & 1u)
+            word[bit / 32] |= one;
+        else
+            word[bit / 32] &= ~one;
+    }
+}
+
+static int zone_valid(const zone_t *z)
+{
+    uint32_t step = z->word[0] & 0xFFFFFFu;
+    uint32_t budget = (z->word[0] >> 24) & 0xFu;
+
+    return z->loaded && ((z->word[0] >> 31) & 1u) && step >= KKP_STEP_MIN &&
+           step <= KKP_STEP_MAX && budget != 0;
+}
+
+static int do_zone(model_t *m, tokens_t *t)
+{
+    zone_t z;
+    long long index;
+    long long number;
+    double ratio = 0.9375;
+    double taps[3];
+    double seed[2][12];
+    const char *text;
+    long long step;
+    int budget = 3;
+    int freeze = 0;
+    int valid = 1;
+    int reader;
+    int k;
+    action_t act;
+
+    if (t->count < 2 || t->value[1])
+        return fail(m, "zone needs an entry number");
+    if (parse_int(m, t->key[1], 0, ZONES - 1, &index) != 0)
+        return -1;
+    t->used[1] = 1;
+
+    if ((text = find(t, "ratio")) && parse_real(m, text, &ratio) != 0)
+        return -1;
+    if (ratio <= 0.0)
+        return fail(m, "ratio must be positive");
+    step = (long long)floor(4194304.0 / ratio + 0.5);
+    if ((text = find(t, "step"))) {
+        if (parse_int(m, text, 0, 0xFFFFFF, &step) != 0)
+            return -1;
+        ratio = 4194304.0 / (double)(step ? step : 1);
+    }
+    if (step > 0xFFFFFF)
+        return fail(m, "ratio %g gives a step beyond 24 bits", ratio);
+
+    target_preset("gpr3", taps);
+    if ((text = find(t, "target"))) {
+        if (target_preset(text, taps) != 0 && parse_list(m, text, taps, 3) != 0)
+            return fail(m, "unknown target '%s'", text);
+    }
+    if ((text = find(t, "budget"))) {
+        if (parse_int(m, text, 0, 15, &number) != 0)
+            return -1;
+        budget = (int)number;
+    }
+    if ((text = find(t, "freeze"))) {
+        if (parse_int(m, text, 0, 1, &number) != 0)
+            return -1;
+        freeze = (int)number;
+    }
+    if ((text = find(t, "valid"))) {
+        if (parse_int(m, text, 0, 1, &number) != 0)
+            return -1;
+        valid = (int)number;
+    }
+
+    /* default seed: unit cursor (tap 3) on reader 0 */
+    memset(seed, 0, sizeof seed);
+    seed[0][3] = 1.0;
+    if ((text = find(t, "seed0")) && parse_list(m, text, seed[0], 12) != 0)
+        return -1;
+    if ((text = find(t, "seed1")) && parse_list(m, text, seed[1], 12) != 0)
+        return -1;
+    if (leftover(m, t, 2) != 0)
+        return -1;
+
+    memset(&z, 0, sizeof z);
+    put_field(z.word, 0, 24, (uint32_t)step);
+    put_field(z.word, 24, 4, (uint32_t)budget);
+    put_field(z.word, 28, 1, (uint32_t)freeze);
+    put_field(z.word, 31, 1, (uint32_t)valid);
+    for (k = 0; k < 3; k++)
+        put_field(z.word, 32 + 8 * k, 8, (uint32_t)fixed(taps[k], 32.0) & 0xFFu);
+    for (reader = 0; reader < 2; reader++)
+        for (k = 0; k < 12; k++)
+            put_field(z.word, 64 + 96 * reader + 8 * k, 8,
+                      (uint32_t)fixed(seed[reader][k], 64.0) & 0xFFu);
+    z.ratio = ratio;
+    z.loaded = 1;
+    m->zone[index] = z;
+
+    for (k = 0; k < 8; k++) {
+        act.kind = KKP_ACT_APB_WRITE;
+        act.a = REG_ZONE_W0 + 4 * k;
+        act.b = z.word[k];
+        queue_push(&m->actions, &act);
+    }
+    act.kind = KKP_ACT_APB_WRITE;
+    act.a = REG_ZONE_CMD;
+    act.b = index;
+    queue_push(&m->actions, &act);
+    return 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Channel settings
+ * ------------------------------------------------------------------------- */
+static int do_channel(model_t *m, tokens_t *t)
+{
+    static const struct {
+        const char *key;
+        size_t      offset;
+    } reals[] = {
+        {"density", offsetof(kkp_chan_cfg_t, density)},
+        {"snr",     offsetof(kkp_chan_cfg_t, snr_db)},
+        {"snr2",    offsetof(kkp_chan_cfg_t, snr2_db)},
+        {"jitter",  offsetof(kkp_chan_cfg_t, jitter)},
+        {"offset",  offsetof(kkp_chan_cfg_t, offset)},
+        {"skew",    offsetof(kkp_chan_cfg_t, skew)},
+        {"amp",     offsetof(kkp_chan_cfg_t, amp)},
+        {"dc",      offsetof(kkp_chan_cfg_t, dc)},
+        {"asym",    offsetof(kkp_chan_cfg_t, asym)},
+        {"precomp", offsetof(kkp_chan_cfg_t, pcshift)},
+        {"lead",    offsetof(kkp_chan_cfg_t, lead)},
+        {"lag",     offsetof(kkp_chan_cfg_t, lag)},
+        {"gap",     offsetof(kkp_chan_cfg_t, gap)},
+        {"wedge",   offsetof(kkp_chan_cfg_t, wedge)},
+        {"idle",    offsetof(kkp_chan_cfg_t, idle)},
+    };
+    kkp_chan_cfg_t cfg = m->chan;
+    const char *text;
+    long long number;
+    size_t k;
+
+    for (k = 0; k < sizeof reals / sizeof reals[0]; k++) {
+        if ((text = find(t, reals[k].key)) &&
+            parse_real(m, text, (double *)((char *)&cfg + reals[k].offset)) != 0)
+            return -1;
+    }
+    if ((text = find(t, "seed"))) {
+        if (parse_int(m, text, 0, 0x7FFFFFFFFFFFFFFFll, &number) != 0)
+            return -1;
+        cfg.seed = (uint64_t)number;
+        kkp_rng_seed(&m->rng, cfg.seed);
+    }
+    if ((text = find(t, "data"))) {
+        if (parse_int(m, text, 0, 0x7FFFFFFFFFFFFFFFll, &number) != 0)
+            return -1;
+        m->data_seed = (uint64_t)number;
+    }
+    if ((text = find(t, "servo"))) {
+        if (parse_int(m, text, 8, 100000, &number) != 0)
+            return -1;
+        cfg.servo_cycles = (int)number;
+    }
+    if ((text = find(t, "media"))) {
+        if (strcmp(text, "perp") == 0)
+            cfg.perp = 1;
+        else if (strcmp(text, "long") == 0)
+            cfg.perp = 0;
+        else
+            return fail(m, "media is perp or long");
+    }
+    if ((text = find(t, "noise"))) {
+        if (strcmp(text, "on") == 0)
+            cfg.noise = 1;
+        else if (strcmp(text, "off") == 0)
+            cfg.noise = 0;
+        else
+            return fail(m, "noise is on or off");
+    }
+    if (leftover(m, t, 1) != 0)
+        return -1;
+    if (cfg.density <= 0.1 || cfg.density > 8.0)
+        return fail(m, "density must be 0.1 to 8");
+    if (cfg.lead < 0.0 || cfg.lead > 64.0)
+        return fail(m, "gate lead must be 0 to 64 bits");
+    /* at most 8 bits pass per cycle, and the gate must stay low four cycles */
+    if (cfg.lag < 0.0 || cfg.gap < cfg.lead + cfg.lag + 40.0)
+        return fail(m, "gap must leave the gate low for 40 bits between fragments");
+    if (cfg.wedge < cfg.gap)
+        return fail(m, "wedge must be at least the gap");
+    m->chan = cfg;
+    return 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Impairments for the next read
+ * ------------------------------------------------------------------------- */
+static int do_impair(model_t *m, tokens_t *t, int is_drop)
+{
+    impair_t imp;
+    const char *text;
+    long long number;
+    int from = is_drop ? 2 : 1;
+
+    memset(&imp, 0, sizeof imp);
+    imp.is_drop = is_drop;
+    imp.asp.amplitude = 6.0;
+    if (parse_int(m, find(t, "sector"), 0, 511, &number) != 0)
+        return -1;
+    imp.sector = (int)number;
+    if ((text = find(t, "frag"))) {
+        if (parse_int(m, text, 0, 1, &number) != 0)
+            return -1;
+        imp.frag = (int)number;
+    }
+    if (is_drop) {
+        if (parse_real(m, find(t, "at"), &imp.drop_at) != 0)
+            return -1;
+    } else {
+        if (parse_real(m, find(t, "start"), &imp.asp.start) != 0 ||
+            parse_real(m, find(t, "len"), &imp.asp.length) != 0)
+            return -1;
+        if ((text = find(t, "amp")) && parse_real(m, text, &imp.asp.amplitude) != 0)
+            return -1;
+    }
+    if (leftover(m, t, from) != 0)
+        return -1;
+    m->pend = (impair_t *)realloc(m->pend, (size_t)(m->pending + 1) * sizeof *m->pend);
+    m->pend[m->pending++] = imp;
+    return 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Expected results of a command
+ * ------------------------------------------------------------------------- */
+static void push_status(model_t *m, int kind, int ok, int flags, int iterations, int unsat,
+                        uint32_t lba, long long mask)
+{
+    expect_t e;
+
+    e.word = ((long long)kind << 60) | ((long long)ok << 59) | ((long long)flags << 48) |
+             ((long long)iterations << 44) | ((long long)unsat << 32) | (long long)lba;
+    e.mask = mask;
+    e.ready = 1;
+    e.last_frag = -1;
+    queue_push(&m->stat, &e);
+}
+
+#define MASK_ALL    (-1ll)
+#define MASK_ID     ((0xFll << 60) | 0xFFFFFFFFll)
+#define MASK_FLAG(f) (1ll << (48 + (f)))
+
+static const impair_t *impair_of(const command_t *c, int sector, int frag, int is_drop)
+{
+    int k;
+
+    for (k = 0; k < c->impairs; k++)
+        if (c->impair[k].sector == sector && c->impair[k].frag == frag &&
+            c->impair[k].is_drop == is_drop)
+            return &c->impair[k];
+    return NULL;
+}
+
+static void push_frag(model_t *m, int sector, int bits, int first)
+{
+    cap_frag_t f;
+
+    memset(&f, 0, sizeof f);
+    f.sector = sector;
+    f.bits = bits;
+    f.first = first;
+    queue_push(&m->cap_frag, &f);
+}
+
+static void expect_read(model_t *m, const command_t *c)
+{
+    size_t base = queue_seq(&m->cap_frag);
+    int sector;
+    int k;
+
+    /* fragments in the order the read chain will see them */
+    for (sector = 0; sector < c->count; sector++) {
+        int id = c->illegal ? -1 : (int)queue_seq(&m->cap_sector) + sector;
+
+        if (c->split && sector == c->split_sector) {
+            push_frag(m, id, 8 * c->split_bytes, 0);
+            push_frag(m, id, KKP_CW_BITS - 8 * c->split_bytes, 8 * c->split_bytes);
+        } else {
+            push_frag(m, id, KKP_CW_BITS, 0);
+        }
+    }
+    if (c->split && c->split_sector >= c->count)
+        push_frag(m, -1, KKP_CW_BITS, 0);
+
+    for (sector = 0; sector < c->count; sector++) {
+        uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
+        long long last_frag = (long long)base + sector +
+                              (c->split && (sector >= c->split_sector || sector == c->count - 1));
+        beat_t b;
+
+        if (c->illegal) {
+            push_status(m, KKP_ST_READ, 0, 1 << KKP_F_ILLEGAL, 0, 0, lba, MASK_ALL);
+            ((expect_t *)queue_at(&m->stat, queue_seq(&m->stat) - 1))->last_frag = last_frag;
+            for (k = 0; k < KKP_BEATS; k++) {
+                b.beat = 0;
+                b.last = k == KKP_BEATS - 1;
+                b.known = 1;
+                b.ready = 1;
+                queue_push(&m->rdata, &b);
+            }
+        } else {
+            expect_t e;
+
+            cap_sector_t cs;
+
+            /* filled in when the sector has passed the read chain */
+            memset(&cs, 0, sizeof cs);
+            cs.lba = lba;
+            cs.frags = (c->split && sector == c->split_sector) ? 2 : 1;
+            cs.iters = (int)(m->dec_cfg & 15u);
+            cs.stat_seq = queue_seq(&m->stat);
+            cs.beat_seq = queue_seq(&m->rdata);
+            cs.llr = (int8_t *)calloc(KKP_CW_BITS, 1);
+            queue_push(&m->cap_sector, &cs);
+            memset(&e, 0, sizeof e);
+            memset(&b, 0, sizeof b);
+            e.last_frag = last_frag;
+            queue_push(&m->stat, &e);
+            for (k = 0; k < KKP_BEATS; k++)
+                queue_push(&m->rdata, &b);
+        }
+    }
+}
+
+static void expect_write(model_t *m, const command_t *c)
+{
+    static uint64_t beats[KKP_BEATS];
+    static uint8_t info[KKP_INFO_BITS];
+    static uint8_t cw[KKP_CW_BITS];
+    static uint8_t frame[KKP_FRAG_MAX];
+    static uint8_t code[KKP_FRAG_MAX];
+    int sector;
+    int k;
+
+    for (sector = 0; sector < c->count; sector++) {
+        uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
+        int split = (c->split && sector == c->split_sector) ? c->split_bytes : 0;
+        int frag;
+        beat_t b;
+
+        kkp_user_data(c->data_seed, lba, beats);
+        for (k = 0; k < KKP_BEATS; k++) {
+            b.beat = (long long)beats[k];
+            b.last = k == KKP_BEATS - 1;
+            b.known = 1;
+            b.ready = 1;
+            queue_push(&m->wdata, &b);
+        }
+        if (c->illegal) {
+            push_status(m, KKP_ST_WRITE, 0, 1 << KKP_F_ILLEGAL, 0, 0, lba, MASK_ALL);
+            continue;
+        }
+
+        kkp_info_bits(beats, lba, info);
+        kkp_code_encode(&m->code, info, cw);
+        for (frag = 0; frag < kkp_frag_count(split); frag++) {
+            int bits = kkp_frame(cw, split, frag, frame);
+
+            kkp_precomp(frame, bits, m->precomp_table, code);
+            for (k = 0; k < bits; k += 8) {
+                nrz_t n;
+                int j;
+
+                n.data = 0;
+                n.pcomp = 0;
+                for (j = 0; j < 8; j++) {
+                    n.data |= frame[k + j] << j;
+                    n.pcomp |= code[k + j] << (2 * j);
+                }
+                queue_push(&m->nrz, &n);
+            }
+        }
+        push_status(m, KKP_ST_WRITE, 1, 0, 0, 0, lba, MASK_ALL);
+    }
+}
+
+/* ---------------------------------------------------------------------------
+ * Read, write and servo lines
+ * ------------------------------------------------------------------------- */
+static int do_command(model_t *m, tokens_t *t, int kind)
+{
+    command_t c;
+    action_t act;
+    const char *text;
+    long long number;
+    uint64_t word;
+
+    memset(&c, 0, sizeof c);
+    c.kind = kind;
+    c.index = m->commands;
+    c.chan = m->chan;
+    c.data_seed = m->data_seed;
+
+    if (kind == CMD_SERVO) {
+        if (parse_int(m, find(t, "wedge"), 0, 0xFFFF, &number) != 0)
+            return -1;
+        c.wedge = (int)number;
+        if (leftover(m, t, 1) != 0)
+            return -1;
+        word = ((uint64_t)3 << 60) | ((uint64_t)c.wedge << 44);
+    } else {
+        if (parse_int(m, find(t, "zone"), 0, ZONES - 1, &number) != 0)
+            return -1;
+        c.zone = (int)number;
+        if (parse_int(m, find(t, "count"), 0, 511, &number) != 0)
+            return -1;
+        c.count = (int)number;
+        c.lba = (uint64_t)c.zone << 16;
+        if ((text = find(t, "lba"))) {
+            if (parse_int(m, text, 0, 0xFFFFFFFFFFFFll, &number) != 0)
+                return -1;
+            c.lba = (uint64_t)number;
+        }
+        if ((text = find(t, "split"))) {
+            char buffer[64];
+            char *at;
+
+            if (strlen(text) >= sizeof buffer || !(at = strchr(strcpy(buffer, text), '@')))
+                return fail(m, "split is SECTOR@BYTES");
+            *at = '\0';
+            if (parse_int(m, buffer, 0, 255, &number) != 0)
+                return -1;
+            c.split_sector = (int)number;
+            if (parse_int(m, at + 1, 0, 8191, &number) != 0)
+                return -1;
+            c.split_bytes = (int)number;
+            c.split = 1;
+        }
+        if (leftover(m, t, 1) != 0)
+            return -1;
+        if (!m->code_ok)
+            return fail(m, "%s", m->code_error);
+
+        c.illegal = !zone_valid(&m->zone[c.zone]) || c.count == 0 || c.count > 256 ||
+                    (c.split && (c.split_sector >= c.count || c.split_bytes < KKP_SPLIT_MIN ||
+                                 c.split_bytes > KKP_SPLIT_MAX));
+        c.ratio = m->zone[c.zone].loaded ? m->zone[c.zone].ratio : m->last_ratio;
+        if (c.ratio < 0.5 || c.ratio > 0.99)
+            c.ratio = m->last_ratio;
+        word = ((uint64_t)kind << 60) | ((uint64_t)c.zone << 54) | ((uint64_t)c.count << 45) |
+               ((uint64_t)c.split << 44) | ((uint64_t)c.split_sector << 36) |
+               ((uint64_t)c.split_bytes << 23);
+    }
+
+    /* The read path's zone port changes only at a legal dispatch. */
+    c.regs = m->regs;
+    memcpy(c.regs.zone, m->zone_port, sizeof c.regs.zone);
+    if (kind != CMD_SERVO && !c.illegal) {
+        memcpy(c.regs.zone, m->zone[c.zone].word, sizeof c.regs.zone);
+        memcpy(m->zone_port, c.regs.zone, sizeof m->zone_port);
+    }
+    if (kind == CMD_READ) {
+        c.impairs = m->pending;
+        c.impair = m->pend;
+        m->pending = 0;
+        m->pend = NULL;
+    }
+
+    m->command = (command_t *)realloc(m->command, (size_t)(m->commands + 1) * sizeof *m->command);
+    m->command[m->commands++] = c;
+
+    act.kind = KKP_ACT_CMD;
+    act.a = (long long)word;
+    act.b = c.index;
+    queue_push(&m->actions, &act);
+    if (kind != CMD_SERVO) {
+        act.a = (long long)(c.lba & 0xFFFFFFFFFFFFull);
+        queue_push(&m->actions, &act);
+    }
+
+    if (kind == CMD_READ) {
+        expect_read(m, &c);
+    } else if (kind == CMD_WRITE) {
+        expect_write(m, &c);
+    } else {
+        expect_t e;
+
+        /* no servo pattern is recorded, so the mark is never found */
+        e.word = ((long long)c.wedge << 48) | 1ll;
+        e.mask = (0xFFFFll << 48) | 1ll;
+        queue_push(&m->servo, &e);
+    }
+    return 0;
+}
+
+static int do_stats(model_t *m, tokens_t *t)
+{
+    action_t act;
+    int k;
+
+    if (t->count != 2 || strcmp(t->key[1], "read") != 0 || t->value[1])
+        return fail(m, "stats takes 'read'");
+    act.kind = KKP_ACT_DRAIN;
+    act.a = 0;
+    act.b = 0;
+    queue_push(&m->actions, &act);
+    act.kind = KKP_ACT_APB_WRITE;
+    act.a = REG_STAT_SNAP;
+    act.b = 1;
+    queue_push(&m->actions, &act);
+    act.b = 0;
+    act.kind = ACT_STAT_OK;
+    act.a = REG_STAT_OK;
+    queue_push(&m->actions, &act);
+    act.kind = ACT_STAT_FAIL;
+    act.a = REG_STAT_FAIL;
+    queue_push(&m->actions, &act);
+    act.kind = ACT_STAT_SNR;
+    act.a = REG_STAT_SNR;
+    queue_push(&m->actions, &act);
+    for (k = 0; k < 16; k++) {
+        act.kind = ACT_STAT_HIST;
+        act.a = REG_STAT_HIST + 4 * k;
+        act.b = k;
+        queue_push(&m->actions, &act);
+    }
+    return 0;
+}
+
+static int do_reg(model_t *m, tokens_t *t)
+{
+    action_t act;
+    long long address;
+    long long value;
+
+    if (t->count != 2 || !t->value[1])
+        return fail(m, "reg takes ADDRESS=VALUE");
+    if (parse_int(m, t->key[1], 0, 0xFFC, &address) != 0 ||
+        parse_int(m, t->value[1], 0, 0xFFFFFFFFll, &value) != 0)
+        return -1;
+    if (address & 3)
+        return fail(m, "register address must be word aligned");
+    act.kind = KKP_ACT_APB_WRITE;
+    act.a = address;
+    act.b = value;
+    queue_push(&m->actions, &act);
+    switch (address) {
+    case REG_TA_THR:    m->regs.ta_thr = (uint32_t)value;    break;
+    case REG_TA_GUARD:  m->regs.ta_guard = (uint32_t)value;  break;
+    case REG_SM_CFG:    m->regs.sm_cfg = (uint32_t)value;    break;
+    case REG_SM_WIN:    m->regs.sm_win = (uint32_t)value;    break;
+    case REG_LOOP_GAIN: m->regs.loop_gain = (uint32_t)value; break;
+    case REG_LMS_GAIN:  m->regs.lms_gain = (uint32_t)value;  break;
+    case REG_SKEW:      m->regs.skew = (uint32_t)value;      break;
+    case REG_FE_CFG:    m->regs.fe_cfg = (uint32_t)value;    break;
+    case REG_DEC_CFG:   m->dec_cfg = (uint32_t)value;        break;
+    case REG_SNR_THR:   m->snr_thr = (uint32_t)value;        break;
+    case REG_NP_IDX:    m->np_idx = (uint32_t)value;         break;
+    case REG_NP_DATA:
+        if ((m->np_idx & 15u) <= 8u)
+            m->regs.np[m->np_idx & 15u] = (uint32_t)value;
+        break;
+    default:                                                 break;
+    }
+    return 0;
+}
+
+static int do_precomp(model_t *m, tokens_t *t)
+{
+    double table[4];
+    int k;
+
+    if (parse_list(m, find(t, "table"), table, 4) != 0 || leftover(m, t, 1) != 0)
+        return -1;
+    for (k = 0; k < 4; k++) {
+        if (table[k] < 0.0 || table[k] > 3.0 || table[k] != floor(table[k]))
+            return fail(m, "precompensation codes are 0 to 3");
+        m->precomp_table[k] = (int)table[k];
+    }
+    return 0;
+}
+
+int kkp_model_line(void *model, const char *line)
+{
+    model_t *m = (model_t *)model;
+    char buffer[1024];
+    tokens_t t;
+    int rc;
+
+    m->error[0] = '\0';
+    if (strlen(line) >= sizeof buffer)
+        return fail(m, "line too long");
+    strcpy(buffer, line);
+    if (tokenize(buffer, &t) != 0)
+        return fail(m, "too many fields");
+    if (t.count == 0)
+        return 0;
+    if (t.value[0])
+        return fail(m, "line starts with a field");
+
+    if (strcmp(t.key[0], "zone") == 0)
+        rc = do_zone(m, &t);
+    else if (strcmp(t.key[0], "read") == 0)
+        rc = do_command(m, &t, CMD_READ);
+    else if (strcmp(t.key[0], "write") == 0)
+        rc = do_command(m, &t, CMD_WRITE);
+    else if (strcmp(t.key[0], "servo") == 0)
+        rc = do_command(m, &t, CMD_SERVO);
+    else if (strcmp(t.key[0], "stats") == 0)
+        rc = do_stats(m, &t);
+    else if (strcmp(t.key[0], "channel") == 0)
+        rc = do_channel(m, &t);
+    else if (strcmp(t.key[0], "asperity") == 0)
+        rc = do_impair(m, &t, 0);
+    else if (strcmp(t.key[0], "gate") == 0 && t.count >= 2 && strcmp(t.key[1], "drop") == 0 &&
+             !t.value[1]) {
+        t.used[1] = 1;
+        rc = do_impair(m, &t, 1);
+    } else if (strcmp(t.key[0], "reg") == 0)
+        rc = do_reg(m, &t);
+    else if (strcmp(t.key[0], "precomp") == 0)
+        rc = do_precomp(m, &t);
+    else
+        rc = fail(m, "unknown command '%s'", t.key[0]);
+    return rc;
+}
+
+int kkp_model_file(void *model, const char *path)
+{
+    FILE *file = fopen(path, "r");
+    char line[1024];
+    int rejected = 0;
+    int number = 0;
+
+    if (!file)
+        return -1;
+    while (fgets(line, sizeof line, file)) {
+        number++;
+        line[strcspn(line, "\r\n")] = '\0';
+        if (kkp_model_line(model, line) != 0) {
+            fprintf(stderr, "%s:%d: %s\n", path, number, kkp_model_error(model));
+            rejected++;
+        }
+    }
+    fclose(file);
+    return rejected;
+}
+
+/* ---------------------------------------------------------------------------
+ * Queues to the testbench
+ * ------------------------------------------------------------------------- */
+int kkp_model_next(void *model, int *kind, long long *a, long long *b)
+{
+    model_t *m = (model_t *)model;
+    action_t act;
+
+    if (!queue_pop(&m->actions, &act))
+        return 0;
+    *kind = act.kind;
+    *a = act.a;
+    *b = act.b;
+
+    /* statistics count the read status words taken so far, which after the
+     * drain are all those of earlier commands */
+    if (act.kind == ACT_STAT_SNR) {
+        *kind = m->snr_unknown ? KKP_ACT_APB_PEEK : KKP_ACT_APB_READ;
+        *b = ((long long)(m->snr_lowest & 0xFFFF) << 16) | (m->snr_latest & 0xFFFF);
+    }
+    if (act.kind == ACT_STAT_OK || act.kind == ACT_STAT_FAIL || act.kind == ACT_STAT_HIST) {
+        *kind = KKP_ACT_APB_READ;
+        if (act.kind == ACT_STAT_OK)
+            *b = m->stat_ok;
+        else if (act.kind == ACT_STAT_FAIL)
+            *b = m->stat_fail;
+        else
+            *b = m->stat_hist[act.b & 15];
+    }
+    return 1;
+}
+
+int kkp_model_wdata(void *model, long long *beat, int *last)
+{
+    model_t *m = (model_t *)model;
+    beat_t b;
+
+    if (!queue_pop(&m->wdata, &b))
+        return 0;
+    *beat = b.beat;
+    *last = b.last;
+    return 1;
+}
+
+/* SNR margin of a read sector from its last fragment's error power, as the
+ * statistics registers keep it. */
+static void snr_update(model_t *m, const expect_t *e)
+{
+    cap_frag_t *f = e->last_frag < 0 ? NULL
+                                      : (cap_frag_t *)queue_at(&m->cap_frag, (size_t)e->last_frag);
+    int power;
+    int high = 0;
+    int four;
+    int log2;
+    int margin;
+
+    if (!f || !f->mse_known) {
+        m->snr_unknown = 1;
+        return;
+    }
+    power = f->mse;
+    if (power > 1)
+        while ((power >> (high + 1)) != 0)
+            high++;
+    four = ((power << (15 - high)) >> 11) & 15;
+    log2 = 16 * high + four;
+    margin = (int16_t)(m->snr_thr & 0xFFFFu) - (3 * log2 + log2 / 64);
+    if (margin < -32768)
+        margin = -32768;
+    m->snr_latest = margin;
+    if (margin < m->snr_lowest)
+        m->snr_lowest = margin;
+}
+
+int kkp_model_exp_stat(void *model, long long *word, long long *mask)
+{
+    model_t *m = (model_t *)model;
+    const expect_t *head = (const expect_t *)queue_head(&m->stat);
+    expect_t e;
+
+    if (!head || !head->ready || !queue_pop(&m->stat, &e))
+        return 0;
+    *word = e.word;
+    *mask = e.mask;
+    if (((unsigned long long)e.word >> 60) == KKP_ST_READ) {
+        if ((e.word >> 59) & 1)
+            m->stat_ok++;
+        else
+            m->stat_fail++;
+        m->stat_hist[(e.word >> 44) & 15]++;
+        snr_update(m, &e);
+    }
+    return 1;
+}
+
+int kkp_model_exp_rdata(void *model, long long *beat, int *last, int *known)
+{
+    model_t *m = (model_t *)model;
+    const beat_t *head = (const beat_t *)queue_head(&m->rdata);
+    beat_t b;
+
+    if (!head || !head->ready || !queue_pop(&m->rdata, &b))
+        return 0;
+    *beat = b.beat;
+    *last = b.last;
+    *known = b.known;
+    return 1;
+}
+
+int kkp_model_exp_nrz(void *model, int *data, int *pcomp)
+{
+    model_t *m = (model_t *)model;
+    nrz_t n;
+
+    if (!queue_pop(&m->nrz, &n))
+        return 0;
+    *data = n.data;
+    *pcomp = n.pcomp;
+    return 1;
+}
+
+int kkp_model_exp_servo(void *model, long long *word, long long *mask)
+{
+    model_t *m = (model_t *)model;
+    expect_t e;
+
+    if (!queue_pop(&m->servo, &e))
+        return 0;
+    *word = e.word;
+    *mask = e.mask;
+    return 1;
+}
+
+int kkp_model_exp_stream(void *model, int stream, unsigned int *rec)
+{
+    model_t *m = (model_t *)model;
+    record_t r;
+
+    memset(rec, 0, 64 * sizeof *rec);
+    if (stream < 0 || stream > KKP_STREAM_SD)
+        return -1;
+    if (!queue_pop(&m->stream[stream], &r))
+        return 0;
+    memcpy(rec, r.word, sizeof r.word);
+    return 1;
+}
+
+void kkp_model_watch(void *model, int streams)
+{
+    ((model_t *)model)->watch = streams;
+}
+
+/* ---------------------------------------------------------------------------
+ * Stream records
+ * ------------------------------------------------------------------------- */
+typedef struct {
+    record_t rec;
+    int      at;
+} packer_t;
+
+static void put(packer_t *p, long long value, int width)
+{
+    int k;
+
+    for (k = 0; k < width; k++, p->at++)
+        if ((value >> k) & 1)
+            p->rec.word[p->at / 32] |= 1u << (p->at % 32);
+}
+
+static void record_streams(model_t *m)
+{
+    const rd_fe_t *fe = rd_fe(m->rd);
+    const rd_bd_t *bd = rd_bd(m->rd);
+    const rd_eq_t *eq = rd_eq(m->rd);
+    const rd_ld_t *ld = rd_ld(m->rd);
+    const rd_pk_t *pk = rd_pk(m->rd);
+    const rd_sm_t *sm = rd_sm(m->rd);
+    const rd_sd_t *sd = rd_sd(m->rd);
+    int lanes = m->lanes;
+    int readers = m->readers;
+    packer_t p;
+    int r;
+    int l;
+    int j;
+
+    if ((m->watch >> KKP_STREAM_FE) & 1 && fe->in_frag) {
+        memset(&p, 0, sizeof p);
+        put(&p, fe->vld, 1);
+        for (r = 0; r < readers; r++)
+            for (l = 0; l < lanes; l++)
+                put(&p, fe->smp[r][l], 10);
+        for (r = 0; r < readers; r++)
+            for (l = 0; l < lanes; l++)
+                put(&p, fe->era[r][l], 1);
+        put(&p, fe->sof, 1);
+        put(&p, fe->sof_cmd, 1);
+        put(&p, fe->eof, 1);
+        queue_push(&m->stream[KKP_STREAM_FE], &p.rec);
+    }
+    if ((m->watch >> KKP_STREAM_BD) & 1 && (bd->cnt || bd->sof || bd->eof)) {
+        memset(&p, 0, sizeof p);
+        put(&p, bd->cnt, 4);
+        for (r = 0; r < readers; r++)
+            for (l = 0; l < lanes; l++)
+                put(&p, l < bd->cnt ? bd->smp[r][l] : 0, 10);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < bd->cnt ? bd->era[l] : 0, 1);
+        put(&p, bd->sof, 1);
+        put(&p, bd->sof_cmd, 1);
+        put(&p, bd->eof, 1);
+        queue_push(&m->stream[KKP_STREAM_BD], &p.rec);
+    }
+    if ((m->watch >> KKP_STREAM_EQ) & 1 && (eq->cnt || eq->sof || eq->eof)) {
+        memset(&p, 0, sizeof p);
+        put(&p, eq->cnt, 4);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < eq->cnt ? eq->smp[l] : 0, 8);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < eq->cnt ? eq->era[l] : 0, 1);
+        put(&p, eq->sof, 1);
+        put(&p, eq->sof_cmd, 1);
+        put(&p, eq->eof, 1);
+        for (j = 0; j < 3; j++)
+            put(&p, eq->tgt[j], 8);
+        queue_push(&m->stream[KKP_STREAM_EQ], &p.rec);
+    }
+    if ((m->watch >> KKP_STREAM_LD) & 1 && (ld->cnt || ld->sof || ld->eof)) {
+        memset(&p, 0, sizeof p);
+        put(&p, ld->cnt, 4);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < ld->cnt ? ld->smp[l] : 0, 8);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < ld->cnt ? ld->dec[l] : 0, 1);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < ld->cnt ? ld->ideal[l] : 0, 8);
+        for (l = 0; l < lanes; l++)
+            for (j = 0; j < 3; j++)
+                put(&p, l < ld->cnt ? ld->yg[l][j] : 0, 16);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < ld->cnt ? ld->era[l] : 0, 1);
+        put(&p, ld->sof, 1);
+        put(&p, ld->sof_cmd, 1);
+        put(&p, ld->eof, 1);
+        queue_push(&m->stream[KKP_STREAM_LD], &p.rec);
+    }
+    if ((m->watch >> KKP_STREAM_PK) & 1 && pk->vld) {
+        memset(&p, 0, sizeof p);
+        put(&p, pk->vld, 1);
+        put(&p, pk->cnt, 4);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < pk->cnt ? pk->smp[l] : 0, 8);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < pk->cnt ? pk->dec[l] : 0, 1);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < pk->cnt ? pk->era[l] : 0, 1);
+        put(&p, pk->sof, 1);
+        put(&p, pk->sof_cmd, 1);
+        put(&p, pk->eof, 1);
+        queue_push(&m->stream[KKP_STREAM_PK], &p.rec);
+    }
+    if ((m->watch >> KKP_STREAM_SD) & 1 && sd->vld) {
+        memset(&p, 0, sizeof p);
+        put(&p, sd->vld, 1);
+        put(&p, sd->cnt, 4);
+        for (l = 0; l < lanes; l++)
+            put(&p, l < sd->cnt ? sd->llr[l] : 0, 6);
+        put(&p, sd->sof, 1);
+        put(&p, sd->eof, 1);
+        queue_push(&m->stream[KKP_STREAM_SD], &p.rec);
+    }
+    if ((m->watch >> KKP_STREAM_SM) & 1 && (sm->pre || sm->track || sm->align || sm->fail)) {
+        memset(&p, 0, sizeof p);
+        put(&p, sm->pre, 1);
+        put(&p, sm->track, 1);
+        put(&p, sm->align, 1);
+        put(&p, sm->align_idx, 16);
+        put(&p, sm->align_rec, 1);
+        put(&p, sm->fail, 1);
+        queue_push(&m->stream[KKP_STREAM_SM], &p.rec);
+    }
+}
+
+/* ---------------------------------------------------------------------------
+ * Time line
+ * ------------------------------------------------------------------------- */
+static void add_frag(session_t *s, double start, int bits, double gate_on, double gate_off)
+{
+    frag_t *f;
+
+    s->frag = (frag_t *)realloc(s->frag, (size_t)(s->frags + 1) * sizeof *s->frag);
+    f = &s->frag[s->frags++];
+    f->start = start;
+    f->bits = bits;
+    f->gate_on = gate_on;
+    f->gate_off = gate_off;
+    f->write_words = bits / 8;
+}
+
+static void add_transitions(session_t *s, const kkp_chan_cfg_t *cfg, kkp_rng_t *rng,
+                            const uint8_t *nrz, const uint8_t *code, int bits, double start)
+{
+    int level = 0;
+    int n;
+
+    s->trans = (kkp_trans_t *)realloc(s->trans, (size_t)(s->trans_count + bits + 1) * sizeof *s->trans);
+    for (n = 0; n < bits; n++) {
+        if (nrz[n] != level) {
+            kkp_trans_t *tr = &s->trans[s->trans_count++];
+            double jitter = cfg->noise ? cfg->jitter * kkp_rng_gauss(rng) : 0.0;
+
+            tr->pos = start + n + jitter - cfg->pcshift * code[n];
+            tr->amp = nrz[n] ? 1.0 : -1.0;
+            level = nrz[n];
+        }
+    }
+}
+
+static int cmp_trans(const void *x, const void *y)
+{
+    double a = ((const kkp_trans_t *)x)->pos;
+    double b = ((const kkp_trans_t *)y)->pos;
+
+    return (a > b) - (a < b);
+}
+
+/* Lay out a command's fragments from position 0 and record a read's track */
+static void session_start(model_t *m, const command_t *c)
+{
+    static uint64_t beats[KKP_BEATS];
+    static uint8_t info[KKP_INFO_BITS];
+    static uint8_t cw[KKP_CW_BITS];
+    static uint8_t frame[KKP_FRAG_MAX];
+    static uint8_t code[KKP_FRAG_MAX];
+    session_t *s = &m->session;
+    const kkp_chan_cfg_t *cfg = &c->chan;
+    double at = 0.0;
+    int sector;
+
+    session_clear(s);
+    s->active = 1;
+    s->copy = *c;
+    s->cmd = &s->copy;
+    c = s->cmd;
+    m->active_regs = c->regs;
+    s->advance = c->ratio * (1.0 + cfg->offset);
+    s->pos = -cfg->idle - kkp_rng_uniform(&m->rng);
+    s->level[0] = s->level[1] = -1.0;
+    m->last_ratio = c->ratio;
+
+    if (c->kind == CMD_SERVO) {
+        s->servo_lead = 32;
+        s->servo_left = cfg->servo_cycles;
+        s->advance = 0.0;
+        s->end = 0.0;
+        return;
+    }
+
+    for (sector = 0; sector < c->count; sector++) {
+        int splitting = c->split && sector == c->split_sector;
+        int split = splitting ? c->split_bytes : 0;
+        int frag;
+
+        if (split < KKP_SPLIT_MIN && splitting)
+            split = KKP_SPLIT_MIN;
+        if (split > KKP_SPLIT_MAX)
+            split = KKP_SPLIT_MAX;
+
+        if (c->kind == CMD_READ) {
+            uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
+
+            kkp_user_data(c->data_seed, lba, beats);
+            kkp_info_bits(beats, lba, info);
+            kkp_code_encode(&m->code, info, cw);
+        } else {
+            memset(cw, 0, sizeof cw);
+        }
+
+        for (frag = 0; frag < kkp_frag_count(split); frag++) {
+            int bits = kkp_frame(cw, split, frag, frame);
+            const impair_t *drop = impair_of(c, sector, frag, 1);
+            const impair_t *asp = impair_of(c, sector, frag, 0);
+            double gate_off = at + bits + cfg->lag;
+
+            if (drop && drop->drop_at < bits)
+                gate_off = at + drop->drop_at;
+            add_frag(s, at, bits, at - cfg->lead, gate_off);
+            if (c->kind == CMD_READ) {
+                kkp_precomp(frame, bits, m->precomp_table, code);
+                add_transitions(s, cfg, &m->rng, frame, code, bits, at);
+            }
+            if (asp) {
+                s->asp = (kkp_asperity_t *)realloc(s->asp, (size_t)(s->asps + 1) * sizeof *s->asp);
+                s->asp[s->asps] = asp->asp;
+                s->asp[s->asps].start += at;
+                s->asps++;
+            }
+            at += bits + (frag == 0 && kkp_frag_count(split) == 2 ? cfg->wedge : cfg->gap);
+        }
+    }
+    /* an illegal split beyond the count still takes its extra fragment */
+    if (c->split && c->split_sector >= c->count) {
+        int bits = kkp_frame(cw, 0, 0, frame);
+
+        add_frag(s, at, bits, at - cfg->lead, at + bits + cfg->lag);
+        if (c->kind == CMD_READ) {
+            kkp_precomp(frame, bits, m->precomp_table, code);
+            add_transitions(s, cfg, &m->rng, frame, code, bits, at);
+        }
+        at += bits + cfg->gap;
+    }
+    qsort(s->trans, (size_t)s->trans_count, sizeof *s->trans, cmp_trans);
+    s->end = at + cfg->lag;
+}
+
+static int in_gate(const session_t *s, double pos, int *frag)
+{
+    int k;
+
+    for (k = 0; k < s->frags; k++) {
+        if (pos >= s->frag[k].gate_on && pos < s->frag[k].gate_off) {
+            *frag = k;
+            return 1;
+        }
+    }
+    return 0;
+}
+
+static int current_frag(const session_t *s, double pos)
+{
+    int k;
+    int found = 0;
+
+    for (k = 0; k < s->frags; k++)
+        if (s->frag[k].gate_on <= pos)
+            found = k;
+    return found;
+}
+
+/* ---------------------------------------------------------------------------
+ * Sector outcome, global iteration 1
+ * ------------------------------------------------------------------------- */
+static void finalize(model_t *m, cap_sector_t *cs)
+{
+    static kkp_dec_result_t res;
+    expect_t *e = (expect_t *)queue_at(&m->stat, cs->stat_seq);
+    int ran = !(cs->flags & (1 << KKP_F_SYNCFAIL));
+    int ok = 0;
+    int unsat = 0;
+    int flags = cs->flags;
+    int k;
+
+    if (ran) {
+        kkp_ldpc_decode(&m->code, cs->llr, cs->lba, cs->iters, &res);
+        ok = res.ok && res.crc_ok;
+        unsat = res.unsat;
+        if (res.ok && !res.crc_ok)
+            flags |= 1 << KKP_F_MISCORR;
+    }
+    if (e) {
+        e->word = ((long long)KKP_ST_READ << 60) | ((long long)ok << 59) |
+                  ((long long)flags << 48) | ((long long)ran << 44) |
+                  ((long long)unsat << 32) | (long long)cs->lba;
+        e->mask = MASK_ALL;
+        e->ready = 1;
+    }
+    for (k = 0; k < KKP_BEATS; k++) {
+        beat_t *b = (beat_t *)queue_at(&m->rdata, cs->beat_seq + (size_t)k);
+        uint64_t beat = 0;
+        int i;
+
+        if (!b)
+            continue;
+        if (ran)
+            for (i = 0; i < 64; i++)
+                beat |= (uint64_t)res.info[64 * k + i] << i;
+        b->beat = (long long)beat;
+        b->last = k == KKP_BEATS - 1;
+        b->known = 1;
+        b->ready = 1;
+    }
+    free(cs->llr);
+    cs->llr = NULL;
+}
+
+static void frag_check(model_t *m, cap_frag_t *f)
+{
+    cap_sector_t *cs;
+
+    if (f->done || !f->sd_done || !f->outcome)
+        return;
+    f->done = 1;
+    if (f->sector < 0 || !(cs = (cap_sector_t *)queue_at(&m->cap_sector, (size_t)f->sector)))
+        return;
+    if (f->outcome == 2)
+        cs->flags |= 1 << KKP_F_SYNCFAIL;
+    if (f->outcome == 1 && f->recovered)
+        cs->flags |= 1 << KKP_F_RECOVERED;
+    if (f->outcome == 1 && !f->placed_last)
+        cs->flags |= 1 << KKP_F_TRUNCATED;
+    if (++cs->complete == cs->frags)
+        finalize(m, cs);
+}
+
+static void capture_cycle(model_t *m)
+{
+    const rd_sm_t *sm = rd_sm(m->rd);
+    const rd_sd_t *sd = rd_sd(m->rd);
+    const rd_eq_t *eq = rd_eq(m->rd);
+    cap_frag_t *f;
+    int k;
+
+    if (eq->mse_vld) {
+        f = (cap_frag_t *)queue_at(&m->cap_frag, m->mse_frag++);
+        if (f) {
+            f->mse = eq->mse;
+            f->mse_known = 1;
+        }
+    }
+    if (sm->align || sm->fail) {
+        f = (cap_frag_t *)queue_at(&m->cap_frag, m->sm_frag++);
+        if (f) {
+            f->outcome = sm->align ? 1 : 2;
+            f->align = sm->align_idx;
+            f->recovered = sm->align_rec;
+            frag_check(m, f);
+        }
+    }
+    if (!sd->vld)
+        return;
+    if (sd->sof) {
+        m->sd_frag++;
+        m->sd_baud = 0;
+    }
+    f = m->sd_frag ? (cap_frag_t *)queue_at(&m->cap_frag, m->sd_frag - 1) : NULL;
+    if (!f)
+        return;
+    for (k = 0; k < sd->cnt; k++, m->sd_baud++) {
+        cap_sector_t *cs;
+        long long d = m->sd_baud - f->align;
+        long long q;
+
+        if (f->outcome != 1 || f->sector < 0)
+            continue;
+        if (d < 0 || (d >= KKP_SM2_GAP && d < KKP_SM2_GAP + KKP_MARK_BITS) ||
+            d >= f->bits + KKP_MARK_BITS)
+            continue;
+        q = f->first + (d < KKP_SM2_GAP ? d : d - KKP_MARK_BITS);
+        cs = (cap_sector_t *)queue_at(&m->cap_sector, (size_t)f->sector);
+        if (cs && cs->llr && q >= 0 && q < KKP_CW_BITS)
+            cs->llr[q] = (int8_t)sd->llr[k];
+        if (d == f->bits + KKP_MARK_BITS - 1)
+            f->placed_last = 1;
+    }
+    if (sd->eof) {
+        f->sd_done = 1;
+        frag_check(m, f);
+    }
+}
+
+/* The control unit registers rd_gate once, so the chain sees each cycle's
+ * samples with the gate of the cycle before. */
+static void read_chain(model_t *m, const unsigned int *adc, int gate, int first)
+{
+    int samples[RD_READERS][RD_LANES];
+    int r;
+    int l;
+
+    memset(samples, 0, sizeof samples);
+    for (r = 0; r < m->readers; r++) {
+        for (l = 0; l < m->lanes; l++) {
+            int index = r * m->lanes + l;
+            int value = (int)((adc[index / 4] >> (8 * (index % 4))) & 0xFFu);
+
+            samples[r][l] = value >= 128 ? value - 256 : value;
+        }
+    }
+    rd_cycle(m->rd, &m->active_regs, samples, m->gate_before, m->frag_before);
+    m->gate_before = gate;
+    m->frag_before = first;
+    record_streams(m);
+    capture_cycle(m);
+}
+
+int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
+{
+    model_t *m = (model_t *)model;
+    session_t *s = &m->session;
+    int words = (m->readers * m->lanes * 8 + 31) / 32;
+    int lane;
+    int reader;
+    int frag;
+    double ratio;
+
+    memset(adc, 0, (size_t)words * sizeof *adc);
+    *gates = 0;
+    m->cycle++;
+
+    if (!s->active && m->played < m->commands && accepted > m->played)
+        session_start(m, &m->command[m->played]);
+
+    ratio = s->active ? s->cmd->ratio : m->last_ratio;
+    for (reader = 0; reader < MAX_READERS; reader++)
+        for (lane = 0; lane < MAX_LANES; lane++)
+            m->true_pos[reader][lane] = -1.0e9;
+
+    for (lane = 0; lane < m->lanes; lane++) {
+        const kkp_chan_cfg_t *cfg = s->active ? &s->cmd->chan : &m->chan;
+
+        for (reader = 0; reader < m->readers; reader++) {
+            double volts = cfg->dc;
+            int value;
+
+            if (s->active && s->cmd->kind == CMD_READ) {
+                double pos = s->pos + lane * s->advance - (reader ? cfg->skew : 0.0);
+                double signal = kkp_chan_signal(cfg, s->trans, s->trans_count,
+                                                &s->first[reader], &s->level[reader], pos);
+                int k;
+
+                volts += signal + cfg->asym * signal * signal / cfg->amp;
+                for (k = 0; k < s->asps; k++)
+                    volts += kkp_chan_asperity(&s->asp[k], pos);
+                m->true_pos[reader][lane] = pos - s->frag[current_frag(s, s->pos)].start;
+            }
+            volts += kkp_chan_sigma(cfg, ratio, reader) * kkp_rng_gauss(&m->rng);
+            value = kkp_chan_adc(volts) & 0xFF;
+            adc[(reader * m->lanes + lane) / 4] |= (unsigned int)value
+                                                   << (8 * ((reader * m->lanes + lane) % 4));
+        }
+    }
+
+    if (!s->active) {
+        read_chain(m, adc, 0, 0);
+        return m->played < m->commands;
+    }
+
+    if (s->cmd->kind == CMD_SERVO) {
+        if (s->servo_lead > 0) {
+            s->servo_lead--;
+        } else if (s->servo_left > 0) {
+            *gates |= KKP_GATE_SERVO;
+            s->servo_left--;
+        } else {
+            s->active = 0;
+            m->played++;
+        }
+        read_chain(m, adc, 0, 0);
+        return 1;
+    }
+
+    if (in_gate(s, s->pos, &frag)) {
+        if (s->cmd->kind == CMD_READ) {
+            *gates |= KKP_GATE_RD;
+            read_chain(m, adc, 1, frag == 0);
+        } else {
+            const frag_t *f = &s->frag[frag];
+            double last = s->pos + (m->lanes - 1) * s->advance;
+            int due = (int)floor((last - f->start) / 8.0) + 1;
+
+            *gates |= KKP_GATE_WR;
+            if (due > f->write_words)
+                due = f->write_words;
+            if (f->start <= last && due > s->words_taken) {
+                *gates |= KKP_GATE_NRZ;
+                s->words_taken++;
+            }
+        }
+    } else if (s->cmd->kind == CMD_WRITE) {
+        s->words_taken = 0;
+    }
+    if (!(*gates & KKP_GATE_RD))
+        read_chain(m, adc, 0, 0);
+
+    s->pos += m->lanes * s->advance;
+    if (s->pos > s->end) {
+        s->active = 0;
+        m->played++;
+    }
+    return 1;
+}
+
+const rd_chain_t *kkp_model_chain(void *model)
+{
+    return ((model_t *)model)->rd;
+}
+
+long long kkp_model_cycle(void *model)
+{
+    return ((model_t *)model)->cycle;
+}
+
+double kkp_model_true_pos(void *model, int reader, int lane)
+{
+    model_t *m = (model_t *)model;
+
+    if (reader < 0 || reader >= MAX_READERS || lane < 0 || lane >= MAX_LANES)
+        return -1.0e9;
+    return m->true_pos[reader][lane];
+}

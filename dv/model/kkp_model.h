@@ -1,0 +1,221 @@
+/* ============================================================================
+ * kkp_model.h : reference model interface for the testbench
+ * ============================================================================
+ *
+ * Every function below can be imported over DPI-C as written. A model handle is
+ * a chandle, "long long" is longint, "double" is real, "const char *" is string
+ * and "unsigned int *" is an output bit vector (svBitVecVal).
+ *
+ *   import "DPI-C" function chandle kkp_model_new(int readers, int lanes, int slots);
+ *   import "DPI-C" function int     kkp_model_line(chandle m, string line);
+ *   import "DPI-C" function int     kkp_model_next(chandle m, output int kind,
+ *                                                  output longint a, output longint b);
+ *   import "DPI-C" function int     kkp_model_step(chandle m, int accepted,
+ *                                                  output bit [127:0] adc, output int gates);
+ *   ...
+ *
+ * Script lines are fed in order. Each line turns into register accesses and
+ * command words, which the testbench takes with kkp_model_next in that order,
+ * and into fragments on the model's time line, which kkp_model_step plays out
+ * cycle by cycle. Expected results are queued in the order the block must
+ * deliver them and are taken with the kkp_model_exp_* functions.
+ *
+ * Script lines (fields in any order, optional ones in brackets):
+ *
+ *   zone N ratio=R target=T budget=B [freeze=F] [valid=V] [step=S]
+ *        [seed0=w0,...,w11] [seed1=w0,...,w11]
+ *       Step is round(2^22 / R). T is pr2 (1, 2, 1), gpr1 (1, 0.5, 0),
+ *       gpr2 (1, 1, 0.25), gpr3 (1, 1.25, 0.375) or three numbers. The seed
+ *       taps are reals (LSB 1/64); the default seed is 1.0 on reader 0's
+ *       cursor tap 3 and 0 elsewhere. Writes ZONE_W0 to ZONE_W7, then
+ *       ZONE_CMD with the entry number.
+ *   read zone=N count=C [split=S@B] [lba=L]
+ *   write zone=N count=C [split=S@B] [lba=L]
+ *       The default LBA is N * 65536. User data is a fixed function of the
+ *       LBA and the data seed.
+ *   servo wedge=W
+ *   stats read
+ *   reg ADDRESS=VALUE
+ *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,
+ *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, NP_IDX and NP_DATA (an
+ *       NP_DATA write sets the soft-detector entry NP_IDX). Every register
+ *       the script does not write is taken as 0, and the soft-detector
+ *       table as all zero with an LLR shift of 3.
+ *   channel [snr=DB] [snr2=DB] [density=D] [jitter=J] [offset=F] [skew=K]
+ *        [amp=V] [dc=V] [asym=A] [precomp=P] [lead=N] [lag=N] [gap=N]
+ *        [wedge=N] [idle=N] [servo=CYCLES] [seed=S] [data=S]
+ *        [media=perp|long] [noise=on|off]
+ *       Channel of the commands that follow. SNR is 20 log10 of the isolated
+ *       transition's peak over the rms noise in half the bit rate (each
+ *       sample gets that variance divided by the ratio). jitter and offset
+ *       take a fraction or a percentage ("2%"); skew, lead, lag, gap, wedge,
+ *       idle and precomp are in bit periods. perp gives arctangent
+ *       transitions whose slope is a Lorentzian of PW50 = density, long gives
+ *       Lorentzian pulses. Defaults: density 2.0, snr 24, jitter 2%, offset
+ *       0, skew 0.25, amp 1.0 V on an 8-bit ADC of +-2.0 V, lead 32, lag 8,
+ *       gap 96, wedge 1200, idle 256, media perp.
+ *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
+ *   gate drop sector=K at=N [frag=0|1]
+ *       Impairments of the next read command's sector K, in bits from the
+ *       fragment's first preamble bit (amp 6.0 V by default).
+ *   precomp table=c0,c1,c2,c3
+ *       Precompensation code of a transition, indexed by 2 * (transition on
+ *       the bit before) + (transition on the bit after); default 0,0,1,2.
+ */
+#ifndef KKP_MODEL_H
+#define KKP_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ---------------------------------------------------------------------------
+ * Model life
+ * ------------------------------------------------------------------------- */
+
+/* New model for a build: readers 1 or 2, lanes 4 or 8, slots 2 or 4. Returns
+ * NULL for another build or when the LDPC code table fails its checks. */
+void *kkp_model_new(int readers, int lanes, int slots);
+void kkp_model_free(void *model);
+
+/* Feed one script line. Returns 0 when the line was taken, -1 when it was
+ * rejected (kkp_model_error then holds the reason). Blank lines and lines
+ * starting with '#' are taken and ignored. */
+int kkp_model_line(void *model, const char *line);
+
+/* Feed every line of a file. Returns the number of rejected lines, or -1 when
+ * the file cannot be read. */
+int kkp_model_file(void *model, const char *path);
+
+/* Reason for the last rejected line ("" when none). */
+const char *kkp_model_error(void *model);
+
+/* ---------------------------------------------------------------------------
+ * Register and command actions, in script order
+ * ------------------------------------------------------------------------- */
+
+#define KKP_ACT_APB_WRITE 1 /* a = byte address, b = data                    */
+#define KKP_ACT_APB_READ  2 /* a = byte address, b = expected data            */
+#define KKP_ACT_APB_PEEK  3 /* a = byte address, value not predicted          */
+#define KKP_ACT_CMD       4 /* a = command word for s_cmd, b = command index  */
+#define KKP_ACT_DRAIN     5 /* wait until every earlier status word was taken */
+
+/* Take the next action. Returns 1 with kind, a and b set, or 0 when there is
+ * none. The testbench performs actions strictly in order: an APB access
+ * completes before the next action starts, and an action is taken only when
+ * the one before it is done. Command index b counts the read, write and
+ * servo commands of the script from 0. A "stats read" line gives a drain, a
+ * STAT_SNAP write and reads of STAT_OK, STAT_FAIL, STAT_SNR and the 16
+ * histogram words, whose expected values are formed when each read is taken,
+ * from the read status words taken so far with kkp_model_exp_stat. STAT_SNR
+ * comes as a peek when a counted sector's error power is not known. */
+int kkp_model_next(void *model, int *kind, long long *a, long long *b);
+
+/* Take the next write-data beat for s_wdata. Returns 1 with beat and last, or
+ * 0 when none is queued. Beats are queued in command order when a write line
+ * is fed, 512 per sector, last set on the sector's final beat. */
+int kkp_model_wdata(void *model, long long *beat, int *last);
+
+/* ---------------------------------------------------------------------------
+ * Cycle stimulus
+ * ------------------------------------------------------------------------- */
+
+#define KKP_GATE_RD    0x1 /* rd_gate                                   */
+#define KKP_GATE_WR    0x2 /* wr_gate                                   */
+#define KKP_GATE_SERVO 0x4 /* servo_gate                                */
+#define KKP_GATE_NRZ   0x8 /* serializer ready (m_nrz_ready), a hint    */
+
+/* Advance one clk cycle. accepted is the number of script commands whose
+ * every word s_cmd has accepted so far. A command's first gate is never
+ * played before the command was accepted. adc receives READERS*LANES samples
+ * of 8 bits packed as on adc_smp (4 words for the large build). gates gets
+ * the KKP_GATE_* levels of the cycle. Returns 1 while the time line still
+ * holds fragments, 0 once every gate of the script has fallen. Keep calling it
+ * once per cycle after that: the model's read chain drains on these idle
+ * cycles (about 250 of them) before the last read sector's result is known. */
+int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates);
+
+/* Cycles stepped so far. */
+long long kkp_model_cycle(void *model);
+
+/* True down-track position of sample lane of the last stepped cycle, in bit
+ * periods from the nominal start of the current fragment's first preamble
+ * bit (transition of bit n at position n). Reader 1 includes its skew. Returns
+ * -1.0e9 when no fragment is being played. */
+double kkp_model_true_pos(void *model, int reader, int lane);
+
+/* ---------------------------------------------------------------------------
+ * Expected results
+ * ------------------------------------------------------------------------- */
+
+/* Next expected m_stat word, in order, with a mask of the bits the model
+ * predicts. Returns 1 when the next word is known, 0 when it is not known
+ * yet. A write sector's word is known when its line is fed. A legal read
+ * sector's word becomes known once the model's own read chain has passed the
+ * sector's last fragment through one decoder pass (global iteration 1), so
+ * it depends on the samples stepped so far, on the register writes of the
+ * script and on the clock alignment given under kkp_model_exp_stream. The
+ * model assumes that no sector is overrun or forced. */
+int kkp_model_exp_stat(void *model, long long *word, long long *mask);
+
+/* Next expected m_rdata beat and tlast, known as the sector's status word
+ * is. known is 0 when the model does not predict the beat's data (tlast is
+ * still predicted). Returns 1 or 0 as above. */
+int kkp_model_exp_rdata(void *model, long long *beat, int *last, int *known);
+
+/* Next expected m_nrz word: data (8 bits, bit 0 first on the medium) and
+ * pcomp (16 bits, bit 0's code in [1:0]). Returns 1 or 0 as above. */
+int kkp_model_exp_nrz(void *model, int *data, int *pcomp);
+
+/* Next expected m_servo word with a mask of the bits the model predicts.
+ * Returns 1 or 0 as above. */
+int kkp_model_exp_servo(void *model, long long *word, long long *mask);
+
+/* Unit-boundary streams (KKP_STREAM_*). Records are queued only for the
+ * streams whose bit is set in the mask given to kkp_model_watch (every
+ * predicted stream after kkp_model_new), from the next step on. */
+#define KKP_STREAM_FE  0
+#define KKP_STREAM_BD  1
+#define KKP_STREAM_EQ  2
+#define KKP_STREAM_LD  3
+#define KKP_STREAM_PK  4
+#define KKP_STREAM_SM  5
+#define KKP_STREAM_SD  6
+void kkp_model_watch(void *model, int streams);
+
+/* Next expected record of a stream, packed into rec (64 words, 2,048 bits)
+ * from bit 0 up, with the fields below in this order. A per-lane field takes
+ * LANES lanes, lane 0 first, and a per-reader field READERS copies of that,
+ * reader 0 first. Lanes at and above the count are zero in the record, so a
+ * monitor zeroes them too before it compares.
+ *
+ *   FE  fe_vld 1, fe_smp 10 per lane per reader, fe_era 1 per lane per
+ *       reader, fe_sof 1, fe_sof_cmd 1, fe_eof 1. A record for every cycle
+ *       from fe_sof to fe_eof inclusive.
+ *   BD  bd_cnt 4, bd_smp 10 per lane per reader, bd_era 1 per lane, bd_sof,
+ *       bd_sof_cmd, bd_eof. A record for every cycle with bd_cnt above 0 or
+ *       a marker.
+ *   EQ  eq_cnt 4, eq_smp 8 per lane, eq_era 1 per lane, eq_sof, eq_sof_cmd,
+ *       eq_eof, eq_tgt 24. Records as for BD.
+ *   LD  ld_cnt 4, ld_smp 8 per lane, ld_dec 1 per lane, ld_ideal 8 per lane,
+ *       ld_yg 48 per lane, ld_era 1 per lane, ld_sof, ld_sof_cmd, ld_eof.
+ *       Records as for BD.
+ *   PK  pk_vld 1, pk_cnt 4, pk_smp 8 per lane, pk_dec 1 per lane, pk_era 1
+ *       per lane, pk_sof, pk_sof_cmd, pk_eof. A record for every cycle with
+ *       pk_vld.
+ *   SM  sm_pre, sm_track, sm_align, sm_align_idx 16, sm_align_rec, sm_fail.
+ *       A record for every cycle with a pulse.
+ *   SD  sd_vld 1, sd_cnt 4, sd_llr 6 per lane, sd_sof, sd_eof, streaming
+ *       instance only. A record for every cycle with sd_vld.
+ *
+ * Returns 1 with a record, 0 when none is queued, -1 for a stream number the
+ * model does not know. The stream predictions hold only
+ * when kkp_model_step is called once per clk cycle from the first cycle after
+ * rst_n is released. */
+int kkp_model_exp_stream(void *model, int stream, unsigned int *rec);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,43 @@
+# =============================================================================
+# tests.mk : reference model self-tests
+# =============================================================================
+
+MODEL_DIR    := dv/model
+MODEL_SRC    := $(MODEL_DIR)/kkp_mdl_wr.c $(MODEL_DIR)/kkp_mdl_code.c \
+                $(MODEL_DIR)/kkp_mdl_chan.c $(MODEL_DIR)/kkp_mdl_read.c \
+                $(MODEL_DIR)/kkp_mdl_ldpc.c \
+                $(MODEL_DIR)/kkp_model.c
+MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
+MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
+MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd \
+                model_readchain model_ldpc_dec model_customer model_timing
+MODEL_BIN    := $(abspath $(BUILD))/model
+MODEL_RUN    := $(abspath $(BUILD))/test
+
+TESTS += $(MODEL_TESTS)
+
+# -----------------------------------------------------------------------------
+# Build and run one self-test program
+# -----------------------------------------------------------------------------
+$(MODEL_BIN)/%: $(MODEL_DIR)/%.c $(MODEL_SRC) $(MODEL_HDR)
+	@mkdir -p $(MODEL_BIN)
+	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_SRC) -lm
+
+define MODEL_TEST_RULE
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(MODEL_RUN)/$(1)
+	@rm -f $(MODEL_RUN)/$(1)/result
+	@$(MAKE) --no-print-directory $(MODEL_BIN)/$(1) > $(MODEL_RUN)/$(1)/build.log 2>&1; \
+	  if [ $$$$? -ne 0 ]; then cat $(MODEL_RUN)/$(1)/build.log; echo FAIL > $(MODEL_RUN)/$(1)/result; \
+	  else cd $(MODEL_RUN)/$(1) && \
+	    timeout 120 $(MODEL_BIN)/$(1) $(CURDIR) > sim.log 2>&1; \
+	    rc=$$$$?; \
+	    if [ $$$$rc -eq 0 ] && tail -n 1 sim.log | grep -q '^TEST PASSED'; then echo PASS > result; \
+	    elif [ $$$$rc -eq 124 ]; then echo TIMEOUT > result; \
+	    else echo FAIL > result; fi; \
+	  fi; \
+	  echo "$(1): $$$$(cat $(MODEL_RUN)/$(1)/result)"
+endef
+
+$(foreach test,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULE,$(test))))

@@ -1,0 +1,536 @@
+==========================================
+Kokopu-RDC Sector Buffer (kkp_sbuf)
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+The sector buffer holds every read sector from the start of its capture to the end
+of its release. Each sector takes one slot, which holds its equalized samples, its
+channel LLRs at their codeword positions, the decoder's descrambled information
+bits and a descriptor. The capture side takes the packed stream, the LLR stream and
+the sync events without ever holding them off. A job server runs the LDPC decoder
+on captured sectors, and the release side sends each sector to the formatter as 512
+beats of 64 bits followed by one status word, in command order.
+
+In the present build every sector runs global iteration 1 only: the streaming soft
+detector's LLRs followed by one decoder pass. The scheduler rules that will follow
+are fixed in section 9 and marked as built or not built.
+
+The build parameters are listed in the following table.
+
+========== ===== ===== ==========================================================
+Parameter  Small Large Meaning
+========== ===== ===== ==========================================================
+LANES      4     8     Bauds per packed group and LLRs per LLR-stream cycle
+SLOTS      2     4     Sectors held at once
+========== ===== ===== ==========================================================
+
+Every signal is synchronous to ``clk``. ``rst_n`` is the synchronized active-low
+reset, and the units that drive the packed stream, the LLR stream and the sync
+events are reset with the sector buffer. While it is low every queue is empty,
+every slot is free, and ``ctl_fd_rdy``, ``dj_start``, ``dl_gnt``, ``dl_vld``,
+``dw_rdy``, ``dx_rdy``, ``m_rdata_tvalid`` and ``sb_stat_vld`` are low.
+``ctl_fd_rdy`` stays low in the first cycle after reset, so a descriptor presented
+then is taken one cycle later. Slot RAM contents are not reset. They are never read
+before they are written, apart from the LLR columns of section 5.4.
+
+Ports
+=====
+
+The ports of ``kkp_sbuf`` are listed in the following table. Lane ``l`` of a lane
+bus is at ``[l*W +: W]``, lane 0 first.
+
+================== ====== ============== ===================================================
+Port               Dir    Width          Use
+================== ====== ============== ===================================================
+clk                in     1              Clock
+rst_n              in     1              Reset, active low
+pk_vld             in     1              Packed group valid
+pk_cnt             in     4              Bauds in the group (LANES except a fragment's last)
+pk_smp             in     LANES*8        Equalized samples, signed
+pk_era             in     LANES          Erasure flags
+pk_sof             in     1              First group of a fragment
+pk_eof             in     1              Last group of a fragment
+eq_tgt             in     24             Target in force (g0 in the low byte)
+sm_align           in     1              Alignment of the current fragment known
+sm_align_idx       in     16             Baud index of the fragment's data bit 0
+sm_align_rec       in     1              Alignment taken from SM2
+sm_fail            in     1              Both marks missed
+sd_vld             in     1              LLR group valid
+sd_cnt             in     4              LLRs in the group
+sd_llr             in     LANES*6        LLRs, signed, positive favours 1
+sd_sof             in     1              First LLR group of a fragment
+sd_eof             in     1              Last LLR group of a fragment
+ctl_fd_vld         in     1              Descriptor valid
+ctl_fd_rdy         out    1              Descriptor ready
+ctl_fd_data        in     64             Descriptor
+cfg_dec_cfg        in     32             Decoder configuration register
+dj_start           out    1              Start a decoder pass (pulse)
+dj_slot            out    2              Slot of the pass
+dj_lba             out    32             LBA of the sector
+dj_iters           out    4              Local iterations of the pass
+dj_final           out    1              Final pass, no extrinsic write-out
+dj_abort           out    1              End the pass at once (pulse)
+dj_done            in     1              Pass complete (pulse)
+dj_ok              in     1              Syndrome satisfied
+dj_crc_ok          in     1              CRC passed
+dj_unsat           in     12             Unsatisfied checks of the pass's hard decisions
+dl_req             in     1              LLR column read request
+dl_col             in     7              Column, 0 to 95
+dl_gnt             out    1              Request granted
+dl_vld             out    1              Column data valid
+dl_data            out    2304           Column, row ``r`` at ``[6r +: 6]``
+dw_vld             in     1              Decoded column valid
+dw_col             in     7              Column, 0 to 85
+dw_data            in     384            Descrambled bits, row ``r`` at bit ``r``
+dw_rdy             out    1              Decoded column accepted
+dx_vld             in     1              Extrinsic column valid
+dx_col             in     7              Column, 0 to 95
+dx_data            in     2304           Extrinsic LLRs, row ``r`` at ``[6r +: 6]``
+dx_rdy             out    1              Extrinsic column accepted
+m_rdata_tvalid     out    1              Read data valid
+m_rdata_tready     in     1              Read data ready
+m_rdata_tdata      out    64             Read data beat
+m_rdata_tlast      out    1              Last beat of a sector
+sb_stat_vld        out    1              Status word valid
+sb_stat_rdy        in     1              Status word ready
+sb_stat_data       out    64             Status word
+================== ====== ============== ===================================================
+
+The sector buffer reads one field of the decoder configuration register
+(``cfg_dec_cfg``), given in the following table. The other bits belong to the
+decoder.
+
+====== ============= =================================================================
+Bits   Field         Use
+====== ============= =================================================================
+3:0    iters         Local iterations of a decoder pass, driven on ``dj_iters``
+====== ============= =================================================================
+
+Slots
+=====
+
+Regions
+-------
+
+Each slot has three RAM regions and a descriptor held in registers. Each region of
+each slot is its own RAM, so the clients of different slots never meet. The regions
+are listed in the following table.
+
+========= ================ ============= ================== ===========================
+Region    Word             Words         RAM                Clients
+========= ================ ============= ================== ===========================
+Samples   2*LANES bauds    2,344 / 4,688 one port           Sample capture writes
+LLR       one column       96            one port           LLR capture and decoder
+Decoded   one column       87            one port           Decoder and capture write,
+                                                            release reads
+========= ================ ============= ================== ===========================
+
+A samples word is 18*LANES bits (144 in the large build, 72 in the small), and the
+region has 2,344 words in the large build and 4,688 in the small, which is 37,504
+bauds in both. Baud ``j`` of a word holds its sample at ``[9j +: 8]`` and its erasure flag
+at bit ``9j + 8``. An LLR word is 2,304 bits and a decoded word 384 bits. Words 0
+to 85 of the decoded region hold the information columns, and word 86 holds the
+descriptor word of section 4.
+
+Samples region size
+-------------------
+
+The samples region holds both fragments of a split sector. A fragment with ``n``
+data bits is stored from its first packed baud up to a cap of ``n + 304`` bauds.
+The cap is the fragment's recorded length (``n`` plus 128 preamble, 32 SM1, 32 SM2
+and 16 postamble bits, 208 in all) plus 64 bauds for the read gate's lead ahead
+of the preamble and 32 bauds for timing-recovery drift. Both fragments together
+therefore need at most 36,864 + 2 * 304 = 37,472 bauds, and the word rounding of
+the second fragment's start adds less than one word, so 37,504 bauds always
+suffice. An unsplit sector needs 37,168.
+
+Sample capture
+==============
+
+Every fragment that owns a slot stores its packed groups by baud index, which
+counts packed bauds from 0 at ``pk_sof``. The group whose first baud has index
+``b`` goes to word ``base + b / (2*LANES)``, in the lower half when
+``(b / LANES)`` is even and the upper half otherwise. The base of the first fragment
+is word 0. The base of the second fragment is the first word after the first
+fragment's cap, ``ceil((8B + 304) / (2*LANES))`` for a split after ``B`` bytes, so
+it does not depend on how long the first fragment really was. Groups whose first
+baud is at or beyond the cap are dropped.
+
+A word is written when its upper half arrives. A word whose lower half is the
+fragment's last group, or whose upper half would start at or beyond the cap, is
+written with its upper half zero. Lanes at and above ``pk_cnt`` of a fragment's
+last group are written as zero. A packed group presented in cycle ``t`` is written
+to the RAM at the end of cycle ``t + 2``.
+
+The iterative detector also needs each fragment's alignment and the sector's
+target, which is ``eq_tgt`` in the cycle of the first fragment's ``pk_sof``. They
+are written as the descriptor word, word 86 of the decoded region, in the cycle in
+which the sector's capture ends (section 7). Its layout is given in the following
+table.
+
+========= ============ ============================================================
+Bits      Field        Content
+========= ============ ============================================================
+23:0      target       ``eq_tgt`` at the first fragment's ``pk_sof``
+39:24     align0       ``sm_align_idx`` of the first fragment, 0 after ``sm_fail``
+55:40     align1       ``sm_align_idx`` of the second fragment, 0 after ``sm_fail``
+                       and for an unsplit or closed sector
+383:56    (zero)
+========= ============ ============================================================
+
+LLR capture
+===========
+
+Codeword positions
+------------------
+
+The LLR stream carries one LLR per baud, with baud indices counted from 0 at
+``sd_sof`` exactly as the packed stream counts from ``pk_sof``. A fragment's LLRs
+are placed only once its sync outcome is known. Let ``A`` be its
+``sm_align_idx``, ``n`` its number of data bits and ``p`` the codeword position of
+its data bit 0. These are ``n = 36,864`` and ``p = 0`` for an unsplit sector, and
+``n = 8B``, ``p = 0`` and ``n = 36,864 - 8B``, ``p = 8B`` for the first and second
+fragments of a sector split after ``B`` bytes.
+
+The LLR of baud ``b`` has data offset ``d = b - A`` and is placed as follows.
+
+================================ ===================================================
+Data offset                      Placement
+================================ ===================================================
+``d < 0``                        Dropped (preamble and SM1)
+``0 <= d < 1,024``               Codeword position ``p + d``
+``1,024 <= d < 1,056``           Dropped (SM2)
+``1,056 <= d < n + 32``          Codeword position ``p + d - 32``
+``d >= n + 32``                  Dropped (postamble and beyond)
+================================ ===================================================
+
+Codeword position ``q`` is LLR row ``q mod 384`` of LLR column ``q / 384``, at bits
+``[6*(q mod 384) +: 6]`` of the column word. The value is written exactly as it
+arrives on ``sd_llr``. Erased bits arrive from the soft detector as zero LLRs and
+are stored as such, so the LLR capture does not look at the erasure flags.
+
+Alignment timing
+----------------
+
+The sync events of a fragment arrive on ``sm_*`` in the fragment's order, exactly
+one of ``sm_align`` and ``sm_fail`` per fragment. An LLR presented in cycle ``u``
+is placed only if its fragment's ``sm_align`` was presented in cycle ``u`` or
+earlier. The LLRs of a fragment's first group (the one with ``sd_sof``) are never
+placed, which loses nothing because a fragment's data starts after its preamble and
+SM1. LLRs that arrive before the alignment is known are never placed, so their
+positions keep the value zero (section 5.4). With SM1 found this normally loses
+nothing, because the LLR stream lags the packed stream by more than the sync-mark
+detector's latency. With SM1 lost and SM2 found (``sm_align_rec`` high) the LLRs of
+the data bits before SM2 and those of the bauds that passed while SM2 was being
+found are zero, and the sector carries the recovered flag.
+
+The sync outcome of a fragment must be presented before the first LLR group of the
+next fragment. A violation is reported by the checker, and the earlier fragment is
+then completed as a sync failure.
+
+Column assembly
+---------------
+
+Positions are filled in rising order within a sector, so the capture assembles one
+column at a time in a 2,304-bit register, cleared whenever a new column starts. The
+column is written to the slot's LLR RAM when the first LLR of a later column
+arrives, or at the end of the sector's capture. A column that is written has zeros
+in every row that no LLR reached. The register carries over from the first
+fragment of a split sector to its second, so the column that holds the split point
+is written once, with the rows of both fragments.
+
+Written columns and zero columns
+--------------------------------
+
+Each slot keeps one flag per LLR column, cleared when the slot is allocated and set
+when the column is written by the capture or by an extrinsic write (section 8.3).
+A decoder read of a column whose flag is clear returns all zeros. In this way the
+columns never reached by the capture, for example after a truncation or a late
+alignment, hold zero LLRs without being written.
+
+Fragment outcomes
+-----------------
+
+The outcomes of a fragment are listed in the following table.
+
+========================================== ====================================================
+Case                                       Effect on the sector
+========================================== ====================================================
+``sm_align`` with ``sm_align_rec`` low     LLRs placed by the rule of section 5.2
+``sm_align`` with ``sm_align_rec`` high    As above, and the recovered flag
+Aligned, but the LLR of the fragment's     The truncated flag. The missing positions stay
+last data bit (``d = n + 31``) never       zero and the sector is decoded normally
+placed
+``sm_fail``                                The sync_fail flag. The sector is not decoded
+========================================== ====================================================
+
+A fragment is complete when its ``sd_eof`` group and its sync outcome have both
+arrived. A read gate that falls mid-fragment ends the fragment's streams early, so
+the truncated flag follows from the rule above.
+
+A sector with the sync_fail flag in either fragment is final without a decoder
+pass, and its data beats are zero.
+
+Descriptors and slot allocation
+===============================
+
+Descriptor intake
+-----------------
+
+Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
+for each sector that has no fragment. The fields used are lba, split_bytes, split,
+second, discard, nocap, illegal and aborted. The intake takes one descriptor per
+cycle unless a queue it needs is full. The kind of each descriptor and the action
+taken on it are listed in the following table.
+
+============================================ ====================================================
+Descriptor                                   Action
+============================================ ====================================================
+First fragment, not discard                  Allocate the lowest free slot, queue a capture and
+                                             a release entry. With no free slot, the sector is
+                                             an overrun sector
+First fragment, discard                      Queue a dropped fragment and a slotless release
+                                             entry
+nocap, second clear                          Queue a slotless release entry
+Second fragment                              Queue the fragment for the sector of the first
+                                             fragment (dropped if that one was)
+Second fragment with nocap                   Close the split sector without its second fragment
+Second fragment with no split pending        Queue a dropped fragment
+============================================ ====================================================
+
+An overrun sector is not captured. Its fragments are dropped and it is released
+with the overrun flag. The illegal and aborted bits of a descriptor are copied into
+the sector's flags. A sector with the illegal, aborted or overrun flag is never
+decoded and its data beats are zero.
+
+A split sector waits for its second fragment. When any descriptor other than a
+second fragment arrives instead, the intake first closes the pending split sector,
+holding ``ctl_fd_rdy`` low for one cycle. A closed sector is never decoded and is
+reported failed with the aborted flag, together with the flags of its first
+fragment.
+
+Queues
+------
+
+The sector buffer keeps three queues, listed in the following table.
+
+============= ======= =================================================================
+Queue         Entries Content
+============= ======= =================================================================
+Fragment      8       Fragments and closes, in descriptor order
+Sync outcome  4       Outcomes from ``sm_*`` not yet taken by the LLR capture
+Release       16      Sectors in command order, slotted or slotless
+============= ======= =================================================================
+
+A fragment queue entry is read twice. The sample capture takes it at the
+fragment's ``pk_sof`` and the LLR capture at its ``sd_sof``, and the entry is freed
+when the LLR capture completes the fragment. Closes are passed by both without
+waiting for a stream. A fragment's descriptor must be accepted before its
+``pk_sof``. A ``pk_sof`` or ``sd_sof`` that finds no fragment waiting is a protocol
+error reported by the checker, after which the mapping of fragments to sectors is
+not defined.
+
+A slotless release entry stands for a run of sectors with consecutive LBAs and
+equal flags. A new slotless sector joins the last entry when that entry is
+slotless, has the same flags, ends just before the new LBA, holds fewer than 511
+sectors, and is not the entry being released. Slotted sectors take one entry each,
+so the release queue holds every slotted sector plus at least 12 runs. When it is
+full, ``ctl_fd_rdy`` is low for descriptors that need a release entry.
+
+Slot life
+---------
+
+A slot is allocated when the descriptor of its sector's first fragment is accepted,
+which is the capture start, and is freed in the cycle its status word is taken. A
+slot freed in cycle ``t`` can be allocated from cycle ``t + 1``. Allocation clears
+the slot's descriptor, flags and column flags.
+
+Sector completion
+=================
+
+A sector's capture ends when the last LLR group of its last fragment has passed the
+column assembly and its last column is written. The sector is then final if it
+carries sync_fail, illegal or aborted, and otherwise joins the decoder queue. A
+final sector without a decoder pass releases zero data beats.
+
+When the ``sd_eof`` group of a sector's last fragment is presented in cycle ``u``
+and the fragment's outcome is already known, the sector is final or in the decoder
+queue at the end of cycle ``u + 5``, or ``u + 6`` when that group ends in the first
+rows of a new column. The decoder queue is served in order. A sector queued at the
+end of cycle ``x`` into an empty queue, with the decoder idle, gets its
+``dj_start`` in cycle ``x + 2``.
+
+Decoder job protocol
+====================
+
+Pass start
+----------
+
+A pass is started with a one-cycle ``dj_start`` and its arguments, which are held
+until the pass ends. ``dj_slot`` is the slot, ``dj_lba`` the sector's LBA,
+``dj_iters`` the iters field of ``cfg_dec_cfg`` sampled at the start, and
+``dj_final`` is high when the descriptor's budget is 1 or 0. The decoder must
+accept a new pass in any cycle after the one that ended the previous pass with
+``dj_done`` or ``dj_abort``. The sector buffer raises the next ``dj_start`` two
+cycles after ``dj_done`` at the earliest.
+
+Column loads
+------------
+
+The decoder requests LLR columns of the pass's slot with ``dl_req`` and ``dl_col``.
+A request is taken in a cycle with ``dl_gnt`` high, and its column is presented on
+``dl_data`` with ``dl_vld`` two cycles later, in request order. ``dl_gnt`` is low
+outside a pass, in the cycle after an extrinsic column is taken, and in a cycle in
+which the capture writes the pass's slot, which cannot happen while the slot is
+being decoded. Data of a request granted in the cycle of ``dj_abort`` or later is
+still presented and must be dropped by the decoder.
+
+During an extrinsic write-out the decoder reads every column again, and reads and
+writes of one LLR region then alternate on its single port. The write of an
+extrinsic column taken in cycle ``t`` is made in cycle ``t + 1``, in which no read
+is granted, and a read granted before a column's extrinsic handshake returns its
+channel LLRs.
+
+Decoded and extrinsic columns
+-----------------------------
+
+A decoded column is taken in a cycle with ``dw_vld`` and ``dw_rdy`` and written to
+the pass's decoded region at the end of the next cycle. An extrinsic column is
+taken with ``dx_vld`` and ``dx_rdy`` and written to the pass's LLR region at the
+end of the next cycle, and its column flag is set. Both ready signals are high
+during a pass. They are low outside one.
+
+Pass end
+--------
+
+``dj_done`` ends a pass, with ``dj_ok``, ``dj_crc_ok`` and ``dj_unsat`` valid in
+the same cycle, and must come no earlier than the cycle of the pass's last decoded
+or extrinsic handshake. The result is stored with the sector, which then counts one
+global iteration and holds a releasable result. ``dj_abort`` ends a pass without a
+result and leaves the slot's LLR columns as they were.
+
+Scheduler rules
+===============
+
+The rules of the scheduler and whether each one is built are listed in the
+following table.
+
+==== ======================================================================= =========
+Rule Statement                                                               Built
+==== ======================================================================= =========
+S1   Sectors enter the decoder queue in capture order, and the decoder       yes
+     serves the oldest ready sector
+S2   One decoder pass per sector (global iteration 1)                        yes
+S3   ``dj_final`` is high when the descriptor's budget is 1 or 0             yes
+S4   A pass's extrinsic and decision write-out is never interrupted. Once    yes, by S5
+     the first ``dw_vld`` or ``dx_vld`` of a pass has been seen, the pass
+     is not aborted and counts as complete when it ends, so a preempted pass
+     never leaves extrinsic LLRs where the restart expects channel LLRs
+S5   ``dj_abort`` is raised only before a pass's write-out starts            yes (never raised)
+S6   Later global iterations: the iterative detector, with the decoder's     no
+     extrinsic LLRs as priors, then a decoder pass, until the sector
+     converges or its budget is used
+S7   The iterative detector serves only the oldest sector with a global      no
+     iteration left
+S8   Deadlines: a sector's deadline is the cycle of its last sample plus     no
+     three sector times less the release time, and a pass starts only if
+     its worst-case length fits before the deadline
+S9   Preemption: a younger sector's pass is abandoned with ``dj_abort``      no
+     when an older sector becomes ready, and restarted later from its slot
+S10  Forced termination: when a sector takes the last free slot, the         no
+     deadline of the oldest unreleased sector is pulled in so that its
+     release ends before the capturing sector's last sample. A sector
+     terminated before its first pass is failed with zero data beats and
+     the forced flag
+S11  A capture start with no free slot makes an overrun sector               yes
+S12  Release in command order, each sector exactly once                      yes
+==== ======================================================================= =========
+
+With only global iteration 1, a younger sector is never ready before an older one,
+so preemption has no case to act on, and ``dj_abort`` is held low.
+
+Release
+=======
+
+Data beats
+----------
+
+The sector at the head of the release queue is released once it is final. A
+slotless entry releases its sectors one after another. Each sector gives 512 beats
+on ``m_rdata``, with ``m_rdata_tlast`` on the last, then one status word on
+``sb_stat_*``. Beat ``k`` carries information bits ``64k`` to ``64k + 63``, bit
+``64k + i`` at bit ``i``, read from decoded column ``k / 6`` at rows
+``64*(k mod 6)`` to ``64*(k mod 6) + 63``. Beats of a sector without a decoder
+result are zero. Beats leave at one per cycle while ``m_rdata_tready`` is high.
+
+The status word is presented in the cycle after the last beat is taken. When the
+next sector is final, its first beat is presented two cycles after the status word
+is taken if its beats are zero, and four cycles after if they are read from the
+decoded region. A sector that becomes final at the head of the release queue
+(``dj_done`` in cycle ``e``) presents its first data beat in cycle ``e + 4``.
+
+Status word
+-----------
+
+The status word is laid out as the Kokopu-RDC Interface Specification, section
+"Status words", gives it. Its fields are set as follows.
+
+========== ====================================================================
+Field      Value
+========== ====================================================================
+kind       1
+ok         A pass ran, ``dj_ok`` and ``dj_crc_ok`` were high, and none of
+           sync_fail, illegal, aborted and overrun is set
+flags      recovered, truncated, overrun, sync_fail, illegal and aborted as
+           above. miscorrection when ``dj_ok`` was high and ``dj_crc_ok`` low.
+           forced and write_fault are 0
+iterations 1 when a pass ran, 0 otherwise
+unsat      ``dj_unsat`` when a pass ran, 0 otherwise
+lba        The sector's LBA
+========== ====================================================================
+
+Fixed latencies
+===============
+
+The fixed latencies are listed in the following table.
+
+============================================== ===========================================
+From                                           To
+============================================== ===========================================
+Packed group in cycle ``t``                    Samples word written at end of ``t + 2``
+LLR group in cycle ``u``                       Placed in the assembly register at end of
+                                               ``u + 3``
+Last LLR group of a sector in cycle ``u``      Sector final or queued at end of ``u + 5``
+                                               (``u + 6`` across a column start)
+Sector queued at end of cycle ``x``, queue     ``dj_start`` in cycle ``x + 2``
+otherwise empty, decoder idle
+Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 2``
+Decoded or extrinsic handshake in cycle ``t``  RAM written at end of ``t + 1``
+``dj_done`` in cycle ``e``                     Sector final from cycle ``e + 1``
+Last beat taken in cycle ``t``                 ``sb_stat_vld`` in cycle ``t + 1``
+Status word taken in cycle ``t``               Slot free from cycle ``t + 1``
+Descriptor accepted in cycle ``t``             Slot marked busy from cycle ``t + 2``, and
+                                               excluded from allocation from ``t + 1``
+============================================== ===========================================
+
+Assertions
+==========
+
+The bound checkers assert the following:
+
+* every handshake holds its valid and data until taken, and column data returns
+  exactly two cycles after its grant,
+* the capture never writes past a slot's regions, nor into a slot that is not
+  capturing,
+* a slot is never allocated twice, and no two clients use one slot RAM in one cycle,
+* the decoder never starts on, reads or writes a slot that is still capturing,
+* every sector is released exactly once, in descriptor order, with exactly 512
+  beats and ``m_rdata_tlast`` on the last,
+* ``dj_abort`` is never raised during a write-out,
+* no queue overflows, every ``pk_sof`` and ``sd_sof`` finds its fragment, a
+  fragment's sync outcome arrives before the next fragment's LLRs, and a column
+  spill never meets a group of another column.

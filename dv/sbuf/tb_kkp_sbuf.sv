@@ -1,0 +1,1184 @@
+// ============================================================================
+// tb_kkp_sbuf.sv : sector buffer testbench with stream and decoder models
+// ============================================================================
+
+// Random values are assigned to narrower fields on purpose.
+/* verilator lint_off WIDTHTRUNC */  // random fill of narrower fields
+/* verilator lint_off WIDTHEXPAND */  // random fill of wider fields
+
+module tb_kkp_sbuf;
+
+`ifdef KKP_SMALL
+  localparam int LANES = 4;
+  localparam int SLOTS = 2;
+`else
+  localparam int LANES = 8;
+  localparam int SLOTS = 4;
+`endif
+
+  localparam int CW = 36864;
+  localparam int MAXS = 48;
+  localparam int MAXF = 96;
+  localparam int SD_LAT = (LANES == 8) ? 128 : 148;  // soft-detector latency
+  localparam int DL_LEN = 256;
+  localparam int Z = 384;
+  localparam int INFO = 86;
+  localparam bit [31:0] SM1 = 32'h80F5_B4A3;
+  localparam bit [31:0] SM2 = 32'h548C_1BE0;
+
+  // outcomes and kinds
+  localparam int OUT_SM1 = 0;
+  localparam int OUT_SM2 = 1;
+  localparam int OUT_FAIL = 2;
+  localparam int K_CAP = 0;
+  localparam int K_NOCAP = 1;
+  localparam int K_DISC = 2;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  logic               pk_vld;
+  logic [        3:0] pk_cnt;
+  logic [LANES*8-1:0] pk_smp;
+  logic [  LANES-1:0] pk_era;
+  logic               pk_sof;
+  logic               pk_eof;
+  logic [       23:0] eq_tgt;
+  logic               sm_align;
+  logic [       15:0] sm_align_idx;
+  logic               sm_align_rec;
+  logic               sm_fail;
+  logic               sd_vld;
+  logic [        3:0] sd_cnt;
+  logic [LANES*6-1:0] sd_llr;
+  logic               sd_sof;
+  logic               sd_eof;
+  logic               ctl_fd_vld;
+  logic               ctl_fd_rdy;
+  logic [       63:0] ctl_fd_data;
+  logic [       31:0] cfg_dec_cfg;
+  logic               dj_start;
+  logic [        1:0] dj_slot;
+  logic [       31:0] dj_lba;
+  logic [        3:0] dj_iters;
+  logic               dj_final;
+  logic               dj_abort;
+  logic               dj_done;
+  logic               dj_ok;
+  logic               dj_crc_ok;
+  logic [       11:0] dj_unsat;
+  logic               dl_req;
+  logic [        6:0] dl_col;
+  logic               dl_gnt;
+  logic               dl_vld;
+  logic [     2303:0] dl_data;
+  logic               dw_vld;
+  logic [        6:0] dw_col;
+  logic [      383:0] dw_data;
+  logic               dw_rdy;
+  logic               dx_vld;
+  logic [        6:0] dx_col;
+  logic [     2303:0] dx_data;
+  logic               dx_rdy;
+  logic               m_rdata_tvalid;
+  logic               m_rdata_tready;
+  logic [       63:0] m_rdata_tdata;
+  logic               m_rdata_tlast;
+  logic               sb_stat_vld;
+  logic               sb_stat_rdy;
+  logic [       63:0] sb_stat_data;
+
+  kkp_sbuf #(
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pk_vld        (pk_vld),
+      .pk_cnt        (pk_cnt),
+      .pk_smp        (pk_smp),
+      .pk_era        (pk_era),
+      .pk_sof        (pk_sof),
+      .pk_eof        (pk_eof),
+      .eq_tgt        (eq_tgt),
+      .sm_align      (sm_align),
+      .sm_align_idx  (sm_align_idx),
+      .sm_align_rec  (sm_align_rec),
+      .sm_fail       (sm_fail),
+      .sd_vld        (sd_vld),
+      .sd_cnt        (sd_cnt),
+      .sd_llr        (sd_llr),
+      .sd_sof        (sd_sof),
+      .sd_eof        (sd_eof),
+      .ctl_fd_vld    (ctl_fd_vld),
+      .ctl_fd_rdy    (ctl_fd_rdy),
+      .ctl_fd_data   (ctl_fd_data),
+      .cfg_dec_cfg   (cfg_dec_cfg),
+      .dj_start      (dj_start),
+      .dj_slot       (dj_slot),
+      .dj_lba        (dj_lba),
+      .dj_iters      (dj_iters),
+      .dj_final      (dj_final),
+      .dj_abort      (dj_abort),
+      .dj_done       (dj_done),
+      .dj_ok         (dj_ok),
+      .dj_crc_ok     (dj_crc_ok),
+      .dj_unsat      (dj_unsat),
+      .dl_req        (dl_req),
+      .dl_col        (dl_col),
+      .dl_gnt        (dl_gnt),
+      .dl_vld        (dl_vld),
+      .dl_data       (dl_data),
+      .dw_vld        (dw_vld),
+      .dw_col        (dw_col),
+      .dw_data       (dw_data),
+      .dw_rdy        (dw_rdy),
+      .dx_vld        (dx_vld),
+      .dx_col        (dx_col),
+      .dx_data       (dx_data),
+      .dx_rdy        (dx_rdy),
+      .m_rdata_tvalid(m_rdata_tvalid),
+      .m_rdata_tready(m_rdata_tready),
+      .m_rdata_tdata (m_rdata_tdata),
+      .m_rdata_tlast (m_rdata_tlast),
+      .sb_stat_vld   (sb_stat_vld),
+      .sb_stat_rdy   (sb_stat_rdy),
+      .sb_stat_data  (sb_stat_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  int unsigned cyc;
+  int unsigned errors;
+  int unsigned checks;
+  string       scenario;
+  int unsigned max_cycles;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0d: %s", cyc, msg);
+  endtask
+
+  // sector plan
+  typedef struct {
+    int        kind;
+    bit [31:0] lba;
+    bit        illegal;
+    bit        aborted;
+    bit        split;
+    int        sb;
+    bit        closed;
+    int        lead[2];
+    int        outc[2];
+    int        cut[2];
+    int        gap[2];
+    int        tail[2];
+    int        pre_wait;
+    int        late;
+    bit        ahead;
+    int        budget;
+    bit        dec_ok;
+    bit        dec_crc;
+    int        unsat;
+    bit        overrun;
+    bit        slotted;
+    bit        decoded;
+    bit        started;
+  } sector_t;
+
+  sector_t                sect   [MAXS];
+  int                     nsect;
+  byte                    exp_llr[MAXS] [CW];
+  bit                     cw     [MAXS] [CW];
+  int                     placed [MAXS];
+  bit      [LANES*18-1:0] exp_smp[MAXS] [int];
+
+  // fragment table for the LLR model
+  typedef struct {
+    int sid;
+    int f;
+    int n;
+    int p;
+    int a;
+    int outc;
+    int out_cycle;
+  } frag_t;
+
+  frag_t frag[MAXF];
+  int    nfrag;
+
+  // ---------------------------------------------------------------------------
+  // Hash for decoder data and sample values
+  // ---------------------------------------------------------------------------
+  function automatic bit [31:0] hash32(input bit [31:0] a, input bit [31:0] b);
+    bit [31:0] x;
+    x = a * 32'h9E37_79B1 ^ (b + 32'h7F4A_7C15);
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    x = x * 32'h297A_2D39;
+    x = x ^ (x >> 15);
+    return x;
+  endfunction
+
+  function automatic bit [383:0] dec_word(input bit [31:0] lba, input int col);
+    bit [383:0] w;
+    for (int k = 0; k < 12; k++) w[k*32+:32] = hash32(lba, col * 16 + k);
+    return w;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenario plans
+  // ---------------------------------------------------------------------------
+  int next_lba;
+
+  function automatic int new_sector(input int kind);
+    int s;
+    s               = nsect++;
+    sect[s]         = '{default: 0};
+    sect[s].kind    = kind;
+    sect[s].lba     = next_lba++;
+    sect[s].lead[0] = $urandom_range(0, 64);
+    sect[s].lead[1] = $urandom_range(0, 64);
+    sect[s].gap[0]  = $urandom_range(30, 80);
+    sect[s].gap[1]  = $urandom_range(30, 80);
+    sect[s].budget  = $urandom_range(1, 3);
+    sect[s].dec_ok  = $urandom_range(0, 3) != 0;
+    sect[s].dec_crc = $urandom_range(0, 5) != 0;
+    sect[s].unsat   = sect[s].dec_ok ? 0 : $urandom_range(1, 4095);
+    exp_smp[s].delete();
+    for (int q = 0; q < CW; q++) begin
+      exp_llr[s][q] = 0;
+      cw[s][q]      = $urandom_range(0, 1);
+    end
+    return s;
+  endfunction
+
+  function automatic void plan_map();
+    int s;
+    s = new_sector(K_CAP);
+    s = new_sector(K_CAP);
+    sect[s].outc[0] = OUT_SM2;
+    s = new_sector(K_CAP);
+    sect[s].split = 1;
+    sect[s].sb = 256;
+    s = new_sector(K_CAP);
+    sect[s].split = 1;
+    sect[s].sb = 4352;
+    sect[s].outc[1] = OUT_SM2;
+    s = new_sector(K_CAP);
+    sect[s].cut[0] = $urandom_range(5000, 30000);
+    s = new_sector(K_CAP);
+    sect[s].outc[0] = OUT_FAIL;
+    s = new_sector(K_CAP);
+    sect[s].split = 1;
+    sect[s].sb = $urandom_range(257, 4351);
+    sect[s].cut[0] = 8 * sect[s].sb - $urandom_range(1, 700);
+    s = new_sector(K_CAP);
+    sect[s].split = 1;
+    sect[s].sb = $urandom_range(256, 4352);
+    sect[s].outc[1] = OUT_FAIL;
+    s = new_sector(K_CAP);
+    sect[s].lead[0] = 61;
+    s = new_sector(K_CAP);
+    sect[s].split = 1;
+    sect[s].sb = 3000;
+    sect[s].lead = '{64, 64};
+    sect[s].tail = '{400, 250};
+    // sync failure reported after the fragment's last LLR group
+    s = new_sector(K_CAP);
+    sect[s].outc[0] = OUT_FAIL;
+    sect[s].late = SD_LAT + 6;
+    sect[s].gap[0] = SD_LAT + 40;
+    // truncation whose last group crosses into a new column
+    s = new_sector(K_CAP);
+    sect[s].lead[0] = 1;
+    sect[s].cut[0] = 384 * 20 + 2;
+  endfunction
+
+  function automatic void plan_ctl();
+    int s;
+    s = new_sector(K_CAP);
+    s = new_sector(K_NOCAP);
+    sect[s].aborted = 1;
+    s = new_sector(K_NOCAP);
+    sect[s].aborted = 1;
+    s = new_sector(K_NOCAP);
+    sect[s].aborted = 1;
+    s = new_sector(K_DISC);
+    sect[s].illegal = 1;
+    s = new_sector(K_DISC);
+    sect[s].illegal = 1;
+    sect[s].split = 1;
+    sect[s].sb = 1000;
+    s = new_sector(K_NOCAP);
+    sect[s].illegal = 1;
+    s = new_sector(K_CAP);
+    sect[s].split = 1;
+    sect[s].sb = 2000;
+    sect[s].closed = 1;
+    s = new_sector(K_CAP);
+    sect[s].ahead = 1;
+    s = new_sector(K_CAP);
+    // slotless sectors that arrive while the run before them is being released
+    s = new_sector(K_NOCAP);
+    sect[s].aborted = 1;
+    s = new_sector(K_NOCAP);
+    sect[s].aborted = 1;
+    sect[s].pre_wait = -1;
+    s = new_sector(K_NOCAP);
+    sect[s].aborted = 1;
+    sect[s].pre_wait = -2;
+    // slotless sectors that do not merge, enough to fill the release queue
+    for (int k = 0; k < 18; k++) begin
+      s = new_sector(K_NOCAP);
+      if (k % 2 == 0) sect[s].aborted = 1;
+      else sect[s].illegal = 1;
+    end
+    for (int k = 0; k < SLOTS + 2; k++) s = new_sector(K_CAP);
+    s = new_sector(K_CAP);
+  endfunction
+
+  function automatic void plan_rand(input int count);
+    int s;
+    int r;
+    for (int k = 0; k < count; k++) begin
+      r = $urandom_range(0, 99);
+      if (r < 8) begin
+        s = new_sector(K_NOCAP);
+        sect[s].aborted = 1;
+      end else if (r < 14) begin
+        s = new_sector(K_DISC);
+        sect[s].illegal = 1;
+        sect[s].split = $urandom_range(0, 1);
+        sect[s].sb = $urandom_range(256, 4352);
+      end else begin
+        s = new_sector(K_CAP);
+        sect[s].split = $urandom_range(0, 2) == 0;
+        sect[s].sb = $urandom_range(256, 4352);
+        for (int f = 0; f < 2; f++) begin
+          r = $urandom_range(0, 99);
+          sect[s].outc[f] = r < 70 ? OUT_SM1 : (r < 88 ? OUT_SM2 : OUT_FAIL);
+          if ($urandom_range(0, 9) == 0)
+            sect[s].cut[f] = $urandom_range(
+                1100,
+                (sect[s].split ? (f == 0 ? 8 * sect[s].sb : 36864 - 8 * sect[s].sb) : 36864) - 1
+            );
+          if ($urandom_range(0, 9) == 0) sect[s].tail[f] = $urandom_range(1, 400);
+          sect[s].gap[f] = $urandom_range(1, 200);
+        end
+        if (k < count - 1 && sect[s].split && $urandom_range(0, 9) == 0) sect[s].closed = 1;
+      end
+    end
+  endfunction
+
+  function automatic void plan_reset(input int part);
+    int s;
+    if (part == 0) begin
+      for (int k = 0; k < 4; k++) s = new_sector(K_CAP);
+    end else begin
+      s = new_sector(K_CAP);
+      s = new_sector(K_CAP);
+      sect[s].outc[0] = OUT_SM2;
+      s = new_sector(K_CAP);
+      sect[s].split = 1;
+      sect[s].sb = 512;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Release expectation
+  // ---------------------------------------------------------------------------
+  int rel_order  [$];
+  int slots_used;
+
+  function automatic bit [63:0] expect_status(input int s);
+    bit [63:0] w;
+    bit        pass;
+    bit        rec;
+    bit        trunc;
+    bit        sfail;
+    int        nf;
+    w = '0;
+    w[63:60] = 4'h1;
+    w[31:0] = sect[s].lba;
+    w[48+6] = sect[s].illegal;
+    w[48+7] = sect[s].aborted;
+    if (!sect[s].slotted) begin
+      w[48+3] = sect[s].overrun;
+      return w;
+    end
+    nf    = sect[s].split && !sect[s].closed ? 2 : 1;
+    rec   = 0;
+    trunc = 0;
+    sfail = 0;
+    for (int f = 0; f < nf; f++) begin
+      if (sect[s].outc[f] == OUT_FAIL) sfail = 1;
+      else begin
+        if (sect[s].outc[f] == OUT_SM2) rec = 1;
+        if (sect[s].cut[f] != 0) trunc = 1;
+      end
+    end
+    if (sect[s].closed) w[48+7] = 1;
+    pass = !sfail && !sect[s].closed && !sect[s].illegal && !sect[s].aborted;
+    w[48+0] = rec;
+    w[48+1] = trunc;
+    w[48+4] = sfail;
+    if (pass) begin
+      w[59]    = sect[s].dec_ok && sect[s].dec_crc;
+      w[48+5]  = sect[s].dec_ok && !sect[s].dec_crc;
+      w[47:44] = 4'd1;
+      w[43:32] = sect[s].unsat;
+    end
+    return w;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stream drive: packed, LLR and sync events, all set on the falling edge
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit               vld;
+    bit [3:0]         cnt;
+    bit [LANES*6-1:0] llr;
+    bit               sof;
+    bit               eof;
+    int               fid;
+    int               b0;
+  } sdrec_t;
+
+  sdrec_t dline  [DL_LEN];
+  int     sm_at  [     $];
+  int     sm_kind[     $];
+  int     sm_idx [     $];
+
+  function automatic sdrec_t idle_rec();
+    sdrec_t r;
+    r = '{default: 0};
+    return r;
+  endfunction
+
+  // place the LLRs of the record presented in this cycle
+  function automatic void model_llr(input sdrec_t r);
+    frag_t fr;
+    int    d;
+    int    q;
+    if (!r.vld) return;
+    fr = frag[r.fid];
+    if (fr.sid < 0) return;
+    if (fr.outc == OUT_FAIL || fr.out_cycle < 0 || fr.out_cycle > int'(cyc)) return;
+    for (int l = 0; l < r.cnt; l++) begin
+      d = r.b0 + l - fr.a;
+      q = -1;
+      if (d >= 0 && d < 1024) q = fr.p + d;
+      else if (d >= 1056 && d < fr.n + 32) q = fr.p + d - 32;
+      if (q >= 0) begin
+        exp_llr[fr.sid][q] = $signed(r.llr[l*6+:6]);
+        placed[fr.sid]++;
+      end
+    end
+  endfunction
+
+  task automatic cycle(input bit vld, input bit [3:0] cnt, input bit [LANES*8-1:0] smp,
+                       input bit [LANES-1:0] era, input bit sof, input bit eof, input sdrec_t rec,
+                       input bit [23:0] tgt);
+    sdrec_t out;
+    pk_vld = vld;
+    pk_cnt = cnt;
+    pk_smp = smp;
+    pk_era = era;
+    pk_sof = sof;
+    pk_eof = eof;
+    eq_tgt = tgt;
+    dline[cyc%DL_LEN] = rec;
+    out = (cyc >= SD_LAT) ? dline[(cyc-SD_LAT)%DL_LEN] : idle_rec();
+    sd_vld = out.vld;
+    sd_cnt = out.cnt;
+    sd_llr = out.llr;
+    sd_sof = out.sof;
+    sd_eof = out.eof;
+    sm_align = 0;
+    sm_fail = 0;
+    sm_align_rec = 0;
+    sm_align_idx = $urandom;
+    if (sm_at.size() > 0 && sm_at[0] == int'(cyc)) begin
+      if (sm_kind[0] == OUT_FAIL) sm_fail = 1;
+      else begin
+        sm_align     = 1;
+        sm_align_rec = (sm_kind[0] == OUT_SM2);
+        sm_align_idx = sm_idx[0];
+      end
+      void'(sm_at.pop_front());
+      void'(sm_kind.pop_front());
+      void'(sm_idx.pop_front());
+    end
+    model_llr(out);
+    @(negedge clk);
+  endtask
+
+  task automatic idle_cycle();
+    cycle(0, 0, $urandom, $urandom, 0, 0, idle_rec(), $urandom);
+  endtask
+
+  // recorded bit b of fragment f of sector s, and its data position (-1 if none)
+  function automatic bit rec_bit(input int s, input int f, input int b, output int q);
+    int lead;
+    int n;
+    int p;
+    int k;
+    lead = sect[s].lead[f];
+    n = !sect[s].split ? CW : (f == 0 ? 8 * sect[s].sb : CW - 8 * sect[s].sb);
+    p = (sect[s].split && f == 1) ? 8 * sect[s].sb : 0;
+    q = -1;
+    if (b < lead) return $urandom_range(0, 1);
+    k = b - lead;
+    if (k < 128) return (k % 4) < 2;
+    k -= 128;
+    if (k < 32) return SM1[31-k];
+    k -= 32;
+    if (k < 1024) begin
+      q = p + k;
+      return cw[s][q];
+    end
+    k -= 1024;
+    if (k < 32) return SM2[31-k];
+    k -= 32;
+    if (k < n - 1024) begin
+      q = p + 1024 + k;
+      return cw[s][q];
+    end
+    k -= n - 1024;
+    return (k % 4) < 2;
+  endfunction
+
+  // stream one fragment
+  task automatic stream_fragment(input int s, input int f, input bit dropped);
+    int                   n;
+    int                   len;
+    int                   idx;
+    int                   fid;
+    int                   cnt;
+    int                   q;
+    int                   out_baud;
+    bit                   sched;
+    sdrec_t               r;
+    bit     [LANES*8-1:0] smp;
+    bit     [  LANES-1:0] era;
+    bit                   b;
+    int                   mag;
+    int                   cap;
+    int                   base;
+    int                   word;
+    bit     [LANES*9-1:0] half;
+
+    n   = !sect[s].split ? CW : (f == 0 ? 8 * sect[s].sb : CW - 8 * sect[s].sb);
+    len = sect[s].lead[f] + 208 + n;
+    if (sect[s].cut[f] != 0)
+      len = sect[s].lead[f] + 160 + sect[s].cut[f] + (sect[s].cut[f] > 1024 ? 32 : 0);
+    else len += sect[s].tail[f];
+    cap                 = n + 304;
+    base                = (f == 0) ? 0 : (8 * sect[s].sb + 304 + 2 * LANES - 1) / (2 * LANES);
+
+    fid                 = nfrag++;
+    frag[fid].sid       = dropped ? -1 : s;
+    frag[fid].f         = f;
+    frag[fid].n         = n;
+    frag[fid].p         = (sect[s].split && f == 1) ? 8 * sect[s].sb : 0;
+    frag[fid].a         = sect[s].lead[f] + 160;
+    frag[fid].outc      = sect[s].outc[f];
+    frag[fid].out_cycle = -1;
+    out_baud            = frag[fid].a + (sect[s].outc[f] == OUT_SM2 ? 1056 : 0) + 4;
+    sched               = 0;
+
+    idx                 = 0;
+    while (idx < len) begin
+      if ($urandom_range(0, 99) < 90) begin
+        cnt = (len - idx < LANES) ? len - idx : LANES;
+        r = '{default: 0};
+        r.vld = 1;
+        r.cnt = cnt;
+        r.sof = (idx == 0);
+        r.eof = (idx + cnt == len);
+        r.fid = fid;
+        r.b0 = idx;
+        smp = $urandom;
+        era = $urandom;
+        for (int l = 0; l < LANES; l++) begin
+          smp[l*8+:8] = $urandom;
+          if (l < cnt) begin
+            b = rec_bit(s, f, idx + l, q);
+            mag = $urandom_range(1, 31);
+            r.llr[l*6+:6] = b ? 6'(mag) : 6'(-mag);
+          end else begin
+            r.llr[l*6+:6] = $urandom;
+          end
+        end
+        if (!dropped && idx < cap) begin
+          half = '0;
+          for (int l = 0; l < cnt; l++) half[l*9+:9] = {era[l], smp[l*8+:8]};
+          word = base + idx / (2 * LANES);
+          if ((idx / LANES) % 2 == 0) exp_smp[s][word] = {{(LANES * 9) {1'b0}}, half};
+          else exp_smp[s][word][LANES*18-1:LANES*9] = half;
+        end
+        if (!sched && sect[s].outc[f] != OUT_FAIL && idx + cnt > out_baud) begin
+          sched = 1;
+          frag[fid].out_cycle = cyc + 2;
+          sm_at.push_back(cyc + 2);
+          sm_kind.push_back(sect[s].outc[f]);
+          sm_idx.push_back(frag[fid].a);
+        end
+        if (r.eof && !sched) begin
+          sched = 1;
+          frag[fid].out_cycle = cyc + 2 + sect[s].late;
+          sm_at.push_back(cyc + 2 + sect[s].late);
+          sm_kind.push_back(OUT_FAIL);
+          sm_idx.push_back(0);
+          frag[fid].outc = OUT_FAIL;
+        end
+        cycle(1, 4'(cnt), smp, era, r.sof, r.eof, r, r.sof ? hash32(sect[s].lba, 77) : $urandom);
+        idx += cnt;
+      end else begin
+        idle_cycle();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptor push, with the streams kept running
+  // ---------------------------------------------------------------------------
+  bit fd_taken;
+  int fd_sid   [$];
+  int fd_first [$];
+
+  function automatic bit [63:0] descriptor(input int s, input int f, input bit nocap);
+    bit [63:0] d;
+    d = '0;
+    d[31:0]  = sect[s].lba;
+    d[44:32] = sect[s].sb;
+    d[45]    = sect[s].split;
+    d[46]    = (f == 1);
+    d[47]    = (sect[s].kind == K_DISC);
+    d[48]    = nocap;
+    d[49]    = sect[s].illegal;
+    d[50]    = sect[s].aborted;
+    d[54:51] = sect[s].budget;
+    return d;
+  endfunction
+
+  task automatic push_desc(input int s, input int f, input bit nocap);
+    ctl_fd_vld  = 1;
+    ctl_fd_data = descriptor(s, f, nocap);
+    fd_sid.push_back(s);
+    fd_first.push_back(f == 0 ? (nocap ? 2 : 1) : 0);
+    fd_taken = 0;
+    do begin
+      idle_cycle();
+      force_stat_rdy = 0;
+    end while (!fd_taken);
+    ctl_fd_vld  = 0;
+    ctl_fd_data = $urandom;
+  endtask
+
+  task automatic run_plan(input int first, input int last);
+    bit early;
+    early = 0;
+    for (int s = first; s < last; s++) begin
+      if (sect[s].pre_wait == -2) begin
+        // arrive in the cycle in which the sector before hands over its status
+        while (!(sb_stat_vld && rel_order.size() > 0 && rel_order[0] == s - 1)) idle_cycle();
+        force_stat_rdy = 1;
+        sb_stat_rdy = 1;
+      end else if (sect[s].pre_wait < 0) begin
+        // arrive while the sector before is in the middle of its release
+        while (!(rel_order.size() > 0 && rel_order[0] == s - 1 && rel_beat > 100)) idle_cycle();
+      end else begin
+        repeat (sect[s].pre_wait) idle_cycle();
+      end
+      if (sect[s].kind == K_NOCAP) begin
+        push_desc(s, 0, 1);
+        continue;
+      end
+      for (int f = 0; f < (sect[s].split && !sect[s].closed ? 2 : 1); f++) begin
+        // a descriptor pushed ahead, back to back with the next sector's
+        if (!early) push_desc(s, f, 0);
+        early = 0;
+        if (sect[s].ahead && s + 1 < last) begin
+          push_desc(s + 1, 0, 0);
+          early = 1;
+        end
+        repeat ($urandom_range(4, 12)) idle_cycle();
+        stream_fragment(s, f, !sect[s].slotted || sect[s].kind == K_DISC);
+        repeat (sect[s].gap[f]) idle_cycle();
+      end
+    end
+    // let the LLR stream and the sync events drain
+    repeat (SD_LAT + 8) idle_cycle();
+    if (sm_at.size() != 0) fail("sync events left undriven");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Decoder stand-in
+  // ---------------------------------------------------------------------------
+  int          job_sid;
+  bit          job_on;
+  int          req_col;
+  int          got_col;
+  int          req_wo;
+  int          got_wo;
+  int          dx_next;
+  int          dw_next;
+  bit [2303:0] col_q     [$];
+  int          done_wait;
+
+  function automatic int sid_of(input bit [31:0] lba);
+    for (int s = 0; s < nsect; s++) if (sect[s].lba == lba) return s;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_on = 0;
+      col_q.delete();
+    end else begin
+      if (dj_start) begin
+        if (job_on) fail("dj_start during a pass");
+        job_sid = sid_of(dj_lba);
+        job_on = 1;
+        req_col = 0;
+        got_col = 0;
+        req_wo = 0;
+        got_wo = 0;
+        dx_next = 0;
+        dw_next = 0;
+        done_wait = $urandom_range(0, 6);
+        if (job_sid < 0) fail($sformatf("dj_start for unknown LBA %0h", dj_lba));
+        else begin
+          checks++;
+          if (sect[job_sid].decoded) fail("sector decoded twice");
+          sect[job_sid].decoded = 1;
+          if (dj_iters != cfg_dec_cfg[3:0]) fail("dj_iters differs from the register");
+          if (dj_final != (sect[job_sid].budget <= 1))
+            fail("dj_final differs from the budget rule");
+          if (!sect[job_sid].slotted || sect[job_sid].closed || sect[job_sid].illegal
+              || sect[job_sid].aborted || sect[job_sid].outc[0] == OUT_FAIL
+              || (sect[job_sid].split && sect[job_sid].outc[1] == OUT_FAIL))
+            fail($sformatf("sector %0d should not be decoded", job_sid));
+        end
+      end
+      // load, then a second read of every column during an extrinsic write-out
+      if (dl_req && dl_gnt) begin
+        if (req_col < 96) req_col++;
+        else req_wo++;
+      end
+      if (dl_vld) begin
+        if (got_col < 96) begin
+          check_column(job_sid, got_col, dl_data);
+          got_col++;
+        end else begin
+          check_column(job_sid, got_wo, dl_data);
+          got_wo++;
+        end
+      end
+      if (dx_vld && dx_rdy) dx_next++;
+      if (dw_vld && dw_rdy) dw_next++;
+      if (dj_done) job_on = 0;
+    end
+  end
+
+  task automatic check_column(input int s, input int col, input bit [2303:0] data);
+    byte v;
+    for (int r = 0; r < Z; r++) begin
+      v = $signed(data[r*6+:6]);
+      if (v != exp_llr[s][col*Z+r]) begin
+        fail(
+            $sformatf(
+            "sector %0d column %0d row %0d LLR %0d, expected %0d", s, col, r, v, exp_llr[s][col*Z+r]
+            ));
+        return;
+      end
+      if (v != 0 && ((v > 0) != cw[s][col*Z+r])) begin
+        fail($sformatf(
+             "sector %0d position %0d LLR sign differs from the codeword bit", s, col * Z + r));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  always @(negedge clk) begin
+    dl_req    = 0;
+    dw_vld    = 0;
+    dx_vld    = 0;
+    dj_done   = 0;
+    dj_ok     = $urandom;
+    dj_crc_ok = $urandom;
+    dj_unsat  = $urandom;
+    dl_col    = $urandom;
+    dw_col    = $urandom;
+    dx_col    = $urandom;
+    if (rst_n && job_on && job_sid >= 0) begin
+      if (req_col < 96) begin
+        if ($urandom_range(0, 9) < 8) begin
+          dl_req = 1;
+          dl_col = 7'(req_col);
+        end
+      end else if (got_col == 96 && (dw_next < INFO || (!dj_final && dx_next < 96))) begin
+        // write-out: re-read for the extrinsics, dx after each return, dw interleaved
+        if (!dj_final && req_wo < 96 && req_wo - dx_next < 16 && $urandom_range(0, 9) < 7) begin
+          dl_req = 1;
+          dl_col = 7'(req_wo);
+        end
+        if (!dj_final && dx_next < got_wo && $urandom_range(0, 9) < 7) begin
+          dx_vld  = 1;
+          dx_col  = 7'(dx_next);
+          dx_data = {72{hash32(sect[job_sid].lba, 1000 + dx_next)}};
+        end
+        if (dw_next < INFO && $urandom_range(0, 9) < 6) begin
+          dw_vld  = 1;
+          dw_col  = 7'(dw_next);
+          dw_data = dec_word(sect[job_sid].lba, dw_next);
+        end
+      end else if (dw_next == INFO) begin
+        if (done_wait > 0) done_wait--;
+        else begin
+          dj_done   = 1;
+          dj_ok     = sect[job_sid].dec_ok;
+          dj_crc_ok = sect[job_sid].dec_crc;
+          dj_unsat  = 12'(sect[job_sid].unsat);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Formatter and scoreboard
+  // ---------------------------------------------------------------------------
+  int rdy_pct;
+  bit force_stat_rdy;
+  bit hold_rdata;
+  int rel_beat;
+  int released;
+  int rel_sid;
+
+  always @(negedge clk) begin
+    m_rdata_tready = !hold_rdata && ($urandom_range(0, 99) < rdy_pct);
+    sb_stat_rdy    = force_stat_rdy || ($urandom_range(0, 99) < rdy_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_beat = 0;
+      if (m_rdata_tvalid || sb_stat_vld || ctl_fd_rdy || dj_start || dl_gnt || dw_rdy || dx_rdy)
+        fail("a port is active during reset");
+    end else begin
+      // descriptor acceptance and slot accounting, ahead of this cycle's release
+      if (ctl_fd_vld && ctl_fd_rdy) begin
+        int s;
+        int kind;
+        fd_taken = 1;
+        s = fd_sid.pop_front();
+        kind = fd_first.pop_front();
+        if (kind != 0) begin
+          rel_order.push_back(s);
+          if (kind == 1 && sect[s].kind == K_CAP) begin
+            if (slots_used < SLOTS) begin
+              sect[s].slotted = 1;
+              slots_used++;
+            end else begin
+              sect[s].overrun = 1;
+            end
+          end
+        end
+      end
+      if (m_rdata_tvalid && m_rdata_tready) begin
+        bit [63:0] want;
+        bit [63:0] st;
+        if (rel_order.size() == 0) fail("read data with no sector expected");
+        else begin
+          rel_sid = rel_order[0];
+          want = '0;
+          st = expect_status(rel_sid);
+          if (st[47:44] == 4'd1) begin
+            bit [383:0] w;
+            w = dec_word(sect[rel_sid].lba, rel_beat / 6);
+            want = w[(rel_beat%6)*64+:64];
+          end
+          if (m_rdata_tdata !== want)
+            fail($sformatf(
+                 "sector %0d beat %0d data %h, expected %h", rel_sid, rel_beat, m_rdata_tdata, want
+                 ));
+          if (m_rdata_tlast !== (rel_beat == 511)) fail("tlast misplaced");
+        end
+        rel_beat++;
+      end
+      if (sb_stat_vld && sb_stat_rdy) begin
+        if (rel_order.size() == 0) fail("status with no sector expected");
+        else begin
+          bit [63:0] want;
+          rel_sid = rel_order.pop_front();
+          want = expect_status(rel_sid);
+          if (rel_beat != 512) fail($sformatf("status after %0d beats", rel_beat));
+          if (sb_stat_data !== want)
+            fail($sformatf("sector %0d status %h, expected %h", rel_sid, sb_stat_data, want));
+          else checks++;
+          if (sect[rel_sid].slotted) begin
+            slots_used--;
+            check_samples(rel_sid, dut.u_rel.cur_slot);
+            check_descriptor(rel_sid, dut.u_rel.cur_slot);
+            if (sect[rel_sid].decoded && sect[rel_sid].budget > 1)
+              check_extrinsic(rel_sid, dut.u_rel.cur_slot);
+          end
+          released++;
+        end
+        rel_beat = 0;
+      end
+    end
+    cyc++;
+    if (cyc > max_cycles) $fatal(1, "watchdog: %0d cycles, %0d sectors released", cyc, released);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Samples region, read from the RAM models
+  // ---------------------------------------------------------------------------
+  function automatic bit [LANES*18-1:0] peek_smp(input int slot, input int addr);
+    case (slot)
+      0: return dut.g_slot[0].u_smp.g_array.mem[addr];
+      1: return dut.g_slot[1].u_smp.g_array.mem[addr];
+`ifndef KKP_SMALL
+      2: return dut.g_slot[2].u_smp.g_array.mem[addr];
+      3: return dut.g_slot[3].u_smp.g_array.mem[addr];
+`endif
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic bit [2303:0] peek_llr(input int slot, input int col);
+    case (slot)
+      0: return dut.g_slot[0].u_llr.g_array.mem[col];
+      1: return dut.g_slot[1].u_llr.g_array.mem[col];
+`ifndef KKP_SMALL
+      2: return dut.g_slot[2].u_llr.g_array.mem[col];
+      3: return dut.g_slot[3].u_llr.g_array.mem[col];
+`endif
+      default: return '0;
+    endcase
+  endfunction
+
+  // extrinsic columns of a non-final pass replace the channel LLRs
+  task automatic check_extrinsic(input int s, input int slot);
+    for (int c = 0; c < 96; c++) begin
+      if (peek_llr(slot, c) !== {72{hash32(sect[s].lba, 1000 + c)}}) begin
+        fail($sformatf("sector %0d extrinsic column %0d not in the LLR region", s, c));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  function automatic bit [383:0] peek_dec(input int slot, input int col);
+    case (slot)
+      0: return dut.g_slot[0].u_dec.g_array.mem[col];
+      1: return dut.g_slot[1].u_dec.g_array.mem[col];
+`ifndef KKP_SMALL
+      2: return dut.g_slot[2].u_dec.g_array.mem[col];
+      3: return dut.g_slot[3].u_dec.g_array.mem[col];
+`endif
+      default: return '0;
+    endcase
+  endfunction
+
+  // descriptor word: target and the alignment of each aligned fragment
+  task automatic check_descriptor(input int s, input int slot);
+    bit [383:0] want;
+    want = '0;
+    want[23:0] = hash32(sect[s].lba, 77);
+    if (sect[s].outc[0] != OUT_FAIL) want[39:24] = sect[s].lead[0] + 160;
+    if (sect[s].split && !sect[s].closed && sect[s].outc[1] != OUT_FAIL)
+      want[55:40] = sect[s].lead[1] + 160;
+    if (peek_dec(slot, 86) !== want)
+      fail($sformatf("sector %0d descriptor word %h, expected %h", s, peek_dec(slot, 86), want));
+    else checks++;
+  endtask
+
+  task automatic check_samples(input int s, input int slot);
+    bit [LANES*18-1:0] got;
+    bit [LANES*18-1:0] words[int];
+    words = exp_smp[s];
+    foreach (words[a]) begin
+      if (a >= 37504 / (2 * LANES)) begin
+        fail($sformatf("sector %0d samples word %0d beyond the region", s, a));
+        return;
+      end
+      got = peek_smp(slot, a);
+      if (got !== words[a]) begin
+        fail($sformatf("sector %0d samples word %0d is %h, expected %h", s, a, got, words[a]));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+  task automatic reset_tb_state();
+    rel_order.delete();
+    fd_sid.delete();
+    fd_first.delete();
+    sm_at.delete();
+    sm_kind.delete();
+    sm_idx.delete();
+    slots_used = 0;
+    for (int k = 0; k < DL_LEN; k++) dline[k] = idle_rec();
+  endtask
+
+  task automatic wait_released(input int count);
+    while (released < count) idle_cycle();
+  endtask
+
+  task automatic hold_for_overrun(input int first);
+    // hold read data until SLOTS + 2 sectors of this part have started
+    hold_rdata = 1;
+    fork
+      begin
+        run_plan(first, nsect);
+      end
+      begin
+        int started;
+        do begin
+          @(negedge clk);
+          started = 0;
+          for (int k = first; k < nsect; k++) started += sect[k].slotted + sect[k].overrun;
+        end while (started < SLOTS + 2);
+        repeat (2000) @(negedge clk);
+        hold_rdata = 0;
+      end
+    join
+  endtask
+
+  initial begin
+    errors         = 0;
+    checks         = 0;
+    cyc            = 0;
+    released       = 0;
+    nsect          = 0;
+    nfrag          = 0;
+    next_lba       = 32'h1000;
+    hold_rdata     = 0;
+    force_stat_rdy = 0;
+    rdy_pct        = 80;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
+    cfg_dec_cfg = 32'h0000_0004;
+    eq_tgt      = 24'h10_40_F8;
+    ctl_fd_vld  = 0;
+    ctl_fd_data = 0;
+    dx_data     = 0;
+    dw_data     = 0;
+    reset_tb_state();
+    #1 rst_n = 0;
+    @(negedge clk);
+    repeat (5) idle_cycle();
+    rst_n = 1;
+
+    case (scenario)
+      "map": begin
+        plan_map();
+        run_plan(0, nsect);
+        wait_released(nsect);
+      end
+      "ctl": begin
+        plan_ctl();
+        run_plan(0, 13);
+        // fill the release queue: read data held until descriptors are held off
+        hold_rdata = 1;
+        fork
+          run_plan(13, 31);
+          begin
+            int held;
+            held = 0;
+            while (held < 300) begin
+              @(posedge clk);
+              if (ctl_fd_vld && !ctl_fd_rdy) held++;
+            end
+            @(negedge clk);
+            hold_rdata = 0;
+          end
+        join
+        wait_released(31);
+        hold_for_overrun(31);
+        wait_released(nsect);
+        begin
+          int overruns;
+          overruns = 0;
+          for (int k = 0; k < nsect; k++) overruns += sect[k].overrun;
+          if (overruns == 0) fail("no sector was an overrun");
+          else $display("%0d overrun sectors", overruns);
+        end
+      end
+      "rand": begin
+        plan_rand(12);
+        fork
+          run_plan(0, nsect);
+          begin
+            // random read-data hold-offs and ready rates
+            while (released < nsect) begin
+              rdy_pct = $urandom_range(10, 100);
+              hold_rdata = $urandom_range(0, 3) == 0;
+              repeat ($urandom_range(200, 6000)) @(negedge clk);
+            end
+            hold_rdata = 0;
+          end
+        join
+        wait_released(nsect);
+      end
+      "reset": begin
+        plan_reset(0);
+        rdy_pct = 30;
+        fork
+          run_plan(0, nsect);
+          begin
+            // reset once sector 2 is streaming and earlier ones are in flight
+            while (nfrag < 3) @(negedge clk);
+            repeat (1500) @(negedge clk);
+          end
+        join_any
+        disable fork;
+        rst_n = 0;
+        ctl_fd_vld = 0;
+        pk_vld = 0;
+        sd_vld = 0;
+        repeat (4) idle_cycle();
+        reset_tb_state();
+        released = 0;
+        rdy_pct  = 80;
+        begin
+          int first;
+          first = nsect;
+          plan_reset(1);
+          // descriptor in the first cycle after reset
+          rst_n = 1;
+          run_plan(first, nsect);
+          wait_released(nsect - first);
+        end
+      end
+      default: fail({"unknown scenario ", scenario});
+    endcase
+
+    repeat (50) idle_cycle();
+    if (rel_order.size() != 0) fail("sectors left unreleased");
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: %s, %0d sectors, %0d checks, %0d cycles", scenario, nsect, checks,
+               cyc);
+    end else begin
+      $display("TEST FAILED: %s, %0d errors, %0d checks, %0d cycles", scenario, errors, checks,
+               cyc);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+# =============================================================================
+# tests.mk : sector buffer unit tests
+# =============================================================================
+
+# large build
+TESTS += sbuf_map_large
+sbuf_map_large_F    := dv/sbuf/sbuf_large.f
+sbuf_map_large_TOP  := tb_kkp_sbuf
+sbuf_map_large_DUT  := kkp_sbuf
+sbuf_map_large_ARGS := +scenario=map +cycles=400000
+sbuf_map_large_SEED := 1
+
+TESTS += sbuf_ctl_large
+sbuf_ctl_large_F    := dv/sbuf/sbuf_large.f
+sbuf_ctl_large_TOP  := tb_kkp_sbuf
+sbuf_ctl_large_DUT  := kkp_sbuf
+sbuf_ctl_large_ARGS := +scenario=ctl +cycles=400000
+sbuf_ctl_large_SEED := 1
+
+TESTS += sbuf_rand_large
+sbuf_rand_large_F    := dv/sbuf/sbuf_large.f
+sbuf_rand_large_TOP  := tb_kkp_sbuf
+sbuf_rand_large_DUT  := kkp_sbuf
+sbuf_rand_large_ARGS := +scenario=rand +cycles=400000
+sbuf_rand_large_SEED := 1
+
+TESTS += sbuf_reset_large
+sbuf_reset_large_F    := dv/sbuf/sbuf_large.f
+sbuf_reset_large_TOP  := tb_kkp_sbuf
+sbuf_reset_large_DUT  := kkp_sbuf
+sbuf_reset_large_ARGS := +scenario=reset +cycles=400000
+sbuf_reset_large_SEED := 1
+
+# small build
+TESTS += sbuf_map_small
+sbuf_map_small_F    := dv/sbuf/sbuf_small.f
+sbuf_map_small_TOP  := tb_kkp_sbuf
+sbuf_map_small_DUT  := kkp_sbuf
+sbuf_map_small_ARGS := +scenario=map +cycles=400000
+sbuf_map_small_SEED := 1
+
+TESTS += sbuf_ctl_small
+sbuf_ctl_small_F    := dv/sbuf/sbuf_small.f
+sbuf_ctl_small_TOP  := tb_kkp_sbuf
+sbuf_ctl_small_DUT  := kkp_sbuf
+sbuf_ctl_small_ARGS := +scenario=ctl +cycles=400000
+sbuf_ctl_small_SEED := 1
+
+TESTS += sbuf_rand_small
+sbuf_rand_small_F    := dv/sbuf/sbuf_small.f
+sbuf_rand_small_TOP  := tb_kkp_sbuf
+sbuf_rand_small_DUT  := kkp_sbuf
+sbuf_rand_small_ARGS := +scenario=rand +cycles=400000
+sbuf_rand_small_SEED := 1
+
+TESTS += sbuf_reset_small
+sbuf_reset_small_F    := dv/sbuf/sbuf_small.f
+sbuf_reset_small_TOP  := tb_kkp_sbuf
+sbuf_reset_small_DUT  := kkp_sbuf
+sbuf_reset_small_ARGS := +scenario=reset +cycles=400000
+sbuf_reset_small_SEED := 1

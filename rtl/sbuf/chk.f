@@ -1,0 +1,4 @@
+kkp_sbuf_chk.sv
+kkp_sbuf_intake_chk.sv
+kkp_sbuf_smpcap_chk.sv
+kkp_sbuf_llrcap_chk.sv

@@ -1,0 +1,270 @@
+// ============================================================================
+// kkp_sbuf_chk.sv : sector buffer handshake and ordering assertions
+// ============================================================================
+
+module kkp_sbuf_chk #(
+    parameter int LANES = 8,
+    parameter int SLOTS = 4
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctl_fd_vld,
+    input logic        ctl_fd_rdy,
+    input logic [63:0] ctl_fd_data,
+    input logic        m_rdata_tvalid,
+    input logic        m_rdata_tready,
+    input logic [63:0] m_rdata_tdata,
+    input logic        m_rdata_tlast,
+    input logic        sb_stat_vld,
+    input logic        sb_stat_rdy,
+    input logic [63:0] sb_stat_data,
+    input logic        dj_start,
+    input logic [ 1:0] dj_slot,
+    input logic        dj_abort,
+    input logic        dj_done,
+    input logic        dec_busy,
+    input logic        dl_req,
+    input logic        dl_gnt,
+    input logic        dl_vld,
+    input logic        dw_vld,
+    input logic        dw_rdy,
+    input logic [ 6:0] dw_col,
+    input logic        dx_vld,
+    input logic        dx_rdy,
+    input logic [ 6:0] dx_col,
+    input logic        smp_wen,
+    input logic [ 1:0] smp_slot,
+    input logic [15:0] smp_addr,
+    input logic        lw_en,
+    input logic [ 1:0] lw_slot,
+    input logic [ 6:0] lw_col,
+    input logic        al_vld,
+    input logic [ 1:0] al_slot,
+    input logic        sx_vld,
+    input logic [ 1:0] sx_slot,
+    input logic        fr_vld,
+    input logic [ 1:0] fr_slot,
+    input logic        dxw_vld,
+    input logic        dww_vld,
+    input logic        rr_en,
+    input logic [ 1:0] rr_slot
+);
+
+  localparam int SMP_WORDS = 37504 / (2 * LANES);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_fd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_fd_vld && !ctl_fd_rdy |=> ctl_fd_vld && $stable(
+      ctl_fd_data
+  ))
+  else $error("kkp_sbuf: descriptor dropped or changed before it was taken");
+
+  a_rdata_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rdata_tvalid && !m_rdata_tready |=> m_rdata_tvalid && $stable(
+      {m_rdata_tdata, m_rdata_tlast}
+  ))
+  else $error("kkp_sbuf: read data beat dropped or changed before it was taken");
+
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_stat_vld && !sb_stat_rdy |=> sb_stat_vld && $stable(
+      sb_stat_data
+  ))
+  else $error("kkp_sbuf: status word dropped or changed before it was taken");
+
+  a_dw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_vld && !dw_rdy |=> dw_vld && $stable(
+      dw_col
+  ))
+  else $error("kkp_sbuf: decoded column dropped by the decoder");
+
+  a_dx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dx_vld && !dx_rdy |=> dx_vld && $stable(
+      dx_col
+  ))
+  else $error("kkp_sbuf: extrinsic column dropped by the decoder");
+
+  a_dl_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_gnt |-> ##2 dl_vld)
+  else $error("kkp_sbuf: column load not returned after two cycles");
+
+  a_dl_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_vld |-> $past(dl_gnt, 2))
+  else $error("kkp_sbuf: column data without a grant");
+
+  a_dl_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_gnt |-> dl_req && dec_busy)
+  else $error("kkp_sbuf: grant without a request");
+
+  // ---------------------------------------------------------------------------
+  // Decoder job
+  // ---------------------------------------------------------------------------
+  logic write_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_out <= 1'b0;
+    end else if (dj_start || dj_done || dj_abort) begin
+      write_out <= 1'b0;
+    end else if (dec_busy && (dw_vld || dx_vld)) begin
+      write_out <= 1'b1;
+    end
+  end
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> !$past(dec_busy))
+  else $error("kkp_sbuf: decoder pass started while one runs");
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_done |-> dec_busy)
+  else $error("kkp_sbuf: pass end outside a pass");
+
+  a_abort_write_out :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> !write_out && !dw_vld && !dx_vld)
+  else $error("kkp_sbuf: pass aborted during its write-out");
+
+  // ---------------------------------------------------------------------------
+  // Slot ownership
+  // ---------------------------------------------------------------------------
+  logic [3:0] own;
+  logic [3:0] capturing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own       <= '0;
+      capturing <= '0;
+    end else begin
+      if (al_vld) begin
+        own[al_slot]       <= 1'b1;
+        capturing[al_slot] <= 1'b1;
+      end
+      if (sx_vld) capturing[sx_slot] <= 1'b0;
+      if (fr_vld) own[fr_slot] <= 1'b0;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) al_vld |-> !own[al_slot] && int'(al_slot) < SLOTS)
+  else $error("kkp_sbuf: slot allocated twice");
+
+  a_smp_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smp_wen |-> int'(smp_addr) < SMP_WORDS && capturing[smp_slot])
+  else $error("kkp_sbuf: sample write outside a capturing slot's region");
+
+  a_llr_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n) lw_en |-> lw_col < 96 && capturing[lw_slot])
+  else $error("kkp_sbuf: LLR write outside a capturing slot's region");
+
+  a_dec_not_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dj_start || dl_gnt || dxw_vld || dww_vld) |-> own[dj_slot] && !capturing[dj_slot])
+  else $error("kkp_sbuf: decoder on a slot that is still capturing");
+
+  a_llr_one_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lw_en && (dxw_vld || dl_gnt) && lw_slot == dj_slot) && !(dxw_vld && dl_gnt))
+  else $error("kkp_sbuf: two clients on one LLR RAM");
+
+  a_dec_one_client :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dww_vld && rr_en && rr_slot == dj_slot))
+  else $error("kkp_sbuf: two clients on one decoded RAM");
+
+  a_dec_cols :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dw_vld |-> dw_col < 86) and (dx_vld |-> dx_col < 96))
+  else $error("kkp_sbuf: decoder column out of range");
+
+  // ---------------------------------------------------------------------------
+  // In-order, exactly-once release
+  // ---------------------------------------------------------------------------
+  logic [31:0] expect_lba[$];
+  int unsigned beats;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_lba.delete();
+      beats <= 0;
+    end else begin
+      if (ctl_fd_vld && ctl_fd_rdy && !ctl_fd_data[46]) begin
+        expect_lba.push_back(ctl_fd_data[31:0]);
+      end
+      if (m_rdata_tvalid && m_rdata_tready) begin
+        beats <= beats + 1;
+        if (m_rdata_tlast != (beats == 511)) begin
+          $error("kkp_sbuf: tlast on beat %0d", beats);
+        end
+        if (beats > 511) begin
+          $error("kkp_sbuf: more than 512 beats before a status word");
+        end
+      end
+      if (sb_stat_vld && sb_stat_rdy) begin
+        beats <= 0;
+        if (beats != 512) begin
+          $error("kkp_sbuf: status word after %0d beats", beats);
+        end
+        if (expect_lba.size() == 0) begin
+          $error("kkp_sbuf: status word for no sector");
+        end else begin
+          if (sb_stat_data[31:0] != expect_lba[0]) begin
+            $error("kkp_sbuf: status for LBA %0h, expected %0h", sb_stat_data[31:0], expect_lba[0]);
+          end
+          void'(expect_lba.pop_front());
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind kkp_sbuf kkp_sbuf_chk #(
+    .LANES(LANES),
+    .SLOTS(SLOTS)
+) u_kkp_sbuf_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_fd_vld    (ctl_fd_vld),
+    .ctl_fd_rdy    (ctl_fd_rdy),
+    .ctl_fd_data   (ctl_fd_data),
+    .m_rdata_tvalid(m_rdata_tvalid),
+    .m_rdata_tready(m_rdata_tready),
+    .m_rdata_tdata (m_rdata_tdata),
+    .m_rdata_tlast (m_rdata_tlast),
+    .sb_stat_vld   (sb_stat_vld),
+    .sb_stat_rdy   (sb_stat_rdy),
+    .sb_stat_data  (sb_stat_data),
+    .dj_start      (dj_start),
+    .dj_slot       (dj_slot),
+    .dj_abort      (dj_abort),
+    .dj_done       (dj_done),
+    .dec_busy      (dec_busy),
+    .dl_req        (dl_req),
+    .dl_gnt        (dl_gnt),
+    .dl_vld        (dl_vld),
+    .dw_vld        (dw_vld),
+    .dw_rdy        (dw_rdy),
+    .dw_col        (dw_col),
+    .dx_vld        (dx_vld),
+    .dx_rdy        (dx_rdy),
+    .dx_col        (dx_col),
+    .smp_wen       (smp_wen),
+    .smp_slot      (smp_slot),
+    .smp_addr      (16'(smp_addr)),
+    .lw_en         (lw_en),
+    .lw_slot       (lw_slot),
+    .lw_col        (lw_col),
+    .al_vld        (al_vld),
+    .al_slot       (al_slot),
+    .sx_vld        (sx_vld),
+    .sx_slot       (sx_slot),
+    .fr_vld        (fr_vld),
+    .fr_slot       (fr_slot),
+    .dxw_vld       (dxw_vld),
+    .dww_vld       (dww_vld),
+    .rr_en         (rr_en),
+    .rr_slot       (rr_slot)
+);

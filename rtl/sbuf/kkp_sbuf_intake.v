@@ -1,0 +1,311 @@
+// ============================================================================
+// kkp_sbuf_intake.v : descriptor intake, fragment and release queues
+// ============================================================================
+
+module kkp_sbuf_intake #(
+    parameter integer SLOTS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // descriptors from control
+    input  wire        ctl_fd_vld,
+    output wire        ctl_fd_rdy,
+    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first and the reserved bits are not needed here
+    input  wire [63:0] ctl_fd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // slot allocation
+    input  wire [SLOTS-1:0] slot_busy,
+    output reg              al_vld,
+    output reg  [      1:0] al_slot,
+    output reg  [     31:0] al_lba,
+    output reg  [      3:0] al_budget,
+    output reg              al_illegal,
+    output reg              al_aborted,
+
+    // fragment queue, read by the sample side and the LLR side
+    output wire [19:0] fq_pk_ent0,
+    output wire [19:0] fq_pk_ent1,
+    output wire [ 1:0] fq_pk_avail,
+    input  wire [ 1:0] fq_pk_adv,
+    output wire [19:0] fq_sd_ent0,
+    output wire [19:0] fq_sd_ent1,
+    output wire [ 1:0] fq_sd_avail,
+    input  wire [ 1:0] fq_sd_adv,
+
+    // release queue head
+    output wire        oq_vld,
+    output wire        oq_slotless,
+    output wire [ 1:0] oq_slot,
+    output wire [31:0] oq_lba,
+    output wire [ 8:0] oq_count,
+    output wire [ 9:0] oq_flags,
+    input  wire        oq_pop,
+    input  wire        oq_lock
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared header, only the status fields are used here
+  `include "kkp_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ------------------------------------------------------------------------
+  // Fragment queue entry: {close, drop, slot[1:0], second, last, split, sb[12:0]}
+  // ------------------------------------------------------------------------
+  localparam integer FQ_W = 20;
+  localparam integer FQ_DEPTH = 8;
+  localparam integer FQ_PW = 3;
+  localparam integer OQ_DEPTH = 16;
+  localparam integer OQ_PW = 4;
+  localparam [8:0] RUN_MAX = 9'd511;
+
+  // ------------------------------------------------------------------------
+  // Descriptor fields
+  // ------------------------------------------------------------------------
+  wire [    31:0] d_lba = ctl_fd_data[31:0];
+  wire [    12:0] d_sb = ctl_fd_data[44:32];
+  wire            d_split = ctl_fd_data[45];
+  wire            d_second = ctl_fd_data[46];
+  wire            d_discard = ctl_fd_data[47];
+  wire            d_nocap = ctl_fd_data[48];
+  wire            d_illegal = ctl_fd_data[49];
+  wire            d_aborted = ctl_fd_data[50];
+  wire [     3:0] d_budget = ctl_fd_data[54:51];
+
+  // ------------------------------------------------------------------------
+  // Fragment queue storage
+  // ------------------------------------------------------------------------
+  reg  [FQ_W-1:0] fq_mem                                   [0:FQ_DEPTH-1];
+  reg  [ FQ_PW:0] fq_wp;
+  reg  [ FQ_PW:0] fq_pkp;
+  reg  [ FQ_PW:0] fq_sdp;
+
+  wire [ FQ_PW:0] fq_pkp1 = fq_pkp + 1'b1;
+  wire [ FQ_PW:0] fq_sdp1 = fq_sdp + 1'b1;
+  wire [ FQ_PW:0] fq_used = fq_wp - fq_sdp;
+  wire            fq_full = (fq_used == FQ_DEPTH[FQ_PW:0]);
+
+  assign fq_pk_ent0  = fq_mem[fq_pkp[FQ_PW-1:0]];
+  assign fq_pk_ent1  = fq_mem[fq_pkp1[FQ_PW-1:0]];
+  assign fq_pk_avail = {(fq_pkp1 != fq_wp) && (fq_pkp != fq_wp), fq_pkp != fq_wp};
+  assign fq_sd_ent0  = fq_mem[fq_sdp[FQ_PW-1:0]];
+  assign fq_sd_ent1  = fq_mem[fq_sdp1[FQ_PW-1:0]];
+  assign fq_sd_avail = {(fq_sdp1 != fq_wp) && (fq_sdp != fq_wp), fq_sdp != fq_wp};
+
+  // ------------------------------------------------------------------------
+  // Release queue storage
+  // ------------------------------------------------------------------------
+  reg              oq_m_slotless                            [0:OQ_DEPTH-1];
+  reg  [      1:0] oq_m_slot                                [0:OQ_DEPTH-1];
+  reg  [     31:0] oq_m_lba                                 [0:OQ_DEPTH-1];
+  reg  [      8:0] oq_m_count                               [0:OQ_DEPTH-1];
+  reg  [      9:0] oq_m_flags                               [0:OQ_DEPTH-1];
+  reg  [  OQ_PW:0] oq_wp;
+  reg  [  OQ_PW:0] oq_rp;
+
+  wire [  OQ_PW:0] oq_used = oq_wp - oq_rp;
+  wire             oq_full = (oq_used == OQ_DEPTH[OQ_PW:0]);
+  wire [  OQ_PW:0] oq_tp = oq_wp - 1'b1;
+  wire [OQ_PW-1:0] oq_ti = oq_tp[OQ_PW-1:0];
+
+  assign oq_vld      = (oq_used != {(OQ_PW + 1) {1'b0}});
+  assign oq_slotless = oq_m_slotless[oq_rp[OQ_PW-1:0]];
+  assign oq_slot     = oq_m_slot[oq_rp[OQ_PW-1:0]];
+  assign oq_lba      = oq_m_lba[oq_rp[OQ_PW-1:0]];
+  assign oq_count    = oq_m_count[oq_rp[OQ_PW-1:0]];
+  assign oq_flags    = oq_m_flags[oq_rp[OQ_PW-1:0]];
+
+  // ------------------------------------------------------------------------
+  // Pending split sector
+  // ------------------------------------------------------------------------
+  reg            pend;
+  reg            pend_drop;
+  reg     [ 1:0] pend_slot;
+  reg     [12:0] pend_sb;
+
+  // ------------------------------------------------------------------------
+  // Lowest free slot
+  // ------------------------------------------------------------------------
+  reg            free_any;
+  reg     [ 1:0] free_slot;
+  integer        s;
+
+  // The allocation of the previous cycle is not yet in slot_busy.
+  always @(*) begin
+    free_any  = 1'b0;
+    free_slot = 2'd0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (!slot_busy[s] && !(al_vld && (al_slot == s[1:0]))) begin
+        free_any  = 1'b1;
+        free_slot = s[1:0];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Descriptor decode
+  // ------------------------------------------------------------------------
+  wire       close_first = pend && !d_second;
+  wire       kind_second = d_second;
+  wire       kind_nocap = !d_second && d_nocap;
+  wire       kind_first = !d_second && !d_nocap;
+  wire       overrun = kind_first && !d_discard && !free_any;
+  wire       take_slot = kind_first && !d_discard && free_any;
+
+  // flags of a slotless release entry
+  reg  [9:0] new_flags;
+  always @(*) begin
+    new_flags = 10'd0;
+    new_flags[KKP_F_ILLEGAL] = d_illegal;
+    new_flags[KKP_F_ABORTED] = d_aborted;
+    new_flags[KKP_F_OVERRUN] = overrun;
+  end
+
+  // slotless sector joins the tail run
+  reg [31:0] tail_next;
+  wire tail_is_head = (oq_tp == oq_rp);
+  wire can_merge    = oq_vld
+                        && oq_m_slotless[oq_ti]
+                        && (oq_m_flags[oq_ti] == new_flags)
+                        && (tail_next == d_lba)
+                        && (oq_m_count[oq_ti] != RUN_MAX)
+                        && !(oq_lock && tail_is_head);
+
+  wire need_oq = kind_nocap || kind_first;
+  wire need_fq = kind_first || kind_second;
+  wire oq_ok = !need_oq ? 1'b1 : (take_slot ? !oq_full : (can_merge || !oq_full));
+  wire fq_ok = !need_fq || !fq_full;
+
+  // ready stays low in the first cycle after reset
+  reg live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  assign ctl_fd_rdy = live && !close_first && oq_ok && fq_ok;
+
+  wire            accept = ctl_fd_vld && ctl_fd_rdy;
+  wire            do_close = live && ctl_fd_vld && close_first && !fq_full;
+
+  // ------------------------------------------------------------------------
+  // Fragment queue entry of this cycle
+  // ------------------------------------------------------------------------
+  reg             fq_push;
+  reg  [FQ_W-1:0] fq_ent;
+
+  always @(*) begin
+    fq_push = 1'b0;
+    fq_ent  = {FQ_W{1'b0}};
+    if (do_close) begin
+      fq_push = 1'b1;
+      fq_ent  = {1'b1, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
+    end else if (accept && kind_second) begin
+      fq_push = 1'b1;
+      if (pend) begin
+        fq_ent = {d_nocap, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
+      end else begin
+        fq_ent = {d_nocap, 1'b1, 2'd0, 1'b1, 1'b1, 1'b1, d_sb};
+      end
+    end else if (accept && kind_first) begin
+      fq_push = 1'b1;
+      fq_ent  = {1'b0, !take_slot, free_slot, 1'b0, !d_split, d_split, d_sb};
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Queue and split state
+  // ------------------------------------------------------------------------
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fq_wp      <= {(FQ_PW + 1) {1'b0}};
+      fq_pkp     <= {(FQ_PW + 1) {1'b0}};
+      fq_sdp     <= {(FQ_PW + 1) {1'b0}};
+      oq_wp      <= {(OQ_PW + 1) {1'b0}};
+      oq_rp      <= {(OQ_PW + 1) {1'b0}};
+      pend       <= 1'b0;
+      pend_drop  <= 1'b0;
+      pend_slot  <= 2'd0;
+      pend_sb    <= 13'd0;
+      tail_next  <= 32'd0;
+      al_vld     <= 1'b0;
+      al_slot    <= 2'd0;
+      al_lba     <= 32'd0;
+      al_budget  <= 4'd0;
+      al_illegal <= 1'b0;
+      al_aborted <= 1'b0;
+      for (i = 0; i < FQ_DEPTH; i = i + 1) begin
+        fq_mem[i] <= {FQ_W{1'b0}};
+      end
+      for (i = 0; i < OQ_DEPTH; i = i + 1) begin
+        oq_m_slotless[i] <= 1'b0;
+        oq_m_slot[i]     <= 2'd0;
+        oq_m_lba[i]      <= 32'd0;
+        oq_m_count[i]    <= 9'd0;
+        oq_m_flags[i]    <= 10'd0;
+      end
+    end else begin
+      // fragment queue
+      if (fq_push) begin
+        fq_mem[fq_wp[FQ_PW-1:0]] <= fq_ent;
+        fq_wp <= fq_wp + 1'b1;
+      end
+      fq_pkp <= fq_pkp + {{(FQ_PW - 1) {1'b0}}, fq_pk_adv};
+      fq_sdp <= fq_sdp + {{(FQ_PW - 1) {1'b0}}, fq_sd_adv};
+
+      // pending split
+      if (do_close) begin
+        pend <= 1'b0;
+      end else if (accept && kind_second) begin
+        pend <= 1'b0;
+      end else if (accept && kind_first && d_split) begin
+        pend      <= 1'b1;
+        pend_drop <= !take_slot;
+        pend_slot <= free_slot;
+        pend_sb   <= d_sb;
+      end
+
+      // slot allocation
+      al_vld <= accept && take_slot;
+      if (accept && take_slot) begin
+        al_slot    <= free_slot;
+        al_lba     <= d_lba;
+        al_budget  <= d_budget;
+        al_illegal <= d_illegal;
+        al_aborted <= d_aborted;
+      end
+
+      // release queue
+      if (oq_pop) begin
+        oq_rp <= oq_rp + 1'b1;
+      end
+      if (accept && need_oq) begin
+        tail_next <= d_lba + 32'd1;
+        if (take_slot) begin
+          oq_m_slotless[oq_wp[OQ_PW-1:0]] <= 1'b0;
+          oq_m_slot[oq_wp[OQ_PW-1:0]]     <= free_slot;
+          oq_m_lba[oq_wp[OQ_PW-1:0]]      <= d_lba;
+          oq_m_count[oq_wp[OQ_PW-1:0]]    <= 9'd1;
+          oq_m_flags[oq_wp[OQ_PW-1:0]]    <= 10'd0;
+          oq_wp                           <= oq_wp + 1'b1;
+        end else if (can_merge) begin
+          oq_m_count[oq_ti] <= oq_m_count[oq_ti] + 1'b1;
+        end else begin
+          oq_m_slotless[oq_wp[OQ_PW-1:0]] <= 1'b1;
+          oq_m_slot[oq_wp[OQ_PW-1:0]]     <= 2'd0;
+          oq_m_lba[oq_wp[OQ_PW-1:0]]      <= d_lba;
+          oq_m_count[oq_wp[OQ_PW-1:0]]    <= 9'd1;
+          oq_m_flags[oq_wp[OQ_PW-1:0]]    <= new_flags;
+          oq_wp                           <= oq_wp + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

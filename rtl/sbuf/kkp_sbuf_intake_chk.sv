@@ -1,0 +1,60 @@
+// ============================================================================
+// kkp_sbuf_intake_chk.sv : intake queue assertions
+// ============================================================================
+
+module kkp_sbuf_intake_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fq_push,
+    input logic       fq_full,
+    input logic [3:0] fq_used,
+    input logic       oq_pop,
+    input logic       oq_vld,
+    input logic [4:0] oq_used,
+    input logic       oq_lock,
+    input logic       accept,
+    input logic       need_oq,
+    input logic       take_slot,
+    input logic       can_merge,
+    input logic       oq_full
+);
+
+  a_fq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_push |-> !fq_full)
+  else $error("kkp_sbuf_intake: fragment queue overflow");
+
+  a_fq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_used <= 8)
+  else $error("kkp_sbuf_intake: fragment queue pointers apart by more than its depth");
+
+  a_oq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && need_oq && (take_slot || !can_merge) |-> !oq_full)
+  else $error("kkp_sbuf_intake: release queue overflow");
+
+  a_oq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_used <= 16)
+  else $error("kkp_sbuf_intake: release queue pointers apart by more than its depth");
+
+  a_oq_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_pop |-> oq_vld && oq_lock)
+  else $error("kkp_sbuf_intake: release queue popped while empty or unlocked");
+
+endmodule
+
+bind kkp_sbuf_intake kkp_sbuf_intake_chk u_kkp_sbuf_intake_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fq_push  (fq_push),
+    .fq_full  (fq_full),
+    .fq_used  (fq_used),
+    .oq_pop   (oq_pop),
+    .oq_vld   (oq_vld),
+    .oq_used  (oq_used),
+    .oq_lock  (oq_lock),
+    .accept   (accept),
+    .need_oq  (need_oq),
+    .take_slot(take_slot),
+    .can_merge(can_merge),
+    .oq_full  (oq_full)
+);

@@ -1,0 +1,3 @@
+-F ../../rtl/eq/files.f
+-F ../../rtl/eq/chk.f
+tb_kkp_eq.sv

@@ -1,0 +1,2 @@
++incdir+../include
+kkp_eq_chk.sv

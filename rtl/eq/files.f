@@ -1,0 +1,4 @@
++incdir+../include
+kkp_eq_fir.v
+kkp_eq_lms.v
+kkp_eq.v

@@ -1,0 +1,2 @@
++incdir+../include
+kkp_ldet_chk.sv

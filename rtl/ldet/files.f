@@ -1,0 +1,3 @@
++incdir+../include
+kkp_ldet_lane.v
+kkp_ldet.v

@@ -2,6 +2,9 @@
 // kkp_defs.vh : global widths, code and sector format constants
 // ============================================================================
 
+// Every unit includes this file and uses only some of its constants.
+/* verilator lint_off UNUSEDPARAM */
+
 // ---------------------------------------------------------------------------
 // Sample and message widths
 // ---------------------------------------------------------------------------
@@ -60,3 +63,5 @@ localparam integer KKP_SECT_BAUDS = 37072; // unsplit fragment, preamble to post
 localparam [22:0]  KKP_SCR_POLY   = 23'h42_0001; // x^23 + x^18 + 1, taps 23 and 18
 localparam [22:0]  KKP_SCR_SEED   = 23'h7F_FFFF;
 localparam [31:0]  KKP_CRC_POLY   = 32'h04C1_1DB7;
+
+/* verilator lint_on UNUSEDPARAM */

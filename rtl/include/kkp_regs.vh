@@ -2,6 +2,9 @@
 // kkp_regs.vh : register map, zone entry, command and status fields
 // ============================================================================
 
+// Every unit includes this file and uses only some of its constants.
+/* verilator lint_off UNUSEDPARAM */
+
 // ---------------------------------------------------------------------------
 // Register addresses (byte offsets, 32-bit registers)
 // ---------------------------------------------------------------------------
@@ -88,3 +91,5 @@ localparam integer KKP_F_ILLEGAL    = 6;
 localparam integer KKP_F_ABORTED    = 7;
 localparam integer KKP_F_WFAULT     = 8;
 localparam integer KKP_FLAGS        = 10;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -356,6 +356,15 @@ void *kkp_model_new(int readers, int lanes, int slots)
     m->regs.np[8] = 3u << 4;
     m->snr_lowest = 0x7FFF;
 
+    /* register reset values of the Interface Specification */
+    m->regs.ta_thr = 0x000002BCu;
+    m->regs.ta_guard = 0x00001020u;
+    m->regs.sm_cfg = 0x00002002u;
+    m->regs.sm_win = 0x0A028096u;
+    m->regs.loop_gain = 0x000695A5u;
+    m->regs.fe_cfg = 0x00300000u;
+    m->dec_cfg = 4u;
+
     /* zone port after reset: step 8,388,608, budget 1 */
     m->zone_port[0] = 8388608u | (1u << 24);
     memcpy(m->active_regs.zone, m->zone_port, sizeof m->zone_port);

@@ -256,6 +256,10 @@ int main(int argc, char **argv)
         {"both marks lost", 2, 8, 4, "channel snr=30 jitter=0",
          "asperity sector=0 start=110 len=1200 amp=6", "read zone=14 count=2 lba=100", -1, -1,
          {0x10, 0}, {0, 1}},
+        {"nominal", 2, 8, 4, "channel snr=24 jitter=2%", NULL, "read zone=14 count=2 lba=100", -1,
+         400, {0, 0}, {1, 1}},
+        {"nominal +0.5%", 2, 8, 4, "channel snr=24 jitter=2% offset=0.5% seed=7", NULL,
+         "read zone=14 count=2 lba=100", -1, 400, {0, 0}, {1, 1}},
     };
     const char *root = argc > 1 ? argv[1] : ".";
     size_t k;

@@ -10,7 +10,8 @@ MODEL_SRC    := $(MODEL_DIR)/kkp_mdl_wr.c $(MODEL_DIR)/kkp_mdl_code.c \
 MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
 MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd \
-                model_readchain model_ldpc_dec model_customer model_timing
+                model_readchain model_ldpc_dec model_customer model_timing \
+                model_channel
 MODEL_BIN    := $(abspath $(BUILD))/model
 MODEL_RUN    := $(abspath $(BUILD))/test
 

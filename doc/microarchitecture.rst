@@ -245,3 +245,27 @@ and, after a non-final failed pass, extrinsic LLR columns (``dx_vld``, ``dx_col`
 ``dx_data`` of 2,304 bits, ``dx_rdy``). The pass ends with ``dj_done`` and its
 result (``dj_ok`` when the syndrome was satisfied, ``dj_crc_ok``, ``dj_unsat``,
 ``dj_iters_used``).
+
+Servo demodulator input
+=======================
+
+The servo demodulator takes reader 0's samples at the ADC port, ahead of the
+front end's acquisition delay line, and applies DC removal and gain of its own.
+The delay line exists for the read path's acquisition estimator and would
+otherwise add its whole length to the PES latency, which is measured from the
+last burst sample at the ADC port to the result word on ``m_servo``.
+
+The PES budget of each build is given in the following table. The burst DFTs
+accumulate one group of samples per cycle, so the stages after the last sample
+do not depend on the lane count.
+
+=========================================== ============= =============
+Stage after the last burst sample           Large build   Small build
+=========================================== ============= =============
+ADC port register                           1             1
+DC and gain correction                      2             2
+Last DFT accumulation (lane sum and add)    2             2
+Magnitude, normalization and format         30            30
+Output register                             1             1
+Total, against the limit of 48              36            36
+=========================================== ============= =============

@@ -39,7 +39,8 @@ lint-%:
 	  if grep -q '^%Warning\|^%Error' $(BUILD)/lint/$*/verilator.log || [ $$rc -ne 0 ]; then exit 1; fi
 	$(SLANG) -F rtl/kkp_$*.f --top kkp_top $(SLANG_WAIVERS) \
 	  > $(BUILD)/lint/$*/slang.log 2>&1 || (cat $(BUILD)/lint/$*/slang.log; exit 1)
-	@if grep -E 'warning|error' $(BUILD)/lint/$*/slang.log; then exit 1; else echo "lint $*: clean"; fi
+	@if grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/$*/slang.log; \
+	  then echo "lint $*: clean"; else cat $(BUILD)/lint/$*/slang.log; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Elaboration

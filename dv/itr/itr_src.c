@@ -1,0 +1,278 @@
+/* ============================================================================
+ * itr_src.c : Lorentzian read-back source for the timing-recovery testbench
+ * ============================================================================ */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_BITS   400000
+#define MAX_FRAGS  64
+#define MAX_LANES  8
+#define REACH      24
+#define EQ_TAPS    12
+#define EQ_CURSOR  3
+
+/* ---------------------------------------------------------------------------
+ * Track layout
+ * ------------------------------------------------------------------------- */
+typedef struct {
+    int    first_bit;     /* first bit under the gate           */
+    int    preamble_bit;  /* first preamble bit                 */
+    int    last_bit;      /* last bit under the gate            */
+    double gain;
+    double dc;
+    int    ta_bit;        /* asperity start bit, -1 for none    */
+    int    ta_len;
+    double ta_amp;
+} frag_t;
+
+static struct {
+    int     readers, lanes;
+    double  ratio, offset, pw50, amp, sigma, skew;
+    double  bit_len;                 /* samples per bit           */
+    int     nbits;
+    signed char bits[MAX_BITS];
+    int     frag_of[MAX_BITS];       /* -1 in gaps                */
+    frag_t  frags[MAX_FRAGS];
+    int     nfrags;
+    long    sample;                  /* next sample of lane 0     */
+    unsigned long long rng;
+    double  eq[EQ_TAPS];
+} src;
+
+static int    use_shift = 1;
+static long   step_sample = -1;
+static double step_amount = 0.0;
+
+static double uniform(void)
+{
+    src.rng = src.rng * 6364136223846793005ULL + 1442695040888963407ULL;
+    return ((src.rng >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double gauss(void)
+{
+    return sqrt(-2.0 * log(uniform())) * cos(2.0 * M_PI * uniform());
+}
+
+static double lorentz(double t_bits)
+{
+    double x = 2.0 * t_bits / src.pw50;
+    return 1.0 / (1.0 + x * x);
+}
+
+/* ---------------------------------------------------------------------------
+ * Set-up
+ * ------------------------------------------------------------------------- */
+void src_init(int seed, int readers, int lanes, double ratio, double offset,
+              double sigma, double skew)
+{
+    memset(&src, 0, sizeof(src));
+    src.rng     = 0x9E3779B97F4A7C15ULL ^ (unsigned long long)seed;
+    src.readers = readers;
+    src.lanes   = lanes;
+    src.ratio   = ratio;
+    src.offset  = offset;
+    src.pw50    = 2.0;
+    src.amp     = 48.0;
+    src.sigma   = sigma;
+    src.skew    = skew;
+    /* data faster by offset means fewer samples per bit */
+    src.bit_len = 1.0 / (ratio * (1.0 + offset));
+    step_sample = -1;
+    step_amount = 0.0;
+}
+
+static void append(int bit, int frag)
+{
+    if (src.nbits < MAX_BITS) {
+        src.bits[src.nbits]    = (signed char)bit;
+        src.frag_of[src.nbits] = frag;
+        src.nbits++;
+    }
+}
+
+void src_gap(int nbits)
+{
+    for (int i = 0; i < nbits; i++) append(uniform() < 0.5 ? 1 : -1, -1);
+}
+
+/* Appends a fragment: lead bits of old data under the gate, the 2T preamble,
+ * and random data. Returns the fragment number. */
+int src_frag(int lead, int data, double gain, double dc,
+             int ta_bit, int ta_len, double ta_amp)
+{
+    int f = src.nfrags++;
+    frag_t *fr = &src.frags[f];
+    fr->first_bit    = src.nbits;
+    fr->preamble_bit = src.nbits + lead;
+    fr->gain = gain;
+    fr->dc   = dc;
+    fr->ta_bit = ta_bit < 0 ? -1 : fr->preamble_bit + ta_bit;
+    fr->ta_len = ta_len;
+    fr->ta_amp = ta_amp;
+    for (int i = 0; i < lead; i++) append(uniform() < 0.5 ? 1 : -1, f);
+    for (int i = 0; i < 128; i++) append((i & 2) ? -1 : 1, f);
+    for (int i = 0; i < data; i++) append(uniform() < 0.5 ? 1 : -1, f);
+    fr->last_bit = src.nbits - 1;
+    return f;
+}
+
+/* Shifts the sampling instants of every sample from sample s on by amount
+ * bits, so the first affected sample is exactly sample s. */
+void src_sample_step(int s, double amount)
+{
+    step_sample = s;
+    step_amount = amount;
+}
+
+int src_preamble_bit(int f) { return src.frags[f].preamble_bit; }
+int src_last_bit(int f) { return src.frags[f].last_bit; }
+int src_nbits(void) { return src.nbits; }
+int src_next_sample(void) { return (int)src.sample; }
+double src_bit_len(void) { return src.bit_len; }
+
+/* Centre of bit n of reader 0, in samples from the start of the stream. The
+ * centre lies half a bit after the transition that opens the bit. */
+double src_bit_centre(int n)
+{
+    return (n + 0.5) * src.bit_len + 8.0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Samples
+ * ------------------------------------------------------------------------- */
+static int frag_at(double pos_bits)
+{
+    int n = (int)floor(pos_bits);
+    if (n < 0) n = 0;
+    if (n >= src.nbits) n = src.nbits - 1;
+    return src.frag_of[n];
+}
+
+static double readback(double s, double lag)
+{
+    /* position in bits of sample s, transitions at whole bits */
+    double pos = (s - 8.0) / src.bit_len - lag;
+    if (use_shift && step_sample >= 0 && s >= step_sample) pos -= step_amount;
+    int centre = (int)floor(pos);
+    double v = 0.0;
+    for (int n = centre - REACH; n <= centre + REACH; n++) {
+        if (n < 1 || n >= src.nbits) continue;
+        int step = src.bits[n] - src.bits[n - 1];
+        if (step == 0) continue;
+        int f = src.frag_of[n];
+        double g = f < 0 ? 1.0 : src.frags[f].gain;
+        v += 0.5 * step * g * lorentz(pos - n);
+    }
+    int f = frag_at(pos);
+    double out = src.amp * v;
+    if (f >= 0) {
+        frag_t *fr = &src.frags[f];
+        out += fr->dc;
+        if (fr->ta_bit >= 0) {
+            double t = pos - fr->ta_bit;
+            if (t >= 0 && t < fr->ta_len) out += fr->ta_amp * (1.0 - exp(-t / 2.0)) * exp(-t / (fr->ta_len / 3.0));
+        }
+    }
+    return out;
+}
+
+static int quantize(double v)
+{
+    long q = lround(v);
+    if (q > 127) q = 127;
+    if (q < -128) q = -128;
+    return (int)q;
+}
+
+/* One cycle of ADC lanes for every reader, and the gate of that cycle. The
+ * gate covers the cycles whose lane 0 lies inside a fragment. The twin lanes
+ * carry the same noise without the phase step. */
+void src_cycle(int *adc, int *twin, int *gate)
+{
+    for (int r = 0; r < src.readers; r++) {
+        double lag = r ? src.skew : 0.0;
+        for (int l = 0; l < src.lanes; l++) {
+            double noise = src.sigma * gauss();
+            use_shift = 1;
+            adc[r * src.lanes + l] = quantize(readback((double)(src.sample + l), lag) + noise);
+            use_shift = 0;
+            twin[r * src.lanes + l] = quantize(readback((double)(src.sample + l), lag) + noise);
+            use_shift = 1;
+        }
+    }
+    double pos = (src.sample - 8.0) / src.bit_len;
+    int n = (int)floor(pos);
+    *gate = (n >= 0 && n < src.nbits && src.frag_of[n] >= 0) ? 1 : 0;
+    src.sample += src.lanes;
+}
+
+/* ---------------------------------------------------------------------------
+ * Stand-in equalizer: least squares from the channel at bit centres to the
+ * target 1 - D^2, cursor at tap 3
+ * ------------------------------------------------------------------------- */
+static double pulse(int d)
+{
+    /* bit-centre sample d bits after the bit's own centre, NRZ symbol */
+    return 0.5 * (lorentz(d + 0.5) - lorentz(d - 0.5));
+}
+
+void src_eq_design(double fe_preamble)
+{
+    /* Scale: a preamble of amplitude fe_preamble at the front end maps to
+     * target levels of +-64 at the equalizer (2 units of 32). */
+    double pre = 0.0, ph;
+    for (ph = 0.0; ph < 4.0; ph += 1.0) {
+        double v = 0.0;
+        for (int n = -64; n < 64; n++) {
+            int a = ((n & 3) < 2) ? 1 : -1;
+            v += a * pulse((int)ph - n);
+        }
+        if (fabs(v) > pre) pre = fabs(v);
+    }
+    /* preamble sample at bit centre equals pre * amplitude of isolated NRZ */
+    double unit = fe_preamble / (pre * sqrt(2.0));
+
+    double a[EQ_TAPS][EQ_TAPS + 1];
+    memset(a, 0, sizeof(a));
+    /* normal equations over symbol shifts */
+    for (int i = 0; i < EQ_TAPS; i++) {
+        for (int j = 0; j < EQ_TAPS; j++) {
+            double s = 0.0;
+            for (int m = -40; m <= 40; m++) s += pulse(m - i) * pulse(m - j);
+            a[i][j] = s + (i == j ? 1e-4 : 0.0);
+        }
+        /* target response to a symbol at m: +1 at m = cursor - 1... */
+        double s = 0.0;
+        for (int m = -40; m <= 40; m++) {
+            double t = 0.0;
+            /* output k = EQ_CURSOR: y = d(k+1) - d(k-1) with d the NRZ */
+            if (m == EQ_CURSOR - 1) t = 1.0;
+            if (m == EQ_CURSOR + 1) t = -1.0;
+            s += pulse(m - i) * t;
+        }
+        a[i][EQ_TAPS] = s;
+    }
+    for (int c = 0; c < EQ_TAPS; c++) {
+        int p = c;
+        for (int r = c + 1; r < EQ_TAPS; r++) if (fabs(a[r][c]) > fabs(a[p][c])) p = r;
+        for (int k = 0; k <= EQ_TAPS; k++) { double t = a[c][k]; a[c][k] = a[p][k]; a[p][k] = t; }
+        for (int r = 0; r < EQ_TAPS; r++) {
+            if (r == c) continue;
+            double f = a[r][c] / a[c][c];
+            for (int k = c; k <= EQ_TAPS; k++) a[r][k] -= f * a[c][k];
+        }
+    }
+    for (int i = 0; i < EQ_TAPS; i++) src.eq[i] = 32.0 * a[i][EQ_TAPS] / a[i][i] / unit;
+}
+
+double src_eq_tap(int k) { return src.eq[k]; }
+
+#ifdef __cplusplus
+}
+#endif

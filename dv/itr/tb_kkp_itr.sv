@@ -1,0 +1,750 @@
+// ============================================================================
+// tb_kkp_itr.sv : timing-recovery testbench on a Lorentzian source
+// ============================================================================
+
+module tb_kkp_itr #(
+    parameter int READERS = 2,
+    parameter int LANES   = 8
+);
+
+  import "DPI-C" function void src_init(input int seed, input int readers, input int lanes,
+                                        input real ratio, input real offset, input real sigma,
+                                        input real skew);
+  import "DPI-C" function void src_gap(input int nbits);
+  import "DPI-C" function int src_frag(input int lead, input int data, input real gain,
+                                       input real dc, input int ta_bit, input int ta_len,
+                                       input real ta_amp);
+  import "DPI-C" function void src_sample_step(input int s, input real amount);
+  import "DPI-C" function int src_preamble_bit(input int f);
+  import "DPI-C" function int src_last_bit(input int f);
+  import "DPI-C" function int src_nbits();
+  import "DPI-C" function int src_next_sample();
+  import "DPI-C" function real src_bit_len();
+  import "DPI-C" function real src_bit_centre(input int n);
+  import "DPI-C" function void src_cycle(output int adc[16], output int twin[16], output int gate);
+  import "DPI-C" function void src_eq_design(input real fe_preamble);
+  import "DPI-C" function void mdl_init(input int readers, input int lanes, input int regs[5], input int zone[8]);
+  import "DPI-C" function void mdl_cycle(input int adc[16], input int gate, input int cmd_first);
+  import "DPI-C" function void mdl_fe(output int smp[16], output int era[16], output int mark[5]);
+  import "DPI-C" function void mdl_bd(output int smp[16], output int era[16], output int mark[4]);
+
+  localparam int DLY = 2 * 192 / LANES + 24;
+  localparam int FE_LAT = 11 + DLY;
+  localparam int PREF = 128;
+  localparam int MAXC = 120000;
+
+  // --------------------------------------------------------------------------
+  // Clock, stimulus and the two chains
+  // --------------------------------------------------------------------------
+  int  failures;
+  real one_ratio;
+  string mode;
+  int  seed;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  logic [READERS*LANES*8-1:0] adc_a, adc_b;
+  logic gate = 1'b0;
+  logic sm_track = 1'b0;
+  logic [31:0] cfg_ta_thr, cfg_ta_guard, cfg_fe_cfg, cfg_loop_gain, cfg_skew;
+  logic [255:0] zone;
+
+  itr_chain #(
+      .READERS(READERS),
+      .LANES  (LANES)
+  ) chain_a (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_smp      (adc_a),
+      .gate         (gate),
+      .cmd_first    (1'b1),
+      .cfg_ta_thr   (cfg_ta_thr),
+      .cfg_ta_guard (cfg_ta_guard),
+      .cfg_fe_cfg   (cfg_fe_cfg),
+      .cfg_loop_gain(cfg_loop_gain),
+      .cfg_skew     (cfg_skew),
+      .zone         (zone),
+      .sm_track     (sm_track)
+  );
+
+  itr_chain #(
+      .READERS(READERS),
+      .LANES  (LANES)
+  ) chain_b (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_smp      (adc_b),
+      .gate         (gate),
+      .cmd_first    (1'b1),
+      .cfg_ta_thr   (cfg_ta_thr),
+      .cfg_ta_guard (cfg_ta_guard),
+      .cfg_fe_cfg   (cfg_fe_cfg),
+      .cfg_loop_gain(cfg_loop_gain),
+      .cfg_skew     (cfg_skew),
+      .zone         (zone),
+      .sm_track     (sm_track)
+  );
+
+  // --------------------------------------------------------------------------
+  // Source drive: chain_a sees the phase step, chain_b the same samples without
+  // --------------------------------------------------------------------------
+  int cyc = 0;
+  int start_cyc = 0;
+  longint adc_start[MAXC];
+  int gate_rise_cyc;
+  bit running;
+  int adc_v[16], twin_v[16], gate_v;
+  longint raw_start, sof_sample;
+  bit gate_hold = 1'b0;
+  bit gate_prev_v;
+
+  always @(posedge clk) begin
+    if (running) begin
+      if (cyc + 1 < MAXC) adc_start[cyc+1] = src_next_sample();
+      raw_start = src_next_sample();
+      src_cycle(adc_v, twin_v, gate_v);
+      record_raw(raw_start);
+      if (gate_v[0] && !gate_prev_v) sof_sample = raw_start;
+      gate_prev_v = gate_v[0];
+      for (int k = 0; k < READERS * LANES; k++) begin
+        adc_a[k*8+:8] <= 8'(adc_v[k]);
+        adc_b[k*8+:8] <= 8'(twin_v[k]);
+      end
+      // after a reset the control unit holds the gate low until the fragment
+      // in progress has ended
+      if (!rst_n) gate_hold <= 1'b1;
+      else if (!gate_v[0]) gate_hold <= 1'b0;
+      gate <= gate_v[0] && !(gate_hold || !rst_n);
+    end
+    cyc <= cyc + 1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Independent asperity flags of the driven samples (both readers)
+  // --------------------------------------------------------------------------
+  localparam int MAXS = MAXC * LANES;
+  int  ta_thr, ta_ga, ta_gb;
+  byte raw_smp[READERS][MAXS];
+  bit  raw_hit[READERS][MAXS];
+
+  function automatic bit flagged(int r, longint n);
+    for (longint m = n - ta_ga; m <= n + ta_gb; m++) if (m >= 0 && m < MAXS && raw_hit[r][m]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic record_raw(longint s0);
+    for (int r = 0; r < READERS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        longint n = s0 + l;
+        int sum;
+        if (n >= MAXS) continue;
+        raw_smp[r][n] = byte'(adc_v[r*LANES+l]);
+        sum = 0;
+        for (int k = 0; k < 8; k++) if (n - k >= 0) sum += raw_smp[r][n-k];
+        if (sum < 0) sum = -sum;
+        raw_hit[r][n] = (ta_thr != 0 && sum > ta_thr);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Timing error of every baud instant of chain_a
+  // --------------------------------------------------------------------------
+  int    meas_lo, meas_hi;
+  real   err_sum2;
+  real   err1_sum2;
+  real   src_skew = 0.25;
+  real   err_max;
+  int    err_n;
+  int    last_bit;
+  int    slips;
+  int    in_range;
+  real   bit_len;
+  bit    skip_check;
+  bit    debug;
+
+  function automatic int nearest_bit(real t);
+    int n, best_n;
+    real best;
+    n = $rtoi($floor((t - 8.0) / bit_len));
+    best = 1e9;
+    best_n = n;
+    for (int d = -1; d <= 1; d++) begin
+      real e = t - src_bit_centre(n + d);
+      if (e < 0) e = -e;
+      if (e < best) begin
+        best = e;
+        best_n = n + d;
+      end
+    end
+    return best_n;
+  endfunction
+
+  always @(posedge clk) begin
+    if (running && rst_n && cyc > start_cyc + FE_LAT + 2 && chain_a.u_itr.in_block) begin
+      int cnt;
+      longint base;
+      cnt = chain_a.u_itr.nco_cnt;
+      base = adc_start[cyc-FE_LAT];
+      for (int k = 0; k < cnt; k++) begin
+        real pos, back, t, e;
+        int n;
+        pos = real'(chain_a.u_itr.nco_pos[k*27+:27]) / 4194304.0;
+        back = real'(chain_a.u_itr.back0) / 4194304.0;
+        t = real'(base) + pos - 3.0 - back;
+        n = nearest_bit(t);
+        e = (t - src_bit_centre(n)) / bit_len;
+        if (debug && n >= meas_lo - 300 && n < meas_hi && k == 0) $display("DBG cyc %0d bit %0d e %0.3f armed %0d emm %0d integ %0d ldcnt %0d ld %0d/%0d", cyc, n - meas_lo, e, chain_a.u_itr.u_mm.armed, $signed(chain_a.u_itr.e_mm), chain_a.u_itr.u_nco.integ, chain_a.ld_cnt, $signed(chain_a.ld_smp[7:0]), $signed(chain_a.ld_ideal[7:0]));
+        if (READERS > 1 && n >= meas_lo && n < meas_hi) begin
+          // reader 1 lags by the source's skew and is sampled back1 earlier
+          real t1, e1;
+          t1 = real'(base) + pos - 3.0 - real'(chain_a.u_itr.back1) / 4194304.0;
+          e1 = (t1 - src_bit_centre(n) - src_skew * bit_len) / bit_len;
+          err1_sum2 += e1 * e1;
+        end
+        if (n >= meas_lo && n < meas_hi) begin
+          err_sum2 += e * e;
+          if (e > err_max) err_max = e;
+          if (-e > err_max) err_max = -e;
+          err_n++;
+        end
+        if (!skip_check && n >= meas_lo && n < meas_hi && last_bit >= meas_lo && n != last_bit + 1) begin
+          slips++;
+          if (slips < 10) $display("slip: baud at bit %0d after bit %0d (cycle %0d)", n, last_bit, cyc);
+        end
+        last_bit = n;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gearbox check against a queue model, bubbles inside fragments
+  // --------------------------------------------------------------------------
+  logic [9:0] gq[$];
+  int gb_bad, gb_bauds, gb_bubbles, gb_groups;
+  bit gb_in;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gq.delete();
+      gb_in = 0;
+    end else if (running) begin
+      if (chain_a.ld_sof) gq.delete();
+      for (int k = 0; k < chain_a.ld_cnt; k++) gq.push_back({chain_a.ld_era[k], chain_a.ld_dec[k], chain_a.ld_smp[k*8+:8]});
+      if (chain_a.pk_vld) begin
+        gb_groups++;
+        if (chain_a.pk_sof) gb_in = 1;
+        for (int k = 0; k < LANES; k++) begin
+          logic [9:0] got;
+          got = {chain_a.pk_era[k], chain_a.pk_dec[k], chain_a.pk_smp[k*8+:8]};
+          if (k < chain_a.pk_cnt) begin
+            gb_bauds++;
+            if (gq.size() == 0 || gq[0] != got) gb_bad++;
+            if (gq.size() != 0) void'(gq.pop_front());
+          end else if (got != 10'd0) gb_bad++;
+        end
+        if (chain_a.pk_cnt != LANES && !chain_a.pk_eof) gb_bad++;
+        if (chain_a.pk_eof) gb_in = 0;
+      end else if (gb_in) gb_bubbles++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Latency: first differing sample at the interpolator to the NCO moving
+  // --------------------------------------------------------------------------
+  int lat_smp_cyc, lat_nco_cyc;
+
+  // Frequency load of each fragment, in samples per baud
+  real freq_load;
+
+  // Estimator ready before the fragment's first sample reaches the DC load
+  int raw_sof_cyc, est_ready_max;
+  bit rdy_q;
+
+  always @(posedge clk) begin
+    rdy_q <= chain_a.u_itr.u_est.acq_rdy;
+    if (running && rst_n && chain_a.u_itr.fe_raw_sof) raw_sof_cyc = cyc;
+    if (running && rst_n && chain_a.u_itr.u_est.acq_rdy && !rdy_q && raw_sof_cyc >= 0) begin
+      if (cyc - raw_sof_cyc > est_ready_max) est_ready_max = cyc - raw_sof_cyc;
+      if (cyc - raw_sof_cyc > DLY) begin
+        $error("estimate ready %0d cycles after the fragment start, the delay line holds %0d", cyc - raw_sof_cyc, DLY);
+        failures++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (running && rst_n && chain_a.u_itr.fe_sof_next) begin
+      freq_load = real'($signed(chain_a.u_itr.acq_integ)) / 4294967296.0;
+      if (debug) $display("DBGF first %0d last %0d", chain_a.u_itr.u_est.first_p1, chain_a.u_itr.u_est.last_p1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (running && rst_n) begin
+      if (lat_smp_cyc < 0 && chain_a.fe_smp !== chain_b.fe_smp) lat_smp_cyc = cyc;
+      if (lat_nco_cyc < 0 && chain_a.u_itr.u_nco.nco_p !== chain_b.u_itr.u_nco.nco_p) lat_nco_cyc = cyc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Alignment of the front-end latency
+  // --------------------------------------------------------------------------
+  int sof_seen_cyc;
+  logic gate_q;
+
+  always @(posedge clk) begin
+    gate_q <= gate;
+    if (running && gate && !gate_q) gate_rise_cyc = cyc;
+    if (running && rst_n && chain_a.fe_sof[0]) begin
+      if (cyc - gate_rise_cyc != FE_LAT) $error("front-end latency %0d, expected %0d", cyc - gate_rise_cyc, FE_LAT);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // sm_track: pulse at the end of the SM1 window of each fragment
+  // --------------------------------------------------------------------------
+  int since_sof;
+
+  always @(posedge clk) begin
+    sm_track <= 1'b0;
+    if (chain_a.ld_sof) since_sof = 0;
+    else if (since_sof >= 0) since_sof++;
+    if (since_sof == 200 / LANES + 20) sm_track <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Comparison with the bit-true model, cycle by cycle
+  // --------------------------------------------------------------------------
+  bit model_on;
+  int mdl_fe_bad, mdl_bd_bad, mdl_fe_n, mdl_bd_n;
+
+  always @(posedge clk) begin
+    if (model_on && running && rst_n) begin
+      int in_adc[16], m_smp[16], m_era[16], m_mark[5], b_smp[16], b_era[16], b_mark[4];
+      bit bad;
+      for (int k = 0; k < 16; k++) in_adc[k] = (k < READERS * LANES) ? int'($signed(adc_a[k*8+:8])) : 0;
+      mdl_cycle(in_adc, int'(gate), 1);
+      mdl_fe(m_smp, m_era, m_mark);
+      mdl_bd(b_smp, b_era, b_mark);
+
+      bad = (m_mark[1] != int'(chain_a.fe_sof[0])) || (m_mark[3] != int'(chain_a.fe_eof[0]))
+          || (m_mark[4] != int'(chain_a.fe_sof_next[0]));
+      if (chain_a.u_itr.in_block) begin
+        for (int k = 0; k < READERS * LANES; k++) begin
+          if (m_smp[k] != int'($signed(chain_a.fe_smp[k*10+:10])) || m_era[k] != int'(chain_a.fe_era[k])) bad = 1;
+        end
+        mdl_fe_n++;
+      end
+      if (bad) begin
+        mdl_fe_bad++;
+        if (mdl_fe_bad <= 5) $display("model fe mismatch at cycle %0d: sof %0d/%0d eof %0d/%0d lane0 %0d/%0d",
+          cyc, chain_a.fe_sof[0], m_mark[1], chain_a.fe_eof[0], m_mark[3], $signed(chain_a.fe_smp[9:0]), m_smp[0]);
+      end
+
+      bad = (b_mark[0] != int'(chain_a.bd_cnt)) || (b_mark[1] != int'(chain_a.bd_sof)) || (b_mark[3] != int'(chain_a.bd_eof));
+      for (int k = 0; k < LANES; k++) begin
+        if (k < b_mark[0]) begin
+          for (int r = 0; r < READERS; r++)
+            if (b_smp[r*LANES+k] != int'($signed(chain_a.bd_smp[(r*LANES+k)*10+:10]))) bad = 1;
+          if (b_era[k] != int'(chain_a.bd_era[k])) bad = 1;
+        end
+      end
+      if (b_mark[0] != 0) mdl_bd_n++;
+      if (bad) begin
+        mdl_bd_bad++;
+        if (mdl_bd_bad <= 5) $display("model bd mismatch at cycle %0d: cnt %0d/%0d sof %0d/%0d lane0 %0d/%0d",
+          cyc, chain_a.bd_cnt, b_mark[0], chain_a.bd_sof, b_mark[1], $signed(chain_a.bd_smp[9:0]), b_smp[0]);
+      end
+    end
+  end
+
+  // Open loops, so the streams depend on the samples alone
+  task automatic model_case(real ratio, real offset);
+    int regs[5], zw[8];
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 900, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(200);
+    void'(src_frag(40, 900, 1.0, -6.0, 100, 40, 150.0));
+    src_gap(200);
+    src_eq_design(PREF);
+    ta_thr = 300;
+    configure(ratio, 0, 0, 0, 0);
+    cfg_loop_gain[27:20] = 8'd0;
+    cfg_fe_cfg[7:0] = 8'd40;
+    regs[0] = cfg_ta_thr;
+    regs[1] = cfg_ta_guard;
+    regs[2] = cfg_loop_gain;
+    regs[3] = cfg_skew;
+    regs[4] = cfg_fe_cfg;
+    for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
+    mdl_init(READERS, LANES, regs, zw);
+    mdl_fe_bad = 0;
+    mdl_bd_bad = 0;
+    mdl_fe_n = 0;
+    mdl_bd_n = 0;
+    model_on = 1;
+    run(cycles_for_source(0));
+    model_on = 0;
+    ta_thr = 0;
+    $display("MEASURED itr_model_fe_cycles %0d -", mdl_fe_n);
+    $display("MEASURED itr_model_fe_mismatches %0d 0", mdl_fe_bad);
+    $display("MEASURED itr_model_bd_cycles %0d -", mdl_bd_n);
+    $display("MEASURED itr_model_bd_mismatches %0d 0", mdl_bd_bad);
+    if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_fe_n < 100 || mdl_bd_n < 100) begin
+      $error("front-end or baud stream differs from the model");
+      failures++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Runs
+  // --------------------------------------------------------------------------
+
+  // Electronic noise per sample for the test plan's nominal SNR (24 dB against
+  // the isolated transition peak, noise taken in half the bit rate).
+  real snr_db;
+
+  function automatic real noise_sigma(real ratio);
+    return 48.0 / $pow(10.0, snr_db / 20.0) / $sqrt(ratio);
+  endfunction
+
+  int kp_a, ki_a, kp_t, ki_t;
+  bit gains_given;
+
+  task automatic configure(real ratio, int kp_acq, int ki_acq, int kp_trk, int ki_trk);
+    zone = '0;
+    zone[23:0] = 24'($rtoi(4194304.0 / ratio + 0.5));
+    zone[31] = 1'b1;
+    cfg_ta_thr = ta_thr;
+    cfg_ta_guard = {19'd0, 5'(ta_gb), 8'(ta_ga)};
+    cfg_fe_cfg = {7'd0, 9'(PREF), 4'd0, 4'd10, 8'd0};
+    cfg_loop_gain = {4'd0, 4'd9, 4'd7, 5'(ki_trk), 5'(kp_trk), 5'(ki_acq), 5'(kp_acq)};
+    cfg_skew = 32'd16;
+  endtask
+
+  task automatic run(int cycles);
+    running = 1;
+    gate_q = 0;
+    since_sof = -1;
+    err_sum2 = 0;
+    err1_sum2 = 0;
+    err_max = 0;
+    err_n = 0;
+    slips = 0;
+    last_bit = -10;
+    gb_bad = 0;
+    gb_bauds = 0;
+    gb_bubbles = 0;
+    gb_groups = 0;
+    gb_in = 0;
+    gq.delete();
+    lat_smp_cyc = -1;
+    lat_nco_cyc = -1;
+    bit_len = src_bit_len();
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1;
+    start_cyc = cyc;
+    repeat (cycles) @(posedge clk);
+    running = 0;
+    gate <= 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic int cycles_for_source(int extra);
+    return int'(real'(src_nbits()) * src_bit_len() / LANES) + FE_LAT + 40 + extra;
+  endfunction
+
+  // Acquisition: previous fragment at another gain and DC, measured fragment
+  // after it; the error is measured over 512 bits after the preamble.
+  task automatic acq_case(real ratio, real offset);
+    int f;
+    real rms;
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(200);
+    f = src_frag(40, 1200, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(PREF);
+    // Loop gains per zone, as firmware sets them: the loop latency in bauds
+    // halves at ratio 0.5, which leaves room for one step more gain.
+    if (gains_given || ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
+    meas_lo = src_preamble_bit(f) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 1;
+    run(cycles_for_source(0));
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED itr_acq_freq_err_%0s_r%0d %0.3f -", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000),
+             (freq_load - (1.0 / ratio) * (1.0 / (1.0 + offset) - 1.0)) / ((1.0 / ratio) * offset));
+    $display("MEASURED itr_acq_rms_%0s_r%0d_%0s %0.4f 0.04", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", rms);
+    $display("MEASURED itr_acq_max_%0s_r%0d_%0s %0.4f -", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", err_max);
+    if (READERS > 1) begin
+      real rms1;
+      rms1 = $sqrt(err1_sum2 / (err_n > 0 ? err_n : 1));
+      $display("MEASURED itr_acq_rms_reader1_%0s_r%0d %0.4f 0.04", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), rms1);
+      if (!(rms1 < 0.04)) begin
+        $error("reader 1 rms timing error %0.4f with the skew applied", rms1);
+        failures++;
+      end
+    end
+    if (err_n < 500) begin
+      $error("only %0d bauds measured", err_n);
+      failures++;
+    end
+    if (!(rms < 0.04)) begin
+      $error("rms timing error %0.4f of a bit over the preamble and 512 bits", rms);
+      failures++;
+    end
+  endtask
+
+  task automatic latency_case(real ratio);
+    int f;
+    int lat;
+    src_init(seed, READERS, LANES, ratio, 0.002, 1.0, 0.25);
+    src_gap(400);
+    f = src_frag(20, 700, 1.0, 0.0, -1, 0, 0.0);
+    src_gap(400);
+    src_sample_step($rtoi(src_bit_centre(src_preamble_bit(f) + 400)), 0.2);
+    src_eq_design(PREF);
+    configure(ratio, 2, 0, 2, 0);
+    meas_lo = 0;
+    meas_hi = 0;
+    skip_check = 1;
+    run(cycles_for_source(0));
+    lat = lat_nco_cyc - lat_smp_cyc;
+    $display("MEASURED itr_latency_r%0d_%0s %0d 14", $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", lat);
+    if (lat_smp_cyc < 0 || lat_nco_cyc < 0) begin
+      $error("no difference seen (sample cycle %0d, NCO cycle %0d)", lat_smp_cyc, lat_nco_cyc);
+      failures++;
+    end else if (lat > 14 || lat < 1) begin
+      $error("loop latency %0d cycles", lat);
+      failures++;
+    end
+  endtask
+
+  task automatic slip_case(real ratio, real offset, int bits);
+    int f;
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    f = src_frag(30, bits, 1.0, 3.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(PREF);
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    meas_lo = src_preamble_bit(f);
+    meas_hi = src_last_bit(f) - 30;
+    skip_check = 0;
+    run(cycles_for_source(0));
+    $display("MEASURED itr_slips_%0s_r%0d %0d 0", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), slips);
+    $display("MEASURED gbox_bubbles_%0s_r%0d %0d -", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), gb_bubbles);
+    $display("MEASURED gbox_groups_%0s_r%0d %0d -", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), gb_groups);
+    $display("MEASURED itr_slip_rms_%0s_r%0d %0.4f 0.04", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), $sqrt(err_sum2 / (err_n > 0 ? err_n : 1)));
+    if (err_n < bits - 200) begin
+      $error("only %0d bauds checked of %0d bits", err_n, bits);
+      failures++;
+    end
+    if (slips != 0) begin
+      $error("%0d lost or repeated bauds", slips);
+      failures++;
+    end
+    if (gb_bad != 0 || gb_bauds == 0) begin
+      $error("gearbox: %0d mismatches in %0d bauds", gb_bad, gb_bauds);
+      failures++;
+    end
+  endtask
+
+  // Asperity over the first half of the preamble: windows that hold flagged
+  // samples must not be used, and the loop must still lock on the data.
+  task automatic ta_case(real ratio, real offset, int lead);
+    int f;
+    real rms;
+    longint w2, w3;
+    int step_i;
+    bit bad1, bad2;
+    int want_ok;
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(200);
+    f = src_frag(lead, 1500, 1.0, -6.0, 0, 64, 150.0);
+    src_gap(200);
+    src_eq_design(PREF);
+    ta_thr = 300;
+    ta_ga = 16;
+    ta_gb = 8;
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    meas_lo = src_preamble_bit(f) + 400;
+    meas_hi = meas_lo + 512;
+    skip_check = 1;
+    run(cycles_for_source(0));
+    // guaranteed windows 2 and 3 of the measured fragment, as placed by the
+    // estimator: 32 samples from ceil(32 k step)
+    step_i = $rtoi(4194304.0 / ratio + 0.5);
+    w2 = (longint'(step_i) * 64 + 4194303) / 4194304;
+    w3 = (longint'(step_i) * 96 + 4194303) / 4194304;
+    bad1 = 0;
+    bad2 = 0;
+    for (int r = 0; r < READERS; r++) begin
+      for (longint n = 0; n < 32; n++) begin
+        bad1 |= flagged(r, sof_sample + w2 + n);
+        bad2 |= flagged(r, sof_sample + w3 + n);
+      end
+    end
+    want_ok = !(bad1 && bad2);
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED itr_ta_windows_flagged_lead%0d_off%0d %0d -", lead, $rtoi(offset * 1000), bad1 + bad2);
+    $display("MEASURED itr_ta_rms_lead%0d_off%0d %0.4f 0.04", lead, $rtoi(offset * 1000), rms);
+    if (lead > 8 && !bad1) begin
+      $error("the asperity did not reach window 2; the case tests nothing");
+      failures++;
+    end
+    if (chain_a.acq_dc_ok[0] !== want_ok[0] || chain_a.acq_gain_ok[0] !== want_ok[0]) begin
+      $error("DC and gain loads valid %b %b, expected %0d", chain_a.acq_dc_ok[0], chain_a.acq_gain_ok[0], want_ok);
+      failures++;
+    end
+    // every window of the run behind a frequency load must be clean
+    if (chain_a.u_itr.u_est.acq_integ !== '0) begin
+      for (int k = chain_a.u_itr.u_est.first_p1; k <= chain_a.u_itr.u_est.last_p1; k++) begin
+        longint wk;
+        wk = (longint'(step_i) * 32 * k + 4194303) / 4194304;
+        for (longint n = 0; n < 32; n++) begin
+          if (flagged(0, sof_sample + wk + n)) begin
+            $error("frequency loaded from window %0d, which holds flagged samples", k);
+            failures++;
+            break;
+          end
+        end
+      end
+    end
+    if (!(rms < 0.04)) begin
+      $error("rms timing error %0.4f after the asperity", rms);
+      failures++;
+    end
+    ta_thr = 0;
+  endtask
+
+  // Reset in the middle of a fragment: the next fragment acquires as if the
+  // block had just been started, and no invariant breaks on the way.
+  task automatic reset_case(real ratio, real offset);
+    int f;
+    real rms;
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 3000, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(400);
+    f = src_frag(40, 1500, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(PREF);
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    meas_lo = src_preamble_bit(f) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 0;
+    fork
+      run(cycles_for_source(0));
+      begin
+        // about a third into the first fragment
+        repeat (4 + int'(1200.0 * src_bit_len() / LANES)) @(posedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED itr_reset_rms_r%0d %0.4f 0.04", $rtoi(ratio * 10000), rms);
+    $display("MEASURED itr_reset_slips_r%0d %0d 0", $rtoi(ratio * 10000), slips);
+    if (err_n < 400 || !(rms < 0.04) || slips != 0 || gb_bad != 0) begin
+      $error("after a reset: %0d bauds, rms %0.4f, %0d slips, %0d gearbox mismatches", err_n, rms, slips, gb_bad);
+      failures++;
+    end
+  endtask
+
+  initial begin
+    failures = 0;
+    raw_sof_cyc = -1;
+    est_ready_max = 0;
+    ta_thr = 0;
+    ta_ga = 16;
+    ta_gb = 8;
+    model_on = 0;
+    cfg_ta_thr = 0;
+    cfg_ta_guard = 0;
+    cfg_fe_cfg = 0;
+    cfg_loop_gain = 0;
+    cfg_skew = 0;
+    zone = '0;
+    running = 0;
+    adc_a = '0;
+    adc_b = '0;
+    if (!$value$plusargs("mode=%s", mode)) mode = "acq";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
+    if (!$value$plusargs("ratio=%f", one_ratio)) one_ratio = 0.0;
+    if (!$value$plusargs("snr=%f", snr_db)) snr_db = 24.0;
+    gains_given = $test$plusargs("kp_acq=");
+    if (!$value$plusargs("kp_acq=%d", kp_a)) kp_a = 5;
+    if (!$value$plusargs("ki_acq=%d", ki_a)) ki_a = 11;
+    if (!$value$plusargs("kp_trk=%d", kp_t)) kp_t = 5;
+    if (!$value$plusargs("ki_trk=%d", ki_t)) ki_t = 11;
+    case (mode)
+      "acq_pos", "acq_neg": begin
+        real off;
+        off = (mode == "acq_pos") ? 0.005 : -0.005;
+        if (one_ratio > 0.0) acq_case(one_ratio, off);
+        else begin
+          acq_case(0.9375, off);
+          acq_case(0.5, off);
+          acq_case(0.99, off);
+        end
+      end
+      "latency": begin
+        latency_case(0.5);
+        latency_case(0.9375);
+        latency_case(0.99);
+      end
+      "ta": begin
+        ta_case(0.9375, 0.0, 30);
+        ta_case(0.9375, 0.005, 0);
+        ta_case(0.9375, -0.005, 0);
+      end
+      "ta_offset": begin
+        ta_case(0.9375, 0.005, 30);
+        ta_case(0.9375, -0.005, 30);
+      end
+      "model": begin
+        model_case(0.9375, 0.003);
+        model_case(0.5, -0.004);
+      end
+      "reset": begin
+        reset_case(0.9375, 0.002);
+        reset_case(0.5, -0.002);
+      end
+      "slip": begin
+        slip_case(0.99, 0.005, 37072);
+        slip_case(0.99, -0.005, 37072);
+      end
+      "slip_long": begin
+        slip_case(0.99, 0.005, 390000);
+        slip_case(0.99, -0.005, 390000);
+      end
+      default: begin
+        $error("unknown mode %s", mode);
+        failures++;
+      end
+    endcase
+    $display("MEASURED itr_est_ready_cycles %0d %0d", est_ready_max, DLY);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d)", failures);
+    $finish;
+  end
+
+  initial begin
+    #(3.0 * 4000000);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

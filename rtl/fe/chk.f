@@ -1,0 +1,1 @@
+kkp_fe_chk.sv

@@ -1,0 +1,2 @@
+kkp_itr_chk.sv
+kkp_gbox_chk.sv

@@ -1,0 +1,12 @@
++incdir+../include
+kkp_itr.v
+kkp_itr_div.v
+kkp_itr_est.v
+kkp_itr_cordic.v
+kkp_itr_nco.v
+kkp_itr_interp.v
+kkp_itr_mm.v
+kkp_itr_coef.v
+kkp_itr_trig.v
+kkp_itr_recip.v
+kkp_gbox.v

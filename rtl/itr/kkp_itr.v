@@ -1,0 +1,286 @@
+// ============================================================================
+// kkp_itr.v : interpolated timing recovery for both readers
+// ============================================================================
+
+module kkp_itr #(
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // the zone entry and registers arrive whole and the unit reads only its fields
+    input  wire [               255:0] ctl_zone,
+    input  wire [                31:0] cfg_loop_gain,
+    input  wire [                31:0] cfg_skew,
+    input  wire [                31:0] cfg_fe_cfg,
+    input  wire [                31:0] cfg_ta_guard,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [READERS*LANES*10-1:0] fe_smp,
+    input  wire [   READERS*LANES-1:0] fe_era,
+    input  wire                        fe_sof,
+    input  wire                        fe_sof_cmd,
+    input  wire                        fe_eof,
+    input  wire                        fe_sof_next,
+    input  wire [ READERS*LANES*8-1:0] fe_raw_smp,
+    input  wire [   READERS*LANES-1:0] fe_raw_ext,
+    input  wire                        fe_raw_sof,
+    input  wire [                 3:0] ld_cnt,
+    input  wire [         LANES*8-1:0] ld_smp,
+    input  wire [           LANES-1:0] ld_dec,
+    input  wire [         LANES*8-1:0] ld_ideal,
+    input  wire [        LANES*48-1:0] ld_yg,
+    input  wire [           LANES-1:0] ld_era,
+    input  wire                        ld_sof,
+    input  wire                        sm_track,
+    output reg  [                 3:0] bd_cnt,
+    output wire [READERS*LANES*10-1:0] bd_smp,
+    output wire [           LANES-1:0] bd_era,
+    output reg                         bd_sof,
+    output reg                         bd_sof_cmd,
+    output reg                         bd_eof,
+    output wire [      READERS*14-1:0] itr_acq_dc,
+    output wire [         READERS-1:0] itr_acq_dc_ok,
+    output wire [      READERS*16-1:0] itr_acq_gain,
+    output wire [         READERS-1:0] itr_acq_gain_ok,
+    output wire                        itr_acq_rdy,
+    output wire [                11:0] itr_gerr,
+    output wire [                11:0] itr_berr,
+    output reg                         itr_trk
+);
+
+  wire [23:0] step = ctl_zone[23:0];
+
+  // --------------------------------------------------------------------------
+  // Ratio and acquisition estimator
+  // --------------------------------------------------------------------------
+  wire [23:0] ratio;
+  wire        ratio_ok;
+
+  kkp_itr_div u_div (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step    (step),
+      .ratio   (ratio),
+      .ratio_ok(ratio_ok)
+  );
+
+  wire [        26:0] acq_pos;
+  wire [        27:0] acq_integ;
+  wire [        24:0] acq_step;
+  wire [LANES*28-1:0] acq_mul;
+
+  kkp_itr_est #(
+      .READERS(READERS),
+      .LANES  (LANES)
+  ) u_est (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (step),
+      .ratio      (ratio),
+      .ratio_ok   (ratio_ok),
+      .ta_gb      (cfg_ta_guard[12:8]),
+      .pref       (cfg_fe_cfg[24:16]),
+      .raw_smp    (fe_raw_smp),
+      .raw_ext    (fe_raw_ext),
+      .raw_sof    (fe_raw_sof),
+      .acq_dc     (itr_acq_dc),
+      .acq_dc_ok  (itr_acq_dc_ok),
+      .acq_gain   (itr_acq_gain),
+      .acq_gain_ok(itr_acq_gain_ok),
+      .acq_rdy    (itr_acq_rdy),
+      .acq_pos    (acq_pos),
+      .acq_integ  (acq_integ),
+      .acq_step   (acq_step),
+      .acq_mul    (acq_mul)
+  );
+
+  // --------------------------------------------------------------------------
+  // Tracking state and loop gains
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itr_trk <= 1'b0;
+    end else if (fe_raw_sof) begin
+      itr_trk <= 1'b0;
+    end else if (sm_track) begin
+      itr_trk <= 1'b1;
+    end
+  end
+
+  wire        [ 4:0] kp = itr_trk ? cfg_loop_gain[14:10] : cfg_loop_gain[4:0];
+  wire        [ 4:0] ki = itr_trk ? cfg_loop_gain[19:15] : cfg_loop_gain[9:5];
+
+  // --------------------------------------------------------------------------
+  // Reader skew offsets
+  // --------------------------------------------------------------------------
+  wire        [24:0] nco_step;
+  reg         [25:0] back0;
+  reg         [25:0] back1;
+  reg         [26:0] load_pos;
+  wire signed [34:0] skew = (READERS > 1) ? $signed({{26{cfg_skew[8]}}, cfg_skew[8:0]}) : 35'sd0;
+  /* verilator lint_off UNUSEDSIGNAL */  // the lag is at most 8 samples and drops the bits below 2^-22
+  wire signed [34:0] skew_full = skew * $signed({10'd0, nco_step});
+  wire        [28:0] lag = skew_full[34:6];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back0    <= 26'd0;
+      back1    <= 26'd0;
+      load_pos <= 27'h0C0_0000;
+    end else begin
+      back0    <= lag[28] ? 26'd0 : lag[25:0];
+      back1    <= lag[28] ? 26'd0 - lag[25:0] : 26'd0;
+      load_pos <= acq_pos + {1'b0, back0};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // NCO and loop filter
+  // --------------------------------------------------------------------------
+  wire [        23:0] e_mm;
+  wire [LANES*27-1:0] nco_pos;
+  wire [         3:0] nco_cnt;
+
+  kkp_itr_nco #(
+      .LANES(LANES)
+  ) u_nco (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .step      (step),
+      .load      (fe_sof_next),
+      .load_pos  (load_pos),
+      .load_integ(acq_integ),
+      .load_step (acq_step),
+      .load_mul  (acq_mul),
+      .e_mm      (e_mm),
+      .kp        (kp),
+      .ki        (ki),
+      .nco_pos   (nco_pos),
+      .nco_cnt   (nco_cnt),
+      .nco_step  (nco_step)
+  );
+
+  // --------------------------------------------------------------------------
+  // Interpolators
+  // --------------------------------------------------------------------------
+  wire [READERS*LANES-1:0] era_r;
+  wire [READERS*LANES*10-1:0] smp_r;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < READERS; gr = gr + 1) begin : g_reader
+      kkp_itr_interp #(
+          .LANES(LANES)
+      ) u_interp (
+          .clk    (clk),
+          .fe_smp (fe_smp[gr*LANES*10+:LANES*10]),
+          .fe_era (fe_era[gr*LANES+:LANES]),
+          .nco_pos(nco_pos),
+          .back   (gr == 0 ? back0 : back1),
+          .bd_smp (smp_r[gr*LANES*10+:LANES*10]),
+          .bd_era (era_r[gr*LANES+:LANES])
+      );
+    end
+  endgenerate
+
+  reg [LANES-1:0] era_any;
+  integer r;
+
+  always @(*) begin
+    era_any = {LANES{1'b0}};
+    for (r = 0; r < READERS; r = r + 1) begin
+      era_any = era_any | era_r[r*LANES+:LANES];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Baud stream markers
+  // --------------------------------------------------------------------------
+  reg              in_frag;
+  reg              sof_wait;
+  reg              cmd_wait;
+  reg  [      3:0] cnt_s1;
+  reg              sof_s1;
+  reg              cmd_s1;
+  reg              eof_s1;
+  reg  [LANES-1:0] lane_on;
+
+  wire             in_block = fe_sof | in_frag;
+  wire [      3:0] cnt_blk = in_block ? nco_cnt : 4'd0;
+  wire             sof_any = fe_sof | sof_wait;
+  wire             cmd_any = fe_sof ? fe_sof_cmd : cmd_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frag    <= 1'b0;
+      sof_wait   <= 1'b0;
+      cmd_wait   <= 1'b0;
+      cnt_s1     <= 4'd0;
+      sof_s1     <= 1'b0;
+      cmd_s1     <= 1'b0;
+      eof_s1     <= 1'b0;
+      bd_cnt     <= 4'd0;
+      bd_sof     <= 1'b0;
+      bd_sof_cmd <= 1'b0;
+      bd_eof     <= 1'b0;
+    end else begin
+      in_frag    <= in_block & ~fe_eof;
+      sof_wait   <= sof_any & (cnt_blk == 4'd0) & ~fe_eof;
+      cmd_wait   <= cmd_any;
+      cnt_s1     <= cnt_blk;
+      sof_s1     <= sof_any & (cnt_blk != 4'd0);
+      cmd_s1     <= sof_any & (cnt_blk != 4'd0) & cmd_any;
+      eof_s1     <= fe_eof & in_block;
+      bd_cnt     <= cnt_s1;
+      bd_sof     <= sof_s1;
+      bd_sof_cmd <= cmd_s1;
+      bd_eof     <= eof_s1;
+    end
+  end
+
+  integer l;
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_on[l] <= (l[3:0] < cnt_blk);
+    end
+  end
+
+  reg [LANES-1:0] lane_on_s2;
+
+  always @(posedge clk) begin
+    lane_on_s2 <= lane_on;
+  end
+
+  assign bd_era = era_any & lane_on_s2;
+
+  genvar gm;
+  generate
+    for (gm = 0; gm < READERS * LANES; gm = gm + 1) begin : g_mask
+      assign bd_smp[gm*10+:10] = lane_on_s2[gm%LANES] ? smp_r[gm*10+:10] : 10'd0;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Loop errors from the decision stream
+  // --------------------------------------------------------------------------
+  kkp_itr_mm #(
+      .LANES(LANES)
+  ) u_mm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .disarm  (fe_raw_sof),
+      .ld_cnt  (ld_cnt),
+      .ld_smp  (ld_smp),
+      .ld_dec  (ld_dec),
+      .ld_ideal(ld_ideal),
+      .ld_yg   (ld_yg),
+      .ld_era  (ld_era),
+      .ld_sof  (ld_sof),
+      .e_mm    (e_mm),
+      .gerr    (itr_gerr),
+      .berr    (itr_berr)
+  );
+
+endmodule

@@ -1,0 +1,80 @@
+// ============================================================================
+// kkp_itr_chk.sv : timing-recovery load, NCO and stream invariants
+// ============================================================================
+
+module kkp_itr_chk #(
+    parameter int LANES = 8
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] bd_cnt,
+    input logic        bd_sof,
+    input logic        bd_eof,
+    input logic [ 3:0] nco_cnt,
+    input logic [24:0] nco_step,
+    input logic [27:0] integ,
+    input logic        fe_sof_next,
+    input logic        fe_raw_sof,
+    input logic        ratio_ok,
+    input logic        est_started,
+    input logic        est_rdy,
+    input logic        est_ok,
+    input logic [ 3:0] ld_cnt
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Streams
+  // --------------------------------------------------------------------------
+  a_bd_cnt :
+  assert property (bd_cnt <= 4'(LANES));
+  a_ld_cnt :
+  assert property (ld_cnt <= 4'(LANES));
+  a_nco_cnt :
+  assert property (nco_cnt <= 4'(LANES));
+  a_bd_sof_cnt :
+  assert property (bd_sof |-> bd_cnt != 4'd0);
+  a_sof_eof :
+  assert property (bd_eof |-> !bd_sof || bd_cnt != 4'd0);
+
+  // --------------------------------------------------------------------------
+  // Acquisition: the zone step has settled when a fragment starts, and the
+  // estimate of a fragment is complete before its first block is resampled
+  // --------------------------------------------------------------------------
+  a_ratio_settled :
+  assert property (fe_raw_sof |-> ratio_ok);
+  a_est_in_time :
+  assert property (fe_sof_next |-> !(est_started && !est_rdy && est_ok));
+
+  // --------------------------------------------------------------------------
+  // NCO: the step stays above one sample per baud and the integrator in range
+  // --------------------------------------------------------------------------
+  a_step_min :
+  assert property (nco_step >= 25'h040_4000);
+  a_integ :
+  assert property ($signed(integ) <= 28'sd134217727 && $signed(integ) >= -28'sd134217728);
+
+endmodule
+
+bind kkp_itr kkp_itr_chk #(
+    .LANES(LANES)
+) u_kkp_itr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .bd_cnt     (bd_cnt),
+    .bd_sof     (bd_sof),
+    .bd_eof     (bd_eof),
+    .nco_cnt    (nco_cnt),
+    .nco_step   (nco_step),
+    .integ      (u_nco.integ),
+    .fe_sof_next(fe_sof_next),
+    .fe_raw_sof (fe_raw_sof),
+    .ratio_ok   (ratio_ok),
+    .est_started(u_est.started),
+    .est_rdy    (u_est.acq_rdy),
+    .est_ok     (u_est.est_ok),
+    .ld_cnt     (ld_cnt)
+);

@@ -1,0 +1,118 @@
+// ============================================================================
+// kkp_itr_interp.v : 64-phase polyphase interpolator of one reader
+// ============================================================================
+
+module kkp_itr_interp #(
+    parameter integer LANES = 8
+) (
+    input  wire                clk,
+    input  wire [LANES*10-1:0] fe_smp,
+    input  wire [   LANES-1:0] fe_era,
+    input  wire [LANES*27-1:0] nco_pos,
+    input  wire [        25:0] back,
+    output reg  [LANES*10-1:0] bd_smp,
+    output reg  [   LANES-1:0] bd_era
+);
+
+  localparam integer HIST = 16;
+  localparam integer WIN = HIST + LANES;
+  localparam integer TAPS = 6;
+  // Every 5-bit tap index stays inside the window
+  localparam integer SPAN = 32;
+
+  integer               l;
+  integer               t;
+
+  // --------------------------------------------------------------------------
+  // Sample window: sixteen older samples and this block, zeros above
+  // --------------------------------------------------------------------------
+  reg     [HIST*10-1:0] hist;
+  reg     [   HIST-1:0] hist_era;
+  wire    [SPAN*10-1:0] win = {{(SPAN - WIN) * 10{1'b0}}, fe_smp, hist};
+  wire    [   SPAN-1:0] win_era = {{(SPAN - WIN) {1'b0}}, fe_era, hist_era};
+
+  always @(posedge clk) begin
+    hist     <= win[WIN*10-1-:HIST*10];
+    hist_era <= win_era[WIN-1-:HIST];
+  end
+
+  // --------------------------------------------------------------------------
+  // Select and multiply
+  // --------------------------------------------------------------------------
+  wire [      LANES*6-1:0] phase;
+  wire [LANES*TAPS*10-1:0] coef;
+  wire [      LANES*5-1:0] base;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+      // q >>> 22 lies in -9 to LANES, so base stays between 2 and LANES + 11
+      /* verilator lint_off UNUSEDSIGNAL */  // only the whole samples and the phase are used
+      wire [28:0] q = {2'b00, nco_pos[gl*27+:27]} + 29'h000_8000 - {3'd0, back};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign phase[gl*6+:6] = q[21:16];
+      assign base[gl*5+:5]  = q[26:22] + 5'd11;
+      kkp_itr_coef u_coef (
+          .phase(phase[gl*6+:6]),
+          .coef (coef[gl*TAPS*10+:TAPS*10])
+      );
+    end
+  endgenerate
+
+  reg signed [     19:0] prod     [0:LANES*TAPS-1];
+  reg signed [     19:0] prod_m   [0:LANES*TAPS-1];
+  reg        [LANES-1:0] era_m;
+  reg        [LANES-1:0] era_s;
+  reg signed [      9:0] tap_smp;
+  reg signed [      9:0] tap_coef;
+  reg        [      4:0] w;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (t = 0; t < TAPS; t = t + 1) begin
+        w = base[l*5+:5] + t[4:0];
+        tap_smp = $signed(win[w*10+:10]);
+        tap_coef = $signed(coef[(l*TAPS+t)*10+:10]);
+        prod_m[l*TAPS+t] = $signed({{10{tap_coef[9]}}, tap_coef}) *
+            $signed({{10{tap_smp[9]}}, tap_smp});
+      end
+      w = base[l*5+:5] + 5'd2;
+      era_s[l] = win_era[w] | win_era[w+5'd1];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES * TAPS; l = l + 1) begin
+      prod[l] <= prod_m[l];
+    end
+    era_m <= era_s;
+  end
+
+  // --------------------------------------------------------------------------
+  // Sum and round
+  // --------------------------------------------------------------------------
+  reg signed [22:0] acc;
+  reg signed [14:0] rounded;
+  reg        [ 9:0] out     [0:LANES-1];
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      acc = 23'sd128;
+      for (t = 0; t < TAPS; t = t + 1) begin
+        acc = acc + $signed({{3{prod[l*TAPS+t][19]}}, prod[l*TAPS+t]});
+      end
+      rounded = $signed(acc[22:8]);
+      if (rounded > 15'sd511) out[l] = 10'h1FF;
+      else if (rounded < -15'sd512) out[l] = 10'h200;
+      else out[l] = acc[17:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      bd_smp[l*10+:10] <= out[l];
+    end
+    bd_era <= era_m;
+  end
+
+endmodule

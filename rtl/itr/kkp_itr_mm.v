@@ -1,0 +1,144 @@
+// ============================================================================
+// kkp_itr_mm.v : Mueller-Muller, gain and baseline errors
+// ============================================================================
+
+module kkp_itr_mm #(
+    parameter integer LANES = 8
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                disarm,
+    input  wire [         3:0] ld_cnt,
+    input  wire [ LANES*8-1:0] ld_smp,
+    input  wire [   LANES-1:0] ld_dec,
+    input  wire [ LANES*8-1:0] ld_ideal,
+    input  wire [LANES*48-1:0] ld_yg,
+    input  wire [   LANES-1:0] ld_era,
+    input  wire                ld_sof,
+    output reg  [        23:0] e_mm,
+    output reg  [        11:0] gerr,
+    output reg  [        11:0] berr
+);
+
+  localparam [8:0] HOLD = 9'd136;
+
+  integer       l;
+  integer       j;
+
+  // --------------------------------------------------------------------------
+  // Arming and baud index
+  // --------------------------------------------------------------------------
+  reg           armed;
+  reg     [7:0] bidx;
+
+  wire          live = ld_sof | armed;
+  wire    [7:0] idx0 = ld_sof ? 8'd0 : bidx;
+  wire    [8:0] idx_end = {1'b0, idx0} + {5'd0, ld_cnt};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+      bidx  <= 8'd0;
+    end else begin
+      if (disarm) armed <= 1'b0;
+      else if (ld_sof) armed <= 1'b1;
+      bidx <= idx_end[8] ? 8'hFF : idx_end[7:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Baud history of earlier cycles
+  // --------------------------------------------------------------------------
+  // Index 3 of the decisions, and index 1 of products and flags, is lane 0.
+  reg  [             2:0] h_dec;
+  reg  [            47:0] h_yg;
+  reg                     h_era;
+  wire [       LANES+2:0] dec_x = {ld_dec, h_dec};
+  wire [(LANES+1)*48-1:0] yg_x = {ld_yg, h_yg};
+  wire [         LANES:0] era_x = {ld_era, h_era};
+  reg  [             2:0] dec_last;
+  reg  [            47:0] yg_last;
+  reg                     era_last;
+
+  always @(*) begin
+    dec_last = h_dec;
+    yg_last  = h_yg;
+    era_last = h_era;
+    for (l = 1; l <= LANES; l = l + 1) begin
+      if (ld_cnt == l[3:0]) begin
+        dec_last = dec_x[l+:3];
+        yg_last  = yg_x[l*48+:48];
+        era_last = era_x[l];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_dec <= 3'd0;
+      h_yg  <= 48'd0;
+      h_era <= 1'b1;
+    end else begin
+      h_dec <= dec_last;
+      h_yg  <= yg_last;
+      h_era <= era_last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Terms of the taken bauds
+  // --------------------------------------------------------------------------
+  reg signed [23:0] e_sum;
+  reg signed [13:0] g_sum;
+  reg signed [13:0] b_sum;
+  reg signed [23:0] z;
+  reg signed [23:0] yg_now;
+  reg signed [23:0] yg_prev;
+  reg signed [13:0] diff;
+  reg signed [ 7:0] ideal;
+  reg        [ 8:0] idx_l;
+  reg               taken;
+
+  always @(*) begin
+    e_sum = 24'sd0;
+    g_sum = 14'sd0;
+    b_sum = 14'sd0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      idx_l = {1'b0, idx0} + l[8:0];
+      taken = live && (l[3:0] < ld_cnt) && (idx_l >= HOLD) && !ld_era[l];
+      z = 24'sd0;
+      for (j = 0; j < 3; j = j + 1) begin
+        yg_now = $signed({{8{yg_x[(l+1)*48+j*16+15]}}, yg_x[(l+1)*48+j*16+:16]});
+        yg_prev = $signed({{8{yg_x[l*48+j*16+15]}}, yg_x[l*48+j*16+:16]});
+        // a(m-1-j) sits at dec_x[l+2-j] and a(m-j) at dec_x[l+3-j]
+        z = dec_x[l+2-j] ? z + yg_now : z - yg_now;
+        z = dec_x[l+3-j] ? z - yg_prev : z + yg_prev;
+      end
+      ideal = $signed(ld_ideal[l*8+:8]);
+      diff  = $signed({{6{ld_smp[l*8+7]}}, ld_smp[l*8+:8]}) - $signed({{6{ideal[7]}}, ideal});
+      if (taken) begin
+        if (!era_x[l]) e_sum = e_sum + z;
+        b_sum = b_sum + diff;
+        if (ideal > 8'sd0) g_sum = g_sum + diff;
+        else if (ideal < 8'sd0) g_sum = g_sum - diff;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_mm <= 24'd0;
+      gerr <= 12'd0;
+      berr <= 12'd0;
+    end else begin
+      e_mm <= $unsigned(e_sum);
+      if (g_sum > 14'sd2047) gerr <= 12'h7FF;
+      else if (g_sum < -14'sd2048) gerr <= 12'h800;
+      else gerr <= $unsigned(g_sum[11:0]);
+      if (b_sum > 14'sd2047) berr <= 12'h7FF;
+      else if (b_sum < -14'sd2048) berr <= 12'h800;
+      else berr <= $unsigned(b_sum[11:0]);
+    end
+  end
+
+endmodule

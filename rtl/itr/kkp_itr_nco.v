@@ -1,0 +1,122 @@
+// ============================================================================
+// kkp_itr_nco.v : baud-instant NCO and proportional-integral loop filter
+// ============================================================================
+
+module kkp_itr_nco #(
+    parameter integer LANES = 8
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [        23:0] step,
+    input  wire                load,
+    input  wire [        26:0] load_pos,
+    input  wire [        27:0] load_integ,
+    input  wire [        24:0] load_step,
+    input  wire [LANES*28-1:0] load_mul,
+    input  wire [        23:0] e_mm,
+    input  wire [         4:0] kp,
+    input  wire [         4:0] ki,
+    output reg  [LANES*27-1:0] nco_pos,
+    output reg  [         3:0] nco_cnt,
+    output reg  [        24:0] nco_step
+);
+
+  localparam [27:0] BLOCK = {LANES[5:0], 22'd0};
+  localparam signed [40:0] INTEG_MAX = 41'sd134217727;
+  localparam signed [40:0] INTEG_MIN = -41'sd134217728;
+  localparam [25:0] STEP_MIN = 26'h040_4000;
+  localparam signed [33:0] P_MAX = 34'sd134217727;
+
+  integer                   k;
+
+  reg        [        26:0] nco_p;
+  reg signed [        27:0] integ;
+  reg        [LANES*28-1:0] mul;
+
+  // --------------------------------------------------------------------------
+  // Positions of this block's bauds
+  // --------------------------------------------------------------------------
+  reg        [        27:0] pu;
+  reg        [        27:0] pos   [0:LANES];
+  reg        [         3:0] count;
+  reg        [        27:0] pos_n;
+
+  always @(*) begin
+    pu = {1'b0, load ? load_pos : nco_p};
+    pos[0] = pu;
+    for (k = 1; k <= LANES; k = k + 1) begin
+      pos[k] = pu + (load ? load_mul[(k-1)*28+:28] : mul[(k-1)*28+:28]);
+    end
+    count = 4'd0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (pos[k] < BLOCK) count = count + 4'd1;
+    end
+    pos_n = pos[0];
+    for (k = 1; k <= LANES; k = k + 1) begin
+      if (count == k[3:0]) pos_n = pos[k];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Loop filter terms
+  // --------------------------------------------------------------------------
+  wire signed [33:0] e_prop = $signed({{2{e_mm[23]}}, e_mm, 8'd0});
+  wire signed [40:0] e_int = $signed({e_mm[23], e_mm, 16'd0});
+  wire signed [33:0] prop = (kp == 5'd0 || load) ? 34'sd0 : (e_prop >>> kp);
+  wire signed [40:0] iupd = (ki == 5'd0 || load) ? 41'sd0 : (e_int >>> ki);
+
+  wire signed [33:0] p_next = $signed({6'd0, pos_n}) - $signed({6'd0, BLOCK}) + prop;
+  wire signed [40:0] i_next = $signed({{13{integ[27]}}, integ}) + iupd;
+  wire [25:0] step_sum = {2'b00, step} + $unsigned({{8{integ[27]}}, integ[27:10]});
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  reg signed [27:0] integ_new;
+  reg [24:0] step_new;
+  reg [27:0] mul_new[0:LANES-1];
+  reg [27:0] mul_full;
+
+  always @(*) begin
+    if (load) integ_new = $signed(load_integ);
+    else if (i_next > INTEG_MAX) integ_new = $signed(INTEG_MAX[27:0]);
+    else if (i_next < INTEG_MIN) integ_new = $signed(INTEG_MIN[27:0]);
+    else integ_new = $signed(i_next[27:0]);
+    if (load) step_new = load_step;
+    else if (step_sum < STEP_MIN) step_new = STEP_MIN[24:0];
+    else step_new = step_sum[24:0];
+    for (k = 0; k < LANES; k = k + 1) begin
+      mul_full   = {3'd0, nco_step} * (k[27:0] + 28'd1);
+      mul_new[k] = load ? load_mul[k*28+:28] : mul_full;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_p    <= 27'h0C0_0000;
+      integ    <= 28'sd0;
+      nco_step <= STEP_MIN[24:0];
+      for (k = 0; k < LANES; k = k + 1) begin
+        mul[k*28+:28] <= {k[5:0] + 6'd1, 22'd0};
+      end
+      nco_cnt <= 4'd0;
+    end else begin
+      if (p_next < 34'sd0) nco_p <= 27'd0;
+      else if (p_next > P_MAX) nco_p <= 27'h7FF_FFFF;
+      else nco_p <= p_next[26:0];
+      integ    <= integ_new;
+      nco_step <= step_new;
+      for (k = 0; k < LANES; k = k + 1) begin
+        mul[k*28+:28] <= mul_new[k];
+      end
+      nco_cnt <= count;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      nco_pos[k*27+:27] <= pos[k][26:0];
+    end
+  end
+
+endmodule

@@ -53,9 +53,19 @@ def main():
             if line.strip():
                 waived[line.split("\t")[0]] = line.split("\t")[1]
 
+    equivalent = {}
+    equivalent_file = ROOT / "dv/mutants/equivalent.tsv"
+    if equivalent_file.exists():
+        for line in equivalent_file.read_text().splitlines()[1:]:
+            if line.strip():
+                equivalent[line.split("\t")[0]] = line.split("\t")[1]
+
     killed, survived, errors = [], [], []
     for row in load(args.table):
         if row["unit"] not in joined:
+            continue
+        if row["id"] in equivalent:
+            print(f"{row['id']} proved equivalent: {equivalent[row['id']]}")
             continue
         copy = (ROOT / args.build / "mutants" / row["id"]).resolve()
         shutil.rmtree(copy, ignore_errors=True)

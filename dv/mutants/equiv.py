@@ -1,0 +1,65 @@
+#!/usr/bin/env python3
+# =============================================================================
+# equiv.py : prove a surviving mutant equivalent to the original
+# =============================================================================
+"""The mutated module is compared with the original by eqy, with the mutant's
+file as the only difference. Exit 0 only on a proof."""
+import argparse
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+from run import load  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mutant")
+    parser.add_argument("--build", default=str(ROOT / "build"))
+    parser.add_argument("--depth", type=int, default=2)
+    args = parser.parse_args()
+
+    row = next(r for r in load(ROOT / "dv/mutants/mutants.tsv") if r["id"] == args.mutant)
+    source = ROOT / row["file"]
+    work = pathlib.Path(args.build, "equiv", row["id"]).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+
+    text = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if row["old"] not in text[index]:
+        sys.exit(f"{row['id']}: line gone")
+    gate = list(text)
+    gate[index] = gate[index].replace(row["old"], row["new"], 1)
+    (work / "gold.v").write_text("".join(text))
+    (work / "gate.v").write_text("".join(gate))
+
+    top = source.stem
+    include = ROOT / "rtl" / "include"
+    others = " ".join(str(p) for p in sorted(source.parent.glob("*.v")) if p != source)
+    config = "\n".join([
+        "[gold]",
+        f"read_verilog -I{include} -I{source.parent} gold.v {others}",
+        f"prep -top {top}",
+        "",
+        "[gate]",
+        f"read_verilog -I{include} -I{source.parent} gate.v {others}",
+        f"prep -top {top}",
+        "",
+        "[strategy sby]",
+        "use sby",
+        f"depth {args.depth}",
+        "engine smtbmc bitwuzla",
+        "",
+    ])
+    (work / "mutant.eqy").write_text(config)
+    result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    print(f"{row['id']}: {'proved equivalent' if proved else 'not proved'}")
+    sys.exit(0 if proved else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,7 @@
++define+KKP_SDET_LANES=8
++define+KKP_SDET_MODEL
+-F ../../rtl/common/files.f
+-F ../../rtl/common/chk.f
+-F ../../rtl/sdet/files.f
+-F ../../rtl/sdet/chk.f
+tb_kkp_sdet.sv

@@ -1,0 +1,463 @@
+// ============================================================================
+// tb_kkp_sdet.sv : soft-detector testbench against the C reference
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+`ifndef KKP_SDET_LANES
+`define KKP_SDET_LANES 8
+`endif
+
+module tb_kkp_sdet;
+
+  localparam int LANES = `KKP_SDET_LANES;
+  localparam int LAT = (LANES == 8) ? 128 : 148;
+  localparam int HIST = 256;
+  localparam int SNRS = 4;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void sdet_seed(int seed);
+  import "DPI-C" function int sdet_rand(int range);
+  import "DPI-C" function void sdet_frag_new(
+    int  n,
+    int  tgt,
+    real sigma,
+    real color,
+    int  spans,
+    int  priors
+  );
+  import "DPI-C" function int sdet_bit(int i);
+  import "DPI-C" function int sdet_smp(int i);
+  import "DPI-C" function int sdet_era(int i);
+  import "DPI-C" function int sdet_prior(int i);
+  import "DPI-C" function int sdet_llr(int i);
+  import "DPI-C" function void sdet_ref_reset();
+  import "DPI-C" function void sdet_ref_write(
+    int idx,
+    int data
+  );
+  import "DPI-C" function void sdet_ref_run(int tgt);
+  import "DPI-C" function int sdet_float_errors(int tgt);
+`ifdef KKP_SDET_MODEL
+  import "DPI-C" function int sdet_model_compare();
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic               clk = 1'b0;
+  logic               rst_n = 1'b1;
+  logic               pk_vld = 1'b0;
+  logic [        3:0] pk_cnt = '0;
+  logic [LANES*8-1:0] pk_smp = '0;
+  logic [  LANES-1:0] pk_era = '0;
+  logic               pk_sof = 1'b0;
+  logic               pk_eof = 1'b0;
+  logic [       23:0] eq_tgt = '0;
+  logic [LANES*6-1:0] sd_prior = '0;
+  logic               cfg_np_wr = 1'b0;
+  logic [       31:0] cfg_np_idx = '0;
+  logic [       31:0] cfg_np_data = '0;
+  wire                sd_vld;
+  wire  [        3:0] sd_cnt;
+  wire  [LANES*6-1:0] sd_llr;
+  wire                sd_sof;
+  wire                sd_eof;
+
+  always #1.5 clk = ~clk;
+
+  kkp_sdet #(
+      .LANES(LANES)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pk_vld     (pk_vld),
+      .pk_cnt     (pk_cnt),
+      .pk_smp     (pk_smp),
+      .pk_era     (pk_era),
+      .pk_sof     (pk_sof),
+      .pk_eof     (pk_eof),
+      .eq_tgt     (eq_tgt),
+      .sd_prior   (sd_prior),
+      .cfg_np_wr  (cfg_np_wr),
+      .cfg_np_idx (cfg_np_idx),
+      .cfg_np_data(cfg_np_data),
+      .sd_vld     (sd_vld),
+      .sd_cnt     (sd_cnt),
+      .sd_llr     (sd_llr),
+      .sd_sof     (sd_sof),
+      .sd_eof     (sd_eof)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Expected groups, by input cycle
+  // ---------------------------------------------------------------------------
+  // The driver sets the drv_* record with the pins; the monitor files it under
+  // the cycle in which the DUT samples it.
+  bit                   drv_vld = 0;
+  int                   drv_cnt = 0;
+  bit                   drv_sof = 0;
+  bit                   drv_eof = 0;
+  int                   drv_snr = 0;
+  logic   [LANES*8-1:0] drv_llr = '0;
+  logic   [  LANES-1:0] drv_bit = '0;
+  logic   [  LANES-1:0] drv_era = '0;
+
+  bit                   h_vld              [HIST];
+  int                   h_cnt              [HIST];
+  bit                   h_sof              [HIST];
+  bit                   h_eof              [HIST];
+  int                   h_snr              [HIST];
+  int                   h_llr              [HIST] [LANES];
+  bit                   h_bit              [HIST] [LANES];
+  bit                   h_era              [HIST] [LANES];
+
+  longint               cyc = 0;
+  int                   errors = 0;
+  longint               llr_checked = 0;
+  longint               groups_checked = 0;
+  longint               ber_bits           [SNRS];
+  longint               ber_errs           [SNRS];
+  longint               float_errs         [SNRS];
+  longint               nonzero = 0;
+  int                   model_frags = 0;
+
+  initial begin
+    for (int i = 0; i < HIST; i++) h_vld[i] = 0;
+    for (int s = 0; s < SNRS; s++) begin
+      ber_bits[s]   = 0;
+      ber_errs[s]   = 0;
+      float_errs[s] = 0;
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cyc, what);
+  endtask
+
+  always @(posedge clk) begin
+    int slot;
+    int past;
+    cyc <= cyc + 1;
+    slot = int'(cyc % HIST);
+    past = int'((cyc + HIST - LAT) % HIST);
+
+    if (!rst_n) begin
+      for (int i = 0; i < HIST; i++) h_vld[i] = 0;
+      if (sd_vld) fail("sd_vld during reset");
+    end else begin
+      // output check against the group that entered LAT cycles ago
+      if (sd_vld !== h_vld[past]) begin
+        fail($sformatf("sd_vld %0b, expected %0b", sd_vld, h_vld[past]));
+      end else if (sd_vld) begin
+        groups_checked++;
+        if (sd_cnt != h_cnt[past]) fail($sformatf("sd_cnt %0d, expected %0d", sd_cnt, h_cnt[past]));
+        if (sd_sof != h_sof[past]) fail($sformatf("sd_sof %0b, expected %0b", sd_sof, h_sof[past]));
+        if (sd_eof != h_eof[past]) fail($sformatf("sd_eof %0b, expected %0b", sd_eof, h_eof[past]));
+        for (int l = 0; l < LANES; l++) begin
+          int got;
+          got = $signed(sd_llr[l*6+:6]);
+          if (l < h_cnt[past]) begin
+            llr_checked++;
+            if (got != 0) nonzero++;
+            if (got != h_llr[past][l])
+              fail($sformatf("lane %0d LLR %0d, expected %0d", l, got, h_llr[past][l]));
+            if (!h_era[past][l]) begin
+              ber_bits[h_snr[past]]++;
+              if ((got > 0) != h_bit[past][l]) ber_errs[h_snr[past]]++;
+            end
+          end else if (got != 0) begin
+            fail($sformatf("lane %0d beyond the count carries LLR %0d", l, got));
+          end
+        end
+      end else if (sd_sof || sd_eof || sd_cnt != 0) begin
+        fail("markers without sd_vld");
+      end
+
+      h_vld[slot] = drv_vld;
+      h_cnt[slot] = drv_cnt;
+      h_sof[slot] = drv_sof;
+      h_eof[slot] = drv_eof;
+      h_snr[slot] = drv_snr;
+      for (int l = 0; l < LANES; l++) begin
+        h_llr[slot][l] = int'($signed(drv_llr[l*8+:8]));
+        h_bit[slot][l] = drv_bit[l];
+        h_era[slot][l] = drv_era[l];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Driver
+  // ---------------------------------------------------------------------------
+  int seed = 1;
+  int frags = 40;
+  int ber_mode = 0;
+  int priors = 0;
+  int reset_mid = 0;
+  int max_cycles = 400000;
+  int ber_ctl = -1;
+  real snr_db[SNRS] = '{8.0, 10.0, 12.0, 14.0};
+
+  task automatic idle();
+    drv_vld   <= 0;
+    drv_cnt   <= 0;
+    drv_sof   <= 0;
+    drv_eof   <= 0;
+    pk_vld    <= 1'b0;
+    pk_cnt    <= '0;
+    pk_sof    <= 1'b0;
+    pk_eof    <= 1'b0;
+    pk_smp    <= '0;
+    pk_era    <= '0;
+    sd_prior  <= '0;
+    cfg_np_wr <= 1'b0;
+  endtask
+
+  task automatic table_write(input int idx, input int data);
+    cfg_np_wr   <= 1'b1;
+    cfg_np_idx  <= idx;
+    cfg_np_data <= data;
+    sdet_ref_write(idx, data);
+  endtask
+
+  function automatic int random_entry();
+    int p1 = sdet_rand(97) - 48;
+    int p2 = sdet_rand(65) - 32;
+    int b = sdet_rand(4) == 0 ? 0 : sdet_rand(256);
+    if (sdet_rand(8) == 0) p1 = sdet_rand(2) ? 127 : -128;
+    if (sdet_rand(8) == 0) p2 = sdet_rand(2) ? 127 : -128;
+    return (b << 16) | ((p2 & 255) << 8) | (p1 & 255) | (sdet_rand(256) << 24);
+  endfunction
+
+  // One fragment: data, table updates, groups with random gaps
+  task automatic run_fragment(input int n, input int tgt, input real sigma, input real color,
+                              input int spans, input int with_priors, input int gaps,
+                              input int snr_index, input int writes, input int first_now = 0);
+    int pos;
+    int since_sof;
+    int gap;
+    logic [LANES*8-1:0] smp_v;
+    logic [LANES-1:0] era_v;
+    logic [LANES*6-1:0] prior_v;
+    logic [LANES*8-1:0] llr_v;
+    logic [LANES-1:0] bit_v;
+    logic [LANES-1:0] erab_v;
+
+    // table writes ahead of the fragment
+    for (int w = 0; w < writes; w++) begin
+      @(posedge clk);
+      idle();
+      if (sdet_rand(6) == 0) table_write(8 + 16 * sdet_rand(3), sdet_rand(8) | (sdet_rand(8) << 4));
+      else table_write(sdet_rand(16) | (sdet_rand(4) == 0 ? 32'h100 : 0), random_entry());
+    end
+
+    sdet_frag_new(n, tgt, sigma, color, spans, with_priors);
+    sdet_ref_run(tgt);
+`ifdef KKP_SDET_MODEL
+    begin
+      int diff;
+      diff = sdet_model_compare();
+      if (diff < 0) fail("chain model comparison asked for a fragment with priors");
+      else if (diff > 0)
+        fail($sformatf("chain model differs from the reference on %0d of %0d LLRs", diff, n));
+      else model_frags++;
+    end
+`endif
+
+    pos = 0;
+    since_sof = 0;
+    while (pos < n) begin
+      int cnt;
+      if (!(first_now != 0 && pos == 0)) @(posedge clk);
+      idle();
+      cnt = (n - pos < LANES) ? n - pos : LANES;
+      pk_vld  <= 1'b1;
+      pk_cnt  <= cnt;
+      pk_sof  <= (pos == 0);
+      pk_eof  <= (pos + cnt == n);
+      eq_tgt  <= (pos == 0) ? tgt[23:0] : 24'(sdet_rand(1 << 24));
+      drv_vld <= 1;
+      drv_cnt <= cnt;
+      drv_sof <= (pos == 0);
+      drv_eof <= (pos + cnt == n);
+      drv_snr <= snr_index;
+      for (int l = 0; l < LANES; l++) begin
+        if (l < cnt) begin
+          smp_v[l*8+:8]   = 8'(sdet_smp(pos + l));
+          era_v[l]        = 1'(sdet_era(pos + l));
+          prior_v[l*6+:6] = 6'(sdet_prior(pos + l));
+          llr_v[l*8+:8]   = 8'(sdet_llr(pos + l));
+          bit_v[l]        = 1'(sdet_bit(pos + l));
+          erab_v[l]       = 1'(sdet_era(pos + l));
+        end else begin
+          smp_v[l*8+:8]   = 8'(sdet_rand(256));
+          era_v[l]        = 1'(sdet_rand(2));
+          prior_v[l*6+:6] = 6'(sdet_rand(64));
+          llr_v[l*8+:8]   = 8'd0;
+          bit_v[l]        = 0;
+          erab_v[l]       = 1;
+        end
+      end
+      pk_smp   <= smp_v;
+      pk_era   <= era_v;
+      sd_prior <= prior_v;
+      drv_llr  <= llr_v;
+      drv_bit  <= bit_v;
+      drv_era  <= erab_v;
+      // a write in the group's cycle, the start cycle included, applies later
+      if (writes > 0 && sdet_rand(40) == 0) table_write(sdet_rand(9), random_entry());
+      pos += cnt;
+      since_sof++;
+      gap = gaps ? sdet_rand(3) : 0;
+      if (pos < n) begin
+        repeat (gap) begin
+          @(posedge clk);
+          idle();
+          since_sof++;
+        end
+      end
+    end
+
+    // keep pk_sof groups LAT cycles apart and four cycles after pk_eof
+    gap = 4 + sdet_rand(6);
+    if (since_sof + gap < LAT) gap = LAT - since_sof;
+    repeat (gap) begin
+      @(posedge clk);
+      idle();
+    end
+  endtask
+
+  task automatic do_reset(input int cycles);
+    #0.4 rst_n = 1'b0;
+    sdet_ref_reset();
+    idle();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    int  tgt;
+    int  n;
+    real sigma;
+    real energy;
+
+    #0.1 rst_n = 1'b0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("frags=%d", frags));
+    void'($value$plusargs("ber=%d", ber_mode));
+    void'($value$plusargs("priors=%d", priors));
+    void'($value$plusargs("reset_mid=%d", reset_mid));
+    void'($value$plusargs("cycles=%d", max_cycles));
+    void'($value$plusargs("ber_ctl=%h", ber_ctl));
+    sdet_seed(seed);
+    sdet_ref_reset();
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (ber_mode != 0) begin
+      // white noise through a fixed target
+      tgt = (16 << 16) | (48 << 8) | 32;
+      energy = 32.0 * 32.0 + 48.0 * 48.0 + 16.0 * 16.0;
+      if (ber_ctl >= 0) begin
+        @(posedge clk);
+        table_write(8, ber_ctl);
+        @(posedge clk);
+        idle();
+      end
+      for (int s = 0; s < SNRS; s++) begin
+        sigma = $sqrt(energy / (10.0 ** (snr_db[s] / 10.0)));
+        for (int f = 0; f < frags; f++) begin
+          run_fragment(4096, tgt, sigma, 0.0, 0, 0, 1, s, 0);
+          float_errs[s] += sdet_float_errors(tgt);
+        end
+      end
+    end else begin
+      for (int f = 0; f < frags; f++) begin
+        // reset in mid-fragment, then a table write or a fragment start in
+        // the first cycle after it
+        if (reset_mid != 0 && f > 0 && f % 7 == 3) begin
+          fork
+            begin
+              run_fragment(600, 32'h10_30_20, 4.0, 0.0, 1, priors, 1, 0, 0);
+            end
+            begin
+              repeat (40 + sdet_rand(60)) @(posedge clk);
+            end
+          join_any
+          disable fork;
+          do_reset(1 + sdet_rand(4));
+          if (f % 2 == 0) begin
+            table_write(sdet_rand(8), random_entry());
+          end else begin
+            run_fragment(100 + sdet_rand(300), 32'h10_30_20, 4.0, 0.0, 1, priors, 1, 0, 0, 1);
+          end
+        end
+        tgt = (sdet_rand(2) == 0) ? 32'h10_30_20 : (((sdet_rand(81) - 40) & 255) << 16) |
+            (((sdet_rand(121) - 40) & 255) << 8) | ((sdet_rand(60) + 8) & 255);
+        if (sdet_rand(12) == 0) tgt = 32'h80_80_80;
+        case (sdet_rand(
+            8
+        ))
+          0: n = 1 + sdet_rand(8);
+          1: n = 32 * (1 + sdet_rand(4));
+          2: n = 64 + sdet_rand(70);
+          default: n = 200 + sdet_rand(1800);
+        endcase
+        sigma = 1.0 + sdet_rand(20);
+        if (sdet_rand(10) == 0) sigma = 60.0;
+        run_fragment(n, tgt, sigma, (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(4), priors,
+                     sdet_rand(2), 0, sdet_rand(5));
+      end
+    end
+
+    repeat (LAT + 20) @(posedge clk);
+
+    if (llr_checked == 0) fail("no LLR was checked");
+`ifdef KKP_SDET_MODEL
+    if (model_frags == 0) fail("no fragment was compared with the chain model");
+    $display("sdet: %0d fragments agree with the chain model", model_frags);
+`endif
+    if (nonzero == 0) fail("every LLR was zero");
+    $display("sdet: LANES=%0d groups=%0d llrs=%0d nonzero=%0d queue=%0d errors=%0d", LANES,
+             groups_checked, llr_checked, nonzero, queue_cycles, errors);
+    if (ber_mode != 0) begin
+      for (int s = 0; s < SNRS; s++) begin
+        $display(
+            "MEASURED sdet_ber_float_%0ddb_l%0d %e (%0d of %0d bits; floating-point detector over whole fragments)",
+            int'(snr_db[s]), LANES, real'(float_errs[s]) / real'(ber_bits[s]), float_errs[s],
+            ber_bits[s]);
+        $display(
+            "MEASURED sdet_ber_%0ddb_l%0d %e (%0d of %0d bits; SNR is mean ideal power over noise power)",
+            int'(snr_db[s]), LANES, real'(ber_errs[s]) / real'(ber_bits[s]), ber_errs[s],
+            ber_bits[s]);
+      end
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coverage of the engine queue
+  // ---------------------------------------------------------------------------
+  longint queue_cycles = 0;
+
+  for (genvar e = 0; e < 8; e++) begin : g_cover
+    always @(posedge clk) begin
+      if (rst_n && dut.g_engine[e].u_engine.pend_vld) queue_cycles++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (cyc > max_cycles) $fatal(1, "watchdog: %0d cycles", cyc);
+  end
+
+endmodule

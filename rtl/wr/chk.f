@@ -1,0 +1,3 @@
++incdir+../include
++incdir+../ldpc
+kkp_wr_chk.sv

@@ -502,11 +502,12 @@ Address Name         Access Reset         Content
 0x044   TA_GUARD     RW     0x00001020    Front end, asperity guard spans
 0x048   SM_CFG       RW     0x00002002    Sync-mark detector
 0x04C   SM_WIN       RW     0x0A028096    Sync-mark search windows
-0x050   LOOP_GAIN    RW     0x000695A5    Timing and gain loops
+0x050   LOOP_GAIN    RW     0x00059124    Timing and gain loops
 0x054   LMS_GAIN     RW     0             Equalizer adaptation
 0x058   SKEW         RW     0             Down-track reader skew
 0x05C   DEC_CFG      RW     0x00000004    Decoder and scheduler
 0x060   FE_CFG       RW     0x00300000    Front-end corrections
+0x064   PCOMP        RW     0x00000090    Write precompensation table
 0x068   NP_IDX       RW     0             Soft-detector table index
 0x06C   NP_DATA      RW     0             Soft-detector table data, a write stores the entry
 0x080   ZONE_CMD     RW     0             [5:0] entry, [8] operation (0 write, 1 read back)

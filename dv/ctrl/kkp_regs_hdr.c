@@ -18,7 +18,7 @@ static const uint32_t offsets[] = {
     KKP_R_LOOP_GAIN, KKP_R_LMS_GAIN,   KKP_R_SKEW,      KKP_R_DEC_CFG,   KKP_R_FE_CFG,
     KKP_R_NP_IDX,    KKP_R_NP_DATA,    KKP_R_ZONE_CMD,  KKP_R_ZONE_VLD0, KKP_R_ZONE_VLD1,
     KKP_R_ZONE_W(0), KKP_R_STAT_SNAP,  KKP_R_STAT_OK,   KKP_R_STAT_FAIL, KKP_R_STAT_SNR,
-    KKP_R_STAT_HIST(0)};
+    KKP_R_STAT_HIST(0), KKP_R_PCOMP};
 
 int kkp_hdr_offset(int index) {
   if (index < 0 || index >= (int)(sizeof(offsets) / sizeof(offsets[0]))) return -1;

@@ -66,7 +66,7 @@ module tb_kkp_ctrl;
   wire  [ 15:0] ctl_sv_cmd_wedge;
   logic         eq_mse_vld = 1'b0;
   logic [ 15:0] eq_mse = '0;
-  wire  [ 31:0] cfg_word              [9];
+  wire  [ 31:0] cfg_word              [10];
   wire          cfg_np_wr;
   wire  [ 31:0] cfg_np_idx;
   wire  [ 31:0] cfg_np_data;
@@ -134,12 +134,13 @@ module tb_kkp_ctrl;
       .cfg_skew        (cfg_word[6]),
       .cfg_dec_cfg     (cfg_word[7]),
       .cfg_fe_cfg      (cfg_word[8]),
+      .cfg_pcomp       (cfg_word[9]),
       .cfg_np_wr       (cfg_np_wr),
       .cfg_np_idx      (cfg_np_idx),
       .cfg_np_data     (cfg_np_data)
   );
 
-  localparam logic [11:0] CFG_ADDR[9] = '{
+  localparam logic [11:0] CFG_ADDR[10] = '{
       KKP_R_TA_THR,
       KKP_R_TA_GUARD,
       KKP_R_SM_CFG,
@@ -148,7 +149,8 @@ module tb_kkp_ctrl;
       KKP_R_LMS_GAIN,
       KKP_R_SKEW,
       KKP_R_DEC_CFG,
-      KKP_R_FE_CFG
+      KKP_R_FE_CFG,
+      KKP_R_PCOMP
   };
 
   // ===========================================================================

@@ -83,7 +83,7 @@ task automatic check_header();
       KKP_R_TA_GUARD, KKP_R_SM_CFG, KKP_R_SM_WIN, KKP_R_LOOP_GAIN, KKP_R_LMS_GAIN, KKP_R_SKEW,
       KKP_R_DEC_CFG, KKP_R_FE_CFG, KKP_R_NP_IDX, KKP_R_NP_DATA, KKP_R_ZONE_CMD, KKP_R_ZONE_VLD0,
       KKP_R_ZONE_VLD1, KKP_R_ZONE_W0, KKP_R_STAT_SNAP, KKP_R_STAT_OK, KKP_R_STAT_FAIL,
-      KKP_R_STAT_SNR, KKP_R_STAT_HIST};
+      KKP_R_STAT_SNR, KKP_R_STAT_HIST, KKP_R_PCOMP};
   logic [63:0] status;
   logic [31:0] w0;
   logic [31:0] header_w0;
@@ -117,7 +117,7 @@ task automatic test_apb();
   logic [31:0] old;
   logic [31:0] mask;
   bit err;
-  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h03C, 12'h064, 12'h070, 12'h07C, 12'h08C,
+  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h03C, 12'h070, 12'h07C, 12'h08C,
                                12'h09C, 12'h110, 12'h200, 12'hFFC};
   logic [11:0] readonly[$] = '{KKP_R_ID, KKP_R_BUILD, KKP_R_STATUS, KKP_R_ERR_GATE,
                                KKP_R_ZONE_VLD0, KKP_R_STAT_OK, KKP_R_STAT_HIST};

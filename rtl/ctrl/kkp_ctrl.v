@@ -16,7 +16,8 @@ module kkp_ctrl #(
     parameter         [31:0] RST_LMS_GAIN  = 32'd0,
     parameter         [31:0] RST_SKEW      = 32'd0,
     parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0
+    parameter         [31:0] RST_FE_CFG    = 32'd0,
+    parameter         [31:0] RST_PCOMP     = 32'd0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -82,6 +83,7 @@ module kkp_ctrl #(
     output wire [ 31:0] cfg_skew,
     output wire [ 31:0] cfg_dec_cfg,
     output wire [ 31:0] cfg_fe_cfg,
+    output wire [ 31:0] cfg_pcomp,
     output wire         cfg_np_wr,
     output wire [ 31:0] cfg_np_idx,
     output wire [ 31:0] cfg_np_data
@@ -171,7 +173,8 @@ module kkp_ctrl #(
       .RST_LMS_GAIN (RST_LMS_GAIN),
       .RST_SKEW     (RST_SKEW),
       .RST_DEC_CFG  (RST_DEC_CFG),
-      .RST_FE_CFG   (RST_FE_CFG)
+      .RST_FE_CFG   (RST_FE_CFG),
+      .RST_PCOMP    (RST_PCOMP)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -192,6 +195,7 @@ module kkp_ctrl #(
       .cfg_skew         (cfg_skew),
       .cfg_dec_cfg      (cfg_dec_cfg),
       .cfg_fe_cfg       (cfg_fe_cfg),
+      .cfg_pcomp        (cfg_pcomp),
       .cfg_np_wr        (cfg_np_wr),
       .cfg_np_idx       (cfg_np_idx),
       .cfg_np_data      (cfg_np_data),

@@ -15,7 +15,8 @@ module kkp_ctrl_regs #(
     parameter         [31:0] RST_LMS_GAIN  = 32'd0,
     parameter         [31:0] RST_SKEW      = 32'd0,
     parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0
+    parameter         [31:0] RST_FE_CFG    = 32'd0,
+    parameter         [31:0] RST_PCOMP     = 32'd0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -39,6 +40,7 @@ module kkp_ctrl_regs #(
     output reg  [ 31:0] cfg_skew,
     output reg  [ 31:0] cfg_dec_cfg,
     output reg  [ 31:0] cfg_fe_cfg,
+    output reg  [ 31:0] cfg_pcomp,
     output reg          cfg_np_wr,
     output reg  [ 31:0] cfg_np_idx,
     output reg  [ 31:0] cfg_np_data,
@@ -289,6 +291,7 @@ module kkp_ctrl_regs #(
       KKP_R_SKEW:      rvalue = cfg_skew;
       KKP_R_DEC_CFG:   rvalue = cfg_dec_cfg;
       KKP_R_FE_CFG:    rvalue = cfg_fe_cfg;
+      KKP_R_PCOMP:     rvalue = cfg_pcomp;
       KKP_R_NP_IDX:    rvalue = cfg_np_idx;
       KKP_R_NP_DATA:   rvalue = cfg_np_data;
       KKP_R_ZONE_CMD:  rvalue = {23'd0, zone_cmd_read_q, 2'd0, zone_cmd_idx_q};
@@ -330,6 +333,7 @@ module kkp_ctrl_regs #(
       cfg_skew        <= RST_SKEW;
       cfg_dec_cfg     <= RST_DEC_CFG;
       cfg_fe_cfg      <= RST_FE_CFG;
+      cfg_pcomp       <= RST_PCOMP;
       cfg_np_idx      <= 32'd0;
       cfg_np_data     <= 32'd0;
       cfg_np_wr       <= 1'b0;
@@ -362,6 +366,7 @@ module kkp_ctrl_regs #(
           KKP_R_SKEW: cfg_skew <= merge(cfg_skew, wbits, byte_mask);
           KKP_R_DEC_CFG: cfg_dec_cfg <= merge(cfg_dec_cfg, wbits, byte_mask);
           KKP_R_FE_CFG: cfg_fe_cfg <= merge(cfg_fe_cfg, wbits, byte_mask);
+          KKP_R_PCOMP:  cfg_pcomp <= merge(cfg_pcomp, wbits, byte_mask);
           KKP_R_NP_IDX: cfg_np_idx <= merge(cfg_np_idx, wbits, byte_mask);
           KKP_R_NP_DATA: begin
             cfg_np_data <= merge(cfg_np_data, wbits, byte_mask);

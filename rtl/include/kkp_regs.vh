@@ -29,6 +29,7 @@ localparam [11:0] KKP_R_LMS_GAIN    = 12'h054;
 localparam [11:0] KKP_R_SKEW        = 12'h058;
 localparam [11:0] KKP_R_DEC_CFG     = 12'h05C;
 localparam [11:0] KKP_R_FE_CFG      = 12'h060;
+localparam [11:0] KKP_R_PCOMP       = 12'h064;
 localparam [11:0] KKP_R_NP_IDX      = 12'h068;
 localparam [11:0] KKP_R_NP_DATA     = 12'h06C;
 

@@ -31,6 +31,7 @@
 #define KKP_R_SKEW            0x058u
 #define KKP_R_DEC_CFG         0x05Cu
 #define KKP_R_FE_CFG          0x060u
+#define KKP_R_PCOMP           0x064u
 #define KKP_R_NP_IDX          0x068u
 #define KKP_R_NP_DATA         0x06Cu
 

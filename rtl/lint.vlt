@@ -3,14 +3,9 @@
 // ============================================================================
 `verilator_config
 
-// The write path and servo demodulator are not built yet. Their inputs at the
-// top and the control unit's outputs toward them are left unread.
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*s_wdata_*"
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*m_nrz_ready*"
+// The servo demodulator is not built yet. Its ready input at the top and the
+// control unit's outputs toward it are left unread.
 lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*m_servo_tready*"
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*ctl_wr_*"
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*ctl_wd_*"
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*wr_stat_rdy*"
 lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*ctl_sv_*"
 
 

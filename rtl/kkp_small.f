@@ -1,0 +1,14 @@
++incdir+include
++define+KKP_SMALL
+-F common/files.f
+-F ctrl/files.f
+-F fe/files.f
+-F itr/files.f
+-F eq/files.f
+-F ldet/files.f
+-F smd/files.f
+-F sdet/files.f
+-F sbuf/files.f
+-F ldpc/files.f
+-F wr/files.f
+kkp_top.v

@@ -80,24 +80,30 @@ typedef struct {
     int64_t p[RD_READERS][RD_LANES];
 } fe_block_t;
 
+#define ACQ_WIN 6
+
 typedef struct {
     /* accumulation */
     int64_t start;         /* global sample number of fragment sample 0 */
     int     active;
-    int64_t i_sum[RD_READERS][2];
-    int64_t q_sum[RD_READERS][2];
-    int64_t x_sum[RD_READERS][2];
-    int     flag[RD_READERS][2];
-    int64_t s1;
+    int64_t i_sum[RD_READERS][ACQ_WIN];
+    int64_t q_sum[RD_READERS][ACQ_WIN];
+    int64_t x_sum[RD_READERS][ACQ_WIN];
+    int64_t c_sum[ACQ_WIN];
+    int64_t s_sum[ACQ_WIN];
+    int     flag[RD_READERS][ACQ_WIN];
+    int64_t w[ACQ_WIN];
     int64_t ratio;
     int64_t step;
     int     done;
-    /* results */
+    int     first;
+    int     last;
+    /* results, nominal from the raw tap's sof */
     int     dc[RD_READERS];
     int     dc_ok[RD_READERS];
     int     gain[RD_READERS];
     int     gain_ok[RD_READERS];
-    int64_t p_load;
+    int64_t pos;
     int64_t integ_load;
     int64_t s_load;
 } acq_t;
@@ -144,7 +150,11 @@ struct rd_chain {
 
     /* timing recovery */
     acq_t      acq;
+    int64_t    div_step;      /* step the divider last started on */
+    int        div_age;       /* cycles since it started */
     int64_t    P;
+    int64_t    L;
+    int64_t    b[RD_READERS]; /* skew offsets */
     int64_t    integ;
     int64_t    S;
     int64_t    mul[RD_LANES + 1];
@@ -222,6 +232,7 @@ struct rd_chain {
     rd_sm_t    sm[RD_RING];
 
     /* soft detector */
+    int        sd_open;
     int        sd_slot;
     sd_frag_t  sdf[2];
     sd_group_t sd_group[RD_RING];
@@ -291,13 +302,17 @@ rd_chain_t *rd_new(int readers, int lanes)
     make_tables();
     rd->readers = readers;
     rd->lanes = lanes;
-    rd->dly = 2 * 128 / lanes + 8;
+    rd->dly = 2 * 192 / lanes + 24;
     for (r = 0; r < RD_READERS; r++) {
         rd->g[r] = 1 << 16;
         rd->last_hit[r] = -1000000;
     }
     rd->P = 3 * ONE22;
-    rd->S = ONE22;
+    rd->L = 3 * ONE22;
+    rd->S = ONE22 + (1 << 14);
+    rd->div_step = -1;
+    rd->acq.pos = 3 * ONE22;
+    rd->hist_era = 1;
     for (k = 0; k <= RD_LANES; k++)
         rd->mul[k] = k * ONE22;
     rd->hist_a[0] = rd->hist_a[1] = rd->hist_a[2] = -1;
@@ -379,42 +394,67 @@ static int leading_one(int64_t value)
     return e;
 }
 
-static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg, int64_t skew_b0)
+/* 16-bit signed value of an angle difference */
+static int wrap16(int64_t value)
 {
+    return sext((uint32_t)(value & 0xFFFF), 16);
+}
+
+/* Preamble-run test of window k against base b and slot advance d */
+static int run_ok(const int64_t *mag, const int *theta, const int *flag, int k, int b,
+                  int64_t d, int64_t mthr)
+{
+    int dev;
+
+    if (flag[k] || mag[k] < mthr)
+        return 0;
+    dev = wrap16(theta[k] - (theta[b] + (int64_t)(k - b) * d));
+    return dev >= -2048 && dev <= 2048;
+}
+
+static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
+{
+    static const int64_t inv_tab[6] = {0, 65536, 32768, 21845, 16384, 13107};
     acq_t *a = &rd->acq;
-    int64_t magnitude[RD_READERS][2];
-    int theta[RD_READERS][2];
+    int64_t mag[RD_READERS][ACQ_WIN];
+    int theta[RD_READERS][ACQ_WIN];
     int pref = (int)field(cfg->fe_cfg, 16, 9);
-    int flag[RD_READERS][2];
+    int first = 2;
+    int last = 3;
+    int run = 1;
+    int phase_win = -1;
     int r;
-    int w;
+    int k;
 
     for (r = 0; r < rd->readers; r++)
-        for (w = 0; w < 2; w++) {
-            flag[r][w] = a->flag[r][w] || a->flag[0][w];
-            cordic(a->i_sum[r][w], a->q_sum[r][w], &magnitude[r][w], &theta[r][w]);
+        for (k = 0; k < ACQ_WIN; k++) {
+            int64_t i1 = a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[k], 5);
+            int64_t q1 = a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[k], 5);
+
+            cordic(sat(i1, 21), sat(q1, 21), &mag[r][k], &theta[r][k]);
         }
 
-    /* gain and DC */
+    /* gain and DC from windows 2 and 3 */
     for (r = 0; r < rd->readers; r++) {
-        int used = !flag[r][0] + !flag[r][1];
-        int64_t mean;
+        int c2 = !a->flag[0][2] && !a->flag[r][2];
+        int c3 = !a->flag[0][3] && !a->flag[r][3];
+        int64_t mr;
 
-        a->dc_ok[r] = used > 0;
+        a->dc_ok[r] = c2 || c3;
         a->gain_ok[r] = 0;
-        if (!used)
+        if (!c2 && !c3)
             continue;
-        if (used == 2) {
-            mean = (magnitude[r][0] + magnitude[r][1]) >> 1;
-            a->dc[r] = (int)sat(a->x_sum[r][0] + a->x_sum[r][1], 14);
+        if (c2 && c3) {
+            mr = (mag[r][2] + mag[r][3]) >> 1;
+            a->dc[r] = (int)sat(a->x_sum[r][2] + a->x_sum[r][3], 14);
         } else {
-            w = flag[r][0] ? 1 : 0;
-            mean = magnitude[r][w];
-            a->dc[r] = (int)sat(2 * a->x_sum[r][w], 14);
+            k = c2 ? 2 : 3;
+            mr = mag[r][k];
+            a->dc[r] = (int)sat(2 * a->x_sum[r][k], 14);
         }
-        if (pref != 0 && mean >= 64) {
-            int e = leading_one(mean);
-            int j = (int)((mean >> (e - 6)) & 63);
+        if (pref != 0 && mr >= 64) {
+            int e = leading_one(mr);
+            int j = (int)((mr >> (e - 6)) & 63);
             int64_t recip = (int64_t)round_half_away(32768.0 / (1.0 + (j + 0.5) / 64.0));
             int64_t gain = ((int64_t)pref * recip * 13385) >> (e + 7);
 
@@ -423,58 +463,144 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg, int64_t skew_b0)
         }
     }
 
-    /* frequency */
-    if (!flag[0][0] && !flag[0][1]) {
-        int dtheta = sext((uint32_t)(theta[0][1] - theta[0][0]), 16);
-        int64_t sq = (a->step * a->step) >> 24;
+    /* preamble run on reader 0 */
+    {
+        const int64_t *m0 = mag[0];
+        const int *t0 = theta[0];
+        const int *f0 = a->flag[0];
+        int64_t mref;
+        int64_t mthr;
+        int64_t d;
 
-        a->integ_load = clamp(-asr((int64_t)dtheta * sq, 7), -(1ll << 25), 1ll << 25);
-    } else {
-        a->integ_load = 0;
+        if (!f0[2] && !f0[3]) {
+            mref = m0[2] < m0[3] ? m0[2] : m0[3];
+            mthr = mref - (mref >> 4);
+            d = t0[3] - t0[2];
+            if (run_ok(m0, t0, f0, 1, 2, d, mthr))
+                first = run_ok(m0, t0, f0, 0, 2, d, mthr) ? 0 : 1;
+            if (run_ok(m0, t0, f0, 4, 2, d, mthr))
+                last = run_ok(m0, t0, f0, 5, 2, d, mthr) ? 5 : 4;
+        } else if (!f0[3]) {
+            mref = m0[3];
+            mthr = mref - (mref >> 4);
+            d = t0[4] - t0[3];
+            first = 3;
+            last = 3;
+            if (!f0[4] && m0[4] >= mthr)
+                last = run_ok(m0, t0, f0, 5, 3, d, mthr) ? 5 : 4;
+        } else if (!f0[2]) {
+            mref = m0[2];
+            mthr = mref - (mref >> 4);
+            d = t0[2] - t0[1];
+            first = 2;
+            last = 2;
+            if (!f0[1] && m0[1] >= mthr)
+                first = run_ok(m0, t0, f0, 0, 2, d, mthr) ? 0 : 1;
+        } else {
+            run = 0;
+        }
+        if (run)
+            phase_win = last;
+    }
+    a->first = run ? first : -1;
+    a->last = run ? last : -1;
+    a->done = 1;
+
+    /* frequency */
+    a->integ_load = 0;
+    if (run && last > first) {
+        int64_t dtheta = 0;
+        int used = 0;
+        int m = last - first;
+        int64_t inv = inv_tab[m];
+        int64_t D = a->w[last] - a->w[first];
+        int64_t f0;
+        int64_t E;
+        int64_t c;
+
+        for (r = 0; r < rd->readers; r++) {
+            int clean = 1;
+
+            for (k = first; k <= last; k++)
+                if (a->flag[r][k])
+                    clean = 0;
+            if (clean && (r == 0 || used)) {
+                dtheta += wrap16(theta[r][last] - theta[r][first]);
+                used++;
+            }
+        }
+        if (used == 2)
+            dtheta = asr(dtheta, 1);
+        f0 = asr(-(dtheta * a->step * inv), 25);
+        E = 32 * m * a->step - D * ONE22;
+        c = 65536 + asr(asr(E * a->ratio, 35) * inv, 16);
+        a->integ_load = clamp(asr(f0 * c, 16), -(1ll << 27), (1ll << 27) - 1);
     }
     a->s_load = a->step + asr(a->integ_load, 10);
+    if (a->s_load < ONE22 + (1 << 14))
+        a->s_load = ONE22 + (1 << 14);
 
     /* zero phase */
-    w = !flag[0][0] ? 0 : (!flag[0][1] ? 1 : -1);
-    if (w >= 0) {
-        int64_t centre = a->s1 + 16 + 32 * w;
+    if (phase_win >= 0) {
+        int64_t centre = a->w[phase_win] + 16;
         int64_t inc = a->ratio >> 2;
         int64_t phi = (centre * inc) & 0xFFFFFF;
-        int64_t psi = (theta[0][w] + (phi >> 8)) & 0xFFFF;
+        int64_t psi = (theta[0][phase_win] + (phi >> 8)) & 0xFFFF;
         int64_t u = ((1 << 15) - 4 * psi) & 0xFFFF;
-        int64_t k = (centre * a->ratio + u * 256) >> 24;
-        int64_t p = centre * ONE22 + asr((u - k * 65536) * a->s_load, 16);
+        int64_t kk = (centre * a->ratio + u * 256) >> 24;
+        int64_t p = centre * ONE22 + asr((u - kk * 65536) * a->s_load, 16);
         int64_t p0 = p < 0 ? p + a->s_load : p;
 
-        a->p_load = p0 + 3 * ONE22 + skew_b0;
+        a->pos = (p0 + 3 * ONE22) & ((1ll << 27) - 1);
     } else {
-        a->p_load = 3 * ONE22 + skew_b0;
+        a->pos = 3 * ONE22;
     }
-    a->done = 1;
 }
 
 /* Accumulate the raw tap block of one cycle. */
 static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk,
-                      int64_t block_cycle, int64_t skew_b0)
+                      int64_t block_cycle)
 {
     acq_t *a = &rd->acq;
+    int64_t step = zone_field(cfg->zone, 0, 24);
     int gb = (int)field(cfg->ta_guard, 8, 5);
     int lane;
     int r;
+    int k;
+
+    /* divider restarts on a step change */
+    if (step != rd->div_step) {
+        rd->div_step = step;
+        rd->div_age = 0;
+    } else if (rd->div_age < 1000) {
+        rd->div_age++;
+    }
 
     if (blk->sof) {
+        /* nominal loads */
         memset(a->i_sum, 0, sizeof a->i_sum);
         memset(a->q_sum, 0, sizeof a->q_sum);
         memset(a->x_sum, 0, sizeof a->x_sum);
+        memset(a->c_sum, 0, sizeof a->c_sum);
+        memset(a->s_sum, 0, sizeof a->s_sum);
         memset(a->flag, 0, sizeof a->flag);
-        a->start = block_cycle * rd->lanes;
-        a->active = 1;
+        memset(a->dc_ok, 0, sizeof a->dc_ok);
+        memset(a->gain_ok, 0, sizeof a->gain_ok);
+        a->step = step;
+        a->pos = 3 * ONE22;
+        a->integ_load = 0;
+        a->s_load = step;
         a->done = 0;
-        a->step = zone_field(cfg->zone, 0, 24);
-        if (a->step == 0)
-            a->step = ONE22;
-        a->ratio = (1ll << 46) / a->step;
-        a->s1 = (64 * a->step + ONE22 - 1) >> 22;
+        a->first = -1;
+        a->last = -1;
+        a->start = block_cycle * rd->lanes;
+        /* no estimate while the ratio is not valid */
+        a->active = step != 0 && rd->div_age >= 26;
+        if (a->active) {
+            a->ratio = ((1ll << 46) / step) & 0xFFFFFF;
+            for (k = 0; k < ACQ_WIN; k++)
+                a->w[k] = (32 * k * step + ONE22 - 1) >> 22;
+        }
     }
     if (!a->active)
         return;
@@ -484,29 +610,47 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         int64_t inc = a->ratio >> 2;
         int64_t phi = (n * inc) & 0xFFFFFF;
         int idx = (int)(((phi + (1 << 17)) >> 18) & 63);
-        int w;
 
-        for (w = 0; w < 2; w++) {
-            int64_t first = a->s1 + 32 * w;
+        for (k = 0; k < ACQ_WIN; k++) {
+            int64_t w = a->w[k];
 
-            if (n >= first && n < first + 32) {
+            if (n >= w && n < w + 32) {
+                a->c_sum[k] += cos_tab[idx];
+                a->s_sum[k] += sin_tab[idx];
                 for (r = 0; r < rd->readers; r++) {
-                    a->i_sum[r][w] += (int64_t)blk->x[r][lane] * cos_tab[idx];
-                    a->q_sum[r][w] -= (int64_t)blk->x[r][lane] * sin_tab[idx];
-                    a->x_sum[r][w] += blk->x[r][lane];
+                    a->i_sum[r][k] += (int64_t)blk->x[r][lane] * cos_tab[idx];
+                    a->q_sum[r][k] -= (int64_t)blk->x[r][lane] * sin_tab[idx];
+                    a->x_sum[r][k] += blk->x[r][lane];
                 }
             }
             /* flags of samples W+Gb to W+31+Gb */
-            if (n >= first + gb && n < first + 32 + gb)
+            if (n >= w + gb && n < w + 32 + gb)
                 for (r = 0; r < rd->readers; r++)
                     if (rd->ext[r][(a->start + n) & EXT_MASK])
-                        a->flag[r][w] = 1;
+                        a->flag[r][k] = 1;
         }
-        if (n == a->s1 + 63 + gb) {
-            acq_finish(rd, cfg, skew_b0);
+        if (n == a->w[ACQ_WIN - 1] + 31 + gb) {
+            acq_finish(rd, cfg);
             a->active = 0;
         }
     }
+}
+
+void rd_acq(const rd_chain_t *rd, rd_acq_t *out)
+{
+    const acq_t *a = &rd->acq;
+
+    memset(out, 0, sizeof *out);
+    out->done = a->done;
+    out->first = a->first;
+    out->last = a->last;
+    memcpy(out->dc, a->dc, sizeof out->dc);
+    memcpy(out->dc_ok, a->dc_ok, sizeof out->dc_ok);
+    memcpy(out->gain, a->gain, sizeof out->gain);
+    memcpy(out->gain_ok, a->gain_ok, sizeof out->gain_ok);
+    out->pos = a->pos;
+    out->integ_load = a->integ_load;
+    out->s_load = a->s_load;
 }
 
 /* ---------------------------------------------------------------------------
@@ -653,16 +797,20 @@ static void fe_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD
 /* ---------------------------------------------------------------------------
  * Timing recovery
  * ------------------------------------------------------------------------- */
-static int64_t skew_offset(const rd_chain_t *rd, const rd_cfg_t *cfg, int reader)
+/* Skew offsets from the step register: d = (skew * S) >>> 6 */
+static void skew_next(const rd_chain_t *rd, const rd_cfg_t *cfg, int64_t *b)
 {
     int64_t d;
 
+    b[0] = 0;
+    b[1] = 0;
     if (rd->readers < 2)
-        return 0;
+        return;
     d = asr((int64_t)sext(field(cfg->skew, 0, 9), 9) * rd->S, 6);
     if (d >= 0)
-        return reader == 0 ? d : 0;
-    return reader == 0 ? 0 : -d;
+        b[0] = d;
+    else
+        b[1] = -d;
 }
 
 static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
@@ -687,7 +835,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     rd_bd_t *bd;
 
     /* acquisition on the raw tap */
-    acq_block(rd, cfg, raw, X - 4, skew_offset(rd, cfg, 0));
+    acq_block(rd, cfg, raw, X - 4);
 
     /* interpolate the block on fe_smp now, with positions from the last cycle */
     for (r = 0; r < rd->readers; r++) {
@@ -712,7 +860,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             int era = 0;
 
             for (r = 0; r < rd->readers; r++) {
-                int64_t q = rd->pos[X & RING_MASK][k] + (1 << 15) - skew_offset(rd, cfg, r);
+                int64_t q = rd->pos[X & RING_MASK][k] + (1 << 15) - rd->b[r];
                 int i = (int)(asr(q, 22) - 3);
                 int f = (int)((q >> 16) & 63);
                 int64_t acc = 0;
@@ -749,7 +897,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 
     /* NCO positions for the block on fe_smp in the next cycle */
     if (fe->sof_next) {
-        pu = rd->acq.p_load;
+        pu = rd->L;
         for (k = 0; k <= lanes; k++)
             mu[k] = k * rd->acq.s_load;
     } else {
@@ -781,7 +929,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         }
         for (k = 0; k < ld->cnt; k++) {
             int a = ld->dec[k] ? 1 : -1;
-            int taken = rd->armed && rd->ld_index >= 72 && !ld->era[k];
+            int taken = rd->armed && rd->ld_index >= 136 && !ld->era[k];
 
             if (taken) {
                 int y = ld->smp[k];
@@ -817,8 +965,10 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 
         /* NCO and loop registers */
         rd->P = clamp(pu + mu[n] - lanes * ONE22 + prop, 0, (1ll << 27) - 1);
+        rd->L = (rd->acq.pos + rd->b[0]) & ((1ll << 27) - 1);
+        skew_next(rd, cfg, rd->b);
         if (fe->sof_next) {
-            rd->S = step + asr(rd->acq.integ_load, 10);
+            rd->S = rd->acq.s_load;
             for (k = 0; k <= lanes; k++)
                 rd->mul[k] = k * rd->acq.s_load;
             rd->integ = rd->acq.integ_load;
@@ -826,9 +976,11 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             int64_t s_old = rd->S;
 
             rd->S = step + asr(rd->integ, 10);
+            if (rd->S < ONE22 + (1 << 14))
+                rd->S = ONE22 + (1 << 14);
             for (k = 0; k <= lanes; k++)
                 rd->mul[k] = k * s_old;
-            rd->integ = clamp(rd->integ + iupd, -(1ll << 25), 1ll << 25);
+            rd->integ = clamp(rd->integ + iupd, -(1ll << 27), (1ll << 27) - 1);
         }
         rd->e_mm = sat(zsum, 24);
     }
@@ -1131,8 +1283,12 @@ static void gbox_cycle(rd_chain_t *rd)
         rd->held++;
     }
     if (rd->held >= rd->lanes) {
-        emit(rd, pk, rd->lanes, 0);
+        /* a full group that holds the fragment's last baud carries the end */
+        int last = ld->eof && rd->held == rd->lanes;
+        emit(rd, pk, rd->lanes, last);
         full = 1;
+        if (last)
+            return;
     }
     if (ld->eof) {
         if (full)
@@ -1467,9 +1623,11 @@ static void sdet_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     rd_sd_t *sd = AT(rd->sd, X);
     int i;
 
-    if (pk->vld) {
+    /* groups outside a fragment are ignored */
+    if (pk->vld && (pk->sof || rd->sd_open)) {
         sd_frag_t *f;
 
+        rd->sd_open = !pk->eof;
         if (pk->sof) {
             rd->sd_slot ^= 1;
             f = &rd->sdf[rd->sd_slot];

@@ -107,6 +107,20 @@ typedef struct {
     int eof;
 } rd_sd_t;
 
+/* Acquisition estimate of the latest fragment, for diagnostics */
+typedef struct {
+    int     done;        /* estimate complete */
+    int     first;       /* preamble run, -1 when there is none */
+    int     last;
+    int     dc[RD_READERS];
+    int     dc_ok[RD_READERS];
+    int     gain[RD_READERS];
+    int     gain_ok[RD_READERS];
+    int64_t pos;
+    int64_t integ_load;
+    int64_t s_load;
+} rd_acq_t;
+
 typedef struct rd_chain rd_chain_t;
 
 rd_chain_t *rd_new(int readers, int lanes);
@@ -125,6 +139,7 @@ const rd_ld_t *rd_ld(const rd_chain_t *rd);
 const rd_pk_t *rd_pk(const rd_chain_t *rd);
 const rd_sm_t *rd_sm(const rd_chain_t *rd);
 const rd_sd_t *rd_sd(const rd_chain_t *rd);
+void rd_acq(const rd_chain_t *rd, rd_acq_t *out);
 
 /* The read chain inside a model made by kkp_model_new, for diagnostics. */
 const rd_chain_t *kkp_model_chain(void *model);

@@ -361,7 +361,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     m->regs.ta_guard = 0x00001020u;
     m->regs.sm_cfg = 0x00002002u;
     m->regs.sm_win = 0x0A028096u;
-    m->regs.loop_gain = 0x000695A5u;
+    m->regs.loop_gain = 0x00059124u;
     m->regs.fe_cfg = 0x00300000u;
     m->dec_cfg = 4u;
 
@@ -1042,10 +1042,10 @@ static int do_command(model_t *m, tokens_t *t, int kind)
                ((uint64_t)c.split_bytes << 23);
     }
 
-    /* The read path's zone port changes only at a legal dispatch. */
+    /* The zone port takes every valid entry, an invalid one leaves it. */
     c.regs = m->regs;
     memcpy(c.regs.zone, m->zone_port, sizeof c.regs.zone);
-    if (kind != CMD_SERVO && !c.illegal) {
+    if (kind != CMD_SERVO && zone_valid(&m->zone[c.zone])) {
         memcpy(c.regs.zone, m->zone[c.zone].word, sizeof c.regs.zone);
         memcpy(m->zone_port, c.regs.zone, sizeof m->zone_port);
     }

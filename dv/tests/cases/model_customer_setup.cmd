@@ -1,7 +1,9 @@
-# Read-chain settings for running the customer's lines through the model:
-# those of model_readchain.cmd with adaptation on (tap and target steps
-# 2^-8), because the customer's zone line keeps the default seed, and four
-# local iterations per decoder pass.
+# Read-chain settings for running the customer's lines through the model.
+# They differ from model_readchain.cmd in three fields: the zone line keeps
+# the default seed, so adaptation is on (tap and target steps 2^-8), the
+# timing loop uses its tracking gains from the start (the acquisition gains
+# of model_readchain.cmd lose lock while the equalizer is still far from
+# converged), and a decoder pass runs four local iterations.
 reg 0x040=0x2bc
 reg 0x044=0x1020
 reg 0x048=0x2002

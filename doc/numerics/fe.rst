@@ -51,8 +51,8 @@ F7       Output rounding (``fe_*``)                        11 + DLY cycles
 ======== ================================================= ==================
 
 The delay line length depends on the build, as shown in the following table. It
-covers the estimator's six windows at the lowest ratio (0.5), where the last
-window ends 352 samples after the fragment start, the widest guard before a flag
+covers the estimator's windows at the lowest ratio (0.5), where the last one
+(window 5) ends 352 samples after the fragment start, the widest guard before a flag
 (31 samples) and the estimator's computation, so every estimate is ready when the
 fragment's first sample reaches F1. The samples are held in a RAM behind the
 common wrapper, and the flags and markers in registers.

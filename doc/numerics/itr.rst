@@ -84,6 +84,11 @@ bits and measures one window of 32 samples at the start of each. Window ``k``
 
 ``W_k = ceil(32 * k * step) = (32 * k * step + 2^22 - 1) >> 22``.
 
+A seventh window, window 6, starts half a slot after window 3, at
+``W_6 = (112 * step + 2^22 - 1) >> 22``. It is used only when an asperity leaves
+window 3 as the one clean window of the guaranteed pair (section on the preamble
+run).
+
 Windows 2 and 3 lie inside bits 64 to 127, which are preamble bits wherever the
 preamble starts within the 64 bits the read gate may lead it by. The other
 windows join them when they turn out to hold preamble too (section on the
@@ -157,7 +162,9 @@ slot advance ``d`` and the run are set by the case, as listed below.
 * Only window 3 clean: ``Mref = M_0,3``, ``b = 3`` and
   ``d = theta_0,4 - theta_0,3``. ``first`` is 3. ``last`` is 4 when reader 0's
   window 4 is unflagged with ``M_0,4 >= Mthr``, and 5 when window 5 is then
-  accepted too, else 3.
+  accepted too. Otherwise ``last`` is 6 when reader 0's window 6 is unflagged
+  with ``M_0,6 >= Mthr``, and the run is then windows 3 and 6 alone. Else
+  ``last`` is 3.
 * Only window 2 clean: ``Mref = M_0,2``, ``b = 2`` and
   ``d = theta_0,2 - theta_0,1``. ``last`` is 2. ``first`` is 1 when reader 0's
   window 1 is unflagged with ``M_0,1 >= Mthr``, and 0 when window 0 is then
@@ -167,20 +174,49 @@ Frequency load
 --------------
 
 When the run holds at least two windows (``last > first``), every reader whose
-windows ``first`` to ``last`` are all unflagged gives
-``d_r = theta_r,last - theta_r,first`` as a 16-bit signed number. ``dtheta`` is
-``d_0``, or ``(d_0 + d_1) >>> 1`` when reader 1 qualifies too (large build). With
-``m = last - first``, ``inv = 65536, 32768, 21845, 16384, 13107`` for ``m`` from
-1 to 5 and ``D = W_last - W_first``:
+windows of the run are all unflagged gives
+``d_r = theta_r,last - theta_r,first`` as a 16-bit signed number. The windows of
+the run are ``first`` to ``last``, or windows 3 and 6 when ``last`` is 6.
+``dtheta`` is ``d_0``, or ``(d_0 + d_1) >>> 1`` when reader 1 qualifies too
+(large build). The nominal spacing ``B`` of the run is ``32 * m`` bauds with
+``m = last - first`` (1 to 5), and 16 bauds for windows 3 and 6. With
+``inv = 65536, 32768, 21845, 16384, 13107`` for ``m`` from 1 to 5, ``inv = 131072``
+for windows 3 and 6, and ``D = W_last - W_first``:
 
 * ``f0 = (-(dtheta * step * inv)) >>> 25``, the frequency term for a spacing of
-  exactly ``32 * m`` bauds (LSB 2^-32),
-* ``E = 32 * m * step - D * 2^22``, the spacing's departure from it (LSB 2^-22),
+  exactly ``B`` bauds (LSB 2^-32),
+* ``E = B * step - D * 2^22``, the spacing's departure from it (LSB 2^-22),
 * ``c = 65536 + (((E * ratio) >>> 35) * inv >>> 16)``, the correction in Q16,
 * ``integ_load = clamp((f0 * c) >>> 16, -2^27, 2^27 - 1)``.
 
 Otherwise ``integ_load = 0``. The loaded step is
 ``S_load = max(step + (integ_load >>> 10), 2^22 + 2^14)``.
+
+A frequency load therefore needs two unflagged windows inside the preamble:
+windows 2 and 3, window 1 with window 2, or window 3 with window 4 or window 6.
+An asperity over the first half of the preamble leaves window 3 clean when the
+flagged span, guard included, ends before bit 96 of the fragment. Window 6 then
+gives the frequency when the preamble reaches bit 143, that is when the read gate
+leads the preamble by at least 16 bits, so the 48 preamble bits from fragment
+bit 96 to bit 143 must be unflagged. Window 4 takes over from window 6 when the
+gate leads by 32 bits or more. A flagged span that reaches into window 3 as well
+as window 2 leaves no load of any kind, and the loop starts from the zone's step.
+Windows 3 and 6 are only 16 bauds apart, so this frequency load is coarse and
+the loop must pull in the rest.
+
+Near the top of the ratio range the frequency load carries a bias that no choice
+of window length or spacing removes. The preamble's third harmonic, at three
+quarters of the baud rate, folds to within ``1 - ratio * (1 + offset)`` of the
+fundamental in the sampled stream, which is 0.005 to 0.015 of the sample rate at
+ratio 0.99 and an offset of 0.5% either way. A 32-sample window cannot separate
+the two, and the fold's phase against the fundamental moves with the sampling
+phase of the window, by less than a turn over the whole preamble. Each window's
+angle therefore carries a ripple of up to the harmonic's amplitude relative to the
+fundamental (about 0.04 rad at the nominal user density of 2.0), and the
+frequency load from windows 64 bauds apart can be off by up to about 15% of the
+offset at ratio 0.99 and +0.5%. At ratio 0.9375 the fold lies about 0.06 of the
+sample rate away, near the null of a 32-sample window, and the bias stays below
+2%.
 
 Zero-phase load
 ---------------
@@ -333,7 +369,10 @@ least 136, its lane is below ``ld_cnt`` and ``ld_era`` is clear. The first 136
 bauds cover the guaranteed preamble and the decision delay's old bauds. The
 acquisition loads already hold for the preamble, and the Mueller-Muller error on
 the 2T pattern is offset by the equalizer's phase at the preamble frequency, so
-the loops start where the data can begin.
+the loops start where the data can begin. The offset is that of the equalizer
+and loop detector themselves: with both units in the loop (taps seeded by a
+least-squares design and frozen), taking bauds from index 16 moves the sampling
+phase by about 0.1 bit over the preamble at ratio 0.9375.
 
 Mueller-Muller error
 --------------------
@@ -431,9 +470,11 @@ the decision stream's ``ld_cnt`` bauds (sample, decision, erasure flag) to the
 held ones. When LANES or more are held it sends the oldest LANES as one group
 with ``pk_cnt = LANES``. At ``ld_eof`` the rest of the fragment is flushed as a
 last group with ``pk_cnt`` below LANES and ``pk_eof``, in the same cycle when no
-full group leaves in it and in the next cycle otherwise. A fragment whose bauds
-ended exactly on a full group sent before the ``ld_eof`` cycle gets an empty last
-group (``pk_cnt = 0``) with ``pk_eof``. ``pk_sof`` and ``pk_sof_cmd`` mark the
+full group leaves in it and in the next cycle otherwise. When the full group of
+the ``ld_eof`` cycle holds the fragment's last baud, that group carries
+``pk_eof`` and no further group follows. A fragment whose bauds ended exactly on
+a full group sent before the ``ld_eof`` cycle gets an empty last group
+(``pk_cnt = 0``) with ``pk_eof``. ``pk_sof`` and ``pk_sof_cmd`` mark the
 group whose lane 0 is the baud of lane 0 of the ``ld_sof`` cycle, and any bauds
 held at ``ld_sof`` are dropped. The next ``ld_sof`` must come at least two cycles
 after ``ld_eof``. Lanes at and above ``pk_cnt`` carry zero.

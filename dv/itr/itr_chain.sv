@@ -1,10 +1,11 @@
 // ============================================================================
-// itr_chain.sv : front ends, timing recovery, stand-in detector and gearbox
+// itr_chain.sv : front ends, timing recovery, detector and gearbox
 // ============================================================================
 
 module itr_chain #(
     parameter int READERS = 2,
-    parameter int LANES   = 8
+    parameter int LANES   = 8,
+    parameter bit REAL_EQ = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -135,7 +136,7 @@ module itr_chain #(
   );
 
   // --------------------------------------------------------------------------
-  // Stand-in equalizer and loop detector
+  // Equalizer and loop detector: the units themselves, or a stand-in
   // --------------------------------------------------------------------------
   // Counts and markers leave LD_CYCLES after the baud stream, and the bauds
   // lag by LD_BAUDS, as the decision stream does.
@@ -160,100 +161,182 @@ module itr_chain #(
     return q;
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < EQ_TAPS; k++) eq_tap[k] = src_eq_tap(k);
-      nin  = 0;
-      nout = -LD_BAUDS;
-      decided = 0;
-      for (int k = 0; k < LD_CYCLES - 1; k++) begin
-        dly_cnt[k] = 0;
-        dly_sof[k] = 0;
-        dly_cmd[k] = 0;
-        dly_eof[k] = 0;
-      end
-      ld_cnt     <= '0;
-      ld_smp     <= '0;
-      ld_ideal   <= '0;
-      ld_dec     <= '0;
-      ld_era     <= '0;
-      ld_yg      <= '0;
-      ld_sof     <= 1'b0;
-      ld_sof_cmd <= 1'b0;
-      ld_eof     <= 1'b0;
-    end else begin
-      int n;
-      logic [3:0] cnt_o;
-      logic [LANES*8-1:0] smp_o, ideal_o;
-      logic [LANES-1:0] dec_o, era_o;
-      logic [LANES*48-1:0] yg_o;
+  logic [255:0] eq_zone;
+  logic [3:0] eq_cnt;
+  logic [LANES*8-1:0] eq_smp;
+  logic [LANES-1:0] eq_era;
+  logic eq_sof, eq_sof_cmd, eq_eof, eq_mse_vld;
+  logic [23:0] eq_tgt;
+  logic [15:0] eq_mse;
 
-      // bauds in
-      for (int k = 0; k < LANES; k++) begin
-        if (k < bd_cnt) begin
-          real v;
-          bit e;
-          v = 0.0;
-          e = bd_era[k];
-          for (int r = 0; r < READERS; r++) v += $signed(bd_smp[(r*LANES+k)*10+:10]);
-          bval[nin%DEPTH] = v / READERS;
-          bera[nin%DEPTH] = e;
-          nin++;
+  // Seeds from the least-squares design, target 1 - D^2, adaptation frozen,
+  // so the real units stand where the stand-in did
+  function automatic logic [7:0] seed_code(int k);
+    int q;
+    q = $rtoi($floor(64.0 * src_eq_tap(k) / READERS + 0.5));
+    if (q > 127) q = 127;
+    if (q < -128) q = -128;
+    return 8'(q);
+  endfunction
+
+  always_comb begin
+    eq_zone = zone;
+    eq_zone[28] = 1'b1;
+    eq_zone[32+:24] = {8'(-32), 8'(0), 8'(32)};
+    for (int r = 0; r < READERS; r++)
+      for (int k = 0; k < EQ_TAPS; k++) eq_zone[(r!=0?160 : 64)+8*k+:8] = seed_code(k);
+  end
+
+  if (REAL_EQ) begin : g_real
+    kkp_eq #(
+        .READERS(READERS),
+        .LANES  (LANES)
+    ) u_eq (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .bd_cnt      (bd_cnt),
+        .bd_smp      (bd_smp),
+        .bd_era      (bd_era),
+        .bd_sof      (bd_sof),
+        .bd_sof_cmd  (bd_sof_cmd),
+        .bd_eof      (bd_eof),
+        .ctl_zone    (eq_zone),
+        .cfg_lms_gain(32'd0),
+        .ld_cnt      (ld_cnt),
+        .ld_smp      (ld_smp),
+        .ld_dec      (ld_dec),
+        .ld_era      (ld_era),
+        .ld_sof      (ld_sof),
+        .ld_eof      (ld_eof),
+        .eq_cnt      (eq_cnt),
+        .eq_smp      (eq_smp),
+        .eq_era      (eq_era),
+        .eq_sof      (eq_sof),
+        .eq_sof_cmd  (eq_sof_cmd),
+        .eq_eof      (eq_eof),
+        .eq_tgt      (eq_tgt),
+        .eq_mse_vld  (eq_mse_vld),
+        .eq_mse      (eq_mse)
+    );
+
+    kkp_ldet #(
+        .LANES(LANES)
+    ) u_ldet (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .eq_cnt    (eq_cnt),
+        .eq_smp    (eq_smp),
+        .eq_era    (eq_era),
+        .eq_sof    (eq_sof),
+        .eq_sof_cmd(eq_sof_cmd),
+        .eq_eof    (eq_eof),
+        .eq_tgt    (eq_tgt),
+        .ld_cnt    (ld_cnt),
+        .ld_smp    (ld_smp),
+        .ld_dec    (ld_dec),
+        .ld_ideal  (ld_ideal),
+        .ld_yg     (ld_yg),
+        .ld_era    (ld_era),
+        .ld_sof    (ld_sof),
+        .ld_sof_cmd(ld_sof_cmd),
+        .ld_eof    (ld_eof)
+    );
+  end else begin : g_standin
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int k = 0; k < EQ_TAPS; k++) eq_tap[k] = src_eq_tap(k);
+        nin  = 0;
+        nout = -LD_BAUDS;
+        decided = 0;
+        for (int k = 0; k < LD_CYCLES - 1; k++) begin
+          dly_cnt[k] = 0;
+          dly_sof[k] = 0;
+          dly_cmd[k] = 0;
+          dly_eof[k] = 0;
         end
-      end
+        ld_cnt     <= '0;
+        ld_smp     <= '0;
+        ld_ideal   <= '0;
+        ld_dec     <= '0;
+        ld_era     <= '0;
+        ld_yg      <= '0;
+        ld_sof     <= 1'b0;
+        ld_sof_cmd <= 1'b0;
+        ld_eof     <= 1'b0;
+      end else begin
+        int n;
+        logic [3:0] cnt_o;
+        logic [LANES*8-1:0] smp_o, ideal_o;
+        logic [LANES-1:0] dec_o, era_o;
+        logic [LANES*48-1:0] yg_o;
 
-      // decided bauds out
-      n = dly_cnt[LD_CYCLES-2];
-      cnt_o = 4'(n);
-      smp_o = '0;
-      ideal_o = '0;
-      dec_o = '0;
-      era_o = '0;
-      yg_o = '0;
-      for (int k = 0; k < n; k++) begin
-        longint m;
-        real y;
-        int yq, a, a2, ideal;
-        m = nout;
-        y = 0.0;
-        for (int i = 0; i < EQ_TAPS; i++) y += eq_tap[i] * baud_at(m + 3 - i);
-        yq = sat8(y);
-        a2 = (m >= 2) ? bdec[(m-2)%DEPTH] : -1;
-        if (yq > 32) a = 1;
-        else if (yq < -32) a = -1;
-        else a = a2;
-        if (m >= 0) bdec[m%DEPTH] = a;
-        ideal = 32 * (a - a2);
-        smp_o[k*8+:8] = 8'(yq);
-        ideal_o[k*8+:8] = 8'(ideal);
-        dec_o[k] = (a > 0);
-        era_o[k] = (m >= 0) ? bera[m%DEPTH] : 1'b0;
-        yg_o[k*48+:16] = 16'(yq * 32);
-        yg_o[k*48+16+:16] = 16'(0);
-        yg_o[k*48+32+:16] = 16'(-yq * 32);
-        nout++;
-        decided++;
-      end
-      ld_cnt     <= cnt_o;
-      ld_smp     <= smp_o;
-      ld_ideal   <= ideal_o;
-      ld_dec     <= dec_o;
-      ld_era     <= era_o;
-      ld_yg      <= yg_o;
-      ld_sof     <= dly_sof[LD_CYCLES-2];
-      ld_sof_cmd <= dly_cmd[LD_CYCLES-2];
-      ld_eof     <= dly_eof[LD_CYCLES-2];
+        // bauds in
+        for (int k = 0; k < LANES; k++) begin
+          if (k < bd_cnt) begin
+            real v;
+            bit e;
+            v = 0.0;
+            e = bd_era[k];
+            for (int r = 0; r < READERS; r++) v += $signed(bd_smp[(r*LANES+k)*10+:10]);
+            bval[nin%DEPTH] = v / READERS;
+            bera[nin%DEPTH] = e;
+            nin++;
+          end
+        end
 
-      for (int k = LD_CYCLES - 2; k > 0; k--) begin
-        dly_cnt[k] = dly_cnt[k-1];
-        dly_sof[k] = dly_sof[k-1];
-        dly_cmd[k] = dly_cmd[k-1];
-        dly_eof[k] = dly_eof[k-1];
+        // decided bauds out
+        n = dly_cnt[LD_CYCLES-2];
+        cnt_o = 4'(n);
+        smp_o = '0;
+        ideal_o = '0;
+        dec_o = '0;
+        era_o = '0;
+        yg_o = '0;
+        for (int k = 0; k < n; k++) begin
+          longint m;
+          real y;
+          int yq, a, a2, ideal;
+          m = nout;
+          y = 0.0;
+          for (int i = 0; i < EQ_TAPS; i++) y += eq_tap[i] * baud_at(m + 3 - i);
+          yq = sat8(y);
+          a2 = (m >= 2) ? bdec[(m-2)%DEPTH] : -1;
+          if (yq > 32) a = 1;
+          else if (yq < -32) a = -1;
+          else a = a2;
+          if (m >= 0) bdec[m%DEPTH] = a;
+          ideal = 32 * (a - a2);
+          smp_o[k*8+:8] = 8'(yq);
+          ideal_o[k*8+:8] = 8'(ideal);
+          dec_o[k] = (a > 0);
+          era_o[k] = (m >= 0) ? bera[m%DEPTH] : 1'b0;
+          yg_o[k*48+:16] = 16'(yq * 32);
+          yg_o[k*48+16+:16] = 16'(0);
+          yg_o[k*48+32+:16] = 16'(-yq * 32);
+          nout++;
+          decided++;
+        end
+        ld_cnt     <= cnt_o;
+        ld_smp     <= smp_o;
+        ld_ideal   <= ideal_o;
+        ld_dec     <= dec_o;
+        ld_era     <= era_o;
+        ld_yg      <= yg_o;
+        ld_sof     <= dly_sof[LD_CYCLES-2];
+        ld_sof_cmd <= dly_cmd[LD_CYCLES-2];
+        ld_eof     <= dly_eof[LD_CYCLES-2];
+
+        for (int k = LD_CYCLES - 2; k > 0; k--) begin
+          dly_cnt[k] = dly_cnt[k-1];
+          dly_sof[k] = dly_sof[k-1];
+          dly_cmd[k] = dly_cmd[k-1];
+          dly_eof[k] = dly_eof[k-1];
+        end
+        dly_cnt[0] = bd_cnt;
+        dly_sof[0] = bd_sof;
+        dly_cmd[0] = bd_sof_cmd;
+        dly_eof[0] = bd_eof;
       end
-      dly_cnt[0] = bd_cnt;
-      dly_sof[0] = bd_sof;
-      dly_cmd[0] = bd_sof_cmd;
-      dly_eof[0] = bd_eof;
     end
   end
 

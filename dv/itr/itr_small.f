@@ -19,6 +19,8 @@
 ../../rtl/fe/kkp_fe_chk.sv
 ../../rtl/itr/kkp_itr_chk.sv
 ../../rtl/itr/kkp_gbox_chk.sv
+-F ../../rtl/eq/files.f
+-F ../../rtl/ldet/files.f
 itr_chain.sv
 tb_kkp_itr.sv
 tb_itr_small.sv

@@ -28,6 +28,7 @@ typedef struct {
     int    ta_bit;        /* asperity start bit, -1 for none    */
     int    ta_len;
     double ta_amp;
+    int    ta_readers;    /* readers the asperity reaches       */
 } frag_t;
 
 static struct {
@@ -45,6 +46,7 @@ static struct {
 } src;
 
 static int    use_shift = 1;
+static int    ta_readers = 3;
 static long   step_sample = -1;
 static double step_amount = 0.0;
 
@@ -85,6 +87,13 @@ void src_init(int seed, int readers, int lanes, double ratio, double offset,
     src.bit_len = 1.0 / (ratio * (1.0 + offset));
     step_sample = -1;
     step_amount = 0.0;
+    ta_readers  = 3;
+}
+
+/* Readers that see the asperities of later fragments, one bit per reader */
+void src_ta_readers(int mask)
+{
+    ta_readers = mask;
 }
 
 static void append(int bit, int frag)
@@ -113,6 +122,7 @@ int src_frag(int lead, int data, double gain, double dc,
     fr->gain = gain;
     fr->dc   = dc;
     fr->ta_bit = ta_bit < 0 ? -1 : fr->preamble_bit + ta_bit;
+    fr->ta_readers = ta_readers;
     fr->ta_len = ta_len;
     fr->ta_amp = ta_amp;
     for (int i = 0; i < lead; i++) append(uniform() < 0.5 ? 1 : -1, f);
@@ -154,7 +164,7 @@ static int frag_at(double pos_bits)
     return src.frag_of[n];
 }
 
-static double readback(double s, double lag)
+static double readback(double s, double lag, int reader)
 {
     /* position in bits of sample s, transitions at whole bits */
     double pos = (s - 8.0) / src.bit_len - lag;
@@ -174,7 +184,7 @@ static double readback(double s, double lag)
     if (f >= 0) {
         frag_t *fr = &src.frags[f];
         out += fr->dc;
-        if (fr->ta_bit >= 0) {
+        if (fr->ta_bit >= 0 && (fr->ta_readers >> reader & 1)) {
             double t = pos - fr->ta_bit;
             if (t >= 0 && t < fr->ta_len) out += fr->ta_amp * (1.0 - exp(-t / 2.0)) * exp(-t / (fr->ta_len / 3.0));
         }
@@ -200,9 +210,9 @@ void src_cycle(int *adc, int *twin, int *gate)
         for (int l = 0; l < src.lanes; l++) {
             double noise = src.sigma * gauss();
             use_shift = 1;
-            adc[r * src.lanes + l] = quantize(readback((double)(src.sample + l), lag) + noise);
+            adc[r * src.lanes + l] = quantize(readback((double)(src.sample + l), lag, r) + noise);
             use_shift = 0;
-            twin[r * src.lanes + l] = quantize(readback((double)(src.sample + l), lag) + noise);
+            twin[r * src.lanes + l] = quantize(readback((double)(src.sample + l), lag, r) + noise);
             use_shift = 1;
         }
     }

@@ -4,7 +4,8 @@
 
 module tb_kkp_itr #(
     parameter int READERS = 2,
-    parameter int LANES   = 8
+    parameter int LANES   = 8,
+    parameter bit REAL_EQ = 1'b0
 );
 
   import "DPI-C" function void src_init(input int seed, input int readers, input int lanes,
@@ -15,6 +16,7 @@ module tb_kkp_itr #(
                                        input real dc, input int ta_bit, input int ta_len,
                                        input real ta_amp);
   import "DPI-C" function void src_sample_step(input int s, input real amount);
+  import "DPI-C" function void src_ta_readers(input int mask);
   import "DPI-C" function int src_preamble_bit(input int f);
   import "DPI-C" function int src_last_bit(input int f);
   import "DPI-C" function int src_nbits();
@@ -53,7 +55,8 @@ module tb_kkp_itr #(
 
   itr_chain #(
       .READERS(READERS),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .REAL_EQ(REAL_EQ)
   ) chain_a (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -71,7 +74,8 @@ module tb_kkp_itr #(
 
   itr_chain #(
       .READERS(READERS),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .REAL_EQ(REAL_EQ)
   ) chain_b (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -270,6 +274,228 @@ module tb_kkp_itr #(
       if (cyc - raw_sof_cyc > est_ready_max) est_ready_max = cyc - raw_sof_cyc;
       if (cyc - raw_sof_cyc > DLY) begin
         $error("estimate ready %0d cycles after the fragment start, the delay line holds %0d", cyc - raw_sof_cyc, DLY);
+        failures++;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Acquisition loads from the timing-recovery chapter, computed from the
+  // driven samples and the testbench's own asperity flags
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit     gain_ok[2];
+    bit     dc_ok[2];
+    int     gain[2];
+    int     dc[2];
+    longint integ;
+    longint step;
+    longint pos;
+    int     first;
+    int     last;
+  } est_t;
+
+  localparam int CORDIC_T[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+  function automatic longint asr(longint v, int s);
+    return v >>> s;
+  endfunction
+
+  // 16-bit signed view of a value taken modulo 2^16
+  function automatic longint s16(longint v);
+    longint w = v & 64'hFFFF;
+    return (w >= 32768) ? w - 65536 : w;
+  endfunction
+
+  function automatic est_t est_expect(longint sof_n, longint step, int pref);
+    est_t   e;
+    longint ratio, inc, wst[7], mag[2][7], ang[2][7], sx[2][7];
+    bit     bad[2][7];
+    bit     g2[2], g3[2], core, half, accept[6], span_ok[2];
+    longint mref, mthr, dslot, b0, th0, first, last, dth, dsum;
+    int     nq;
+    ratio = (longint'(1) << 46) / step;
+    inc   = ratio >> 2;
+    for (int k = 0; k < 6; k++) wst[k] = (32 * k * step + 4194303) >> 22;
+    wst[6] = (112 * step + 4194303) >> 22;
+    for (int r = 0; r < READERS; r++) begin
+      for (int k = 0; k < 7; k++) begin
+        longint si, sq, ssx, scs, sss, ip, qp, x, y, a, xo;
+        si = 0; sq = 0; ssx = 0; scs = 0; sss = 0;
+        bad[r][k] = 0;
+        for (longint n = wst[k]; n < wst[k] + 32; n++) begin
+          longint ph, idx, c, s, v;
+          ph  = (n * inc) & 64'hFF_FFFF;
+          idx = ((ph + (1 << 17)) >> 18) & 63;
+          c   = longint'($floor(127.0 * $cos(2.0 * 3.14159265358979 * idx / 64.0) + 0.5));
+          s   = longint'($floor(127.0 * $sin(2.0 * 3.14159265358979 * idx / 64.0) + 0.5));
+          v   = raw_smp[r][sof_n+n];
+          si += v * c;
+          sq -= v * s;
+          ssx += v;
+          scs += c;
+          sss += s;
+          bad[r][k] |= flagged(r, sof_n + n);
+        end
+        ip = si - asr(ssx * scs, 5);
+        qp = sq + asr(ssx * sss, 5);
+        if (ip >= 0) begin x = ip; y = qp; a = 0; end
+        else begin x = -ip; y = -qp; a = 32768; end
+        for (int i = 0; i < 14; i++) begin
+          xo = x;
+          if (y >= 0) begin x = x + asr(y, i); y = y - asr(xo, i); a = a + CORDIC_T[i]; end
+          else begin x = x - asr(y, i); y = y + asr(xo, i); a = a - CORDIC_T[i]; end
+        end
+        mag[r][k] = x;
+        ang[r][k] = a & 64'hFFFF;
+        sx[r][k]  = ssx;
+      end
+    end
+
+    // gain and DC from the guaranteed windows
+    for (int r = 0; r < READERS; r++) begin
+      longint mr, lead, j, rj, gain;
+      g2[r] = !bad[r][2] && !bad[0][2];
+      g3[r] = !bad[r][3] && !bad[0][3];
+      if (g2[r] && g3[r]) begin
+        mr = (mag[r][2] + mag[r][3]) >> 1;
+        e.dc[r] = int'(sx[r][2] + sx[r][3]);
+      end else if (g3[r]) begin
+        mr = mag[r][3];
+        e.dc[r] = int'(2 * sx[r][3]);
+      end else begin
+        mr = mag[r][2];
+        e.dc[r] = int'(2 * sx[r][2]);
+      end
+      lead = 0;
+      for (int bit_i = 0; bit_i < 23; bit_i++) if (mr >> bit_i & 1) lead = bit_i;
+      j = (lead >= 6) ? (mr >> (lead - 6)) & 63 : 0;
+      rj = longint'($floor(32768.0 / (1.0 + (real'(j) + 0.5) / 64.0) + 0.5));
+      gain = (longint'(pref) * rj * 13385) >> (lead + 7);
+      e.gain[r] = int'(gain > 65535 ? 65535 : gain);
+      e.dc_ok[r] = g2[r] || g3[r];
+      e.gain_ok[r] = (g2[r] || g3[r]) && pref != 0 && mr >= 64;
+    end
+
+    // preamble run on reader 0
+    core = g2[0] && g3[0];
+    if (core) begin
+      mref = (mag[0][2] < mag[0][3]) ? mag[0][2] : mag[0][3];
+      b0 = 2;
+      dslot = ang[0][3] - ang[0][2];
+    end else if (g3[0]) begin
+      mref = mag[0][3];
+      b0 = 3;
+      dslot = ang[0][4] - ang[0][3];
+    end else begin
+      mref = mag[0][2];
+      b0 = 2;
+      dslot = ang[0][2] - ang[0][1];
+    end
+    mthr = mref - (mref >> 4);
+    for (int k = 0; k < 6; k++) begin
+      longint dev;
+      dev = s16(ang[0][k] - (ang[0][b0] + (k - b0) * dslot));
+      accept[k] = !bad[0][k] && mag[0][k] >= mthr && dev >= -2048 && dev <= 2048;
+    end
+    if (core) begin
+      first = accept[1] ? (accept[0] ? 0 : 1) : 2;
+      last  = accept[4] ? (accept[5] ? 5 : 4) : 3;
+    end else if (g3[0]) begin
+      first = 3;
+      last  = (!bad[0][4] && mag[0][4] >= mthr) ? (accept[5] ? 5 : 4) : 3;
+    end else begin
+      last  = 2;
+      first = (!bad[0][1] && mag[0][1] >= mthr) ? (accept[0] ? 0 : 1) : 2;
+    end
+    // only window 3 of the guaranteed pair clean and window 4 unusable:
+    // windows 3 and 6, half a slot apart
+    half = !core && g3[0] && last == 3 && !bad[0][6] && mag[0][6] >= mthr;
+    if (half) last = 6;
+    e.first = int'(first);
+    e.last  = int'(last);
+    if (debug)
+      for (int k = 0; k < 7; k++)
+        $display("DBGE window %0d bad %0d%0d mag %0d %0d ang %0d %0d thr %0d", k, bad[1][k], bad[0][k], mag[0][k], mag[1][k],
+                 ang[0][k], ang[1][k], mthr);
+
+    // frequency load
+    e.integ = 0;
+    if ((g2[0] || g3[0]) && last > first) begin
+      longint m, inv, f0, ee, c, it;
+      dsum = 0;
+      nq = 0;
+      for (int r = 0; r < READERS; r++) begin
+        span_ok[r] = 1;
+        if (half) span_ok[r] = !bad[r][3] && !bad[r][6];
+        else for (longint k = first; k <= last; k++) if (bad[r][k]) span_ok[r] = 0;
+        if (span_ok[r]) begin
+          dsum += s16(ang[r][last] - ang[r][first]);
+          nq++;
+        end
+      end
+      dth = (nq == 2) ? asr(dsum, 1) : dsum;
+      m = last - first;
+      inv = (m == 1) ? 65536 : (m == 2) ? 32768 : (m == 3) ? 21845 : (m == 4) ? 16384 : 13107;
+      if (half) inv = 131072;
+      f0 = asr(-(dth * step * inv), 25);
+      ee = (half ? 16 : 32 * m) * step - (wst[last] - wst[first]) * 4194304;
+      c = 65536 + asr(asr(ee * ratio, 35) * inv, 16);
+      it = asr(f0 * c, 16);
+      if (it > 134217727) it = 134217727;
+      if (it < -134217728) it = -134217728;
+      if (span_ok[0]) e.integ = it;
+    end
+    e.step = step + asr(e.integ, 10);
+    if (e.step < 4194304 + 16384) e.step = 4194304 + 16384;
+
+    // zero-phase load from the last window of the run
+    e.pos = 3 * 4194304;
+    if (g2[0] || g3[0]) begin
+      longint sc, psi, u, kk, p;
+      sc  = wst[last] + 16;
+      psi = (ang[0][last] + (((sc * inc) & 64'hFF_FFFF) >> 8)) & 64'hFFFF;
+      u   = (32768 - 4 * psi) & 64'hFFFF;
+      kk  = (sc * ratio + u * 256) >> 24;
+      p   = sc * 4194304 + asr((u - kk * 65536) * e.step, 16);
+      if (p < 0) p = p + e.step;
+      e.pos = (p + 3 * 4194304) & ((longint'(1) << 27) - 1);
+    end
+    return e;
+  endfunction
+
+  // Every fragment's loads against the chapter
+  bit est_check;
+  int est_checked, est_bad;
+  est_t est_expected;
+
+  always @(posedge clk) begin
+    if (est_check && running && rst_n && chain_a.u_itr.u_est.acq_rdy && !rdy_q) begin
+      est_t e;
+      bit bad;
+      e = est_expect(sof_sample, longint'(zone[23:0]), PREF);
+      est_expected = e;
+      bad = 0;
+      if ($signed(chain_a.u_itr.u_est.acq_integ) != e.integ) bad = 1;
+      if (longint'(chain_a.u_itr.u_est.acq_step) != e.step) bad = 1;
+      if (longint'(chain_a.u_itr.u_est.acq_pos) != e.pos) bad = 1;
+      for (int l = 0; l < LANES; l++)
+        if (longint'(chain_a.u_itr.u_est.acq_mul[l*28+:28]) != (l + 1) * e.step) bad = 1;
+      for (int r = 0; r < READERS; r++) begin
+        if (chain_a.u_itr.u_est.acq_gain_ok[r] != e.gain_ok[r]) bad = 1;
+        if (chain_a.u_itr.u_est.acq_dc_ok[r] != e.dc_ok[r]) bad = 1;
+        if (e.gain_ok[r] && chain_a.u_itr.u_est.acq_gain[r*16+:16] != 16'(e.gain[r])) bad = 1;
+        if (e.dc_ok[r] && chain_a.u_itr.u_est.acq_dc[r*14+:14] != 14'(e.dc[r])) bad = 1;
+      end
+      est_checked++;
+      if (bad) begin
+        est_bad++;
+        $error("acquisition loads differ from the chapter: integ %0d/%0d step %0d/%0d pos %0d/%0d gain_ok %b/%0d%0d dc_ok %b/%0d%0d gain %0d/%0d dc %0d/%0d run %0d..%0d",
+               $signed(chain_a.u_itr.u_est.acq_integ), e.integ, chain_a.u_itr.u_est.acq_step, e.step,
+               chain_a.u_itr.u_est.acq_pos, e.pos, chain_a.u_itr.u_est.acq_gain_ok, e.gain_ok[1], e.gain_ok[0],
+               chain_a.u_itr.u_est.acq_dc_ok, e.dc_ok[1], e.dc_ok[0],
+               chain_a.u_itr.u_est.acq_gain[15:0], e.gain[0], $signed(chain_a.u_itr.u_est.acq_dc[13:0]), e.dc[0],
+               e.first, e.last);
         failures++;
       end
     end
@@ -599,6 +825,9 @@ module tb_kkp_itr #(
     rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
     $display("MEASURED itr_ta_windows_flagged_lead%0d_off%0d %0d -", lead, $rtoi(offset * 1000), bad1 + bad2);
     $display("MEASURED itr_ta_rms_lead%0d_off%0d %0.4f 0.04", lead, $rtoi(offset * 1000), rms);
+    if (offset != 0.0)
+      $display("MEASURED itr_ta_freq_err_lead%0d_off%0d %0.3f -", lead, $rtoi(offset * 1000),
+               (freq_load - (1.0 / ratio) * (1.0 / (1.0 + offset) - 1.0)) / ((1.0 / ratio) * offset));
     if (lead > 8 && !bad1) begin
       $error("the asperity did not reach window 2; the case tests nothing");
       failures++;
@@ -607,11 +836,13 @@ module tb_kkp_itr #(
       $error("DC and gain loads valid %b %b, expected %0d", chain_a.acq_dc_ok[0], chain_a.acq_gain_ok[0], want_ok);
       failures++;
     end
-    // every window of the run behind a frequency load must be clean
+    // every window of the run behind a frequency load must be clean; window 6
+    // (bit 112) pairs with window 3 alone
     if (chain_a.u_itr.u_est.acq_integ !== '0) begin
       for (int k = chain_a.u_itr.u_est.first_p1; k <= chain_a.u_itr.u_est.last_p1; k++) begin
         longint wk;
-        wk = (longint'(step_i) * 32 * k + 4194303) / 4194304;
+        if (chain_a.u_itr.u_est.last_p1 == 6 && k != 3 && k != 6) continue;
+        wk = (longint'(step_i) * (k == 6 ? 112 : 32 * k) + 4194303) / 4194304;
         for (longint n = 0; n < 32; n++) begin
           if (flagged(0, sof_sample + wk + n)) begin
             $error("frequency loaded from window %0d, which holds flagged samples", k);
@@ -623,6 +854,62 @@ module tb_kkp_itr #(
     end
     if (!(rms < 0.04)) begin
       $error("rms timing error %0.4f after the asperity", rms);
+      failures++;
+    end
+    ta_thr = 0;
+  endtask
+
+  // Asperity on reader 1 alone, inside the last window of the preamble run:
+  // reader 1 gives no phase advance, so the frequency load is reader 0's.
+  task automatic ta_reader1_case(real ratio, real offset);
+    int f;
+    real rms;
+    int step_i;
+    longint w4;
+    bit bad0, bad1;
+    int checked0;
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(200);
+    src_ta_readers(2);
+    f = src_frag(40, 1500, 1.0, -6.0, 100, 16, 400.0);
+    src_gap(200);
+    src_eq_design(PREF);
+    ta_thr = 300;
+    ta_ga = 16;
+    ta_gb = 8;
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    meas_lo = src_preamble_bit(f) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 1;
+    checked0 = est_checked;
+    run(cycles_for_source(0));
+    step_i = $rtoi(4194304.0 / ratio + 0.5);
+    w4 = (longint'(step_i) * 128 + 4194303) / 4194304;
+    bad0 = 0;
+    bad1 = 0;
+    for (longint n = 0; n < 32; n++) begin
+      bad0 |= flagged(0, sof_sample + w4 + n);
+      bad1 |= flagged(1, sof_sample + w4 + n);
+    end
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED itr_ta_reader1_est_checked %0d 2", est_checked - checked0);
+    $display("MEASURED itr_ta_reader1_rms_off%0d %0.4f 0.04", $rtoi(offset * 1000), rms);
+    if (bad0 || !bad1) begin
+      $error("window 4 flags %0d %0d, the case needs reader 1 alone flagged", bad0, bad1);
+      failures++;
+    end
+    if (est_expected.last < 4) begin
+      $error("the preamble run ends at window %0d, before the flagged window", est_expected.last);
+      failures++;
+    end
+    if (est_checked - checked0 < 2) begin
+      $error("%0d fragments' loads checked", est_checked - checked0);
+      failures++;
+    end
+    if (!(rms < 0.04)) begin
+      $error("rms timing error %0.4f with reader 1 flagged", rms);
       failures++;
     end
     ta_thr = 0;
@@ -671,6 +958,9 @@ module tb_kkp_itr #(
     ta_ga = 16;
     ta_gb = 8;
     model_on = 0;
+    est_check = 0;
+    est_checked = 0;
+    est_bad = 0;
     cfg_ta_thr = 0;
     cfg_ta_guard = 0;
     cfg_fe_cfg = 0;
@@ -694,6 +984,7 @@ module tb_kkp_itr #(
       "acq_pos", "acq_neg": begin
         real off;
         off = (mode == "acq_pos") ? 0.005 : -0.005;
+        est_check = 1;
         if (one_ratio > 0.0) acq_case(one_ratio, off);
         else begin
           acq_case(0.9375, off);
@@ -707,23 +998,30 @@ module tb_kkp_itr #(
         latency_case(0.99);
       end
       "ta": begin
+        est_check = 1;
+        if (READERS > 1) ta_reader1_case(0.9375, 0.004);
         ta_case(0.9375, 0.0, 30);
         ta_case(0.9375, 0.005, 0);
         ta_case(0.9375, -0.005, 0);
       end
       "ta_offset": begin
-        ta_case(0.9375, 0.005, 30);
-        ta_case(0.9375, -0.005, 30);
+        int lead;
+        est_check = 1;
+        if (!$value$plusargs("lead=%d", lead)) lead = 30;
+        ta_case(0.9375, 0.005, lead);
+        ta_case(0.9375, -0.005, lead);
       end
       "model": begin
         model_case(0.9375, 0.003);
         model_case(0.5, -0.004);
       end
       "reset": begin
+        est_check = 1;
         reset_case(0.9375, 0.002);
         reset_case(0.5, -0.002);
       end
       "slip": begin
+        est_check = 1;
         slip_case(0.99, 0.005, 37072);
         slip_case(0.99, -0.005, 37072);
       end
@@ -737,6 +1035,14 @@ module tb_kkp_itr #(
       end
     endcase
     $display("MEASURED itr_est_ready_cycles %0d %0d", est_ready_max, DLY);
+    if (est_check) begin
+      $display("MEASURED itr_est_loads_checked %0d -", est_checked);
+      $display("MEASURED itr_est_loads_mismatched %0d 0", est_bad);
+      if (est_checked == 0) begin
+        $error("no acquisition load was checked");
+        failures++;
+      end
+    end
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d)", failures);
     $finish;

@@ -38,6 +38,26 @@ $(eval $(call itr_test,itr_reset_small,small,reset))
 $(eval $(call itr_test,itr_ta_offset,large,ta_offset))
 $(eval $(call itr_long,itr_slip_long,large,slip_long))
 
+# The equalizer and loop detector in the loop instead of the stand-in
+define itr_eq_test
+TESTS += $(1)
+$(1)_F    := dv/itr/itr_$(2)_eq.f
+$(1)_TOP  := tb_itr_$(2)_eq
+$(1)_DUT  := kkp_itr
+$(1)_C    := $(ITR_SRC)
+$(1)_ARGS := +mode=$(3)
+$(1)_SEED := 1
+endef
+
+$(eval $(call itr_eq_test,itr_eq_latency_large,large,latency))
+$(eval $(call itr_eq_test,itr_eq_latency_small,small,latency))
+$(eval $(call itr_eq_test,itr_eq_acq_pos,large,acq_pos))
+$(eval $(call itr_eq_test,itr_eq_acq_neg,large,acq_neg))
+$(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
+$(eval $(call itr_eq_test,itr_eq_acq_neg_small,small,acq_neg))
+$(eval $(call itr_eq_test,itr_eq_slip,large,slip))
+$(eval $(call itr_eq_test,itr_eq_ta,large,ta))
+
 # Streams against the bit-true model
 define itr_model
 TESTS += $(1)
@@ -52,9 +72,10 @@ endef
 $(eval $(call itr_model,itr_model_large,large))
 $(eval $(call itr_model,itr_model_small,small))
 
-# Known issues: acquisition misses the rms target in some cases at nominal SNR,
-# an asperity over the first half of the preamble leaves the nominal step, which
-# the loop cannot pull in at 0.5%, and the bit-true model does not yet follow
-# the current chapter.
-XFAIL += itr_acq_pos_small itr_acq_neg_small itr_ta_offset
-XFAIL += itr_model_large itr_model_small
+# Known issues: at ratio 0.99 the small build misses the rms acquisition target
+# (the preamble's third harmonic aliases next to the fundamental and biases the
+# frequency load), and the bit-true model does not yet follow the current
+# chapter.
+XFAIL += itr_acq_pos_small itr_acq_neg_small
+XFAIL += itr_eq_acq_pos_small itr_eq_acq_neg_small
+

@@ -28,7 +28,10 @@ module kkp_itr_est #(
 );
 
   localparam integer IDX_W = 11;
-  localparam integer WINS = 6;
+  localparam integer WINS = 7;
+  // Window 6 starts half a slot after window 3; window 5 still closes last
+  localparam integer HALF = 6;
+  localparam integer LAST = 5;
   // Starts of eight slots, so every 3-bit window number reads a defined start
   localparam integer SLOTS = 8;
   localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
@@ -45,7 +48,8 @@ module kkp_itr_est #(
   integer                k;
 
   // --------------------------------------------------------------------------
-  // Window starts, one per 32-bit slot of the first 192 bits
+  // Window starts, one per 32-bit slot of the first 192 bits, and window 6
+  // at bit 112
   // --------------------------------------------------------------------------
   reg     [   IDX_W-1:0] wstart    [0:SLOTS-1];
   reg     [   IDX_W-1:0] fstart    [0:SLOTS-1];
@@ -56,11 +60,13 @@ module kkp_itr_est #(
   reg     [        32:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg     [   IDX_W-1:0] wstart_n  [ 0:WINS-1];
+  reg     [   IDX_W-1:0] wstart_n  [0:SLOTS-1];
+  reg     [         8:0] wbit;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      slot        = {9'd0, step} * {25'd0, k[2:0], 5'd0} + 33'h3F_FFFF;
+      wbit        = (k == HALF) ? 9'd112 : {1'b0, k[2:0], 5'd0};
+      slot        = {9'd0, step} * {24'd0, wbit} + 33'h3F_FFFF;
       wstart_n[k] = slot[32:22];
     end
   end
@@ -107,6 +113,7 @@ module kkp_itr_est #(
   reg [LANES*6-1:0] tix;
   reg [  LANES-1:0] in_even;
   reg [  LANES-1:0] in_odd;
+  reg [  LANES-1:0] in_half;
   reg [  LANES-1:0] flm     [0:WINS-1];
   reg [   WINS-1:0] wend;
   reg               fend;
@@ -123,9 +130,11 @@ module kkp_itr_est #(
       tix[l*6+:6] = ph_r[23:18];
       in_even[l] = 1'b0;
       in_odd[l] = 1'b0;
+      in_half[l] = 1'b0;
       for (k = 0; k < WINS; k = k + 1) begin
         if (live && n_l >= wstart[k] && n_l < wstart[k] + 11'd32) begin
-          if (k % 2 == 0) in_even[l] = 1'b1;
+          if (k == HALF) in_half[l] = 1'b1;
+          else if (k % 2 == 0) in_even[l] = 1'b1;
           else in_odd[l] = 1'b1;
         end
         flm[k][l] = live && (n_l >= fstart[k]) && (n_l < fstart[k] + 11'd32);
@@ -135,7 +144,7 @@ module kkp_itr_est #(
       w_last  = wstart[k] + 11'd31;
       wend[k] = live && (w_last >= index_now) && (w_last <= index_top);
     end
-    w_last = fstart[WINS-1] + 11'd31;
+    w_last = fstart[LAST] + 11'd31;
     fend   = live && (w_last >= index_now) && (w_last <= index_top);
   end
 
@@ -143,6 +152,7 @@ module kkp_itr_est #(
   reg [        LANES*6-1:0] tix_e1;
   reg [          LANES-1:0] even_e1;
   reg [          LANES-1:0] odd_e1;
+  reg [          LANES-1:0] half_e1;
   reg [  READERS*LANES-1:0] bad_e1  [0:WINS-1];
   reg                       sof_e1;
   reg [           WINS-1:0] wend_e1;
@@ -152,6 +162,7 @@ module kkp_itr_est #(
     tix_e1  <= tix;
     even_e1 <= in_even;
     odd_e1  <= in_odd;
+    half_e1 <= in_half;
     x_e1    <= raw_smp;
     for (k = 0; k < WINS; k = k + 1) begin
       for (r = 0; r < READERS; r = r + 1) begin
@@ -214,6 +225,7 @@ module kkp_itr_est #(
   reg signed [        7:0] s_e2    [        0:LANES-1];
   reg        [  LANES-1:0] even_e2;
   reg        [  LANES-1:0] odd_e2;
+  reg        [  LANES-1:0] half_e2;
   reg        [READERS-1:0] bad_e2  [         0:WINS-1];
   reg                      sof_e2;
   reg        [   WINS-1:0] wend_e2;
@@ -236,6 +248,7 @@ module kkp_itr_est #(
     end
     even_e2 <= even_e1;
     odd_e2  <= odd_e1;
+    half_e2 <= half_e1;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -251,47 +264,51 @@ module kkp_itr_est #(
   end
 
   // --------------------------------------------------------------------------
-  // E3: window sums in two banks, even and odd windows
+  // E3: window sums in three banks: even windows, odd windows, window 6
   // --------------------------------------------------------------------------
   // A bank is read out the cycle after its window ends and cleared then,
   // which is long before its next window starts.
-  reg signed [       19:0] acc_i    [0:2*READERS-1];
-  reg signed [       19:0] acc_q    [0:2*READERS-1];
-  reg signed [       12:0] acc_x    [0:2*READERS-1];
-  reg signed [       12:0] acc_c    [          0:1];
-  reg signed [       12:0] acc_s    [          0:1];
-  reg        [READERS-1:0] bad      [     0:WINS-1];
+  localparam integer BANKS = 3;
+
+  reg signed [       19:0] acc_i      [0:BANKS*READERS-1];
+  reg signed [       19:0] acc_q      [0:BANKS*READERS-1];
+  reg signed [       12:0] acc_x      [0:BANKS*READERS-1];
+  reg signed [       12:0] acc_c      [        0:BANKS-1];
+  reg signed [       12:0] acc_s      [        0:BANKS-1];
+  reg        [READERS-1:0] bad        [         0:WINS-1];
   reg        [   WINS-1:0] done;
   reg                      fdone;
-  reg                      clr_even;
-  reg                      clr_odd;
+  reg        [  BANKS-1:0] clr;
 
-  reg signed [       19:0] ni       [0:2*READERS-1];
-  reg signed [       19:0] nq       [0:2*READERS-1];
-  reg signed [       12:0] nx       [0:2*READERS-1];
-  reg signed [       12:0] nc       [          0:1];
-  reg signed [       12:0] ns       [          0:1];
-  reg                      use_lane;
+  reg signed [       19:0] ni         [0:BANKS*READERS-1];
+  reg signed [       19:0] nq         [0:BANKS*READERS-1];
+  reg signed [       12:0] nx         [0:BANKS*READERS-1];
+  reg signed [       12:0] nc         [        0:BANKS-1];
+  reg signed [       12:0] ns         [        0:BANKS-1];
+  reg        [  LANES-1:0] bank_lanes;
   integer                  b;
 
   always @(*) begin
-    for (b = 0; b < 2; b = b + 1) begin
-      nc[b] = (sof_e2 || (b == 0 ? clr_even : clr_odd)) ? 13'sd0 : acc_c[b];
-      ns[b] = (sof_e2 || (b == 0 ? clr_even : clr_odd)) ? 13'sd0 : acc_s[b];
+    for (b = 0; b < BANKS; b = b + 1) begin
+      case (b)
+        0:       bank_lanes = even_e2;
+        1:       bank_lanes = odd_e2;
+        default: bank_lanes = half_e2;
+      endcase
+      nc[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b];
+      ns[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b];
       for (l = 0; l < LANES; l = l + 1) begin
-        use_lane = (b == 0) ? even_e2[l] : odd_e2[l];
-        if (use_lane) begin
+        if (bank_lanes[l]) begin
           nc[b] = nc[b] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
           ns[b] = ns[b] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
         end
       end
       for (r = 0; r < READERS; r = r + 1) begin
-        ni[b*READERS+r] = (sof_e2 || (b == 0 ? clr_even : clr_odd)) ? 20'sd0 : acc_i[b*READERS+r];
-        nq[b*READERS+r] = (sof_e2 || (b == 0 ? clr_even : clr_odd)) ? 20'sd0 : acc_q[b*READERS+r];
-        nx[b*READERS+r] = (sof_e2 || (b == 0 ? clr_even : clr_odd)) ? 13'sd0 : acc_x[b*READERS+r];
+        ni[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_i[b*READERS+r];
+        nq[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
+        nx[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
         for (l = 0; l < LANES; l = l + 1) begin
-          use_lane = (b == 0) ? even_e2[l] : odd_e2[l];
-          if (use_lane) begin
+          if (bank_lanes[l]) begin
             ni[b*READERS+r] = ni[b*READERS+r] +
                 $signed({{4{pc_e2[r*LANES+l][15]}}, pc_e2[r*LANES+l]});
             nq[b*READERS+r] = nq[b*READERS+r] -
@@ -304,11 +321,11 @@ module kkp_itr_est #(
   end
 
   always @(posedge clk) begin
-    for (b = 0; b < 2; b = b + 1) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
       acc_c[b] <= nc[b];
       acc_s[b] <= ns[b];
     end
-    for (b = 0; b < 2 * READERS; b = b + 1) begin
+    for (b = 0; b < BANKS * READERS; b = b + 1) begin
       acc_i[b] <= ni[b];
       acc_q[b] <= nq[b];
       acc_x[b] <= nx[b];
@@ -320,18 +337,18 @@ module kkp_itr_est #(
       for (k = 0; k < WINS; k = k + 1) begin
         bad[k] <= {READERS{1'b0}};
       end
-      done     <= {WINS{1'b0}};
-      fdone    <= 1'b0;
-      clr_even <= 1'b0;
-      clr_odd  <= 1'b0;
+      done  <= {WINS{1'b0}};
+      fdone <= 1'b0;
+      clr   <= {BANKS{1'b0}};
     end else begin
       for (k = 0; k < WINS; k = k + 1) begin
         bad[k] <= sof_e2 ? bad_e2[k] : (bad[k] | bad_e2[k]);
       end
-      done     <= wend_e2;
-      fdone    <= (fdone & ~sof_e2) | fend_e2;
-      clr_even <= wend_e2[0] | wend_e2[2] | wend_e2[4];
-      clr_odd  <= wend_e2[1] | wend_e2[3] | wend_e2[5];
+      done   <= wend_e2;
+      fdone  <= (fdone & ~sof_e2) | fend_e2;
+      clr[0] <= wend_e2[0] | wend_e2[2] | wend_e2[4];
+      clr[1] <= wend_e2[1] | wend_e2[3] | wend_e2[5];
+      clr[2] <= wend_e2[HALF];
     end
   end
 
@@ -341,6 +358,7 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   wire                        odd_done = done[1] | done[3] | done[5];
   wire                        any_done = |done;
+  wire                        half_done = done[HALF];
   reg        [           2:0] done_win;
   reg        [READERS*21-1:0] ci;
   reg        [READERS*21-1:0] cq;
@@ -361,12 +379,12 @@ module kkp_itr_est #(
     for (k = 0; k < WINS; k = k + 1) begin
       if (done[k]) done_win = k[2:0];
     end
-    cm = odd_done ? acc_c[1] : acc_c[0];
-    sm = odd_done ? acc_s[1] : acc_s[0];
+    cm = half_done ? acc_c[2] : odd_done ? acc_c[1] : acc_c[0];
+    sm = half_done ? acc_s[2] : odd_done ? acc_s[1] : acc_s[0];
     for (r = 0; r < READERS; r = r + 1) begin
-      xm = odd_done ? acc_x[READERS+r] : acc_x[r];
-      im = odd_done ? acc_i[READERS+r] : acc_i[r];
-      qm = odd_done ? acc_q[READERS+r] : acc_q[r];
+      xm = half_done ? acc_x[2*READERS+r] : odd_done ? acc_x[READERS+r] : acc_x[r];
+      im = half_done ? acc_i[2*READERS+r] : odd_done ? acc_i[READERS+r] : acc_i[r];
+      qm = half_done ? acc_q[2*READERS+r] : odd_done ? acc_q[READERS+r] : acc_q[r];
       mi = $signed({{13{xm[12]}}, xm}) * $signed({{13{cm[12]}}, cm});
       mq = $signed({{13{xm[12]}}, xm}) * $signed({{13{sm[12]}}, sm});
       vi = $signed({im[19], im}) - $signed(mi[25:5]);
@@ -489,6 +507,7 @@ module kkp_itr_est #(
   reg [        2:0] first;
   reg [        2:0] last;
   reg               core;
+  reg               half;
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
@@ -514,6 +533,7 @@ module kkp_itr_est #(
     // Both guaranteed windows clean: the run grows on both sides. One of them
     // flagged (an asperity over half the preamble): the run grows away from it.
     core = g2[0] & g3[0];
+    half = 1'b0;
     if (core) mref = (mag[2] < mag[3]) ? mag[2] : mag[3];
     else if (g3[0]) mref = mag[3];
     else mref = mag[2];
@@ -541,6 +561,9 @@ module kkp_itr_est #(
       last  = 3'd3;
       if (!bad[4][0] && mag[4] >= mthr) last = 3'd4;
       if (last == 3'd4 && accept[5]) last = 3'd5;
+      // Window 4 runs past the preamble or holds flags: window 6, half a slot
+      // after window 3, gives the advance
+      half = (last == 3'd3) && !bad[HALF][0] && (mag[HALF] >= mthr);
     end else begin
       first = 3'd2;
       last  = 3'd2;
@@ -557,6 +580,7 @@ module kkp_itr_est #(
   reg [        2:0] first_p1;
   reg [        2:0] last_p1;
   reg               core_p1;
+  reg               half_p1;
   reg               ph_ok_p1;
   reg [        2:0] anchor_p1;
   reg [READERS-1:0] span_ok_p1;
@@ -570,14 +594,16 @@ module kkp_itr_est #(
       for (k = 0; k < WINS; k = k + 1) begin
         if (k[2:0] >= first && k[2:0] <= last && bad[k][r]) span_ok_p1[r] <= 1'b0;
       end
+      if (half && bad[HALF][r]) span_ok_p1[r] <= 1'b0;
     end
     good2_p1  <= g2;
     good3_p1  <= g3;
     first_p1  <= first;
-    last_p1   <= last;
+    last_p1   <= half ? HALF[2:0] : last;
     core_p1   <= (g2[0] | g3[0]) && (last != first);
+    half_p1   <= half;
     ph_ok_p1  <= g2[0] | g3[0];
-    anchor_p1 <= last;
+    anchor_p1 <= half ? HALF[2:0] : last;
   end
 
   // --------------------------------------------------------------------------
@@ -589,7 +615,8 @@ module kkp_itr_est #(
   reg [15:0] th;
   reg [ 8:0] sc;
   reg [ 2:0] m;
-  reg [16:0] inv_m;
+  reg [17:0] inv_m;
+  reg [ 7:0] span_bits;
   reg [10:0] spacing;
 
   always @(*) begin
@@ -597,7 +624,7 @@ module kkp_itr_est #(
     dcnt = 2'd0;
     ddif = 16'd0;
     for (r = 0; r < READERS; r = r + 1) begin
-      if (span_ok_p1[r] && core_p1) begin
+      if (span_ok_p1[r] && (core_p1 || half_p1)) begin
         ddif = ang[{r[0], last_p1}] - ang[{r[0], first_p1}];
         dsum = dsum + {ddif[15], ddif};
         dcnt = dcnt + 2'd1;
@@ -607,29 +634,34 @@ module kkp_itr_est #(
     sc   = wstart[anchor_p1][8:0] + 9'd16;
     m    = last_p1 - first_p1;
     spacing = wstart[last_p1] - wstart[first_p1];
+    span_bits = {m, 5'd0};
     case (m)
-      3'd1:    inv_m = 17'd65536;
-      3'd2:    inv_m = 17'd32768;
-      3'd3:    inv_m = 17'd21845;
-      3'd4:    inv_m = 17'd16384;
-      default: inv_m = 17'd13107;
+      3'd1:    inv_m = 18'd65536;
+      3'd2:    inv_m = 18'd32768;
+      3'd3:    inv_m = 18'd21845;
+      3'd4:    inv_m = 18'd16384;
+      default: inv_m = 18'd13107;
     endcase
+    if (half_p1) begin
+      span_bits = 8'd16;
+      inv_m     = 18'd131072;
+    end
   end
 
   reg [15:0] dth_p2;
   reg        fr_ok_p2;
   reg [15:0] th_p2;
   reg [ 8:0] sc_p2;
-  reg [ 2:0] m_p2;
-  reg [16:0] inv_m_p2;
+  reg [ 7:0] span_p2;
+  reg [17:0] inv_m_p2;
   reg [10:0] spacing_p2;
 
   always @(posedge clk) begin
     dth_p2     <= (dcnt == 2'd2) ? dsum[16:1] : dsum[15:0];
-    fr_ok_p2   <= core_p1 && span_ok_p1[0];
+    fr_ok_p2   <= (core_p1 || half_p1) && span_ok_p1[0];
     th_p2      <= th;
     sc_p2      <= sc;
-    m_p2       <= m;
+    span_p2    <= span_bits;
     inv_m_p2   <= inv_m;
     spacing_p2 <= spacing;
   end
@@ -652,7 +684,7 @@ module kkp_itr_est #(
   endgenerate
 
   reg [24:0] gp_p3[0:READERS-1];
-  reg signed [56:0] fq_p3;
+  reg signed [57:0] fq_p3;
   reg signed [33:0] err_p3;
   /* verilator lint_off UNUSEDSIGNAL */  // four times the phase wraps, so its top two bits drop
   reg [15:0] psi_p3;
@@ -666,7 +698,7 @@ module kkp_itr_est #(
 
   always @(*) begin
     phc    = {24'd0, sc_p2} * {9'd0, inc};
-    span_x = $signed({10'd0, step}) * $signed({26'd0, m_p2, 5'd0});
+    span_x = $signed({10'd0, step}) * $signed({26'd0, span_p2});
     span_d = $signed({1'b0, spacing_p2, 22'd0});
   end
 
@@ -675,9 +707,9 @@ module kkp_itr_est #(
       gp_p3[r] <= {16'd0, pref} * {9'd0, recip[r*16+:16]};
     end
     fq_p3 <= $signed(
-        {{41{dth_p2[15]}}, dth_p2}
+        {{42{dth_p2[15]}}, dth_p2}
     ) * $signed(
-        {33'd0, step}
+        {34'd0, step}
     ) * $signed(
         {40'd0, inv_m_p2}
     );
@@ -713,12 +745,12 @@ module kkp_itr_est #(
 
   reg [15:0] gain_p4[0:READERS-1];
   reg [READERS-1:0] gain_ok_p4;
-  reg signed [31:0] dstep_p4;
+  reg signed [32:0] dstep_p4;
   reg signed [22:0] ct_p4;
   reg [15:0] u_p4;
   reg [7:0] kk_p4;
   /* verilator lint_off UNUSEDSIGNAL */  // the first estimate is kept to 2^-32
-  reg signed [56:0] fq_neg;
+  reg signed [57:0] fq_neg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
@@ -730,7 +762,7 @@ module kkp_itr_est #(
       gain_p4[r] <= gain_n[r];
     end
     gain_ok_p4 <= gain_ok_n;
-    dstep_p4   <= $signed(fq_neg[56:25]);
+    dstep_p4   <= $signed(fq_neg[57:25]);
     ct_p4      <= $signed(ct_full[57:35]);
     u_p4       <= u_n;
     kk_p4      <= k_w[31:24];
@@ -740,16 +772,16 @@ module kkp_itr_est #(
   // P5: correction factor; P6: integrator load
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */  // products keep the bits the formulas name
-  reg signed [40:0] cm_full;
-  reg signed [48:0] it_full;
+  reg signed [41:0] cm_full;
+  reg signed [50:0] it_full;
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [17:0] cq_p5;
-  reg signed [31:0] dstep_p5;
+  reg signed [32:0] dstep_p5;
   reg signed [47:0] it_w;
   reg signed [27:0] integ_n;
 
   always @(*) begin
-    cm_full = $signed({{18{ct_p4[22]}}, ct_p4}) * $signed({24'd0, inv_m_p2});
+    cm_full = $signed({{19{ct_p4[22]}}, ct_p4}) * $signed({24'd0, inv_m_p2});
   end
 
   always @(posedge clk) begin
@@ -758,8 +790,8 @@ module kkp_itr_est #(
   end
 
   always @(*) begin
-    it_full = $signed({{17{dstep_p5[31]}}, dstep_p5}) * $signed({{31{cq_p5[17]}}, cq_p5});
-    it_w    = $signed({{15{it_full[48]}}, it_full[48:16]});
+    it_full = $signed({{18{dstep_p5[32]}}, dstep_p5}) * $signed({{33{cq_p5[17]}}, cq_p5});
+    it_w    = $signed({{13{it_full[50]}}, it_full[50:16]});
     if (!fr_ok_p2) integ_n = 28'sd0;
     else if (it_w > INTEG_MAX) integ_n = $signed(INTEG_MAX[27:0]);
     else if (it_w < INTEG_MIN) integ_n = $signed(INTEG_MIN[27:0]);

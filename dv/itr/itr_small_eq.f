@@ -1,0 +1,28 @@
++incdir+../../rtl/include
+../../rtl/common/kkp_ram_1r1w.v
+../../rtl/common/kkp_ram_rf_tile.v
+../../rtl/fe/kkp_fe.v
+../../rtl/fe/kkp_fe_ta.v
+../../rtl/fe/kkp_fe_dly.v
+../../rtl/fe/kkp_fe_corr.v
+../../rtl/itr/kkp_itr.v
+../../rtl/itr/kkp_itr_div.v
+../../rtl/itr/kkp_itr_est.v
+../../rtl/itr/kkp_itr_cordic.v
+../../rtl/itr/kkp_itr_nco.v
+../../rtl/itr/kkp_itr_interp.v
+../../rtl/itr/kkp_itr_mm.v
+../../rtl/itr/kkp_itr_coef.v
+../../rtl/itr/kkp_itr_trig.v
+../../rtl/itr/kkp_itr_recip.v
+../../rtl/itr/kkp_gbox.v
+../../rtl/fe/kkp_fe_chk.sv
+../../rtl/itr/kkp_itr_chk.sv
+../../rtl/itr/kkp_gbox_chk.sv
+-F ../../rtl/eq/files.f
+-F ../../rtl/ldet/files.f
+-F ../../rtl/eq/chk.f
+-F ../../rtl/ldet/chk.f
+itr_chain.sv
+tb_kkp_itr.sv
+tb_itr_small_eq.sv

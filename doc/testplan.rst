@@ -50,7 +50,7 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
 Sector release                      3 sector times, in order, no stall Not built (scheduler; global
                                                                        iteration 1 only)
 Fixed-point loss                    0.3 dB at sector failure 1e-2      Not built (floating-point model)
-LDPC local iteration                under 300 cycles                   ldpc_decode
+LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
 
 Cover points

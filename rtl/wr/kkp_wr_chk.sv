@@ -207,9 +207,11 @@ module kkp_wr_chk (
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
+  // Not checked at the first edge after time zero, where a random start can
+  // leave the synchronized reset low without a falling edge.
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ctl_wd_rdy && !s_wdata_tready && !m_nrz_valid &&
-      !wr_stat_vld)
+  assert property (@(posedge clk) 1'b1 |=> (!rst_n |-> !ctl_wd_rdy && !s_wdata_tready &&
+      !m_nrz_valid && !wr_stat_vld))
   else begin
     chk_errors++;
     $error("kkp_wr: a port is open in reset");

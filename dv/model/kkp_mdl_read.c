@@ -80,7 +80,7 @@ typedef struct {
     int64_t p[RD_READERS][RD_LANES];
 } fe_block_t;
 
-#define ACQ_WIN 6
+#define ACQ_WIN 7  /* windows 0 to 5, and window 6 half a slot after window 3 */
 
 typedef struct {
     /* accumulation */
@@ -488,6 +488,8 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
             last = 3;
             if (!f0[4] && m0[4] >= mthr)
                 last = run_ok(m0, t0, f0, 5, 3, d, mthr) ? 5 : 4;
+            else if (!f0[6] && m0[6] >= mthr)
+                last = 6; /* windows 3 and 6 alone */
         } else if (!f0[2]) {
             mref = m0[2];
             mthr = mref - (mref >> 4);
@@ -511,8 +513,10 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
     if (run && last > first) {
         int64_t dtheta = 0;
         int used = 0;
-        int m = last - first;
-        int64_t inv = inv_tab[m];
+        int pair = last == 6; /* windows 3 and 6 */
+        int m = pair ? 0 : last - first;
+        int64_t inv = pair ? 131072 : inv_tab[m];
+        int64_t B = pair ? 16 : 32 * m;
         int64_t D = a->w[last] - a->w[first];
         int64_t f0;
         int64_t E;
@@ -521,9 +525,12 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
         for (r = 0; r < rd->readers; r++) {
             int clean = 1;
 
-            for (k = first; k <= last; k++)
-                if (a->flag[r][k])
-                    clean = 0;
+            if (pair)
+                clean = !a->flag[r][3] && !a->flag[r][6];
+            else
+                for (k = first; k <= last; k++)
+                    if (a->flag[r][k])
+                        clean = 0;
             if (clean && (r == 0 || used)) {
                 dtheta += wrap16(theta[r][last] - theta[r][first]);
                 used++;
@@ -532,7 +539,7 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
         if (used == 2)
             dtheta = asr(dtheta, 1);
         f0 = asr(-(dtheta * a->step * inv), 25);
-        E = 32 * m * a->step - D * ONE22;
+        E = B * a->step - D * ONE22;
         c = 65536 + asr(asr(E * a->ratio, 35) * inv, 16);
         a->integ_load = clamp(asr(f0 * c, 16), -(1ll << 27), (1ll << 27) - 1);
     }
@@ -598,8 +605,9 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->active = step != 0 && rd->div_age >= 26;
         if (a->active) {
             a->ratio = ((1ll << 46) / step) & 0xFFFFFF;
-            for (k = 0; k < ACQ_WIN; k++)
+            for (k = 0; k < 6; k++)
                 a->w[k] = (32 * k * step + ONE22 - 1) >> 22;
+            a->w[6] = (112 * step + ONE22 - 1) >> 22;
         }
     }
     if (!a->active)
@@ -629,7 +637,8 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
                     if (rd->ext[r][(a->start + n) & EXT_MASK])
                         a->flag[r][k] = 1;
         }
-        if (n == a->w[ACQ_WIN - 1] + 31 + gb) {
+        /* window 5 ends last */
+        if (n == a->w[5] + 31 + gb) {
             acq_finish(rd, cfg);
             a->active = 0;
         }

@@ -111,7 +111,7 @@ typedef struct {
 typedef struct {
     int     done;        /* estimate complete */
     int     first;       /* preamble run, -1 when there is none */
-    int     last;
+    int     last;        /* 6: windows 3 and 6 alone */
     int     dc[RD_READERS];
     int     dc_ok[RD_READERS];
     int     gain[RD_READERS];

@@ -13,8 +13,9 @@ typedef struct {
     double ratio;      /* bauds per sample, zone step */
     double offset;     /* relative error of the samples per baud */
     int    lead;       /* bauds of silence before the preamble */
+    int    pre_len;    /* bauds of preamble, silence after it, 0 endless */
     int    spike_win;  /* window with an asperity on reader 0, -1 none */
-    int    spike_win2; /* second such window, -1 none */
+    int    spike_win2; /* second such window (its last 8 samples), -1 none */
     int    late_step;  /* step set this many cycles before the gate, 0 early */
     int    first;      /* expected preamble run, -1 none */
     int    last;
@@ -50,7 +51,7 @@ static void run_case(const acq_case_t *c)
     if (c->spike_win >= 0)
         spike[0] = window_start(step, c->spike_win) + 8;
     if (c->spike_win2 >= 0)
-        spike[1] = window_start(step, c->spike_win2) + 8;
+        spike[1] = window_start(step, c->spike_win2) + 24; /* clear of window 6 */
 
     for (cycle = 0; cycle < 150; cycle++) {
         int gate = cycle >= 64;
@@ -66,7 +67,7 @@ static void run_case(const acq_case_t *c)
                 double v = DC;
                 int s;
 
-                if (n >= 0 && t >= 0.0)
+                if (n >= 0 && t >= 0.0 && (c->pre_len == 0 || t < c->pre_len * t_true))
                     v += AMP * cos(2.0 * PI * (t / (4.0 * t_true) + PHASE));
                 for (s = 0; s < 2; s++)
                     if (r == 0 && spike[s] >= 0 && n >= spike[s] && n < spike[s] + 8)
@@ -134,17 +135,22 @@ static void run_case(const acq_case_t *c)
 int main(void)
 {
     static const acq_case_t cases[] = {
-        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, -1, -1, 0, 0, 5},
-        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, -1, -1, 0, 0, 5},
-        {"clean 0.5 +0.4%", 0.5, 0.004, 0, -1, -1, 0, 0, 5},
-        {"clean 0.5 -0.4%", 0.5, -0.004, 0, -1, -1, 0, 0, 5},
-        {"lead 40", 0.9375, 0.002, 40, -1, -1, 0, 2, 5},
-        {"lead 20", 0.9375, -0.002, 20, -1, -1, 0, 1, 5},
-        {"asperity window 3", 0.9375, 0.002, 0, 3, -1, 0, 0, 2},
-        {"asperity window 2", 0.9375, -0.002, 0, 2, -1, 0, 3, 5},
-        {"asperity window 4", 0.5, 0.003, 0, 4, -1, 0, 0, 3},
-        {"asperity windows 2 and 3", 0.9375, 0.0, 0, 2, 3, 0, -1, -1},
-        {"step 10 cycles before the gate", 0.9375, 0.0, 0, -1, -1, 10, 0, 5},
+        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, -1, -1, 0, 0, 5},
+        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, -1, -1, 0, 0, 5},
+        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, -1, -1, 0, 0, 5},
+        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, -1, -1, 0, 0, 5},
+        {"lead 40", 0.9375, 0.002, 40, 0, -1, -1, 0, 2, 5},
+        {"lead 20", 0.9375, -0.002, 20, 0, -1, -1, 0, 1, 5},
+        {"asperity window 3", 0.9375, 0.002, 0, 0, 3, -1, 0, 0, 2},
+        {"asperity window 2", 0.9375, -0.002, 0, 0, 2, -1, 0, 3, 5},
+        {"asperity window 4", 0.5, 0.003, 0, 0, 4, -1, 0, 0, 3},
+        {"asperity windows 2 and 4", 0.9375, 0.002, 0, 0, 2, 4, 0, 3, 6},
+        {"asperity windows 2 and 4 0.5", 0.5, -0.003, 0, 0, 2, 4, 0, 3, 6},
+        {"asperity window 2 lead 20", 0.9375, -0.002, 20, 128, 2, -1, 0, 3, 6},
+        {"asperity window 2 lead 40", 0.9375, 0.002, 40, 128, 2, -1, 0, 3, 4},
+        {"asperity window 2 lead 8", 0.9375, 0.0, 8, 128, 2, -1, 0, 3, 3},
+        {"asperity windows 2 and 3", 0.9375, 0.0, 0, 0, 2, 3, 0, -1, -1},
+        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, -1, -1, 10, 0, 5},
     };
     size_t k;
 

@@ -1,0 +1,598 @@
+// ============================================================================
+// kkp_tb_pkg.sv : reference model imports, CRC and scoreboard
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+package kkp_tb_pkg;
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  import "DPI-C" function chandle kkp_model_new(input int readers, input int lanes, input int slots);
+  import "DPI-C" function void kkp_model_free(input chandle m);
+  import "DPI-C" function int kkp_model_line(input chandle m, input string line);
+  import "DPI-C" function string kkp_model_error(input chandle m);
+  import "DPI-C" function int kkp_model_next(input chandle m, output int kind, output longint a,
+                                             output longint b);
+  import "DPI-C" function int kkp_model_wdata(input chandle m, output longint beat, output int last);
+  import "DPI-C" function int kkp_model_step(input chandle m, input int accepted,
+                                             output bit [127:0] adc, output int gates);
+  import "DPI-C" function longint kkp_model_cycle(input chandle m);
+  import "DPI-C" function int kkp_model_exp_stat(input chandle m, output longint word,
+                                                 output longint mask);
+  import "DPI-C" function int kkp_model_exp_rdata(input chandle m, output longint beat,
+                                                  output int last, output int known);
+  import "DPI-C" function int kkp_model_exp_nrz(input chandle m, output int data, output int pcomp);
+  import "DPI-C" function int kkp_model_exp_servo(input chandle m, output longint word,
+                                                  output longint mask);
+  import "DPI-C" function int kkp_model_exp_stream(input chandle m, input int stream,
+                                                   output bit [2047:0] rec);
+
+  localparam int ACT_APB_WRITE = 1;
+  localparam int ACT_APB_READ  = 2;
+  localparam int ACT_APB_PEEK  = 3;
+  localparam int ACT_CMD       = 4;
+  localparam int ACT_DRAIN     = 5;
+
+  localparam int GATE_RD       = 1;
+  localparam int GATE_WR       = 2;
+  localparam int GATE_SERVO    = 4;
+  localparam int GATE_NRZ      = 8;
+
+  localparam int STREAM_FE     = 0;
+  localparam int STREAM_BD     = 1;
+  localparam int STREAM_EQ     = 2;
+  localparam int STREAM_LD     = 3;
+  localparam int STREAM_PK     = 4;
+  localparam int STREAM_SM     = 5;
+  localparam int STREAM_SD     = 6;
+  localparam int STREAMS       = 7;
+
+  // Model of the running episode. A reset of clk starts a new episode with a
+  // fresh model, so monitors always ask this handle.
+  chandle model;
+  int     episode;
+
+  // Failures of the bound checkers, so the closing line can count them
+  int     chk_errors;
+
+  // User data as the write path takes it, by LBA, from a second model fed
+  // the case's reads as writes. It never passes through the read chain, so
+  // the CRC and write-back checks do not rest on the model's read prediction.
+  bit [63:0] written_data [bit [31:0]][$];
+  bit [31:0] written_crc  [bit [31:0]];
+
+  // Stream monitor bookkeeping, read by the final report
+  longint stream_records [STREAMS];
+  longint stream_errors  [STREAMS];
+  longint stream_pending [STREAMS];  // records of the block still unmatched
+  bit     stream_absent  [STREAMS];
+  longint stream_first   [STREAMS];  // first mismatching record and its cycle
+  longint stream_first_t [STREAMS];
+  longint stream_last    [STREAMS];
+  longint stream_skipped [STREAMS];  // records of discarded fragments
+  bit     stream_seen    [STREAMS];
+
+  // Read fragments in gate order, set where the command is illegal. The read
+  // path carries such a fragment and the sector buffer discards its samples.
+  // The model predicts the records of some of these fragments and not of
+  // others, so by default they are compared like any other, and a count
+  // mismatch shows. +skip_discard leaves them out of every stream.
+  bit     frag_discard [$];
+
+  function automatic bit frag_skip(input int index);
+    if (!$test$plusargs("skip_discard")) return 1'b0;
+    return index >= 0 && index < frag_discard.size() && frag_discard[index];
+  endfunction
+
+  // Build of the running testbench, for monitors bound inside the units
+  int     tb_readers = 2;
+  int     tb_lanes   = 8;
+
+  // Front-end records are popped once and read by both readers' monitors
+  bit [2047:0] fe_recs [$];
+  longint      fe_base;
+  longint      fe_next [2];
+  bit          fe_model_aligned;
+
+  function automatic int fe_record(input int reader, output bit [2047:0] rec);
+    bit [2047:0] fresh;
+    int          rc;
+    longint      low;
+    rec = '0;
+    while (fe_base + fe_recs.size() <= fe_next[reader]) begin
+      rc = kkp_model_exp_stream(model, STREAM_FE, fresh);
+      if (rc <= 0) return rc;
+      if (!fe_model_aligned) begin
+        if (!fresh[1+tb_readers*tb_lanes*11]) continue;
+        fe_model_aligned = 1'b1;
+      end
+      fe_recs.push_back(fresh);
+    end
+    rec = fe_recs[fe_next[reader]-fe_base];
+    fe_next[reader]++;
+    low = fe_next[0];
+    if (tb_readers > 1 && fe_next[1] < low) low = fe_next[1];
+    while (fe_recs.size() != 0 && fe_base < low) begin
+      void'(fe_recs.pop_front());
+      fe_base++;
+    end
+    return 1;
+  endfunction
+
+  function automatic void fe_flush();
+    fe_recs.delete();
+    fe_model_aligned = 1'b0;
+    fe_base    = 0;
+    fe_next[0] = 0;
+    fe_next[1] = 0;
+  endfunction
+
+  // Lanes at or above a partial group's count carry no baud, so they are
+  // cleared on both sides before a record is compared. Field positions follow
+  // the signal order of the Kokopu-RDC Microarchitecture, section 2.
+  function automatic bit [2047:0] lane_mask(input int stream, input bit [2047:0] rec);
+    bit [2047:0] r;
+    int          lanes;
+    int          readers;
+    int          count;
+    r       = rec;
+    lanes   = tb_lanes;
+    readers = tb_readers;
+    case (stream)
+      STREAM_BD, STREAM_EQ, STREAM_LD: count = int'(rec[3:0]);
+      STREAM_PK, STREAM_SD:            count = int'(rec[4:1]);
+      default:                         return r;
+    endcase
+    if (count > lanes) count = lanes;
+    for (int l = count; l < lanes; l++) begin
+      case (stream)
+        STREAM_BD: begin
+          for (int k = 0; k < readers; k++)
+            for (int b = 0; b < 10; b++) r[4+(k*lanes+l)*10+b] = 1'b0;
+          r[4+readers*lanes*10+l] = 1'b0;
+        end
+        STREAM_EQ: begin
+          for (int b = 0; b < 8; b++) r[4+l*8+b] = 1'b0;
+          r[4+lanes*8+l] = 1'b0;
+        end
+        STREAM_LD: begin
+          for (int b = 0; b < 8; b++) r[4+l*8+b] = 1'b0;
+          r[4+lanes*8+l] = 1'b0;
+          for (int b = 0; b < 8; b++) r[4+lanes*9+l*8+b] = 1'b0;
+          for (int b = 0; b < 48; b++) r[4+lanes*17+l*48+b] = 1'b0;
+          r[4+lanes*65+l] = 1'b0;
+        end
+        STREAM_PK: begin
+          for (int b = 0; b < 8; b++) r[5+l*8+b] = 1'b0;
+          r[5+lanes*8+l] = 1'b0;
+          r[5+lanes*9+l] = 1'b0;
+        end
+        default: begin
+          for (int b = 0; b < 6; b++) r[5+l*6+b] = 1'b0;
+        end
+      endcase
+    end
+    return r;
+  endfunction
+
+  function automatic void stream_mismatch(input int stream, input longint record);
+    if (stream_errors[stream] == 0) begin
+      stream_first[stream]   = record;
+      stream_first_t[stream] = $time;
+    end
+    stream_last[stream] = record;
+    stream_errors[stream]++;
+  endfunction
+
+  function automatic string stream_name(input int stream);
+    case (stream)
+      STREAM_FE: return "fe";
+      STREAM_BD: return "bd";
+      STREAM_EQ: return "eq";
+      STREAM_LD: return "ld";
+      STREAM_PK: return "pk";
+      STREAM_SM: return "sm";
+      default:   return "sd";
+    endcase
+  endfunction
+
+  localparam int KKP_F_ILLEGAL_BIT = 6;
+  localparam int KKP_F_ABORTED_BIT = 7;
+  localparam int KKP_BEATS_N       = 512;
+
+  // ==========================================================================
+  // Random source
+  // ==========================================================================
+  // Backpressure and gaps come from a fixed-seed xorshift, so a test draws the
+  // same sequence in every simulator.
+  class kkp_rand;
+    bit [31:0] state;
+
+    function new(input int seed);
+      state = 32'h9E37_79B9 ^ seed;
+      if (state == 0) state = 32'h1;
+    endfunction
+
+    function bit [31:0] next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      return state;
+    endfunction
+
+    function int below(input int limit);
+      if (limit <= 1) return 0;
+      return int'(next() % limit);
+    endfunction
+
+    function bit chance(input int percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Command and status fields
+  // ==========================================================================
+  function automatic int cmd_op(input bit [63:0] word);
+    return int'(word[63:60]);
+  endfunction
+
+  function automatic int cmd_words(input bit [63:0] first);
+    return (first[63:60] == 4'h1 || first[63:60] == 4'h2) ? 2 : 1;
+  endfunction
+
+  function automatic int cmd_count(input bit [63:0] first);
+    return int'(first[53:45]);
+  endfunction
+
+  function automatic string stat_text(input bit [63:0] word);
+    return $sformatf("kind=%0d ok=%0d flags=0x%03h iter=%0d unsat=%0d lba=%0d", word[63:60],
+                     word[59], word[57:48], word[47:44], word[43:32], word[31:0]);
+  endfunction
+
+  // ==========================================================================
+  // CRC-32 of a sector's user data
+  // ==========================================================================
+  // Written from the sector layout of the Kokopu-RDC Interface Specification,
+  // section 5.2, and shared by the scoreboard and the bound checker. It never
+  // calls the reference model.
+  function automatic bit [31:0] crc_beat(input bit [31:0] crc, input bit [63:0] beat);
+    bit [31:0] r;
+    bit        feedback;
+    r = crc;
+    for (int i = 0; i < 64; i++) begin
+      feedback = r[31] ^ beat[i];
+      r        = {r[30:0], 1'b0};
+      if (feedback) r = r ^ 32'h04C1_1DB7;
+    end
+    return r;
+  endfunction
+
+  function automatic bit [31:0] crc_seed(input bit [31:0] lba);
+    return ~lba;
+  endfunction
+
+  // ==========================================================================
+  // Test case file
+  // ==========================================================================
+  function automatic string trim(input string line);
+    int first;
+    int last;
+    first = 0;
+    last  = line.len() - 1;
+    while (first <= last && (line[first] == " " || line[first] == "\t")) first++;
+    while (last >= first && (line[last] == " " || line[last] == "\t" || line[last] == 8'd10 ||
+                             line[last] == 8'd13))
+      last--;
+    if (last < first) return "";
+    return line.substr(first, last);
+  endfunction
+
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  class kkp_scoreboard;
+    string     name;
+    int        errors;
+    longint    stat_seen;
+    longint    beats_seen;
+    longint    servo_seen;
+    longint    nrz_seen;
+    longint    sectors_ok;
+    longint    sectors_failed;
+    longint    crc_checked;
+
+    // Observed words that arrived before the model queued their expectation
+    bit [63:0] pend_stat  [$];
+    bit [64:0] pend_rdata [$];
+    bit [63:0] pend_servo [$];
+    bit [23:0] pend_nrz   [$];
+
+    // Sector being received, with CRCs of its data and of the model's
+    int        sect_beats;
+    int        sect_errors;
+    bit [31:0] sect_crc;
+    bit [31:0] sect_crc_exp;
+    bit [31:0] rd_lbas    [$];
+    bit [31:0] done_crc   [$];
+    bit [31:0] done_crc_exp [$];
+    bit        done_known   [$];
+    bit        sect_known;
+    bit [31:0] sect_lba;
+    longint    data_unpredicted;
+    longint    stat_unpredicted;
+
+    // Received data against the written data, per completed sector
+    bit        writeback;
+    int        done_wbits   [$];
+    bit        done_wknown  [$];
+    int        sect_wbits;
+    longint    wb_sectors;
+    longint    wb_bits;
+
+    function new(input string name);
+      this.name = name;
+      errors    = 0;
+    endfunction
+
+    function void fail(input string text);
+      errors++;
+      $error("[%s] %s", name, text);
+    endfunction
+
+    // Read LBAs of this episode in command order, for the CRC seed
+    function void expect_read(input bit [31:0] lba, input int count);
+      for (int k = 0; k < count; k++) rd_lbas.push_back(lba + k);
+    endfunction
+
+    // Write data taken by the block, filed by LBA for the read-back CRC
+    // ------------------------------------------------------------------------
+    // m_rdata
+    // ------------------------------------------------------------------------
+    function void got_rdata(input bit [63:0] beat, input bit last);
+      pend_rdata.push_back({last, beat});
+      beats_seen++;
+      match_rdata();
+    endfunction
+
+    function void match_rdata();
+      longint    exp_beat;
+      int        exp_last;
+      int        exp_known;
+      bit [64:0] got;
+      bit [31:0] lba;
+      while (pend_rdata.size() != 0) begin
+        if (kkp_model_exp_rdata(model, exp_beat, exp_last, exp_known) == 0) return;
+        got = pend_rdata.pop_front();
+        if (sect_beats == 0) begin
+          if (rd_lbas.size() <= done_crc.size())
+            fail($sformatf("m_rdata sector %0d has no read command", done_crc.size()));
+          lba          = rd_lbas.size() > done_crc.size() ? rd_lbas[done_crc.size()] : 32'h0;
+          sect_crc     = crc_seed(lba);
+          sect_crc_exp = crc_seed(lba);
+          sect_errors  = 0;
+          sect_known   = 1'b1;
+          sect_wbits   = 0;
+          sect_lba     = lba;
+        end
+        if (exp_known == 0) begin
+          sect_known = 1'b0;
+          exp_beat   = got[63:0];
+        end
+        if (got[63:0] !== exp_beat[63:0] || got[64] !== exp_last[0]) begin
+          if (sect_errors < 4)
+            fail($sformatf("m_rdata sector %0d beat %0d: expected %h last=%0d, seen %h last=%0d",
+                           done_crc.size(), sect_beats, exp_beat, exp_last, got[63:0], got[64]));
+          sect_errors++;
+        end
+        if (written_data.exists(sect_lba) && sect_beats < written_data[sect_lba].size())
+          sect_wbits += $countones(got[63:0] ^ written_data[sect_lba][sect_beats]);
+        sect_crc     = crc_beat(sect_crc, got[63:0]);
+        sect_crc_exp = crc_beat(sect_crc_exp, exp_beat);
+        sect_beats++;
+        if (got[64]) begin
+          if (sect_errors > 4)
+            fail($sformatf("m_rdata sector %0d: %0d beats differ in all", done_crc.size(),
+                           sect_errors));
+          if (!sect_known) data_unpredicted++;
+          done_crc.push_back(sect_crc);
+          done_crc_exp.push_back(sect_crc_exp);
+          done_known.push_back(sect_known);
+          done_wbits.push_back(sect_wbits);
+          done_wknown.push_back(written_data.exists(sect_lba));
+          sect_beats = 0;
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // m_stat
+    // ------------------------------------------------------------------------
+    int read_stat_index;
+
+    function void got_stat(input bit [63:0] word);
+      pend_stat.push_back(word);
+      stat_seen++;
+      match_stat();
+    endfunction
+
+    function void match_stat();
+      longint    exp_word;
+      longint    exp_mask;
+      bit [63:0] got;
+      while (pend_stat.size() != 0) begin
+        if (kkp_model_exp_stat(model, exp_word, exp_mask) == 0) return;
+        got = pend_stat.pop_front();
+        if (exp_mask != -1) stat_unpredicted++;
+        if ((got & exp_mask) !== (exp_word & exp_mask)) begin
+          fail($sformatf("m_stat word %0d: expected %s (mask %h), seen %s",
+                         stat_seen - 1 - pend_stat.size(), stat_text(exp_word), exp_mask,
+                         stat_text(got)));
+        end
+        check_stat_rules(got);
+      end
+    endfunction
+
+    // Rules that hold whatever the schedule was
+    function void check_stat_rules(input bit [63:0] word);
+      bit [31:0] lba;
+      if (word[63:60] == 4'h1) begin
+        if (word[59]) sectors_ok++;
+        else sectors_failed++;
+        if (!word[59]) $display("[%s] failed sector: %s", name, stat_text(word));
+        if (read_stat_index >= done_crc.size()) begin
+          fail($sformatf("read status for LBA %0d before its last data beat", word[31:0]));
+        end else begin
+          lba = rd_lbas[read_stat_index];
+          if (word[31:0] !== lba)
+            fail($sformatf("read status LBA %0d, command order gives %0d", word[31:0], lba));
+          if (word[59]) begin
+            crc_checked++;
+            if (done_known[read_stat_index] &&
+                done_crc[read_stat_index] !== done_crc_exp[read_stat_index])
+              fail($sformatf("LBA %0d reported ok, CRC of its data %h, of the model's data %h",
+                             lba, done_crc[read_stat_index], done_crc_exp[read_stat_index]));
+            if (!written_crc.exists(lba))
+              fail($sformatf("LBA %0d reported ok, but its written data is not known", lba));
+            else if (done_crc[read_stat_index] !== written_crc[lba])
+              fail($sformatf("LBA %0d reported ok, CRC of its data %h, of the written data %h",
+                             lba, done_crc[read_stat_index], written_crc[lba]));
+          end
+          // High SNR: every legal sector comes back good with every bit
+          if (writeback && !word[48+KKP_F_ILLEGAL_BIT] && !word[48+KKP_F_ABORTED_BIT]) begin
+            wb_sectors++;
+            wb_bits += done_wbits[read_stat_index];
+            if (!word[59] || !done_wknown[read_stat_index] || done_wbits[read_stat_index] != 0)
+              fail($sformatf("LBA %0d written and read back at high SNR: ok=%0d, %0d of %0d bits differ%s",
+                             lba, word[59], done_wbits[read_stat_index], KKP_BEATS_N * 64,
+                             done_wknown[read_stat_index] ? "" : ", written data not known"));
+          end
+        end
+        read_stat_index++;
+        if (word[59] && word[47:44] == 4'd0)
+          fail($sformatf("LBA %0d ok with no global iteration", word[31:0]));
+        if (word[59] && word[57:48] & 10'h0F8)
+          fail($sformatf("LBA %0d ok with failure flags 0x%03h", word[31:0], word[57:48]));
+        if (!word[59] && word[47:44] != 4'd0 && word[43:32] == 12'd0 && !word[48+5])
+          fail($sformatf("LBA %0d failed after decoding with no unsatisfied check and no miscorrection flag",
+                         word[31:0]));
+        if (!word[59] && word[57:48] & 10'h0D8 && word[47:44] != 4'd0)
+          fail($sformatf("LBA %0d failed without decoding but reports %0d iterations",
+                         word[31:0], word[47:44]));
+      end else if (word[63:60] != 4'h2) begin
+        fail($sformatf("m_stat word of unknown kind %0d", word[63:60]));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // m_servo and m_nrz
+    // ------------------------------------------------------------------------
+    function void got_servo(input bit [63:0] word);
+      pend_servo.push_back(word);
+      servo_seen++;
+      match_servo();
+    endfunction
+
+    function void match_servo();
+      longint    exp_word;
+      longint    exp_mask;
+      bit [63:0] got;
+      while (pend_servo.size() != 0) begin
+        if (kkp_model_exp_servo(model, exp_word, exp_mask) == 0) return;
+        got = pend_servo.pop_front();
+        if ((got & exp_mask) !== (exp_word & exp_mask))
+          fail($sformatf("m_servo: expected %h mask %h, seen %h", exp_word, exp_mask, got));
+      end
+    endfunction
+
+    function void got_nrz(input bit [7:0] data, input bit [15:0] pcomp);
+      pend_nrz.push_back({pcomp, data});
+      nrz_seen++;
+      match_nrz();
+    endfunction
+
+    function void match_nrz();
+      int        exp_data;
+      int        exp_pcomp;
+      bit [23:0] got;
+      while (pend_nrz.size() != 0) begin
+        if (kkp_model_exp_nrz(model, exp_data, exp_pcomp) == 0) return;
+        got = pend_nrz.pop_front();
+        if (got[7:0] !== exp_data[7:0] || got[23:8] !== exp_pcomp[15:0])
+          fail($sformatf("m_nrz word %0d: expected %02h/%04h, seen %02h/%04h",
+                         nrz_seen - 1 - pend_nrz.size(), exp_data[7:0], exp_pcomp[15:0], got[7:0],
+                         got[23:8]));
+      end
+    endfunction
+
+    function void match_all();
+      match_rdata();
+      match_stat();
+      match_servo();
+      match_nrz();
+    endfunction
+
+    function bit idle();
+      return pend_stat.size() == 0 && pend_rdata.size() == 0 && pend_servo.size() == 0 &&
+             pend_nrz.size() == 0;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // End of an episode
+    // ------------------------------------------------------------------------
+    // Anything the block sent that the model never predicted, and anything the
+    // model predicted that never came, is an error. A cut episode (reset of
+    // clk) only checks what came.
+    function void close(input bit cut);
+      longint word;
+      longint mask;
+      int     last;
+      int     data;
+      int     pcomp;
+      int     missing;
+      match_all();
+      if (pend_stat.size() != 0) fail($sformatf("%0d m_stat words not predicted", pend_stat.size()));
+      if (pend_rdata.size() != 0)
+        fail($sformatf("%0d m_rdata beats not predicted", pend_rdata.size()));
+      if (pend_servo.size() != 0)
+        fail($sformatf("%0d m_servo words not predicted", pend_servo.size()));
+      if (pend_nrz.size() != 0) fail($sformatf("%0d m_nrz words not predicted", pend_nrz.size()));
+      if (cut) return;
+      missing = 0;
+      while (kkp_model_exp_stat(model, word, mask) != 0) begin
+        if (missing < 8) fail($sformatf("m_stat word never came: %s", stat_text(word)));
+        missing++;
+      end
+      missing = 0;
+      while (kkp_model_exp_rdata(model, word, last, data) != 0) missing++;
+      if (missing != 0) fail($sformatf("%0d predicted m_rdata beats never came", missing));
+      missing = 0;
+      while (kkp_model_exp_servo(model, word, mask) != 0) missing++;
+      if (missing != 0) fail($sformatf("%0d predicted m_servo words never came", missing));
+      missing = 0;
+      while (kkp_model_exp_nrz(model, data, pcomp) != 0) missing++;
+      if (missing != 0) fail($sformatf("%0d predicted m_nrz words never came", missing));
+    endfunction
+
+    // A sector the model does not fully predict has not been compared, so
+    // it fails the test rather than passing unchecked
+    function void report();
+      $display("[%s] status %0d (ok %0d, failed %0d), beats %0d, servo %0d, nrz %0d, ok CRCs %0d, errors %0d",
+               name, stat_seen, sectors_ok, sectors_failed, beats_seen, servo_seen, nrz_seen,
+               crc_checked, errors);
+      if (writeback)
+        $display("[%s] write-back: %0d legal sectors compared with the written data, %0d bits differ",
+                 name, wb_sectors, wb_bits);
+      if (stat_unpredicted != 0)
+        fail($sformatf("%0d status words only partly predicted by the model, not fully compared",
+                       stat_unpredicted));
+      if (data_unpredicted != 0)
+        fail($sformatf("%0d read sectors with data not predicted by the model, not compared",
+                       data_unpredicted));
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,14 @@
++incdir+../../rtl/include
++define+KKP_TB_MON_FE
++define+KKP_TB_MON_BD
++define+KKP_TB_MON_EQ
++define+KKP_TB_MON_LD
++define+KKP_TB_MON_PK
++define+KKP_TB_MON_SM
++define+KKP_TB_MON_SD
+-F ../../rtl/kkp_small.f
+-F ../../rtl/kkp_chk.f
+kkp_tb_pkg.sv
+kkp_top_chk.sv
+kkp_tb_streams.sv
+tb_kkp_top.sv

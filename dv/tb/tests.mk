@@ -1,0 +1,101 @@
+# =============================================================================
+# tests.mk : top-level tests on the reference model
+# =============================================================================
+
+# Model sources as the model's own fragment lists them
+TB_MODEL_C  = $(or $(MODEL_SRC),$(sort $(wildcard dv/model/kkp_*.c)))
+TB_CASES   := dv/tests/cases
+TB_SMALL_G := -G READERS=1 -G LANES=4 -G SLOTS=2
+
+# tb_test NAME, BUILD (large or small), CASE, SEED, EXTRA PLUSARGS
+define tb_test
+TESTS += $(1)
+$(1)_F    := dv/tb/tb_$(2).f
+$(1)_TOP  := tb_kkp_top
+$(1)_DUT  := kkp_top
+$(1)_C     = $$(TB_MODEL_C)
+$(1)_ARGS := $(if $(filter small,$(2)),$$(TB_SMALL_G)) +setup=$$(TB_CASES)/tb_setup.cmd +case=$$(TB_CASES)/$(3).cmd +tbseed=$(4) $(5)
+$(1)_SEED := $(4)
+endef
+
+# -----------------------------------------------------------------------------
+# Sectors at the nominal channel
+# -----------------------------------------------------------------------------
+$(eval $(call tb_test,tb_single_large,large,tb_single,1))
+$(eval $(call tb_test,tb_single_small,small,tb_single,2))
+$(eval $(call tb_test,tb_b2b4_large,large,tb_b2b4,3))
+$(eval $(call tb_test,tb_b2b4_small,small,tb_b2b4,4))
+$(eval $(call tb_test,tb_b2b32_large_long,large,tb_b2b32,5,+stall=200000 +release_check))
+$(eval $(call tb_test,tb_b2b32_small_long,small,tb_b2b32,6,+stall=200000 +release_check))
+$(eval $(call tb_test,tb_rand_seed1_large,large,tb_rand_seed1,11))
+$(eval $(call tb_test,tb_rand_seed2_small,small,tb_rand_seed2,12))
+$(eval $(call tb_test,tb_rand_seed3_large,large,tb_rand_seed3,13,+bp_rdata=50 +bp_stat=30))
+
+# At high SNR every user bit written comes back
+$(eval $(call tb_test,tb_highsnr_large,large,tb_highsnr,14,+writeback))
+$(eval $(call tb_test,tb_highsnr_small,small,tb_highsnr,15,+writeback))
+
+# -----------------------------------------------------------------------------
+# Split sectors, impairments and illegal commands
+# -----------------------------------------------------------------------------
+$(eval $(call tb_test,tb_split_large,large,tb_split,21))
+$(eval $(call tb_test,tb_split_small,small,tb_split,22))
+$(eval $(call tb_test,tb_split9_large,large,tb_split9,28))
+$(eval $(call tb_test,tb_split32_large_long,large,tb_split32,23,+stall=200000 +release_check))
+$(eval $(call tb_test,tb_split32_small_long,small,tb_split32,29,+stall=200000 +release_check))
+$(eval $(call tb_test,tb_rgate_drop_large,large,tb_rgate_drop,24))
+$(eval $(call tb_test,tb_rgate_drop_small,small,tb_rgate_drop,35))
+$(eval $(call tb_test,tb_asperity_sm1_large,large,tb_asperity_sm1,25))
+$(eval $(call tb_test,tb_asperity_sm1_small,small,tb_asperity_sm1,36))
+$(eval $(call tb_test,tb_illegal_read_large,large,tb_illegal_read,26))
+$(eval $(call tb_test,tb_illegal_read_small,small,tb_illegal_read,27))
+
+# -----------------------------------------------------------------------------
+# Reset of one clock domain in mid-traffic
+# -----------------------------------------------------------------------------
+# The clk reset falls in the second sector's capture, with the first still
+# being decoded or released; the pclk reset falls at the same point.
+$(eval $(call tb_test,tb_rst_clk_large,large,tb_rst_traffic,31,+rst_clk_at=7500 +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_rst_clk_small,small,tb_rst_traffic,32,+rst_clk_at=15000 +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=7500))
+$(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=15000))
+
+# -----------------------------------------------------------------------------
+# Testbench build in Verilator, for coverage
+# -----------------------------------------------------------------------------
+# The RTL is linted on its own, so warnings here do not stop the build.
+TB_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_kkp_top -j 4 \
+               -O2 -CFLAGS -O2
+
+# The model is C and is built apart, because Verilator compiles listed .c
+# files as C++.
+TB_VL_MODEL_O = $(patsubst dv/model/%.c,$(BUILD)/tb/verilator/model/%.o,$(TB_MODEL_C))
+
+$(BUILD)/tb/verilator/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(CC) -std=gnu11 -O2 -fPIC -Idv/model -c $< -o $@
+
+$(BUILD)/tb/verilator/model/libkkp_model.a: $(TB_VL_MODEL_O)
+	rm -f $@ && ar rcs $@ $^
+
+tb-verilate-%: $(BUILD)/tb/verilator/model/libkkp_model.a
+	@mkdir -p $(BUILD)/tb/verilator/$*
+	$(VERILATOR) $(TB_VL_FLAGS) $(if $(filter small,$*),-GREADERS=1 -GLANES=4 -GSLOTS=2) \
+	  -Mdir $(BUILD)/tb/verilator/$* -F dv/tb/tb_$*.f $(CURDIR)/$< -LDFLAGS -lm -o tb_kkp_top \
+	  > $(BUILD)/tb/verilator/$*/build.log 2>&1 || (tail -40 $(BUILD)/tb/verilator/$*/build.log; exit 1)
+	@echo "tb-verilate $*: built $(BUILD)/tb/verilator/$*/tb_kkp_top"
+
+# A registered test run on the Verilator build of its file list, with the
+# same pass rule as the simulator's. Verilator stops at the first $error
+# unless its error limit is raised.
+tb-vl-test-%:
+	@$(MAKE) --no-print-directory tb-verilate-$(patsubst dv/tb/tb_%.f,%,$($*_F)) > /dev/null
+	@mkdir -p $(BUILD)/tb/verilator/run/$*
+	@cd $(BUILD)/tb/verilator/run/$* && rm -f result && \
+	  timeout $(or $($*_TIMEOUT),900) $(CURDIR)/$(BUILD)/tb/verilator/$(patsubst dv/tb/tb_%.f,%,$($*_F))/tb_kkp_top \
+	    +verilator+error+limit+1000000000 +verilator+seed+$($*_SEED) \
+	    +srcdir=$(CURDIR) $(filter +%,$($*_ARGS)) > sim.log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log; then echo PASS > result; \
+	  elif [ $$rc -eq 124 ]; then echo TIMEOUT > result; else echo FAIL > result; fi; \
+	  echo "$* (Verilator): $$(cat result)"

@@ -12,9 +12,10 @@ columns from the sector buffer, runs layered normalized min-sum over the ten blo
 rows of the code, one circulant per cycle with all 384 check rows of a block row in
 parallel, and stops as soon as an on-the-fly syndrome rule proves that the hard
 decisions form a codeword. It then writes the descrambled information columns back
-with a CRC-32 verdict. A pass that does not converge also writes extrinsic LLRs for
-the iterative soft detector (unless it is the sector's final pass) and counts the
-unsatisfied checks of its final hard decisions.
+with a CRC-32 verdict. A pass that is not stopped runs all its local iterations,
+also writes extrinsic LLRs for the iterative soft detector (unless it is the
+sector's final pass) and counts the unsatisfied checks of its final hard decisions.
+It has converged when that count is zero and failed otherwise.
 
 Each APP column is stored rotated by the shift of the last layer that wrote it, and
 a register per column holds that rotation. A read rotates the column by the
@@ -226,8 +227,11 @@ Local iterations
 A local iteration is one pass over layers 0 to 9. A pass runs at most ``dj_iters``
 local iterations (a value of 0 runs one). The iterations used are the number of the
 local iteration that holds the stopping layer, counted from 1, so a stop after
-layer 0 of the second local iteration reports 2. A pass that reaches the end of its last local
-iteration without a stop has failed and reports ``dj_iters`` (1 for 0).
+layer 0 of the second local iteration reports 2. A pass that reaches the end of its
+last local iteration without a stop reports ``dj_iters`` (1 for 0). It has converged
+when its final hard decisions satisfy every check (section 6.2) and failed
+otherwise. Such a pass can end on a codeword, because the rule needs ten clean
+layers after the last change of a hard decision.
 
 Pass results
 ============
@@ -236,11 +240,11 @@ Hard decisions, descrambling and CRC
 ------------------------------------
 
 The final hard decisions are ``h`` of the APPs after the stopping layer's write-back,
-or after the last layer of a failed pass. Information bit ``i`` (0 to 33,023) is the
-hard decision of codeword bit ``i`` exclusive-ORed with the scrambler bit ``s[i]``
-of the Kokopu-RDC Interface Specification, "Codeword and information layout", and
-column ``c`` of them is written as ``dw_data`` with bit ``r`` the information bit
-``384c + r``.
+or after the last layer of a pass that was not stopped. Information bit ``i`` (0 to
+33,023) is the hard decision of codeword bit ``i`` exclusive-ORed with the scrambler
+bit ``s[i]`` of the Kokopu-RDC Interface Specification, "Codeword and information
+layout", and column ``c`` of them is written as ``dw_data`` with bit ``r`` the
+information bit ``384c + r``.
 
 The CRC is computed as the same section describes over information bits 0 to
 32,767, with the register set to the complement of ``dj_lba``, and compared with
@@ -250,15 +254,20 @@ the received CRC, whose bit ``31 - j`` is information bit ``32,768 + j``.
 Unsatisfied checks
 ------------------
 
-The unsatisfied-check count of a failed pass is the number of the 3,840 checks that
-fail on the final hard decisions. A converged pass reports 0.
+The unsatisfied-check count of a pass that was not stopped is the number of the
+3,840 checks that fail on the final hard decisions. A stopped pass reports 0. A
+pass that was not stopped has converged when its count is 0, so a failed pass
+always reports at least one unsatisfied check.
 
 Extrinsic LLRs
 --------------
 
-After a failed pass with ``dj_final`` low, the decoder writes an extrinsic LLR for
-every codeword bit: ``ext = clamp(APP - channel LLR)`` to -31 to 31, with the final
-APP and the channel LLR of the same bit, in the layout of ``dl_data``.
+After a pass with ``dj_final`` low that was not stopped, the decoder writes an
+extrinsic LLR for every codeword bit: ``ext = clamp(APP - channel LLR)`` to -31 to
+31, with the final APP and the channel LLR of the same bit, in the layout of
+``dl_data``. The write-out comes ahead of the unsatisfied-check count, so it is also
+made for a pass that turns out to have converged. Those LLRs are never read,
+because a converged sector is final.
 
 Result fields
 -------------
@@ -269,7 +278,8 @@ table.
 =============== ====== ==========================================================
 Field           Bits   Value
 =============== ====== ==========================================================
-dj_ok           1      The stop rule stopped the pass (the syndrome is satisfied)
+dj_ok           1      The syndrome is satisfied: the stop rule stopped the pass,
+                       or its final hard decisions satisfy every check, section 5.2
 dj_crc_ok       1      The CRC of the decoded information matches, section 6.1
 dj_unsat        12     Unsatisfied checks, section 6.2 (0 when dj_ok is set)
 dj_iters_used   4      Local iterations used, section 5.2
@@ -327,9 +337,9 @@ LLR column reads
 
 ``dl_req`` and ``dl_col`` are held until taken in a cycle with ``dl_gnt`` high. The
 decoder requests columns 0 to 95 in order at the start of a pass, and again after a
-failed pass with ``dj_final`` low, to form the extrinsic LLRs. Each taken request
-returns its column with ``dl_vld`` one or more cycles later, in request order, and
-the decoder accepts a return in every cycle. During the load the number of requests
+pass with ``dj_final`` low that was not stopped, to form the extrinsic LLRs. Each
+taken request returns its column with ``dl_vld`` one or more cycles later, in
+request order, and the decoder accepts a return in every cycle. During the load the number of requests
 outstanding is not limited. During the extrinsic write-out the decoder holds at most
 16 columns between request and ``dx`` handshake.
 
@@ -337,11 +347,11 @@ Write-out
 ---------
 
 Decoded columns leave on ``dw`` in order 0 to 85, and extrinsic columns on ``dx`` in
-order 0 to 95, each held until its ready is high. A converged pass and a failed
-final pass write only ``dw``. A failed pass with ``dj_final`` low writes both, the
-two streams interleaved and each in its own order. The unsatisfied-check sweep of a
-failed pass follows the write-out, and ``dj_done`` comes after the last handshake on
-either stream.
+order 0 to 95, each held until its ready is high. A stopped pass and a final pass
+write only ``dw``. A pass with ``dj_final`` low that was not stopped writes both,
+the two streams interleaved and each in its own order. The unsatisfied-check sweep
+of a pass that was not stopped follows the write-out, and ``dj_done`` comes after
+the last handshake on either stream.
 
 Abort
 -----
@@ -410,12 +420,12 @@ Decoded columns, one per cycle                   86
 Extrinsic columns, one per cycle                 96
 Last ``dx`` handshake to the sweep start         2
 Sweep start to ``dj_done``                       288 (279 reads and 9)
-Last handshake of a converged pass to dj_done    2
+Last handshake of a stopped pass to dj_done      2
 ================================================ ==========================
 
-A converged pass thus ends 95 cycles after its stopping layer's last write, and a
-failed pass with extrinsic write-out 396 cycles after its last write. A
-slower sector buffer lengthens only the write-out.
+A stopped pass thus ends 95 cycles after its stopping layer's last write, and a
+pass that was not stopped, with extrinsic write-out, 396 cycles after its last
+write. A slower sector buffer lengthens only the write-out.
 
 Register fields
 ===============

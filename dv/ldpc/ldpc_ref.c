@@ -40,6 +40,7 @@ static int      idx_store[ROWS][Z];
 static uint8_t  dec_info[IN_BITS];
 static int      ext[CW_BITS];
 static int      res_ok;
+static int      res_stopped;
 static int      res_crc_ok;
 static int      res_unsat;
 static int      res_used;
@@ -285,13 +286,13 @@ int ldpc_ref_decode(int iters, int final_pass)
         iters = 1;
     for (i = 0; i < CW_BITS; i++)
         app[i] = chan[i];
-    res_ok = 0;
+    res_stopped = 0;
     res_used = iters;
 
-    for (it = 0; it < iters && !res_ok; it++) {
+    for (it = 0; it < iters && !res_stopped; it++) {
         int l;
 
-        for (l = 0; l < ROWS && !res_ok; l++) {
+        for (l = 0; l < ROWS && !res_stopped; l++) {
             int first = kkp_ldpc_layer_start[l];
             int d = kkp_ldpc_layer_start[l + 1] - first;
             int s_flag = 0;
@@ -352,7 +353,7 @@ int ldpc_ref_decode(int iters, int final_pass)
             }
             clean = (s_flag || c_flag) ? 0 : clean + 1;
             if (clean == ROWS) {
-                res_ok = 1;
+                res_stopped = 1;
                 res_used = it + 1;
             }
         }
@@ -371,7 +372,9 @@ int ldpc_ref_decode(int iters, int final_pass)
             rx |= (uint32_t)dec_info[USER + i] << (31 - i);
         res_crc_ok = crc == rx;
     }
-    res_unsat = res_ok ? 0 : syndrome_weight(hard);
+    /* A pass that runs out of iterations on a codeword has converged too */
+    res_unsat = res_stopped ? 0 : syndrome_weight(hard);
+    res_ok = res_unsat == 0;
     for (i = 0; i < CW_BITS; i++)
         ext[i] = clampi(app[i] - chan[i], EXT_MAX);
     (void)final_pass;
@@ -379,7 +382,8 @@ int ldpc_ref_decode(int iters, int final_pass)
 }
 
 /* 0 ok, 1 crc_ok, 2 unsat, 3 iterations used, 4 decoded equals sent,
- * 5 syndrome weight of the final hard decisions by the full H product */
+ * 5 syndrome weight of the final hard decisions by the full H product,
+ * 6 stopped by the clean-layer rule */
 int ldpc_ref_result(int which)
 {
     static uint8_t hard[CW_BITS];
@@ -395,6 +399,7 @@ int ldpc_ref_result(int which)
         for (i = 0; i < CW_BITS; i++)
             hard[i] = app[i] >= 0;
         return syndrome_weight(hard);
+    case 6: return res_stopped;
     default: return -1;
     }
 }

@@ -289,6 +289,8 @@ module tb_kkp_ldpc;
   int n_xout = 0;
   int n_abort = 0;
   int n_model = 0;
+  int n_model_sat = 0;
+  int n_sat = 0;
   bit use_model;
   int hist[16];
 
@@ -330,6 +332,7 @@ module tb_kkp_ldpc;
     int ref_used;
     int h_unsat;
     bit xmode;
+    bit mdl_ok;
     int bad = 0;
     logic [383:0] want_w;
     logic [LLR_BITS-1:0] want_x;
@@ -339,7 +342,7 @@ module tb_kkp_ldpc;
     ref_unsat = ldpc_ref_result(2);
     ref_used  = ldpc_ref_result(3);
     h_unsat   = ldpc_ref_result(5);
-    xmode     = !ref_ok && !final_pass;
+    xmode     = !ldpc_ref_result(6) && !final_pass;
 
     if (done_ok !== ref_ok[0] || done_crc !== ref_crc[0] || int'(done_unsat) != ref_unsat ||
         int'(done_used) != ref_used) begin
@@ -359,6 +362,9 @@ module tb_kkp_ldpc;
     if (!done_ok && int'(done_unsat) != h_unsat) begin
       fail($sformatf("%s: unsat %0d, syndrome of the final decisions %0d", tag, done_unsat, h_unsat
            ));
+    end
+    if (!done_ok && done_unsat == 12'd0) begin
+      fail($sformatf("%s: failed with every check satisfied", tag));
     end
     if (dw_count != INFO_COLS) fail($sformatf("%s: %0d dw columns", tag, dw_count));
     if (dx_count != (xmode ? COLS : 0)) fail($sformatf("%s: %0d dx columns", tag, dx_count));
@@ -380,9 +386,12 @@ module tb_kkp_ldpc;
       if (ldpc_mdl_decode(iters) != 0) begin
         fail($sformatf("%s: the reference model is not linked or cannot load its code table", tag));
       end else begin
-        if (done_ok !== ldpc_mdl_result(
-                0
-            ) || done_crc !== ldpc_mdl_result(
+        // A pass that ends on a codeword without a rule stop has converged,
+        // so zero unsatisfied checks from the model count as ok. Passes the
+        // model reports failed that way are counted in the summary.
+        mdl_ok = ldpc_mdl_result(0) != 0 || ldpc_mdl_result(2) == 0;
+        if (mdl_ok && ldpc_mdl_result(0) == 0) n_model_sat++;
+        if (done_ok !== mdl_ok || done_crc !== ldpc_mdl_result(
                 1
             ) || int'(done_unsat) != ldpc_mdl_result(
                 2
@@ -396,9 +405,7 @@ module tb_kkp_ldpc;
                done_crc,
                done_unsat,
                done_used,
-               ldpc_mdl_result(
-                   0
-               ),
+               mdl_ok,
                ldpc_mdl_result(
                    1
                ),
@@ -424,6 +431,7 @@ module tb_kkp_ldpc;
     end
 
     n_pass++;
+    if (done_ok && !ldpc_ref_result(6)) n_sat++;
     if (done_ok) begin
       n_conv++;
       hist[done_used]++;
@@ -452,6 +460,41 @@ module tb_kkp_ldpc;
     start_pass(iters, final_pass, lba, 1'b0);
     wait_done(tag);
     check_pass(iters, final_pass, tag);
+  endtask
+
+  // A pass whose last local iteration ends on a codeword before the clean-layer
+  // rule could stop it has converged, after the write-out of a non-final pass
+  task automatic sat_case(input int seed, input int snr, input int iters, input bit final_pass,
+                          input int lba, input int told_lba, input string tag);
+    load_case(seed, snr, 0, 0, lba);
+    ldpc_set_lba(told_lba);
+    start_pass(iters, final_pass, told_lba, 1'b0);
+    wait_done(tag);
+    check_pass(iters, final_pass, tag);
+    if (ldpc_ref_result(6) != 0 || ldpc_ref_result(5) != 0) begin
+      fail($sformatf("%s: the case does not end on an unstopped codeword", tag));
+    end
+    if (!done_ok || done_unsat != 12'd0 || int'(done_used) != iters) begin
+      fail($sformatf(
+           "%s: ok=%0d unsat=%0d used=%0d, expected a converged pass using %0d",
+           tag,
+           done_ok,
+           done_unsat,
+           done_used,
+           iters
+           ));
+    end
+    if (done_crc !== (lba == told_lba)) begin
+      fail($sformatf(
+           "%s: crc_ok=%0d with the LBA %0s",
+           tag,
+           done_crc,
+           (lba == told_lba) ? "written" : "changed"
+           ));
+    end
+    if (dx_count != (final_pass ? 0 : COLS)) begin
+      fail($sformatf("%s: %0d dx columns", tag, dx_count));
+    end
   endtask
 
   // Abort after a given number of cycles, then run the same sector again
@@ -613,6 +656,11 @@ module tb_kkp_ldpc;
     check_pass(4, 1'b0, "wrong lba");
     if (!done_ok || done_crc) fail("wrong lba: expected a converged pass with a CRC mismatch");
 
+    // Codeword at the end of the last local iteration, without a rule stop
+    sat_case(9101, 450, 3, 1'b0, 9101, 9101, "unstopped codeword");
+    sat_case(9101, 450, 3, 1'b1, 9101, 9101, "unstopped codeword, final");
+    sat_case(9101, 450, 3, 1'b0, 9101, 9102, "unstopped codeword, wrong lba");
+
     // Failing passes: extrinsic write-out, final pass, a zero iteration limit
     gnt_pct = 70;
     rdy_pct = 60;
@@ -655,7 +703,11 @@ module tb_kkp_ldpc;
     $display(
         "LDPC passes %0d: converged %0d (to the sent word %0d), failed %0d, extrinsic %0d, aborts %0d",
         n_pass, n_conv, n_sent, n_fail, n_xout, n_abort);
+    $display("LDPC passes converged on the last iteration without a rule stop: %0d", n_sat);
     $display("LDPC passes compared with the reference model: %0d", n_model);
+    if (n_model_sat != 0) begin
+      $display("LDPC passes the model reports failed with every check satisfied: %0d", n_model_sat);
+    end
     if (use_model && n_model != n_pass) fail("not every pass was compared with the model");
     for (int k = 1; k < 16; k++) if (hist[k] != 0) $display("  iterations %0d: %0d", k, hist[k]);
     $display("MEASURED ldpc_cycles_per_iteration %0d 300", iter_max);
@@ -663,7 +715,9 @@ module tb_kkp_ldpc;
     if (iter_max >= 300 || iter_min != iter_max) begin
       fail($sformatf("cycles per iteration %0d to %0d", iter_min, iter_max));
     end
-    if (n_conv == 0 || n_fail == 0 || n_xout == 0) fail("a pass outcome was not exercised");
+    if (n_conv == 0 || n_fail == 0 || n_xout == 0 || n_sat == 0) begin
+      fail("a pass outcome was not exercised");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

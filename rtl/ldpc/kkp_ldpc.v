@@ -146,9 +146,11 @@ module kkp_ldpc #(
               job_unsat <= 12'd0;
             end
           end
+          // A pass that ran out of iterations on a codeword has converged
           ST_SWEEP: begin
             if (swp_done) begin
               state     <= ST_DONE;
+              job_ok    <= (swp_unsat == 12'd0);
               job_unsat <= swp_unsat;
             end
           end

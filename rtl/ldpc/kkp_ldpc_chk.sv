@@ -50,6 +50,10 @@ module kkp_ldpc_chk (
   ) && dj_iters_used != 4'd0 && (!dj_ok || dj_unsat == 12'd0))
   else $error("kkp_ldpc: bad result fields");
 
+  a_fail_unsat :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_done && !dj_ok |-> dj_unsat != 12'd0)
+  else $error("kkp_ldpc: failed pass with every check satisfied");
+
   // ===========================================================================
   // LLR reads
   // ===========================================================================

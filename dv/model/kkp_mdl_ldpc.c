@@ -135,10 +135,11 @@ void kkp_ldpc_decode(const kkp_code_t *code, const int8_t *llr, uint32_t lba, in
     crc = kkp_crc_bits(~lba, res->info, KKP_USER_BITS);
     for (n = 0; n < 32; n++)
         received |= (uint32_t)res->info[KKP_USER_BITS + n] << (31 - n);
-    res->ok = converged;
+    res->unsat = converged ? 0 : kkp_code_unsat(code, hard);
+    /* a pass not stopped early has converged when its final decisions satisfy every check */
+    res->ok = converged || res->unsat == 0;
     res->crc_ok = crc == received;
     res->iters = used;
-    res->unsat = converged ? 0 : kkp_code_unsat(code, hard);
     for (n = 0; n < KKP_CW_BITS; n++)
         res->ext[n] = (int8_t)clamp_sym(app[n] - llr[n], EXT_MAX);
 }

@@ -28,8 +28,11 @@ def main():
 
     text = source.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if row["old"] not in text[index]:
-        sys.exit(f"{row['id']}: line gone")
+    if index >= len(text) or row["old"] not in text[index]:
+        hits = [i for i, line in enumerate(text) if row["old"] in line]
+        if len(hits) != 1:
+            sys.exit(f"{row['id']}: line gone")
+        index = hits[0]
     gate = list(text)
     gate[index] = gate[index].replace(row["old"], row["new"], 1)
     (work / "gold.v").write_text("".join(text))

@@ -334,6 +334,11 @@ the next gate.
   fragments, also between fragments of consecutive commands.
 * A servo command is taken at least two ``clk`` cycles before its servo gate
   rises.
+* When a read command uses a zone whose step differs from the previous
+  command's, its first read gate rises at least 32 ``clk`` cycles after the
+  previous command's last gate falls. The timing-recovery estimator needs the new
+  step for 26 cycles before the gate (Kokopu-RDC Numerics: Timing Recovery,
+  section "Ratio"). A fragment that comes earlier gets no acquisition loads.
 
 A rise of ``rd_gate`` or ``wr_gate`` that no command expects is ignored for the
 whole of that assertion. This is the case with no active command, with an active

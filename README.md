@@ -64,3 +64,75 @@ make test-long  # longer regressions, outside CI
 
 `.ci/run` runs `make ci`, which is lint, test, elab and mutants. The tools behind
 these targets, their versions and the step each one runs are in `tools/README.rst`.
+
+## Measured results
+
+The figures below were measured by the make target named with each one, on fixed
+seeds, at the test plan's nominal channel unless the row says otherwise. The limits
+are the requirements'.
+
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 11 / 10 / 10 | `test-itr_latency_large` |
+| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 14 / 11 / 12 | `test-itr_latency_small` |
+| Acquisition rms timing error, large build, +0.5% and -0.5%, three ratios | 4% of a bit | 0.7% to 3.6% | `test-itr_acq_pos`, `test-itr_acq_neg` |
+| Acquisition rms timing error, small build, ratio 0.5 and 0.9375 | 4% of a bit | 2.3% to 3.3% | `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Acquisition rms timing error, small build, ratio 0.99 | 4% of a bit | 4.7% (missed) | `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Lost or repeated bauds at ratio 0.99, +0.5% and -0.5% | none | none | `test-itr_slip`, `test-itr_slip_small` |
+| LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
+| Sector release, back-to-back reads, global iteration 1 only | 3 sector times | 0.14 to 0.52 sector times | `test-tb_b2b4_large`, `test-tb_b2b4_small` |
+| Sector release, 32-sector reads with and without a split, global iteration 1 only | 3 sector times | 0.27 to 0.52 sector times | `test-long` (`tb_b2b32_*_long`, `tb_split32_*_long`) |
+| Sector release with one sector in ten at its full budget | 3 sector times | not measured (scheduler not built) | none |
+| PES latency | 48 cycles | not measured (servo demodulator not built) | none |
+| Fixed-point loss at sector failure rate 1e-2 | 0.3 dB | not measured (floating-point model not built) | none |
+
+The top-level tests compare every unit-boundary stream of the read path (front
+end, baud, equalized, decision, packed, sync events and streaming LLRs) with the
+bit-true model, record by record, and every status word and data beat in command
+order.
+
+## Known issues
+
+Tests that fail today are listed in `dv/known_issues.mk` and in the `XFAIL` lines of
+the unit test fragments. `make test` runs them and reports them as known issues
+without failing.
+
+- **Acquisition target missed at ratio 0.99 in the small build.** The rms timing
+  error after the preamble is 4.7% of a bit against 4% (`itr_acq_pos_small`,
+  `itr_acq_neg_small`, `itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`). The
+  preamble's third harmonic falls close to the fundamental at this ratio and biases
+  the frequency estimate by about 10%. Two estimator designs were tried; 4.7% is
+  the best figure.
+- **Acquisition target missed at the nominal channel with jitter.** With the test
+  plan's 2% transition jitter at 24 dB, the bit-true model, which matches the
+  design on every tested stream, gives 5.3% to 6.9% rms timing error after the
+  preamble at 0 and +-0.5% offset (`model_timing`). Without jitter at 30 dB it
+  gives 3.0%. The timing-recovery testbench's own source has no jitter and meets
+  the target in the large build.
+- **Sector failures at the nominal channel.** With global iteration 1 only, 1 to 3
+  sectors of 32 fail at 24 dB, in the design and the model alike
+  (`tb_b2b32_*_long`, `tb_split32_*_long`).
+- **Global iterations 2 and later are not built.** The iterative soft-detector
+  instance, deadlines, preemption and forced termination of the scheduler are
+  specified in the sector-buffer chapter but not built, so the release bound with
+  one sector in ten at its full budget is not measured. The scheduler's formal
+  proof is not written.
+- **Servo demodulator not built.** Servo commands are queued and never taken, and
+  `m_servo` stays idle. The PES latency is not measured.
+- **No floating-point model.** The 0.3 dB implementation-loss bound is not
+  measured.
+- **Coverage and formal targets are not in CI yet.**
+- **Frequency estimate after an asperity over the preamble start.** With the read
+  gate leading the preamble by 56 or 64 bits and an asperity over preamble bits 0
+  to 63, no window pair is clean, the nominal step stands, and a 0.5% offset is
+  not pulled in. Leads of 16 to 48 bits are covered (`itr_ta_offset`).
+- **Soft-detector latency.** The streaming detector's tail is 128 cycles in the
+  large build against 120 in the architecture's release budget.
+- **Soft-detector reset table.** The reset values of the detector's shift fields
+  give about 20% more bit errors than floating point at 8 dB; firmware is
+  expected to program them.
+- **Equalizer adaptation dead zone.** Each cycle's gradient is rounded to the tap
+  LSB, so target adaptation with a step shift of 8 or more does not move.
+- **Write path needs data ahead of the gate.** The formatter must supply a
+  sector's first beats before its write gate rises, or the sector ends with a
+  write fault.

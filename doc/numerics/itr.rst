@@ -44,7 +44,10 @@ FE_CFG      24:16   pref     Preamble amplitude target at ``fe_smp``, used for t
 
 The gain loop's shifts (LOOP_GAIN bits 27:20), the asperity fields and the other
 FE_CFG fields are given in the front-end chapter. SKEW is ignored in the small
-build. SKEW and the step must be changed only outside fragments.
+build. SKEW must be changed only outside fragments. The step may change from the
+fall of a fragment's gate on, while the fragment's last samples are still in the
+delay line, because the NCO keeps the step the fragment started with (section on
+the NCO).
 
 Ratio
 =====
@@ -263,6 +266,8 @@ Register  Width       LSB          Meaning
 P         27          2^-22        Position of the next baud in the next block
 integ     28 signed   2^-32        Loop integrator (frequency term)
 S         25          2^-22        Step in force
+Sr        24          2^-22        Zone step at the raw tap's latest ``sof``
+Sf        24          2^-22        Zone step of the fragment on ``fe_smp``
 mul_k     28          2^-22        ``k * S`` for ``k`` from 1 to LANES
 e_mm      24 signed   ld_yg LSB    Timing error of the previous decision cycle
 L         27          2^-22        Position load, ``acq_pos + b0``
@@ -291,17 +296,32 @@ and at the edge:
 * ``integ <= integ_load`` with ``fe_sof_next``, else
   ``clamp(integ + iupd, -2^27, 2^27 - 1)``,
 * ``S <= S_load`` with ``fe_sof_next``, else
-  ``max(step + (integ >>> 10), 2^22 + 2^14)``,
+  ``max(Sf + (integ >>> 10), 2^22 + 2^14)``,
 * ``mul_k <= k * S_load`` with ``fe_sof_next``, else ``k * S``,
-* ``L <= acq_pos + b0``.
+* ``L <= acq_pos + b0``,
+* ``Sr <= step`` with the raw tap's ``sof``, else held,
+* ``Sf <= Sr`` with ``fe_sof_next`` and in every cycle outside a fragment on
+  ``fe_smp``, else held (held from the cycle with ``fe_sof`` to the one with
+  ``fe_eof``).
 
 ``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``kp`` and
 ``ki`` are the tracking fields when ``trk`` is set and the acquisition fields
 otherwise. ``trk`` is cleared by the raw tap's ``sof`` and set by ``sm_track``.
 The floor on ``S`` keeps it above one sample per baud, so a block never needs
-more than LANES bauds. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L`` and
-``trk`` reset to ``3 * 2^22``, 0, ``2^22 + 2^14``, ``k * 2^22``, 0,
-``3 * 2^22`` and 0.
+more than LANES bauds. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``,
+``Sr``, ``Sf`` and ``trk`` reset to ``3 * 2^22``, 0, ``2^22 + 2^14``,
+``k * 2^22``, 0, ``3 * 2^22``, ``2^23``, ``2^23`` and 0.
+
+``step`` is the zone step as it stands, which the control unit changes when it
+dispatches the next command, as early as the cycle after the gate of the active
+command's last fragment falls. The fragment's last samples are then still in the
+delay line. ``Sr`` keeps the step the fragment's acquisition loads were computed
+with, like the loads themselves until the next ``sof``, and ``Sf`` takes it on at
+the fragment's first block, so every block of a fragment, its tail included, is
+resampled at that fragment's step, and so are the skew offsets, which follow
+``S``. Between fragments ``Sf`` follows ``Sr``, so the skew offsets of a
+fragment's first block and of its position load already use its step. Only the
+ratio divider and the estimator read ``step`` directly.
 
 Interpolator
 ============
@@ -337,9 +357,9 @@ Skew
 ----
 
 The large build offsets reader 1's instants by ``d = (skew * S) >>> 6`` samples,
-with ``S`` the NCO's step register. The later reader takes the NCO position and
-the earlier reader is moved back by ``d`` samples, so both readers form a baud in
-the same cycle and lane. The offsets are registers: at every edge ``b0 <= d`` and
+with ``S`` the NCO's step register, which follows ``Sf`` (section on the NCO).
+The later reader takes the NCO position and the earlier reader is moved back by
+``d`` samples, so both readers form a baud in the same cycle and lane. The offsets are registers: at every edge ``b0 <= d`` and
 ``b1 <= 0`` when ``d >= 0``, and ``b0 <= 0`` and ``b1 <= -d`` otherwise, with
 ``d`` from the value of ``S`` before the edge. The interpolator keeps 16 samples
 of history per reader, which covers the widest skew (4 bauds at ratio 0.5) with

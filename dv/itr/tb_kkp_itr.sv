@@ -103,6 +103,9 @@ module tb_kkp_itr #(
   longint raw_start, sof_sample;
   bit gate_hold = 1'b0;
   bit gate_prev_v;
+  bit zsw_armed = 1'b0;
+  logic [23:0] zsw_step;
+  int zsw_cyc = -1;
 
   always @(posedge clk) begin
     if (running) begin
@@ -121,6 +124,13 @@ module tb_kkp_itr #(
       if (!rst_n) gate_hold <= 1'b1;
       else if (!gate_v[0]) gate_hold <= 1'b0;
       gate <= gate_v[0] && !(gate_hold || !rst_n);
+      // the next command's zone at the first gate fall, as the control unit
+      // dispatches it
+      if (zsw_armed && gate && !(gate_v[0] && !(gate_hold || !rst_n))) begin
+        zone[23:0] <= zsw_step;
+        zsw_armed = 1'b0;
+        zsw_cyc = cyc;
+      end
     end
     cyc <= cyc + 1;
   end
@@ -545,6 +555,7 @@ module tb_kkp_itr #(
   // Comparison with the bit-true model, cycle by cycle
   // --------------------------------------------------------------------------
   bit model_on;
+  bit mdl_one_frag;
   int mdl_fe_bad, mdl_bd_bad, mdl_fe_n, mdl_bd_n;
 
   always @(posedge clk) begin
@@ -579,6 +590,7 @@ module tb_kkp_itr #(
         end
       end
       if (b_mark[0] != 0) mdl_bd_n++;
+      if (mdl_one_frag && chain_a.bd_eof) model_on = 0;
       if (bad) begin
         mdl_bd_bad++;
         if (mdl_bd_bad <= 5) $display("model bd mismatch at cycle %0d: cnt %0d/%0d sof %0d/%0d lane0 %0d/%0d",
@@ -624,6 +636,86 @@ module tb_kkp_itr #(
       $error("front-end or baud stream differs from the model");
       failures++;
     end
+  endtask
+
+  // Zone step changed at the gate fall of a fragment whose last blocks are
+  // still in the delay line, and the next fragment's gate raised before they
+  // leave it: the tail keeps the fragment's step. Expected bauds from the
+  // model with the fragment's zone throughout, and baud instants on
+  // consecutive bit centres of the source.
+  int eof1_cyc, rise2_cyc;
+  bit zsw_seen_eof;
+
+  always @(posedge clk) begin
+    if (running && rst_n && zsw_cyc >= 0) begin
+      if (!zsw_seen_eof && chain_a.fe_eof[0]) begin
+        eof1_cyc = cyc;
+        zsw_seen_eof = 1'b1;
+      end
+      if (rise2_cyc < 0 && chain_a.u_itr.fe_raw_sof) rise2_cyc = cyc;
+    end
+  end
+
+  task automatic zone_switch_case(real ratio, real ratio2);
+    int regs[5], zw[8];
+    int f;
+    int gap;
+    src_init(seed, READERS, LANES, ratio, 0.0, 1.0, 0.25);
+    src_gap(400);
+    f = src_frag(20, 1200, 1.0, 2.0, -1, 0, 0.0);
+    // 40 cycles: the divider settles, and the delay line still holds the tail
+    gap = $rtoi(40.0 * LANES * ratio);
+    src_gap(gap);
+    void'(src_frag(20, 600, 1.0, 2.0, -1, 0, 0.0));
+    src_gap(200);
+    src_eq_design(PREF);
+    configure(ratio, 0, 0, 0, 0);
+    cfg_loop_gain[27:20] = 8'd0;
+    cfg_fe_cfg[7:0] = 8'd40;
+    regs[0] = cfg_ta_thr;
+    regs[1] = cfg_ta_guard;
+    regs[2] = cfg_loop_gain;
+    regs[3] = cfg_skew;
+    regs[4] = cfg_fe_cfg;
+    for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
+    mdl_init(READERS, LANES, regs, zw);
+    zsw_step = 24'($rtoi(4194304.0 / ratio2 + 0.5));
+    zsw_armed = 1'b1;
+    zsw_cyc = -1;
+    eof1_cyc = -1;
+    rise2_cyc = -1;
+    zsw_seen_eof = 1'b0;
+    mdl_fe_bad = 0;
+    mdl_bd_bad = 0;
+    mdl_fe_n = 0;
+    mdl_bd_n = 0;
+    mdl_one_frag = 1;
+    model_on = 1;
+    meas_lo = src_preamble_bit(f) + 128;
+    meas_hi = src_last_bit(f) - 30;
+    skip_check = 0;
+    run(cycles_for_source(0));
+    model_on = 0;
+    mdl_one_frag = 0;
+    $display("MEASURED itr_zone_switch_r%0d_tail_cycles %0d -", $rtoi(ratio * 10000), eof1_cyc - zsw_cyc);
+    $display("MEASURED itr_zone_switch_r%0d_bd_cycles %0d -", $rtoi(ratio * 10000), mdl_bd_n);
+    $display("MEASURED itr_zone_switch_r%0d_bd_mismatches %0d 0", $rtoi(ratio * 10000), mdl_bd_bad);
+    $display("MEASURED itr_zone_switch_r%0d_slips %0d 0", $rtoi(ratio * 10000), slips);
+    // the case holds: the step changed, and the next fragment started on the
+    // raw tap, while the tail was still in the delay line
+    if (eof1_cyc < 0 || rise2_cyc < 0 || eof1_cyc - rise2_cyc < 8) begin
+      $error("zone changed at cycle %0d, next fragment at %0d, tail ended at %0d", zsw_cyc, rise2_cyc, eof1_cyc);
+      failures++;
+    end
+    if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_bd_n < 100) begin
+      $error("fragment differs from the model at its own step: %0d front-end, %0d baud cycles", mdl_fe_bad, mdl_bd_bad);
+      failures++;
+    end
+    if (err_n < 1000 || slips != 0) begin
+      $error("%0d bauds on the source's bits, %0d lost or repeated", err_n, slips);
+      failures++;
+    end
+    zsw_cyc = -1;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1014,6 +1106,10 @@ module tb_kkp_itr #(
       "model": begin
         model_case(0.9375, 0.003);
         model_case(0.5, -0.004);
+      end
+      "zone_switch": begin
+        zone_switch_case(0.9375, 0.5);
+        zone_switch_case(0.5, 0.99);
       end
       "reset": begin
         est_check = 1;

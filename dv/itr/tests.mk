@@ -72,6 +72,20 @@ endef
 $(eval $(call itr_model,itr_model_large,large))
 $(eval $(call itr_model,itr_model_small,small))
 
+# Zone step changed at a gate fall with the fragment's tail in the delay line
+define itr_zone
+TESTS += $(1)
+$(1)_F    := dv/itr/itr_$(2).f
+$(1)_TOP  := tb_itr_$(2)
+$(1)_DUT  := kkp_itr
+$(1)_C    := $(ITR_SRC) dv/itr/itr_mdl.c dv/model/kkp_mdl_read.c
+$(1)_ARGS := +mode=zone_switch
+$(1)_SEED := 1
+endef
+
+$(eval $(call itr_zone,itr_zone_switch_large,large))
+$(eval $(call itr_zone,itr_zone_switch_small,small))
+
 # Known issues: at ratio 0.99 the small build misses the rms acquisition target
 # (the preamble's third harmonic aliases next to the fundamental and biases the
 # frequency load), and the bit-true model does not yet follow the current

@@ -136,6 +136,25 @@ module kkp_itr #(
   end
 
   // --------------------------------------------------------------------------
+  // Step of the fragment on fe_smp: the zone step at the raw tap's sof, held
+  // from fe_sof_next to fe_eof while the zone may already be the next one's
+  // --------------------------------------------------------------------------
+  reg         in_frag;
+  wire        in_block = fe_sof | in_frag;
+  reg  [23:0] step_sof;
+  reg  [23:0] step_frag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_sof  <= 24'h80_0000;
+      step_frag <= 24'h80_0000;
+    end else begin
+      if (fe_raw_sof) step_sof <= step;
+      if (fe_sof_next || !in_block) step_frag <= step_sof;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // NCO and loop filter
   // --------------------------------------------------------------------------
   wire [        23:0] e_mm;
@@ -147,7 +166,7 @@ module kkp_itr #(
   ) u_nco (
       .clk       (clk),
       .rst_n     (rst_n),
-      .step      (step),
+      .step      (step_frag),
       .load      (fe_sof_next),
       .load_pos  (load_pos),
       .load_integ(acq_integ),
@@ -197,7 +216,6 @@ module kkp_itr #(
   // --------------------------------------------------------------------------
   // Baud stream markers
   // --------------------------------------------------------------------------
-  reg              in_frag;
   reg              sof_wait;
   reg              cmd_wait;
   reg  [      3:0] cnt_s1;
@@ -206,7 +224,6 @@ module kkp_itr #(
   reg              eof_s1;
   reg  [LANES-1:0] lane_on;
 
-  wire             in_block = fe_sof | in_frag;
   wire [      3:0] cnt_blk = in_block ? nco_cnt : 4'd0;
   wire             sof_any = fe_sof | sof_wait;
   wire             cmd_any = fe_sof ? fe_sof_cmd : cmd_wait;

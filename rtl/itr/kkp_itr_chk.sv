@@ -15,6 +15,8 @@ module kkp_itr_chk #(
     input logic [27:0] integ,
     input logic        fe_sof_next,
     input logic        fe_raw_sof,
+    input logic        in_block,
+    input logic [23:0] step_frag,
     input logic        ratio_ok,
     input logic        est_started,
     input logic        est_rdy,
@@ -57,6 +59,10 @@ module kkp_itr_chk #(
   a_integ :
   assert property ($signed(integ) <= 28'sd134217727 && $signed(integ) >= -28'sd134217728);
 
+  // the fragment's step holds from its first block to its last
+  a_step_frag :
+  assert property (in_block && !fe_sof_next |=> $stable(step_frag));
+
 endmodule
 
 bind kkp_itr kkp_itr_chk #(
@@ -72,6 +78,8 @@ bind kkp_itr kkp_itr_chk #(
     .integ      (u_nco.integ),
     .fe_sof_next(fe_sof_next),
     .fe_raw_sof (fe_raw_sof),
+    .in_block   (in_block),
+    .step_frag  (step_frag),
     .ratio_ok   (ratio_ok),
     .est_started(u_est.started),
     .est_rdy    (u_est.acq_rdy),

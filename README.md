@@ -78,7 +78,8 @@ are the requirements'.
 | Acquisition rms timing error, large build, +0.5% and -0.5%, three ratios | 4% of a bit | 0.7% to 3.6% | `test-itr_acq_pos`, `test-itr_acq_neg` |
 | Acquisition rms timing error, small build, ratio 0.5 and 0.9375 | 4% of a bit | 2.3% to 3.3% | `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
 | Acquisition rms timing error, small build, ratio 0.99 | 4% of a bit | 4.7% (missed) | `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
-| Lost or repeated bauds at ratio 0.99, +0.5% and -0.5% | none | none | `test-itr_slip`, `test-itr_slip_small` |
+| Lost or repeated bauds at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
+| Lost or repeated bauds at ratio 0.99, +0.5% and -0.5%, 390,000 bits each, large build | none | none | `test-itr_slip_long` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, back-to-back reads, global iteration 1 only | 3 sector times | 0.14 to 0.52 sector times | `test-tb_b2b4_large`, `test-tb_b2b4_small` |
 | Sector release, 32-sector reads with and without a split, global iteration 1 only | 3 sector times | 0.27 to 0.52 sector times | `test-long` (`tb_b2b32_*_long`, `tb_split32_*_long`) |
@@ -126,6 +127,9 @@ without failing.
   gate leading the preamble by 56 or 64 bits and an asperity over preamble bits 0
   to 63, no window pair is clean, the nominal step stands, and a 0.5% offset is
   not pulled in. Leads of 16 to 48 bits are covered (`itr_ta_offset`).
+- **Slip check shorter than a 32-sector read.** The ratio-0.99 slip check runs
+  390,000 bits (about 10.5 sectors) at each offset, because the timing-recovery
+  testbench's source holds at most 400,000 bits.
 - **Soft-detector latency.** The streaming detector's tail is 128 cycles in the
   large build against 120 in the architecture's release budget.
 - **Soft-detector reset table.** The reset values of the detector's shift fields

@@ -10,6 +10,7 @@ TESTS   :=
 XFAIL   :=
 
 include tools/flow.mk
+include tools/synth.mk
 include $(sort $(wildcard dv/*/tests.mk))
 -include dv/known_issues.mk
 

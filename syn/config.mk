@@ -1,0 +1,43 @@
+# =============================================================================
+# config.mk : layout settings for one unit in ASAP7
+# =============================================================================
+
+# KKP_ROOT (the repository), KKP_UNIT_TOP (the unit's top module) and
+# KKP_NETLIST (its synthesized netlist) are given by the make rule.
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(KKP_UNIT_TOP)
+export DESIGN_NICKNAME     = $(KKP_UNIT_TOP)
+
+export VERILOG_FILES       = $(KKP_NETLIST)
+export SYNTH_NETLIST_FILES = $(KKP_NETLIST)
+export SDC_FILE            = $(KKP_ROOT)/syn/kkp.sdc
+
+# Unit port budget of the constraints
+export KKP_PORTS           = unit
+
+# -----------------------------------------------------------------------------
+# Libraries and corners
+# -----------------------------------------------------------------------------
+# Memory macros behind the RAM wrappers
+KKP_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS     = $(foreach m,$(KKP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(KKP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export ASAP7_USE_VT        = RVT SLVT
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION    = 50
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*

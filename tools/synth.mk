@@ -1,0 +1,235 @@
+# =============================================================================
+# synth.mk : gatesyn synthesis, timing and laypnr layout rules
+# =============================================================================
+
+GATESYN       ?= gatesyn
+SYNTH_DIR      = $(BUILD)/synth
+SYNTH_THREADS ?= 8
+SYNTH_PATHS   ?= 20
+SYNTH_SDC     ?= $(CURDIR)/syn/kkp.sdc
+# Buffer trees are built in the netlist, so that it can be timed as it
+# stands, and synthesis aims at 85% of the clock to leave room for layout.
+SYNTH_AIM     ?= 0.85
+synth_figures  = --figures 'hand_over 0 pin_trees 4 aim $(1)'
+
+# -----------------------------------------------------------------------------
+# Libraries (ASAP7, slow corner, NLDM)
+# -----------------------------------------------------------------------------
+# The first library sets the time unit (ps), so the macros come last.
+SYNTH_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_VTS     ?= RVT SLVT
+SYNTH_GROUPS   = AO INVBUF OA SEQ SIMPLE
+SYNTH_MACROS   = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+                 fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 \
+                 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_CELL_LIBS = $(foreach vt,$(SYNTH_VTS),$(foreach group,$(SYNTH_GROUPS), \
+                    $(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_$(group)_$(vt)_SS_nldm_2*.lib*)))
+SYNTH_LIBS     = $(SYNTH_CELL_LIBS) $(foreach m,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(m).lib)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_FLAGS    = $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+                 $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+                 --sdc $(SYNTH_SDC) --same-polarity --threads $(SYNTH_THREADS)
+
+# -----------------------------------------------------------------------------
+# Units (large build parameters)
+# -----------------------------------------------------------------------------
+SYNTH_UNITS    = fe itr gbox eq ldet smd sdet sbuf ldpc ctrl wr
+
+fe_SYN_TOP     = kkp_fe
+fe_SYN_PARAMS  = LANES=8
+itr_SYN_TOP    = kkp_itr
+itr_SYN_PARAMS = READERS=2 LANES=8
+gbox_SYN_TOP   = kkp_gbox
+gbox_SYN_PARAMS= LANES=8
+gbox_SYN_DIR   = itr
+eq_SYN_TOP     = kkp_eq
+eq_SYN_PARAMS  = READERS=2 LANES=8
+ldet_SYN_TOP   = kkp_ldet
+ldet_SYN_PARAMS= LANES=8
+smd_SYN_TOP    = kkp_smd
+smd_SYN_PARAMS = LANES=8
+sdet_SYN_TOP   = kkp_sdet
+sdet_SYN_PARAMS= LANES=8
+sbuf_SYN_TOP   = kkp_sbuf
+sbuf_SYN_PARAMS= LANES=8 SLOTS=4
+ldpc_SYN_TOP   = kkp_ldpc
+ldpc_SYN_PARAMS= SLOT_W=2
+ctrl_SYN_TOP   = kkp_ctrl
+ctrl_SYN_PARAMS= READERS=2 LANES=8 SLOTS=4
+ctrl_SYN_RESETS= presetn
+wr_SYN_TOP     = kkp_wr
+wr_SYN_PARAMS  =
+
+# Sources of a unit, or of the whole block
+synth_sources  = -I $(CURDIR)/rtl/include -F $(CURDIR)/rtl/common/files.f \
+                 -F $(CURDIR)/rtl/$(or $($(1)_SYN_DIR),$(1))/files.f
+
+# -----------------------------------------------------------------------------
+# One run: synthesis, then timing of the netlist
+# -----------------------------------------------------------------------------
+# $(1) folder name, $(2) top module, $(3) parameters, $(4) sources,
+# $(5) raw resets, $(6) extra synthesis flags, $(7) port budget (top or unit)
+define synth_run
+	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synthesis $(1): $(2) $(3)"
+	@cd $(SYNTH_DIR)/$(1) && start=$$(date +%s) && \
+	  env TMPDIR=/tmp KKP_RAW_RESETS='$(5)' KKP_PORTS=$(or $(7),top) $(GATESYN) --top $(2) \
+	    $(foreach p,$(3),-G $(p)) $(foreach r,$(sort rst_n $(5)),--reset $(r)) $(SYNTH_FLAGS) $(6) \
+	    --stat stat.txt -o $(2).v $(4) > synth.log 2>&1; \
+	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
+	  if [ $$rc -ne 0 ]; then tail -40 synth.log; echo "synthesis $(1): FAILED (exit $$rc)"; exit 1; fi
+	$(call synth_timing,$(1),$(2),$(3),$(5),$(7))
+endef
+
+# Timing of a netlist by a script of syn/; $(1) folder, $(2) top, $(3) script,
+# $(4) output, $(5) raw resets, $(6) port budget
+define synth_sta
+	@cd $(SYNTH_DIR)/$(1) && \
+	  env TMPDIR=/tmp KKP_RAW_RESETS='$(5)' KKP_PORTS=$(or $(6),top) KKP_PATH_COUNT=$(SYNTH_PATHS) $(GATESYN) \
+	    -e "$(foreach lib,$(SYNTH_LIBS),read_liberty $(lib);)" \
+	       "read_rtl -top $(2) $(2).v" "link_design -as_written" \
+	       "read_sdc $(SYNTH_SDC)" "source $(CURDIR)/syn/$(3)" \
+	    > $(4) 2> $(basename $(4)).log || { tail -20 $(basename $(4)).log; echo "timing $(1): FAILED"; exit 1; }
+endef
+
+# Timing of the netlist and its report; $(4) raw resets, $(5) port budget
+define synth_timing
+$(call synth_sta,$(1),$(2),kkp_timing.tcl,timing.txt,$(4),$(5))
+	$(call synth_report,$(1),$(2),$(3))
+endef
+
+# -----------------------------------------------------------------------------
+# Report: figures, path table and the verdict
+# -----------------------------------------------------------------------------
+# Logic depth counts the cells between the launching register or port and
+# the end point. A path whose arrival passes 3,000 ps is marked.
+define synth_report
+	@cd $(SYNTH_DIR)/$(1) && { \
+	  echo "Synthesis report: $(1)"; \
+	  echo "Top: $(2)  Parameters: $(or $(3),as in the file list)"; \
+	  echo "Corner: ASAP7 slow (SS, 0.63 V, 100 C), NLDM, $(SYNTH_VTS); clock 3000 ps"; \
+	  echo "Run time: $$(cat seconds) s"; \
+	  echo; echo "== Synthesis estimate"; \
+	  grep -E 'FLOW-04[0-6]' synth.log | sed 's/^Note: //'; \
+	  echo; echo "== Warnings of synthesis"; grep -E '^Warning' synth.log | sort | uniq -c; \
+	  echo; echo "== Netlist timing"; \
+	  awk '/^== Worst setup slack/{getline; print} /^== Total negative slack/{getline; print} /^== Area/{getline; print}' timing.txt; \
+	  echo; echo "== Worst path of each group (slack, arrival, depth in cells, start, end)"; \
+	  awk '/^== Group /{name=substr($$0,10); found=0; next} /^== Worst endpoints/{exit} \
+	       /^no path/{printf "  %-22s none\n", name; next} \
+	       /^Endpoint /{end=$$2; sub(/,$$/,"",end); slack=$$4; depth=0; next} \
+	       /^Startpoint /{start=$$2; sub(/,$$/,"",start); next} \
+	       / -> /{if ($$0 !~ /\/(CLK|CK) -> /) depth++; next} \
+	       /arrival at/{if (name != "") printf "  %-22s %9s %8s %4d  %s -> %s\n", name, slack, $$1, depth, start, end}' timing.txt; \
+	  echo; echo "== Path summary (slack, arrival, depth in cells, start, end)"; \
+	  awk '/^== Worst paths/{p=1; next} !p{next} \
+	       /^Endpoint /{end=$$2; sub(/,$$/,"",end); slack=$$4; depth=0; next} \
+	       /^Startpoint /{start=$$2; sub(/,$$/,"",start); next} \
+	       / -> /{if ($$0 !~ /\/(CLK|CK) -> /) depth++; next} \
+	       /arrival at/{arr=$$1; mark=(arr+0 > 3000) ? "  OVER 3.0 ns" : ""; \
+	         printf "%9s %8s %4d  %s -> %s%s\n", slack, arr, depth, start, end, mark}' timing.txt; \
+	  echo; sed -n '/^== Worst endpoints/,$$p' timing.txt; \
+	} > report.txt
+	@cd $(SYNTH_DIR)/$(1) && ws=$$(awk '/^worst slack/{print $$3}' report.txt) && \
+	  cells=$$(grep -oE '[0-9]+ cells' synth.log | head -1) && \
+	  area=$$(awk '/^area/{print $$2}' report.txt) && \
+	  est=$$(grep -oE '(met with [0-9]+|missed by [0-9]+|period comes to [0-9]+) ps' synth.log | head -1) && \
+	  if [ -z "$$ws" ]; then echo "synthesis $(1): no slack in the report: FAILED"; exit 1; \
+	  elif awk -v w="$$ws" 'BEGIN{exit !(w+0 < 0)}' || echo "$$est" | grep -q missed; then \
+	    echo "synthesis $(1): $$cells, area $$area um2, estimate $$est, netlist worst slack $$ws ps: MISSED ($(SYNTH_DIR)/$(1)/report.txt)"; exit 1; \
+	  else \
+	    echo "synthesis $(1): $$cells, area $$area um2, estimate $$est, netlist worst slack $$ws ps: met"; fi
+endef
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+.PHONY: synth synth-large synth-small synth-units synth-speed synth-loops
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+# Timing and report of an existing netlist
+$(addprefix synth-report-,$(SYNTH_UNITS)): synth-report-%:
+	$(call synth_timing,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$($*_SYN_RESETS),unit)
+
+synth-report-large synth-report-small: synth-report-%:
+	$(call synth_timing,top-$*,kkp_top,,rst_n presetn,top)
+
+# Builds for speed, which free the period: the delay that each stage can
+# reach. Synthesis leaves that goal out for units with repeated modules, so
+# itr is built for a 2.0 ns period instead.
+itr_SYN_SPEED  = --period 2000
+$(addprefix synth-speed-,$(SYNTH_UNITS)): synth-speed-%:
+	$(call synth_run,$*-speed,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,1) $(or $($*_SYN_SPEED),--goal speed),unit)
+
+synth-speed: synth-speed-itr synth-speed-eq synth-speed-ldet
+
+# Loop stages of timing recovery, equalizer and loop detector, in the
+# builds at the target and, where present, in those aimed shorter
+SYNTH_LOOP_UNITS = itr eq ldet
+SYNTH_LOOP_DIRS  = $(foreach u,$(SYNTH_LOOP_UNITS),$(u) $(u)-speed) top-large top-small
+synth-loop-%:
+	$(call synth_sta,$*,$($(firstword $(subst -, ,$*))_SYN_TOP),kkp_loops.tcl,loops.txt,,unit)
+
+synth-loop-top-%:
+	$(call synth_sta,top-$*,kkp_top,kkp_loops.tcl,loops.txt,rst_n presetn,top)
+
+synth-loops: $(addprefix synth-loop-,$(foreach d,$(SYNTH_LOOP_DIRS), \
+               $(if $(wildcard $(SYNTH_DIR)/$(d)/kkp_*.v),$(d))))
+	@{ echo "Loop stages: arrival at the closing register in ps (unit inputs at 400 ps, block inputs at 600 ps)"; \
+	  for d in $(SYNTH_LOOP_DIRS); do \
+	    if [ ! -f $(SYNTH_DIR)/$$d/loops.txt ]; then echo "== $$d: not built"; continue; fi; \
+	    echo "== $$d"; \
+	    awk '/^#### /{name=substr($$0,6); next} \
+	         /^Endpoint /{slack=$$4; depth=0; next} \
+	         /^Startpoint /{start=$$2; sub(/,$$/,"",start); next} \
+	         / -> /{if ($$0 !~ /\/(CLK|CK) -> /) depth++; next} \
+	         /arrival at/{printf "  %-48s %7s slack %7s depth %3d from %s\n", name, $$1, slack, depth, start}' \
+	      $(SYNTH_DIR)/$$d/loops.txt; \
+	  done; } | tee $(SYNTH_DIR)/loops.txt
+	@for u in $(SYNTH_LOOP_UNITS); do \
+	  [ -f $(SYNTH_DIR)/$$u/loops.txt ] || { echo "synth-loops: $$u not synthesized: FAILED"; exit 1; }; done
+
+synth-large:
+	$(call synth_run,top-large,kkp_top,,-F $(CURDIR)/rtl/kkp_large.f,rst_n presetn,$(call synth_figures,$(SYNTH_AIM)))
+
+synth-small:
+	$(call synth_run,top-small,kkp_top,,-F $(CURDIR)/rtl/kkp_small.f,rst_n presetn,$(call synth_figures,$(SYNTH_AIM)))
+
+synth: synth-large synth-small
+
+# -----------------------------------------------------------------------------
+# Layout of one unit: the stock flow on laypnr, from the unit's netlist
+# -----------------------------------------------------------------------------
+LAYPNR     ?= $(shell command -v laypnr)
+PNR_STAGE  ?= grt
+
+$(addprefix pnr-,$(SYNTH_UNITS)): pnr-%:
+	@test -x "$(LAYPNR)" || { echo "layout $*: laypnr not found: FAILED"; exit 1; }
+	@test -f $(SYNTH_DIR)/$*/$($*_SYN_TOP).v || \
+	  { echo "layout $*: no netlist (make synth-$*): FAILED"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/pnr-$* && mkdir -p $(SYNTH_DIR)/pnr-$*
+	@echo "layout $*: $($*_SYN_TOP) to $(PNR_STAGE)"
+	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
+	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) \
+	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) \
+	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
+	      NUM_CORES=$(SYNTH_THREADS) $(PNR_STAGE) > flow.log 2>&1; \
+	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
+	  if [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $*: FAILED (exit $$rc)"; exit 1; fi
+	@cd $(SYNTH_DIR)/pnr-$* && base=reports/asap7/$($*_SYN_TOP)/base && \
+	  rpt=$$base/6_finish.rpt && { [ -f $$rpt ] || rpt=$$base/5_global_route.rpt; } && \
+	  { echo "Layout report: $* ($($*_SYN_TOP)) to $(PNR_STAGE) in $$(cat seconds) s, from $$rpt"; \
+	    grep -E '^(tns|wns|worst slack) ' $$rpt; grep -E 'period_min' $$rpt; \
+	    awk '/^Corner: /{c=$$2} /slack \((MET|VIOLATED)\)/{print "  " c ": " $$0}' $$rpt | sort -u; \
+	    grep -h 'Number of violations' logs/asap7/$($*_SYN_TOP)/base/5_2_route.log 2>/dev/null | tail -1; \
+	    grep -h 'Design area' logs/asap7/$($*_SYN_TOP)/base/*.log | tail -1; \
+	  } > report.txt; cat report.txt
+	@cd $(SYNTH_DIR)/pnr-$* && \
+	  if grep -qE 'VIOLATED|^(tns|wns) max -|Number of violations = [1-9]' report.txt; then \
+	    echo "layout $*: timing or routing MISSED"; exit 1; else echo "layout $*: met"; fi

@@ -60,6 +60,7 @@ make test       # unit and top-level tests (CI set)
 make elab       # synthesis reads each build and refuses latches, loops, bad nets
 make mutants    # one-line RTL faults of the units whose tests pass
 make test-long  # longer regressions, outside CI
+make synth      # synthesis and timing of both builds, outside CI
 ```
 
 `.ci/run` runs `make ci`, which is lint, test, elab and mutants. The tools behind
@@ -86,6 +87,20 @@ are the requirements'.
 | Sector release with one sector in ten at its full budget | 3 sector times | not measured (scheduler not built) | none |
 | PES latency | 48 cycles | not measured (servo demodulator not built) | none |
 | Fixed-point loss at sector failure rate 1e-2 | 0.3 dB | not measured (floating-point model not built) | none |
+
+Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
+summarized in the following table. `syn/README.rst` gives the method, the
+constraints and every path.
+
+| Design | Cells | Area (um2) | Worst setup slack | Make target |
+|---|---|---|---|---|
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, ldpc, ctrl, wr) | 992 to 836,662 | | +132 to +326 ps | `synth-UNIT` |
+| Sector buffer alone | 56,106 | 125,561 | -180 ps on two unit-port paths, +14 ps inside | `synth-sbuf` |
+| Whole block, large build | 1,335,872 | 365,388 | -483 ps (missed) | `synth` |
+| Whole block, small build | 1,133,458 | 278,359 | -85 ps (missed) | `synth` |
+
+The sync-mark detector was taken through the stock layout flow to GDS with
+positive setup and hold slack at both corners and no DRC violation (`pnr-smd`).
 
 The top-level tests compare every unit-boundary stream of the read path (front
 end, baud, equalized, decision, packed, sync events and streaming LLRs) with the
@@ -123,6 +138,15 @@ without failing.
 - **No floating-point model.** The 0.3 dB implementation-loss bound is not
   measured.
 - **Coverage and formal targets are not in CI yet.**
+- **Block timing missed.** The whole block misses 3.0 ns by 483 ps (large build)
+  and 85 ps (small build) before layout (`make synth`). The worst paths are the
+  timing-recovery estimator's frequency product, the interpolator's sample select
+  and multiply, and the write path's CRC seed step, which made synthesis relax
+  the large build's clock. Every unit but the sector buffer meets 3.0 ns alone.
+  Only the sync-mark detector has been laid out, and no netlist has been checked
+  for equivalence.
+- **Mutant share of the servo demodulator not drawn.** The table holds 28 of the
+  30 rows, because the servo demodulator is not built.
 - **Frequency estimate after an asperity over the preamble start.** With the read
   gate leading the preamble by 56 or 64 bits and an asperity over preamble bits 0
   to 63, no window pair is clean, the nominal step stands, and a 0.5% offset is

@@ -94,7 +94,7 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, ldpc, ctrl, wr) | 992 to 836,662 | | +132 to +326 ps | `synth-UNIT` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, ldpc, ctrl, wr) | 992 to 836,662 | 154 to 120,319 | +132 to +326 ps | `synth-UNIT` |
 | Sector buffer alone | 56,106 | 125,561 | -180 ps on two unit-port paths, +14 ps inside | `synth-sbuf` |
 | Whole block, large build | 1,335,872 | 365,388 | -483 ps (missed) | `synth` |
 | Whole block, small build | 1,133,458 | 278,359 | -85 ps (missed) | `synth` |

@@ -6,6 +6,3 @@
 # 0.053 to 0.069 bit at 24 dB with 2% jitter against the limit of 0.04 bit.
 XFAIL += model_timing
 
-# The model still gives the tail of a fragment the next command's step, where
-# the timing-recovery chapter keeps the step taken at the fragment's start.
-XFAIL += tb_rst_clk_large tb_rst_clk_small

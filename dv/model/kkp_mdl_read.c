@@ -157,6 +157,8 @@ struct rd_chain {
     int64_t    b[RD_READERS]; /* skew offsets */
     int64_t    integ;
     int64_t    S;
+    int64_t    Sr;            /* zone step at the raw tap's sof */
+    int64_t    Sf;            /* zone step of the fragment on fe_smp */
     int64_t    mul[RD_LANES + 1];
     int64_t    e_mm;
     int        gerr;
@@ -310,6 +312,8 @@ rd_chain_t *rd_new(int readers, int lanes)
     rd->P = 3 * ONE22;
     rd->L = 3 * ONE22;
     rd->S = ONE22 + (1 << 14);
+    rd->Sr = 1ll << 23;
+    rd->Sf = 1ll << 23;
     rd->div_step = -1;
     rd->acq.pos = 3 * ONE22;
     rd->hist_era = 1;
@@ -984,7 +988,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         } else {
             int64_t s_old = rd->S;
 
-            rd->S = step + asr(rd->integ, 10);
+            rd->S = rd->Sf + asr(rd->integ, 10);
             if (rd->S < ONE22 + (1 << 14))
                 rd->S = ONE22 + (1 << 14);
             for (k = 0; k <= lanes; k++)
@@ -992,6 +996,12 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             rd->integ = clamp(rd->integ + iupd, -(1ll << 27), (1ll << 27) - 1);
         }
         rd->e_mm = sat(zsum, 24);
+
+        /* fragment step: Sf from Sr between fragments, Sr at the raw sof */
+        if (fe->sof_next || !fe->in_frag)
+            rd->Sf = rd->Sr;
+        if (raw->sof)
+            rd->Sr = step;
     }
 
     if (raw->sof) {

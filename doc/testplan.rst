@@ -45,10 +45,15 @@ Target                              Limit                              Measured 
 =================================== ================================== ====================================
 Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_latency_large, itr_latency_small
 PES latency                         48 cycles after last burst sample  Not built (servo)
-Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_pos, itr_acq_neg
-                                    at +0.5% and -0.5%
-Sector release                      3 sector times, in order, no stall Not built (scheduler; global
-                                                                       iteration 1 only)
+Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_pos, itr_acq_neg,
+                                    at +0.5% and -0.5%                 itr_acq_pos_small,
+                                                                       itr_acq_neg_small, model_timing
+No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
+                                                                       itr_slip_long
+Sector release                      3 sector times, in order, no stall tb_b2b32_large_long and
+                                                                       tb_b2b32_small_long with global
+                                                                       iteration 1 only; the full load
+                                                                       needs the scheduler
 Fixed-point loss                    0.3 dB at sector failure 1e-2      Not built (floating-point model)
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================

@@ -161,6 +161,11 @@ without failing.
   expected to program them.
 - **Equalizer adaptation dead zone.** Each cycle's gradient is rounded to the tap
   LSB, so target adaptation with a step shift of 8 or more does not move.
+- **Equalizer zone load on a very short command.** The equalizer loads taps and
+  target from the zone port at its command's first baud. A one-fragment command
+  whose gate falls within about one delay-line length of its rise, followed at
+  once by a command of another zone, would load the next command's entry. Not
+  tested.
 - **Write path needs data ahead of the gate.** The formatter must supply a
   sector's first beats before its write gate rises, or the sector ends with a
   write fault.

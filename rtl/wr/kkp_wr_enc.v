@@ -75,17 +75,28 @@ module kkp_wr_enc #(
     end
   endfunction
 
-  // The seed passes the zero bits of the sector in 128 steps of 256
-  function [31:0] crc_zeros;
-    input [31:0] state;
-    integer j;
+  // The seed passes the zero bits of the sector in 128 steps of 256. With A
+  // the register's one-bit update, A^n e0 is A^(n-j) ej, so column j of
+  // A^256 is A^(256+j) e0. Row k of the result (bits 32k to 32k+31) is the
+  // mask of new bit k over the old register.
+  function [32*32-1:0] crc_zeros_rows;
+    input integer steps;
+    reg     [31:0] u;
+    integer        n;
+    integer        k;
     begin
-      crc_zeros = state;
-      for (j = 0; j < SEED_BITS; j = j + 1) begin
-        crc_zeros = {crc_zeros[30:0], 1'b0} ^ (crc_zeros[31] ? KKP_CRC_POLY : 32'd0);
+      crc_zeros_rows = {32 * 32{1'b0}};
+      u = 32'd1;
+      for (n = 1; n < steps + 32; n = n + 1) begin
+        u = {u[30:0], 1'b0} ^ (u[31] ? KKP_CRC_POLY : 32'd0);
+        if (n >= steps) begin
+          for (k = 0; k < 32; k = k + 1) crc_zeros_rows[k*32+n-steps] = u[k];
+        end
       end
     end
   endfunction
+
+  localparam [32*32-1:0] SEED_ROWS = crc_zeros_rows(SEED_BITS);
 
   // History bit k is s[i-1-k]; the new bit is s[i-18] ^ s[i-23]
   function [22+WORD_W:0] scramble_step;
@@ -318,6 +329,16 @@ module kkp_wr_enc #(
       .level   (lba_level)
   );
 
+  // Each bit is an XOR of at most 32 register bits
+  wire [31:0] seed_zeros;
+
+  genvar k;
+  generate
+    for (k = 0; k < 32; k = k + 1) begin : g_seed
+      assign seed_zeros[k] = ^(SEED_ROWS[k*32+:32] & seed_q);
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seed_q      <= 32'd0;
@@ -330,7 +351,7 @@ module kkp_wr_enc #(
         seed_step_q <= 7'd0;
         seed_run_q  <= 1'b1;
       end else if (seed_run_q) begin
-        seed_q      <= crc_zeros(seed_q);
+        seed_q      <= seed_zeros;
         seed_step_q <= seed_step_q + 7'd1;
         if (seed_step_q == SEED_STEPS_LAST) begin
           seed_run_q  <= 1'b0;

@@ -87,8 +87,13 @@ module kkp_fe_ta #(
   reg  [REM_W-1:0] remain;
   reg  [LANES-1:0] ext;
   reg  [REM_W-1:0] remain_next;
-  reg  [REM_W-1:0] reach;
+  reg  [REM_W-1:0] rest;
+  reg  [REM_W-1:0] top;
+  reg              any;
+  reg  [  REM_W:0] reach;
   wire [REM_W-1:0] span = {1'b0, ta_span};
+  // span + 1 - BLOCK, signed
+  wire [  REM_W:0] span_b = {2'b00, ta_span} + {{REM_W{1'b0}}, 1'b1} - {1'b0, BLOCK};
 
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
@@ -97,11 +102,19 @@ module kkp_fe_ta #(
         if (hit_t2[j] && ((l[REM_W-1:0] - j[REM_W-1:0]) <= span)) ext[l] = 1'b1;
       end
     end
-    remain_next = (remain > BLOCK) ? remain - BLOCK : {REM_W{1'b0}};
+    // The highest hit reaches furthest
+    any = 1'b0;
+    top = {REM_W{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
-      reach = span + j[REM_W-1:0] + 1'b1;
-      if (hit_t2[j] && reach > BLOCK && reach - BLOCK > remain_next) remain_next = reach - BLOCK;
+      if (hit_t2[j]) begin
+        any = 1'b1;
+        top = j[REM_W-1:0];
+      end
     end
+    reach = span_b + {1'b0, top};
+    rest = (remain > BLOCK) ? remain - BLOCK : {REM_W{1'b0}};
+    remain_next = rest;
+    if (any && !reach[REM_W] && reach[REM_W-1:0] > rest) remain_next = reach[REM_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin

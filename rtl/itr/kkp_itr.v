@@ -115,13 +115,20 @@ module kkp_itr #(
   // --------------------------------------------------------------------------
   wire        [24:0] nco_step;
   reg         [25:0] back0;
+  /* verilator lint_off UNUSEDSIGNAL */  // the testbench reads reader 1's offset
   reg         [25:0] back1;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg         [26:0] load_pos;
   wire signed [34:0] skew = (READERS > 1) ? $signed({{26{cfg_skew[8]}}, cfg_skew[8:0]}) : 35'sd0;
   /* verilator lint_off UNUSEDSIGNAL */  // the lag is at most 8 samples and drops the bits below 2^-22
   wire signed [34:0] skew_full = skew * $signed({10'd0, nco_step});
   wire        [28:0] lag = skew_full[34:6];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire        [25:0] back0_n = lag[28] ? 26'd0 : lag[25:0];
+  wire        [25:0] back1_n = lag[28] ? 26'd0 - lag[25:0] : 26'd0;
+  // Interpolator offsets at the same edge: 2^15 and the 11 history samples less b
+  wire        [26:0] off0_n = 27'h2C0_8000 - {1'b0, back0_n};
+  wire        [26:0] off1_n = 27'h2C0_8000 - {1'b0, back1_n};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +136,8 @@ module kkp_itr #(
       back1    <= 26'd0;
       load_pos <= 27'h0C0_0000;
     end else begin
-      back0    <= lag[28] ? 26'd0 : lag[25:0];
-      back1    <= lag[28] ? 26'd0 - lag[25:0] : 26'd0;
+      back0    <= back0_n;
+      back1    <= back1_n;
       load_pos <= acq_pos + {1'b0, back0};
     end
   end
@@ -158,7 +165,10 @@ module kkp_itr #(
   // NCO and loop filter
   // --------------------------------------------------------------------------
   wire [        23:0] e_mm;
+  /* verilator lint_off UNUSEDSIGNAL */  // the testbench reads the registered positions
   wire [LANES*27-1:0] nco_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES*27-1:0] nco_pos_n;
   wire [         3:0] nco_cnt;
 
   kkp_itr_nco #(
@@ -176,6 +186,7 @@ module kkp_itr #(
       .kp        (kp),
       .ki        (ki),
       .nco_pos   (nco_pos),
+      .nco_pos_n (nco_pos_n),
       .nco_cnt   (nco_cnt),
       .nco_step  (nco_step)
   );
@@ -192,13 +203,13 @@ module kkp_itr #(
       kkp_itr_interp #(
           .LANES(LANES)
       ) u_interp (
-          .clk    (clk),
-          .fe_smp (fe_smp[gr*LANES*10+:LANES*10]),
-          .fe_era (fe_era[gr*LANES+:LANES]),
-          .nco_pos(nco_pos),
-          .back   (gr == 0 ? back0 : back1),
-          .bd_smp (smp_r[gr*LANES*10+:LANES*10]),
-          .bd_era (era_r[gr*LANES+:LANES])
+          .clk   (clk),
+          .fe_smp(fe_smp[gr*LANES*10+:LANES*10]),
+          .fe_era(fe_era[gr*LANES+:LANES]),
+          .pos_n (nco_pos_n),
+          .off_n (gr == 0 ? off0_n : off1_n),
+          .bd_smp(smp_r[gr*LANES*10+:LANES*10]),
+          .bd_era(era_r[gr*LANES+:LANES])
       );
     end
   endgenerate

@@ -684,7 +684,9 @@ module kkp_itr_est #(
   endgenerate
 
   reg [24:0] gp_p3[0:READERS-1];
-  reg signed [57:0] fq_p3;
+  // dth / m in P3, times the step in P4, negated in P5
+  reg signed [33:0] fq_p3;
+  reg [23:0] step_p3;
   reg signed [33:0] err_p3;
   /* verilator lint_off UNUSEDSIGNAL */  // four times the phase wraps, so its top two bits drop
   reg [15:0] psi_p3;
@@ -706,13 +708,8 @@ module kkp_itr_est #(
     for (r = 0; r < READERS; r = r + 1) begin
       gp_p3[r] <= {16'd0, pref} * {9'd0, recip[r*16+:16]};
     end
-    fq_p3 <= $signed(
-        {{42{dth_p2[15]}}, dth_p2}
-    ) * $signed(
-        {34'd0, step}
-    ) * $signed(
-        {40'd0, inv_m_p2}
-    );
+    fq_p3 <= $signed({{18{dth_p2[15]}}, dth_p2}) * $signed({16'd0, inv_m_p2});
+    step_p3 <= step;
     err_p3 <= span_x - span_d;
     psi_p3 <= th_p2 + phc[23:8];
     k_p3 <= {24'd0, sc_p2} * {9'd0, ratio};
@@ -745,24 +742,17 @@ module kkp_itr_est #(
 
   reg [15:0] gain_p4[0:READERS-1];
   reg [READERS-1:0] gain_ok_p4;
-  reg signed [32:0] dstep_p4;
+  reg signed [57:0] fq_p4;
   reg signed [22:0] ct_p4;
   reg [15:0] u_p4;
   reg [7:0] kk_p4;
-  /* verilator lint_off UNUSEDSIGNAL */  // the first estimate is kept to 2^-32
-  reg signed [57:0] fq_neg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin
-    fq_neg = -fq_p3;
-  end
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
       gain_p4[r] <= gain_n[r];
     end
     gain_ok_p4 <= gain_ok_n;
-    dstep_p4   <= $signed(fq_neg[57:25]);
+    fq_p4      <= $signed({{24{fq_p3[33]}}, fq_p3}) * $signed({34'd0, step_p3});
     ct_p4      <= $signed(ct_full[57:35]);
     u_p4       <= u_n;
     kk_p4      <= k_w[31:24];
@@ -777,16 +767,20 @@ module kkp_itr_est #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [17:0] cq_p5;
   reg signed [32:0] dstep_p5;
+  /* verilator lint_off UNUSEDSIGNAL */  // the first estimate is kept to 2^-32
+  reg signed [57:0] fq_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [47:0] it_w;
   reg signed [27:0] integ_n;
 
   always @(*) begin
     cm_full = $signed({{19{ct_p4[22]}}, ct_p4}) * $signed({24'd0, inv_m_p2});
+    fq_neg  = -fq_p4;
   end
 
   always @(posedge clk) begin
     cq_p5    <= 18'sd65536 + $signed(cm_full[33:16]);
-    dstep_p5 <= dstep_p4;
+    dstep_p5 <= $signed(fq_neg[57:25]);
   end
 
   always @(*) begin

@@ -8,8 +8,8 @@ module kkp_itr_interp #(
     input  wire                clk,
     input  wire [LANES*10-1:0] fe_smp,
     input  wire [   LANES-1:0] fe_era,
-    input  wire [LANES*27-1:0] nco_pos,
-    input  wire [        25:0] back,
+    input  wire [LANES*27-1:0] pos_n,
+    input  wire [        26:0] off_n,
     output reg  [LANES*10-1:0] bd_smp,
     output reg  [   LANES-1:0] bd_era
 );
@@ -37,25 +37,47 @@ module kkp_itr_interp #(
   end
 
   // --------------------------------------------------------------------------
+  // Sample index and phase, registered with the NCO positions; one copy of
+  // each per tap
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // only the whole samples and the phase are used
+  reg [LANES*27-1:0] q_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4:0] idx_s0[0:LANES*TAPS-1];
+  reg [LANES*TAPS*6-1:0] phase_s0;
+
+  // q >> 22 lies in 2 to LANES + 11: the offset holds the 11 older samples
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      q_n[l*27+:27] = pos_n[l*27+:27] + off_n;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (t = 0; t < TAPS; t = t + 1) begin
+        idx_s0[l*TAPS+t] <= q_n[l*27+22+:5] + t[4:0];
+        phase_s0[(l*TAPS+t)*6+:6] <= q_n[l*27+16+:6];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Select and multiply
   // --------------------------------------------------------------------------
-  wire [      LANES*6-1:0] phase;
   wire [LANES*TAPS*10-1:0] coef;
-  wire [      LANES*5-1:0] base;
 
-  genvar gl;
+  genvar gt;
   generate
-    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      // q >>> 22 lies in -9 to LANES, so base stays between 2 and LANES + 11
-      /* verilator lint_off UNUSEDSIGNAL */  // only the whole samples and the phase are used
-      wire [28:0] q = {2'b00, nco_pos[gl*27+:27]} + 29'h000_8000 - {3'd0, back};
+    for (gt = 0; gt < LANES * TAPS; gt = gt + 1) begin : g_tap
+      /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own tap
+      wire [TAPS*10-1:0] coef_all;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign phase[gl*6+:6] = q[21:16];
-      assign base[gl*5+:5]  = q[26:22] + 5'd11;
       kkp_itr_coef u_coef (
-          .phase(phase[gl*6+:6]),
-          .coef (coef[gl*TAPS*10+:TAPS*10])
+          .phase(phase_s0[gt*6+:6]),
+          .coef (coef_all)
       );
+      assign coef[gt*10+:10] = coef_all[(gt%TAPS)*10+:10];
     end
   endgenerate
 
@@ -65,19 +87,16 @@ module kkp_itr_interp #(
   reg        [LANES-1:0] era_s;
   reg signed [      9:0] tap_smp;
   reg signed [      9:0] tap_coef;
-  reg        [      4:0] w;
 
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
       for (t = 0; t < TAPS; t = t + 1) begin
-        w = base[l*5+:5] + t[4:0];
-        tap_smp = $signed(win[w*10+:10]);
+        tap_smp = $signed(win[idx_s0[l*TAPS+t]*10+:10]);
         tap_coef = $signed(coef[(l*TAPS+t)*10+:10]);
         prod_m[l*TAPS+t] = $signed({{10{tap_coef[9]}}, tap_coef}) *
             $signed({{10{tap_smp[9]}}, tap_smp});
       end
-      w = base[l*5+:5] + 5'd2;
-      era_s[l] = win_era[w] | win_era[w+5'd1];
+      era_s[l] = win_era[idx_s0[l*TAPS+2]] | win_era[idx_s0[l*TAPS+3]];
     end
   end
 

@@ -88,36 +88,65 @@ module kkp_itr_mm #(
   // --------------------------------------------------------------------------
   // Terms of the taken bauds
   // --------------------------------------------------------------------------
-  reg signed [23:0] e_sum;
-  reg signed [13:0] g_sum;
-  reg signed [13:0] b_sum;
-  reg signed [23:0] z;
-  reg signed [23:0] yg_now;
-  reg signed [23:0] yg_prev;
-  reg signed [13:0] diff;
-  reg signed [ 7:0] ideal;
-  reg        [ 8:0] idx_l;
-  reg               taken;
+  localparam integer TERMS = LANES * 6;
+
+  reg signed [     23:0] e_sum;
+  reg signed [     13:0] g_sum;
+  reg signed [     13:0] b_sum;
+  reg signed [     13:0] diff;
+  reg signed [      7:0] ideal;
+  reg        [      8:0] idx_l;
+  reg                    use_z;
+  reg        [LANES-1:0] take;
+  reg                    neg;
+  reg        [     23:0] yg_t;
+  reg        [     23:0] term  [0:TERMS];
+  reg        [      6:0] n_neg;
+  integer                k;
+  integer                w;
+
+  // MM sum: one adder tree over the terms, each negated as its complement
+  // plus one, with the ones counted in one more term
+  always @(*) begin
+    n_neg = 7'd0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      use_z = take[l] && !era_x[l];
+      for (j = 0; j < 3; j = j + 1) begin
+        // a(m-1-j) sits at dec_x[l+2-j] and a(m-j) at dec_x[l+3-j]
+        yg_t = {{8{yg_x[(l+1)*48+j*16+15]}}, yg_x[(l+1)*48+j*16+:16]};
+        neg = use_z && !dec_x[l+2-j];
+        term[l*6+j*2] = (yg_t ^ {24{neg}}) & {24{use_z}};
+        n_neg = n_neg + {6'd0, neg};
+        yg_t = {{8{yg_x[l*48+j*16+15]}}, yg_x[l*48+j*16+:16]};
+        neg = use_z && dec_x[l+3-j];
+        term[l*6+j*2+1] = (yg_t ^ {24{neg}}) & {24{use_z}};
+        n_neg = n_neg + {6'd0, neg};
+      end
+    end
+    term[TERMS] = {17'd0, n_neg};
+    for (w = TERMS + 1; w > 1; w = (w + 1) / 2) begin
+      for (k = 0; k < w / 2; k = k + 1) begin
+        term[k] = term[2*k] + term[2*k+1];
+      end
+      if (w % 2 == 1) term[w/2] = term[w-1];
+    end
+    e_sum = $signed(term[0]);
+  end
 
   always @(*) begin
-    e_sum = 24'sd0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      idx_l   = {1'b0, idx0} + l[8:0];
+      take[l] = live && (l[3:0] < ld_cnt) && (idx_l >= HOLD) && !ld_era[l];
+    end
+  end
+
+  always @(*) begin
     g_sum = 14'sd0;
     b_sum = 14'sd0;
-    for (l = 0; l < LANES; l = l + 1) begin
-      idx_l = {1'b0, idx0} + l[8:0];
-      taken = live && (l[3:0] < ld_cnt) && (idx_l >= HOLD) && !ld_era[l];
-      z = 24'sd0;
-      for (j = 0; j < 3; j = j + 1) begin
-        yg_now = $signed({{8{yg_x[(l+1)*48+j*16+15]}}, yg_x[(l+1)*48+j*16+:16]});
-        yg_prev = $signed({{8{yg_x[l*48+j*16+15]}}, yg_x[l*48+j*16+:16]});
-        // a(m-1-j) sits at dec_x[l+2-j] and a(m-j) at dec_x[l+3-j]
-        z = dec_x[l+2-j] ? z + yg_now : z - yg_now;
-        z = dec_x[l+3-j] ? z - yg_prev : z + yg_prev;
-      end
-      ideal = $signed(ld_ideal[l*8+:8]);
-      diff  = $signed({{6{ld_smp[l*8+7]}}, ld_smp[l*8+:8]}) - $signed({{6{ideal[7]}}, ideal});
-      if (taken) begin
-        if (!era_x[l]) e_sum = e_sum + z;
+    for (k = 0; k < LANES; k = k + 1) begin
+      ideal = $signed(ld_ideal[k*8+:8]);
+      diff  = $signed({{6{ld_smp[k*8+7]}}, ld_smp[k*8+:8]}) - $signed({{6{ideal[7]}}, ideal});
+      if (take[k]) begin
         b_sum = b_sum + diff;
         if (ideal > 8'sd0) g_sum = g_sum + diff;
         else if (ideal < 8'sd0) g_sum = g_sum - diff;

@@ -17,6 +17,7 @@ module kkp_itr_nco #(
     input  wire [         4:0] kp,
     input  wire [         4:0] ki,
     output reg  [LANES*27-1:0] nco_pos,
+    output reg  [LANES*27-1:0] nco_pos_n,
     output reg  [         3:0] nco_cnt,
     output reg  [        24:0] nco_step
 );
@@ -34,27 +35,37 @@ module kkp_itr_nco #(
   reg        [LANES*28-1:0] mul;
 
   // --------------------------------------------------------------------------
-  // Positions of this block's bauds
+  // Positions of this block's bauds: the running and the loaded branch side
+  // by side, the load selects last
   // --------------------------------------------------------------------------
-  reg        [        27:0] pu;
-  reg        [        27:0] pos   [0:LANES];
+  reg        [        27:0] pos_r [0:LANES];
+  reg        [        27:0] pos_l [0:LANES];
+  reg        [         3:0] cnt_r;
+  reg        [         3:0] cnt_l;
+  reg        [        27:0] pn_r;
+  reg        [        27:0] pn_l;
   reg        [         3:0] count;
-  reg        [        27:0] pos_n;
 
   always @(*) begin
-    pu = {1'b0, load ? load_pos : nco_p};
-    pos[0] = pu;
+    pos_r[0] = {1'b0, nco_p};
+    pos_l[0] = {1'b0, load_pos};
     for (k = 1; k <= LANES; k = k + 1) begin
-      pos[k] = pu + (load ? load_mul[(k-1)*28+:28] : mul[(k-1)*28+:28]);
+      pos_r[k] = {1'b0, nco_p} + mul[(k-1)*28+:28];
+      pos_l[k] = {1'b0, load_pos} + load_mul[(k-1)*28+:28];
     end
-    count = 4'd0;
+    cnt_r = 4'd0;
+    cnt_l = 4'd0;
     for (k = 0; k < LANES; k = k + 1) begin
-      if (pos[k] < BLOCK) count = count + 4'd1;
+      if (pos_r[k] < BLOCK) cnt_r = cnt_r + 4'd1;
+      if (pos_l[k] < BLOCK) cnt_l = cnt_l + 4'd1;
     end
-    pos_n = pos[0];
+    pn_r = pos_r[0];
+    pn_l = pos_l[0];
     for (k = 1; k <= LANES; k = k + 1) begin
-      if (count == k[3:0]) pos_n = pos[k];
+      if (cnt_r == k[3:0]) pn_r = pos_r[k];
+      if (cnt_l == k[3:0]) pn_l = pos_l[k];
     end
+    count = load ? cnt_l : cnt_r;
   end
 
   // --------------------------------------------------------------------------
@@ -62,10 +73,24 @@ module kkp_itr_nco #(
   // --------------------------------------------------------------------------
   wire signed [33:0] e_prop = $signed({{2{e_mm[23]}}, e_mm, 8'd0});
   wire signed [40:0] e_int = $signed({e_mm[23], e_mm, 16'd0});
-  wire signed [33:0] prop = (kp == 5'd0 || load) ? 34'sd0 : (e_prop >>> kp);
-  wire signed [40:0] iupd = (ki == 5'd0 || load) ? 41'sd0 : (e_int >>> ki);
+  wire signed [33:0] prop = (kp == 5'd0) ? 34'sd0 : (e_prop >>> kp);
+  // The load takes its integrator whole, so the update needs no load term
+  wire signed [40:0] iupd = (ki == 5'd0) ? 41'sd0 : (e_int >>> ki);
 
-  wire signed [33:0] p_next = $signed({6'd0, pos_n}) - $signed({6'd0, BLOCK}) + prop;
+  wire signed [33:0] p_run = $signed({6'd0, pn_r}) - $signed({6'd0, BLOCK}) + prop;
+  wire signed [33:0] p_load = $signed({6'd0, pn_l}) - $signed({6'd0, BLOCK});
+  reg [26:0] p_run_c;
+  reg [26:0] p_load_c;
+
+  always @(*) begin
+    if (p_run < 34'sd0) p_run_c = 27'd0;
+    else if (p_run > P_MAX) p_run_c = 27'h7FF_FFFF;
+    else p_run_c = p_run[26:0];
+    if (p_load < 34'sd0) p_load_c = 27'd0;
+    else if (p_load > P_MAX) p_load_c = 27'h7FF_FFFF;
+    else p_load_c = p_load[26:0];
+  end
+
   wire signed [40:0] i_next = $signed({{13{integ[27]}}, integ}) + iupd;
   wire [25:0] step_sum = {2'b00, step} + $unsigned({{8{integ[27]}}, integ[27:10]});
 
@@ -101,9 +126,7 @@ module kkp_itr_nco #(
       end
       nco_cnt <= 4'd0;
     end else begin
-      if (p_next < 34'sd0) nco_p <= 27'd0;
-      else if (p_next > P_MAX) nco_p <= 27'h7FF_FFFF;
-      else nco_p <= p_next[26:0];
+      nco_p    <= load ? p_load_c : p_run_c;
       integ    <= integ_new;
       nco_step <= step_new;
       for (k = 0; k < LANES; k = k + 1) begin
@@ -113,9 +136,16 @@ module kkp_itr_nco #(
     end
   end
 
+  // Next positions, for the interpolators' registers at the same edge
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      nco_pos_n[k*27+:27] = load ? pos_l[k][26:0] : pos_r[k][26:0];
+    end
+  end
+
   always @(posedge clk) begin
     for (k = 0; k < LANES; k = k + 1) begin
-      nco_pos[k*27+:27] <= pos[k][26:0];
+      nco_pos[k*27+:27] <= nco_pos_n[k*27+:27];
     end
   end
 

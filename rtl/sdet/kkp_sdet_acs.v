@@ -9,7 +9,7 @@ module kkp_sdet_acs #(
 ) (
     input  wire             clk,
     input  wire             step,
-    input  wire             first,
+    input  wire             first_nxt,
     input  wire [16*MW-1:0] init_metric,
     input  wire [32*GW-1:0] gamma,
     output wire [16*MW-1:0] in_metric,
@@ -20,7 +20,22 @@ module kkp_sdet_acs #(
 
   wire [16*MW-1:0] next_metric;
 
-  assign in_metric = first ? init_metric : metric;
+  // ---------------------------------------------------------------------------
+  // Start of a recursion
+  // ---------------------------------------------------------------------------
+  // first_nxt is the first flag one cycle ahead of gamma. Each state registers
+  // its own copy, so no select fans out over all states.
+  genvar s;
+  generate
+    for (s = 0; s < 16; s = s + 1) begin : g_in
+      (* keep *) reg first_q;
+      always @(posedge clk) begin
+        first_q <= first_nxt;
+      end
+      assign in_metric[s*MW+:MW] = first_q ? init_metric[s*MW+:MW] : metric[s*MW+:MW];
+    end
+  endgenerate
+
   assign in_state0 = in_metric[0+:MW];
 
   // ---------------------------------------------------------------------------
@@ -38,7 +53,6 @@ module kkp_sdet_acs #(
   // ---------------------------------------------------------------------------
   // Compare and select, modulo 2^MW
   // ---------------------------------------------------------------------------
-  genvar s;
   generate
     for (s = 0; s < 16; s = s + 1) begin : g_sel
       localparam integer J0 = (BACKWARD != 0) ? (2 * s) : s;

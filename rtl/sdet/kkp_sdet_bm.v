@@ -5,7 +5,8 @@
 module kkp_sdet_bm #(
     parameter integer GW    = 14,
     parameter integer CW    = 19,
-    parameter integer TAG_W = 8
+    parameter integer TAG_W = 8,
+    parameter integer FIRST = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,9 +31,10 @@ module kkp_sdet_bm #(
     input  wire [2*32*CW-1:0] prm_c,
 
     // branch metrics, four cycles after the read
-    output reg             out_vld,
-    output reg [TAG_W-1:0] out_tag,
-    output reg [32*GW-1:0] out_gamma
+    output wire             nxt_first,
+    output reg              out_vld,
+    output reg  [TAG_W-1:0] out_tag,
+    output reg  [32*GW-1:0] out_gamma
 );
 
   // ---------------------------------------------------------------------------
@@ -173,6 +175,9 @@ module kkp_sdet_bm #(
   wire [      5:0] prior_mag = prior_neg ? (6'd0 - prior_s3) : prior_s3;
   wire [     12:0] cost = {7'd0, prior_mag} << shift_r_s3;
   wire [32*GW-1:0] gamma_next;
+
+  // first flag of the tag, one cycle ahead of out_tag
+  assign nxt_first = tag_s3[FIRST];
 
   generate
     for (j = 0; j < 32; j = j + 1) begin : g_gamma

@@ -290,23 +290,27 @@ module kkp_sdet_engine #(
   // ===========================================================================
   // Branch metrics
   // ===========================================================================
+  wire bm_a_first;
+  wire bm_b_first;
+  wire bm_f_first;
+  wire bm_c_first;
   wire bm_a_vld;
   wire bm_b_vld;
   wire bm_f_vld;
   wire bm_c_vld;
-  wire [TAG_W-1:0] bm_a_tag;
   wire [TAG_W-1:0] bm_b_tag;
-  wire [TAG_W-1:0] bm_f_tag;
   wire [TAG_W-1:0] bm_c_tag;
   wire [32*GW-1:0] bm_a_gamma;
   wire [32*GW-1:0] bm_b_gamma;
   wire [32*GW-1:0] bm_f_gamma;
   wire [32*GW-1:0] bm_c_gamma;
 
+  /* verilator lint_off PINCONNECTEMPTY */  // the warm-ups need no tag
   kkp_sdet_bm #(
       .GW   (GW),
       .CW   (CW),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .FIRST(T_FIRST)
   ) u_bm_a (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -325,15 +329,17 @@ module kkp_sdet_engine #(
       .prm_k    (prm_k),
       .prm_r    (prm_r),
       .prm_c    (prm_c),
+      .nxt_first(bm_a_first),
       .out_vld  (bm_a_vld),
-      .out_tag  (bm_a_tag),
+      .out_tag  (),
       .out_gamma(bm_a_gamma)
   );
 
   kkp_sdet_bm #(
       .GW   (GW),
       .CW   (CW),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .FIRST(T_FIRST)
   ) u_bm_b (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -352,6 +358,7 @@ module kkp_sdet_engine #(
       .prm_k    (prm_k),
       .prm_r    (prm_r),
       .prm_c    (prm_c),
+      .nxt_first(bm_b_first),
       .out_vld  (bm_b_vld),
       .out_tag  (bm_b_tag),
       .out_gamma(bm_b_gamma)
@@ -360,7 +367,8 @@ module kkp_sdet_engine #(
   kkp_sdet_bm #(
       .GW   (GW),
       .CW   (CW),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .FIRST(T_FIRST)
   ) u_bm_f (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -379,15 +387,18 @@ module kkp_sdet_engine #(
       .prm_k    (prm_k),
       .prm_r    (prm_r),
       .prm_c    (prm_c),
+      .nxt_first(bm_f_first),
       .out_vld  (bm_f_vld),
-      .out_tag  (bm_f_tag),
+      .out_tag  (),
       .out_gamma(bm_f_gamma)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   kkp_sdet_bm #(
       .GW   (GW),
       .CW   (CW),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .FIRST(T_FIRST)
   ) u_bm_c (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -406,6 +417,7 @@ module kkp_sdet_engine #(
       .prm_k    (prm_k),
       .prm_r    (prm_r),
       .prm_c    (prm_c),
+      .nxt_first(bm_c_first),
       .out_vld  (bm_c_vld),
       .out_tag  (bm_c_tag),
       .out_gamma(bm_c_gamma)
@@ -428,7 +440,7 @@ module kkp_sdet_engine #(
   ) u_bwu (
       .clk        (clk),
       .step       (bm_a_vld),
-      .first      (bm_a_tag[T_FIRST]),
+      .first_nxt  (bm_a_first),
       .init_metric({16 * MW{1'b0}}),
       .gamma      (bm_a_gamma),
       .in_metric  (),
@@ -444,7 +456,7 @@ module kkp_sdet_engine #(
   ) u_bwd (
       .clk        (clk),
       .step       (bm_b_vld),
-      .first      (bm_b_tag[T_FIRST]),
+      .first_nxt  (bm_b_first),
       .init_metric(bwu_metric),
       .gamma      (bm_b_gamma),
       .in_metric  (bwd_in),
@@ -460,7 +472,7 @@ module kkp_sdet_engine #(
   ) u_fwu (
       .clk        (clk),
       .step       (bm_f_vld),
-      .first      (bm_f_tag[T_FIRST]),
+      .first_nxt  (bm_f_first),
       .init_metric({16 * MW{1'b0}}),
       .gamma      (bm_f_gamma),
       .in_metric  (),
@@ -476,7 +488,7 @@ module kkp_sdet_engine #(
   ) u_fwd (
       .clk        (clk),
       .step       (bm_c_vld),
-      .first      (bm_c_tag[T_FIRST]),
+      .first_nxt  (bm_c_first),
       .init_metric(fwu_metric),
       .gamma      (bm_c_gamma),
       .in_metric  (),

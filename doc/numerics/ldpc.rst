@@ -310,7 +310,7 @@ dj_unsat        out    12     Result field
 dj_iters_used   out    4      Result field
 dl_req          out    1      LLR column request
 dl_col          out    7      Requested column
-dl_gnt          in     1      Request taken
+dl_gnt          in     1      Ready: a request is taken with dl_req
 dl_vld          in     1      Requested column returned
 dl_data         in     2304   Channel LLRs, row ``r`` at ``[6r +: 6]``
 dw_vld          out    1      Decoded information column valid

@@ -283,9 +283,12 @@ Descriptor intake
 
 Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
 for each sector that has no fragment. The fields used are lba, split_bytes, split,
-second, discard, nocap, illegal and aborted. The intake takes one descriptor per
-cycle unless a queue it needs is full. The kind of each descriptor and the action
-taken on it are listed in the following table.
+second, discard, nocap, illegal and aborted. Descriptors enter a queue of two
+entries, and ``ctl_fd_rdy`` is a register that is high while that queue has room
+for one more. The intake takes the head of the queue one cycle after its handshake
+at the earliest, and one descriptor per cycle unless a queue it needs is full. The
+kind of each descriptor and the action taken on it are listed in the following
+table.
 
 ============================================ ====================================================
 Descriptor                                   Action
@@ -309,7 +312,7 @@ decoded and its data beats are zero.
 
 A split sector waits for its second fragment. When any descriptor other than a
 second fragment arrives instead, the intake first closes the pending split sector,
-holding ``ctl_fd_rdy`` low for one cycle. A closed sector is never decoded and is
+taking no descriptor for one cycle. A closed sector is never decoded and is
 reported failed with the aborted flag, together with the flags of its first
 fragment.
 
@@ -339,7 +342,7 @@ equal flags. A new slotless sector joins the last entry when that entry is
 slotless, has the same flags, ends just before the new LBA, holds fewer than 511
 sectors, and is not the entry being released. Slotted sectors take one entry each,
 so the release queue holds every slotted sector plus at least 12 runs. When it is
-full, ``ctl_fd_rdy`` is low for descriptors that need a release entry.
+full, descriptors that need a release entry wait in the descriptor queue.
 
 Slot life
 ---------
@@ -382,11 +385,11 @@ Column loads
 ------------
 
 The decoder requests LLR columns of the pass's slot with ``dl_req`` and ``dl_col``.
-A request is taken in a cycle with ``dl_gnt`` high, and its column is presented on
-``dl_data`` with ``dl_vld`` two cycles later, in request order. ``dl_gnt`` is low
-outside a pass, in the cycle after an extrinsic column is taken, and in a cycle in
-which the capture writes the pass's slot, which cannot happen while the slot is
-being decoded. Data of a request granted in the cycle of ``dj_abort`` or later is
+A request is taken in a cycle with ``dl_req`` and ``dl_gnt`` high, and its column
+is presented on ``dl_data`` with ``dl_vld`` two cycles later, in request order.
+``dl_gnt`` does not depend on ``dl_req``. It is low outside a pass, in the cycle
+after an extrinsic column is taken, and in a cycle in which the capture writes the
+pass's slot, which cannot happen while the slot is being decoded. Data of a request granted in the cycle of ``dj_abort`` or later is
 still presented and must be dropped by the decoder.
 
 During an extrinsic write-out the decoder reads every column again, and reads and

@@ -461,9 +461,11 @@ module kkp_sbuf #(
   // ------------------------------------------------------------------------
   // Column load port
   // ------------------------------------------------------------------------
-  // Capture keeps priority on the LLR RAM, then extrinsic writes.
+  // Capture keeps priority on the LLR RAM, then extrinsic writes. The grant
+  // is a ready: a request is taken in a cycle with dl_req and dl_gnt high.
   wire cap_on_dec = lw_en && (lw_slot == dj_slot);
-  assign dl_gnt = dec_busy && dl_req && !dxw_vld && !cap_on_dec;
+  wire dl_take = dl_req && dl_gnt;
+  assign dl_gnt = dec_busy && !dxw_vld && !cap_on_dec;
 
   reg              dlr_pend;
   reg  [   SW-1:0] dlr_slot;
@@ -477,8 +479,8 @@ module kkp_sbuf #(
       dlr_col  <= 7'd0;
       dl_vld   <= 1'b0;
     end else begin
-      dlr_pend <= dl_gnt;
-      if (dl_gnt) begin
+      dlr_pend <= dl_take;
+      if (dl_take) begin
         dlr_slot <= dj_slot[SW-1:0];
         dlr_col  <= dl_col;
       end
@@ -595,7 +597,7 @@ module kkp_sbuf #(
       // LLR region
       wire             llr_cap = lw_en && (lw_slot == g);
       wire             llr_dx = dxw_vld && (dj_slot == g);
-      wire             llr_dl = dl_gnt && (dj_slot == g);
+      wire             llr_dl = dl_take && (dj_slot == g);
       wire             llr_en = llr_cap || llr_dx || llr_dl;
       wire             llr_we = llr_cap || llr_dx;
       wire [      6:0] llr_addr = llr_cap ? lw_col : (llr_dx ? dxw_col : dl_col);

@@ -89,16 +89,16 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: extrinsic column dropped by the decoder");
 
   a_dl_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_gnt |-> ##2 dl_vld)
+  assert property (@(posedge clk) disable iff (!rst_n) dl_req && dl_gnt |-> ##2 dl_vld)
   else $error("kkp_sbuf: column load not returned after two cycles");
 
   a_dl_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_vld |-> $past(dl_gnt, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) dl_vld |-> $past(dl_req && dl_gnt, 2))
   else $error("kkp_sbuf: column data without a grant");
 
   a_dl_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_gnt |-> dl_req && dec_busy)
-  else $error("kkp_sbuf: grant without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) dl_gnt |-> dec_busy)
+  else $error("kkp_sbuf: grant outside a pass");
 
   // ---------------------------------------------------------------------------
   // Decoder job

@@ -60,17 +60,56 @@ module kkp_sbuf_intake #(
   localparam [8:0] RUN_MAX = 9'd511;
 
   // ------------------------------------------------------------------------
+  // Descriptor queue, two entries, so that the ready is a register
+  // ------------------------------------------------------------------------
+  reg  [54:0] dq_mem                                                  [0:1];
+  reg  [ 1:0] dq_wp;
+  reg  [ 1:0] dq_rp;
+  reg         dq_rdy;
+  wire        dq_push = ctl_fd_vld && dq_rdy;
+  wire        dq_pop;
+  wire [ 1:0] dq_used = dq_wp - dq_rp;
+  wire [ 1:0] dq_used_nx = dq_used + {1'b0, dq_push} - {1'b0, dq_pop};
+  wire        hd_vld = (dq_used != 2'd0);
+  wire [54:0] hd_data = dq_mem[dq_rp[0]];
+
+  assign ctl_fd_rdy = dq_rdy;
+
+  // ready stays low in the first cycle after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dq_wp  <= 2'd0;
+      dq_rp  <= 2'd0;
+      dq_rdy <= 1'b0;
+    end else begin
+      if (dq_push) begin
+        dq_wp <= dq_wp + 2'd1;
+      end
+      if (dq_pop) begin
+        dq_rp <= dq_rp + 2'd1;
+      end
+      dq_rdy <= (dq_used_nx != 2'd2);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dq_push) begin
+      dq_mem[dq_wp[0]] <= ctl_fd_data[54:0];
+    end
+  end
+
+  // ------------------------------------------------------------------------
   // Descriptor fields
   // ------------------------------------------------------------------------
-  wire [    31:0] d_lba = ctl_fd_data[31:0];
-  wire [    12:0] d_sb = ctl_fd_data[44:32];
-  wire            d_split = ctl_fd_data[45];
-  wire            d_second = ctl_fd_data[46];
-  wire            d_discard = ctl_fd_data[47];
-  wire            d_nocap = ctl_fd_data[48];
-  wire            d_illegal = ctl_fd_data[49];
-  wire            d_aborted = ctl_fd_data[50];
-  wire [     3:0] d_budget = ctl_fd_data[54:51];
+  wire [    31:0] d_lba = hd_data[31:0];
+  wire [    12:0] d_sb = hd_data[44:32];
+  wire            d_split = hd_data[45];
+  wire            d_second = hd_data[46];
+  wire            d_discard = hd_data[47];
+  wire            d_nocap = hd_data[48];
+  wire            d_illegal = hd_data[49];
+  wire            d_aborted = hd_data[50];
+  wire [     3:0] d_budget = hd_data[54:51];
 
   // ------------------------------------------------------------------------
   // Fragment queue storage
@@ -176,27 +215,18 @@ module kkp_sbuf_intake #(
   wire oq_ok = !need_oq ? 1'b1 : (take_slot ? !oq_full : (can_merge || !oq_full));
   wire fq_ok = !need_fq || !fq_full;
 
-  // ready stays low in the first cycle after reset
-  reg live;
+  // the queue head is taken when the queues it needs have room
+  wire hd_rdy = !close_first && oq_ok && fq_ok;
+  wire accept = hd_vld && hd_rdy;
+  wire do_close = hd_vld && close_first && !fq_full;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live <= 1'b0;
-    end else begin
-      live <= 1'b1;
-    end
-  end
-
-  assign ctl_fd_rdy = live && !close_first && oq_ok && fq_ok;
-
-  wire            accept = ctl_fd_vld && ctl_fd_rdy;
-  wire            do_close = live && ctl_fd_vld && close_first && !fq_full;
+  assign dq_pop = accept;
 
   // ------------------------------------------------------------------------
   // Fragment queue entry of this cycle
   // ------------------------------------------------------------------------
-  reg             fq_push;
-  reg  [FQ_W-1:0] fq_ent;
+  reg            fq_push;
+  reg [FQ_W-1:0] fq_ent;
 
   always @(*) begin
     fq_push = 1'b0;

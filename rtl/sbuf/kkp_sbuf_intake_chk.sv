@@ -16,8 +16,24 @@ module kkp_sbuf_intake_chk (
     input logic       need_oq,
     input logic       take_slot,
     input logic       can_merge,
-    input logic       oq_full
+    input logic       oq_full,
+    input logic       dq_push,
+    input logic       dq_pop,
+    input logic [1:0] dq_used,
+    input logic       ctl_fd_rdy
 );
+
+  a_dq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_used < 2'd2)
+  else $error("kkp_sbuf_intake: descriptor queue overflow");
+
+  a_dq_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_pop |-> dq_used != 2'd0)
+  else $error("kkp_sbuf_intake: descriptor queue popped while empty");
+
+  a_dq_rdy :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_fd_rdy |-> dq_used != 2'd2)
+  else $error("kkp_sbuf_intake: descriptor ready while the queue is full");
 
   a_fq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) fq_push |-> !fq_full)
@@ -43,18 +59,22 @@ module kkp_sbuf_intake_chk (
 endmodule
 
 bind kkp_sbuf_intake kkp_sbuf_intake_chk u_kkp_sbuf_intake_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .fq_push  (fq_push),
-    .fq_full  (fq_full),
-    .fq_used  (fq_used),
-    .oq_pop   (oq_pop),
-    .oq_vld   (oq_vld),
-    .oq_used  (oq_used),
-    .oq_lock  (oq_lock),
-    .accept   (accept),
-    .need_oq  (need_oq),
-    .take_slot(take_slot),
-    .can_merge(can_merge),
-    .oq_full  (oq_full)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .fq_push   (fq_push),
+    .fq_full   (fq_full),
+    .fq_used   (fq_used),
+    .oq_pop    (oq_pop),
+    .oq_vld    (oq_vld),
+    .oq_used   (oq_used),
+    .oq_lock   (oq_lock),
+    .accept    (accept),
+    .need_oq   (need_oq),
+    .take_slot (take_slot),
+    .can_merge (can_merge),
+    .oq_full   (oq_full),
+    .dq_push   (dq_push),
+    .dq_pop    (dq_pop),
+    .dq_used   (dq_used),
+    .ctl_fd_rdy(ctl_fd_rdy)
 );

@@ -150,7 +150,21 @@ module kkp_sbuf_llrcap #(
   // ------------------------------------------------------------------------
   wire [15:0] b0 = sof_now ? 16'd0 : ctx_bcnt;
   wire aligned = sq_vld && !sq_fail;
-  wire [17:0] d0 = {2'b00, b0} - {2'b00, sq_idx};
+
+  // d0 = b0 - sq_idx, registered from the next values of both
+  wire [1:0] sq_rp_nx = sq_rp[1:0] + {1'b0, sq_pop};
+  wire [15:0] sq_idx_nx = (sq_push && (sq_wp[1:0] == sq_rp_nx)) ? sm_align_idx : sq_mem[sq_rp_nx][15:0];
+  wire [15:0] bcnt_nx = (s1_vld && act_now) ? b0 + {12'd0, s1_cnt} : ctx_bcnt;
+  wire [15:0] b0_nx = (sd_vld && sd_sof) ? 16'd0 : bcnt_nx;
+  reg [17:0] d0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d0 <= 18'd0;
+    end else begin
+      d0 <= {2'b00, b0_nx} - {2'b00, sq_idx_nx};
+    end
+  end
 
   reg [LANES-1:0] keep;
   reg [LANE_SH-1:0] lo;
@@ -227,9 +241,7 @@ module kkp_sbuf_llrcap #(
         ctx_eof     <= eof_any && ctx_act;
         ctx_lastbit <= ctx_lastbit || last_now;
       end
-      if (s1_vld && act_now) begin
-        ctx_bcnt <= b0 + {12'd0, s1_cnt};
-      end
+      ctx_bcnt <= bcnt_nx;
       if (sof_now && complete) begin
         ctx_act <= 1'b0;
       end

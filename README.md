@@ -94,10 +94,14 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, ldpc, ctrl, wr) | 992 to 836,662 | 154 to 120,319 | +132 to +326 ps | `synth-UNIT` |
-| Sector buffer alone | 56,106 | 125,561 | -180 ps on two unit-port paths, +14 ps inside | `synth-sbuf` |
-| Whole block, large build | 1,335,872 | 365,388 | -483 ps (missed) | `synth` |
-| Whole block, small build | 1,133,458 | 278,359 | -85 ps (missed) | `synth` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, ldpc, ctrl, wr) | 992 to 836,662 | 154 to 125,561 | +57 to +326 ps | `synth-UNIT` |
+| Whole block, large build | 1,355,897 | 368,008 | +119 ps | `synth` |
+| Whole block, small build | 1,145,180 | 279,818 | +94 ps | `synth` |
+
+Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
+builds (`synth-loops`, which also needs the unit runs). Synthesis pads paths
+toward 85% of the clock, so these arrival times are not compared with the
+per-stage delay estimates of the timing-recovery chapter.
 
 The sync-mark detector was taken through the stock layout flow to GDS with
 positive setup and hold slack at both corners and no DRC violation (`pnr-smd`).
@@ -138,13 +142,9 @@ without failing.
 - **No floating-point model.** The 0.3 dB implementation-loss bound is not
   measured.
 - **Coverage and formal targets are not in CI yet.**
-- **Block timing missed.** The whole block misses 3.0 ns by 483 ps (large build)
-  and 85 ps (small build) before layout (`make synth`). The worst paths are the
-  timing-recovery estimator's frequency product, the interpolator's sample select
-  and multiply, and the write path's CRC seed step, which made synthesis relax
-  the large build's clock. Every unit but the sector buffer meets 3.0 ns alone.
-  Only the sync-mark detector has been laid out, and no netlist has been checked
-  for equivalence.
+- **Layout and equivalence not run for the block.** Only the sync-mark detector
+  has been laid out, and no netlist has been checked for equivalence. The block's
+  timing is before layout.
 - **Mutant share of the servo demodulator not drawn.** The table holds 28 of the
   30 rows, because the servo demodulator is not built.
 - **Frequency estimate after an asperity over the preamble start.** With the read

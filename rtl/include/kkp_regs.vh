@@ -32,6 +32,10 @@ localparam [11:0] KKP_R_FE_CFG      = 12'h060;
 localparam [11:0] KKP_R_PCOMP       = 12'h064;
 localparam [11:0] KKP_R_NP_IDX      = 12'h068;
 localparam [11:0] KKP_R_NP_DATA     = 12'h06C;
+localparam [11:0] KKP_R_SV_SAM      = 12'h070;
+localparam [11:0] KKP_R_SV_WIN      = 12'h074;
+localparam [11:0] KKP_R_SV_FMT      = 12'h078;
+localparam [11:0] KKP_R_SV_BURST    = 12'h07C;
 
 localparam [11:0] KKP_R_ZONE_CMD    = 12'h080;
 localparam [11:0] KKP_R_ZONE_VLD0   = 12'h084; // valid entries 0 to 31
@@ -92,5 +96,28 @@ localparam integer KKP_F_ILLEGAL    = 6;
 localparam integer KKP_F_ABORTED    = 7;
 localparam integer KKP_F_WFAULT     = 8;
 localparam integer KKP_FLAGS        = 10;
+
+// ---------------------------------------------------------------------------
+// Servo registers and result word
+// ---------------------------------------------------------------------------
+localparam integer KKP_SV_PATTERN_LSB = 0;   // SV_SAM[15:0]    mark pattern
+localparam integer KKP_SV_THR_LSB     = 16;  // SV_SAM[31:16]   correlation threshold
+localparam integer KKP_SV_START_LSB   = 0;   // SV_WIN[11:0]    first candidate sample
+localparam integer KKP_SV_END_LSB     = 16;  // SV_WIN[27:16]   last candidate sample
+localparam integer KKP_SV_GRAY_LSB    = 0;   // SV_FMT[4:0]     Gray bits
+localparam integer KKP_SV_PERIOD_LSB  = 8;   // SV_FMT[9:8]     burst period
+localparam integer KKP_SV_CONF_LSB    = 16;  // SV_FMT[23:16]   low-confidence threshold
+localparam integer KKP_SV_GAIN_LSB    = 24;  // SV_FMT[31:24]   gain, LSB 1/16
+localparam integer KKP_SV_BOFF_LSB    = 0;   // SV_BURST[11:0]  burst A offset from the mark
+localparam integer KKP_SV_BLEN_LSB    = 12;  // SV_BURST[19:12] burst length
+localparam integer KKP_SV_BSP_LSB     = 20;  // SV_BURST[28:20] burst spacing
+
+localparam integer KKP_SVR_WEDGE_LSB  = 48;  // [63:48]
+localparam integer KKP_SVR_TRACK_LSB  = 32;  // [47:32]
+localparam integer KKP_SVR_PES_LSB    = 16;  // [31:16]
+localparam integer KKP_SVR_CONF_LSB   = 8;   // [15:8]
+localparam integer KKP_SVR_FLAGS_LSB  = 0;   // [7:0]
+localparam integer KKP_SVR_F_MISSING  = 0;
+localparam integer KKP_SVR_F_LOWCONF  = 1;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,2 @@
++incdir+../include
+kkp_servo_chk.sv

@@ -1,0 +1,10 @@
++incdir+../include
+kkp_servo.v
+kkp_servo_in.v
+kkp_servo_sym.v
+kkp_servo_mark.v
+kkp_servo_gray.v
+kkp_servo_dft.v
+kkp_servo_cordic.v
+kkp_servo_div.v
+kkp_servo_pes.v

@@ -1,0 +1,5 @@
+-F ../../rtl/common/files.f
+-F ../../rtl/servo/files.f
+-F ../../rtl/common/chk.f
+-F ../../rtl/servo/chk.f
+tb_kkp_servo.sv

@@ -1,0 +1,233 @@
+/* ============================================================================
+ * servo_ref.c : servo demodulator reference, one sample at a time
+ * ============================================================================
+ *
+ * Written from the Kokopu-RDC Numerics: Servo Demodulator. Every value is
+ * formed for each sample index by the chapter's equations, with no pipeline.
+ */
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static int64_t shr(int64_t v, int n) { return v >= 0 ? v >> n : -((-v + (1LL << n) - 1) >> n); }
+
+static int sat(int64_t v, int bits)
+{
+    int64_t hi = (1LL << (bits - 1)) - 1, lo = -(1LL << (bits - 1));
+    return (int)(v > hi ? hi : v < lo ? lo : v);
+}
+
+static const int cs_first[9] = {127, 125, 117, 106, 90, 71, 49, 25, 0};
+
+static int cs(int m)
+{
+    m &= 31;
+    if (m <= 8) return cs_first[m];
+    if (m <= 16) return -cs_first[16 - m];
+    if (m <= 24) return -cs_first[m - 16];
+    return cs_first[32 - m];
+}
+
+typedef struct {
+    int found, pos, track, conf, low, pes, named, amp[4];
+    uint64_t word;
+} sv_ref_out_t;
+
+/* Demodulate the samples of a wedge from sample 0. Returns the sample count the
+ * wedge needs, or -1 when count is too small. */
+static int sv_ref_run(const int *x, int count, int lanes, uint32_t sam, uint32_t win, uint32_t fmt,
+                      uint32_t burst, int wedge, sv_ref_out_t *o)
+{
+    int pattern = (int)(sam & 0xFFFF), thr = (int)(sam >> 16);
+    int ws = (int)(win & 0xFFF), we = (int)((win >> 16) & 0xFFF);
+    int gbits = (int)(fmt & 0x1F), period = (int)((fmt >> 8) & 3);
+    int cthr = (int)((fmt >> 16) & 0xFF), gain = (int)((fmt >> 24) & 0xFF);
+    int boff = (int)(burst & 0xFFF), blen = (int)((burst >> 12) & 0xFF);
+    int bsp = (int)((burst >> 20) & 0x1FF);
+    int step = period == 0 ? 4 : period == 1 ? 2 : 1;
+    int *z, *s, n, j, k, dc;
+    int64_t sum = 0;
+
+    memset(o, 0, sizeof *o);
+    if (gbits > 16) gbits = 16;
+    if (count < we + 2) return -1;
+    z = (int *)calloc((size_t)count, sizeof(int));
+    s = (int *)calloc((size_t)count, sizeof(int));
+
+    /* DC and gain */
+    for (n = 0; n < 64; n++) sum += x[n];
+    dc = (int)shr(sum + 32, 6);
+    for (n = 0; n < count; n++) {
+        int use = n >= 64 + 2 * lanes ? dc : 0;
+        z[n] = sat(shr((int64_t)(x[n] - use) * gain + 8, 4), 10);
+    }
+    for (n = 7; n < count; n++)
+        s[n] = z[n - 7] + z[n - 6] - z[n - 5] - z[n - 4] - z[n - 3] - z[n - 2] + z[n - 1] + z[n];
+
+    /* mark search */
+    o->found = 0;
+    for (n = ws; n <= we && !o->found; n++) {
+        int64_t c0 = 0, c1 = 0;
+        if (n < 127) continue;
+        for (j = 0; j < 16; j++) {
+            int w = ((pattern >> (15 - j)) & 1) ? 1 : -1;
+            c0 += w * s[n - 8 * (15 - j)];
+            c1 += w * s[n + 1 - 8 * (15 - j)];
+        }
+        if (c0 >= thr && c0 >= c1) {
+            o->found = 1;
+            o->pos = n;
+        }
+    }
+    if (!o->found) {
+        o->named = we;
+        o->word = ((uint64_t)(wedge & 0xFFFF) << 48) | 1u;
+        free(z);
+        free(s);
+        return we + 2;
+    }
+
+    /* samples needed */
+    {
+        int need = o->pos + boff + 3 * bsp + blen;
+        int need_gray = o->pos + 16 * gbits + 1;
+        if (need_gray > need) need = need_gray;
+        if (count < need) {
+            free(z);
+            free(s);
+            return -1;
+        }
+    }
+
+    /* Gray code and confidence */
+    {
+        int gw = 0, weakest = 8191, i;
+        for (i = 0; i < gbits; i++) {
+            int e = o->pos + 16 * (i + 1);
+            int d = s[e - 8] - s[e];
+            gw = (gw << 1) | (d > 0);
+            if (abs(d) < weakest) weakest = abs(d);
+        }
+        o->track = 0;
+        for (i = 0; i < 16; i++) o->track ^= gw >> i;
+        o->track &= 0xFFFF;
+        o->conf = (weakest >> 4) > 255 ? 255 : weakest >> 4;
+        o->low = o->conf < cthr;
+    }
+
+    /* bursts */
+    for (k = 0; k < 4; k++) {
+        int64_t bi = 0, bq = 0, xx, yy;
+        int b = o->pos + boff + k * bsp, i;
+        for (j = 0; j < blen; j++) {
+            int m = (step * j) & 31;
+            bi += (int64_t)z[b + j] * cs(m);
+            bq += (int64_t)z[b + j] * cs((m + 24) & 31);
+        }
+        xx = bi < 0 ? -bi : bi;
+        yy = bq < 0 ? -bq : bq;
+        for (i = 0; i < 8; i++) {
+            int64_t xs = shr(xx, i), ys = shr(yy, i);
+            if (yy >= 0) {
+                xx = xx + ys;
+                yy = yy - xs;
+            } else {
+                xx = xx - ys;
+                yy = yy + xs;
+            }
+        }
+        o->amp[k] = (int)xx;
+    }
+    o->named = o->pos + boff + 3 * bsp + blen - 1;
+
+    /* PES */
+    {
+        int64_t nn = (int64_t)o->amp[0] - o->amp[1], mm = (int64_t)o->amp[2] - o->amp[3];
+        int64_t ss = (int64_t)o->amp[0] + o->amp[1] + o->amp[2] + o->amp[3];
+        int64_t an, am, q, v;
+        if (o->track & 1) {
+            nn = -nn;
+            mm = -mm;
+        }
+        an = nn < 0 ? -nn : nn;
+        am = mm < 0 ? -mm : mm;
+        if (ss == 0) {
+            o->pes = 0;
+        } else if (an <= am) {
+            q = (8192 * an + ss) / (2 * ss);
+            o->pes = (int)(nn < 0 ? -q : q);
+        } else {
+            q = (8192 * am + ss) / (2 * ss);
+            v = 2048 - (mm < 0 ? -q : q);
+            o->pes = (int)(nn < 0 ? -v : v);
+        }
+    }
+    o->word = ((uint64_t)(wedge & 0xFFFF) << 48) | ((uint64_t)o->track << 32) |
+              ((uint64_t)(o->pes & 0xFFFF) << 16) | ((uint64_t)o->conf << 8) |
+              (uint64_t)(o->low ? 2 : 0);
+    free(z);
+    free(s);
+    return o->named + 1 > we + 2 ? o->named + 1 : we + 2;
+}
+
+/* ---------------------------------------------------------------------------
+ * Testbench interface: a log of reader 0's samples by ADC cycle
+ * ------------------------------------------------------------------------- */
+#define LOG_CYCLES 8192
+
+typedef struct {
+    int lanes;
+    int smp[LOG_CYCLES][8];
+    long long last;
+    sv_ref_out_t out;
+} sv_ref_t;
+
+void *sv_ref_new(int lanes)
+{
+    sv_ref_t *r = (sv_ref_t *)calloc(1, sizeof(sv_ref_t));
+    r->lanes = lanes;
+    r->last = -1;
+    return r;
+}
+
+void sv_ref_free(void *h) { free(h); }
+
+void sv_ref_log(void *h, long long cycle, int lane, int value)
+{
+    sv_ref_t *r = (sv_ref_t *)h;
+    r->smp[cycle % LOG_CYCLES][lane] = value;
+    r->last = cycle;
+}
+
+/* Predict the wedge whose sample 0 is lane 0 of ADC cycle first. Returns 0
+ * when more cycles must be logged first, 1 when the prediction is made. */
+int sv_ref_predict(void *h, long long first, int sam, int win, int fmt, int burst, int wedge)
+{
+    sv_ref_t *r = (sv_ref_t *)h;
+    long long have = r->last - first + 1;
+    int count, n, rc;
+    int *x;
+
+    if (have <= 0) return 0;
+    if (have > LOG_CYCLES - 16) have = LOG_CYCLES - 16;
+    count = (int)have * r->lanes;
+    x = (int *)malloc((size_t)count * sizeof(int));
+    for (n = 0; n < count; n++) x[n] = r->smp[(first + n / r->lanes) % LOG_CYCLES][n % r->lanes];
+    rc = sv_ref_run(x, count, r->lanes, (uint32_t)sam, (uint32_t)win, (uint32_t)fmt, (uint32_t)burst,
+                    wedge, &r->out);
+    free(x);
+    return rc >= 0;
+}
+
+long long sv_ref_word(void *h) { return (long long)((sv_ref_t *)h)->out.word; }
+int sv_ref_named(void *h) { return ((sv_ref_t *)h)->out.named; }
+int sv_ref_found(void *h) { return ((sv_ref_t *)h)->out.found; }
+int sv_ref_pos(void *h) { return ((sv_ref_t *)h)->out.pos; }
+
+#ifdef __cplusplus
+}
+#endif

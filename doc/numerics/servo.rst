@@ -285,7 +285,7 @@ waiting there. Both are the same in both builds.
 Result                Named sample                 Latency
 ===================== ============================ ===========
 Mark found            Last sample of burst D       33
-Mark missing          Sample WE                    27
+Mark missing          Sample WE                    26
 ===================== ============================ ===========
 
 The word is held with its valid high until ``m_servo_tready``. A word that waits
@@ -303,9 +303,9 @@ Reset
 
 A reset of ``clk`` clears the wedge in flight, the pipelines and the output
 queue, so no result of a wedge in flight is sent. ``ctl_sv_cmd_rdy`` and
-``m_servo_tvalid`` are low while the reset is asserted and in the first cycle
-after it. A command offered in the first cycle after the reset is taken in the
-second.
+``m_servo_tvalid`` are low while the reset is asserted. ``ctl_sv_cmd_rdy`` is
+set by the first rising edge of ``clk`` after the release, so a command offered
+from the release is taken at the second edge.
 
 Registers used
 ==============
@@ -323,7 +323,7 @@ SV_WIN      11:0    START       383          First candidate sample ``WS``, at l
 SV_WIN      27:16   END         511          Last candidate sample ``WE``
 SV_FMT      4:0     GRAY_BITS   16           Gray bits ``G``, above 16 taken as 16
 SV_FMT      9:8     PERIOD      1            Burst period, see `Burst DFTs`_
-SV_FMT      23:16   CONF_THR    16           Low-confidence threshold
+SV_FMT      23:16   CONF_THR    4            Low-confidence threshold
 SV_FMT      31:24   GAIN        16           Gain, LSB 1/16
 SV_BURST    11:0    OFFSET      273          ``BOFF``, at least 16 G + 16 and at least 64
 SV_BURST    19:12   LENGTH      64           ``BLEN``, 1 to 255
@@ -331,4 +331,7 @@ SV_BURST    28:20   SPACING     80           ``BSP``, at least BLEN + 8
 =========== ======= =========== ============ ==================================================
 
 A field outside its stated range gives an unspecified PES, track and
-confidence, but still exactly one result word per command.
+confidence, but still exactly one result word per command. The reset threshold
+and confidence limit suit a preamble read back at about 72 ADC LSB peak, for
+which the mark correlation peaks near 4,700 and a dibit on track centre gives a
+confidence near 16.

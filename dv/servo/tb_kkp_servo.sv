@@ -400,16 +400,50 @@ module tb_kkp_servo_core #(
     for (int s = 0; s < SC_COUNT; s++) for (int k = 0; k < 3; k++) outcome[s][k] = 0;
     set_registers(nominal_format());
 
-    // reset, and a command offered from the first cycle after it
+    // Reset, with a command waiting from the first cycle after it
     wait_cycles(4);
+    cur_scenario = SC_RESET;
+    cur_track    = sv_gen_rand(gen, 65536);
+    cur_offset   = 0.1;
     @(negedge clk);
+    void'(sv_gen_wedge(
+        gen,
+        LEAD,
+        PRE_SYMBOLS,
+        PATTERN,
+        1,
+        16,
+        273,
+        64,
+        80,
+        16,
+        cur_track,
+        cur_offset,
+        100.0,
+        1.0,
+        2.0,
+        0.0,
+        0.25,
+        2.5
+    ));
+    gen_origin = cycle + 2;
+    cmd_vld    = 1'b1;
+    cmd_wedge  = 16'(wedge_no);
+    wedge_no++;
     rst_n = 1'b1;
-    @(posedge clk);
-    #0;
-    if (cmd_rdy) begin
-      errors++;
-      $error("command ready in the first cycle after reset");
+    begin
+      int edges;
+      edges = 0;
+      do begin
+        @(posedge clk);
+        edges++;
+      end while (!(cmd_vld && cmd_rdy));
+      if (edges != 2) begin
+        errors++;
+        $error("command after reset taken at edge %0d, expected 2", edges);
+      end
     end
+    cmd_vld <= 1'b0;
     wait_cycles(200);
 
     // Phase 1: no backpressure, latency checked

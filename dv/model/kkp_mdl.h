@@ -123,7 +123,7 @@ typedef struct {
     double gap;       /* medium between fragments, bits               */
     double wedge;     /* medium taken by a servo wedge, bits          */
     double idle;      /* medium before a command's first fragment     */
-    int    servo_cycles;
+    int    wedge_every; /* sectors between wedges of a read or write, 0 none */
     int    noise;     /* 0 turns every noise and jitter source off    */
     int    perp;      /* 1 arctangent transitions, 0 Lorentzian pulses */
     uint64_t seed;

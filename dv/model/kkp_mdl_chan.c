@@ -32,7 +32,7 @@ void kkp_chan_defaults(kkp_chan_cfg_t *cfg)
     cfg->gap          = 96.0;
     cfg->wedge        = 1200.0;
     cfg->idle         = 256.0;
-    cfg->servo_cycles = 96;
+    cfg->wedge_every  = 0;
     cfg->noise        = 1;
     cfg->perp         = 1;
     cfg->seed         = 1;

@@ -10,6 +10,7 @@
 
 #include "kkp_mdl.h"
 #include "kkp_mdl_read.h"
+#include "kkp_mdl_servo.h"
 #include "kkp_model.h"
 
 /* ---------------------------------------------------------------------------
@@ -240,7 +241,6 @@ typedef struct {
     int            asps;
     kkp_asperity_t *asp;
     int            words_taken;
-    int            servo_left;
     int            servo_lead;
 } session_t;
 
@@ -272,6 +272,8 @@ struct kkp_model {
     queue_t        rdata;
     queue_t        nrz;
     queue_t        servo;
+    queue_t        servo_info;
+    kkp_sv_t      *sv;
 
     session_t      session;
     rd_chain_t    *rd;
@@ -347,6 +349,8 @@ void *kkp_model_new(int readers, int lanes, int slots)
     queue_init(&m->rdata, sizeof(beat_t));
     queue_init(&m->nrz, sizeof(nrz_t));
     queue_init(&m->servo, sizeof(expect_t));
+    queue_init(&m->servo_info, sizeof(kkp_sv_result_t));
+    m->sv = kkp_sv_new(readers, lanes);
     for (k = 0; k < STREAMS; k++)
         queue_init(&m->stream[k], sizeof(record_t));
     m->rd = rd_new(readers, lanes);
@@ -397,6 +401,8 @@ void kkp_model_free(void *model)
     queue_free(&m->rdata);
     queue_free(&m->nrz);
     queue_free(&m->servo);
+    queue_free(&m->servo_info);
+    kkp_sv_free(m->sv);
     for (k = 0; k < STREAMS; k++)
         queue_free(&m->stream[k]);
     for (k = 0; (size_t)k < m->cap_sector.tail; k++)
@@ -746,10 +752,10 @@ static int do_channel(model_t *m, tokens_t *t)
             return -1;
         m->data_seed = (uint64_t)number;
     }
-    if ((text = find(t, "servo"))) {
-        if (parse_int(m, text, 8, 100000, &number) != 0)
+    if ((text = find(t, "wedges"))) {
+        if (parse_int(m, text, 0, 256, &number) != 0)
             return -1;
-        cfg.servo_cycles = (int)number;
+        cfg.wedge_every = (int)number;
     }
     if ((text = find(t, "media"))) {
         if (strcmp(text, "perp") == 0)
@@ -992,11 +998,57 @@ static int do_command(model_t *m, tokens_t *t, int kind)
     c.data_seed = m->data_seed;
 
     if (kind == CMD_SERVO) {
+        kkp_sv_cmd_t sv;
+        double asp[3];
+
+        memset(&sv, 0, sizeof sv);
+        sv.mark = 1;
+        sv.width = 1.0;
         if (parse_int(m, find(t, "wedge"), 0, 0xFFFF, &number) != 0)
             return -1;
         c.wedge = (int)number;
+        sv.wedge = c.wedge;
+        if ((text = find(t, "track"))) {
+            if (parse_int(m, text, 0, 0xFFFF, &number) != 0)
+                return -1;
+            sv.track = (int)number;
+        }
+        if ((text = find(t, "pos")) && parse_real(m, text, &sv.pos) != 0)
+            return -1;
+        if ((text = find(t, "width")) && parse_real(m, text, &sv.width) != 0)
+            return -1;
+        if ((text = find(t, "shift")) && parse_real(m, text, &sv.shift) != 0)
+            return -1;
+        if ((text = find(t, "mark"))) {
+            if (strcmp(text, "on") != 0 && strcmp(text, "off") != 0)
+                return fail(m, "mark is on or off");
+            sv.mark = strcmp(text, "on") == 0;
+        }
+        if ((text = find(t, "ta"))) {
+            if (parse_list(m, text, asp, 3) != 0)
+                return -1;
+            sv.asp.start = asp[0];
+            sv.asp.length = asp[1];
+            sv.asp.amplitude = asp[2];
+        }
         if (leftover(m, t, 1) != 0)
             return -1;
+        if (sv.pos < -1.0 || sv.pos > 1.0)
+            return fail(m, "pos must be -1 to 1 track");
+        if (sv.width < 0.25 || sv.width > 2.0)
+            return fail(m, "width must be 0.25 to 2 tracks");
+        if (sv.shift < -64.0 || sv.shift > 64.0)
+            return fail(m, "shift must be -64 to 64 samples");
+        kkp_sv_add(m->sv, m->commands, &sv);
+
+        /* the wedge is read at the data rate of the zone last commanded */
+        c.ratio = m->last_ratio;
+        for (number = m->commands - 1; number >= 0; number--) {
+            if (m->command[number].kind != CMD_SERVO) {
+                c.ratio = m->command[number].ratio;
+                break;
+            }
+        }
         word = ((uint64_t)3 << 60) | ((uint64_t)c.wedge << 44);
     } else {
         if (parse_int(m, find(t, "zone"), 0, ZONES - 1, &number) != 0)
@@ -1072,13 +1124,6 @@ static int do_command(model_t *m, tokens_t *t, int kind)
         expect_read(m, &c);
     } else if (kind == CMD_WRITE) {
         expect_write(m, &c);
-    } else {
-        expect_t e;
-
-        /* no servo pattern is recorded, so the mark is never found */
-        e.word = ((long long)c.wedge << 48) | 1ll;
-        e.mask = (0xFFFFll << 48) | 1ll;
-        queue_push(&m->servo, &e);
     }
     return 0;
 }
@@ -1150,7 +1195,9 @@ static int do_reg(model_t *m, tokens_t *t)
         if ((m->np_idx & 15u) <= 8u)
             m->regs.np[m->np_idx & 15u] = (uint32_t)value;
         break;
-    default:                                                 break;
+    default:
+        kkp_sv_reg(m->sv, (uint32_t)address, (uint32_t)value);
+        break;
     }
     return 0;
 }
@@ -1369,6 +1416,23 @@ int kkp_model_exp_servo(void *model, long long *word, long long *mask)
     return 1;
 }
 
+int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long long *due_cycle,
+                          int *wedge, int *track, double *pos)
+{
+    model_t *m = (model_t *)model;
+    kkp_sv_result_t r;
+
+    if (!queue_pop(&m->servo_info, &r))
+        return 0;
+    *found = r.found;
+    *named_cycle = r.named_cycle;
+    *due_cycle = r.due_cycle;
+    *wedge = r.wedge;
+    *track = r.track;
+    *pos = r.pos;
+    return 1;
+}
+
 int kkp_model_exp_stream(void *model, int stream, unsigned int *rec)
 {
     model_t *m = (model_t *)model;
@@ -1561,6 +1625,21 @@ static int cmp_trans(const void *x, const void *y)
     return (a > b) - (a < b);
 }
 
+/* A wedge between two fragments, from the fall of the gate before it. It is
+ * stretched to hold a whole servo wedge when the script has one left to play.
+ * Returns the medium it takes from the end of the fragment before. */
+static double servo_window(model_t *m, const session_t *s, double from)
+{
+    const kkp_chan_cfg_t *cfg = &s->cmd->chan;
+    double span = cfg->wedge;
+    double need = kkp_sv_span_bits(m->sv, cfg, s->cmd->ratio);
+
+    if (kkp_sv_next(m->sv) >= 0 && need > span)
+        span = need;
+    kkp_sv_window_add(m->sv, from, from + span - cfg->lag - cfg->lead);
+    return span;
+}
+
 /* Lay out a command's fragments from position 0 and record a read's track */
 static void session_start(model_t *m, const command_t *c)
 {
@@ -1587,11 +1666,11 @@ static void session_start(model_t *m, const command_t *c)
 
     if (c->kind == CMD_SERVO) {
         s->servo_lead = 32;
-        s->servo_left = cfg->servo_cycles;
         s->advance = 0.0;
         s->end = 0.0;
         return;
     }
+    kkp_sv_windows_clear(m->sv);
 
     for (sector = 0; sector < c->count; sector++) {
         int splitting = c->split && sector == c->split_sector;
@@ -1632,7 +1711,13 @@ static void session_start(model_t *m, const command_t *c)
                 s->asp[s->asps].start += at;
                 s->asps++;
             }
-            at += bits + (frag == 0 && kkp_frag_count(split) == 2 ? cfg->wedge : cfg->gap);
+            if (frag == 0 && kkp_frag_count(split) == 2)
+                at += bits + servo_window(m, s, at + bits + cfg->lag);
+            else if (cfg->wedge_every > 0 && (sector + 1) % cfg->wedge_every == 0 &&
+                     sector + 1 < c->count)
+                at += bits + servo_window(m, s, at + bits + cfg->lag);
+            else
+                at += bits + cfg->gap;
         }
     }
     /* an illegal split beyond the count still takes its extra fragment */
@@ -1833,8 +1918,19 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
     *gates = 0;
     m->cycle++;
 
+    while (!s->active && m->played < m->commands && m->command[m->played].kind == CMD_SERVO &&
+           kkp_sv_served(m->sv, m->played))
+        m->played++;
     if (!s->active && m->played < m->commands && accepted > m->played)
         session_start(m, &m->command[m->played]);
+
+    /* a wedge window of a read or write plays the next servo command taken */
+    if (s->active && s->cmd->kind != CMD_SERVO && !kkp_sv_playing(m->sv) &&
+        kkp_sv_next(m->sv) >= 0 && accepted > kkp_sv_next(m->sv) &&
+        kkp_sv_window_enter(m->sv, s->pos, s->advance, m->lanes))
+        kkp_sv_start(m->sv, &s->cmd->chan, s->cmd->ratio, m->cycle);
+    if (s->active && s->cmd->kind == CMD_SERVO && s->servo_lead > 0 && --s->servo_lead == 0)
+        kkp_sv_start(m->sv, &s->cmd->chan, s->cmd->ratio, m->cycle);
 
     ratio = s->active ? s->cmd->ratio : m->last_ratio;
     for (reader = 0; reader < MAX_READERS; reader++)
@@ -1848,7 +1944,9 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
             double volts = cfg->dc;
             int value;
 
-            if (s->active && s->cmd->kind == CMD_READ) {
+            if (kkp_sv_playing(m->sv)) {
+                volts += kkp_sv_volts(m->sv, reader, lane);
+            } else if (s->active && s->cmd->kind == CMD_READ) {
                 double pos = s->pos + lane * s->advance - (reader ? cfg->skew : 0.0);
                 double signal = kkp_chan_signal(cfg, s->trans, s->trans_count,
                                                 &s->first[reader], &s->level[reader], pos);
@@ -1866,18 +1964,36 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
         }
     }
 
+    if (kkp_sv_playing(m->sv)) {
+        int smp[MAX_LANES];
+        kkp_sv_result_t res;
+
+        if (kkp_sv_gate(m->sv))
+            *gates |= KKP_GATE_SERVO;
+        for (lane = 0; lane < m->lanes; lane++) {
+            int value = (int)((adc[lane / 4] >> (8 * (lane % 4))) & 0xFFu);
+
+            smp[lane] = value >= 128 ? value - 256 : value;
+        }
+        if (kkp_sv_capture(m->sv, smp, m->cycle, &res)) {
+            expect_t e;
+
+            memset(&e, 0, sizeof e);
+            e.word = (long long)res.word;
+            e.mask = (long long)res.mask;
+            e.ready = 1;
+            queue_push(&m->servo, &e);
+            queue_push(&m->servo_info, &res);
+        }
+    }
+
     if (!s->active) {
         read_chain(m, adc, 0, 0);
         return m->played < m->commands;
     }
 
     if (s->cmd->kind == CMD_SERVO) {
-        if (s->servo_lead > 0) {
-            s->servo_lead--;
-        } else if (s->servo_left > 0) {
-            *gates |= KKP_GATE_SERVO;
-            s->servo_left--;
-        } else {
+        if (s->servo_lead == 0 && !kkp_sv_playing(m->sv)) {
             s->active = 0;
             m->played++;
         }

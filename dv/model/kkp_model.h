@@ -33,23 +33,41 @@
  *   write zone=N count=C [split=S@B] [lba=L]
  *       The default LBA is N * 65536. User data is a fixed function of the
  *       LBA and the data seed.
- *   servo wedge=W
+ *   servo wedge=W [track=T] [pos=P] [width=R] [shift=S] [mark=on|off]
+ *         [ta=START,LEN,AMP]
+ *       A servo command and the wedge it reads, in the format of the servo
+ *       registers as the script has left them. The wedge carries track ID T
+ *       (default 0) in Gray code. The reader, R tracks wide (default 1.0),
+ *       sits P tracks off T's centre toward T + 1 (-1 to 1, default 0).
+ *       The pattern lies S samples later than nominal behind the servo
+ *       gate (default 0) plus a random fraction of a sample. mark=off
+ *       records preamble where the address mark belongs. ta adds an
+ *       asperity of AMP volts from wedge sample START for LEN samples. The
+ *       wedge is read back as Lorentzian pulses at the channel's density,
+ *       noise, jitter, offset, DC and asymmetry, whatever the media. It
+ *       plays in the next wedge window of a read or write once the command
+ *       has been taken, or on its own when its turn comes first.
  *   stats read
  *   reg ADDRESS=VALUE
  *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,
- *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, NP_IDX and NP_DATA (an
+ *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, the four servo
+ *       registers from SV_SAM to SV_BURST (from their reset values),
+ *       NP_IDX and NP_DATA (an
  *       NP_DATA write sets the soft-detector entry NP_IDX). Every register
  *       the script does not write is taken as 0, and the soft-detector
  *       table as all zero with an LLR shift of 3.
  *   channel [snr=DB] [snr2=DB] [density=D] [jitter=J] [offset=F] [skew=K]
  *        [amp=V] [dc=V] [asym=A] [precomp=P] [lead=N] [lag=N] [gap=N]
- *        [wedge=N] [idle=N] [servo=CYCLES] [seed=S] [data=S]
+ *        [wedge=N] [wedges=K] [idle=N] [seed=S] [data=S]
  *        [media=perp|long] [noise=on|off]
  *       Channel of the commands that follow. SNR is 20 log10 of the isolated
  *       transition's peak over the rms noise in half the bit rate (each
  *       sample gets that variance divided by the ratio). jitter and offset
  *       take a fraction or a percentage ("2%"); skew, lead, lag, gap, wedge,
- *       idle and precomp are in bit periods. perp gives arctangent
+ *       idle and precomp are in bit periods. A read or write has a wedge
+ *       window between the parts of a split sector and, with wedges=K,
+ *       after every K-th sector; a window is stretched to hold a servo
+ *       wedge while the script has one to play. perp gives arctangent
  *       transitions whose slope is a Lorentzian of PW50 = density, long gives
  *       Lorentzian pulses. Defaults: density 2.0, snr 24, jitter 2%, offset
  *       0, skew 0.25, amp 1.0 V on an 8-bit ADC of +-2.0 V, lead 32, lag 8,
@@ -170,6 +188,16 @@ int kkp_model_exp_nrz(void *model, int *data, int *pcomp);
 /* Next expected m_servo word with a mask of the bits the model predicts.
  * Returns 1 or 0 as above. */
 int kkp_model_exp_servo(void *model, long long *word, long long *mask);
+
+/* Truth and timing of the servo wedges, in the order they were played.
+ * found is 1 when the predicted word has the mark, named_cycle is the model
+ * cycle whose samples hold the last sample of burst D (mark found) or
+ * sample WE (mark missing), and due_cycle the cycle the result word is due
+ * on m_servo when no earlier word waits there. wedge, track and pos are the
+ * command's wedge number, the recorded track ID and the off-track position.
+ * Returns 1 with a wedge, 0 when none is queued. */
+int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long long *due_cycle,
+                          int *wedge, int *track, double *pos);
 
 /* Unit-boundary streams (KKP_STREAM_*). Records are queued only for the
  * streams whose bit is set in the mask given to kkp_model_watch (every

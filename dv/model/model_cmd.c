@@ -70,8 +70,7 @@ static void customer(const char *root)
         CHECK(data >= 0 && data < 256 && pcomp >= 0 && pcomp < 65536, "NRZ word %d", count);
     CHECK(count == 31 * 4634 + 1900 + 2760, "%d NRZ words", count);
 
-    CHECK(kkp_model_exp_servo(m, &word, &mask) == 1 && ((word >> 48) & 0xFFFF) == 417,
-          "servo word");
+    CHECK(kkp_model_exp_servo(m, &word, &mask) == 0, "servo word before its wedge played");
     CHECK(kkp_model_exp_stream(m, 7, adc) == -1, "unknown stream");
     CHECK(kkp_model_exp_stream(m, KKP_STREAM_SM, adc) == 0, "sync events before any read");
 
@@ -89,6 +88,8 @@ static void customer(const char *root)
     CHECK(rises[0] == 33 && rises[1] == 33 && rises[2] == 1, "gates %d %d %d", rises[0],
           rises[1], rises[2]);
     CHECK(hints == 31 * 4634 + 1900 + 2760, "%d serializer words", hints);
+    CHECK(kkp_model_exp_servo(m, &word, &mask) == 1 && ((word >> 48) & 0xFFFF) == 417,
+          "servo word");
 
     /* the pipeline drains, then 32 read and 32 write statuses in order */
     for (count = 0; count < 400; count++)

@@ -78,7 +78,7 @@ module tb_kkp_top #(
   wire [7:0]       m_nrz_data;
   wire [15:0]      m_nrz_pcomp;
   wire             m_servo_tvalid;
-  reg              m_servo_tready;
+  wire             m_servo_tready;
   wire [63:0]      m_servo_tdata;
   wire             irq;
 
@@ -128,6 +128,19 @@ module tb_kkp_top #(
       .m_servo_tready(m_servo_tready),
       .m_servo_tdata (m_servo_tdata),
       .irq           (irq)
+  );
+
+  kkp_tb_servo u_servo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .servo_gate    (servo_gate),
+      .rd_gate       (rd_gate),
+      .s_cmd_tvalid  (s_cmd_tvalid),
+      .s_cmd_tready  (s_cmd_tready),
+      .s_cmd_tdata   (s_cmd_tdata),
+      .m_servo_tvalid(m_servo_tvalid),
+      .m_servo_tdata (m_servo_tdata),
+      .m_servo_tready(m_servo_tready)
   );
 
   // ==========================================================================
@@ -642,7 +655,6 @@ module tb_kkp_top #(
     end
     m_rdata_tready <= rnd_rdata.chance(bp_rdata);
     m_stat_tready  <= rnd_stat.chance(bp_stat);
-    m_servo_tready <= 1'b1;
     m_nrz_ready    <= adc_run ? nrz_hint : 1'b1;
   end
 
@@ -1023,7 +1035,6 @@ module tb_kkp_top #(
     s_wdata_tlast  = 1'b0;
     m_rdata_tready = 1'b0;
     m_stat_tready  = 1'b0;
-    m_servo_tready = 1'b1;
     m_nrz_ready    = 1'b1;
     cycle          = 0;
     last_progress  = 0;
@@ -1063,7 +1074,7 @@ module tb_kkp_top #(
       end
       begin
         if (rst_clk_at >= 0) begin
-          while (kkp_model_cycle(model) < rst_clk_at) @(posedge clk);
+          while (kkp_model_cycle(model) < rst_clk_at && !u_servo.reset_request) @(posedge clk);
           clk_reset_hit = 1'b1;
         end else begin
           wait (0);
@@ -1103,6 +1114,7 @@ module tb_kkp_top #(
     episode_close(1'b0);
 
     // Closing line
+    void'(u_servo.report());
     errors = tb_errors + chk_errors + sb_errors;
     for (int s = 0; s < STREAMS; s++) begin
       if (!stream_seen[s])

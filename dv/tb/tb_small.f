@@ -11,4 +11,5 @@
 kkp_tb_pkg.sv
 kkp_top_chk.sv
 kkp_tb_streams.sv
+kkp_tb_servo.sv
 tb_kkp_top.sv

@@ -61,6 +61,34 @@ $(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=750
 $(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=15000))
 
 # -----------------------------------------------------------------------------
+# Servo wedges
+# -----------------------------------------------------------------------------
+# Every servo word is compared with the model, and each one whose mark was
+# found must leave within 48 cycles of its last burst sample. The sweep also
+# holds the PES to 0.1 track of the true position at the nominal channel.
+$(eval $(call tb_test,tb_servo_sweep_large,large,tb_servo_sweep,41,+servo_min=26 +pes_error=0.1))
+$(eval $(call tb_test,tb_servo_sweep_small,small,tb_servo_sweep,42,+servo_min=26 +pes_error=0.1))
+$(eval $(call tb_test,tb_servo_nomark_large,large,tb_servo_nomark,43,+servo_min=5))
+$(eval $(call tb_test,tb_servo_nomark_small,small,tb_servo_nomark,44,+servo_min=5))
+$(eval $(call tb_test,tb_servo_lowconf_large,large,tb_servo_lowconf,45,+servo_min=6))
+$(eval $(call tb_test,tb_servo_lowconf_small,small,tb_servo_lowconf,46,+servo_min=6))
+$(eval $(call tb_test,tb_servo_bp_large,large,tb_servo_bp,47,+servo_min=20 +bp_servo=30))
+$(eval $(call tb_test,tb_servo_bp_small,small,tb_servo_bp,48,+servo_min=20 +bp_servo=30))
+$(eval $(call tb_test,tb_servo_dr7_large,large,tb_servo_dr7,49,+servo_min=1 +servo_take=2 +servo_inside=1))
+$(eval $(call tb_test,tb_servo_dr7_small,small,tb_servo_dr7,50,+servo_min=1 +servo_take=2 +servo_inside=1))
+$(eval $(call tb_test,tb_servo_split_large,large,tb_servo_split,51,+servo_min=5 +servo_inside=4 +bp_servo=60))
+$(eval $(call tb_test,tb_servo_split_small,small,tb_servo_split,52,+servo_min=5 +servo_inside=4 +bp_servo=60))
+$(eval $(call tb_test,tb_servo_b2b32_large_long,large,tb_servo_b2b32,53,+servo_min=32 +servo_inside=32 +stall=200000))
+$(eval $(call tb_test,tb_servo_b2b32_small_long,small,tb_servo_b2b32,54,+servo_min=32 +servo_inside=32 +stall=200000))
+$(eval $(call tb_test,tb_servo_latency_large,large,tb_servo_latency,55,+servo_min=7))
+$(eval $(call tb_test,tb_servo_latency_small,small,tb_servo_latency,56,+servo_min=7))
+
+# The clk reset falls 40 cycles into the first wedge, in its preamble and
+# mark, and the next episode offers a servo command in the first cycle after
+$(eval $(call tb_test,tb_servo_rst_large,large,tb_servo_rst,57,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
+$(eval $(call tb_test,tb_servo_rst_small,small,tb_servo_rst,58,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.

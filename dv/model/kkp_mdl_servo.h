@@ -22,12 +22,12 @@ extern "C" {
 
 #define KKP_SV_SAM_RESET   0x096046F8u
 #define KKP_SV_WIN_RESET   0x01FF017Fu
-#define KKP_SV_FMT_RESET   0x10100110u
+#define KKP_SV_FMT_RESET   0x10040110u
 #define KKP_SV_BURST_RESET 0x05040111u
 
 /* Latency from the named sample to the result word, cycles */
 #define KKP_SV_LAT_FOUND   33
-#define KKP_SV_LAT_MISSING 27
+#define KKP_SV_LAT_MISSING 26
 
 typedef struct {
     uint32_t sam;

@@ -88,7 +88,7 @@ static void tables(void)
     CHECK(fmt.pattern == 0x46F8 && fmt.threshold == 2400, "SV_SAM %04x %d", fmt.pattern,
           fmt.threshold);
     CHECK(fmt.start == 383 && fmt.end == 511, "SV_WIN %d %d", fmt.start, fmt.end);
-    CHECK(fmt.gray_bits == 16 && fmt.period == 16 && fmt.step == 2 && fmt.conf_thr == 16 &&
+    CHECK(fmt.gray_bits == 16 && fmt.period == 16 && fmt.step == 2 && fmt.conf_thr == 4 &&
           fmt.gain == 16, "SV_FMT %d %d %d %d %d", fmt.gray_bits, fmt.period, fmt.step,
           fmt.conf_thr, fmt.gain);
     CHECK(fmt.offset == 273 && fmt.length == 64 && fmt.spacing == 80, "SV_BURST %d %d %d",
@@ -235,7 +235,7 @@ static void missing_mark(int small)
 /* Eight Gray bits through SV_FMT, and a window that never holds the mark */
 static void registers(void)
 {
-    const char *lines[] = {"channel noise=off", "reg 0x078=0x10100108",
+    const char *lines[] = {"channel noise=off", "reg 0x078=0x10040108",
                            "servo wedge=1 track=0xA5", "reg 0x074=0x00ff00e0",
                            "servo wedge=2 track=3", NULL};
     wedge_t w[4];

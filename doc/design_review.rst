@@ -34,8 +34,8 @@ DR-5   high     Layer overlap writes the APP port twice in a cycle    Writes sli
                                                                       the decoder asserts no read of a pending write.
 DR-6   medium   A split sector overflows a samples region sized for   Slots sized for two fragments with slack. Capture     sbuf_map_large, tb_split_large
                 one fragment.                                         asserts that it stays inside its slot.
-DR-7   high     A servo command waits behind a full read and write    Outstanding reads and writes are limited to the       ctrl_limit
-                queue for a whole 32-sector read.                     queue depth, so s_cmd never holds off within it.
+DR-7   high     A servo command waits behind a full read and write    Outstanding reads and writes are limited to the       ctrl_limit, tb_servo_dr7_large,
+                queue for a whole 32-sector read.                     queue depth, so s_cmd never holds off within it.      tb_servo_dr7_small
 DR-8   medium   SM1 lost leaves timing recovery in acquisition mode,  Gains switch at SM1 found or at the SM1 window's      smd_large, itr_ta, itr_ta_offset,
                                                                                                                                tb_asperity_sm1_large
                 and an asperity in an estimator window corrupts the   close. Windows with flagged samples are not used.
@@ -48,8 +48,8 @@ R2-1   high     An aborted write leaves the formatter's beats in the  The format
 R2-2   high     Preempting a pass during its extrinsic write-out      The write-out is never interrupted and the pass       Not built (scheduler), rule in the
                 leaves extrinsics where the restart expects channel   counts as complete after it.                          sector-buffer chapter
                 LLRs.
-R2-3   medium   The PES budget leaves out the front-end delay line,   The servo demodulator takes reader 0's samples ahead  Not built (servo), budget in the
-                and the small build exceeds 48 cycles.                of the delay line through its own corrections.        Microarchitecture, case in the test plan
+R2-3   medium   The PES budget leaves out the front-end delay line,   The servo demodulator takes reader 0's samples ahead  tb_servo_latency_large,
+                and the small build exceeds 48 cycles.                of the delay line through its own corrections.        tb_servo_latency_small
 R2-4   medium   The small build's timing loop takes 15 cycles at      Precursor plus look-ahead limited to 8 bauds (cursor  itr_latency_small
                 ratio 0.5, because 4 lanes carry only 2 bauds a       at tap 3, decision delay 5), latency table per
                 cycle.                                                build.

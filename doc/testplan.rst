@@ -44,7 +44,9 @@ README come from these lines.
 Target                              Limit                              Measured by
 =================================== ================================== ====================================
 Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_latency_large, itr_latency_small
-PES latency                         48 cycles after last burst sample  Not built (servo)
+PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
+                                                                       tb_servo_latency_small, and every
+                                                                       servo word of the other tests
 Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_pos, itr_acq_neg,
                                     at +0.5% and -0.5%                 itr_acq_pos_small,
                                                                        itr_acq_neg_small, model_timing
@@ -73,12 +75,19 @@ The cover points below are measured by the top-level and unit tests.
 * The read gate falling in the middle of a sector.
 * Partial groups of every count from 0 to LANES at the equalizer and gearbox.
 * Each reset alone in mid-traffic, and an access in the first cycle after it ends.
+* A servo wedge between two sectors of a read and inside the split of a sector,
+  with earlier sectors still being decoded.
+* A servo word held on ``m_servo`` by ``m_servo_tready``.
+* A servo wedge whose address mark is missing, and one with a low-confidence
+  track ID.
+* A reset of ``clk`` inside a servo wedge, and a servo command in the first cycle
+  after it.
 
 Cases for parts not built
 =========================
 
-The following cases stand in the plan for the write path, the servo demodulator
-and the scheduler, which are specified but not yet built.
+The following cases stand in the plan for the write path and the scheduler,
+which are specified but not yet built.
 
 * A 32-sector write whose gate for sector 10 never comes: the timeout aborts it,
   the block takes and discards all 512 beats of every aborted sector (beats already
@@ -87,5 +96,64 @@ and the scheduler, which are specified but not yet built.
 * A younger sector whose decoder pass is in its extrinsic write-out when an older
   sector becomes ready: the write-out completes, the pass counts, and the younger
   sector's next pass reads the extrinsics as priors, never as channel LLRs.
-* PES latency from the last burst sample at the ADC port to m_servo in each build,
-  with the servo demodulator fed ahead of the front end's delay line.
+
+Servo wedges
+============
+
+The channel model records a servo wedge in the format of the servo registers as
+the case leaves them, with the data channel's density, noise, jitter, frequency
+offset, DC and asymmetry. The preamble and the address mark are written across
+tracks, the Gray code of each track on its own band, and each burst on its
+stripes. The reader is one track wide by default and reads every band in
+proportion to its overlap, so a reader between two tracks sees both Gray codes.
+The wedge is read back as Lorentzian pulses, which is the readback that the
+numerics chapter's symbol values assume. A servo command plays its wedge in the
+next wedge window of a running read or write once it has been taken, or on its
+own when no window comes first. A read or write has a window inside every split
+sector and, with the channel field ``wedges``, after every given number of
+sectors.
+
+Every servo word is compared in full with the model's bit-true prediction. The
+testbench also checks each word's timing against the numerics chapter. A word
+whose mark was found must be offered on ``m_servo`` exactly 33 cycles after the
+cycle in which the last sample of burst D was on ``adc_smp``, and a word whose
+mark is missing 26 cycles after sample WE, unless an earlier word still waits
+there. The PES latency of every word with a mark is printed and must not
+exceed 48 cycles. The PES error is the word's PES less the reader's true
+position from the centre of the track it reports, in tracks.
+
+The servo tests are listed in the following table. Each runs in both builds.
+
+========================= ================================================= =====================================
+Test                      Stimulus                                          Checks beyond the model's words
+========================= ================================================= =====================================
+tb_servo_sweep            26 wedges from -0.5 to +0.5 track off centre, on  PES error within 0.1 track, printed
+                          an even and an odd track ID                       with its worst and rms values
+tb_servo_nomark           A wedge recorded without its mark among good      Mark-missing word and its timing, no
+                          wedges, and one with its mark 40 samples late     hang, the next wedge read normally
+tb_servo_lowconf          Readers on track, between two tracks, and under   Low-confidence flag where the model
+                          an asperity over the Gray field, with GAIN 32     sets it
+                          and CONF_THR 12
+tb_servo_bp               20 wedges with ``m_servo_tready`` high in 30% of  Words held without change, and never
+                          cycles                                            two results held at a servo gate
+tb_servo_dr7              A servo command behind eight outstanding reads    Taken within two cycles and served in
+                                                                            the next wedge window of the read
+tb_servo_split            A 4-sector read with wedges between its sectors   Four wedges between read fragments,
+                          and inside the split of sector 2                  read sectors as the model predicts
+tb_servo_b2b32 (long)     A 32-sector read with a wedge after every sector  32 wedges between read fragments
+                          and inside the split of sector 9
+tb_servo_rst              A reset of ``clk`` 40 cycles into a wedge, then   No word of the cut wedge, the next
+                          a servo command in the first cycle after it       command's word as predicted
+tb_servo_latency          Marks from 60 samples early to 60 samples late,   Worst PES latency printed against
+                          and the disk 0.5% fast and slow                   the limit of 48 cycles
+========================= ================================================= =====================================
+
+The model assumes that the demodulator is ready at every servo gate, which holds
+while fewer than two results wait to be taken. The testbench fails a test whose
+backpressure breaks this, because the wedge would then start later than the
+model's. A command taken late, whose wedge normally ends with the mark missing,
+is therefore not tested. The model's own test (model_servo) checks the
+prediction against the recorded position and track without the block: the PES
+within 0.02 track of the true position with the noise off, and the burst
+amplitudes of a synthetic wedge against the chapter's formula in real
+arithmetic.

@@ -9,3 +9,4 @@
 -F sbuf/chk.f
 -F ldpc/chk.f
 -F wr/chk.f
+-F servo/chk.f

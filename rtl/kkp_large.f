@@ -10,4 +10,5 @@
 -F sbuf/files.f
 -F ldpc/files.f
 -F wr/files.f
+-F servo/files.f
 kkp_top.v

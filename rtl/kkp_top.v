@@ -83,6 +83,10 @@ module kkp_top #(
   localparam [31:0] RST_DEC_CFG       = 32'h0000_0004;
   localparam [31:0] RST_FE_CFG        = 32'h0030_0000;
   localparam [31:0] RST_PCOMP         = 32'h0000_0090;
+  localparam [31:0] RST_SV_SAM        = 32'h0960_46F8;
+  localparam [31:0] RST_SV_WIN        = 32'h01FF_017F;
+  localparam [31:0] RST_SV_FMT        = 32'h1004_0110;
+  localparam [31:0] RST_SV_BURST      = 32'h0504_0111;
 
   // ==========================================================================
   // Reset
@@ -118,6 +122,7 @@ module kkp_top #(
   wire [63:0]                  wr_stat_data;
   wire                         ctl_sv_gate;
   wire                         ctl_sv_cmd_vld;
+  wire                         ctl_sv_cmd_rdy;
   wire [15:0]                  ctl_sv_cmd_wedge;
   wire [31:0]                  cfg_ta_thr;
   wire [31:0]                  cfg_ta_guard;
@@ -132,6 +137,10 @@ module kkp_top #(
   wire                         cfg_np_wr;
   wire [31:0]                  cfg_np_idx;
   wire [31:0]                  cfg_np_data;
+  wire [31:0]                  cfg_sv_sam;
+  wire [31:0]                  cfg_sv_win;
+  wire [31:0]                  cfg_sv_fmt;
+  wire [31:0]                  cfg_sv_burst;
 
   // front end, per reader
   wire [READERS-1:0]           fe_vld_r;
@@ -253,7 +262,11 @@ module kkp_top #(
       .RST_SKEW     (RST_SKEW),
       .RST_DEC_CFG  (RST_DEC_CFG),
       .RST_FE_CFG   (RST_FE_CFG),
-      .RST_PCOMP    (RST_PCOMP)
+      .RST_PCOMP    (RST_PCOMP),
+      .RST_SV_SAM   (RST_SV_SAM),
+      .RST_SV_WIN   (RST_SV_WIN),
+      .RST_SV_FMT   (RST_SV_FMT),
+      .RST_SV_BURST (RST_SV_BURST)
   ) u_ctrl (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -298,7 +311,7 @@ module kkp_top #(
       .wr_stat_data    (wr_stat_data),
       .ctl_sv_gate     (ctl_sv_gate),
       .ctl_sv_cmd_vld  (ctl_sv_cmd_vld),
-      .ctl_sv_cmd_rdy  (1'b0),
+      .ctl_sv_cmd_rdy  (ctl_sv_cmd_rdy),
       .ctl_sv_cmd_wedge(ctl_sv_cmd_wedge),
       .eq_mse_vld      (eq_mse_vld),
       .eq_mse          (eq_mse),
@@ -314,7 +327,11 @@ module kkp_top #(
       .cfg_pcomp       (cfg_pcomp),
       .cfg_np_wr       (cfg_np_wr),
       .cfg_np_idx      (cfg_np_idx),
-      .cfg_np_data     (cfg_np_data)
+      .cfg_np_data     (cfg_np_data),
+      .cfg_sv_sam      (cfg_sv_sam),
+      .cfg_sv_win      (cfg_sv_win),
+      .cfg_sv_fmt      (cfg_sv_fmt),
+      .cfg_sv_burst    (cfg_sv_burst)
   );
 
   // ==========================================================================
@@ -343,11 +360,27 @@ module kkp_top #(
   );
 
   // ==========================================================================
-  // Servo demodulator (not built)
+  // Servo demodulator
   // ==========================================================================
-  // Its outputs are held idle: servo commands are never taken and stay queued.
-  assign m_servo_tvalid = 1'b0;
-  assign m_servo_tdata  = 64'd0;
+  // Reader 0's lanes are taken at the ADC port, ahead of the front end's
+  // delay line, which would otherwise add its length to the PES latency.
+  kkp_servo #(
+      .LANES(LANES)
+  ) u_servo (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .adc_smp0        (adc_smp[LANES*8-1:0]),
+      .ctl_sv_cmd_vld  (ctl_sv_cmd_vld),
+      .ctl_sv_cmd_rdy  (ctl_sv_cmd_rdy),
+      .ctl_sv_cmd_wedge(ctl_sv_cmd_wedge),
+      .cfg_sv_sam      (cfg_sv_sam),
+      .cfg_sv_win      (cfg_sv_win),
+      .cfg_sv_fmt      (cfg_sv_fmt),
+      .cfg_sv_burst    (cfg_sv_burst),
+      .m_servo_tvalid  (m_servo_tvalid),
+      .m_servo_tready  (m_servo_tready),
+      .m_servo_tdata   (m_servo_tdata)
+  );
 
   // ==========================================================================
   // Front end, one per reader

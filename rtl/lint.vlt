@@ -3,10 +3,9 @@
 // ============================================================================
 `verilator_config
 
-// The servo demodulator is not built yet. Its ready input at the top and the
-// control unit's outputs toward it are left unread.
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*m_servo_tready*"
-lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*ctl_sv_*"
+// The servo demodulator times each wedge from its command handshake, which
+// the control unit raises with the passed gate, so the gate itself is unread.
+lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*ctl_sv_gate*"
 
 
 // Both readers' front ends carry the same gate markers, so the top takes

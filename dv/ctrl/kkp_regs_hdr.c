@@ -18,7 +18,8 @@ static const uint32_t offsets[] = {
     KKP_R_LOOP_GAIN, KKP_R_LMS_GAIN,   KKP_R_SKEW,      KKP_R_DEC_CFG,   KKP_R_FE_CFG,
     KKP_R_NP_IDX,    KKP_R_NP_DATA,    KKP_R_ZONE_CMD,  KKP_R_ZONE_VLD0, KKP_R_ZONE_VLD1,
     KKP_R_ZONE_W(0), KKP_R_STAT_SNAP,  KKP_R_STAT_OK,   KKP_R_STAT_FAIL, KKP_R_STAT_SNR,
-    KKP_R_STAT_HIST(0), KKP_R_PCOMP};
+    KKP_R_STAT_HIST(0), KKP_R_PCOMP,  KKP_R_SV_SAM,    KKP_R_SV_WIN,    KKP_R_SV_FMT,
+    KKP_R_SV_BURST};
 
 int kkp_hdr_offset(int index) {
   if (index < 0 || index >= (int)(sizeof(offsets) / sizeof(offsets[0]))) return -1;
@@ -54,6 +55,16 @@ int kkp_hdr_zone_w0(int step, int budget, int freeze, int valid) {
                (((uint32_t)budget << KKP_Z_BUDGET_SHIFT) & KKP_Z_BUDGET_MASK) |
                (freeze ? KKP_Z_FREEZE : 0u) | (valid ? KKP_Z_VALID : 0u);
   return (int)w;
+}
+
+/* Servo register fields */
+int kkp_hdr_sv_reg(int which, int a, int b, int c, int d) {
+  switch (which) {
+    case 0:  return (int)KKP_SV_SAM(a, b);
+    case 1:  return (int)KKP_SV_WIN(a, b);
+    case 2:  return (int)KKP_SV_FMT(a, b, c, d);
+    default: return (int)KKP_SV_BURST(a, b, c);
+  }
 }
 
 #ifdef __cplusplus

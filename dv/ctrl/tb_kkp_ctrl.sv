@@ -66,7 +66,7 @@ module tb_kkp_ctrl;
   wire  [ 15:0] ctl_sv_cmd_wedge;
   logic         eq_mse_vld = 1'b0;
   logic [ 15:0] eq_mse = '0;
-  wire  [ 31:0] cfg_word              [10];
+  wire  [ 31:0] cfg_word              [14];
   wire          cfg_np_wr;
   wire  [ 31:0] cfg_np_idx;
   wire  [ 31:0] cfg_np_data;
@@ -137,10 +137,14 @@ module tb_kkp_ctrl;
       .cfg_pcomp       (cfg_word[9]),
       .cfg_np_wr       (cfg_np_wr),
       .cfg_np_idx      (cfg_np_idx),
-      .cfg_np_data     (cfg_np_data)
+      .cfg_np_data     (cfg_np_data),
+      .cfg_sv_sam      (cfg_word[10]),
+      .cfg_sv_win      (cfg_word[11]),
+      .cfg_sv_fmt      (cfg_word[12]),
+      .cfg_sv_burst    (cfg_word[13])
   );
 
-  localparam logic [11:0] CFG_ADDR[10] = '{
+  localparam logic [11:0] CFG_ADDR[14] = '{
       KKP_R_TA_THR,
       KKP_R_TA_GUARD,
       KKP_R_SM_CFG,
@@ -150,7 +154,11 @@ module tb_kkp_ctrl;
       KKP_R_SKEW,
       KKP_R_DEC_CFG,
       KKP_R_FE_CFG,
-      KKP_R_PCOMP
+      KKP_R_PCOMP,
+      KKP_R_SV_SAM,
+      KKP_R_SV_WIN,
+      KKP_R_SV_FMT,
+      KKP_R_SV_BURST
   };
 
   // ===========================================================================

@@ -75,6 +75,8 @@ import "DPI-C" function longint kkp_hdr_cmd_example(input int which);
 import "DPI-C" function int kkp_hdr_status_field(input longint word, input int field);
 import "DPI-C" function int kkp_hdr_zone_w0(input int step, input int budget, input int freeze,
                                            input int valid);
+import "DPI-C" function int kkp_hdr_sv_reg(input int which, input int a, input int b, input int c,
+                                          input int d);
 
 task automatic check_header();
   logic [11:0] offsets[$] = '{
@@ -83,7 +85,8 @@ task automatic check_header();
       KKP_R_TA_GUARD, KKP_R_SM_CFG, KKP_R_SM_WIN, KKP_R_LOOP_GAIN, KKP_R_LMS_GAIN, KKP_R_SKEW,
       KKP_R_DEC_CFG, KKP_R_FE_CFG, KKP_R_NP_IDX, KKP_R_NP_DATA, KKP_R_ZONE_CMD, KKP_R_ZONE_VLD0,
       KKP_R_ZONE_VLD1, KKP_R_ZONE_W0, KKP_R_STAT_SNAP, KKP_R_STAT_OK, KKP_R_STAT_FAIL,
-      KKP_R_STAT_SNR, KKP_R_STAT_HIST, KKP_R_PCOMP};
+      KKP_R_STAT_SNR, KKP_R_STAT_HIST, KKP_R_PCOMP, KKP_R_SV_SAM, KKP_R_SV_WIN, KKP_R_SV_FMT,
+      KKP_R_SV_BURST};
   logic [63:0] status;
   logic [31:0] w0;
   logic [31:0] header_w0;
@@ -106,6 +109,14 @@ task automatic check_header();
   w0[KKP_Z_VALID] = 1'b1;
   header_w0 = kkp_hdr_zone_w0(5000000, 9, 1, 1);
   check_eq("header zone word 0", header_w0, w0);
+  check_eq("header servo mark", kkp_hdr_sv_reg(0, 16'h46F8, 2400, 0, 0),
+           {16'd2400, 16'h46F8});
+  check_eq("header servo window", kkp_hdr_sv_reg(1, 383, 511, 0, 0),
+           {4'd0, 12'd511, 4'd0, 12'd383});
+  check_eq("header servo format", kkp_hdr_sv_reg(2, 16, 1, 4, 16),
+           {8'd16, 8'd4, 6'd0, 2'd1, 3'd0, 5'd16});
+  check_eq("header servo bursts", kkp_hdr_sv_reg(3, 273, 64, 80, 0),
+           {3'd0, 9'd80, 8'd64, 12'd273});
 endtask
 
 // -----------------------------------------------------------------------------
@@ -117,7 +128,7 @@ task automatic test_apb();
   logic [31:0] old;
   logic [31:0] mask;
   bit err;
-  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h03C, 12'h070, 12'h07C, 12'h08C,
+  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h03C, 12'h034, 12'h038, 12'h08C,
                                12'h09C, 12'h110, 12'h200, 12'hFFC};
   logic [11:0] readonly[$] = '{KKP_R_ID, KKP_R_BUILD, KKP_R_STATUS, KKP_R_ERR_GATE,
                                KKP_R_ZONE_VLD0, KKP_R_STAT_OK, KKP_R_STAT_HIST};
@@ -130,7 +141,7 @@ task automatic test_apb();
   reg_expect(KKP_R_STAT_SNR, 32'h7FFF_0000, "STAT_SNR after reset");
 
   // Configuration registers and their outputs
-  for (int i = 0; i < 9; i++) begin
+  for (int i = 0; i < 14; i++) begin
     reg_expect(CFG_ADDR[i], 32'd0, "configuration reset value");
     value = rand_word();
     reg_write(CFG_ADDR[i], value);

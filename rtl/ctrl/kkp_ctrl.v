@@ -17,7 +17,11 @@ module kkp_ctrl #(
     parameter         [31:0] RST_SKEW      = 32'd0,
     parameter         [31:0] RST_DEC_CFG   = 32'd0,
     parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0
+    parameter         [31:0] RST_PCOMP     = 32'd0,
+    parameter         [31:0] RST_SV_SAM    = 32'd0,
+    parameter         [31:0] RST_SV_WIN    = 32'd0,
+    parameter         [31:0] RST_SV_FMT    = 32'd0,
+    parameter         [31:0] RST_SV_BURST  = 32'd0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -86,7 +90,11 @@ module kkp_ctrl #(
     output wire [ 31:0] cfg_pcomp,
     output wire         cfg_np_wr,
     output wire [ 31:0] cfg_np_idx,
-    output wire [ 31:0] cfg_np_data
+    output wire [ 31:0] cfg_np_data,
+    output wire [ 31:0] cfg_sv_sam,
+    output wire [ 31:0] cfg_sv_win,
+    output wire [ 31:0] cfg_sv_fmt,
+    output wire [ 31:0] cfg_sv_burst
 );
 
   // ===========================================================================
@@ -174,7 +182,11 @@ module kkp_ctrl #(
       .RST_SKEW     (RST_SKEW),
       .RST_DEC_CFG  (RST_DEC_CFG),
       .RST_FE_CFG   (RST_FE_CFG),
-      .RST_PCOMP    (RST_PCOMP)
+      .RST_PCOMP    (RST_PCOMP),
+      .RST_SV_SAM   (RST_SV_SAM),
+      .RST_SV_WIN   (RST_SV_WIN),
+      .RST_SV_FMT   (RST_SV_FMT),
+      .RST_SV_BURST (RST_SV_BURST)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -199,6 +211,10 @@ module kkp_ctrl #(
       .cfg_np_wr        (cfg_np_wr),
       .cfg_np_idx       (cfg_np_idx),
       .cfg_np_data      (cfg_np_data),
+      .cfg_sv_sam       (cfg_sv_sam),
+      .cfg_sv_win       (cfg_sv_win),
+      .cfg_sv_fmt       (cfg_sv_fmt),
+      .cfg_sv_burst     (cfg_sv_burst),
       .abort_req        (abort_req),
       .timeout_cycles   (timeout_cycles),
       .snr_thr          (snr_thr),

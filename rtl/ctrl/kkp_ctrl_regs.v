@@ -16,7 +16,11 @@ module kkp_ctrl_regs #(
     parameter         [31:0] RST_SKEW      = 32'd0,
     parameter         [31:0] RST_DEC_CFG   = 32'd0,
     parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0
+    parameter         [31:0] RST_PCOMP     = 32'd0,
+    parameter         [31:0] RST_SV_SAM    = 32'd0,
+    parameter         [31:0] RST_SV_WIN    = 32'd0,
+    parameter         [31:0] RST_SV_FMT    = 32'd0,
+    parameter         [31:0] RST_SV_BURST  = 32'd0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -44,6 +48,10 @@ module kkp_ctrl_regs #(
     output reg          cfg_np_wr,
     output reg  [ 31:0] cfg_np_idx,
     output reg  [ 31:0] cfg_np_data,
+    output reg  [ 31:0] cfg_sv_sam,
+    output reg  [ 31:0] cfg_sv_win,
+    output reg  [ 31:0] cfg_sv_fmt,
+    output reg  [ 31:0] cfg_sv_burst,
     // Controls
     output reg          abort_req,
     output reg  [ 31:0] timeout_cycles,
@@ -294,6 +302,10 @@ module kkp_ctrl_regs #(
       KKP_R_PCOMP:     rvalue = cfg_pcomp;
       KKP_R_NP_IDX:    rvalue = cfg_np_idx;
       KKP_R_NP_DATA:   rvalue = cfg_np_data;
+      KKP_R_SV_SAM:    rvalue = cfg_sv_sam;
+      KKP_R_SV_WIN:    rvalue = cfg_sv_win;
+      KKP_R_SV_FMT:    rvalue = cfg_sv_fmt;
+      KKP_R_SV_BURST:  rvalue = cfg_sv_burst;
       KKP_R_ZONE_CMD:  rvalue = {23'd0, zone_cmd_read_q, 2'd0, zone_cmd_idx_q};
       KKP_R_ZONE_VLD0: rvalue = zone_valid_q[31:0];
       KKP_R_ZONE_VLD1: rvalue = zone_valid_q[63:32];
@@ -336,6 +348,10 @@ module kkp_ctrl_regs #(
       cfg_pcomp       <= RST_PCOMP;
       cfg_np_idx      <= 32'd0;
       cfg_np_data     <= 32'd0;
+      cfg_sv_sam      <= RST_SV_SAM;
+      cfg_sv_win      <= RST_SV_WIN;
+      cfg_sv_fmt      <= RST_SV_FMT;
+      cfg_sv_burst    <= RST_SV_BURST;
       cfg_np_wr       <= 1'b0;
       irq_en_q        <= 32'd0;
       timeout_cycles  <= 32'd0;
@@ -366,7 +382,11 @@ module kkp_ctrl_regs #(
           KKP_R_SKEW: cfg_skew <= merge(cfg_skew, wbits, byte_mask);
           KKP_R_DEC_CFG: cfg_dec_cfg <= merge(cfg_dec_cfg, wbits, byte_mask);
           KKP_R_FE_CFG: cfg_fe_cfg <= merge(cfg_fe_cfg, wbits, byte_mask);
-          KKP_R_PCOMP:  cfg_pcomp <= merge(cfg_pcomp, wbits, byte_mask);
+          KKP_R_PCOMP: cfg_pcomp <= merge(cfg_pcomp, wbits, byte_mask);
+          KKP_R_SV_SAM: cfg_sv_sam <= merge(cfg_sv_sam, wbits, byte_mask);
+          KKP_R_SV_WIN: cfg_sv_win <= merge(cfg_sv_win, wbits, byte_mask);
+          KKP_R_SV_FMT: cfg_sv_fmt <= merge(cfg_sv_fmt, wbits, byte_mask);
+          KKP_R_SV_BURST: cfg_sv_burst <= merge(cfg_sv_burst, wbits, byte_mask);
           KKP_R_NP_IDX: cfg_np_idx <= merge(cfg_np_idx, wbits, byte_mask);
           KKP_R_NP_DATA: begin
             cfg_np_data <= merge(cfg_np_data, wbits, byte_mask);

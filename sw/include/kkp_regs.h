@@ -34,6 +34,10 @@
 #define KKP_R_PCOMP           0x064u
 #define KKP_R_NP_IDX          0x068u
 #define KKP_R_NP_DATA         0x06Cu
+#define KKP_R_SV_SAM          0x070u
+#define KKP_R_SV_WIN          0x074u
+#define KKP_R_SV_FMT          0x078u
+#define KKP_R_SV_BURST        0x07Cu
 
 #define KKP_R_ZONE_CMD        0x080u
 #define KKP_R_ZONE_VLD0       0x084u
@@ -84,6 +88,15 @@
 
 #define KKP_STAT_SNR_LAST(v)  ((int16_t)((v) & 0xFFFFu))          /* LSB 1/16 dB */
 #define KKP_STAT_SNR_MIN(v)   ((int16_t)(((v) >> 16) & 0xFFFFu))  /* 0x7FFF when none */
+
+#define KKP_SV_SAM(pattern, thr)        (((uint32_t)(pattern) & 0xFFFFu) | (((uint32_t)(thr) & 0xFFFFu) << 16))
+#define KKP_SV_WIN(start, end)          (((uint32_t)(start) & 0xFFFu) | (((uint32_t)(end) & 0xFFFu) << 16))
+#define KKP_SV_FMT(gray, period, conf, gain)                                    \
+  (((uint32_t)(gray) & 0x1Fu) | (((uint32_t)(period) & 0x3u) << 8) |            \
+   (((uint32_t)(conf) & 0xFFu) << 16) | (((uint32_t)(gain) & 0xFFu) << 24))
+#define KKP_SV_BURST(offset, length, spacing)                                   \
+  (((uint32_t)(offset) & 0xFFFu) | (((uint32_t)(length) & 0xFFu) << 12) |       \
+   (((uint32_t)(spacing) & 0x1FFu) << 20))
 
 /* ---------------------------------------------------------------------------
  * Zone entry (256 bits as eight words, W0 first)

@@ -415,6 +415,26 @@ Servo commands are served in order, one per servo gate. At the rise of
 demodulator one ``clk`` cycle later together with the command's wedge number.
 Servo commands wait neither for reads and writes nor for their status words.
 
+Each servo command yields exactly one result word on ``m_servo``, in command
+order, with the wedge number from the command. The demodulator takes reader 0's
+samples at ``adc_smp``, and the wedge's sample 0 is lane 0 of the cycle in which
+``servo_gate`` rose. The search window, the field offsets and the burst lengths
+are counted in samples from sample 0, as the Kokopu-RDC Numerics: Servo
+Demodulator gives them. A wedge whose mark is not found by the end of its search
+window yields a word with the mark-missing flag set and track, PES and
+confidence zero.
+
+The result word is on ``m_servo`` 33 ``clk`` cycles after the cycle in which the
+last sample of burst D is on ``adc_smp``, or 26 cycles after the cycle that
+carries the last sample of the search window when the mark is missing, when no
+earlier word is waiting. A word is held until ``m_servo_tready``. While two
+words wait for ``m_servo_tready``, or while a wedge is still being demodulated
+up to its burst amplitudes, the demodulator takes no new command. A command
+passed at a gate in that time waits and is taken late. Its wedge is then counted
+from the cycle before it is taken, so it normally ends with the mark missing. A
+further rise of ``servo_gate`` while that command still waits is ignored and
+counted in ``ERR_GATE``, and its command stays queued for the next gate.
+
 Concurrent requests
 -------------------
 
@@ -515,6 +535,10 @@ Address Name         Access Reset         Content
 0x064   PCOMP        RW     0x00000090    Write precompensation table
 0x068   NP_IDX       RW     0             Soft-detector table index
 0x06C   NP_DATA      RW     0             Soft-detector table data, a write stores the entry
+0x070   SV_SAM       RW     0x096046F8    Servo mark pattern and correlation threshold
+0x074   SV_WIN       RW     0x01FF017F    Servo mark search window
+0x078   SV_FMT       RW     0x10040110    Servo Gray bits, burst period, confidence limit, gain
+0x07C   SV_BURST     RW     0x05040111    Servo burst offset, length and spacing
 0x080   ZONE_CMD     RW     0             [5:0] entry, [8] operation (0 write, 1 read back)
 0x084   ZONE_VLD0    RO     0             Entries 0 to 31 valid, bit n for entry n
 0x088   ZONE_VLD1    RO     0             Entries 32 to 63 valid, bit n for entry 32 + n
@@ -593,6 +617,13 @@ units that use them, which define their fields in their numerics chapters. They
 reset to zero. A write of ``NP_DATA`` stores the value and writes it, at the index
 held in ``NP_IDX``, into the soft detector's table in the following cycle. The
 table cannot be read back, and ``NP_DATA`` reads the last value written.
+
+The servo registers from ``SV_SAM`` to ``SV_BURST`` are passed whole to the
+servo demodulator in the same way. Their fields and limits are given in the
+Kokopu-RDC Numerics: Servo Demodulator, section "Registers used", and their
+reset values suit the nominal servo format of that chapter. The demodulator
+samples them when it takes a servo command, so a write affects only the wedges
+of later commands.
 
 Statistics
 ----------

@@ -34,7 +34,7 @@ SYNTH_FLAGS    = $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
 # -----------------------------------------------------------------------------
 # Units (large build parameters)
 # -----------------------------------------------------------------------------
-SYNTH_UNITS    = fe itr gbox eq ldet smd sdet sbuf ldpc ctrl wr
+SYNTH_UNITS    = fe itr gbox eq ldet smd sdet sbuf ldpc ctrl wr servo
 
 fe_SYN_TOP     = kkp_fe
 fe_SYN_PARAMS  = LANES=8
@@ -60,6 +60,8 @@ ctrl_SYN_PARAMS= READERS=2 LANES=8 SLOTS=4
 ctrl_SYN_RESETS= presetn
 wr_SYN_TOP     = kkp_wr
 wr_SYN_PARAMS  =
+servo_SYN_TOP  = kkp_servo
+servo_SYN_PARAMS= LANES=8
 
 # Sources of a unit, or of the whole block
 synth_sources  = -I $(CURDIR)/rtl/include -F $(CURDIR)/rtl/common/files.f \

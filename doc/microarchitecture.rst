@@ -214,6 +214,12 @@ rises in the same cycle as ``ctl_sv_gate``, with the wedge number on
 demodulator must take it before the next servo gate rises, or that wedge is
 ignored as a gate edge with no command.
 
+``kkp_servo`` times each wedge from the handshake of ``ctl_sv_cmd_vld`` and
+``ctl_sv_cmd_rdy`` and does not read ``ctl_sv_gate``. Its ready is a register,
+high while no wedge is being demodulated up to its burst amplitudes and fewer
+than two result words are held behind them, so a command is normally taken in
+the cycle it is offered.
+
 Equalizer statistics
 --------------------
 
@@ -255,6 +261,18 @@ The delay line exists for the read path's acquisition estimator and would
 otherwise add its whole length to the PES latency, which is measured from the
 last burst sample at the ADC port to the result word on ``m_servo``.
 
+The unit runs as one wedge pipeline at the sample rate followed by a shared
+result pipeline. Every cycle the wedge pipeline forms, for each lane, the symbol
+soft value, the dibit soft value and the mark correlation, so the mark search
+tests every sample offset without a search loop. The mark position then selects
+the Gray dibits from a short delay line of dibit values and opens the burst
+windows, in which each lane's sample is multiplied by a cosine and a sine from a
+32-entry table and summed into one accumulator pair. Each finished burst enters
+an eight-step CORDIC, and the fourth burst's amplitude starts the PES stages,
+whose normalization is a restoring division of 13 stages. A missing mark enters
+the same stages, so results leave in command order. The result pipeline holds at
+most two results, which the two-entry output queue can always take.
+
 The PES budget of each build is given in the following table. The burst DFTs
 accumulate one group of samples per cycle, so the stages after the last sample
 do not depend on the lane count.
@@ -263,9 +281,17 @@ do not depend on the lane count.
 Stage after the last burst sample           Large build   Small build
 =========================================== ============= =============
 ADC port register                           1             1
-DC and gain correction                      2             2
-Last DFT accumulation (lane sum and add)    2             2
-Magnitude, normalization and format         30            30
-Output register                             1             1
-Total, against the limit of 48              36            36
+DC removal and gain                         2             2
+Burst products, lane sum and accumulation   3             3
+Magnitude (absolute values, CORDIC)         9             9
+Differences, sum and numerator              2             2
+Division (operands and 13 quotient bits)    14            14
+PES and result word                         1             1
+Output queue register                       1             1
+Total, against the limit of 48              33            33
 =========================================== ============= =============
+
+The total is measured in both builds by the unit tests ``test-servo_large`` and
+``test-servo_small``, which check the cycle of every result word taken without
+backpressure. The unit alone meets the 3.0 ns clock at the slow corner in
+synthesis (``make synth-servo``: 25,654 cells, 4,437 um2, worst slack 211 ps).

@@ -46,7 +46,11 @@
  *       wedge is read back as Lorentzian pulses at the channel's density,
  *       noise, jitter, offset, DC and asymmetry, whatever the media. It
  *       plays in the next wedge window of a read or write once the command
- *       has been taken, or on its own when its turn comes first.
+ *       has been taken, or on its own when its turn comes first. The servo
+ *       registers are those of the script at the command. The block samples
+ *       them when the wedge starts, so a servo register written after a
+ *       servo command reaches that command's wedge in the block and not in
+ *       the model.
  *   stats read
  *   reg ADDRESS=VALUE
  *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,

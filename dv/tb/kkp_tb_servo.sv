@@ -35,7 +35,10 @@ module kkp_tb_servo (
   real pes_error_max;  // largest PES error accepted, tracks, 0 for none
   int  rst_wedge;      // clk reset this many cycles into the first wedge
   int  take_limit;     // cycles a servo command may wait on s_cmd, 0 for none
-  int  between_min;     // servo gates the case must place between read traffic
+  int  between_min;    // servo gates the case must place between read fragments
+  int  low_min;        // words with the low-confidence flag the case must give
+  int  sure_min;       // words with the mark and a confident track ID
+  int  missing_min;    // words with the mark missing
   int  seed;
 
   kkp_rand rnd_servo;
@@ -48,8 +51,12 @@ module kkp_tb_servo (
     if (!$value$plusargs("rst_clk_wedge=%d", rst_wedge)) rst_wedge = -1;
     if (!$value$plusargs("servo_take=%d", take_limit)) take_limit = 0;
     if (!$value$plusargs("servo_inside=%d", between_min)) between_min = 0;
+    if (!$value$plusargs("servo_low=%d", low_min)) low_min = 0;
+    if (!$value$plusargs("servo_sure=%d", sure_min)) sure_min = 0;
+    if (!$value$plusargs("servo_missing=%d", missing_min)) missing_min = 0;
     if (!$value$plusargs("tbseed=%d", seed)) seed = 1;
     rnd_servo = new(seed * 11 + 4);
+    m_servo_tready = 1'b1;
   end
 
   always @(posedge clk) m_servo_tready <= rnd_servo.chance(bp_servo);
@@ -86,6 +93,10 @@ module kkp_tb_servo (
   int      latency_worst;
   int      errors;
   int      positioned;
+  int      lost;
+  int      low;
+  int      sure;
+  int      missing;
   real     error_worst;
   real     error_square;
   longint  first_gate;
@@ -166,7 +177,15 @@ module kkp_tb_servo (
     else if (o.first < w.due)
       servo_fail($sformatf("wedge %0d: word offered %0d cycles before it was due", w.wedge,
                            int'(w.due - o.first)));
-    if (!o.data[0]) begin
+    if (o.data[0]) missing++;
+    else if (o.data[1]) low++;
+    else sure++;
+
+    // A track ID away from the recorded track and its neighbours gives no
+    // position error
+    if (!o.data[0] && $abs(truth) > 1.0) begin
+      lost++;
+    end else if (!o.data[0]) begin
       positioned++;
       if ($abs(error) > error_worst) error_worst = $abs(error);
       error_square += error * error;
@@ -261,6 +280,15 @@ module kkp_tb_servo (
     if (positioned != 0)
       $display("[servo] PES error over %0d wedges: worst %.4f track, rms %.4f track", positioned,
                error_worst, $sqrt(error_square / positioned));
+    if (words != 0)
+      $display("[servo] %0d confident, %0d low confidence, %0d mark missing, %0d track IDs off by more than one track",
+               sure, low, missing, lost);
+    if (low < low_min)
+      servo_fail($sformatf("%0d low-confidence words, the case needs %0d", low, low_min));
+    if (sure < sure_min)
+      servo_fail($sformatf("%0d confident words, the case needs %0d", sure, sure_min));
+    if (missing < missing_min)
+      servo_fail($sformatf("%0d mark-missing words, the case needs %0d", missing, missing_min));
     if (take_worst != 0)
       $display("[servo] servo commands waited at most %0d cycles on s_cmd", take_worst);
     if (between_min != 0 || between != 0)

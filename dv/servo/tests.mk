@@ -7,7 +7,7 @@ servo_large_F    := dv/servo/servo.f
 servo_large_TOP  := tb_kkp_servo_large
 servo_large_DUT  := kkp_servo
 servo_large_C    := dv/servo/servo_ref.c dv/servo/servo_gen.c
-servo_large_ARGS := +wedges=60
+servo_large_ARGS := +wedges=60 +seed=7
 servo_large_SEED := 7
 
 TESTS += servo_small
@@ -15,5 +15,5 @@ servo_small_F    := dv/servo/servo.f
 servo_small_TOP  := tb_kkp_servo_small
 servo_small_DUT  := kkp_servo
 servo_small_C    := dv/servo/servo_ref.c dv/servo/servo_gen.c
-servo_small_ARGS := +wedges=60
+servo_small_ARGS := +wedges=60 +seed=8
 servo_small_SEED := 8

@@ -117,6 +117,14 @@ module kkp_tb_servo (
     latency_worst = -1;
   end
 
+  function automatic real magnitude(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic string signed_text(input real value);
+    return $sformatf("%s%.4f", value < 0.0 ? "-" : "+", magnitude(value));
+  endfunction
+
   function automatic void servo_fail(input string text);
     errors++;
     chk_errors++;
@@ -183,18 +191,19 @@ module kkp_tb_servo (
 
     // A track ID away from the recorded track and its neighbours gives no
     // position error
-    if (!o.data[0] && $abs(truth) > 1.0) begin
+    if (!o.data[0] && magnitude(truth) > 1.0) begin
       lost++;
     end else if (!o.data[0]) begin
       positioned++;
-      if ($abs(error) > error_worst) error_worst = $abs(error);
+      if (magnitude(error) > error_worst) error_worst = magnitude(error);
       error_square += error * error;
-      if (pes_error_max > 0.0 && $abs(error) > pes_error_max)
+      if (pes_error_max > 0.0 && magnitude(error) > pes_error_max)
         servo_fail($sformatf("wedge %0d: PES error %.4f track, limit %.4f", w.wedge, error,
                              pes_error_max));
     end
-    $display("[servo] wedge %0d: track %0d (recorded %0d), pes %+.4f (true %+.4f, error %+.4f), confidence %0d, flags 0x%02h, %s",
-             w.wedge, track, w.track, pes, truth, error, o.data[15:8], o.data[7:0], timing);
+    $display("[servo] wedge %0d: track %0d (recorded %0d), pes %s (true %s, error %s), confidence %0d, flags 0x%02h, %s",
+             w.wedge, track, w.track, signed_text(pes), signed_text(truth), signed_text(error),
+             o.data[15:8], o.data[7:0], timing);
   endfunction
 
   always @(negedge clk) begin

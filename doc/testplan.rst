@@ -128,12 +128,14 @@ The servo tests are listed in the following table. Each runs in both builds.
 Test                      Stimulus                                          Checks beyond the model's words
 ========================= ================================================= =====================================
 tb_servo_sweep            26 wedges from -0.5 to +0.5 track off centre, on  PES error within 0.1 track, printed
-                          an even and an odd track ID                       with its worst and rms values
+                          an even and an odd track ID, registers at reset   with its worst and rms values, at
+                                                                            least 4 low-confidence and 16
+                                                                            confident words
 tb_servo_nomark           A wedge recorded without its mark among good      Mark-missing word and its timing, no
-                          wedges, and one with its mark 40 samples late     hang, the next wedge read normally
-tb_servo_lowconf          Readers on track, between two tracks, and under   Low-confidence flag where the model
-                          an asperity over the Gray field, with GAIN 32     sets it
-                          and CONF_THR 12
+                          wedges, and one with its mark 40 samples late     hang, the next wedges confident
+tb_servo_lowconf          Readers on track, between two tracks, and under   At least 4 low-confidence and 3
+                          an asperity over the Gray field, with the gain    confident words
+                          and the mark threshold doubled and CONF_THR 12
 tb_servo_bp               20 wedges with ``m_servo_tready`` high in 30% of  Words held without change, and never
                           cycles                                            two results held at a servo gate
 tb_servo_dr7              A servo command behind eight outstanding reads    Taken within two cycles and served in
@@ -144,6 +146,8 @@ tb_servo_b2b32 (long)     A 32-sector read with a wedge after every sector  32 w
                           and inside the split of sector 9
 tb_servo_rst              A reset of ``clk`` 40 cycles into a wedge, then   No word of the cut wedge, the next
                           a servo command in the first cycle after it       command's word as predicted
+tb_servo_rst_pipe         As tb_servo_rst, with the reset between the end   As tb_servo_rst
+                          of burst D and the word
 tb_servo_latency          Marks from 60 samples early to 60 samples late,   Worst PES latency printed against
                           and the disk 0.5% fast and slow                   the limit of 48 cycles
 ========================= ================================================= =====================================

@@ -81,7 +81,7 @@ module kkp_tb_servo (
 
   wedge_t  played   [$];
   word_t   offered  [$];
-  chandle  episode_model;
+  int      episode_seen;
   longint  port_cycle;
   longint  free_since;
   bit      head_seen;
@@ -208,8 +208,10 @@ module kkp_tb_servo (
 
   always @(negedge clk) begin
     longint model_now;
-    if (model != episode_model) begin
-      episode_model = model;
+    // A wedge cut by a reset of clk never gives a word, and the next episode
+    // has a fresh model
+    if (episode != episode_seen || rst_n !== 1'b1) begin
+      episode_seen = episode;
       played.delete();
       offered.delete();
       head_seen     = 1'b0;

@@ -88,6 +88,12 @@ $(eval $(call tb_test,tb_servo_latency_small,small,tb_servo_latency,56,+servo_mi
 $(eval $(call tb_test,tb_servo_rst_large,large,tb_servo_rst,57,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
 $(eval $(call tb_test,tb_servo_rst_small,small,tb_servo_rst,58,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
 
+# The clk reset falls after burst D and before the word is due, in the PES
+# pipeline (burst D ends near cycle 128 of the wedge in the large build and
+# 256 in the small one)
+$(eval $(call tb_test,tb_servo_rst_pipe_large,large,tb_servo_rst,59,+rst_clk_at=1000000000 +rst_clk_wedge=145 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
+$(eval $(call tb_test,tb_servo_rst_pipe_small,small,tb_servo_rst,60,+rst_clk_at=1000000000 +rst_clk_wedge=275 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
+
 # -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------

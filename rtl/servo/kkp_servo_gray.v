@@ -66,7 +66,7 @@ module kkp_servo_gray #(
       gs1_vld   <= 1'b0;
       gs1_dibit <= {DW{1'b0}};
     end else begin
-      gs1_vld   <= hit && !start;
+      gs1_vld   <= hit;
       gs1_dibit <= hit_value;
     end
   end

@@ -53,11 +53,9 @@ module kkp_servo_in #(
   reg        [LANES*YW-1:0] d_y;
   reg signed [    SUMW-1:0] d_sum;
   reg signed [    SUMW-1:0] r_sum;
-  reg signed [      XW-1:0] dc_use;
 
   always @(*) begin
-    r_sum  = {SUMW{1'b0}};
-    dc_use = start ? {XW{1'b0}} : dc_q;
+    r_sum = {SUMW{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       r_sum = r_sum + {{(SUMW - XW) {r_smp[lane*XW+XW-1]}}, r_smp[lane*XW+:XW]};
     end
@@ -69,7 +67,7 @@ module kkp_servo_in #(
       d_sum <= {SUMW{1'b0}};
     end else begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        d_y[lane*YW+:YW] <= {r_smp[lane*XW+XW-1], r_smp[lane*XW+:XW]} - {dc_use[XW-1], dc_use};
+        d_y[lane*YW+:YW] <= {r_smp[lane*XW+XW-1], r_smp[lane*XW+:XW]} - {dc_q[XW-1], dc_q};
       end
       d_sum <= r_sum;
     end

@@ -113,6 +113,7 @@ module tb_kkp_servo_core #(
     SC_FORMAT,
     SC_LATE,
     SC_RESET,
+    SC_HELD,
     SC_COUNT
   } scenario_e;
 
@@ -197,6 +198,7 @@ module tb_kkp_servo_core #(
   int      errors = 0;
   int      checks = 0;
   int      latency_checks = 0;
+  int      held_checks = 0;
   int      outcome                   [SC_COUNT] [3];
   bit      check_latency = 1'b1;
   int      backpressure = 0;
@@ -316,16 +318,20 @@ module tb_kkp_servo_core #(
     int mark;
     real gray_scale;
     real amp;
+    real sigma;
+    real dc;
+    real phase;
     int length;
-    int period;
     longint gate_cycle;
     cur_scenario = scenario;
-    cur_track    = sv_gen_rand(gen, 65536);
-    cur_offset   = (sv_gen_rand(gen, 900) - 450) / 1000.0;
-    mark         = (scenario == SC_MISSING) ? 0 : 1;
-    gray_scale   = (scenario == SC_LOWCONF) ? 0.05 + sv_gen_rand(gen, 10) / 100.0 : 1.0;
-    amp          = 80.0 + sv_gen_rand(gen, 40);
-    period       = f.period;
+    cur_track = sv_gen_rand(gen, 65536);
+    cur_offset = (sv_gen_rand(gen, 900) - 450) / 1000.0;
+    mark = (scenario == SC_MISSING) ? 0 : 1;
+    gray_scale = (scenario == SC_LOWCONF) ? 0.05 + sv_gen_rand(gen, 10) / 100.0 : 1.0;
+    amp = 80.0 + sv_gen_rand(gen, 40);
+    sigma = 1.0 + sv_gen_rand(gen, 40) / 10.0;
+    dc = (scenario == SC_FORMAT) ? sv_gen_rand(gen, 61) - 30.0 : sv_gen_rand(gen, 9) - 4.0;
+    phase = sv_gen_rand(gen, 1000) / 1000.0;
     set_registers(f);
     @(negedge clk);
     gate_cycle = cycle + 2;
@@ -339,20 +345,14 @@ module tb_kkp_servo_core #(
         f.boff,
         f.blen,
         f.bsp,
-        period,
+        f.period,
         cur_track,
         cur_offset,
         amp,
         gray_scale,
-        1.0 + sv_gen_rand(
-            gen, 40
-        ) / 10.0,
-        sv_gen_rand(
-            gen, 9
-        ) - 4.0,
-        sv_gen_rand(
-            gen, 1000
-        ) / 1000.0,
+        sigma,
+        dc,
+        phase,
         2.5
     );
     gen_origin = gate_cycle;
@@ -369,6 +369,31 @@ module tb_kkp_servo_core #(
     end
   endtask
 
+  // Two words wait on m_servo, so a third command must wait for a pop
+  task automatic hold_queue();
+    int taken;
+    backpressure = 2;
+    m_servo_tready <= 1'b1;
+    wait (expq.size() == 0);
+    m_servo_tready <= 1'b0;
+    play(SC_NOMINAL, nominal_format(), 0);
+    play(SC_NOMINAL, nominal_format(), 0);
+    wait_cycles(60);
+    taken = expq.size();
+    fork
+      play(SC_HELD, nominal_format(), 0);
+    join_none
+    wait_cycles(200);
+    if (expq.size() != taken) begin
+      errors++;
+      $error("command taken while two result words waited");
+    end
+    held_checks++;
+    m_servo_tready <= 1'b1;
+    wait fork;
+    backpressure = 1;
+  endtask
+
   function automatic format_t random_format();
     format_t f;
     f = nominal_format();
@@ -380,11 +405,12 @@ module tb_kkp_servo_core #(
       default: f.period = 32;
     endcase
     f.gray_bits = 1 + sv_gen_rand(gen, 16);
-    f.blen      = f.period * (1 + sv_gen_rand(gen, 4));
-    if (f.blen > 255) f.blen = 224;
+    // Windows of whole periods cancel the DC, so half of them are cut short
+    if (sv_gen_rand(gen, 2) == 0) f.blen = f.period * (1 + sv_gen_rand(gen, 4));
+    else f.blen = 8 + 2 * sv_gen_rand(gen, 100);
     f.bsp  = f.blen + 8 * (1 + sv_gen_rand(gen, 4));
     f.boff = ((16 * f.gray_bits + 17 < 65) ? 65 : 16 * f.gray_bits + 17) + 2 * sv_gen_rand(gen, 8);
-    f.gain = 12 + sv_gen_rand(gen, 12);
+    f.gain = (sv_gen_rand(gen, 4) == 0) ? 48 + sv_gen_rand(gen, 40) : 12 + sv_gen_rand(gen, 12);
     f.ws   = 383 - 8 * sv_gen_rand(gen, 8);
     f.we   = 479 + 8 * sv_gen_rand(gen, 8);
     return f;
@@ -470,6 +496,7 @@ module tb_kkp_servo_core #(
         play(sc, nominal_format(), 0);
       end
       wait_cycles(sv_gen_rand(gen, 30));
+      if (w % 20 == 10) hold_queue();
     end
     wait_cycles(400);
 
@@ -523,6 +550,10 @@ module tb_kkp_servo_core #(
       errors++;
       $error("too few wedges after a reset: %0d", outcome[SC_RESET][0]);
     end
+    if (held_checks < 2) begin
+      errors++;
+      $error("too few held-queue checks: %0d", held_checks);
+    end
     if (latency_checks < 10) begin
       errors++;
       $error("too few latency checks: %0d", latency_checks);
@@ -543,7 +574,7 @@ module tb_kkp_servo_core #(
 
   // Random backpressure in phase 2
   always @(negedge clk) begin
-    if (backpressure != 0) m_servo_tready <= (sv_gen_rand(gen, 3) != 0);
+    if (backpressure == 1) m_servo_tready <= (sv_gen_rand(gen, 3) != 0);
   end
 
   initial begin

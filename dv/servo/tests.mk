@@ -17,3 +17,10 @@ servo_small_DUT  := kkp_servo
 servo_small_C    := dv/servo/servo_ref.c dv/servo/servo_gen.c
 servo_small_ARGS := +wedges=60 +seed=8
 servo_small_SEED := 8
+
+TESTS += servo_div
+servo_div_F    := dv/servo/servo_div.f
+servo_div_TOP  := tb_kkp_servo_div
+servo_div_DUT  := kkp_servo_div
+servo_div_ARGS := +ops=20000
+servo_div_SEED := 9

@@ -1,0 +1,2 @@
+-F ../../rtl/servo/files.f
+tb_kkp_servo_div.sv

@@ -118,8 +118,8 @@ and the corrected sample is
 ``z[n] = sat_10(((x[n] - dc) * GAIN + 8) >>> 4)``
 
 with GAIN from SV_FMT (unsigned, LSB 1/16). ``dc`` is applied from sample
-64 + 2 LANES onwards and is zero before. No later step uses a sample below 96,
-because SV_WIN.START is at least 223.
+64 + 2 LANES onwards. The samples before it are corrected otherwise, but no
+later step uses a sample below 96, because SV_WIN.START is at least 223.
 
 Symbols
 -------

@@ -294,4 +294,5 @@ Total, against the limit of 48              33            33
 The total is measured in both builds by the unit tests ``test-servo_large`` and
 ``test-servo_small``, which check the cycle of every result word taken without
 backpressure. The unit alone meets the 3.0 ns clock at the slow corner in
-synthesis (``make synth-servo``: 25,654 cells, 4,437 um2, worst slack 211 ps).
+synthesis (``make synth-servo``: 25,674 cells, 4,442 um2, worst slack 198 ps at the
+result port and 371 ps between registers, on the burst product stage).

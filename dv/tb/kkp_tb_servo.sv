@@ -8,7 +8,7 @@ module kkp_tb_servo (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        servo_gate,
-    input  wire        rd_gate,
+    input  wire        frag_gate,
     input  wire        s_cmd_tvalid,
     input  wire        s_cmd_tready,
     input  wire [63:0] s_cmd_tdata,
@@ -35,7 +35,7 @@ module kkp_tb_servo (
   real pes_error_max;  // largest PES error accepted, tracks, 0 for none
   int  rst_wedge;      // clk reset this many cycles into the first wedge
   int  take_limit;     // cycles a servo command may wait on s_cmd, 0 for none
-  int  between_min;    // servo gates the case must place between read fragments
+  int  between_min;    // servo gates the case must place between fragments
   int  low_min;        // words with the low-confidence flag the case must give
   int  sure_min;       // words with the mark and a confident track ID
   int  missing_min;    // words with the mark missing
@@ -108,7 +108,7 @@ module kkp_tb_servo (
   int      take_wait;
   int      take_worst;
   bit      read_seen;
-  bit      rd_before;
+  bit      frag_before;
 
   initial begin
     port_cycle    = 0;
@@ -244,13 +244,13 @@ module kkp_tb_servo (
       end
       gate_before = servo_gate;
 
-      // Servo gates between two read fragments
-      if (rd_gate && !rd_before) begin
+      // Servo gates between two read or write fragments
+      if (frag_gate && !frag_before) begin
         between += read_seen ? outside : 0;
         outside   = 0;
         read_seen = 1'b1;
       end
-      rd_before = rd_gate;
+      frag_before = frag_gate;
 
       // Servo commands are taken at once within the queue limits
       if (s_cmd_tvalid === 1'b1 && s_cmd_tdata[63:60] == 4'h3) begin
@@ -303,9 +303,9 @@ module kkp_tb_servo (
     if (take_worst != 0)
       $display("[servo] servo commands waited at most %0d cycles on s_cmd", take_worst);
     if (between_min != 0 || between != 0)
-      $display("[servo] %0d servo gates between read fragments", between);
+      $display("[servo] %0d servo gates between read or write fragments", between);
     if (between < between_min)
-      servo_fail($sformatf("%0d servo gates between read fragments, the case needs %0d", between,
+      servo_fail($sformatf("%0d servo gates between read or write fragments, the case needs %0d", between,
                            between_min));
     if (words < servo_min) servo_fail($sformatf("%0d servo words judged, the case needs %0d", words,
                                                 servo_min));

@@ -134,7 +134,7 @@ module tb_kkp_top #(
       .clk           (clk),
       .rst_n         (rst_n),
       .servo_gate    (servo_gate),
-      .rd_gate       (rd_gate),
+      .frag_gate     (rd_gate || wr_gate),
       .s_cmd_tvalid  (s_cmd_tvalid),
       .s_cmd_tready  (s_cmd_tready),
       .s_cmd_tdata   (s_cmd_tdata),

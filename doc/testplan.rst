@@ -142,6 +142,10 @@ tb_servo_dr7              A servo command behind eight outstanding reads    Take
                                                                             the next wedge window of the read
 tb_servo_split            A 4-sector read with wedges between its sectors   Four wedges between read fragments,
                           and inside the split of sector 2                  read sectors as the model predicts
+tb_servo_format           Another wedge format through the servo            At least 2 mark-missing and 3
+                          registers: 12 Gray bits, burst period 8, bursts   confident words
+                          of 40 every 48 samples, a narrower search window,
+                          one mark before the window and one not recorded
 tb_servo_write            A 3-sector write with wedges between its sectors  Three wedges between write fragments,
                           and inside the split of sector 1                  NRZ words as the model predicts
 tb_servo_b2b32 (long)     A 32-sector read with a wedge after every sector  32 wedges between read fragments

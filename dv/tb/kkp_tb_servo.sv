@@ -201,9 +201,13 @@ module kkp_tb_servo (
         servo_fail($sformatf("wedge %0d: PES error %.4f track, limit %.4f", w.wedge, error,
                              pes_error_max));
     end
-    $display("[servo] wedge %0d: track %0d (recorded %0d), pes %s (true %s, error %s), confidence %0d, flags 0x%02h, %s",
-             w.wedge, track, w.track, signed_text(pes), signed_text(truth), signed_text(error),
-             o.data[15:8], o.data[7:0], timing);
+    if (o.data[0])
+      $display("[servo] wedge %0d: recorded track %0d, flags 0x%02h, %s", w.wedge, w.track,
+               o.data[7:0], timing);
+    else
+      $display("[servo] wedge %0d: track %0d (recorded %0d), pes %s (true %s, error %s), confidence %0d, flags 0x%02h, %s",
+               w.wedge, track, w.track, signed_text(pes), signed_text(truth), signed_text(error),
+               o.data[15:8], o.data[7:0], timing);
   endfunction
 
   always @(negedge clk) begin

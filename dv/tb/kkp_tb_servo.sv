@@ -107,7 +107,7 @@ module kkp_tb_servo (
   int      outside;
   int      take_wait;
   int      take_worst;
-  bit      read_seen;
+  bit      frag_seen;
   bit      frag_before;
 
   initial begin
@@ -224,7 +224,7 @@ module kkp_tb_servo (
       gates         = 0;
       taken         = 0;
       outside       = 0;
-      read_seen     = 1'b0;
+      frag_seen     = 1'b0;
       take_wait     = 0;
       reset_request = 1'b0;
     end
@@ -250,9 +250,9 @@ module kkp_tb_servo (
 
       // Servo gates between two read or write fragments
       if (frag_gate && !frag_before) begin
-        between += read_seen ? outside : 0;
+        between += frag_seen ? outside : 0;
         outside   = 0;
-        read_seen = 1'b1;
+        frag_seen = 1'b1;
       end
       frag_before = frag_gate;
 

@@ -100,7 +100,8 @@ The reader is ``w`` tracks wide (1.0 nominal) and centred on ``y_r``. The
 readback amplitude of a burst is the full burst amplitude times the length of
 ``[y_r - w/2, y_r + w/2]`` that lies on the burst's stripes, divided by ``w``.
 On track ``t`` with ``x = y_r - t`` and ``w = 1``, the PES of this chapter is
-``x`` for ``|x|`` up to 0.5, and it stays monotonic out to 1.0.
+``x`` for ``|x|`` up to 0.75, so it stays linear when the reader is past the
+track edge and the Gray code gives the neighbouring track.
 
 Arithmetic
 ==========
@@ -160,8 +161,9 @@ Gray code and confidence
 
 ``G`` is SV_FMT.GRAY_BITS, taken as 16 when it is above 16. For ``i`` from 0 to
 ``G - 1`` the soft value of Gray bit ``i`` is ``g_i = d[p + 16 (i + 1)]`` and the
-bit is one when ``g_i > 0``. The bits form the Gray word ``gw``, with bit 0
-in bit ``G - 1`` of ``gw``. The track ID is the binary value
+bit is one when ``g_i > 0``. The bits form the Gray word ``gw``, the first of
+them (``i`` = 0) in its most significant bit ``G - 1``. The track ID is the
+binary value
 
 ``track = gw ^ (gw >> 1) ^ (gw >> 2) ^ ... ^ (gw >> 15)``
 
@@ -265,9 +267,9 @@ amplitudes and fewer than two results are held between the amplitude stages and
 ``m_servo``. A wedge starts in the cycle of the ``ctl_sv_cmd_vld`` and
 ``ctl_sv_cmd_rdy`` handshake, and sample 0 is lane 0 of the ADC cycle before the
 handshake cycle. When the demodulator is ready, that is the cycle in which
-``servo_gate`` rose at the block's port. The gate is not looked at after the
-handshake. The wedge continues on the sample count alone and ends when the mark
-is missing or when burst D has been accumulated.
+``servo_gate`` rose at the block's port. The demodulator does not read the gate
+itself. The wedge runs on the sample count alone and ends when the mark is
+missing or when burst D has been accumulated.
 
 A command that is not taken at the gate's rise is taken when the demodulator
 becomes ready, and its wedge starts then, so it normally ends with the mark
@@ -279,7 +281,7 @@ Latency
 The latencies are listed in the following table. ``T`` is the cycle in which the
 named sample is on ``adc_smp``, and the result word is on ``m_servo`` with
 ``m_servo_tvalid`` high from cycle ``T`` + latency when no earlier word is
-waiting there. Both are the same in both builds.
+waiting there. The latencies are the same in both builds.
 
 ===================== ============================ ===========
 Result                Named sample                 Latency

@@ -66,10 +66,11 @@ Burst D        BLEN          Burst pattern on stripes D
 The nominal mark pattern is 0x46F8. It has eight ones, so its correlation with
 the preamble is zero, and no offset of a whole number of symbols against the
 preamble, the mark itself and any Gray field reaches more than 6 of the peak of
-16. In the nominal format the mark's last sample is sample 447, Gray bit ``i``
-occupies samples 448 + 16 ``i`` to 463 + 16 ``i``, and the bursts start at
-samples 720, 800, 880 and 960 with 64 samples each. The last burst sample is
-sample 1,023.
+16. In the nominal format the mark's last cell ends at sample 447, Gray bit ``i``
+is written on samples 448 + 16 ``i`` to 463 + 16 ``i``, and the bursts on
+samples 720, 800, 880 and 960 with 64 samples each, up to sample 1,023. The
+mark position found (see `Mark search`_) is 447 or a sample either side,
+depending on the sampling phase, and the burst windows move with it.
 
 A Gray bit is written as a dibit of two symbols: a one is symbol 1 then symbol
 0, and a zero is symbol 0 then symbol 1. The Gray code of track ``t`` is

@@ -80,6 +80,8 @@ $(eval $(call tb_test,tb_servo_split_large,large,tb_servo_split,51,+servo_min=5 
 $(eval $(call tb_test,tb_servo_split_small,small,tb_servo_split,52,+servo_min=5 +servo_inside=4 +bp_servo=60))
 $(eval $(call tb_test,tb_servo_format_large,large,tb_servo_format,63,+servo_min=6 +servo_missing=2 +servo_sure=3))
 $(eval $(call tb_test,tb_servo_format_small,small,tb_servo_format,64,+servo_min=6 +servo_missing=2 +servo_sure=3))
+$(eval $(call tb_test,tb_servo_zone_large,large,tb_servo_zone,65,+servo_min=6 +servo_sure=6 +pes_error=0.1))
+$(eval $(call tb_test,tb_servo_zone_small,small,tb_servo_zone,66,+servo_min=6 +servo_sure=6 +pes_error=0.1))
 $(eval $(call tb_test,tb_servo_write_large,large,tb_servo_write,61,+servo_min=3 +servo_inside=3))
 $(eval $(call tb_test,tb_servo_write_small,small,tb_servo_write,62,+servo_min=3 +servo_inside=3))
 $(eval $(call tb_test,tb_servo_b2b32_large_long,large,tb_servo_b2b32,53,+servo_min=32 +servo_inside=32 +stall=200000))

@@ -146,7 +146,7 @@ tb_servo_format           Another wedge format through the servo            At l
                           registers: 12 Gray bits, burst period 8, bursts   confident words
                           of 40 every 48 samples, a narrower search window,
                           one mark before the window and one not recorded
-tb_servo_zone             Wedges read at ratio 0.5 and at ratio 0.99, whose  Six confident words, PES error within
+tb_servo_zone             Wedges read at ratio 0.5 and at ratio 0.99, whose Six confident words, PES error within
                           pulses differ in width by two in samples          0.1 track
 tb_servo_write            A 3-sector write with wedges between its sectors  Three wedges between write fragments,
                           and inside the split of sector 1                  NRZ words as the model predicts

@@ -54,12 +54,12 @@
  *   stats read
  *   reg ADDRESS=VALUE
  *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,
- *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, the four servo
- *       registers from SV_SAM to SV_BURST (from their reset values),
- *       NP_IDX and NP_DATA (an
- *       NP_DATA write sets the soft-detector entry NP_IDX). Every register
- *       the script does not write is taken as 0, and the soft-detector
- *       table as all zero with an LLR shift of 3.
+ *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, the servo registers
+ *       SV_SAM to SV_BURST, NP_IDX and NP_DATA (an NP_DATA write sets the
+ *       soft-detector entry NP_IDX). The servo registers start at their
+ *       reset values, every other register the script does not write is
+ *       taken as 0, and the soft-detector table as all zero with an LLR
+ *       shift of 3.
  *   channel [snr=DB] [snr2=DB] [density=D] [jitter=J] [offset=F] [skew=K]
  *        [amp=V] [dc=V] [asym=A] [precomp=P] [lead=N] [lag=N] [gap=N]
  *        [wedge=N] [wedges=K] [idle=N] [seed=S] [data=S]

@@ -127,8 +127,8 @@ The servo tests are listed in the following table. Each runs in both builds.
 ========================= ================================================= =====================================
 Test                      Stimulus                                          Checks beyond the model's words
 ========================= ================================================= =====================================
-tb_servo_sweep            26 wedges from -0.5 to +0.5 track off centre, on  PES error within 0.1 track, printed
-                          an even and an odd track ID, registers at reset   with its worst and rms values, at
+tb_servo_sweep            30 wedges from -0.75 to +0.75 track off centre,   PES error within 0.1 track, printed
+                          on an even and an odd track ID, at reset values   with its worst and rms values, at
                                                                             least 4 low-confidence and 16
                                                                             confident words
 tb_servo_nomark           A wedge recorded without its mark among good      Mark-missing word and its timing, no

@@ -66,8 +66,8 @@ $(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=150
 # Every servo word is compared with the model, and each one whose mark was
 # found must leave within 48 cycles of its last burst sample. The sweep also
 # holds the PES to 0.1 track of the true position at the nominal channel.
-$(eval $(call tb_test,tb_servo_sweep_large,large,tb_servo_sweep,41,+servo_min=26 +servo_low=4 +servo_sure=16 +pes_error=0.1))
-$(eval $(call tb_test,tb_servo_sweep_small,small,tb_servo_sweep,42,+servo_min=26 +servo_low=4 +servo_sure=16 +pes_error=0.1))
+$(eval $(call tb_test,tb_servo_sweep_large,large,tb_servo_sweep,41,+servo_min=30 +servo_low=4 +servo_sure=16 +pes_error=0.1))
+$(eval $(call tb_test,tb_servo_sweep_small,small,tb_servo_sweep,42,+servo_min=30 +servo_low=4 +servo_sure=16 +pes_error=0.1))
 $(eval $(call tb_test,tb_servo_nomark_large,large,tb_servo_nomark,43,+servo_min=5 +servo_missing=1 +servo_sure=3))
 $(eval $(call tb_test,tb_servo_nomark_small,small,tb_servo_nomark,44,+servo_min=5 +servo_missing=1 +servo_sure=3))
 $(eval $(call tb_test,tb_servo_lowconf_large,large,tb_servo_lowconf,45,+servo_min=8 +servo_low=4 +servo_sure=3))

@@ -1,4 +1,5 @@
-# Off-track sweep across a full track, on an even and an odd track ID
+# Off-track sweep across a full track, on an even and an odd track ID, and
+# past the track edges to 0.75 track, where the PES stays linear
 channel density=2.0 snr=24 jitter=2% seed=201
 servo wedge=100 track=1234 pos=-0.5000
 servo wedge=101 track=1234 pos=-0.4375
@@ -17,6 +18,10 @@ servo wedge=113 track=1234 pos=+0.3125
 servo wedge=114 track=1234 pos=+0.3750
 servo wedge=115 track=1234 pos=+0.4375
 servo wedge=116 track=1234 pos=+0.5000
+servo wedge=117 track=1234 pos=-0.7500
+servo wedge=118 track=1234 pos=-0.6250
+servo wedge=119 track=1234 pos=+0.6250
+servo wedge=120 track=1234 pos=+0.7500
 servo wedge=200 track=4321 pos=-0.5000
 servo wedge=201 track=4321 pos=-0.3750
 servo wedge=202 track=4321 pos=-0.2500

@@ -9,6 +9,7 @@
 #include <string.h>
 
 #include "kkp_mdl.h"
+#include "kkp_mdl_medium.h"
 #include "kkp_mdl_read.h"
 #include "kkp_model.h"
 
@@ -25,6 +26,7 @@
 #define REG_SKEW      0x058
 #define REG_DEC_CFG   0x05C
 #define REG_FE_CFG    0x060
+#define REG_PCOMP     0x064
 #define REG_NP_IDX    0x068
 #define REG_NP_DATA   0x06C
 #define REG_ZONE_CMD  0x080
@@ -149,6 +151,10 @@ typedef struct {
     int       last;
     int       known;
     int       ready;
+    int       held;        /* write beat held until its gate is near */
+    int       hold_lead;
+    int       hold_cmd;
+    int       hold_frag;
 } beat_t;
 
 /* A read sector waiting for its fragments to pass the read chain */
@@ -180,6 +186,8 @@ typedef struct {
 typedef struct {
     int data;
     int pcomp;
+    int frag;   /* write fragment of the script, from 0 */
+    int cut;    /* the fragment faults, so the word may never come */
 } nrz_t;
 
 typedef struct {
@@ -191,9 +199,11 @@ typedef struct {
 typedef struct {
     int            sector;
     int            frag;
-    int            is_drop;
+    int            is_drop;    /* 0 asperity, 1 gate drop, 2 late write data */
     kkp_asperity_t asp;
     double         drop_at;
+    int            lead;
+    int            fault;
 } impair_t;
 
 typedef struct {
@@ -301,6 +311,10 @@ struct kkp_model {
     kkp_rng_t      rng;
     long long      cycle;
     double         true_pos[MAX_READERS][MAX_LANES];
+    int            wr_frags;
+    kkp_medium_t  *medium;
+    long long      medium_reads;
+    int            wdata_held;
 };
 
 typedef struct kkp_model model_t;
@@ -355,6 +369,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     m->watch = (1 << (KKP_STREAM_SD + 1)) - 1;
     m->regs.np[8] = 3u << 4;
     m->snr_lowest = 0x7FFF;
+    m->medium = kkp_medium_new();
 
     /* register reset values of the Interface Specification */
     m->regs.ta_thr = 0x000002BCu;
@@ -404,6 +419,7 @@ void kkp_model_free(void *model)
     queue_free(&m->cap_sector);
     queue_free(&m->cap_frag);
     rd_free(m->rd);
+    kkp_medium_free(m->medium);
     free(m);
 }
 
@@ -790,7 +806,7 @@ static int do_impair(model_t *m, tokens_t *t, int is_drop)
     impair_t imp;
     const char *text;
     long long number;
-    int from = is_drop ? 2 : 1;
+    int from = is_drop == 1 ? 2 : 1;
 
     memset(&imp, 0, sizeof imp);
     imp.is_drop = is_drop;
@@ -803,7 +819,17 @@ static int do_impair(model_t *m, tokens_t *t, int is_drop)
             return -1;
         imp.frag = (int)number;
     }
-    if (is_drop) {
+    if (is_drop == 2) {
+        imp.fault = 1;
+        if (parse_int(m, find(t, "lead"), -4096, 4096, &number) != 0)
+            return -1;
+        imp.lead = (int)number;
+        if ((text = find(t, "fault"))) {
+            if (parse_int(m, text, 0, 1, &number) != 0)
+                return -1;
+            imp.fault = (int)number;
+        }
+    } else if (is_drop) {
         if (parse_real(m, find(t, "at"), &imp.drop_at) != 0)
             return -1;
     } else {
@@ -935,15 +961,24 @@ static void expect_write(model_t *m, const command_t *c)
     for (sector = 0; sector < c->count; sector++) {
         uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
         int split = (c->split && sector == c->split_sector) ? c->split_bytes : 0;
+        const impair_t *late = impair_of(c, sector, 0, 2);
+        int faulted = late && late->fault;
         int frag;
         beat_t b;
 
         kkp_user_data(c->data_seed, lba, beats);
         for (k = 0; k < KKP_BEATS; k++) {
+            memset(&b, 0, sizeof b);
             b.beat = (long long)beats[k];
             b.last = k == KKP_BEATS - 1;
             b.known = 1;
             b.ready = 1;
+            if (k == 0 && late) {
+                b.held = 1;
+                b.hold_lead = late->lead;
+                b.hold_cmd = c->index;
+                b.hold_frag = sector + (c->split && sector > c->split_sector);
+            }
             queue_push(&m->wdata, &b);
         }
         if (c->illegal) {
@@ -954,24 +989,41 @@ static void expect_write(model_t *m, const command_t *c)
         kkp_info_bits(beats, lba, info);
         kkp_code_encode(&m->code, info, cw);
         for (frag = 0; frag < kkp_frag_count(split); frag++) {
+            const impair_t *drop = impair_of(c, sector, frag, 1);
+
+            if (drop && drop->drop_at < kkp_frame(cw, split, frag, frame))
+                faulted = 1;
+        }
+        for (frag = 0; frag < kkp_frag_count(split); frag++) {
             int bits = kkp_frame(cw, split, frag, frame);
 
             kkp_precomp(frame, bits, m->precomp_table, code);
+            kkp_medium_expect(m->medium, m->wr_frags, lba, frag, bits);
             for (k = 0; k < bits; k += 8) {
                 nrz_t n;
                 int j;
 
                 n.data = 0;
                 n.pcomp = 0;
+                n.frag = m->wr_frags;
+                n.cut = faulted;
                 for (j = 0; j < 8; j++) {
                     n.data |= frame[k + j] << j;
                     n.pcomp |= code[k + j] << (2 * j);
                 }
                 queue_push(&m->nrz, &n);
             }
+            m->wr_frags++;
         }
-        push_status(m, KKP_ST_WRITE, 1, 0, 0, 0, lba, MASK_ALL);
+        if (faulted)
+            push_status(m, KKP_ST_WRITE, 0, 1 << KKP_F_WFAULT, 0, 0, lba, MASK_ALL);
+        else
+            push_status(m, KKP_ST_WRITE, 1, 0, 0, 0, lba, MASK_ALL);
     }
+
+    /* an illegal command still takes every fragment */
+    if (c->illegal && c->count > 0)
+        m->wr_frags += c->count + c->split;
 }
 
 /* ---------------------------------------------------------------------------
@@ -1049,7 +1101,7 @@ static int do_command(model_t *m, tokens_t *t, int kind)
         memcpy(c.regs.zone, m->zone[c.zone].word, sizeof c.regs.zone);
         memcpy(m->zone_port, c.regs.zone, sizeof m->zone_port);
     }
-    if (kind == CMD_READ) {
+    if (kind == CMD_READ || kind == CMD_WRITE) {
         c.impairs = m->pending;
         c.impair = m->pend;
         m->pending = 0;
@@ -1158,6 +1210,7 @@ static int do_reg(model_t *m, tokens_t *t)
 static int do_precomp(model_t *m, tokens_t *t)
 {
     double table[4];
+    action_t act;
     int k;
 
     if (parse_list(m, find(t, "table"), table, 4) != 0 || leftover(m, t, 1) != 0)
@@ -1167,6 +1220,13 @@ static int do_precomp(model_t *m, tokens_t *t)
             return fail(m, "precompensation codes are 0 to 3");
         m->precomp_table[k] = (int)table[k];
     }
+
+    /* the block takes the same table through PCOMP */
+    act.kind = KKP_ACT_APB_WRITE;
+    act.a = REG_PCOMP;
+    act.b = m->precomp_table[0] | m->precomp_table[1] << 2 | m->precomp_table[2] << 4 |
+            m->precomp_table[3] << 6;
+    queue_push(&m->actions, &act);
     return 0;
 }
 
@@ -1202,6 +1262,8 @@ int kkp_model_line(void *model, const char *line)
         rc = do_channel(m, &t);
     else if (strcmp(t.key[0], "asperity") == 0)
         rc = do_impair(m, &t, 0);
+    else if (strcmp(t.key[0], "late") == 0)
+        rc = do_impair(m, &t, 2);
     else if (strcmp(t.key[0], "gate") == 0 && t.count >= 2 && strcmp(t.key[1], "drop") == 0 &&
              !t.value[1]) {
         t.used[1] = 1;
@@ -1268,13 +1330,32 @@ int kkp_model_next(void *model, int *kind, long long *a, long long *b)
     return 1;
 }
 
+/* Step at which a fragment's gate rises, counted from the next step (1) back
+ * into the steps already played (0 is the last one) */
+static long long gate_ahead(const model_t *m, int frag)
+{
+    const session_t *s = &m->session;
+    double stride = m->lanes * s->advance;
+
+    return (long long)ceil((s->frag[frag].gate_on - s->pos) / stride) + 1;
+}
+
 int kkp_model_wdata(void *model, long long *beat, int *last)
 {
     model_t *m = (model_t *)model;
+    const beat_t *head = (const beat_t *)queue_head(&m->wdata);
+    const session_t *s = &m->session;
     beat_t b;
 
+    if (head && head->held) {
+        if (!s->active || s->cmd->index != head->hold_cmd || head->hold_frag >= s->frags)
+            return 0;
+        if (gate_ahead(m, head->hold_frag) > head->hold_lead)
+            return 0;
+    }
     if (!queue_pop(&m->wdata, &b))
         return 0;
+    m->wdata_held = b.held;
     *beat = b.beat;
     *last = b.last;
     return 1;
@@ -1355,6 +1436,33 @@ int kkp_model_exp_nrz(void *model, int *data, int *pcomp)
     *data = n.data;
     *pcomp = n.pcomp;
     return 1;
+}
+
+int kkp_model_exp_nrz_frag(void *model, int *frag, int *cut)
+{
+    model_t *m = (model_t *)model;
+    const nrz_t *n = (const nrz_t *)queue_head(&m->nrz);
+
+    if (!n)
+        return 0;
+    *frag = n->frag;
+    *cut = n->cut;
+    return 1;
+}
+
+void kkp_model_nrz_seen(void *model, int frag, int data, int pcomp)
+{
+    kkp_medium_word(((model_t *)model)->medium, frag, data, pcomp);
+}
+
+long long kkp_model_medium_reads(void *model)
+{
+    return ((model_t *)model)->medium_reads;
+}
+
+int kkp_model_wdata_held(void *model)
+{
+    return ((model_t *)model)->wdata_held;
 }
 
 int kkp_model_exp_servo(void *model, long long *word, long long *mask)
@@ -1623,7 +1731,13 @@ static void session_start(model_t *m, const command_t *c)
                 gate_off = at + drop->drop_at;
             add_frag(s, at, bits, at - cfg->lead, gate_off);
             if (c->kind == CMD_READ) {
-                kkp_precomp(frame, bits, m->precomp_table, code);
+                uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
+
+                /* a fragment the block wrote is read back as it wrote it */
+                if (kkp_medium_find(m->medium, lba, frag, frame, code) == bits)
+                    m->medium_reads++;
+                else
+                    kkp_precomp(frame, bits, m->precomp_table, code);
                 add_transitions(s, cfg, &m->rng, frame, code, bits, at);
             }
             if (asp) {

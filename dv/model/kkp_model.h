@@ -56,11 +56,20 @@
  *       gap 96, wedge 1200, idle 256, media perp.
  *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
  *   gate drop sector=K at=N [frag=0|1]
- *       Impairments of the next read command's sector K, in bits from the
+ *       Impairments of the next read or write command's sector K, in bits from the
  *       fragment's first preamble bit (amp 6.0 V by default).
+ *   late sector=K lead=N [fault=0|1]
+ *       The first write-data beat of the next write command's sector K is
+ *       held until the gate of the sector's first fragment is N steps away
+ *       (the beat is then taken N cycles before the gate is first sampled
+ *       high, or -N cycles after it when N is negative). With fault=1, the default, the sector is expected to end with
+ *       a write fault: its status has write_fault and its NRZ words may stop
+ *       at any point. A "gate drop" line applies to a write as well, and a
+ *       drop within the fragment also gives a write fault.
  *   precomp table=c0,c1,c2,c3
  *       Precompensation code of a transition, indexed by 2 * (transition on
  *       the bit before) + (transition on the bit after); default 0,0,1,2.
+ *       Also an APB write of PCOMP with the same table.
  */
 #ifndef KKP_MODEL_H
 #define KKP_MODEL_H
@@ -116,6 +125,9 @@ int kkp_model_next(void *model, int *kind, long long *a, long long *b);
  * is fed, 512 per sector, last set on the sector's final beat. */
 int kkp_model_wdata(void *model, long long *beat, int *last);
 
+/* 1 when the beat last taken with kkp_model_wdata was held by a late line. */
+int kkp_model_wdata_held(void *model);
+
 /* ---------------------------------------------------------------------------
  * Cycle stimulus
  * ------------------------------------------------------------------------- */
@@ -166,6 +178,21 @@ int kkp_model_exp_rdata(void *model, long long *beat, int *last, int *known);
 /* Next expected m_nrz word: data (8 bits, bit 0 first on the medium) and
  * pcomp (16 bits, bit 0's code in [1:0]). Returns 1 or 0 as above. */
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp);
+
+/* Write fragment of the next expected m_nrz word, counting the write
+ * fragments of the script from 0 (those of illegal commands too), and
+ * whether that fragment is expected to fault, so that its words may end
+ * early. Returns 1, or 0 when no word is queued. */
+int kkp_model_exp_nrz_frag(void *model, int *frag, int *cut);
+
+/* An m_nrz word the block drove in write fragment frag. The words of a
+ * complete fragment are recorded, and a later read of that fragment is
+ * played from them, with their precompensation codes, instead of from the
+ * model's own write path. */
+void kkp_model_nrz_seen(void *model, int frag, int data, int pcomp);
+
+/* Read fragments played so far from recorded NRZ. */
+long long kkp_model_medium_reads(void *model);
 
 /* Next expected m_servo word with a mask of the bits the model predicts.
  * Returns 1 or 0 as above. */

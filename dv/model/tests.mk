@@ -5,7 +5,7 @@
 MODEL_DIR    := dv/model
 MODEL_SRC    := $(MODEL_DIR)/kkp_mdl_wr.c $(MODEL_DIR)/kkp_mdl_code.c \
                 $(MODEL_DIR)/kkp_mdl_chan.c $(MODEL_DIR)/kkp_mdl_read.c \
-                $(MODEL_DIR)/kkp_mdl_ldpc.c \
+                $(MODEL_DIR)/kkp_mdl_ldpc.c $(MODEL_DIR)/kkp_mdl_medium.c \
                 $(MODEL_DIR)/kkp_model.c
 MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)

@@ -24,6 +24,11 @@ package kkp_tb_pkg;
   import "DPI-C" function int kkp_model_exp_rdata(input chandle m, output longint beat,
                                                   output int last, output int known);
   import "DPI-C" function int kkp_model_exp_nrz(input chandle m, output int data, output int pcomp);
+  import "DPI-C" function int kkp_model_exp_nrz_frag(input chandle m, output int frag, output int cut);
+  import "DPI-C" function void kkp_model_nrz_seen(input chandle m, input int frag, input int data,
+                                                  input int pcomp);
+  import "DPI-C" function longint kkp_model_medium_reads(input chandle m);
+  import "DPI-C" function int kkp_model_wdata_held(input chandle m);
   import "DPI-C" function int kkp_model_exp_servo(input chandle m, output longint word,
                                                   output longint mask);
   import "DPI-C" function int kkp_model_exp_stream(input chandle m, input int stream,
@@ -309,7 +314,7 @@ package kkp_tb_pkg;
     bit [63:0] pend_stat  [$];
     bit [64:0] pend_rdata [$];
     bit [63:0] pend_servo [$];
-    bit [23:0] pend_nrz   [$];
+    bit [55:0] pend_nrz   [$];  // {write fragment, pcomp, data}
 
     // Sector being received, with CRCs of its data and of the model's
     int        sect_beats;
@@ -508,8 +513,13 @@ package kkp_tb_pkg;
       end
     endfunction
 
-    function void got_nrz(input bit [7:0] data, input bit [15:0] pcomp);
-      pend_nrz.push_back({pcomp, data});
+    // Each word carries the write fragment it was taken in, so a fragment
+    // that faulted may end early without shifting the words after it
+    longint    nrz_cut_words;
+    int        nrz_short_frag;
+
+    function void got_nrz(input int frag, input bit [7:0] data, input bit [15:0] pcomp);
+      pend_nrz.push_back({32'(frag), pcomp, data});
       nrz_seen++;
       match_nrz();
     endfunction
@@ -517,14 +527,34 @@ package kkp_tb_pkg;
     function void match_nrz();
       int        exp_data;
       int        exp_pcomp;
-      bit [23:0] got;
+      int        exp_frag;
+      int        exp_cut;
+      bit [55:0] got;
+      nrz_short_frag = -1;
       while (pend_nrz.size() != 0) begin
-        if (kkp_model_exp_nrz(model, exp_data, exp_pcomp) == 0) return;
+        if (kkp_model_exp_nrz_frag(model, exp_frag, exp_cut) == 0) return;
+        got = pend_nrz[0];
+        if (exp_frag < int'(got[55:24])) begin
+          void'(kkp_model_exp_nrz(model, exp_data, exp_pcomp));
+          if (exp_cut) nrz_cut_words++;
+          else if (exp_frag != nrz_short_frag) begin
+            fail($sformatf("m_nrz write fragment %0d ended early, before a word of fragment %0d",
+                           exp_frag, got[55:24]));
+            nrz_short_frag = exp_frag;
+          end
+          continue;
+        end
         got = pend_nrz.pop_front();
+        if (exp_frag > int'(got[55:24])) begin
+          fail($sformatf("m_nrz word %0d in write fragment %0d, where the model expects no more words",
+                         nrz_seen - 1 - pend_nrz.size(), got[55:24]));
+          continue;
+        end
+        void'(kkp_model_exp_nrz(model, exp_data, exp_pcomp));
         if (got[7:0] !== exp_data[7:0] || got[23:8] !== exp_pcomp[15:0])
-          fail($sformatf("m_nrz word %0d: expected %02h/%04h, seen %02h/%04h",
-                         nrz_seen - 1 - pend_nrz.size(), exp_data[7:0], exp_pcomp[15:0], got[7:0],
-                         got[23:8]));
+          fail($sformatf("m_nrz word %0d (write fragment %0d): expected %02h/%04h, seen %02h/%04h",
+                         nrz_seen - 1 - pend_nrz.size(), got[55:24], exp_data[7:0],
+                         exp_pcomp[15:0], got[7:0], got[23:8]));
       end
     endfunction
 
@@ -573,7 +603,11 @@ package kkp_tb_pkg;
       while (kkp_model_exp_servo(model, word, mask) != 0) missing++;
       if (missing != 0) fail($sformatf("%0d predicted m_servo words never came", missing));
       missing = 0;
-      while (kkp_model_exp_nrz(model, data, pcomp) != 0) missing++;
+      while (kkp_model_exp_nrz_frag(model, data, pcomp) != 0) begin
+        if (pcomp != 0) nrz_cut_words++;
+        else missing++;
+        void'(kkp_model_exp_nrz(model, data, pcomp));
+      end
       if (missing != 0) fail($sformatf("%0d predicted m_nrz words never came", missing));
     endfunction
 
@@ -583,6 +617,8 @@ package kkp_tb_pkg;
       $display("[%s] status %0d (ok %0d, failed %0d), beats %0d, servo %0d, nrz %0d, ok CRCs %0d, errors %0d",
                name, stat_seen, sectors_ok, sectors_failed, beats_seen, servo_seen, nrz_seen,
                crc_checked, errors);
+      if (nrz_cut_words != 0)
+        $display("[%s] %0d NRZ words of faulted write fragments not driven", name, nrz_cut_words);
       if (writeback)
         $display("[%s] write-back: %0d legal sectors compared with the written data, %0d bits differ",
                  name, wb_sectors, wb_bits);

@@ -59,6 +59,7 @@ module kkp_top_chk #(
   bit [31:0] crc_q     [$];  // CRC of each complete read sector
   bit [15:0] servo_q   [$];
   bit [31:0] wr_lba_q  [$];  // write LBAs awaiting their data
+  bit [31:0] wr_crc0_q [$];  // unseeded CRC of each complete written sector
   bit [31:0] wr_crc    [bit [31:0]];
   bit [31:0] wr_pend   [bit [31:0]];
 
@@ -68,6 +69,7 @@ module kkp_top_chk #(
   bit [31:0] rd_crc;
   int        wbeat;
   bit [31:0] wcrc;
+  bit [31:0] seed_crc;
   int        rd_done;
 
   // Heads, registered so the properties see the state left by earlier edges
@@ -100,6 +102,7 @@ module kkp_top_chk #(
       crc_q.delete();
       servo_q.delete();
       wr_lba_q.delete();
+      wr_crc0_q.delete();
       wr_pend.delete();
       cmd_second = 1'b0;
       beat       = 0;
@@ -137,15 +140,23 @@ module kkp_top_chk #(
         end
       end
 
-      // write data, CRC per sector, filed once its status says ok
+      // write data, CRC per sector, filed once its status says ok. Beats may
+      // be taken before their command, so each sector's CRC runs from zero
+      // and takes its LBA seed, advanced over the sector, when the LBA is
+      // known. The CRC is linear, so the sum is the seeded CRC.
       if (wdata_fire) begin
-        if (wbeat == 0) wcrc = crc_seed(wr_lba_q.size() != 0 ? wr_lba_q[0] : 32'h0);
+        if (wbeat == 0) wcrc = 32'h0;
         wcrc = crc_beat(wcrc, s_wdata_tdata);
         wbeat++;
         if (s_wdata_tlast) begin
-          if (wr_lba_q.size() != 0) wr_pend[wr_lba_q.pop_front()] = wcrc;
+          wr_crc0_q.push_back(wcrc);
           wbeat = 0;
         end
+      end
+      while (wr_lba_q.size() != 0 && wr_crc0_q.size() != 0) begin
+        seed_crc = crc_seed(wr_lba_q[0]);
+        for (int k = 0; k < 512; k++) seed_crc = crc_beat(seed_crc, 64'h0);
+        wr_pend[wr_lba_q.pop_front()] = wr_crc0_q.pop_front() ^ seed_crc;
       end
 
       // status words

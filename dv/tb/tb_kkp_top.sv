@@ -584,35 +584,17 @@ module tb_kkp_top #(
       nrz_hint   <= 1'b0;
     end
     adc_vld <= 1'b1;
+    wdata_edge();
   end
 
-  // ==========================================================================
-  // Write data driver
-  // ==========================================================================
-  bit     wdata_have;
-  longint wdata_beat;
-  int     wdata_last;
-
-  always @(posedge clk) begin
-    if (rst_n !== 1'b1 || !wdata_run || model == null) begin
-      wdata_have = 1'b0;
-      s_wdata_tvalid <= 1'b0;
-    end else begin
-      if (s_wdata_tvalid && s_wdata_tready === 1'b1) begin
-        wdata_have = 1'b0;
-        progress();
-      end
-      if (!wdata_have && kkp_model_wdata(model, wdata_beat, wdata_last) != 0) wdata_have = 1'b1;
-      s_wdata_tvalid <= wdata_have;
-      s_wdata_tdata  <= wdata_beat;
-      s_wdata_tlast  <= wdata_last[0];
-    end
-  end
+`include "tb_kkp_top_wr.svh"
 
   // ==========================================================================
   // Receivers
   // ==========================================================================
   always @(posedge clk) begin
+    bit nrz_ready_next;
+    nrz_ready_next = serializer_edge();
     if (rst_n === 1'b1 && sb != null) begin
       if (m_rdata_tvalid === 1'b1 && m_rdata_tready) begin
         sb.got_rdata(m_rdata_tdata, m_rdata_tlast);
@@ -622,10 +604,8 @@ module tb_kkp_top #(
       if (m_stat_tvalid === 1'b1 && m_stat_tready) begin
         sb.got_stat(m_stat_tdata);
         cov_status.sample(m_stat_tdata);
-        if (m_stat_tdata[63:60] == 4'h1) begin
-          check_read_schedule(m_stat_tdata);
-          check_spec_status(m_stat_tdata);
-        end
+        if (m_stat_tdata[63:60] == 4'h1) check_read_schedule(m_stat_tdata);
+        check_spec_status(m_stat_tdata);
         stat_taken++;
         progress();
       end
@@ -635,7 +615,8 @@ module tb_kkp_top #(
         progress();
       end
       if (m_nrz_valid === 1'b1 && m_nrz_ready) begin
-        sb.got_nrz(m_nrz_data, m_nrz_pcomp);
+        sb.got_nrz(wr_frag_now, m_nrz_data, m_nrz_pcomp);
+        kkp_model_nrz_seen(model, wr_frag_now, m_nrz_data, m_nrz_pcomp);
         progress();
       end
       if (!sb.idle()) sb.match_all();
@@ -643,7 +624,7 @@ module tb_kkp_top #(
     m_rdata_tready <= rnd_rdata.chance(bp_rdata);
     m_stat_tready  <= rnd_stat.chance(bp_stat);
     m_servo_tready <= 1'b1;
-    m_nrz_ready    <= adc_run ? nrz_hint : 1'b1;
+    m_nrz_ready    <= nrz_ready_next;
   end
 
   // ==========================================================================
@@ -687,7 +668,7 @@ module tb_kkp_top #(
   // Outcomes the specification fixes
   // --------------------------------------------------------------------------
   // A case line "expect lba=N ok=B flags=0xF [mask=0xM]" gives the status a
-  // read sector must report, from the rules of the specification. It is
+  // read or write sector must report, from the rules of the specification. It is
   // checked on top of the model's prediction and never goes to the model.
   // ok=2 leaves the ok bit open, and mask selects the flags that are fixed.
   bit [21:0] spec_status [bit [31:0]];  // {ok decided, ok, mask, flags}
@@ -744,6 +725,7 @@ module tb_kkp_top #(
         if (line.len() > 5 && line.substr(0, 4) == "read ") line = {"write ", line.substr(5, line.len() - 1)};
         else if (line.len() > 8 && line.substr(0, 8) == "asperity ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "gate ") continue;
+        else if (line.len() > 4 && line.substr(0, 4) == "late ") continue;
       end
       if (kkp_model_line(target, line) != 0)
         tb_fail($sformatf("%s:%0d: model rejected '%s': %s", path, number, line,
@@ -1101,6 +1083,7 @@ module tb_kkp_top #(
       join
     end
     episode_close(1'b0);
+    write_close();
 
     // Closing line
     errors = tb_errors + chk_errors + sb_errors;

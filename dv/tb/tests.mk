@@ -61,6 +61,27 @@ $(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=750
 $(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=15000))
 
 # -----------------------------------------------------------------------------
+# Write path at the top level
+# -----------------------------------------------------------------------------
+# Every NRZ word, precompensation code and status word against the model,
+# with the formatter offering beats in 60% of cycles and the serializer
+# taking words ahead of the medium at random.
+$(eval $(call tb_test,tb_wr_32_large,large,tb_wr_32,41,+bp_wdata=60 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_32_small,small,tb_wr_32,42,+bp_wdata=60 +bp_nrz=50))
+
+# Write data at the latest lead the specification allows, and one cycle
+# later, with a serializer that takes a word in every cycle of the gate
+$(eval $(call tb_test,tb_wr_lead_large,large,tb_wr_lead,45,+nrz_full +late_lead=-17))
+$(eval $(call tb_test,tb_wr_lead_small,small,tb_wr_lead,46,+nrz_full +late_lead=-17))
+$(eval $(call tb_test,tb_wr_late_large,large,tb_wr_late,47,+nrz_full +late_lead=-18))
+$(eval $(call tb_test,tb_wr_late_small,small,tb_wr_late,48,+nrz_full +late_lead=-18))
+
+# Loopback at high SNR: the block's NRZ words go through the channel model
+# and every user bit must come back
+$(eval $(call tb_test,tb_loop_split_large,large,tb_loop_split,43,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
+$(eval $(call tb_test,tb_loop_split_small,small,tb_loop_split,44,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.

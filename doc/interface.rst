@@ -339,6 +339,14 @@ the next gate.
   previous command's last gate falls. The timing-recovery estimator needs the new
   step for 26 cycles before the gate (Kokopu-RDC Numerics: Timing Recovery,
   section "Ratio"). A fragment that comes earlier gets no acquisition loads.
+* The first beat of a write sector is taken on ``s_wdata`` no later than 17
+  ``clk`` cycles after the first rising edge at which ``wr_gate`` is sampled high
+  for the sector's first fragment, and the sector's other beats are offered in
+  the cycles that follow without a gap. A formatter that leaves
+  ``s_wdata_tvalid`` low between the sector's beats must offer the first beat
+  earlier by that number of cycles. The write path then keeps up with a
+  serializer that takes a word in every cycle. A first beat taken one cycle
+  later ends the sector with a write fault.
 
 A rise of ``rd_gate`` or ``wr_gate`` that no command expects is ignored for the
 whole of that assertion. This is the case with no active command, with an active

@@ -47,6 +47,7 @@
 #define ACT_STAT_FAIL 101
 #define ACT_STAT_HIST 102
 #define ACT_STAT_SNR  103
+#define REG_CTRL      0x008
 
 #define CMD_READ      1
 #define CMD_WRITE     2
@@ -223,6 +224,7 @@ typedef struct {
     int            impairs;
     impair_t      *impair;
     rd_cfg_t       regs;
+    int            stop;      /* fragments that get a gate, -1 for all */
 } command_t;
 
 /* One fragment on the time line, positions in bits from the session origin */
@@ -963,6 +965,8 @@ static void expect_write(model_t *m, const command_t *c)
         int split = (c->split && sector == c->split_sector) ? c->split_bytes : 0;
         const impair_t *late = impair_of(c, sector, 0, 2);
         int faulted = late && late->fault;
+        int first = sector + (c->split && sector > c->split_sector);
+        int aborted = c->stop >= 0 && first + kkp_frag_count(split) > c->stop;
         int frag;
         beat_t b;
 
@@ -982,7 +986,9 @@ static void expect_write(model_t *m, const command_t *c)
             queue_push(&m->wdata, &b);
         }
         if (c->illegal) {
-            push_status(m, KKP_ST_WRITE, 0, 1 << KKP_F_ILLEGAL, 0, 0, lba, MASK_ALL);
+            push_status(m, KKP_ST_WRITE, 0,
+                        1 << KKP_F_ILLEGAL | (aborted ? 1 << KKP_F_ABORTED : 0), 0, 0, lba,
+                        MASK_ALL);
             continue;
         }
 
@@ -997,6 +1003,8 @@ static void expect_write(model_t *m, const command_t *c)
         for (frag = 0; frag < kkp_frag_count(split); frag++) {
             int bits = kkp_frame(cw, split, frag, frame);
 
+            if (c->stop >= 0 && first + frag >= c->stop)
+                break;
             kkp_precomp(frame, bits, m->precomp_table, code);
             kkp_medium_expect(m->medium, m->wr_frags, lba, frag, bits);
             for (k = 0; k < bits; k += 8) {
@@ -1015,15 +1023,20 @@ static void expect_write(model_t *m, const command_t *c)
             }
             m->wr_frags++;
         }
-        if (faulted)
+        if (aborted)
+            push_status(m, KKP_ST_WRITE, 0, 1 << KKP_F_ABORTED, 0, 0, lba, MASK_ALL);
+        else if (faulted)
             push_status(m, KKP_ST_WRITE, 0, 1 << KKP_F_WFAULT, 0, 0, lba, MASK_ALL);
         else
             push_status(m, KKP_ST_WRITE, 1, 0, 0, 0, lba, MASK_ALL);
     }
 
-    /* an illegal command still takes every fragment */
-    if (c->illegal && c->count > 0)
-        m->wr_frags += c->count + c->split;
+    /* an illegal command still takes every fragment that gets a gate */
+    if (c->illegal && c->count > 0) {
+        int frags = c->count + c->split;
+
+        m->wr_frags += c->stop >= 0 && c->stop < frags ? c->stop : frags;
+    }
 }
 
 /* ---------------------------------------------------------------------------
@@ -1042,6 +1055,7 @@ static int do_command(model_t *m, tokens_t *t, int kind)
     c.index = m->commands;
     c.chan = m->chan;
     c.data_seed = m->data_seed;
+    c.stop = -1;
 
     if (kind == CMD_SERVO) {
         if (parse_int(m, find(t, "wedge"), 0, 0xFFFF, &number) != 0)
@@ -1077,6 +1091,13 @@ static int do_command(model_t *m, tokens_t *t, int kind)
                 return -1;
             c.split_bytes = (int)number;
             c.split = 1;
+        }
+        if ((text = find(t, "stop"))) {
+            if (kind != CMD_WRITE)
+                return fail(m, "stop applies to a write");
+            if (parse_int(m, text, 0, 512, &number) != 0)
+                return -1;
+            c.stop = (int)number;
         }
         if (leftover(m, t, 1) != 0)
             return -1;
@@ -1166,6 +1187,43 @@ static int do_stats(model_t *m, tokens_t *t)
         act.b = k;
         queue_push(&m->actions, &act);
     }
+    return 0;
+}
+
+/* "wait played", "wait status", "wait cycles=N" and "abort" */
+static int do_wait(model_t *m, tokens_t *t, int abort)
+{
+    action_t act;
+    long long number;
+
+    act.kind = KKP_ACT_WAIT_PLAYED;
+    act.a = m->commands - 1;
+    act.b = 0;
+    if (abort) {
+        if (t->count != 1)
+            return fail(m, "abort takes no fields");
+        queue_push(&m->actions, &act);
+        act.kind = KKP_ACT_APB_WRITE;
+        act.a = REG_CTRL;
+        act.b = 1;
+        queue_push(&m->actions, &act);
+        return 0;
+    }
+    if (t->count == 2 && strcmp(t->key[1], "played") == 0 && !t->value[1]) {
+        queue_push(&m->actions, &act);
+        return 0;
+    }
+    if (t->count == 2 && strcmp(t->key[1], "status") == 0 && !t->value[1]) {
+        act.kind = KKP_ACT_DRAIN;
+        act.a = 0;
+        queue_push(&m->actions, &act);
+        return 0;
+    }
+    if (parse_int(m, find(t, "cycles"), 1, 10000000, &number) != 0 || leftover(m, t, 1) != 0)
+        return -1;
+    act.kind = KKP_ACT_WAIT_CYCLES;
+    act.a = number;
+    queue_push(&m->actions, &act);
     return 0;
 }
 
@@ -1264,6 +1322,10 @@ int kkp_model_line(void *model, const char *line)
         rc = do_impair(m, &t, 0);
     else if (strcmp(t.key[0], "late") == 0)
         rc = do_impair(m, &t, 2);
+    else if (strcmp(t.key[0], "wait") == 0)
+        rc = do_wait(m, &t, 0);
+    else if (strcmp(t.key[0], "abort") == 0)
+        rc = do_wait(m, &t, 1);
     else if (strcmp(t.key[0], "gate") == 0 && t.count >= 2 && strcmp(t.key[1], "drop") == 0 &&
              !t.value[1]) {
         t.used[1] = 1;
@@ -1453,6 +1515,11 @@ int kkp_model_exp_nrz_frag(void *model, int *frag, int *cut)
 void kkp_model_nrz_seen(void *model, int frag, int data, int pcomp)
 {
     kkp_medium_word(((model_t *)model)->medium, frag, data, pcomp);
+}
+
+long long kkp_model_played(void *model)
+{
+    return ((model_t *)model)->played;
 }
 
 long long kkp_model_medium_reads(void *model)
@@ -1680,6 +1747,8 @@ static void session_start(model_t *m, const command_t *c)
     session_t *s = &m->session;
     const kkp_chan_cfg_t *cfg = &c->chan;
     double at = 0.0;
+    double stop_end = 0.0;
+    int played = 0;
     int sector;
 
     session_clear(s);
@@ -1729,6 +1798,11 @@ static void session_start(model_t *m, const command_t *c)
 
             if (drop && drop->drop_at < bits)
                 gate_off = at + drop->drop_at;
+            if (c->stop >= 0 && played++ >= c->stop) {
+                at += bits + (frag == 0 && kkp_frag_count(split) == 2 ? cfg->wedge : cfg->gap);
+                continue;
+            }
+            stop_end = gate_off;
             add_frag(s, at, bits, at - cfg->lead, gate_off);
             if (c->kind == CMD_READ) {
                 uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
@@ -1762,6 +1836,8 @@ static void session_start(model_t *m, const command_t *c)
     }
     qsort(s->trans, (size_t)s->trans_count, sizeof *s->trans, cmp_trans);
     s->end = at + cfg->lag;
+    if (c->stop >= 0)
+        s->end = stop_end;
 }
 
 static int in_gate(const session_t *s, double pos, int *frag)

@@ -33,8 +33,21 @@
  *   write zone=N count=C [split=S@B] [lba=L]
  *       The default LBA is N * 65536. User data is a fixed function of the
  *       LBA and the data seed.
+ *   write zone=N count=C [split=S@B] [lba=L] stop=F
+ *       A write whose fragments from F on get no gate, so that an abort or
+ *       the timeout ends it. Its sectors whose last fragment has no gate are
+ *       expected to report aborted.
  *   servo wedge=W
  *   stats read
+ *   wait played
+ *   wait status
+ *   wait cycles=N
+ *       Actions that hold the next one until the model has played the last
+ *       command fed, until every status word of the commands fed so far has
+ *       been taken, or for N clk cycles.
+ *   abort
+ *       A wait until the last command fed has been played, then an APB write
+ *       of CTRL.ABORT.
  *   reg ADDRESS=VALUE
  *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,
  *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, NP_IDX and NP_DATA (an
@@ -108,6 +121,8 @@ const char *kkp_model_error(void *model);
 #define KKP_ACT_APB_PEEK  3 /* a = byte address, value not predicted          */
 #define KKP_ACT_CMD       4 /* a = command word for s_cmd, b = command index  */
 #define KKP_ACT_DRAIN     5 /* wait until every earlier status word was taken */
+#define KKP_ACT_WAIT_PLAYED 6 /* wait until the model has played command a   */
+#define KKP_ACT_WAIT_CYCLES 7 /* wait a clk cycles                           */
 
 /* Take the next action. Returns 1 with kind, a and b set, or 0 when there is
  * none. The testbench performs actions strictly in order: an APB access
@@ -190,6 +205,9 @@ int kkp_model_exp_nrz_frag(void *model, int *frag, int *cut);
  * played from them, with their precompensation codes, instead of from the
  * model's own write path. */
 void kkp_model_nrz_seen(void *model, int frag, int data, int pcomp);
+
+/* Commands whose time line the model has played to the end. */
+long long kkp_model_played(void *model);
 
 /* Read fragments played so far from recorded NRZ. */
 long long kkp_model_medium_reads(void *model);

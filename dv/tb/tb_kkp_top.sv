@@ -659,6 +659,17 @@ module tb_kkp_top #(
           activity = $sformatf("drain waits for status %0d", due);
           while (stat_taken < due) @(posedge clk);
         end
+        ACT_WAIT_PLAYED: begin
+          activity = $sformatf("waiting for the model to play command %0d", a);
+          while (kkp_model_played(model) <= a) @(posedge clk);
+        end
+        ACT_WAIT_CYCLES: begin
+          activity = $sformatf("waiting %0d cycles", a);
+          for (longint k = 0; k < a; k++) begin
+            @(posedge clk);
+            progress();
+          end
+        end
         default: tb_fail($sformatf("model action of unknown kind %0d", kind));
       endcase
     end

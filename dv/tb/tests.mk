@@ -76,6 +76,25 @@ $(eval $(call tb_test,tb_wr_lead_small,small,tb_wr_lead,46,+nrz_full +late_lead=
 $(eval $(call tb_test,tb_wr_late_large,large,tb_wr_late,47,+nrz_full +late_lead=-18))
 $(eval $(call tb_test,tb_wr_late_small,small,tb_wr_late,48,+nrz_full +late_lead=-18))
 
+# Abort and timeout in the middle of a write, illegal writes, and reads and
+# writes interleaved
+$(eval $(call tb_test,tb_wr_abort_large,large,tb_wr_abort,49,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_abort_small,small,tb_wr_abort,50,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_abort_next_large,large,tb_wr_abort_next,57,+writeback +loopback=2 +bp_wdata=80 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_timeout_large,large,tb_wr_timeout,51,+writeback +loopback=2))
+$(eval $(call tb_test,tb_wr_timeout_small,small,tb_wr_timeout,52,+writeback +loopback=2))
+$(eval $(call tb_test,tb_wr_illegal_large,large,tb_wr_illegal,53,+writeback +loopback=5 +bp_wdata=50))
+$(eval $(call tb_test,tb_wr_illegal_small,small,tb_wr_illegal,54,+writeback +loopback=5 +bp_wdata=50))
+$(eval $(call tb_test,tb_wr_mixed_large,large,tb_wr_mixed,55,+loopback=1 +bp_wdata=70 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_mixed_small,small,tb_wr_mixed,56,+loopback=1 +bp_wdata=70 +bp_nrz=50))
+
+# A reset of clk and a reset of pclk in the second sector of a write, each
+# followed by an access in the first cycle after it
+$(eval $(call tb_test,tb_wr_rst_clk_large,large,tb_wr_rst,58,+writeback +loopback=2 +rst_clk_at=7000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
+$(eval $(call tb_test,tb_wr_rst_clk_small,small,tb_wr_rst,59,+writeback +loopback=2 +rst_clk_at=14000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
+$(eval $(call tb_test,tb_wr_rst_pclk_large,large,tb_wr_rst,60,+writeback +loopback=4 +rst_pclk_at=7000))
+$(eval $(call tb_test,tb_wr_rst_pclk_small,small,tb_wr_rst,61,+writeback +loopback=4 +rst_pclk_at=14000))
+
 # Loopback at high SNR: the block's NRZ words go through the channel model
 # and every user bit must come back
 $(eval $(call tb_test,tb_loop_split_large,large,tb_loop_split,43,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))

@@ -314,6 +314,12 @@ struct kkp_model {
     long long      cycle;
     double         true_pos[MAX_READERS][MAX_LANES];
     int            wr_frags;
+    long long      snap_ok;
+    long long      snap_fail;
+    long long      snap_hist[16];
+    int            snap_snr_latest;
+    int            snap_snr_lowest;
+    int            snap_snr_unknown;
     kkp_medium_t  *medium;
     long long      medium_reads;
     int            wdata_held;
@@ -371,6 +377,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     m->watch = (1 << (KKP_STREAM_SD + 1)) - 1;
     m->regs.np[8] = 3u << 4;
     m->snr_lowest = 0x7FFF;
+    m->snap_snr_lowest = 0x7FFF;
     m->medium = kkp_medium_new();
 
     /* register reset values of the Interface Specification */
@@ -1161,13 +1168,24 @@ static int do_stats(model_t *m, tokens_t *t)
     action_t act;
     int k;
 
-    if (t->count != 2 || strcmp(t->key[1], "read") != 0 || t->value[1])
-        return fail(m, "stats takes 'read'");
-    act.kind = KKP_ACT_DRAIN;
+    if (t->count != 2 || t->value[1] ||
+        (strcmp(t->key[1], "read") != 0 && strcmp(t->key[1], "snap") != 0 &&
+         strcmp(t->key[1], "clear") != 0))
+        return fail(m, "stats takes 'read', 'snap' or 'clear'");
     act.a = 0;
     act.b = 0;
-    queue_push(&m->actions, &act);
-    act.kind = KKP_ACT_APB_WRITE;
+    if (strcmp(t->key[1], "clear") == 0) {
+        act.kind = KKP_ACT_STAT_CLEAR;
+        act.a = REG_CTRL;
+        act.b = 2;
+        queue_push(&m->actions, &act);
+        return 0;
+    }
+    if (strcmp(t->key[1], "read") == 0) {
+        act.kind = KKP_ACT_DRAIN;
+        queue_push(&m->actions, &act);
+    }
+    act.kind = KKP_ACT_STAT_SNAP;
     act.a = REG_STAT_SNAP;
     act.b = 1;
     queue_push(&m->actions, &act);
@@ -1188,6 +1206,27 @@ static int do_stats(model_t *m, tokens_t *t)
         queue_push(&m->actions, &act);
     }
     return 0;
+}
+
+void kkp_model_stat_mark(void *model, int kind)
+{
+    model_t *m = (model_t *)model;
+
+    if (kind == KKP_ACT_STAT_SNAP) {
+        m->snap_ok = m->stat_ok;
+        m->snap_fail = m->stat_fail;
+        memcpy(m->snap_hist, m->stat_hist, sizeof m->snap_hist);
+        m->snap_snr_latest = m->snr_latest;
+        m->snap_snr_lowest = m->snr_lowest;
+        m->snap_snr_unknown = m->snr_unknown;
+    } else if (kind == KKP_ACT_STAT_CLEAR) {
+        m->stat_ok = 0;
+        m->stat_fail = 0;
+        memset(m->stat_hist, 0, sizeof m->stat_hist);
+        m->snr_latest = 0;
+        m->snr_lowest = 0x7FFF;
+        m->snr_unknown = 0;
+    }
 }
 
 /* "wait played", "wait status", "wait cycles=N" and "abort" */
@@ -1374,20 +1413,23 @@ int kkp_model_next(void *model, int *kind, long long *a, long long *b)
     *a = act.a;
     *b = act.b;
 
-    /* statistics count the read status words taken so far, which after the
-     * drain are all those of earlier commands */
+    /* a program without a testbench gets the mark when it takes the action */
+    if (act.kind == KKP_ACT_STAT_SNAP || act.kind == KKP_ACT_STAT_CLEAR)
+        kkp_model_stat_mark(m, act.kind);
+
+    /* statistics registers read the last snapshot */
     if (act.kind == ACT_STAT_SNR) {
-        *kind = m->snr_unknown ? KKP_ACT_APB_PEEK : KKP_ACT_APB_READ;
-        *b = ((long long)(m->snr_lowest & 0xFFFF) << 16) | (m->snr_latest & 0xFFFF);
+        *kind = m->snap_snr_unknown ? KKP_ACT_APB_PEEK : KKP_ACT_APB_READ;
+        *b = ((long long)(m->snap_snr_lowest & 0xFFFF) << 16) | (m->snap_snr_latest & 0xFFFF);
     }
     if (act.kind == ACT_STAT_OK || act.kind == ACT_STAT_FAIL || act.kind == ACT_STAT_HIST) {
         *kind = KKP_ACT_APB_READ;
         if (act.kind == ACT_STAT_OK)
-            *b = m->stat_ok;
+            *b = m->snap_ok;
         else if (act.kind == ACT_STAT_FAIL)
-            *b = m->stat_fail;
+            *b = m->snap_fail;
         else
-            *b = m->stat_hist[act.b & 15];
+            *b = m->snap_hist[act.b & 15];
     }
     return 1;
 }

@@ -39,6 +39,12 @@
  *       expected to report aborted.
  *   servo wedge=W
  *   stats read
+ *   stats snap
+ *   stats clear
+ *       read is a drain, then snap. snap is a STAT_SNAP write and reads of
+ *       the statistics registers, whose expected values are the counts of the
+ *       read status words taken when the snapshot was marked. clear is a
+ *       CTRL.STAT_CLEAR write, which clears the counts when it is marked.
  *   wait played
  *   wait status
  *   wait cycles=N
@@ -123,6 +129,8 @@ const char *kkp_model_error(void *model);
 #define KKP_ACT_DRAIN     5 /* wait until every earlier status word was taken */
 #define KKP_ACT_WAIT_PLAYED 6 /* wait until the model has played command a   */
 #define KKP_ACT_WAIT_CYCLES 7 /* wait a clk cycles                           */
+#define KKP_ACT_STAT_SNAP   8 /* APB write a = b, a statistics snapshot      */
+#define KKP_ACT_STAT_CLEAR  9 /* APB write a = b, a statistics clear         */
 
 /* Take the next action. Returns 1 with kind, a and b set, or 0 when there is
  * none. The testbench performs actions strictly in order: an APB access
@@ -130,10 +138,19 @@ const char *kkp_model_error(void *model);
  * the one before it is done. Command index b counts the read, write and
  * servo commands of the script from 0. A "stats read" line gives a drain, a
  * STAT_SNAP write and reads of STAT_OK, STAT_FAIL, STAT_SNR and the 16
- * histogram words, whose expected values are formed when each read is taken,
- * from the read status words taken so far with kkp_model_exp_stat. STAT_SNR
- * comes as a peek when a counted sector's error power is not known. */
+ * histogram words, whose expected values are the counts of the read status
+ * words taken with kkp_model_exp_stat when the snapshot was marked
+ * (kkp_model_stat_mark). STAT_SNR comes as a peek when a counted sector's
+ * error power is not known. */
 int kkp_model_next(void *model, int *kind, long long *a, long long *b);
+
+/* Mark the point in the status stream at which a KKP_ACT_STAT_SNAP or
+ * KKP_ACT_STAT_CLEAR action takes effect in the block. The testbench holds
+ * m_stat while it makes the APB write, and calls this once every status word
+ * that passed before the hold has been taken with kkp_model_exp_stat.
+ * kkp_model_next marks each of them once when it hands it out, which is
+ * right for a caller that has taken every status word by then. */
+void kkp_model_stat_mark(void *model, int kind);
 
 /* Take the next write-data beat for s_wdata. Returns 1 with beat and last, or
  * 0 when none is queued. Beats are queued in command order when a write line

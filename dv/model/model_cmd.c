@@ -41,7 +41,7 @@ static void customer(const char *root)
     CHECK(kkp_model_file(m, path) == 0, "customer's lines rejected: %s", kkp_model_error(m));
 
     while (kkp_model_next(m, &kind, &a, &b)) {
-        if (kind == KKP_ACT_APB_WRITE)
+        if (kind == KKP_ACT_APB_WRITE || kind == KKP_ACT_STAT_SNAP || kind == KKP_ACT_STAT_CLEAR)
             fprintf(dump, "apb %llx %llx\n", a, b);
         else if (kind == KKP_ACT_CMD)
             fprintf(dump, "cmd %llx\n", (unsigned long long)a);

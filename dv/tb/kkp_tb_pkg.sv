@@ -29,6 +29,7 @@ package kkp_tb_pkg;
                                                   input int pcomp);
   import "DPI-C" function longint kkp_model_medium_reads(input chandle m);
   import "DPI-C" function longint kkp_model_played(input chandle m);
+  import "DPI-C" function void kkp_model_stat_mark(input chandle m, input int kind);
   import "DPI-C" function int kkp_model_wdata_held(input chandle m);
   import "DPI-C" function int kkp_model_exp_servo(input chandle m, output longint word,
                                                   output longint mask);
@@ -42,6 +43,8 @@ package kkp_tb_pkg;
   localparam int ACT_DRAIN     = 5;
   localparam int ACT_WAIT_PLAYED = 6;
   localparam int ACT_WAIT_CYCLES = 7;
+  localparam int ACT_STAT_SNAP   = 8;
+  localparam int ACT_STAT_CLEAR  = 9;
 
   localparam int GATE_RD       = 1;
   localparam int GATE_WR       = 2;

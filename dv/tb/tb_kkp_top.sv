@@ -622,7 +622,7 @@ module tb_kkp_top #(
       if (!sb.idle()) sb.match_all();
     end
     m_rdata_tready <= rnd_rdata.chance(bp_rdata);
-    m_stat_tready  <= rnd_stat.chance(bp_stat);
+    m_stat_tready  <= rnd_stat.chance(bp_stat) && !stat_hold;
     m_servo_tready <= 1'b1;
     m_nrz_ready    <= nrz_ready_next;
   end
@@ -659,6 +659,7 @@ module tb_kkp_top #(
           activity = $sformatf("drain waits for status %0d", due);
           while (stat_taken < due) @(posedge clk);
         end
+        ACT_STAT_SNAP, ACT_STAT_CLEAR: stat_marked_write(kind, a[11:0], b[31:0]);
         ACT_WAIT_PLAYED: begin
           activity = $sformatf("waiting for the model to play command %0d", a);
           while (kkp_model_played(model) <= a) @(posedge clk);

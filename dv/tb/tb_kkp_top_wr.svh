@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_kkp_top_wr.svh : formatter and serializer pacing of the write path
+// tb_kkp_top_wr.svh : write pacing, loopback and statistics marks
 // ============================================================================
 
   // ==========================================================================
@@ -129,6 +129,25 @@
     else ready = adc_run ? nrz_hint : 1'b1;
     return ready;
   endfunction
+
+  // ==========================================================================
+  // Statistics snapshot and clear
+  // ==========================================================================
+  // m_stat is held while the write is made, so that the model marks the
+  // snapshot or the clear after exactly the status words the block counted.
+  // The hold ends 8 clk cycles after the access, when the write has acted.
+  bit stat_hold;
+
+  task automatic stat_marked_write(input int kind, input bit [11:0] addr, input bit [31:0] data);
+    stat_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    activity = "statistics mark waits for the model's status words";
+    while (sb != null && sb.pend_stat.size() != 0) @(posedge clk);
+    kkp_model_stat_mark(model, kind);
+    reg_write(addr, data);
+    repeat (8) @(posedge clk);
+    stat_hold = 1'b0;
+  endtask
 
   // ==========================================================================
   // End of the run

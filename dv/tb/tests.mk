@@ -101,6 +101,12 @@ $(eval $(call tb_test,tb_loop_split_large,large,tb_loop_split,43,+writeback +loo
 $(eval $(call tb_test,tb_loop_split_small,small,tb_loop_split,44,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
 
 # -----------------------------------------------------------------------------
+# Statistics
+# -----------------------------------------------------------------------------
+$(eval $(call tb_test,tb_stats_large,large,tb_stats,62,+bp_stat=60))
+$(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.

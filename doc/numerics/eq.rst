@@ -43,6 +43,8 @@ bd_sof          in     1                       Fragment start
 bd_sof_cmd      in     1                       First fragment of a command
 bd_eof          in     1                       Fragment end
 ctl_zone        in     256                     Zone entry of the active command
+ctl_rd_gate     in     1                       Read gate, as driven to the front end
+ctl_rd_cmd_first in    1                       First fragment of a command, with the gate
 cfg_lms_gain    in     32                      LMS_GAIN register
 ld_cnt          in     4                       Decision stream count
 ld_smp          in     LANES*8                 Equalized sample of each decided baud
@@ -94,6 +96,7 @@ Path                                                  Latency
 Baud stream to equalized stream (counts and markers)  2 cycles
 Baud to its equalized sample                          2 cycles and 3 bauds
 Decision stream cycle c to the tap and target update  applied at the end of c+2
+Command entry push at gate cycle t                    held from the end of t
 Command load at baud cycle t                          applied at the end of t
 Decision stream ``ld_eof`` in cycle c to eq_mse_vld   high in cycle c+3
 Target snapshot at ``bd_sof`` in cycle t              eq_tgt changes in cycle t+2
@@ -102,7 +105,8 @@ Target snapshot at ``bd_sof`` in cycle t              eq_tgt changes in cycle t+
 FIR and reader sum
 ==================
 
-Each reader ``r`` holds 12 taps ``w[r][k]`` of 16 bits, signed, LSB ``2^-14``.
+Each reader ``r`` holds 12 tap accumulators ``W[r][k]`` of 26 bits, signed,
+LSB ``2^-24``. The tap is ``w[r][k] = W[r][k] >> 10`` (16 bits, LSB ``2^-14``).
 The FIR uses the coefficient ``h[r][k] = w[r][k] >> 4`` (12 bits, LSB
 ``2^-10``), except in a cycle with ``bd_sof`` and ``bd_sof_cmd`` both high,
 where it uses the zone seed directly, ``h[r][k] = seed[r][k] * 16``.
@@ -126,6 +130,7 @@ Widths are summarized in the following table.
 Quantity                 Bits    LSB
 ======================== ======= ==================
 Baud sample x            10      input code
+Tap accumulator W        26      2^-24
 Tap w                    16      2^-14
 FIR coefficient h        12      2^-10
 Product h*x              22      2^-10 sample code
@@ -136,16 +141,17 @@ Equalized sample y       8       sample code (1/32)
 Target
 ======
 
-The live target holds g0 as an 8-bit code and g1 and g2 as 16-bit values
-``v1``, ``v2`` (signed, LSB ``2^-13``). Its codes are ``g0``, ``g1 = v1 >> 8``
-and ``g2 = v2 >> 8``. The constraint is that g0 never adapts. It keeps the
+The live target holds g0 as an 8-bit code and g1 and g2 as 26-bit accumulators
+``V1``, ``V2`` (signed, LSB ``2^-23``). With ``v1 = V1 >> 10`` and
+``v2 = V2 >> 10`` (16 bits, LSB ``2^-13``), its codes are ``g0``,
+``g1 = v1 >> 8`` and ``g2 = v2 >> 8``. The constraint is that g0 never adapts. It keeps the
 value loaded from the zone entry, which also fixes the scale of the equalized
 sample.
 
 ``eq_tgt`` is a snapshot of the live target. In a cycle ``t`` with ``bd_sof``
-high, the snapshot takes the zone entry's g0, g1 and g2 when ``bd_sof_cmd`` is
-high, and the live codes of cycle ``t`` otherwise, and ``eq_tgt`` shows it from
-cycle ``t+2``, the cycle of ``eq_sof``. ``eq_tgt`` is constant between
+high, the snapshot takes the command entry's g0, g1 and g2 (section on the
+command load) when ``bd_sof_cmd`` is high, and the live codes of cycle ``t``
+otherwise, and ``eq_tgt`` shows it from cycle ``t+2``, the cycle of ``eq_sof``. ``eq_tgt`` is constant between
 fragment starts, so every unit and the sector descriptor see one target per
 fragment. Units behind the gearbox, which see a fragment later than the
 equalizer, take the value shown with the fragment's ``eq_sof`` and hold it. The
@@ -154,20 +160,46 @@ live target is used only inside the LMS.
 Command load and carry-over
 ===========================
 
-In a cycle ``t`` with ``bd_sof`` and ``bd_sof_cmd`` high, the unit latches
-from ``ctl_zone``, at the end of cycle ``t``:
+The unit takes a command's taps and target from the zone entry that was on
+``ctl_zone`` when the command's first read gate rose, because the control unit
+may dispatch the next command, and change ``ctl_zone``, while the first
+command's samples are still in the front end's delay line.
 
-* ``w[r][k] = seed[r][k] * 256`` for every reader and tap, with
-  ``seed[0][k] = ctl_zone[64+8k +: 8]`` and ``seed[1][k] = ctl_zone[160+8k +: 8]``,
-* ``g0 = ctl_zone[39:32]``, ``v1 = ctl_zone[47:40] * 256``,
-  ``v2 = ctl_zone[55:48] * 256``,
+A cycle in which ``ctl_rd_gate`` is high, ``ctl_rd_gate`` was low in the
+previous cycle and ``ctl_rd_cmd_first`` is high pushes the command entry of that
+cycle's ``ctl_zone`` into a two-entry queue at the end of the cycle. The
+previous gate is taken as low in the first cycle after reset. The entry holds:
+
+* ``seed[0][k] = ctl_zone[64+8k +: 8]`` and, in the large build,
+  ``seed[1][k] = ctl_zone[160+8k +: 8]``, for ``k`` from 0 to 11,
+* ``g0 = ctl_zone[39:32]``, ``g1 = ctl_zone[47:40]`` and
+  ``g2 = ctl_zone[55:48]``,
 * the freeze bit, ``ctl_zone[28]``.
+
+A cycle ``t`` with ``bd_sof`` and ``bd_sof_cmd`` high pops the oldest entry and
+loads from it, at the end of cycle ``t``:
+
+* ``W[r][k] = seed[r][k] * 2^18`` for every reader and tap,
+* ``g0``, ``V1 = g1 * 2^18`` and ``V2 = g2 * 2^18``,
+* the freeze bit.
+
+The FIR coefficients of the cycle with ``bd_sof`` and ``bd_sof_cmd`` (section on
+the FIR) are the popped entry's seeds. A push and a pop in the same cycle are
+both made, the pop taking the entry that was oldest before the push. The queue
+is empty after reset. A pop from an empty queue loads an all-zero entry, and a
+push into a full queue is dropped. Both are errors that the unit's checker
+asserts. A first fragment reaches the unit at most 96 cycles (large build) or
+144 cycles (small build) after its gate rises, so the queue covers a command
+whose first fragment is shorter than that and is followed at once by the next
+command. No three commands may have their first gates rise within one such
+span.
 
 Any LMS update that would apply at the end of cycle ``t`` is replaced by the
 load. Gradients from the decision stream cycles ``t-1`` to ``t+4`` are
 discarded, because they carry bauds of the previous command. At other fragment
 starts nothing is loaded, so taps and target carry over from sector to sector
-within a command. After reset every tap, g0, v1, v2 and the freeze bit are 0.
+within a command. After reset every tap accumulator, g0, V1, V2 and the freeze bit
+are 0.
 
 LMS
 ===
@@ -213,10 +245,13 @@ and at the end of cycle ``c+2``, unless the freeze bit is set then:
 
 .. code-block:: text
 
-   w[r][k] = sat_16(w[r][k] - round_sc(G[r][k]))
-   v[j]    = sat_16(v[j] + round_sg(H[j]))
+   W[r][k] = sat_26(W[r][k] - round_sc(G[r][k] * 2^10))
+   V[j]    = sat_26(V[j] + round_sg(H[j] * 2^10))
 
-with the step shifts ``sc`` and ``sg`` from LMS_GAIN. The FIR uses the new taps
+with the step shifts ``sc`` and ``sg`` from LMS_GAIN. The accumulators keep ten
+bits below the tap and target LSBs, so for step shifts up to 10 every nonzero
+gradient moves them and the residue carries over to later cycles. A larger
+shift ``s`` drops a gradient below ``2^(s-11)``. The FIR uses the new taps
 for the bauds arriving from cycle ``c+3``, and the error uses the new target
 codes from decision cycle ``c+3``. The updates are made every cycle. A cycle
 without adapted lanes adds zero.
@@ -226,8 +261,8 @@ The LMS_GAIN fields are listed in the following table.
 ======= ====== ===================================================================
 Bits    Field  Meaning
 ======= ====== ===================================================================
-4:0     sc     Tap step, ``mu = 2^-sc`` on the gradient in the units above
-12:8    sg     Target step, ``mu = 2^-sg``
+4:0     sc     Tap step, ``mu = 2^-sc`` on the gradient in the units above, 0 to 10
+12:8    sg     Target step, ``mu = 2^-sg``, 0 to 10
 ======= ====== ===================================================================
 
 The other bits are ignored.
@@ -258,8 +293,7 @@ end's guard spans must extend the flags at least three bauds before and eight
 bauds after any damaged sample, or the damaged samples reach the taps through
 their neighbours.
 
-Each cycle's gradient is rounded to the LSB of the taps and the target before it
-is applied, so a gradient below half a step (``2^(sc-1)`` or ``2^(sg-1)``) moves
-nothing, and small steps stall. In the unit's tests against the reference model,
-a target step shift of 8 or more left the target of a well-equalized channel
-unchanged over a sector, while 5 and 6 moved it.
+The target adapts with a time constant of about ``2^(sg+8) / n`` cycles at
+``n`` adapted lanes per cycle, so at the largest supported shift (10) it needs
+several sectors to settle. Shifts of 11 and above are accepted but lose small
+gradients.

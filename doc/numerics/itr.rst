@@ -38,6 +38,7 @@ LOOP_GAIN   4:0     kp_acq   Proportional shift before tracking, 0 turns the ter
 LOOP_GAIN   9:5     ki_acq   Integral shift before tracking, 0 turns the term off
 LOOP_GAIN   14:10   kp_trk   Proportional shift in tracking, 0 turns the term off
 LOOP_GAIN   19:15   ki_trk   Integral shift in tracking, 0 turns the term off
+LOOP_GAIN   31:28   acq_len  Acquisition gains for ``32 * acq_len`` bauds, 0 until ``sm_track``
 SKEW        8:0     skew     Reader 1 lag behind reader 0, signed, LSB 1/64 baud (large build)
 FE_CFG      24:16   pref     Preamble amplitude target at ``fe_smp``, used for the gain load
 =========== ======= ======== ================================================================
@@ -154,8 +155,8 @@ Preamble run
 The run of preamble windows grows from the guaranteed windows that are clean for
 reader 0. A window ``k`` that is tested is accepted when reader 0's copy is
 unflagged, ``M_0,k >= Mthr`` and the 16-bit signed value of
-``theta_0,k - (theta_0,b + (k - b) * d)`` (all modulo 2^16) lies from -2048 to
-2048, with ``Mthr = Mref - (Mref >> 4)``. ``Mref``, the base window ``b``, the
+``theta_0,k - (theta_0,b + (k - b) * d)`` (all modulo 2^16) lies from -4096 to
+4096, with ``Mthr = Mref - (Mref >> 2)``. ``Mref``, the base window ``b``, the
 slot advance ``d`` and the run are set by the case, as listed below.
 
 * Windows 2 and 3 both clean: ``Mref = min(M_0,2, M_0,3)``, ``b = 2`` and
@@ -226,8 +227,24 @@ Zero-phase load
 
 The phase window of reader 0 is ``last`` when window 2 or window 3 is clean,
 else there is none. The latest window is preferred because the error of the frequency
-load grows with the distance from the phase window to the data. For the phase
-window with first sample ``W`` and angle ``theta``, with ``Sc = W + 16``:
+load grows with the distance from the phase window to the data. Its angle is
+replaced by the mean of the run's angles, each moved to the phase window along
+reader 0's phase advance, because the angle of a single 32-sample window is
+noisy at the nominal SNR. With ``m = last - first``, when ``m >= 1`` and the run
+is not windows 3 and 6:
+
+* ``d_0 = theta_0,last - theta_0,first`` as a 16-bit signed number,
+* ``ds = (d_0 * inv) >>> 16``, with ``inv`` from the frequency load's table for
+  ``m`` (the advance per slot, 16-bit signed),
+* ``e_k = theta_0,k + (last - k) * ds - theta_0,last`` as a 16-bit signed number,
+  for ``k`` from ``first`` to ``last``,
+* ``esum`` is the sum of the ``e_k`` (19-bit signed),
+* ``theta = (theta_0,last + ((esum * invn) >>> 16)) mod 2^16``, with
+  ``invn = 32768, 21845, 16384, 13107, 10923`` for ``m`` from 1 to 5.
+
+Otherwise ``theta = theta_0,last``. The average uses reader 0 alone, also when
+reader 1 joins the frequency load. For the phase window with first sample ``W``
+and the angle ``theta``, with ``Sc = W + 16``:
 
 * ``psi = (theta + (phi[Sc] >> 8)) mod 2^16``, the preamble phase at the centre,
 * ``u = (2^15 - 4 * psi) mod 2^16``, the baud fraction (LSB 2^-16) at which the
@@ -306,7 +323,12 @@ and at the edge:
 
 ``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``kp`` and
 ``ki`` are the tracking fields when ``trk`` is set and the acquisition fields
-otherwise. ``trk`` is cleared by the raw tap's ``sof`` and set by ``sm_track``.
+otherwise. ``trk`` is cleared by the raw tap's ``sof``. When ``acq_len`` is 0 it
+is set by ``sm_track``. Otherwise ``sm_track`` is ignored, and ``trk`` is set at
+the edge that ends a decision cycle in which the loops are armed and the baud
+index after the cycle's last valid lane (the index the next baud would get) is
+at least ``136 + 32 * acq_len``. The clear takes precedence. The gain loop's
+shifts follow the same ``trk`` (``itr_trk``).
 The floor on ``S`` keeps it above one sample per baud, so a block never needs
 more than LANES bauds. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``,
 ``Sr``, ``Sf`` and ``trk`` reset to ``3 * 2^22``, 0, ``2^22 + 2^14``,

@@ -158,6 +158,8 @@
       $display("[tb] write: %0d fragments, %0d formatter gaps, %0d cycles of NRZ held by the serializer",
                wr_frag_now + 1, wdata_gaps, nrz_waits);
     if (late_lead != -9999 && late_seen == 0) tb_fail("no held write beat was taken");
+    if (wdata_have || kkp_model_wdata(model, wdata_beat, wdata_last) != 0)
+      tb_fail("write beats offered on s_wdata were never taken");
     if (loopback != 0) begin
       played = kkp_model_medium_reads(model);
       $display("[tb] loopback: %0d read fragments played from the block's NRZ", played);

@@ -1,4 +1,5 @@
 +incdir+../../rtl/include
++incdir+.
 +define+KKP_TB_MON_FE
 +define+KKP_TB_MON_BD
 +define+KKP_TB_MON_EQ

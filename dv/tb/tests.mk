@@ -107,6 +107,13 @@ $(eval $(call tb_test,tb_stats_large,large,tb_stats,62,+bp_stat=60))
 $(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
 
 # -----------------------------------------------------------------------------
+# Zone load
+# -----------------------------------------------------------------------------
+# A read whose gate falls early, with a read of another zone queued behind it
+$(eval $(call tb_test,tb_zone_short_large,large,tb_zone_short,64))
+$(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.

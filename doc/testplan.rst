@@ -58,6 +58,57 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      Not built
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
 
+Write path, loopback and statistics
+===================================
+
+The top-level write tests compare every NRZ word, every precompensation code and
+every status word with the reference model. Each NRZ word is attributed to the
+write fragment whose gate it was taken in, so that a fragment ending with a write
+fault is compared up to its last word. The serializer model is ready when the
+medium wants a word and, in the tests that set it, also takes up to four words
+ahead at random. Loopback tests read back the fragments that the block wrote:
+the channel model plays the block's own NRZ words, with each precompensation code
+applied as a transition shift, and every legal sector must return every user
+bit. Each test runs in both builds (suffixes ``_large`` and ``_small``). The tests
+are listed in the following table.
+
+================= ============================================================ ===========================
+Test              Stimulus                                                     Checked against
+================= ============================================================ ===========================
+tb_wr_32          32 sectors with split=9@1874 and a precompensation table     Model, every word
+                  with every code, formatter beats in 60% of cycles,
+                  serializer ahead at random
+tb_wr_lead        First beat of sector 3 taken 17 cycles after its gate, the   Model, sector written
+                  latest lead allowed, serializer ready in every cycle
+tb_wr_late        As tb_wr_lead, one cycle later                               Sector 3 write_fault
+tb_wr_illegal     Illegal writes (split offset, invalid zone, split sector     Model and the rules for
+                  beyond the count) between legal ones, with read-back         illegal commands
+tb_wr_abort       Gates stop after the first part of a split sector, then      Model, aborted flags,
+                  CTRL.ABORT, the next write after the aborted statuses, and   read-back
+                  read-back of every written sector
+tb_wr_abort_next  As tb_wr_abort, next write sent at once (large build only)   Model
+tb_wr_timeout     Gates stop after two sectors, the next-fragment timeout      Model, aborted flags,
+                  ends the write, then a new write and its read-back           read-back
+tb_wr_mixed       Reads and writes interleaved, one read of a written sector   Model, status order
+tb_wr_rst_clk     Reset of clk in the second sector's fragment, a command      Model, write-back
+                  word in the first cycle after it, an illegal write, a new
+                  write and its read-back
+tb_wr_rst_pclk    Reset of pclk in the second sector's fragment, an APB        Model, write-back
+                  access in the first cycle after it, read-back of four
+                  sectors
+tb_loop_split     Four sectors with split=2@1874 written and read back at      Every user bit
+                  30 dB with 0.04-bit precompensation shifts
+tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
+                  reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
+                  being read, a full statistics read at the end
+================= ============================================================ ===========================
+
+The statistics tests hold ``m_stat`` while they write ``STAT_SNAP`` or
+``CTRL.STAT_CLEAR``, so that the model counts exactly the status words that passed
+before the write. Sectors with more than one global iteration are counted from
+the model's status words, and none occur until the scheduler's later iterations
+are built.
+
 Cover points
 ============
 
@@ -77,13 +128,9 @@ The cover points below are measured by the top-level and unit tests.
 Cases for parts not built
 =========================
 
-The following cases stand in the plan for the write path, the servo demodulator
-and the scheduler, which are specified but not yet built.
+The following cases stand in the plan for the servo demodulator and the
+scheduler, which are specified but not yet built.
 
-* A 32-sector write whose gate for sector 10 never comes: the timeout aborts it,
-  the block takes and discards all 512 beats of every aborted sector (beats already
-  taken count) before the aborted status, and the next write records only its own
-  data.
 * A younger sector whose decoder pass is in its extrinsic write-out when an older
   sector becomes ready: the write-out completes, the pass counts, and the younger
   sector's next pass reads the extrinsics as priors, never as channel LLRs.

@@ -156,8 +156,11 @@ The run of preamble windows grows from the guaranteed windows that are clean for
 reader 0. A window ``k`` that is tested is accepted when reader 0's copy is
 unflagged, ``M_0,k >= Mthr`` and the 16-bit signed value of
 ``theta_0,k - (theta_0,b + (k - b) * d)`` (all modulo 2^16) lies from -4096 to
-4096, with ``Mthr = Mref - (Mref >> 2)``. ``Mref``, the base window ``b``, the
-slot advance ``d`` and the run are set by the case, as listed below.
+4096, with ``Mthr = Mref - (Mref >> 2)``. A window that is tested on its
+magnitude alone must reach ``Mstr = Mref - (Mref >> 4)`` instead, because its
+angle is not checked and a window that lies partly outside the preamble can pass
+``Mthr``. ``Mref``, the base window ``b``, the slot advance ``d`` and the run
+are set by the case, as listed below.
 
 * Windows 2 and 3 both clean: ``Mref = min(M_0,2, M_0,3)``, ``b = 2`` and
   ``d = theta_0,3 - theta_0,2``. ``first`` is 0 when windows 1 and 0 are both
@@ -165,13 +168,13 @@ slot advance ``d`` and the run are set by the case, as listed below.
   are both accepted, 4 when only window 4 is, else 3.
 * Only window 3 clean: ``Mref = M_0,3``, ``b = 3`` and
   ``d = theta_0,4 - theta_0,3``. ``first`` is 3. ``last`` is 4 when reader 0's
-  window 4 is unflagged with ``M_0,4 >= Mthr``, and 5 when window 5 is then
+  window 4 is unflagged with ``M_0,4 >= Mstr``, and 5 when window 5 is then
   accepted too. Otherwise ``last`` is 6 when reader 0's window 6 is unflagged
-  with ``M_0,6 >= Mthr``, and the run is then windows 3 and 6 alone. Else
+  with ``M_0,6 >= Mstr``, and the run is then windows 3 and 6 alone. Else
   ``last`` is 3.
 * Only window 2 clean: ``Mref = M_0,2``, ``b = 2`` and
   ``d = theta_0,2 - theta_0,1``. ``last`` is 2. ``first`` is 1 when reader 0's
-  window 1 is unflagged with ``M_0,1 >= Mthr``, and 0 when window 0 is then
+  window 1 is unflagged with ``M_0,1 >= Mstr``, and 0 when window 0 is then
   accepted too, else 2.
 
 Frequency load

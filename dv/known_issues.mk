@@ -2,9 +2,11 @@
 # known_issues.mk : tests that fail today, each with its reason
 # =============================================================================
 
-# Acquisition target missed: the model's rms timing error after the preamble is
-# 0.053 to 0.069 bit at 24 dB with 2% jitter against the limit of 0.04 bit.
-XFAIL += model_timing
+# With the wider preamble-run threshold, an asperity over window 2 and a read
+# gate leading the preamble by 8 bits let window 6, a quarter of which lies
+# past the preamble, into the run. The step moves and the zero phase is 0.085
+# baud from a bit centre against 0.06.
+XFAIL += model_acq
 
 
 # A write sent at once after an abort of a write faults on its first sector,

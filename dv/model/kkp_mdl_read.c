@@ -182,11 +182,14 @@ struct rd_chain {
     int64_t    baud_count;
     int        x_hist[RD_READERS][BAUD_RING];
     int        xera_hist[BAUD_RING];
-    int        w[RD_READERS][12];
+    int        w[RD_READERS][12];  /* tap accumulators W, LSB 2^-24 */
     int        g0;
-    int        v1;
+    int        v1;                 /* target accumulators V1, V2, LSB 2^-23 */
     int        v2;
     int        freeze;
+    uint32_t   cmdq[2][8];         /* command entries from the first gate */
+    int        cmdq_count;
+    int        eq_gate_prev;
     int64_t    last_load;
     int        lms_pos;
     int64_t    grad_w[RD_RING][RD_READERS][12];
@@ -413,12 +416,13 @@ static int run_ok(const int64_t *mag, const int *theta, const int *flag, int k, 
     if (flag[k] || mag[k] < mthr)
         return 0;
     dev = wrap16(theta[k] - (theta[b] + (int64_t)(k - b) * d));
-    return dev >= -2048 && dev <= 2048;
+    return dev >= -4096 && dev <= 4096;
 }
 
 static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     static const int64_t inv_tab[6] = {0, 65536, 32768, 21845, 16384, 13107};
+    static const int64_t invn_tab[6] = {0, 32768, 21845, 16384, 13107, 10923};
     acq_t *a = &rd->acq;
     int64_t mag[RD_READERS][ACQ_WIN];
     int theta[RD_READERS][ACQ_WIN];
@@ -478,7 +482,7 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
 
         if (!f0[2] && !f0[3]) {
             mref = m0[2] < m0[3] ? m0[2] : m0[3];
-            mthr = mref - (mref >> 4);
+            mthr = mref - (mref >> 2);
             d = t0[3] - t0[2];
             if (run_ok(m0, t0, f0, 1, 2, d, mthr))
                 first = run_ok(m0, t0, f0, 0, 2, d, mthr) ? 0 : 1;
@@ -486,7 +490,7 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
                 last = run_ok(m0, t0, f0, 5, 2, d, mthr) ? 5 : 4;
         } else if (!f0[3]) {
             mref = m0[3];
-            mthr = mref - (mref >> 4);
+            mthr = mref - (mref >> 2);
             d = t0[4] - t0[3];
             first = 3;
             last = 3;
@@ -496,7 +500,7 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
                 last = 6; /* windows 3 and 6 alone */
         } else if (!f0[2]) {
             mref = m0[2];
-            mthr = mref - (mref >> 4);
+            mthr = mref - (mref >> 2);
             d = t0[2] - t0[1];
             first = 2;
             last = 2;
@@ -551,12 +555,26 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
     if (a->s_load < ONE22 + (1 << 14))
         a->s_load = ONE22 + (1 << 14);
 
-    /* zero phase */
+    /* zero phase, from the run's angles moved to the phase window */
     if (phase_win >= 0) {
         int64_t centre = a->w[phase_win] + 16;
         int64_t inc = a->ratio >> 2;
         int64_t phi = (centre * inc) & 0xFFFFFF;
-        int64_t psi = (theta[0][phase_win] + (phi >> 8)) & 0xFFFF;
+        int64_t angle = theta[0][last];
+        int64_t psi;
+
+        if (last > first && last != 6) {
+            int m = last - first;
+            int64_t d0 = wrap16(theta[0][last] - theta[0][first]);
+            int64_t ds = wrap16(asr(d0 * inv_tab[m], 16));
+            int64_t esum = 0;
+
+            for (k = first; k <= last; k++)
+                esum += wrap16(theta[0][k] + (int64_t)(last - k) * ds - theta[0][last]);
+            esum = sat(esum, 19);
+            angle = (theta[0][last] + asr(esum * invn_tab[m], 16)) & 0xFFFF;
+        }
+        psi = (angle + (phi >> 8)) & 0xFFFF;
         int64_t u = ((1 << 15) - 4 * psi) & 0xFFFF;
         int64_t kk = (centre * a->ratio + u * 256) >> 24;
         int64_t p = centre * ONE22 + asr((u - kk * 65536) * a->s_load, 16);
@@ -836,6 +854,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     const fe_block_t *raw = AT(rd->blk, X - 4);
     int64_t step = zone_field(cfg->zone, 0, 24);
     int trk = rd->trk;
+    int acq_len = (int)field(cfg->loop_gain, 28, 4);
     int kp = (int)field(cfg->loop_gain, trk ? 10 : 0, 5);
     int ki = (int)field(cfg->loop_gain, trk ? 15 : 5, 5);
     int64_t pu;
@@ -1007,7 +1026,9 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     if (raw->sof) {
         rd->trk = 0;
         rd->armed = 0;
-    } else if (sm->track) {
+    } else if (acq_len == 0 && sm->track) {
+        rd->trk = 1;
+    } else if (acq_len != 0 && rd->armed && rd->ld_index >= 136 + 32 * acq_len) {
         rd->trk = 1;
     }
 }
@@ -1022,6 +1043,7 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     const rd_ld_t *ld = AT(rd->ld, X);
     rd_eq_t *eq = AT(rd->eq, X + 2);
     int load = bd->sof && bd->sof_cmd;
+    uint32_t entry[8];
     int sc = (int)field(cfg->lms_gain, 0, 5);
     int sg = (int)field(cfg->lms_gain, 8, 5);
     int live[3];
@@ -1031,8 +1053,16 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     int i;
 
     live[0] = rd->g0;
-    live[1] = (int)asr(rd->v1, 8);
-    live[2] = (int)asr(rd->v2, 8);
+    live[1] = (int)asr(rd->v1, 18);
+    live[2] = (int)asr(rd->v2, 18);
+
+    /* a command's first fragment pops the entry of its first gate */
+    memset(entry, 0, sizeof entry);
+    if (load && rd->cmdq_count > 0) {
+        memcpy(entry, rd->cmdq[0], sizeof entry);
+        memmove(rd->cmdq[0], rd->cmdq[1], sizeof rd->cmdq[0]);
+        rd->cmdq_count--;
+    }
 
     /* FIR on the bauds arriving now */
     memset(eq, 0, sizeof *eq);
@@ -1049,8 +1079,8 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         rd->xera_hist[nb & BAUD_MASK] = bd->era[i];
         for (r = 0; r < rd->readers; r++) {
             for (k = 0; k < 12; k++) {
-                int h = load ? sext(zone_field(cfg->zone, 64 + 96 * r + 8 * k, 8), 8) * 16
-                             : (int)asr(rd->w[r][k], 4);
+                int h = load ? sext(zone_field(entry, 64 + 96 * r + 8 * k, 8), 8) * 16
+                             : (int)asr(rd->w[r][k], 14);
 
                 if (nb - k >= 0)
                     acc += (int64_t)h * rd->x_hist[r][(nb - k) & BAUD_MASK];
@@ -1069,7 +1099,7 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     if (bd->sof) {
         if (bd->sof_cmd) {
             for (k = 0; k < 3; k++)
-                rd->tgt_snap[k] = sext(zone_field(cfg->zone, 32 + 8 * k, 8), 8);
+                rd->tgt_snap[k] = sext(zone_field(entry, 32 + 8 * k, 8), 8);
         } else {
             for (k = 0; k < 3; k++)
                 rd->tgt_snap[k] = live[k];
@@ -1126,11 +1156,11 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     if (load) {
         for (r = 0; r < RD_READERS; r++)
             for (k = 0; k < 12; k++)
-                rd->w[r][k] = sext(zone_field(cfg->zone, 64 + 96 * r + 8 * k, 8), 8) * 256;
-        rd->g0 = sext(zone_field(cfg->zone, 32, 8), 8);
-        rd->v1 = sext(zone_field(cfg->zone, 40, 8), 8) * 256;
-        rd->v2 = sext(zone_field(cfg->zone, 48, 8), 8) * 256;
-        rd->freeze = (int)zone_field(cfg->zone, 28, 1);
+                rd->w[r][k] = sext(zone_field(entry, 64 + 96 * r + 8 * k, 8), 8) * (1 << 18);
+        rd->g0 = sext(zone_field(entry, 32, 8), 8);
+        rd->v1 = sext(zone_field(entry, 40, 8), 8) * (1 << 18);
+        rd->v2 = sext(zone_field(entry, 48, 8), 8) * (1 << 18);
+        rd->freeze = (int)zone_field(entry, 28, 1);
         rd->last_load = X;
     } else {
         int from = (int)(X & RING_MASK);
@@ -1139,9 +1169,10 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             !rd->freeze) {
             for (r = 0; r < rd->readers; r++)
                 for (k = 0; k < 12; k++)
-                    rd->w[r][k] = (int)sat(rd->w[r][k] - round_s(rd->grad_w[from][r][k], sc), 16);
-            rd->v1 = (int)sat(rd->v1 + round_s(rd->grad_v[from][0], sg), 16);
-            rd->v2 = (int)sat(rd->v2 + round_s(rd->grad_v[from][1], sg), 16);
+                    rd->w[r][k] = (int)sat(rd->w[r][k] - round_s(rd->grad_w[from][r][k] * 1024, sc),
+                                           26);
+            rd->v1 = (int)sat(rd->v1 + round_s(rd->grad_v[from][0] * 1024, sg), 26);
+            rd->v2 = (int)sat(rd->v2 + round_s(rd->grad_v[from][1] * 1024, sg), 26);
         }
     }
 }
@@ -1699,6 +1730,12 @@ void rd_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD_LANES]
     fe_cycle(rd, cfg, adc, rd_gate, cmd_first);
     itr_cycle(rd, cfg);
     eq_cycle(rd, cfg);
+
+    /* the equalizer queues the command entry at a command's first gate,
+     * after this cycle's pop; a push into a full queue is dropped */
+    if (rd_gate && !rd->eq_gate_prev && cmd_first && rd->cmdq_count < 2)
+        memcpy(rd->cmdq[rd->cmdq_count++], cfg->zone, sizeof rd->cmdq[0]);
+    rd->eq_gate_prev = rd_gate;
     ld_cycle(rd);
     gbox_cycle(rd);
     smd_cycle(rd, cfg);

@@ -97,12 +97,16 @@ module kkp_itr #(
   // --------------------------------------------------------------------------
   // Tracking state and loop gains
   // --------------------------------------------------------------------------
+  wire [3:0] acq_len = cfg_loop_gain[31:28];
+  wire       acq_counted = (acq_len != 4'd0);
+  wire       acq_over;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itr_trk <= 1'b0;
     end else if (fe_raw_sof) begin
       itr_trk <= 1'b0;
-    end else if (sm_track) begin
+    end else if (acq_counted ? acq_over : sm_track) begin
       itr_trk <= 1'b1;
     end
   end
@@ -299,6 +303,7 @@ module kkp_itr #(
       .clk     (clk),
       .rst_n   (rst_n),
       .disarm  (fe_raw_sof),
+      .acq_len (acq_len),
       .ld_cnt  (ld_cnt),
       .ld_smp  (ld_smp),
       .ld_dec  (ld_dec),
@@ -308,7 +313,8 @@ module kkp_itr #(
       .ld_sof  (ld_sof),
       .e_mm    (e_mm),
       .gerr    (itr_gerr),
-      .berr    (itr_berr)
+      .berr    (itr_berr),
+      .acq_over(acq_over)
   );
 
 endmodule

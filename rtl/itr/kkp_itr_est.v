@@ -32,391 +32,73 @@ module kkp_itr_est #(
   // Window 6 starts half a slot after window 3; window 5 still closes last
   localparam integer HALF = 6;
   localparam integer LAST = 5;
-  // Starts of eight slots, so every 3-bit window number reads a defined start
   localparam integer SLOTS = 8;
-  localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
-  localparam [IDX_W-1:0] BLOCK = LANES[IDX_W-1:0];
   localparam integer POST = 9;
   localparam [26:0] POS_BASE = 27'h0C0_0000;
   localparam [25:0] STEP_MIN = 26'h040_4000;
   localparam signed [47:0] INTEG_MAX = 48'sd134217727;
   localparam signed [47:0] INTEG_MIN = -48'sd134217728;
-  localparam signed [15:0] PHASE_TOL = 16'sd2048;
+  localparam signed [15:0] PHASE_TOL = 16'sd4096;
 
-  integer                l;
-  integer                r;
-  integer                k;
+  integer                    l;
+  integer                    r;
+  integer                    k;
+  integer                    b;
+
 
   // --------------------------------------------------------------------------
-  // Window starts, one per 32-bit slot of the first 192 bits, and window 6
-  // at bit 112
+  // Window sums
   // --------------------------------------------------------------------------
-  reg     [   IDX_W-1:0] wstart    [0:SLOTS-1];
-  reg     [   IDX_W-1:0] fstart    [0:SLOTS-1];
-  reg     [        23:0] inc;
-  reg     [LANES*24-1:0] inc_lane;
-  reg     [        23:0] inc_block;
-  /* verilator lint_off UNUSEDSIGNAL */  // a start is the whole part of 32k steps, rounded up
-  reg     [        32:0] slot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [ SLOTS*IDX_W-1:0] win_start;
+  wire    [            23:0] inc;
+  wire                       est_ok;
+  wire                       sof_e2;
+  wire    [WINS*READERS-1:0] win_bad;
+  wire                       fdone;
+  wire                       vld_e4;
+  wire    [             2:0] tag_e4;
+  wire    [  READERS*21-1:0] ci_e4;
+  wire    [  READERS*21-1:0] cq_e4;
+  wire    [  READERS*13-1:0] x_e4;
 
-  reg     [   IDX_W-1:0] wstart_n  [0:SLOTS-1];
-  reg     [         8:0] wbit;
+  kkp_itr_est_win #(
+      .READERS(READERS),
+      .LANES  (LANES)
+  ) u_win (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step),
+      .ratio    (ratio),
+      .ratio_ok (ratio_ok),
+      .ta_gb    (ta_gb),
+      .raw_smp  (raw_smp),
+      .raw_ext  (raw_ext),
+      .raw_sof  (raw_sof),
+      .win_start(win_start),
+      .win_inc  (inc),
+      .est_ok   (est_ok),
+      .sof_e2   (sof_e2),
+      .win_bad  (win_bad),
+      .fdone    (fdone),
+      .vld_e4   (vld_e4),
+      .tag_e4   (tag_e4),
+      .ci_e4    (ci_e4),
+      .cq_e4    (cq_e4),
+      .x_e4     (x_e4)
+  );
+
+  reg [IDX_W-1:0] wstart[0:SLOTS-1];
+  reg [READERS-1:0] bad[0:WINS-1];
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      wbit        = (k == HALF) ? 9'd112 : {1'b0, k[2:0], 5'd0};
-      slot        = {9'd0, step} * {24'd0, wbit} + 33'h3F_FFFF;
-      wstart_n[k] = slot[32:22];
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      wstart[k] <= wstart_n[k];
-      fstart[k] <= wstart_n[k] + {6'd0, ta_gb};
-    end
-    inc <= {2'b00, ratio[23:2]};
-    for (l = 0; l < LANES; l = l + 1) begin
-      inc_lane[l*24+:24] <= inc * l[23:0];
-    end
-    inc_block <= inc * {13'd0, BLOCK};
-  end
-
-  // --------------------------------------------------------------------------
-  // Sample index and basis phase of lane 0
-  // --------------------------------------------------------------------------
-  reg  [IDX_W-1:0] index;
-  reg  [     23:0] phase;
-  reg              est_ok;
-  wire [IDX_W-1:0] index_now = raw_sof ? {IDX_W{1'b0}} : index;
-  wire [     23:0] phase_now = raw_sof ? 24'd0 : phase;
-  wire [  IDX_W:0] index_add = {1'b0, index_now} + {1'b0, BLOCK};
-  wire             live = index_now != IDX_MAX;
-  wire [IDX_W-1:0] index_top = index_now + (BLOCK - 11'd1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      index  <= IDX_MAX;
-      phase  <= 24'd0;
-      est_ok <= 1'b0;
-    end else begin
-      index <= index_add[IDX_W] ? IDX_MAX : index_add[IDX_W-1:0];
-      phase <= phase_now + inc_block;
-      if (raw_sof) est_ok <= ratio_ok;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // E1: table index, window and flag masks, window ends
-  // --------------------------------------------------------------------------
-  reg [LANES*6-1:0] tix;
-  reg [  LANES-1:0] in_even;
-  reg [  LANES-1:0] in_odd;
-  reg [  LANES-1:0] in_half;
-  reg [  LANES-1:0] flm     [0:WINS-1];
-  reg [   WINS-1:0] wend;
-  reg               fend;
-  reg [  IDX_W-1:0] n_l;
-  reg [  IDX_W-1:0] w_last;
-  /* verilator lint_off UNUSEDSIGNAL */  // the top six bits of the rounded phase index the table
-  reg [       23:0] ph_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      n_l = index_now + l[IDX_W-1:0];
-      ph_r = phase_now + inc_lane[l*24+:24] + 24'h02_0000;
-      tix[l*6+:6] = ph_r[23:18];
-      in_even[l] = 1'b0;
-      in_odd[l] = 1'b0;
-      in_half[l] = 1'b0;
-      for (k = 0; k < WINS; k = k + 1) begin
-        if (live && n_l >= wstart[k] && n_l < wstart[k] + 11'd32) begin
-          if (k == HALF) in_half[l] = 1'b1;
-          else if (k % 2 == 0) in_even[l] = 1'b1;
-          else in_odd[l] = 1'b1;
-        end
-        flm[k][l] = live && (n_l >= fstart[k]) && (n_l < fstart[k] + 11'd32);
-      end
+      wstart[k] = win_start[k*IDX_W+:IDX_W];
     end
     for (k = 0; k < WINS; k = k + 1) begin
-      w_last  = wstart[k] + 11'd31;
-      wend[k] = live && (w_last >= index_now) && (w_last <= index_top);
-    end
-    w_last = fstart[LAST] + 11'd31;
-    fend   = live && (w_last >= index_now) && (w_last <= index_top);
-  end
-
-  reg [READERS*LANES*8-1:0] x_e1;
-  reg [        LANES*6-1:0] tix_e1;
-  reg [          LANES-1:0] even_e1;
-  reg [          LANES-1:0] odd_e1;
-  reg [          LANES-1:0] half_e1;
-  reg [  READERS*LANES-1:0] bad_e1  [0:WINS-1];
-  reg                       sof_e1;
-  reg [           WINS-1:0] wend_e1;
-  reg                       fend_e1;
-
-  always @(posedge clk) begin
-    tix_e1  <= tix;
-    even_e1 <= in_even;
-    odd_e1  <= in_odd;
-    half_e1 <= in_half;
-    x_e1    <= raw_smp;
-    for (k = 0; k < WINS; k = k + 1) begin
-      for (r = 0; r < READERS; r = r + 1) begin
-        bad_e1[k][r*LANES+:LANES] <= raw_ext[r*LANES+:LANES] & flm[k];
-      end
+      bad[k] = win_bad[k*READERS+:READERS];
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sof_e1  <= 1'b0;
-      wend_e1 <= {WINS{1'b0}};
-      fend_e1 <= 1'b0;
-    end else begin
-      sof_e1  <= raw_sof;
-      wend_e1 <= wend;
-      fend_e1 <= fend;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // E2: basis products
-  // --------------------------------------------------------------------------
-  wire [LANES*8-1:0] cos_e1;
-  wire [LANES*8-1:0] sin_e1;
-
-  genvar gl;
-  generate
-    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_trig
-      kkp_itr_trig u_trig (
-          .index (tix_e1[gl*6+:6]),
-          .cosine(cos_e1[gl*8+:8]),
-          .sine  (sin_e1[gl*8+:8])
-      );
-    end
-  endgenerate
-
-  reg signed [15:0] pc [0:READERS*LANES-1];
-  reg signed [15:0] ps [0:READERS*LANES-1];
-  reg signed [15:0] xs;
-  reg signed [15:0] cs;
-  reg signed [15:0] sn;
-
-  always @(*) begin
-    for (r = 0; r < READERS; r = r + 1) begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        xs = $signed({{8{x_e1[(r*LANES+l)*8+7]}}, x_e1[(r*LANES+l)*8+:8]});
-        cs = $signed({{8{cos_e1[l*8+7]}}, cos_e1[l*8+:8]});
-        sn = $signed({{8{sin_e1[l*8+7]}}, sin_e1[l*8+:8]});
-        pc[r*LANES+l] = xs * cs;
-        ps[r*LANES+l] = xs * sn;
-      end
-    end
-  end
-
-  reg signed [       15:0] pc_e2   [0:READERS*LANES-1];
-  reg signed [       15:0] ps_e2   [0:READERS*LANES-1];
-  reg signed [        7:0] x_e2    [0:READERS*LANES-1];
-  reg signed [        7:0] c_e2    [        0:LANES-1];
-  reg signed [        7:0] s_e2    [        0:LANES-1];
-  reg        [  LANES-1:0] even_e2;
-  reg        [  LANES-1:0] odd_e2;
-  reg        [  LANES-1:0] half_e2;
-  reg        [READERS-1:0] bad_e2  [         0:WINS-1];
-  reg                      sof_e2;
-  reg        [   WINS-1:0] wend_e2;
-  reg                      fend_e2;
-
-  always @(posedge clk) begin
-    for (r = 0; r < READERS; r = r + 1) begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        pc_e2[r*LANES+l] <= pc[r*LANES+l];
-        ps_e2[r*LANES+l] <= ps[r*LANES+l];
-        x_e2[r*LANES+l]  <= $signed(x_e1[(r*LANES+l)*8+:8]);
-      end
-      for (k = 0; k < WINS; k = k + 1) begin
-        bad_e2[k][r] <= |bad_e1[k][r*LANES+:LANES];
-      end
-    end
-    for (l = 0; l < LANES; l = l + 1) begin
-      c_e2[l] <= $signed(cos_e1[l*8+:8]);
-      s_e2[l] <= $signed(sin_e1[l*8+:8]);
-    end
-    even_e2 <= even_e1;
-    odd_e2  <= odd_e1;
-    half_e2 <= half_e1;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sof_e2  <= 1'b0;
-      wend_e2 <= {WINS{1'b0}};
-      fend_e2 <= 1'b0;
-    end else begin
-      sof_e2  <= sof_e1;
-      wend_e2 <= wend_e1;
-      fend_e2 <= fend_e1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // E3: window sums in three banks: even windows, odd windows, window 6
-  // --------------------------------------------------------------------------
-  // A bank is read out the cycle after its window ends and cleared then,
-  // which is long before its next window starts.
-  localparam integer BANKS = 3;
-
-  reg signed [       19:0] acc_i      [0:BANKS*READERS-1];
-  reg signed [       19:0] acc_q      [0:BANKS*READERS-1];
-  reg signed [       12:0] acc_x      [0:BANKS*READERS-1];
-  reg signed [       12:0] acc_c      [        0:BANKS-1];
-  reg signed [       12:0] acc_s      [        0:BANKS-1];
-  reg        [READERS-1:0] bad        [         0:WINS-1];
-  reg        [   WINS-1:0] done;
-  reg                      fdone;
-  reg        [  BANKS-1:0] clr;
-
-  reg signed [       19:0] ni         [0:BANKS*READERS-1];
-  reg signed [       19:0] nq         [0:BANKS*READERS-1];
-  reg signed [       12:0] nx         [0:BANKS*READERS-1];
-  reg signed [       12:0] nc         [        0:BANKS-1];
-  reg signed [       12:0] ns         [        0:BANKS-1];
-  reg        [  LANES-1:0] bank_lanes;
-  integer                  b;
-
-  always @(*) begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      case (b)
-        0:       bank_lanes = even_e2;
-        1:       bank_lanes = odd_e2;
-        default: bank_lanes = half_e2;
-      endcase
-      nc[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b];
-      ns[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b];
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (bank_lanes[l]) begin
-          nc[b] = nc[b] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
-          ns[b] = ns[b] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
-        end
-      end
-      for (r = 0; r < READERS; r = r + 1) begin
-        ni[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_i[b*READERS+r];
-        nq[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
-        nx[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
-        for (l = 0; l < LANES; l = l + 1) begin
-          if (bank_lanes[l]) begin
-            ni[b*READERS+r] = ni[b*READERS+r] +
-                $signed({{4{pc_e2[r*LANES+l][15]}}, pc_e2[r*LANES+l]});
-            nq[b*READERS+r] = nq[b*READERS+r] -
-                $signed({{4{ps_e2[r*LANES+l][15]}}, ps_e2[r*LANES+l]});
-            nx[b*READERS+r] = nx[b*READERS+r] + $signed({{5{x_e2[r*LANES+l][7]}}, x_e2[r*LANES+l]});
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (b = 0; b < BANKS; b = b + 1) begin
-      acc_c[b] <= nc[b];
-      acc_s[b] <= ns[b];
-    end
-    for (b = 0; b < BANKS * READERS; b = b + 1) begin
-      acc_i[b] <= ni[b];
-      acc_q[b] <= nq[b];
-      acc_x[b] <= nx[b];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (k = 0; k < WINS; k = k + 1) begin
-        bad[k] <= {READERS{1'b0}};
-      end
-      done  <= {WINS{1'b0}};
-      fdone <= 1'b0;
-      clr   <= {BANKS{1'b0}};
-    end else begin
-      for (k = 0; k < WINS; k = k + 1) begin
-        bad[k] <= sof_e2 ? bad_e2[k] : (bad[k] | bad_e2[k]);
-      end
-      done   <= wend_e2;
-      fdone  <= (fdone & ~sof_e2) | fend_e2;
-      clr[0] <= wend_e2[0] | wend_e2[2] | wend_e2[4];
-      clr[1] <= wend_e2[1] | wend_e2[3] | wend_e2[5];
-      clr[2] <= wend_e2[HALF];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // E4: the window mean is taken out of the bin, because a DC offset leaks
-  // into a 32-sample DFT at up to a tenth of the preamble's magnitude
-  // --------------------------------------------------------------------------
-  wire                        odd_done = done[1] | done[3] | done[5];
-  wire                        any_done = |done;
-  wire                        half_done = done[HALF];
-  reg        [           2:0] done_win;
-  reg        [READERS*21-1:0] ci;
-  reg        [READERS*21-1:0] cq;
-  /* verilator lint_off UNUSEDSIGNAL */  // the mean is the window sum over 32, so five bits drop
-  reg signed [          25:0] mi;
-  reg signed [          25:0] mq;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [          20:0] vi;
-  reg signed [          20:0] vq;
-  reg signed [          12:0] xm;
-  reg signed [          12:0] cm;
-  reg signed [          12:0] sm;
-  reg signed [          19:0] im;
-  reg signed [          19:0] qm;
-
-  always @(*) begin
-    done_win = 3'd0;
-    for (k = 0; k < WINS; k = k + 1) begin
-      if (done[k]) done_win = k[2:0];
-    end
-    cm = half_done ? acc_c[2] : odd_done ? acc_c[1] : acc_c[0];
-    sm = half_done ? acc_s[2] : odd_done ? acc_s[1] : acc_s[0];
-    for (r = 0; r < READERS; r = r + 1) begin
-      xm = half_done ? acc_x[2*READERS+r] : odd_done ? acc_x[READERS+r] : acc_x[r];
-      im = half_done ? acc_i[2*READERS+r] : odd_done ? acc_i[READERS+r] : acc_i[r];
-      qm = half_done ? acc_q[2*READERS+r] : odd_done ? acc_q[READERS+r] : acc_q[r];
-      mi = $signed({{13{xm[12]}}, xm}) * $signed({{13{cm[12]}}, cm});
-      mq = $signed({{13{xm[12]}}, xm}) * $signed({{13{sm[12]}}, sm});
-      vi = $signed({im[19], im}) - $signed(mi[25:5]);
-      vq = $signed({qm[19], qm}) + $signed(mq[25:5]);
-      ci[r*21+:21] = $unsigned(vi);
-      cq[r*21+:21] = $unsigned(vq);
-    end
-  end
-
-  reg [READERS*21-1:0] ci_e4;
-  reg [READERS*21-1:0] cq_e4;
-  reg [READERS*13-1:0] x_e4;
-  reg                  vld_e4;
-  reg [           2:0] tag_e4;
-
-  always @(posedge clk) begin
-    ci_e4 <= ci;
-    cq_e4 <= cq;
-    for (r = 0; r < READERS; r = r + 1) begin
-      x_e4[r*13+:13] <= $unsigned(odd_done ? acc_x[READERS+r] : acc_x[r]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vld_e4 <= 1'b0;
-      tag_e4 <= 3'd0;
-    end else begin
-      vld_e4 <= any_done;
-      tag_e4 <= done_win;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // CORDIC per reader, one window at a time
@@ -490,14 +172,16 @@ module kkp_itr_est #(
   // phase with the preamble.
   reg [READERS-1:0] g2;
   reg [READERS-1:0] g3;
-  reg [       22:0] mr     [0:READERS-1];
-  reg [       13:0] xs2    [0:READERS-1];
-  reg [        4:0] lead   [0:READERS-1];
+  reg [       22:0] mr      [0:READERS-1];
+  reg [       13:0] xs2     [0:READERS-1];
+  reg [        4:0] lead    [0:READERS-1];
   /* verilator lint_off UNUSEDSIGNAL */  // the mean of two magnitudes drops its last bit
   reg [       23:0] msum;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [       22:0] mref;
   reg [       22:0] mthr;
+  // A window tested on its magnitude alone must be nearly whole preamble
+  reg [       22:0] mstrict;
   reg [       15:0] dslot;
   reg [       15:0] pred;
   reg [       15:0] pdev;
@@ -537,7 +221,8 @@ module kkp_itr_est #(
     if (core) mref = (mag[2] < mag[3]) ? mag[2] : mag[3];
     else if (g3[0]) mref = mag[3];
     else mref = mag[2];
-    mthr = mref - {4'd0, mref[22:4]};
+    mthr = mref - {2'd0, mref[22:2]};
+    mstrict = mref - {4'd0, mref[22:4]};
     if (core) dslot = ang[3] - ang[2];
     else if (g3[0]) dslot = ang[4] - ang[3];
     else dslot = ang[2] - ang[1];
@@ -559,15 +244,15 @@ module kkp_itr_est #(
       // window 4 sets the slot advance, so only its magnitude is checked
       first = 3'd3;
       last  = 3'd3;
-      if (!bad[4][0] && mag[4] >= mthr) last = 3'd4;
+      if (!bad[4][0] && mag[4] >= mstrict) last = 3'd4;
       if (last == 3'd4 && accept[5]) last = 3'd5;
       // Window 4 runs past the preamble or holds flags: window 6, half a slot
       // after window 3, gives the advance
-      half = (last == 3'd3) && !bad[HALF][0] && (mag[HALF] >= mthr);
+      half = (last == 3'd3) && !bad[HALF][0] && (mag[HALF] >= mstrict);
     end else begin
       first = 3'd2;
       last  = 3'd2;
-      if (!bad[1][0] && mag[1] >= mthr) first = 3'd1;
+      if (!bad[1][0] && mag[1] >= mstrict) first = 3'd1;
       if (first == 3'd1 && accept[0]) first = 3'd0;
     end
   end
@@ -648,6 +333,9 @@ module kkp_itr_est #(
     end
   end
 
+  reg [15:0] d0_p2;
+  reg [ 2:0] m_p2;
+  reg        avg_ok_p2;
   reg [15:0] dth_p2;
   reg        fr_ok_p2;
   reg [15:0] th_p2;
@@ -657,6 +345,9 @@ module kkp_itr_est #(
   reg [10:0] spacing_p2;
 
   always @(posedge clk) begin
+    d0_p2      <= ang[{1'b0, last_p1}] - ang[{1'b0, first_p1}];
+    m_p2       <= m;
+    avg_ok_p2  <= ~half_p1;
     dth_p2     <= (dcnt == 2'd2) ? dsum[16:1] : dsum[15:0];
     fr_ok_p2   <= (core_p1 || half_p1) && span_ok_p1[0];
     th_p2      <= th;
@@ -688,9 +379,7 @@ module kkp_itr_est #(
   reg signed [33:0] fq_p3;
   reg [23:0] step_p3;
   reg signed [33:0] err_p3;
-  /* verilator lint_off UNUSEDSIGNAL */  // four times the phase wraps, so its top two bits drop
   reg [15:0] psi_p3;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [32:0] k_p3;
   /* verilator lint_off UNUSEDSIGNAL */  // the phase of the anchor wraps modulo one turn
   reg [32:0] phc;
@@ -704,7 +393,17 @@ module kkp_itr_est #(
     span_d = $signed({1'b0, spacing_p2, 22'd0});
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the advance per slot keeps bits 31:16 of the product
+  reg signed [33:0] ds_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [15:0] ds_p3;
+
+  always @(*) begin
+    ds_full = $signed({{18{d0_p2[15]}}, d0_p2}) * $signed({16'd0, inv_m_p2});
+  end
+
   always @(posedge clk) begin
+    ds_p3 <= ds_full[31:16];
     for (r = 0; r < READERS; r = r + 1) begin
       gp_p3[r] <= {16'd0, pref} * {9'd0, recip[r*16+:16]};
     end
@@ -736,16 +435,12 @@ module kkp_itr_est #(
       gain_ok_n[r] = (good2_p1[r] | good3_p1[r]) && (pref != 9'd0) && (mr_p1[r] >= 23'd64);
     end
     ct_full = $signed({{24{err_p3[33]}}, err_p3}) * $signed({34'd0, ratio});
-    u_n = 16'h8000 - {psi_p3[13:0], 2'b00};
-    k_w = {1'b0, k_p3} + {10'd0, u_n, 8'd0};
   end
 
   reg [15:0] gain_p4[0:READERS-1];
   reg [READERS-1:0] gain_ok_p4;
   reg signed [57:0] fq_p4;
   reg signed [22:0] ct_p4;
-  reg [15:0] u_p4;
-  reg [7:0] kk_p4;
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
@@ -754,8 +449,73 @@ module kkp_itr_est #(
     gain_ok_p4 <= gain_ok_n;
     fq_p4      <= $signed({{24{fq_p3[33]}}, fq_p3}) * $signed({34'd0, step_p3});
     ct_p4      <= $signed(ct_full[57:35]);
-    u_p4       <= u_n;
-    kk_p4      <= k_w[31:24];
+  end
+
+  // --------------------------------------------------------------------------
+  // P4 to P6: run-averaged anchor phase, baud fraction
+  // --------------------------------------------------------------------------
+  // Each run window's angle is moved to the anchor along reader 0's advance
+  // per slot, and the residues are averaged.
+  reg        [ 2:0] back;
+  reg        [15:0] e_k;
+  reg signed [18:0] esum;
+  reg        [15:0] invn;
+
+  always @(*) begin
+    esum = 19'sd0;
+    for (k = 0; k < LAST + 1; k = k + 1) begin
+      back = last_p1 - k[2:0];
+      e_k  = ang[{1'b0, k[2:0]}] + $unsigned(ds_p3) * {13'd0, back} - ang[{1'b0, last_p1}];
+      if (avg_ok_p2 && k[2:0] >= first_p1 && k[2:0] <= last_p1) begin
+        esum = esum + $signed({{3{e_k[15]}}, e_k});
+      end
+    end
+    case (m_p2)
+      3'd1:    invn = 16'd32768;
+      3'd2:    invn = 16'd21845;
+      3'd3:    invn = 16'd16384;
+      3'd4:    invn = 16'd13107;
+      3'd5:    invn = 16'd10923;
+      default: invn = 16'd0;
+    endcase
+  end
+
+  reg signed [18:0] esum_p4;
+  reg        [15:0] invn_p4;
+  reg        [15:0] psi_p4;
+
+  always @(posedge clk) begin
+    esum_p4 <= esum;
+    invn_p4 <= invn;
+    psi_p4  <= psi_p3;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the mean keeps bits 31:16 of the product
+  reg signed [35:0] avg_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // four times the phase wraps, so its top two bits drop
+  reg        [15:0] psi_p5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    avg_full = $signed({{17{esum_p4[18]}}, esum_p4}) * $signed({20'd0, invn_p4});
+  end
+
+  always @(posedge clk) begin
+    psi_p5 <= psi_p4 + avg_full[31:16];
+  end
+
+  reg [15:0] u_p6;
+  reg [ 7:0] kk_p6;
+
+  always @(*) begin
+    u_n = 16'h8000 - {psi_p5[13:0], 2'b00};
+    k_w = {1'b0, k_p3} + {10'd0, u_n, 8'd0};
+  end
+
+  always @(posedge clk) begin
+    u_p6  <= u_n;
+    kk_p6 <= k_w[31:24];
   end
 
   // --------------------------------------------------------------------------
@@ -831,7 +591,7 @@ module kkp_itr_est #(
 
   always @(posedge clk) begin
     step_p7 <= step_n;
-    uk_p7   <= $signed({9'd0, u_p4}) - $signed({1'b0, kk_p4, 16'd0});
+    uk_p7   <= $signed({9'd0, u_p6}) - $signed({1'b0, kk_p6, 16'd0});
     pos_p8  <= $signed({3'd0, sc_p2, 22'd0}) + $signed(ps_full[49:16]);
     pos_p9  <= pos_n;
     mul_p9  <= mul_n;

@@ -8,6 +8,7 @@ module kkp_itr_mm #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                disarm,
+    input  wire [         3:0] acq_len,
     input  wire [         3:0] ld_cnt,
     input  wire [ LANES*8-1:0] ld_smp,
     input  wire [   LANES-1:0] ld_dec,
@@ -17,34 +18,41 @@ module kkp_itr_mm #(
     input  wire                ld_sof,
     output reg  [        23:0] e_mm,
     output reg  [        11:0] gerr,
-    output reg  [        11:0] berr
+    output reg  [        11:0] berr,
+    output wire                acq_over
 );
 
-  localparam [8:0] HOLD = 9'd136;
+  localparam integer IDX_W = 10;
+  localparam [IDX_W-1:0] HOLD = 10'd136;
+  localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
 
-  integer       l;
-  integer       j;
+  integer             l;
+  integer             j;
 
   // --------------------------------------------------------------------------
   // Arming and baud index
   // --------------------------------------------------------------------------
-  reg           armed;
-  reg     [7:0] bidx;
+  reg                 armed;
+  reg     [IDX_W-1:0] bidx;
 
-  wire          live = ld_sof | armed;
-  wire    [7:0] idx0 = ld_sof ? 8'd0 : bidx;
-  wire    [8:0] idx_end = {1'b0, idx0} + {5'd0, ld_cnt};
+  wire                live = ld_sof | armed;
+  wire    [IDX_W-1:0] idx0 = ld_sof ? {IDX_W{1'b0}} : bidx;
+  wire    [  IDX_W:0] idx_end = {1'b0, idx0} + {{(IDX_W - 3) {1'b0}}, ld_cnt};
+  wire    [  IDX_W:0] acq_end = {1'b0, HOLD} + {2'd0, acq_len, 5'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed <= 1'b0;
-      bidx  <= 8'd0;
+      bidx  <= {IDX_W{1'b0}};
     end else begin
       if (disarm) armed <= 1'b0;
       else if (ld_sof) armed <= 1'b1;
-      bidx <= idx_end[8] ? 8'hFF : idx_end[7:0];
+      bidx <= idx_end[IDX_W] ? IDX_MAX : idx_end[IDX_W-1:0];
     end
   end
+
+  // End of the acquisition gains, counted on the bauds after the cycle
+  assign acq_over = live && (idx_end >= acq_end);
 
   // --------------------------------------------------------------------------
   // Baud history of earlier cycles
@@ -95,7 +103,7 @@ module kkp_itr_mm #(
   reg signed [     13:0] b_sum;
   reg signed [     13:0] diff;
   reg signed [      7:0] ideal;
-  reg        [      8:0] idx_l;
+  reg        [  IDX_W:0] idx_l;
   reg                    use_z;
   reg        [LANES-1:0] take;
   reg                    neg;
@@ -135,8 +143,8 @@ module kkp_itr_mm #(
 
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
-      idx_l   = {1'b0, idx0} + l[8:0];
-      take[l] = live && (l[3:0] < ld_cnt) && (idx_l >= HOLD) && !ld_era[l];
+      idx_l   = {1'b0, idx0} + l[IDX_W:0];
+      take[l] = live && (l[3:0] < ld_cnt) && (idx_l >= {1'b0, HOLD}) && !ld_era[l];
     end
   end
 

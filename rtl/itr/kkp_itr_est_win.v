@@ -1,0 +1,425 @@
+// ============================================================================
+// kkp_itr_est_win.v : preamble window sums per reader
+// ============================================================================
+
+module kkp_itr_est_win #(
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [               23:0] step,
+    /* verilator lint_off UNUSEDSIGNAL */  // the preamble frequency is a quarter of the ratio
+    input  wire [               23:0] ratio,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       ratio_ok,
+    input  wire [                4:0] ta_gb,
+    input  wire [READERS*LANES*8-1:0] raw_smp,
+    input  wire [  READERS*LANES-1:0] raw_ext,
+    input  wire                       raw_sof,
+    output wire [           8*11-1:0] win_start,
+    output wire [               23:0] win_inc,
+    output reg                        est_ok,
+    output reg                        sof_e2,
+    output wire [      7*READERS-1:0] win_bad,
+    output reg                        fdone,
+    output reg                        vld_e4,
+    output reg  [                2:0] tag_e4,
+    output reg  [     READERS*21-1:0] ci_e4,
+    output reg  [     READERS*21-1:0] cq_e4,
+    output reg  [     READERS*13-1:0] x_e4
+);
+
+  localparam integer IDX_W = 11;
+  localparam integer WINS = 7;
+  // Window 6 starts half a slot after window 3; window 5 still closes last
+  localparam integer HALF = 6;
+  localparam integer LAST = 5;
+  // Starts of eight slots, so every 3-bit window number reads a defined start
+  localparam integer SLOTS = 8;
+  localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
+  localparam [IDX_W-1:0] BLOCK = LANES[IDX_W-1:0];
+
+  integer                l;
+  integer                r;
+  integer                k;
+
+  // --------------------------------------------------------------------------
+  // Window starts, one per 32-bit slot of the first 192 bits, and window 6
+  // at bit 112
+  // --------------------------------------------------------------------------
+  reg     [   IDX_W-1:0] wstart    [0:SLOTS-1];
+  reg     [   IDX_W-1:0] fstart    [0:SLOTS-1];
+  reg     [        23:0] inc;
+  reg     [LANES*24-1:0] inc_lane;
+  reg     [        23:0] inc_block;
+  /* verilator lint_off UNUSEDSIGNAL */  // a start is the whole part of 32k steps, rounded up
+  reg     [        32:0] slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg     [   IDX_W-1:0] wstart_n  [0:SLOTS-1];
+  reg     [         8:0] wbit;
+
+  always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      wbit        = (k == HALF) ? 9'd112 : {1'b0, k[2:0], 5'd0};
+      slot        = {9'd0, step} * {24'd0, wbit} + 33'h3F_FFFF;
+      wstart_n[k] = slot[32:22];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      wstart[k] <= wstart_n[k];
+      fstart[k] <= wstart_n[k] + {6'd0, ta_gb};
+    end
+    inc <= {2'b00, ratio[23:2]};
+    for (l = 0; l < LANES; l = l + 1) begin
+      inc_lane[l*24+:24] <= inc * l[23:0];
+    end
+    inc_block <= inc * {13'd0, BLOCK};
+  end
+
+  // --------------------------------------------------------------------------
+  // Sample index and basis phase of lane 0
+  // --------------------------------------------------------------------------
+  reg  [IDX_W-1:0] index;
+  reg  [     23:0] phase;
+  wire [IDX_W-1:0] index_now = raw_sof ? {IDX_W{1'b0}} : index;
+  wire [     23:0] phase_now = raw_sof ? 24'd0 : phase;
+  wire [  IDX_W:0] index_add = {1'b0, index_now} + {1'b0, BLOCK};
+  wire             live = index_now != IDX_MAX;
+  wire [IDX_W-1:0] index_top = index_now + (BLOCK - 11'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index  <= IDX_MAX;
+      phase  <= 24'd0;
+      est_ok <= 1'b0;
+    end else begin
+      index <= index_add[IDX_W] ? IDX_MAX : index_add[IDX_W-1:0];
+      phase <= phase_now + inc_block;
+      if (raw_sof) est_ok <= ratio_ok;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // E1: table index, window and flag masks, window ends
+  // --------------------------------------------------------------------------
+  reg [LANES*6-1:0] tix;
+  reg [  LANES-1:0] in_even;
+  reg [  LANES-1:0] in_odd;
+  reg [  LANES-1:0] in_half;
+  reg [  LANES-1:0] flm     [0:WINS-1];
+  reg [   WINS-1:0] wend;
+  reg               fend;
+  reg [  IDX_W-1:0] n_l;
+  reg [  IDX_W-1:0] w_last;
+  /* verilator lint_off UNUSEDSIGNAL */  // the top six bits of the rounded phase index the table
+  reg [       23:0] ph_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      n_l = index_now + l[IDX_W-1:0];
+      ph_r = phase_now + inc_lane[l*24+:24] + 24'h02_0000;
+      tix[l*6+:6] = ph_r[23:18];
+      in_even[l] = 1'b0;
+      in_odd[l] = 1'b0;
+      in_half[l] = 1'b0;
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (live && n_l >= wstart[k] && n_l < wstart[k] + 11'd32) begin
+          if (k == HALF) in_half[l] = 1'b1;
+          else if (k % 2 == 0) in_even[l] = 1'b1;
+          else in_odd[l] = 1'b1;
+        end
+        flm[k][l] = live && (n_l >= fstart[k]) && (n_l < fstart[k] + 11'd32);
+      end
+    end
+    for (k = 0; k < WINS; k = k + 1) begin
+      w_last  = wstart[k] + 11'd31;
+      wend[k] = live && (w_last >= index_now) && (w_last <= index_top);
+    end
+    w_last = fstart[LAST] + 11'd31;
+    fend   = live && (w_last >= index_now) && (w_last <= index_top);
+  end
+
+  reg [READERS*LANES*8-1:0] x_e1;
+  reg [        LANES*6-1:0] tix_e1;
+  reg [          LANES-1:0] even_e1;
+  reg [          LANES-1:0] odd_e1;
+  reg [          LANES-1:0] half_e1;
+  reg [  READERS*LANES-1:0] bad_e1  [0:WINS-1];
+  reg                       sof_e1;
+  reg [           WINS-1:0] wend_e1;
+  reg                       fend_e1;
+
+  always @(posedge clk) begin
+    tix_e1  <= tix;
+    even_e1 <= in_even;
+    odd_e1  <= in_odd;
+    half_e1 <= in_half;
+    x_e1    <= raw_smp;
+    for (k = 0; k < WINS; k = k + 1) begin
+      for (r = 0; r < READERS; r = r + 1) begin
+        bad_e1[k][r*LANES+:LANES] <= raw_ext[r*LANES+:LANES] & flm[k];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_e1  <= 1'b0;
+      wend_e1 <= {WINS{1'b0}};
+      fend_e1 <= 1'b0;
+    end else begin
+      sof_e1  <= raw_sof;
+      wend_e1 <= wend;
+      fend_e1 <= fend;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // E2: basis products
+  // --------------------------------------------------------------------------
+  wire [LANES*8-1:0] cos_e1;
+  wire [LANES*8-1:0] sin_e1;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_trig
+      kkp_itr_trig u_trig (
+          .index (tix_e1[gl*6+:6]),
+          .cosine(cos_e1[gl*8+:8]),
+          .sine  (sin_e1[gl*8+:8])
+      );
+    end
+  endgenerate
+
+  reg signed [15:0] pc [0:READERS*LANES-1];
+  reg signed [15:0] ps [0:READERS*LANES-1];
+  reg signed [15:0] xs;
+  reg signed [15:0] cs;
+  reg signed [15:0] sn;
+
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        xs = $signed({{8{x_e1[(r*LANES+l)*8+7]}}, x_e1[(r*LANES+l)*8+:8]});
+        cs = $signed({{8{cos_e1[l*8+7]}}, cos_e1[l*8+:8]});
+        sn = $signed({{8{sin_e1[l*8+7]}}, sin_e1[l*8+:8]});
+        pc[r*LANES+l] = xs * cs;
+        ps[r*LANES+l] = xs * sn;
+      end
+    end
+  end
+
+  reg signed [       15:0] pc_e2   [0:READERS*LANES-1];
+  reg signed [       15:0] ps_e2   [0:READERS*LANES-1];
+  reg signed [        7:0] x_e2    [0:READERS*LANES-1];
+  reg signed [        7:0] c_e2    [        0:LANES-1];
+  reg signed [        7:0] s_e2    [        0:LANES-1];
+  reg        [  LANES-1:0] even_e2;
+  reg        [  LANES-1:0] odd_e2;
+  reg        [  LANES-1:0] half_e2;
+  reg        [READERS-1:0] bad_e2  [         0:WINS-1];
+  reg        [   WINS-1:0] wend_e2;
+  reg                      fend_e2;
+
+  always @(posedge clk) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        pc_e2[r*LANES+l] <= pc[r*LANES+l];
+        ps_e2[r*LANES+l] <= ps[r*LANES+l];
+        x_e2[r*LANES+l]  <= $signed(x_e1[(r*LANES+l)*8+:8]);
+      end
+      for (k = 0; k < WINS; k = k + 1) begin
+        bad_e2[k][r] <= |bad_e1[k][r*LANES+:LANES];
+      end
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      c_e2[l] <= $signed(cos_e1[l*8+:8]);
+      s_e2[l] <= $signed(sin_e1[l*8+:8]);
+    end
+    even_e2 <= even_e1;
+    odd_e2  <= odd_e1;
+    half_e2 <= half_e1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_e2  <= 1'b0;
+      wend_e2 <= {WINS{1'b0}};
+      fend_e2 <= 1'b0;
+    end else begin
+      sof_e2  <= sof_e1;
+      wend_e2 <= wend_e1;
+      fend_e2 <= fend_e1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // E3: window sums in three banks: even windows, odd windows, window 6
+  // --------------------------------------------------------------------------
+  // A bank is read out the cycle after its window ends and cleared then,
+  // which is long before its next window starts.
+  localparam integer BANKS = 3;
+
+  reg signed [       19:0] acc_i      [0:BANKS*READERS-1];
+  reg signed [       19:0] acc_q      [0:BANKS*READERS-1];
+  reg signed [       12:0] acc_x      [0:BANKS*READERS-1];
+  reg signed [       12:0] acc_c      [        0:BANKS-1];
+  reg signed [       12:0] acc_s      [        0:BANKS-1];
+  reg        [READERS-1:0] bad        [         0:WINS-1];
+  reg        [   WINS-1:0] done;
+  reg        [  BANKS-1:0] clr;
+
+  reg signed [       19:0] ni         [0:BANKS*READERS-1];
+  reg signed [       19:0] nq         [0:BANKS*READERS-1];
+  reg signed [       12:0] nx         [0:BANKS*READERS-1];
+  reg signed [       12:0] nc         [        0:BANKS-1];
+  reg signed [       12:0] ns         [        0:BANKS-1];
+  reg        [  LANES-1:0] bank_lanes;
+  integer                  b;
+
+  always @(*) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      case (b)
+        0:       bank_lanes = even_e2;
+        1:       bank_lanes = odd_e2;
+        default: bank_lanes = half_e2;
+      endcase
+      nc[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b];
+      ns[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b];
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (bank_lanes[l]) begin
+          nc[b] = nc[b] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
+          ns[b] = ns[b] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
+        end
+      end
+      for (r = 0; r < READERS; r = r + 1) begin
+        ni[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_i[b*READERS+r];
+        nq[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
+        nx[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (bank_lanes[l]) begin
+            ni[b*READERS+r] = ni[b*READERS+r] +
+                $signed({{4{pc_e2[r*LANES+l][15]}}, pc_e2[r*LANES+l]});
+            nq[b*READERS+r] = nq[b*READERS+r] -
+                $signed({{4{ps_e2[r*LANES+l][15]}}, ps_e2[r*LANES+l]});
+            nx[b*READERS+r] = nx[b*READERS+r] + $signed({{5{x_e2[r*LANES+l][7]}}, x_e2[r*LANES+l]});
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      acc_c[b] <= nc[b];
+      acc_s[b] <= ns[b];
+    end
+    for (b = 0; b < BANKS * READERS; b = b + 1) begin
+      acc_i[b] <= ni[b];
+      acc_q[b] <= nq[b];
+      acc_x[b] <= nx[b];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        bad[k] <= {READERS{1'b0}};
+      end
+      done  <= {WINS{1'b0}};
+      fdone <= 1'b0;
+      clr   <= {BANKS{1'b0}};
+    end else begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        bad[k] <= sof_e2 ? bad_e2[k] : (bad[k] | bad_e2[k]);
+      end
+      done   <= wend_e2;
+      fdone  <= (fdone & ~sof_e2) | fend_e2;
+      clr[0] <= wend_e2[0] | wend_e2[2] | wend_e2[4];
+      clr[1] <= wend_e2[1] | wend_e2[3] | wend_e2[5];
+      clr[2] <= wend_e2[HALF];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // E4: the window mean is taken out of the bin, because a DC offset leaks
+  // into a 32-sample DFT at up to a tenth of the preamble's magnitude
+  // --------------------------------------------------------------------------
+  wire                        odd_done = done[1] | done[3] | done[5];
+  wire                        any_done = |done;
+  wire                        half_done = done[HALF];
+  reg        [           2:0] done_win;
+  reg        [READERS*21-1:0] ci;
+  reg        [READERS*21-1:0] cq;
+  /* verilator lint_off UNUSEDSIGNAL */  // the mean is the window sum over 32, so five bits drop
+  reg signed [          25:0] mi;
+  reg signed [          25:0] mq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [          20:0] vi;
+  reg signed [          20:0] vq;
+  reg signed [          12:0] xm;
+  reg signed [          12:0] cm;
+  reg signed [          12:0] sm;
+  reg signed [          19:0] im;
+  reg signed [          19:0] qm;
+
+  always @(*) begin
+    done_win = 3'd0;
+    for (k = 0; k < WINS; k = k + 1) begin
+      if (done[k]) done_win = k[2:0];
+    end
+    cm = half_done ? acc_c[2] : odd_done ? acc_c[1] : acc_c[0];
+    sm = half_done ? acc_s[2] : odd_done ? acc_s[1] : acc_s[0];
+    for (r = 0; r < READERS; r = r + 1) begin
+      xm = half_done ? acc_x[2*READERS+r] : odd_done ? acc_x[READERS+r] : acc_x[r];
+      im = half_done ? acc_i[2*READERS+r] : odd_done ? acc_i[READERS+r] : acc_i[r];
+      qm = half_done ? acc_q[2*READERS+r] : odd_done ? acc_q[READERS+r] : acc_q[r];
+      mi = $signed({{13{xm[12]}}, xm}) * $signed({{13{cm[12]}}, cm});
+      mq = $signed({{13{xm[12]}}, xm}) * $signed({{13{sm[12]}}, sm});
+      vi = $signed({im[19], im}) - $signed(mi[25:5]);
+      vq = $signed({qm[19], qm}) + $signed(mq[25:5]);
+      ci[r*21+:21] = $unsigned(vi);
+      cq[r*21+:21] = $unsigned(vq);
+    end
+  end
+
+
+  always @(posedge clk) begin
+    ci_e4 <= ci;
+    cq_e4 <= cq;
+    for (r = 0; r < READERS; r = r + 1) begin
+      x_e4[r*13+:13] <= $unsigned(odd_done ? acc_x[READERS+r] : acc_x[r]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_e4 <= 1'b0;
+      tag_e4 <= 3'd0;
+    end else begin
+      vld_e4 <= any_done;
+      tag_e4 <= done_win;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Window starts and flags out
+  // --------------------------------------------------------------------------
+  genvar gk;
+  generate
+    for (gk = 0; gk < SLOTS; gk = gk + 1) begin : g_start
+      assign win_start[gk*IDX_W+:IDX_W] = wstart[gk];
+    end
+    for (gk = 0; gk < WINS; gk = gk + 1) begin : g_bad
+      assign win_bad[gk*READERS+:READERS] = bad[gk];
+    end
+  endgenerate
+
+  assign win_inc = inc;
+
+endmodule

@@ -453,6 +453,8 @@ module kkp_top #(
       .bd_sof_cmd  (bd_sof_cmd),
       .bd_eof      (bd_eof),
       .ctl_zone    (ctl_zone),
+      .ctl_rd_gate (ctl_rd_gate),
+      .ctl_rd_cmd_first(ctl_rd_cmd_first),
       .cfg_lms_gain(cfg_lms_gain),
       .ld_cnt      (ld_cnt),
       .ld_smp      (ld_smp),

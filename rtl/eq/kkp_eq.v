@@ -17,8 +17,10 @@ module kkp_eq #(
     input wire                        bd_sof_cmd,
     input wire                        bd_eof,
 
-    // zone entry and registers
+    // zone entry, read gate and registers
     input wire [255:0] ctl_zone,
+    input wire         ctl_rd_gate,
+    input wire         ctl_rd_cmd_first,
     input wire [ 31:0] cfg_lms_gain,
 
     // decision stream
@@ -54,6 +56,33 @@ module kkp_eq #(
   wire [               23:0] lms_tgt;
 
   // ---------------------------------------------------------------------------
+  // Command entries, taken at the first gate and used at the first baud
+  // ---------------------------------------------------------------------------
+  wire [     READERS*96-1:0] cmd_seed;
+  wire [               23:0] cmd_tgt;
+  wire                       cmd_freeze;
+  /* verilator lint_off UNUSEDSIGNAL */  // queue state for the bound checker
+  wire                       cmd_push;
+  wire [                1:0] cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kkp_eq_cmdq #(
+      .READERS(READERS)
+  ) u_cmdq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_rd_gate     (ctl_rd_gate),
+      .ctl_rd_cmd_first(ctl_rd_cmd_first),
+      .ctl_zone        (ctl_zone),
+      .pop             (load_now),
+      .head_seed       (cmd_seed),
+      .head_tgt        (cmd_tgt),
+      .head_freeze     (cmd_freeze),
+      .push            (cmd_push),
+      .count           (cmd_count)
+  );
+
+  // ---------------------------------------------------------------------------
   // FIR coefficients, seeds on the command's first cycle
   // ---------------------------------------------------------------------------
   wire [READERS*TAPS*CW-1:0] fir_coef;
@@ -62,7 +91,7 @@ module kkp_eq #(
   generate
     for (r = 0; r < READERS; r = r + 1) begin : g_coef_r
       for (k = 0; k < TAPS; k = k + 1) begin : g_coef_k
-        wire [7:0] seed = ctl_zone[((r==0)?KKP_Z_SEED0_LSB : KKP_Z_SEED1_LSB)+8*k+:8];
+        wire [7:0] seed = cmd_seed[(r*TAPS+k)*8+:8];
         assign fir_coef[(r*TAPS+k)*CW+:CW] = load_now ? {seed, 4'h0} : lms_coef[(r*TAPS+k)*CW+:CW];
       end
     end
@@ -99,7 +128,9 @@ module kkp_eq #(
       .bd_smp      (bd_smp),
       .bd_sof      (bd_sof),
       .bd_sof_cmd  (bd_sof_cmd),
-      .ctl_zone    (ctl_zone),
+      .cmd_seed    (cmd_seed),
+      .cmd_tgt     (cmd_tgt),
+      .cmd_freeze  (cmd_freeze),
       .cfg_lms_gain(cfg_lms_gain),
       .ld_cnt      (ld_cnt),
       .ld_smp      (ld_smp),
@@ -128,7 +159,7 @@ module kkp_eq #(
     end else begin
       snap_go <= bd_sof;
       if (bd_sof) begin
-        snap_tgt <= bd_sof_cmd ? ctl_zone[KKP_Z_TGT_LSB+:24] : lms_tgt;
+        snap_tgt <= bd_sof_cmd ? cmd_tgt : lms_tgt;
       end
       if (snap_go) begin
         eq_tgt <= snap_tgt;

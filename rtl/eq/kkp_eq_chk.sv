@@ -20,7 +20,9 @@ module kkp_eq_chk #(
     input logic        eq_sof_cmd,
     input logic        eq_eof,
     input logic [23:0] eq_tgt,
-    input logic        eq_mse_vld
+    input logic        eq_mse_vld,
+    input logic        cmd_push,
+    input logic [ 1:0] cmd_count
 );
 
   // cycles since reset, saturating, for the fixed-latency checks
@@ -87,6 +89,22 @@ module kkp_eq_chk #(
   assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> eq_cnt == 4'd0 && !eq_sof && !eq_eof && !eq_mse_vld)
   else $error("kkp_eq: output active in reset");
 
+  // ---------------------------------------------------------------------------
+  // Command entry queue
+  // ---------------------------------------------------------------------------
+  a_cmd_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= 2'd2)
+  else $error("kkp_eq: command queue count above two");
+
+  a_cmd_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push && cmd_count == 2'd2 |->
+                   bd_sof && bd_sof_cmd)
+  else $error("kkp_eq: command entry pushed into a full queue");
+
+  a_cmd_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_sof && bd_sof_cmd |-> cmd_count != 2'd0)
+  else $error("kkp_eq: command load with no entry queued");
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {eq_cnt, eq_sof, eq_sof_cmd, eq_eof, eq_tgt, eq_mse_vld}
@@ -113,5 +131,7 @@ bind kkp_eq kkp_eq_chk #(
     .eq_sof_cmd(eq_sof_cmd),
     .eq_eof    (eq_eof),
     .eq_tgt    (eq_tgt),
-    .eq_mse_vld(eq_mse_vld)
+    .eq_mse_vld(eq_mse_vld),
+    .cmd_push  (cmd_push),
+    .cmd_count (cmd_count)
 );

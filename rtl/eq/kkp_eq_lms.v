@@ -15,10 +15,12 @@ module kkp_eq_lms #(
     input wire                        bd_sof,
     input wire                        bd_sof_cmd,
 
-    // zone entry and step sizes
-    input wire [255:0] ctl_zone,
+    // command entry and step sizes
+    input wire [READERS*96-1:0] cmd_seed,
+    input wire [          23:0] cmd_tgt,
+    input wire                  cmd_freeze,
     /* verilator lint_off UNUSEDSIGNAL */  // reserved LMS_GAIN bits are ignored
-    input wire [ 31:0] cfg_lms_gain,
+    input wire [          31:0] cfg_lms_gain,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // decision stream
@@ -48,11 +50,15 @@ module kkp_eq_lms #(
   localparam integer YW = KKP_EQ_W;
   localparam integer GW = KKP_TGT_W;
   localparam integer TAPS = KKP_EQ_TAPS;
-  localparam integer WW = 16;
+  localparam integer FRAC = 10;
+  localparam integer WW = 16 + FRAC;
   localparam integer ERW = 12;
   localparam integer PGW = ERW + BW;
   localparam integer GSW = PGW + 3;
   localparam integer HSW = ERW + 3;
+  localparam integer RW = GSW + FRAC + 1;
+  localparam signed [RW:0] ACC_MAX = (1 <<< (WW - 1)) - 1;
+  localparam signed [RW:0] ACC_MIN = -(1 <<< (WW - 1));
   localparam integer SQW = 20;
   localparam integer ACCW = 32;
   localparam integer HIST = 16;
@@ -173,7 +179,7 @@ module kkp_eq_lms #(
   genvar t;
   generate
     for (t = 0; t < READERS * TAPS; t = t + 1) begin : g_tap_out
-      assign lms_coef[t*12+:12] = tap_q[t][WW-1:4];
+      assign lms_coef[t*12+:12] = tap_q[t][WW-1:FRAC+4];
     end
   endgenerate
 
@@ -346,23 +352,26 @@ module kkp_eq_lms #(
   // ---------------------------------------------------------------------------
   // Stage 3: tap and target update
   // ---------------------------------------------------------------------------
+  // The gradient is scaled to the accumulator LSB, FRAC bits below the tap
+  // and target LSBs, before the step shift rounds it.
   function signed [WW-1:0] sat_add;
     input signed [WW-1:0] base;
     input signed [GSW-1:0] grad;
     input [4:0] shift;
     input negate;
-    reg signed [  GSW:0] rounded;
-    reg signed [GSW+1:0] sum;
+    reg signed [RW-1:0] scaled;
+    reg signed [RW-1:0] rounded;
+    reg signed [  RW:0] sum;
     begin
-      rounded = ($signed({grad[GSW-1], grad}) + ((shift == 5'd0) ? 0 : (1 <<< (shift - 5'd1)))) >>>
-          shift;
+      scaled = $signed({grad[GSW-1], grad, {FRAC{1'b0}}});
+      rounded = (scaled + ((shift == 5'd0) ? 0 : (1 <<< (shift - 5'd1)))) >>> shift;
       sum = negate ?
-          ($signed({{(GSW + 2 - WW) {base[WW-1]}}, base}) - $signed({rounded[GSW], rounded})) :
-          ($signed({{(GSW + 2 - WW) {base[WW-1]}}, base}) + $signed({rounded[GSW], rounded}));
-      if (sum > 32767) begin
-        sat_add = 16'sh7FFF;
-      end else if (sum < -32768) begin
-        sat_add = 16'sh8000;
+          ($signed({{(RW + 1 - WW) {base[WW-1]}}, base}) - $signed({rounded[RW-1], rounded})) :
+          ($signed({{(RW + 1 - WW) {base[WW-1]}}, base}) + $signed({rounded[RW-1], rounded}));
+      if (sum > ACC_MAX) begin
+        sat_add = ACC_MAX[WW-1:0];
+      end else if (sum < ACC_MIN) begin
+        sat_add = ACC_MIN[WW-1:0];
       end else begin
         sat_add = $signed(sum[WW-1:0]);
       end
@@ -378,16 +387,13 @@ module kkp_eq_lms #(
       v2_q     <= {WW{1'b0}};
       freeze_q <= 1'b0;
     end else if (load_now) begin
-      for (ur = 0; ur < TAPS; ur = ur + 1) begin
-        tap_q[ur] <= $signed({ctl_zone[KKP_Z_SEED0_LSB+8*ur+:8], 8'h00});
-        if (READERS > 1) begin
-          tap_q[TAPS+ur] <= $signed({ctl_zone[KKP_Z_SEED1_LSB+8*ur+:8], 8'h00});
-        end
+      for (ur = 0; ur < READERS * TAPS; ur = ur + 1) begin
+        tap_q[ur] <= $signed({cmd_seed[8*ur+:8], {(WW - 8) {1'b0}}});
       end
-      g0_q     <= $signed(ctl_zone[KKP_Z_TGT_LSB+:8]);
-      v1_q     <= $signed({ctl_zone[KKP_Z_TGT_LSB+8+:8], 8'h00});
-      v2_q     <= $signed({ctl_zone[KKP_Z_TGT_LSB+16+:8], 8'h00});
-      freeze_q <= ctl_zone[KKP_Z_FREEZE];
+      g0_q     <= $signed(cmd_tgt[7:0]);
+      v1_q     <= $signed({cmd_tgt[15:8], {(WW - 8) {1'b0}}});
+      v2_q     <= $signed({cmd_tgt[23:16], {(WW - 8) {1'b0}}});
+      freeze_q <= cmd_freeze;
     end else if (!freeze_q) begin
       for (ur = 0; ur < READERS * TAPS; ur = ur + 1) begin
         tap_q[ur] <= sat_add(tap_q[ur], grad_s2[ur], step_tap, 1'b1);

@@ -201,6 +201,8 @@ module itr_chain #(
         .bd_sof_cmd  (bd_sof_cmd),
         .bd_eof      (bd_eof),
         .ctl_zone    (eq_zone),
+        .ctl_rd_gate (gate),
+        .ctl_rd_cmd_first(cmd_first),
         .cfg_lms_gain(32'd0),
         .ld_cnt      (ld_cnt),
         .ld_smp      (ld_smp),

@@ -9,7 +9,7 @@
 extern "C" {
 #endif
 
-#define MAX_BITS   400000
+#define MAX_BITS   1300000
 #define MAX_FRAGS  64
 #define MAX_LANES  8
 #define REACH      24
@@ -38,6 +38,8 @@ static struct {
     int     nbits;
     signed char bits[MAX_BITS];
     int     frag_of[MAX_BITS];       /* -1 in gaps                */
+    float   shift[MAX_BITS];         /* transition jitter in bits */
+    double  jitter;
     frag_t  frags[MAX_FRAGS];
     int     nfrags;
     long    sample;                  /* next sample of lane 0     */
@@ -90,6 +92,12 @@ void src_init(int seed, int readers, int lanes, double ratio, double offset,
     ta_readers  = 3;
 }
 
+/* Rms transition jitter in bits for the transitions appended from now on */
+void src_jitter(double rms)
+{
+    src.jitter = rms;
+}
+
 /* Readers that see the asperities of later fragments, one bit per reader */
 void src_ta_readers(int mask)
 {
@@ -101,6 +109,7 @@ static void append(int bit, int frag)
     if (src.nbits < MAX_BITS) {
         src.bits[src.nbits]    = (signed char)bit;
         src.frag_of[src.nbits] = frag;
+        src.shift[src.nbits]   = (float)(src.jitter > 0.0 ? src.jitter * gauss() : 0.0);
         src.nbits++;
     }
 }
@@ -177,7 +186,7 @@ static double readback(double s, double lag, int reader)
         if (step == 0) continue;
         int f = src.frag_of[n];
         double g = f < 0 ? 1.0 : src.frags[f].gain;
-        v += 0.5 * step * g * lorentz(pos - n);
+        v += 0.5 * step * g * lorentz(pos - n - src.shift[n]);
     }
     int f = frag_at(pos);
     double out = src.amp * v;

@@ -17,6 +17,7 @@ module tb_kkp_itr #(
                                        input real ta_amp);
   import "DPI-C" function void src_sample_step(input int s, input real amount);
   import "DPI-C" function void src_ta_readers(input int mask);
+  import "DPI-C" function void src_jitter(input real rms);
   import "DPI-C" function int src_preamble_bit(input int f);
   import "DPI-C" function int src_last_bit(input int f);
   import "DPI-C" function int src_nbits();
@@ -33,7 +34,7 @@ module tb_kkp_itr #(
   localparam int DLY = 2 * 192 / LANES + 24;
   localparam int FE_LAT = 11 + DLY;
   localparam int PREF = 128;
-  localparam int MAXC = 120000;
+  localparam int MAXC = 320000;
 
   // --------------------------------------------------------------------------
   // Clock, stimulus and the two chains
@@ -322,7 +323,7 @@ module tb_kkp_itr #(
     longint ratio, inc, wst[7], mag[2][7], ang[2][7], sx[2][7];
     bit     bad[2][7];
     bit     g2[2], g3[2], core, half, accept[6], span_ok[2];
-    longint mref, mthr, dslot, b0, th0, first, last, dth, dsum;
+    longint mref, mthr, mstrict, dslot, b0, th0, first, last, dth, dsum;
     int     nq;
     ratio = (longint'(1) << 46) / step;
     inc   = ratio >> 2;
@@ -402,25 +403,26 @@ module tb_kkp_itr #(
       b0 = 2;
       dslot = ang[0][2] - ang[0][1];
     end
-    mthr = mref - (mref >> 4);
+    mthr = mref - (mref >> 2);
+    mstrict = mref - (mref >> 4);
     for (int k = 0; k < 6; k++) begin
       longint dev;
       dev = s16(ang[0][k] - (ang[0][b0] + (k - b0) * dslot));
-      accept[k] = !bad[0][k] && mag[0][k] >= mthr && dev >= -2048 && dev <= 2048;
+      accept[k] = !bad[0][k] && mag[0][k] >= mthr && dev >= -4096 && dev <= 4096;
     end
     if (core) begin
       first = accept[1] ? (accept[0] ? 0 : 1) : 2;
       last  = accept[4] ? (accept[5] ? 5 : 4) : 3;
     end else if (g3[0]) begin
       first = 3;
-      last  = (!bad[0][4] && mag[0][4] >= mthr) ? (accept[5] ? 5 : 4) : 3;
+      last  = (!bad[0][4] && mag[0][4] >= mstrict) ? (accept[5] ? 5 : 4) : 3;
     end else begin
       last  = 2;
-      first = (!bad[0][1] && mag[0][1] >= mthr) ? (accept[0] ? 0 : 1) : 2;
+      first = (!bad[0][1] && mag[0][1] >= mstrict) ? (accept[0] ? 0 : 1) : 2;
     end
     // only window 3 of the guaranteed pair clean and window 4 unusable:
     // windows 3 and 6, half a slot apart
-    half = !core && g3[0] && last == 3 && !bad[0][6] && mag[0][6] >= mthr;
+    half = !core && g3[0] && last == 3 && !bad[0][6] && mag[0][6] >= mstrict;
     if (half) last = 6;
     e.first = int'(first);
     e.last  = int'(last);
@@ -459,12 +461,24 @@ module tb_kkp_itr #(
     e.step = step + asr(e.integ, 10);
     if (e.step < 4194304 + 16384) e.step = 4194304 + 16384;
 
-    // zero-phase load from the last window of the run
+    // zero-phase load from the run's angles moved to its last window
     e.pos = 3 * 4194304;
     if (g2[0] || g3[0]) begin
-      longint sc, psi, u, kk, p;
+      longint sc, psi, u, kk, p, th;
+      th = ang[0][last];
+      if (!half && last > first) begin
+        longint m, inv, invn, d0, ds, esum;
+        m    = last - first;
+        inv  = (m == 1) ? 65536 : (m == 2) ? 32768 : (m == 3) ? 21845 : (m == 4) ? 16384 : 13107;
+        invn = (m == 1) ? 32768 : (m == 2) ? 21845 : (m == 3) ? 16384 : (m == 4) ? 13107 : 10923;
+        d0   = s16(ang[0][last] - ang[0][first]);
+        ds   = asr(d0 * inv, 16);
+        esum = 0;
+        for (longint k = first; k <= last; k++) esum += s16(ang[0][k] + (last - k) * ds - ang[0][last]);
+        th = (ang[0][last] + asr(esum * invn, 16)) & 64'hFFFF;
+      end
       sc  = wst[last] + 16;
-      psi = (ang[0][last] + (((sc * inc) & 64'hFF_FFFF) >> 8)) & 64'hFFFF;
+      psi = (th + (((sc * inc) & 64'hFF_FFFF) >> 8)) & 64'hFFFF;
       u   = (32768 - 4 * psi) & 64'hFFFF;
       kk  = (sc * ratio + u * 256) >> 24;
       p   = sc * 4194304 + asr((u - kk * 65536) * e.step, 16);
@@ -733,6 +747,9 @@ module tb_kkp_itr #(
   int kp_a, ki_a, kp_t, ki_t;
   bit gains_given;
 
+  real jitter_rms;
+  int  acq_len;
+
   task automatic configure(real ratio, int kp_acq, int ki_acq, int kp_trk, int ki_trk);
     zone = '0;
     zone[23:0] = 24'($rtoi(4194304.0 / ratio + 0.5));
@@ -740,7 +757,7 @@ module tb_kkp_itr #(
     cfg_ta_thr = ta_thr;
     cfg_ta_guard = {19'd0, 5'(ta_gb), 8'(ta_ga)};
     cfg_fe_cfg = {7'd0, 9'(PREF), 4'd0, 4'd10, 8'd0};
-    cfg_loop_gain = {4'd0, 4'd9, 4'd7, 5'(ki_trk), 5'(kp_trk), 5'(ki_acq), 5'(kp_acq)};
+    cfg_loop_gain = {4'(acq_len), 4'd9, 4'd7, 5'(ki_trk), 5'(kp_trk), 5'(ki_acq), 5'(kp_acq)};
     cfg_skew = 32'd16;
   endtask
 
@@ -777,12 +794,17 @@ module tb_kkp_itr #(
     return int'(real'(src_nbits()) * src_bit_len() / LANES) + FE_LAT + 40 + extra;
   endfunction
 
+  function automatic string off_name(real offset);
+    return offset > 0.0 ? "pos" : offset < 0.0 ? "neg" : "zero";
+  endfunction
+
   // Acquisition: previous fragment at another gain and DC, measured fragment
   // after it; the error is measured over 512 bits after the preamble.
   task automatic acq_case(real ratio, real offset);
     int f;
     real rms;
     src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_jitter(jitter_rms);
     src_gap(400);
     void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
     src_gap(200);
@@ -798,14 +820,14 @@ module tb_kkp_itr #(
     skip_check = 1;
     run(cycles_for_source(0));
     rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
-    $display("MEASURED itr_acq_freq_err_%0s_r%0d %0.3f -", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000),
-             (freq_load - (1.0 / ratio) * (1.0 / (1.0 + offset) - 1.0)) / ((1.0 / ratio) * offset));
-    $display("MEASURED itr_acq_rms_%0s_r%0d_%0s %0.4f 0.04", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", rms);
-    $display("MEASURED itr_acq_max_%0s_r%0d_%0s %0.4f -", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", err_max);
+    $display("MEASURED itr_acq_freq_err_%0s_r%0d %0.5f -", off_name(offset), $rtoi(ratio * 10000),
+             freq_load - (1.0 / ratio) * (1.0 / (1.0 + offset) - 1.0));
+    $display("MEASURED itr_acq_rms_%0s_r%0d_%0s %0.4f 0.04", off_name(offset), $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", rms);
+    $display("MEASURED itr_acq_max_%0s_r%0d_%0s %0.4f -", off_name(offset), $rtoi(ratio * 10000), READERS > 1 ? "large" : "small", err_max);
     if (READERS > 1) begin
       real rms1;
       rms1 = $sqrt(err1_sum2 / (err_n > 0 ? err_n : 1));
-      $display("MEASURED itr_acq_rms_reader1_%0s_r%0d %0.4f 0.04", offset > 0 ? "pos" : "neg", $rtoi(ratio * 10000), rms1);
+      $display("MEASURED itr_acq_rms_reader1_%0s_r%0d %0.4f 0.04", off_name(offset), $rtoi(ratio * 10000), rms1);
       if (!(rms1 < 0.04)) begin
         $error("reader 1 rms timing error %0.4f with the skew applied", rms1);
         failures++;
@@ -1072,10 +1094,12 @@ module tb_kkp_itr #(
     if (!$value$plusargs("ki_acq=%d", ki_a)) ki_a = 11;
     if (!$value$plusargs("kp_trk=%d", kp_t)) kp_t = 5;
     if (!$value$plusargs("ki_trk=%d", ki_t)) ki_t = 11;
+    if (!$value$plusargs("jitter=%f", jitter_rms)) jitter_rms = 0.02;
+    if (!$value$plusargs("acq_len=%d", acq_len)) acq_len = 0;
     case (mode)
-      "acq_pos", "acq_neg": begin
+      "acq_pos", "acq_neg", "acq_zero": begin
         real off;
-        off = (mode == "acq_pos") ? 0.005 : -0.005;
+        off = (mode == "acq_pos") ? 0.005 : (mode == "acq_neg") ? -0.005 : 0.0;
         est_check = 1;
         if (one_ratio > 0.0) acq_case(one_ratio, off);
         else begin
@@ -1122,8 +1146,8 @@ module tb_kkp_itr #(
         slip_case(0.99, -0.005, 37072);
       end
       "slip_long": begin
-        slip_case(0.99, 0.005, 390000);
-        slip_case(0.99, -0.005, 390000);
+        slip_case(0.99, 0.005, 1190000);
+        slip_case(0.99, -0.005, 1190000);
       end
       default: begin
         $error("unknown mode %s", mode);

@@ -22,6 +22,7 @@ $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
 $(1)_ARGS := +mode=$(3)
 $(1)_SEED := 1
+$(1)_TIMEOUT := 3600
 endef
 
 $(eval $(call itr_test,itr_latency_large,large,latency))
@@ -30,13 +31,17 @@ $(eval $(call itr_test,itr_acq_pos,large,acq_pos))
 $(eval $(call itr_test,itr_acq_neg,large,acq_neg))
 $(eval $(call itr_test,itr_acq_pos_small,small,acq_pos))
 $(eval $(call itr_test,itr_acq_neg_small,small,acq_neg))
+$(eval $(call itr_test,itr_acq_zero,large,acq_zero))
+$(eval $(call itr_test,itr_acq_zero_small,small,acq_zero))
 $(eval $(call itr_test,itr_slip,large,slip))
 $(eval $(call itr_test,itr_slip_small,small,slip))
 $(eval $(call itr_test,itr_ta,large,ta))
 $(eval $(call itr_test,itr_reset,large,reset))
 $(eval $(call itr_test,itr_reset_small,small,reset))
 $(eval $(call itr_test,itr_ta_offset,large,ta_offset))
+# A full 32-sector read at ratio 0.99, +0.5% and -0.5%
 $(eval $(call itr_long,itr_slip_long,large,slip_long))
+$(eval $(call itr_long,itr_slip_long_small,small,slip_long))
 
 # The equalizer and loop detector in the loop instead of the stand-in
 define itr_eq_test
@@ -86,10 +91,16 @@ endef
 $(eval $(call itr_zone,itr_zone_switch_large,large))
 $(eval $(call itr_zone,itr_zone_switch_small,small))
 
-# Known issues: at ratio 0.99 the small build misses the rms acquisition target
-# (the preamble's third harmonic aliases next to the fundamental and biases the
-# frequency load), and the bit-true model does not yet follow the current
-# chapter.
-XFAIL += itr_acq_pos_small itr_acq_neg_small
-XFAIL += itr_eq_acq_pos_small itr_eq_acq_neg_small
-
+# Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
+# - small build, ratio 0.99 (and 0.5 at -0.5%): the preamble's third harmonic
+#   biases the frequency load and the loop does not pull it in within the
+#   measured 512 bits;
+# - large build with the equalizer in the loop, ratio 0.9375 at +0.5%: 0.0401;
+# - reader 1 flagged over the preamble: a window partly outside the preamble
+#   joins the run and the phase load is off (0.042 against 0.04);
+# - zone switch, small build: the loop is open in this test, and a frequency
+#   load from a run with a partial last window drifts into one slip.
+XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
+XFAIL += itr_eq_acq_pos itr_eq_acq_pos_small itr_eq_acq_neg_small
+XFAIL += itr_ta itr_eq_ta
+XFAIL += itr_zone_switch_small

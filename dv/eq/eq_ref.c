@@ -19,6 +19,14 @@ extern "C" {
 #define HIST      65536 /* ring of bauds, far longer than any window */
 #define PEND      8
 #define MSE_WIN   2048
+#define FRAC      10    /* accumulator bits below the tap and target LSBs */
+#define ACC_W     26
+#define QDEPTH    2
+
+typedef struct {
+    int seed[MAXR][TAPS];
+    int g0, g1, g2, freeze;
+} eq_entry_t;
 
 typedef struct {
     int cnt, sof, sof_cmd, eof;
@@ -36,6 +44,13 @@ typedef struct {
     int ld_smp[MAXL], ld_dec[MAXL], ld_era[MAXL];
     uint32_t zone[8];
     uint32_t lms_gain;
+    int gate, cmd_first;
+
+    /* command entries taken at the first gate */
+    int gate_q;
+    int qcount;
+    eq_entry_t q[QDEPTH];
+    int q_overflow, q_underflow;
 
     /* outputs of the cycle */
     eq_out_t out;
@@ -50,9 +65,10 @@ typedef struct {
     int x[MAXR][HIST];
     int e[HIST];
 
-    /* adapted state */
-    int w[MAXR][TAPS];
-    int g0, v1, v2, freeze;
+    /* adapted state, accumulators with FRAC bits below the LSB */
+    long long w[MAXR][TAPS];
+    int g0, freeze;
+    long long v1, v2;
 
     /* scheduled results */
     eq_out_t eq_q[3];
@@ -120,8 +136,26 @@ static int eget(const eq_ref_t *m, long long n)
     return n < 0 ? 0 : m->e[n % HIST];
 }
 
-static int code1(const eq_ref_t *m) { return (int)asr(m->v1, 8); }
-static int code2(const eq_ref_t *m) { return (int)asr(m->v2, 8); }
+static int code1(const eq_ref_t *m) { return (int)asr(m->v1, 8 + FRAC); }
+static int code2(const eq_ref_t *m) { return (int)asr(m->v2, 8 + FRAC); }
+
+static long long sat_ll(long long v, int bits)
+{
+    long long hi = (1LL << (bits - 1)) - 1, lo = -(1LL << (bits - 1));
+    return v > hi ? hi : v < lo ? lo : v;
+}
+
+static void entry_from_zone(const eq_ref_t *m, eq_entry_t *e)
+{
+    memset(e, 0, sizeof(*e));
+    for (int r = 0; r < m->readers; r++)
+        for (int k = 0; k < TAPS; k++)
+            e->seed[r][k] = sext((uint32_t)zone_field(m, (r ? 160 : 64) + 8 * k, 8), 8);
+    e->g0 = zone_field(m, 32, 8);
+    e->g1 = sext((uint32_t)zone_field(m, 40, 8), 8);
+    e->g2 = sext((uint32_t)zone_field(m, 48, 8), 8);
+    e->freeze = zone_field(m, 28, 1);
+}
 
 static int live_tgt(const eq_ref_t *m)
 {
@@ -149,6 +183,12 @@ void eq_ref_set_ld(void *h, int lane, int smp, int dec, int era)
 }
 void eq_ref_set_zone(void *h, int word, int v) { ((eq_ref_t *)h)->zone[word] = (uint32_t)v; }
 void eq_ref_set_gain(void *h, int v) { ((eq_ref_t *)h)->lms_gain = (uint32_t)v; }
+void eq_ref_set_gate(void *h, int gate, int cmd_first)
+{
+    eq_ref_t *m = (eq_ref_t *)h;
+    m->gate = gate;
+    m->cmd_first = cmd_first;
+}
 
 void eq_ref_set_cycle(void *h, int bd_cnt, int bd_era, int sof, int sof_cmd, int eof,
                       int ld_cnt, int ld_sof, int ld_eof)
@@ -191,13 +231,31 @@ void eq_ref_finish(void *h)
     long long t = m->cycle;
     int L = m->lanes, R = m->readers;
     int load = m->bd_sof && m->bd_sof_cmd;
+    int push = m->gate && !m->gate_q && m->cmd_first;
+    eq_entry_t head, in;
+
+    /* command entry queue: the pop takes the oldest entry before the push */
+    memset(&head, 0, sizeof(head));
+    if (load && m->qcount > 0)
+        head = m->q[0];
+    if (load && m->qcount == 0)
+        m->q_underflow++;
+    entry_from_zone(m, &in);
+    if (load && m->qcount > 0) {
+        for (int i = 1; i < m->qcount; i++) m->q[i - 1] = m->q[i];
+        m->qcount--;
+    }
+    if (push) {
+        if (m->qcount < QDEPTH) m->q[m->qcount++] = in;
+        else m->q_overflow++;
+    }
+    m->gate_q = m->gate;
 
     /* FIR on the bauds of cycle t */
     int coef[MAXR][TAPS];
     for (int r = 0; r < R; r++)
         for (int k = 0; k < TAPS; k++)
-            coef[r][k] = load ? sext((uint32_t)zone_field(m, (r ? 160 : 64) + 8 * k, 8), 8) * 16
-                              : (int)asr(m->w[r][k], 4);
+            coef[r][k] = load ? head.seed[r][k] * 16 : (int)asr(m->w[r][k], 4 + FRAC);
     long long base = m->nbaud;
     for (int i = 0; i < m->bd_cnt; i++) {
         for (int r = 0; r < R; r++) m->x[r][(base + i) % HIST] = m->bd_smp[r][i];
@@ -223,7 +281,8 @@ void eq_ref_finish(void *h)
 
     /* target snapshot */
     if (m->bd_sof) {
-        m->tgt_next = m->bd_sof_cmd ? zone_field(m, 32, 24) : live_tgt(m);
+        m->tgt_next = m->bd_sof_cmd ? ((head.g0 & 0xFF) | ((head.g1 & 0xFF) << 8) | ((head.g2 & 0xFF) << 16))
+                                    : live_tgt(m);
         m->tgt_at = t + 2;
         m->tgt_at_valid = 1;
     }
@@ -284,11 +343,11 @@ void eq_ref_finish(void *h)
     if (load) {
         for (int r = 0; r < R; r++)
             for (int k = 0; k < TAPS; k++)
-                m->w[r][k] = sext((uint32_t)zone_field(m, (r ? 160 : 64) + 8 * k, 8), 8) * 256;
-        m->g0 = zone_field(m, 32, 8);
-        m->v1 = sext((uint32_t)zone_field(m, 40, 8), 8) * 256;
-        m->v2 = sext((uint32_t)zone_field(m, 48, 8), 8) * 256;
-        m->freeze = zone_field(m, 28, 1);
+                m->w[r][k] = (long long)head.seed[r][k] << (8 + FRAC);
+        m->g0 = head.g0;
+        m->v1 = (long long)head.g1 << (8 + FRAC);
+        m->v2 = (long long)head.g2 << (8 + FRAC);
+        m->freeze = head.freeze;
         memset(m->pend_valid, 0, sizeof(m->pend_valid));
         m->discard_through = t + 4;
     } else {
@@ -298,9 +357,9 @@ void eq_ref_finish(void *h)
             if (m->freeze) continue;
             for (int r = 0; r < R; r++)
                 for (int k = 0; k < TAPS; k++)
-                    m->w[r][k] = sat(m->w[r][k] - round_s(m->pend_g[s][r][k], sc), 16);
-            m->v1 = sat(m->v1 + round_s(m->pend_h[s][0], sg), 16);
-            m->v2 = sat(m->v2 + round_s(m->pend_h[s][1], sg), 16);
+                    m->w[r][k] = sat_ll(m->w[r][k] - round_s(m->pend_g[s][r][k] * (1LL << FRAC), sc), ACC_W);
+            m->v1 = sat_ll(m->v1 + round_s(m->pend_h[s][0] * (1LL << FRAC), sg), ACC_W);
+            m->v2 = sat_ll(m->v2 + round_s(m->pend_h[s][1] * (1LL << FRAC), sg), ACC_W);
         }
     }
     m->cycle++;
@@ -325,7 +384,8 @@ int eq_ref_out_era(void *h, int lane) { return ((eq_ref_t *)h)->out.era[lane]; }
 int eq_ref_out_tgt(void *h) { return ((eq_ref_t *)h)->tgt; }
 int eq_ref_out_mse_vld(void *h) { return ((eq_ref_t *)h)->mse_vld; }
 int eq_ref_out_mse(void *h) { return ((eq_ref_t *)h)->mse; }
-int eq_ref_tap(void *h, int r, int k) { return ((eq_ref_t *)h)->w[r][k]; }
+int eq_ref_tap(void *h, int r, int k) { return (int)asr(((eq_ref_t *)h)->w[r][k], FRAC); }
+int eq_ref_queue_errors(void *h) { return ((eq_ref_t *)h)->q_overflow + ((eq_ref_t *)h)->q_underflow; }
 int eq_ref_live_tgt(void *h) { return live_tgt((eq_ref_t *)h); }
 
 #ifdef __cplusplus

@@ -37,6 +37,13 @@ module tb_kkp_eq_core #(
     input chandle h,
     input int v
   );
+  import "DPI-C" function void eq_ref_set_gate(
+    input chandle h,
+    input int gate,
+    input int cmd_first
+  );
+  import "DPI-C" function int eq_ref_queue_errors(input chandle h);
+  import "DPI-C" function int eq_ref_live_tgt(input chandle h);
   import "DPI-C" function void eq_ref_set_cycle(
     input chandle h,
     input int bd_cnt,
@@ -77,6 +84,8 @@ module tb_kkp_eq_core #(
   logic                        bd_sof_cmd = 1'b0;
   logic                        bd_eof = 1'b0;
   logic [               255:0] ctl_zone = '0;
+  logic                        ctl_rd_gate = 1'b0;
+  logic                        ctl_rd_cmd_first = 1'b0;
   logic [                31:0] cfg_lms_gain = '0;
   logic [                 3:0] ld_cnt = '0;
   logic [         LANES*8-1:0] ld_smp = '0;
@@ -107,6 +116,8 @@ module tb_kkp_eq_core #(
       .bd_sof_cmd  (bd_sof_cmd),
       .bd_eof      (bd_eof),
       .ctl_zone    (ctl_zone),
+      .ctl_rd_gate (ctl_rd_gate),
+      .ctl_rd_cmd_first(ctl_rd_cmd_first),
       .cfg_lms_gain(cfg_lms_gain),
       .ld_cnt      (ld_cnt),
       .ld_smp      (ld_smp),
@@ -144,6 +155,21 @@ module tb_kkp_eq_core #(
   int           era_rate;
   bit           in_frag;
   bit           first_baud;
+  // Gate rises ahead of the baud stream: each rise plans one fragment, due a
+  // random delay later, and carries the command-first bit.
+  typedef struct {
+    int due;
+    bit cmd;
+  } plan_t;
+  plan_t        plans         [$];
+  int           gate_left;
+  int           gate_low;
+  int           cmd_planned;
+  int           queue_peak;
+  // Target convergence: decisions through a known target, wrong seed
+  bit           target_mode;
+  int           true_g     [3];
+  bit           dec_prev   [2];
   logic   [3:0] dly_cnt       [    LAG];
   logic         dly_sof       [    LAG];
   logic         dly_eof       [    LAG];
@@ -160,6 +186,14 @@ module tb_kkp_eq_core #(
   // New zone entry: random seeds and target, freeze sometimes
   task automatic new_zone();
     logic [255:0] z;
+    if (target_mode) begin
+      // the seed's g1 and g2 are off by 10 and -8 codes, taps are not checked
+      z = '0;
+      for (int k = 0; k < 24; k++) z[64+8*k+:8] = 8'(rnd(-20, 20));
+      z[32+:24] = {8'(true_g[2] - 8), 8'(true_g[1] + 10), 8'(true_g[0])};
+      ctl_zone = z;
+      return;
+    end
     z = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     z[28] = ($urandom % 4) == 0;
     if (($urandom % 2) == 0) begin
@@ -172,9 +206,38 @@ module tb_kkp_eq_core #(
   endtask
 
   task automatic new_gain();
+    if (target_mode) begin
+      cfg_lms_gain = {19'd0, 5'd10, 3'd0, 5'd31};
+      return;
+    end
     cfg_lms_gain = $urandom;
     cfg_lms_gain[4:0] = 5'(rnd(4, 22));
     cfg_lms_gain[12:8] = 5'(rnd(0, 14));
+  endtask
+
+  // Gate: high for a while, then low for at least four cycles. A rise plans
+  // a fragment and, while fewer than two command starts wait, may start a
+  // command.
+  task automatic drive_gate();
+    if (ctl_rd_gate) begin
+      gate_left--;
+      if (gate_left <= 0) begin
+        ctl_rd_gate = 1'b0;
+        gate_low = rnd(4, 20);
+      end
+    end else if (gate_low > 0) begin
+      gate_low--;
+    end else if (plans.size() < 3) begin
+      plan_t p;
+      ctl_rd_gate = 1'b1;
+      gate_left = target_mode ? 400 : rnd(1, 60);
+      p.cmd = (cmd_planned < 2) && (target_mode ? (loads == 0 && cmd_planned == 0) : (($urandom % 3) == 0 || loads == 0));
+      p.due = cycles + (target_mode ? 2 : rnd(1, 120));
+      ctl_rd_cmd_first = p.cmd;
+      if (p.cmd) cmd_planned++;
+      if (cmd_planned > queue_peak) queue_peak = cmd_planned;
+      plans.push_back(p);
+    end
   endtask
 
   // Drive one cycle of inputs and feed the model
@@ -184,26 +247,27 @@ module tb_kkp_eq_core #(
     bd_sof     = 1'b0;
     bd_sof_cmd = 1'b0;
     bd_eof     = 1'b0;
+    drive_gate();
     if (!in_frag) begin
       if (gap_left > 0) begin
         gap_left--;
-      end else begin
+      end else if (plans.size() > 0 && plans[0].due <= cycles) begin
         in_frag    = 1'b1;
         first_baud = 1'b1;
-        frag_left  = rnd(20, 900);
+        frag_left  = target_mode ? 3000 : rnd(20, 900);
         amp        = (rnd(0, 2) == 0) ? 512 : ((rnd(0, 1) != 0) ? 200 : 60);
-        era_rate   = (rnd(0, 3) == 0) ? 20 : 0;
+        era_rate   = (rnd(0, 3) == 0 && !target_mode) ? 20 : 0;
         if (($urandom % 8) == 0) new_gain();
       end
     end
     if (in_frag) begin
-      cnt = (first_baud || ($urandom % 6) != 0) ? rnd(1, LANES) : 0;
+      cnt = target_mode ? LANES : (first_baud || ($urandom % 6) != 0) ? rnd(1, LANES) : 0;
       if (cnt > frag_left) cnt = frag_left;
       if (first_baud && cnt > 0) begin
         bd_sof = 1'b1;
-        if (($urandom % 3) == 0 || loads == 0) begin
-          bd_sof_cmd = 1'b1;
-        end
+        bd_sof_cmd = plans[0].cmd;
+        if (plans[0].cmd) cmd_planned--;
+        void'(plans.pop_front());
         first_baud = 1'b0;
       end
       frag_left -= cnt;
@@ -215,10 +279,10 @@ module tb_kkp_eq_core #(
     end
     if (bd_sof_cmd) begin
       loads++;
-      if (ctl_zone[28]) frozen_loads++;
+      if (dut.u_cmdq.head_freeze) frozen_loads++;
     end
-    // the zone may change at any time, it is read only on a command load
-    if (($urandom % 200) == 0 || bd_sof_cmd && ($urandom % 2) == 0) new_zone();
+    // the zone may change at any time, it is read only at a command's first gate
+    if (!target_mode && (($urandom % 200) == 0 || bd_sof_cmd && ($urandom % 2) == 0)) new_zone();
 
     bd_cnt = 4'(cnt);
     cnt_seen[cnt]++;
@@ -248,11 +312,26 @@ module tb_kkp_eq_core #(
       ld_smp[l*8+:8] = 8'(rnd(-128, 127));
       ld_dec[l]      = 1'($urandom);
       ld_era[l]      = (rnd(0, 99) < 5);
+      if (target_mode) begin
+        // samples through the true target, from the lanes in order
+        int a0, a1, a2, y;
+        ld_era[l] = 1'b0;
+        a0 = ld_dec[l] ? 1 : -1;
+        a1 = dec_prev[0] ? 1 : -1;
+        a2 = dec_prev[1] ? 1 : -1;
+        y = true_g[0] * a0 + true_g[1] * a1 + true_g[2] * a2 + rnd(-3, 3);
+        ld_smp[l*8+:8] = 8'(y);
+        if (l < ld_cnt) begin
+          dec_prev[1] = dec_prev[0];
+          dec_prev[0] = ld_dec[l];
+        end
+      end
       eq_ref_set_ld(mdl, l, int'($signed(ld_smp[l*8+:8])), int'(ld_dec[l]), int'(ld_era[l]));
     end
 
     for (int w = 0; w < 8; w++) eq_ref_set_zone(mdl, w, int'(ctl_zone[32*w+:32]));
     eq_ref_set_gain(mdl, int'(cfg_lms_gain));
+    eq_ref_set_gate(mdl, int'(ctl_rd_gate), int'(ctl_rd_cmd_first));
     eq_ref_set_cycle(mdl, int'(bd_cnt), int'(bd_era), int'(bd_sof), int'(bd_sof_cmd), int'(bd_eof),
                      int'(ld_cnt), int'(ld_sof), int'(ld_eof));
   endtask
@@ -293,6 +372,11 @@ module tb_kkp_eq_core #(
     mdl = eq_ref_new(READERS, LANES);
     in_frag = 1'b0;
     gap_left = 0;
+    plans.delete();
+    cmd_planned = 0;
+    ctl_rd_gate = 1'b0;
+    ctl_rd_cmd_first = 1'b0;
+    gate_low = 0;
     for (int d = 0; d < LAG; d++) begin
       dly_cnt[d] = '0;
       dly_sof[d] = 1'b0;
@@ -307,7 +391,9 @@ module tb_kkp_eq_core #(
     int total;
     int reset_at;
     if (!$value$plusargs("cycles=%d", total)) total = 20000;
-    reset_at = total / 2 + rnd(0, 100);
+    target_mode = $test$plusargs("target");
+    true_g = '{32, 22, -6};
+    reset_at = target_mode ? total + 1 : total / 2 + rnd(0, 100);
     new_zone();
     new_gain();
     repeat (3) @(negedge clk);
@@ -332,19 +418,41 @@ module tb_kkp_eq_core #(
     end
 
     for (int c = 0; c <= LANES; c++) begin
-      if (cnt_seen[c] == 0) begin
+      if (cnt_seen[c] == 0 && !target_mode) begin
         errors++;
         $error("count %0d never driven", c);
       end
     end
-    if (lanes_checked < 1000 || mse_reports < 5 || loads < 5 || frozen_loads < 1) begin
+    if (eq_ref_queue_errors(mdl) != 0) begin
+      errors++;
+      $error("the model's command queue over- or underflowed %0d times", eq_ref_queue_errors(mdl));
+    end
+    if (target_mode) begin
+      int live, g1, g2;
+      live = eq_ref_live_tgt(mdl);
+      g1 = int'($signed(8'(live >> 8)));
+      g2 = int'($signed(8'(live >> 16)));
+      $display("MEASURED eq_target_g1_error %0d 1", g1 - true_g[1]);
+      $display("MEASURED eq_target_g2_error %0d 1", g2 - true_g[2]);
+      $display("MEASURED eq_target_snapshot %0d/%0d/%0d -", int'($signed(eq_tgt[7:0])), int'($signed(eq_tgt[15:8])),
+               int'($signed(eq_tgt[23:16])));
+      if (g1 - true_g[1] > 1 || g1 - true_g[1] < -1 || g2 - true_g[2] > 1 || g2 - true_g[2] < -1) begin
+        errors++;
+        $error("target g1 %0d g2 %0d after %0d cycles at step shift 10, true %0d %0d", g1, g2, total, true_g[1],
+               true_g[2]);
+      end
+      if (loads != 1) begin
+        errors++;
+        $error("%0d command loads, expected one", loads);
+      end
+    end else if (lanes_checked < 1000 || mse_reports < 5 || loads < 5 || frozen_loads < 1 || queue_peak < 2) begin
       errors++;
       $error("too little checked: lanes %0d, mse %0d, loads %0d, frozen %0d", lanes_checked,
              mse_reports, loads, frozen_loads);
     end
     $display(
-        "eq R%0d L%0d: %0d cycles, %0d checks, %0d lanes, %0d mse reports, %0d loads (%0d frozen)",
-        READERS, LANES, total, checks, lanes_checked, mse_reports, loads, frozen_loads);
+        "eq R%0d L%0d: %0d cycles, %0d checks, %0d lanes, %0d mse reports, %0d loads (%0d frozen), %0d command starts waiting at most",
+        READERS, LANES, total, checks, lanes_checked, mse_reports, loads, frozen_loads, queue_peak);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

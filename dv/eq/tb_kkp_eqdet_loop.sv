@@ -36,6 +36,11 @@ module tb_kkp_eqdet_loop_core #(
     input chandle h,
     input int v
   );
+  import "DPI-C" function void eq_ref_set_gate(
+    input chandle h,
+    input int gate,
+    input int cmd_first
+  );
   import "DPI-C" function void eq_ref_set_cycle(
     input chandle h,
     input int bd_cnt,
@@ -110,6 +115,8 @@ module tb_kkp_eqdet_loop_core #(
   logic                        bd_sof_cmd = 1'b0;
   logic                        bd_eof = 1'b0;
   logic [               255:0] ctl_zone = '0;
+  logic                        ctl_rd_gate = 1'b0;
+  logic                        ctl_rd_cmd_first = 1'b0;
   logic [                31:0] cfg_lms_gain = '0;
   wire  [                 3:0] eq_cnt;
   wire  [         LANES*8-1:0] eq_smp;
@@ -143,6 +150,8 @@ module tb_kkp_eqdet_loop_core #(
       .bd_sof_cmd  (bd_sof_cmd),
       .bd_eof      (bd_eof),
       .ctl_zone    (ctl_zone),
+      .ctl_rd_gate (ctl_rd_gate),
+      .ctl_rd_cmd_first(ctl_rd_cmd_first),
       .cfg_lms_gain(cfg_lms_gain),
       .ld_cnt      (ld_cnt),
       .ld_smp      (ld_smp),
@@ -203,6 +212,7 @@ module tb_kkp_eqdet_loop_core #(
   int     frag_left;
   int     gap_left;
   int     frag_no;
+  bit     gate_given;
   bit     in_frag;
   bit     first_baud;
   bit     era_burst;
@@ -272,6 +282,7 @@ module tb_kkp_eqdet_loop_core #(
         first_baud = 1'b1;
         frag_left  = rnd(1200, 2400);
         frag_no++;
+        gate_given = 1'b0;
       end
     end
     if (in_frag) begin
@@ -289,8 +300,17 @@ module tb_kkp_eqdet_loop_core #(
         gap_left = rnd(0, 6);
       end
     end
-    // the second command is frozen, the first and third adapt
-    if (bd_sof_cmd) set_zone(frag_no == 12);
+    // A gate pulse between fragments stands for the next fragment's gate. The
+    // zone of a command is set at its first gate: the second command is
+    // frozen, the first and third adapt.
+    ctl_rd_gate = 1'b0;
+    ctl_rd_cmd_first = 1'b0;
+    if (!in_frag && !gate_given) begin
+      gate_given = 1'b1;
+      ctl_rd_gate = 1'b1;
+      ctl_rd_cmd_first = (frag_no + 1 == 1) || (frag_no + 1 == 12) || (frag_no + 1 == 18);
+      if (ctl_rd_cmd_first) set_zone(frag_no + 1 == 12);
+    end
     bd_cnt = 4'(cnt);
     for (int l = 0; l < LANES; l++) begin
       bd_era[l] = 1'b0;
@@ -320,6 +340,7 @@ module tb_kkp_eqdet_loop_core #(
     end
     for (int w = 0; w < 8; w++) eq_ref_set_zone(eq_mdl, w, int'(ctl_zone[32*w+:32]));
     eq_ref_set_gain(eq_mdl, int'(cfg_lms_gain));
+    eq_ref_set_gate(eq_mdl, int'(ctl_rd_gate), int'(ctl_rd_cmd_first));
   endtask
 
   task automatic check(input bit ok, input string what, input int got, input int exp);
@@ -400,6 +421,7 @@ module tb_kkp_eqdet_loop_core #(
     if (!$value$plusargs("cycles=%d", total)) total = 20000;
     cfg_lms_gain = {19'd0, 5'd12, 3'd0, 5'd8};
     true_bit[0]  = 1'($urandom);
+    gap_left     = 2;
     repeat (3) @(negedge clk);
     rst_n  = 1'b1;
     eq_mdl = eq_ref_new(READERS, LANES);

@@ -74,6 +74,9 @@ module tb_kkp_eqdet_model_core #(
   logic                        bd_sof_cmd = 1'b0;
   logic                        bd_eof = 1'b0;
   logic [               255:0] ctl_zone = '0;
+  logic                        ctl_rd_gate = 1'b0;
+  logic                        ctl_rd_cmd_first = 1'b0;
+  bit                          first_gate_seen;
   logic [                31:0] cfg_lms_gain = '0;
   logic [                31:0] cfg_sm_cfg = '0;
   logic [                31:0] cfg_sm_win = '0;
@@ -120,6 +123,8 @@ module tb_kkp_eqdet_model_core #(
       .bd_sof_cmd  (bd_sof_cmd),
       .bd_eof      (bd_eof),
       .ctl_zone    (ctl_zone),
+      .ctl_rd_gate (ctl_rd_gate),
+      .ctl_rd_cmd_first(ctl_rd_cmd_first),
       .cfg_lms_gain(cfg_lms_gain),
       .ld_cnt      (ld_cnt),
       .ld_smp      (ld_smp),
@@ -272,6 +277,11 @@ module tb_kkp_eqdet_model_core #(
     bit [2047:0] rec;
     int          gates;
     void'(kkp_model_step(mdl, 1000, adc, gates));
+    // The script holds one read command, so only its first gate starts a
+    // command.
+    ctl_rd_gate = gates[0];
+    ctl_rd_cmd_first = ctl_rd_gate && !first_gate_seen;
+    if (ctl_rd_gate) first_gate_seen = 1'b1;
 
     bd_cnt = '0;
     bd_sof = 1'b0;

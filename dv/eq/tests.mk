@@ -59,3 +59,12 @@ eqdet_model_asperity_DUT  := kkp_eq
 eqdet_model_asperity_C    := $(EQDET_MODEL_C)
 eqdet_model_asperity_ARGS := +asperity
 eqdet_model_asperity_SEED := 11
+
+# Target adaptation from a wrong seed at the largest step shift (10)
+TESTS += eq_target_large
+eq_target_large_F    := dv/eq/eq.f
+eq_target_large_TOP  := tb_kkp_eq_large
+eq_target_large_DUT  := kkp_eq
+eq_target_large_C    := dv/eq/eq_ref.c
+eq_target_large_ARGS := +cycles=150000 +target
+eq_target_large_SEED := 3

@@ -31,37 +31,37 @@ Ports
 The unit's ports are listed in the following table. The streams are those of
 the Kokopu-RDC Microarchitecture, section "Read-path streams".
 
-=============== ====== ======================= =============================================
-Port            Dir    Width                   Content
-=============== ====== ======================= =============================================
-clk             in     1                       Channel clock
-rst_n           in     1                       Synchronized reset, active low
-bd_cnt          in     4                       Bauds in the cycle, 0 to LANES
-bd_smp          in     READERS*LANES*10        Baud samples
-bd_era          in     LANES                   Erasure flag per baud
-bd_sof          in     1                       Fragment start
-bd_sof_cmd      in     1                       First fragment of a command
-bd_eof          in     1                       Fragment end
-ctl_zone        in     256                     Zone entry of the active command
-ctl_rd_gate     in     1                       Read gate, as driven to the front end
-ctl_rd_cmd_first in    1                       First fragment of a command, with the gate
-cfg_lms_gain    in     32                      LMS_GAIN register
-ld_cnt          in     4                       Decision stream count
-ld_smp          in     LANES*8                 Equalized sample of each decided baud
-ld_dec          in     LANES                   Decisions
-ld_era          in     LANES                   Erasure flags of the decided bauds
-ld_sof          in     1                       Decision stream fragment start
-ld_eof          in     1                       Decision stream fragment end
-eq_cnt          out    4                       Equalized stream count
-eq_smp          out    LANES*8                 Equalized samples
-eq_era          out    LANES                   Erasure flags
-eq_sof          out    1                       Fragment start
-eq_sof_cmd      out    1                       First fragment of a command
-eq_eof          out    1                       Fragment end
-eq_tgt          out    24                      Target in force, g0 in [7:0], g1 in [15:8], g2 in [23:16]
-eq_mse_vld      out    1                       Error power of a fragment valid (pulse)
-eq_mse          out    16                      Error power
-=============== ====== ======================= =============================================
+================ ====== ======================= =============================================
+Port             Dir    Width                   Content
+================ ====== ======================= =============================================
+clk              in     1                       Channel clock
+rst_n            in     1                       Synchronized reset, active low
+bd_cnt           in     4                       Bauds in the cycle, 0 to LANES
+bd_smp           in     READERS*LANES*10        Baud samples
+bd_era           in     LANES                   Erasure flag per baud
+bd_sof           in     1                       Fragment start
+bd_sof_cmd       in     1                       First fragment of a command
+bd_eof           in     1                       Fragment end
+ctl_zone         in     256                     Zone entry of the active command
+ctl_rd_gate      in     1                       Read gate, as driven to the front end
+ctl_rd_cmd_first in     1                       First fragment of a command, with the gate
+cfg_lms_gain     in     32                      LMS_GAIN register
+ld_cnt           in     4                       Decision stream count
+ld_smp           in     LANES*8                 Equalized sample of each decided baud
+ld_dec           in     LANES                   Decisions
+ld_era           in     LANES                   Erasure flags of the decided bauds
+ld_sof           in     1                       Decision stream fragment start
+ld_eof           in     1                       Decision stream fragment end
+eq_cnt           out    4                       Equalized stream count
+eq_smp           out    LANES*8                 Equalized samples
+eq_era           out    LANES                   Erasure flags
+eq_sof           out    1                       Fragment start
+eq_sof_cmd       out    1                       First fragment of a command
+eq_eof           out    1                       Fragment end
+eq_tgt           out    24                      Target in force, g0 in [7:0], g1 in [15:8], g2 in [23:16]
+eq_mse_vld       out    1                       Error power of a fragment valid (pulse)
+eq_mse           out    16                      Error power
+================ ====== ======================= =============================================
 
 Baud numbering and stream alignment
 ====================================

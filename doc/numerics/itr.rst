@@ -457,7 +457,7 @@ both arrive at the partial-group rate. A sample in the last lanes of a block can
 be first used by a baud of the next block, which costs one more cycle. The delays
 of the unit's own stages are from the netlist timing of the large build after
 synthesis at the slow ASAP7 corner, before layout, where every path of the unit
-met the 3.0 ns clock (worst register-to-register slack 270 ps). The MM and NCO
+met the 3.0 ns clock (worst register-to-register slack 283 ps, ``make synth-itr``). The MM and NCO
 figures exclude the 0.4 ns allowed for their inputs. The measured figures are from the loop-latency tests,
 which step the sampling phase of one of two otherwise identical channels and
 compare the two NCOs.

@@ -34,7 +34,7 @@ module tb_kkp_itr #(
   localparam int DLY = 2 * 192 / LANES + 24;
   localparam int FE_LAT = 11 + DLY;
   localparam int PREF = 128;
-  localparam int MAXC = 320000;
+  localparam int MAXC = 640000;
 
   // --------------------------------------------------------------------------
   // Clock, stimulus and the two chains

@@ -478,6 +478,7 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
         const int *f0 = a->flag[0];
         int64_t mref;
         int64_t mthr;
+        int64_t mstr;   /* windows tested on their magnitude alone */
         int64_t d;
 
         if (!f0[2] && !f0[3]) {
@@ -491,20 +492,22 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
         } else if (!f0[3]) {
             mref = m0[3];
             mthr = mref - (mref >> 2);
+            mstr = mref - (mref >> 4);
             d = t0[4] - t0[3];
             first = 3;
             last = 3;
-            if (!f0[4] && m0[4] >= mthr)
+            if (!f0[4] && m0[4] >= mstr)
                 last = run_ok(m0, t0, f0, 5, 3, d, mthr) ? 5 : 4;
-            else if (!f0[6] && m0[6] >= mthr)
+            else if (!f0[6] && m0[6] >= mstr)
                 last = 6; /* windows 3 and 6 alone */
         } else if (!f0[2]) {
             mref = m0[2];
             mthr = mref - (mref >> 2);
+            mstr = mref - (mref >> 4);
             d = t0[2] - t0[1];
             first = 2;
             last = 2;
-            if (!f0[1] && m0[1] >= mthr)
+            if (!f0[1] && m0[1] >= mstr)
                 first = run_ok(m0, t0, f0, 0, 2, d, mthr) ? 0 : 1;
         } else {
             run = 0;

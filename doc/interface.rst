@@ -347,6 +347,8 @@ the next gate.
   earlier by that number of cycles. The write path then keeps up with a
   serializer that takes a word in every cycle. A first beat taken one cycle
   later ends the sector with a write fault.
+* After an abort of a write command, the next write gate rises only after the
+  last aborted write status has left on ``m_stat``.
 
 A rise of ``rd_gate`` or ``wr_gate`` that no command expects is ignored for the
 whole of that assertion. This is the case with no active command, with an active

@@ -5,11 +5,13 @@
   // ==========================================================================
   // Settings
   // ==========================================================================
+  localparam int LEAD_NONE = -9999;
+
   int      bp_wdata;      // percent of cycles the formatter offers a new beat
   int      bp_nrz;        // percent of cycles the serializer takes a word ahead, -1 off
   int      nrz_depth;     // words the serializer may take ahead of the medium
   bit      nrz_full;      // serializer takes a word in every cycle of the gate
-  int      late_lead;     // lead of a held first beat that the case asks for, -9999 none
+  int      late_lead;     // lead of a held first beat that the case asks for
   int      loopback;      // read fragments that must be played from the block's NRZ
   kkp_rand rnd_wdata;
   kkp_rand rnd_nrz;
@@ -20,7 +22,7 @@
     if (!$value$plusargs("bp_wdata=%d", bp_wdata)) bp_wdata = 100;
     if (!$value$plusargs("bp_nrz=%d", bp_nrz)) bp_nrz = -1;
     if (!$value$plusargs("nrz_depth=%d", nrz_depth)) nrz_depth = 4;
-    if (!$value$plusargs("late_lead=%d", late_lead)) late_lead = -9999;
+    if (!$value$plusargs("late_lead=%d", late_lead)) late_lead = LEAD_NONE;
     if (!$value$plusargs("loopback=%d", loopback)) loopback = 0;
     nrz_full  = $test$plusargs("nrz_full");
     rnd_wdata = new(seed * 11 + 4);
@@ -39,7 +41,7 @@
   bit     late_taken;
   longint late_taken_at;
   int     late_seen;
-
+  longint wr_rise_at;
   longint wdata_gaps;
   longint nrz_waits;
 
@@ -56,7 +58,7 @@
           late_offered  = 1'b0;
           late_taken    = 1'b1;
           late_taken_at = cycle;
-          if (late_lead < 0 && late_lead != -9999) late_check(wr_rise_at - cycle);
+          if (late_lead < 0 && late_lead != LEAD_NONE) late_check(wr_rise_at - cycle);
         end
       end
       if (!wdata_have) begin
@@ -74,13 +76,11 @@
 
   // A held first beat is checked against the lead the case asks for, which
   // is negative when the beat comes after the gate's first sampled edge
-  longint wr_rise_at;
-
   function automatic void late_check(input longint lead);
     late_taken = 1'b0;
     late_seen++;
     $display("[tb] held write beat taken %0d cycles before its gate", lead);
-    if (late_lead != -9999 && lead != late_lead)
+    if (late_lead != LEAD_NONE && lead != late_lead)
       tb_fail($sformatf("held write beat taken %0d cycles before its gate, the case asks for %0d",
                         lead, late_lead));
   endfunction
@@ -112,7 +112,7 @@
       wr_gate_cycles = 0;
       nrz_due        = 0;
       nrz_taken      = 0;
-      wr_rise_at = cycle;
+      wr_rise_at     = cycle;
       if (late_taken && late_lead >= 0) late_check(cycle - late_taken_at);
     end
     wr_gate_was = wr_gate === 1'b1;
@@ -157,7 +157,7 @@
     if (wr_frag_now >= 0)
       $display("[tb] write: %0d fragments, %0d formatter gaps, %0d cycles of NRZ held by the serializer",
                wr_frag_now + 1, wdata_gaps, nrz_waits);
-    if (late_lead != -9999 && late_seen == 0) tb_fail("no held write beat was taken");
+    if (late_lead != LEAD_NONE && late_seen == 0) tb_fail("no held write beat was taken");
     if (wdata_have || kkp_model_wdata(model, wdata_beat, wdata_last) != 0)
       tb_fail("write beats offered on s_wdata were never taken");
     if (loopback != 0) begin

@@ -58,8 +58,8 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      Not built
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
 
-Write path, loopback and statistics
-===================================
+Write path, loopback, statistics and zone load
+==============================================
 
 The top-level write tests compare every NRZ word, every precompensation code and
 every status word with the reference model. Each NRZ word is attributed to the
@@ -86,7 +86,8 @@ tb_wr_illegal     Illegal writes (split offset, invalid zone, split sector     M
 tb_wr_abort       Gates stop after the first part of a split sector, then      Model, aborted flags,
                   CTRL.ABORT, the next write after the aborted statuses, and   read-back
                   read-back of every written sector
-tb_wr_abort_next  As tb_wr_abort, next write sent at once (large build only)   Model
+tb_wr_abort_next  As tb_wr_abort, next write sent at once against the          Known failure, shows the
+                  formatter rule (large build only)                            fault
 tb_wr_timeout     Gates stop after two sectors, the next-fragment timeout      Model, aborted flags,
                   ends the write, then a new write and its read-back           read-back
 tb_wr_mixed       Reads and writes interleaved, one read of a written sector   Model, status order
@@ -101,6 +102,8 @@ tb_loop_split     Four sectors with split=2@1874 written and read back at      E
 tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
                   reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
                   being read, a full statistics read at the end
+tb_zone_short     A one-fragment read whose gate falls 72 bits after it        Model, every stream
+                  rises, with a read of another zone queued behind it
 ================= ============================================================ ===========================
 
 The statistics tests hold ``m_stat`` while they write ``STAT_SNAP`` or

@@ -490,10 +490,8 @@ module kkp_itr_est #(
     psi_p4  <= psi_p3;
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the mean keeps bits 31:16 of the product
+  /* verilator lint_off UNUSEDSIGNAL */  // the mean keeps bits 31:16, and four times the phase wraps
   reg signed [35:0] avg_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // four times the phase wraps, so its top two bits drop
   reg        [15:0] psi_p5;
   /* verilator lint_on UNUSEDSIGNAL */
 

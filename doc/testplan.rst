@@ -99,6 +99,8 @@ tb_wr_rst_pclk    Reset of pclk in the second sector's fragment, an APB        M
                   sectors
 tb_loop_split     Four sectors with split=2@1874 written and read back at      Every user bit
                   30 dB with 0.04-bit precompensation shifts
+tb_loop_32        32 sectors with split=9@1874 written and read back as        Every user bit
+                  tb_loop_split (``_long``, outside CI)
 tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
                   reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
                   being read, a full statistics read at the end

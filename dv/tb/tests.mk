@@ -99,6 +99,10 @@ $(eval $(call tb_test,tb_wr_rst_pclk_small,small,tb_wr_rst,61,+writeback +loopba
 # and every user bit must come back
 $(eval $(call tb_test,tb_loop_split_large,large,tb_loop_split,43,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
 $(eval $(call tb_test,tb_loop_split_small,small,tb_loop_split,44,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
+$(eval $(call tb_test,tb_loop_32_large_long,large,tb_loop_32,66,+writeback +loopback=33 +bp_wdata=70 +bp_nrz=40 +stall=200000))
+$(eval $(call tb_test,tb_loop_32_small_long,small,tb_loop_32,67,+writeback +loopback=33 +bp_wdata=70 +bp_nrz=40 +stall=200000))
+tb_loop_32_large_long_TIMEOUT := 3600
+tb_loop_32_small_long_TIMEOUT := 3600
 
 # -----------------------------------------------------------------------------
 # Statistics

@@ -1,0 +1,7 @@
+# 32 sectors with sector 9 split by a servo wedge, written by the block and
+# read back from its own NRZ words at high SNR
+channel density=2.0 snr=30 jitter=1% precomp=0.04 seed=216 data=216
+zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091
+precomp table=0,1,2,3
+write zone=14 count=32 split=9@1874 lba=32000
+read zone=14 count=32 split=9@1874 lba=32000

@@ -72,19 +72,22 @@
  *       transitions whose slope is a Lorentzian of PW50 = density, long gives
  *       Lorentzian pulses. Defaults: density 2.0, snr 24, jitter 2%, offset
  *       0, skew 0.25, amp 1.0 V on an 8-bit ADC of +-2.0 V, lead 32, lag 8,
- *       gap 96, wedge 1200, idle 256, media perp.
+ *       gap 96, wedge 1200, idle 256, media perp. The noise generator is
+ *       seeded when the line is fed, so where every line is fed before the
+ *       run, the last seed given holds for the whole run.
  *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
  *   gate drop sector=K at=N [frag=0|1]
- *       Impairments of the next read or write command's sector K, in bits from the
- *       fragment's first preamble bit (amp 6.0 V by default).
+ *       Impairments of the next read or write command's sector K, in bits
+ *       from the fragment's first preamble bit (amp 6.0 V by default).
  *   late sector=K lead=N [fault=0|1]
  *       The first write-data beat of the next write command's sector K is
  *       held until the gate of the sector's first fragment is N steps away
  *       (the beat is then taken N cycles before the gate is first sampled
- *       high, or -N cycles after it when N is negative). With fault=1, the default, the sector is expected to end with
- *       a write fault: its status has write_fault and its NRZ words may stop
- *       at any point. A "gate drop" line applies to a write as well, and a
- *       drop within the fragment also gives a write fault.
+ *       high, or -N cycles after it when N is negative). With fault=1, the
+ *       default, the sector is expected to end with a write fault: its
+ *       status has write_fault and its NRZ words may stop at any point. A
+ *       "gate drop" line applies to a write as well, and a drop within the
+ *       fragment also gives a write fault.
  *   precomp table=c0,c1,c2,c3
  *       Precompensation code of a transition, indexed by 2 * (transition on
  *       the bit before) + (transition on the bit after); default 0,0,1,2.

@@ -2,7 +2,7 @@
 # known_issues.mk : tests that fail today, each with its reason
 # =============================================================================
 
-# Acquisition target missed: the model's rms timing error after the preamble is
-# 0.053 to 0.069 bit at 24 dB with 2% jitter against the limit of 0.04 bit.
-XFAIL += model_timing
-
+# A write sent at once after an abort of a write, against the formatter rule,
+# faults on its first sector: its gate rises while the aborted sectors' beats
+# are still being consumed.
+XFAIL += tb_wr_abort_next_large

@@ -33,6 +33,10 @@
  *   write zone=N count=C [split=S@B] [lba=L]
  *       The default LBA is N * 65536. User data is a fixed function of the
  *       LBA and the data seed.
+ *   write zone=N count=C [split=S@B] [lba=L] stop=F
+ *       A write whose fragments from F on get no gate, so that an abort or
+ *       the timeout ends it. Its sectors whose last fragment has no gate are
+ *       expected to report aborted.
  *   servo wedge=W [track=T] [pos=P] [width=R] [shift=S] [mark=on|off]
  *         [ta=START,LEN,AMP]
  *       A servo command and the wedge it reads, in the format of the servo
@@ -52,6 +56,21 @@
  *       servo command reaches that command's wedge in the block and not in
  *       the model.
  *   stats read
+ *   stats snap
+ *   stats clear
+ *       read is a drain, then snap. snap is a STAT_SNAP write and reads of
+ *       the statistics registers, whose expected values are the counts of the
+ *       read status words taken when the snapshot was marked. clear is a
+ *       CTRL.STAT_CLEAR write, which clears the counts when it is marked.
+ *   wait played
+ *   wait status
+ *   wait cycles=N
+ *       Actions that hold the next one until the model has played the last
+ *       command fed, until every status word of the commands fed so far has
+ *       been taken, or for N clk cycles.
+ *   abort
+ *       A wait until the last command fed has been played, then an APB write
+ *       of CTRL.ABORT.
  *   reg ADDRESS=VALUE
  *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,
  *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, the servo registers
@@ -75,14 +94,26 @@
  *       transitions whose slope is a Lorentzian of PW50 = density, long gives
  *       Lorentzian pulses. Defaults: density 2.0, snr 24, jitter 2%, offset
  *       0, skew 0.25, amp 1.0 V on an 8-bit ADC of +-2.0 V, lead 32, lag 8,
- *       gap 96, wedge 1200, idle 256, media perp.
+ *       gap 96, wedge 1200, idle 256, media perp. The noise generator is
+ *       seeded when the line is fed, so where every line is fed before the
+ *       run, the last seed given holds for the whole run.
  *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
  *   gate drop sector=K at=N [frag=0|1]
- *       Impairments of the next read command's sector K, in bits from the
- *       fragment's first preamble bit (amp 6.0 V by default).
+ *       Impairments of the next read or write command's sector K, in bits
+ *       from the fragment's first preamble bit (amp 6.0 V by default).
+ *   late sector=K lead=N [fault=0|1]
+ *       The first write-data beat of the next write command's sector K is
+ *       held until the gate of the sector's first fragment is N steps away
+ *       (the beat is then taken N cycles before the gate is first sampled
+ *       high, or -N cycles after it when N is negative). With fault=1, the
+ *       default, the sector is expected to end with a write fault: its
+ *       status has write_fault and its NRZ words may stop at any point. A
+ *       "gate drop" line applies to a write as well, and a drop within the
+ *       fragment also gives a write fault.
  *   precomp table=c0,c1,c2,c3
  *       Precompensation code of a transition, indexed by 2 * (transition on
  *       the bit before) + (transition on the bit after); default 0,0,1,2.
+ *       Also an APB write of PCOMP with the same table.
  */
 #ifndef KKP_MODEL_H
 #define KKP_MODEL_H
@@ -121,6 +152,10 @@ const char *kkp_model_error(void *model);
 #define KKP_ACT_APB_PEEK  3 /* a = byte address, value not predicted          */
 #define KKP_ACT_CMD       4 /* a = command word for s_cmd, b = command index  */
 #define KKP_ACT_DRAIN     5 /* wait until every earlier status word was taken */
+#define KKP_ACT_WAIT_PLAYED 6 /* wait until the model has played command a   */
+#define KKP_ACT_WAIT_CYCLES 7 /* wait a clk cycles                           */
+#define KKP_ACT_STAT_SNAP   8 /* APB write a = b, a statistics snapshot      */
+#define KKP_ACT_STAT_CLEAR  9 /* APB write a = b, a statistics clear         */
 
 /* Take the next action. Returns 1 with kind, a and b set, or 0 when there is
  * none. The testbench performs actions strictly in order: an APB access
@@ -128,15 +163,27 @@ const char *kkp_model_error(void *model);
  * the one before it is done. Command index b counts the read, write and
  * servo commands of the script from 0. A "stats read" line gives a drain, a
  * STAT_SNAP write and reads of STAT_OK, STAT_FAIL, STAT_SNR and the 16
- * histogram words, whose expected values are formed when each read is taken,
- * from the read status words taken so far with kkp_model_exp_stat. STAT_SNR
- * comes as a peek when a counted sector's error power is not known. */
+ * histogram words, whose expected values are the counts of the read status
+ * words taken with kkp_model_exp_stat when the snapshot was marked
+ * (kkp_model_stat_mark). STAT_SNR comes as a peek when a counted sector's
+ * error power is not known. */
 int kkp_model_next(void *model, int *kind, long long *a, long long *b);
+
+/* Mark the point in the status stream at which a KKP_ACT_STAT_SNAP or
+ * KKP_ACT_STAT_CLEAR action takes effect in the block. The testbench holds
+ * m_stat while it makes the APB write, and calls this once every status word
+ * that passed before the hold has been taken with kkp_model_exp_stat.
+ * kkp_model_next marks each of them once when it hands it out, which is
+ * right for a caller that has taken every status word by then. */
+void kkp_model_stat_mark(void *model, int kind);
 
 /* Take the next write-data beat for s_wdata. Returns 1 with beat and last, or
  * 0 when none is queued. Beats are queued in command order when a write line
  * is fed, 512 per sector, last set on the sector's final beat. */
 int kkp_model_wdata(void *model, long long *beat, int *last);
+
+/* 1 when the beat last taken with kkp_model_wdata was held by a late line. */
+int kkp_model_wdata_held(void *model);
 
 /* ---------------------------------------------------------------------------
  * Cycle stimulus
@@ -188,6 +235,24 @@ int kkp_model_exp_rdata(void *model, long long *beat, int *last, int *known);
 /* Next expected m_nrz word: data (8 bits, bit 0 first on the medium) and
  * pcomp (16 bits, bit 0's code in [1:0]). Returns 1 or 0 as above. */
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp);
+
+/* Write fragment of the next expected m_nrz word, counting the write
+ * fragments of the script from 0 (those of illegal commands too), and
+ * whether that fragment is expected to fault, so that its words may end
+ * early. Returns 1, or 0 when no word is queued. */
+int kkp_model_exp_nrz_frag(void *model, int *frag, int *cut);
+
+/* An m_nrz word the block drove in write fragment frag. The words of a
+ * complete fragment are recorded, and a later read of that fragment is
+ * played from them, with their precompensation codes, instead of from the
+ * model's own write path. */
+void kkp_model_nrz_seen(void *model, int frag, int data, int pcomp);
+
+/* Commands whose time line the model has played to the end. */
+long long kkp_model_played(void *model);
+
+/* Read fragments played so far from recorded NRZ. */
+long long kkp_model_medium_reads(void *model);
 
 /* Next expected m_servo word with a mask of the bits the model predicts.
  * Returns 1 or 0 as above. */

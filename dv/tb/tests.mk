@@ -101,6 +101,63 @@ $(eval $(call tb_test,tb_servo_rst_pipe_large,large,tb_servo_rst,59,+rst_clk_at=
 $(eval $(call tb_test,tb_servo_rst_pipe_small,small,tb_servo_rst,60,+rst_clk_at=1000000000 +rst_clk_wedge=275 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
 
 # -----------------------------------------------------------------------------
+# Write path at the top level
+# -----------------------------------------------------------------------------
+# Every NRZ word, precompensation code and status word against the model,
+# with the formatter offering beats in 60% of cycles and the serializer
+# taking words ahead of the medium at random.
+$(eval $(call tb_test,tb_wr_32_large,large,tb_wr_32,41,+bp_wdata=60 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_32_small,small,tb_wr_32,42,+bp_wdata=60 +bp_nrz=50))
+
+# Write data at the latest lead the specification allows, and one cycle
+# later, with a serializer that takes a word in every cycle of the gate
+$(eval $(call tb_test,tb_wr_lead_large,large,tb_wr_lead,45,+nrz_full +late_lead=-17))
+$(eval $(call tb_test,tb_wr_lead_small,small,tb_wr_lead,46,+nrz_full +late_lead=-17))
+$(eval $(call tb_test,tb_wr_late_large,large,tb_wr_late,47,+nrz_full +late_lead=-18))
+$(eval $(call tb_test,tb_wr_late_small,small,tb_wr_late,48,+nrz_full +late_lead=-18))
+
+# Abort and timeout in the middle of a write, illegal writes, and reads and
+# writes interleaved
+$(eval $(call tb_test,tb_wr_abort_large,large,tb_wr_abort,49,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_abort_small,small,tb_wr_abort,50,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_abort_next_large,large,tb_wr_abort_next,57,+writeback +loopback=2 +bp_wdata=80 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_timeout_large,large,tb_wr_timeout,51,+writeback +loopback=2))
+$(eval $(call tb_test,tb_wr_timeout_small,small,tb_wr_timeout,52,+writeback +loopback=2))
+$(eval $(call tb_test,tb_wr_illegal_large,large,tb_wr_illegal,53,+writeback +loopback=5 +bp_wdata=50))
+$(eval $(call tb_test,tb_wr_illegal_small,small,tb_wr_illegal,54,+writeback +loopback=5 +bp_wdata=50))
+$(eval $(call tb_test,tb_wr_mixed_large,large,tb_wr_mixed,55,+loopback=1 +bp_wdata=70 +bp_nrz=50))
+$(eval $(call tb_test,tb_wr_mixed_small,small,tb_wr_mixed,56,+loopback=1 +bp_wdata=70 +bp_nrz=50))
+
+# A reset of clk and a reset of pclk in the second sector of a write, each
+# followed by an access in the first cycle after it
+$(eval $(call tb_test,tb_wr_rst_clk_large,large,tb_wr_rst,58,+writeback +loopback=2 +rst_clk_at=7000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
+$(eval $(call tb_test,tb_wr_rst_clk_small,small,tb_wr_rst,59,+writeback +loopback=2 +rst_clk_at=14000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
+$(eval $(call tb_test,tb_wr_rst_pclk_large,large,tb_wr_rst,60,+writeback +loopback=4 +rst_pclk_at=7000))
+$(eval $(call tb_test,tb_wr_rst_pclk_small,small,tb_wr_rst,61,+writeback +loopback=4 +rst_pclk_at=14000))
+
+# Loopback at high SNR: the block's NRZ words go through the channel model
+# and every user bit must come back
+$(eval $(call tb_test,tb_loop_split_large,large,tb_loop_split,43,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
+$(eval $(call tb_test,tb_loop_split_small,small,tb_loop_split,44,+writeback +loopback=5 +bp_wdata=70 +bp_nrz=40))
+$(eval $(call tb_test,tb_loop_32_large_long,large,tb_loop_32,66,+writeback +loopback=33 +bp_wdata=70 +bp_nrz=40 +stall=200000))
+$(eval $(call tb_test,tb_loop_32_small_long,small,tb_loop_32,67,+writeback +loopback=33 +bp_wdata=70 +bp_nrz=40 +stall=200000))
+tb_loop_32_large_long_TIMEOUT := 3600
+tb_loop_32_small_long_TIMEOUT := 3600
+
+# -----------------------------------------------------------------------------
+# Statistics
+# -----------------------------------------------------------------------------
+$(eval $(call tb_test,tb_stats_large,large,tb_stats,62,+bp_stat=60))
+$(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
+
+# -----------------------------------------------------------------------------
+# Zone load
+# -----------------------------------------------------------------------------
+# A read whose gate falls early, with a read of another zone queued behind it
+$(eval $(call tb_test,tb_zone_short_large,large,tb_zone_short,64))
+$(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.

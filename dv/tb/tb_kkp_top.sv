@@ -704,9 +704,20 @@ module tb_kkp_top #(
     int flags;
     int mask;
     int fields;
-    mask   = 10'h3FF;
-    fields = $sscanf(line, "expect lba=%d ok=%d flags=%h mask=%h", lba, ok, flags, mask);
-    if (fields < 3) begin
+    mask = 10'h3FF;
+
+    // Verilator's $sscanf gives -1 rather than a count when the text ends
+    // before the format, so the optional mask is parsed on its own.
+    fields = $sscanf(line, "expect lba=%d ok=%d flags=0x%h", lba, ok, flags);
+    if (fields == 3 && line.len() > 0) begin
+      for (int i = 0; i + 5 < line.len(); i++) begin
+        if (line.substr(i, i + 5) == " mask=") begin
+          if ($sscanf(line.substr(i + 1, line.len() - 1), "mask=0x%h", mask) != 1) fields = 0;
+          break;
+        end
+      end
+    end
+    if (fields != 3) begin
       tb_fail($sformatf("%s:%0d: cannot parse '%s'", path, number, line));
       return;
     end

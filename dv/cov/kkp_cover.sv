@@ -1,0 +1,238 @@
+// ============================================================================
+// kkp_cover.sv : test-plan cover points on the block's ports
+// ============================================================================
+
+module kkp_cover #(
+    parameter integer LANES = 8
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        pclk,
+    input wire        presetn,
+    input wire [11:0] paddr,
+    input wire        psel,
+    input wire        penable,
+    input wire        pwrite,
+    input wire        s_cmd_tvalid,
+    input wire        s_cmd_tready,
+    input wire [63:0] s_cmd_tdata,
+    input wire        m_stat_tvalid,
+    input wire        m_stat_tready,
+    input wire [63:0] m_stat_tdata,
+    input wire        m_servo_tvalid,
+    input wire        m_servo_tready,
+    input wire [63:0] m_servo_tdata,
+    input wire        rd_gate,
+    input wire [ 3:0] eq_cnt,
+    input wire [ 3:0] ld_cnt
+);
+
+  `include "kkp_regs.vh"
+
+  // --------------------------------------------------------------------------
+  // Command words
+  // --------------------------------------------------------------------------
+  reg         cmd_second;
+  reg  [63:0] cmd_first_word;
+  reg  [ 9:0] outstanding;
+
+  wire        cmd_take = s_cmd_tvalid && s_cmd_tready;
+  wire [ 3:0] cmd_op = s_cmd_tdata[KKP_C_OP_LSB+:4];
+  wire [ 8:0] cmd_count = s_cmd_tdata[KKP_C_COUNT_LSB+:9];
+  wire        cmd_split = s_cmd_tdata[KKP_C_SPLIT];
+  wire [12:0] cmd_bytes = s_cmd_tdata[KKP_C_SBYTE_LSB+:13];
+  wire        cmd_first = cmd_take && !cmd_second;
+  wire        cmd_rw = (cmd_op == KKP_OP_READ) || (cmd_op == KKP_OP_WRITE);
+
+  wire        stat_take = m_stat_tvalid && m_stat_tready;
+  wire [ 9:0] stat_flags = m_stat_tdata[KKP_S_FLAG_LSB+:10];
+  wire [ 3:0] stat_iters = m_stat_tdata[KKP_S_ITER_LSB+:4];
+  wire        stat_ok = m_stat_tdata[KKP_S_OK];
+  wire        stat_read = (m_stat_tdata[KKP_S_KIND_LSB+:4] == KKP_ST_READ);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_second     <= 1'b0;
+      cmd_first_word <= 64'd0;
+    end else if (cmd_take) begin
+      cmd_second <= !cmd_second && cmd_rw;
+      if (!cmd_second) begin
+        cmd_first_word <= s_cmd_tdata;
+      end
+    end
+  end
+
+  // Outstanding sectors, counted from command words and status words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 10'd0;
+    end else begin
+      outstanding <= outstanding
+          + ((cmd_take && cmd_second) ? {1'b0, cmd_first_word[KKP_C_COUNT_LSB+:9]} : 10'd0)
+          - (stat_take ? 10'd1 : 10'd0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Command fields at their limits
+  // --------------------------------------------------------------------------
+  cov_count_1 :
+  cover property (@(posedge clk) cmd_first && cmd_rw && cmd_count == 9'd1);
+  cov_count_256 :
+  cover property (@(posedge clk) cmd_first && cmd_rw && cmd_count == 9'd256);
+  cov_split_256 :
+  cover property (@(posedge clk) cmd_first && cmd_rw && cmd_split && cmd_bytes == 13'd256);
+  cov_split_4352 :
+  cover property (@(posedge clk) cmd_first && cmd_rw && cmd_split && cmd_bytes == 13'd4352);
+  cov_write_cmd : cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_WRITE);
+  cov_servo_cmd : cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_SERVO);
+
+  // --------------------------------------------------------------------------
+  // Queue at its limit with a servo command behind it
+  // --------------------------------------------------------------------------
+  cov_servo_behind_full :
+  cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_SERVO && outstanding >= 10'd8);
+
+  // --------------------------------------------------------------------------
+  // Zone-table write during a command
+  // --------------------------------------------------------------------------
+  reg outstanding_sync_q;
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      outstanding_sync_q <= 1'b0;
+    end else begin
+      outstanding_sync_q <= (outstanding != 10'd0);
+    end
+  end
+
+  cov_zone_write_busy :
+  cover property (@(posedge pclk) psel && penable && pwrite && paddr == KKP_R_ZONE_CMD
+                  && outstanding_sync_q);
+
+  // --------------------------------------------------------------------------
+  // Status outcomes
+  // --------------------------------------------------------------------------
+  cov_read_ok : cover property (@(posedge clk) stat_take && stat_read && stat_ok);
+  cov_recovered :
+  cover property (@(posedge clk) stat_take && stat_ok && stat_flags[KKP_F_RECOVERED]);
+  cov_sync_fail : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_SYNCFAIL]);
+  cov_truncated : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_TRUNCATED]);
+  cov_illegal : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_ILLEGAL]);
+  cov_aborted : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_ABORTED]);
+  cov_forced : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_FORCED]);
+  cov_overrun : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_OVERRUN]);
+  cov_write_fault : cover property (@(posedge clk) stat_take && stat_flags[KKP_F_WFAULT]);
+  cov_read_failed :
+  cover property (@(posedge clk) stat_take && stat_read && !stat_ok && stat_iters != 4'd0);
+  cov_iters_1 : cover property (@(posedge clk) stat_take && stat_read && stat_iters == 4'd1);
+  cov_iters_2 : cover property (@(posedge clk) stat_take && stat_read && stat_iters == 4'd2);
+  cov_iters_3 : cover property (@(posedge clk) stat_take && stat_read && stat_iters == 4'd3);
+
+  // Illegal command followed by a good sector
+  reg illegal_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      illegal_seen <= 1'b0;
+    end else if (stat_take) begin
+      illegal_seen <= stat_flags[KKP_F_ILLEGAL] || (illegal_seen && !stat_ok);
+    end
+  end
+
+  cov_illegal_then_ok : cover property (@(posedge clk) stat_take && stat_ok && illegal_seen);
+
+  // --------------------------------------------------------------------------
+  // Servo results
+  // --------------------------------------------------------------------------
+  wire servo_take = m_servo_tvalid && m_servo_tready;
+
+  cov_servo_found : cover property (@(posedge clk) servo_take && !m_servo_tdata[0]);
+  cov_servo_missing : cover property (@(posedge clk) servo_take && m_servo_tdata[0]);
+  cov_servo_lowconf : cover property (@(posedge clk) servo_take && m_servo_tdata[1]);
+  cov_servo_held :
+  cover property (@(posedge clk) m_servo_tvalid && !m_servo_tready);
+
+  // --------------------------------------------------------------------------
+  // Read gate falling inside a fragment of a read
+  // --------------------------------------------------------------------------
+  reg rd_gate_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_gate_q <= 1'b0;
+    end else begin
+      rd_gate_q <= rd_gate;
+    end
+  end
+
+  cov_rd_gate_fall : cover property (@(posedge clk) rd_gate_q && !rd_gate);
+
+  // --------------------------------------------------------------------------
+  // Partial groups of every count at the equalizer and the gearbox input
+  // --------------------------------------------------------------------------
+  cov_eq_count_0 : cover property (@(posedge clk) eq_cnt == 4'd0);
+  cov_eq_count_1 : cover property (@(posedge clk) eq_cnt == 4'd1);
+  cov_eq_count_2 : cover property (@(posedge clk) eq_cnt == 4'd2);
+  cov_eq_count_3 : cover property (@(posedge clk) eq_cnt == 4'd3);
+  cov_eq_count_4 : cover property (@(posedge clk) eq_cnt == 4'd4);
+  cov_eq_count_5 : cover property (@(posedge clk) LANES >= 5 && eq_cnt == 4'd5);
+  cov_eq_count_6 : cover property (@(posedge clk) LANES >= 6 && eq_cnt == 4'd6);
+  cov_eq_count_7 : cover property (@(posedge clk) LANES >= 7 && eq_cnt == 4'd7);
+  cov_eq_count_8 : cover property (@(posedge clk) LANES >= 8 && eq_cnt == 4'd8);
+
+  cov_ld_count_0 : cover property (@(posedge clk) ld_cnt == 4'd0);
+  cov_ld_count_1 : cover property (@(posedge clk) ld_cnt == 4'd1);
+  cov_ld_count_2 : cover property (@(posedge clk) ld_cnt == 4'd2);
+  cov_ld_count_3 : cover property (@(posedge clk) ld_cnt == 4'd3);
+  cov_ld_count_4 : cover property (@(posedge clk) ld_cnt == 4'd4);
+  cov_ld_count_5 : cover property (@(posedge clk) LANES >= 5 && ld_cnt == 4'd5);
+  cov_ld_count_6 : cover property (@(posedge clk) LANES >= 6 && ld_cnt == 4'd6);
+  cov_ld_count_7 : cover property (@(posedge clk) LANES >= 7 && ld_cnt == 4'd7);
+  cov_ld_count_8 : cover property (@(posedge clk) LANES >= 8 && ld_cnt == 4'd8);
+
+  // --------------------------------------------------------------------------
+  // Resets in mid-traffic and an access in the first cycle after each
+  // --------------------------------------------------------------------------
+  reg rst_q;
+  reg traffic_q;
+  always @(posedge clk) begin
+    rst_q     <= rst_n;
+    traffic_q <= (outstanding != 10'd0);
+  end
+
+  cov_clk_reset_traffic : cover property (@(posedge clk) rst_q && !rst_n && traffic_q);
+  cov_clk_access_after :
+  cover property (@(posedge clk) !rst_q && rst_n && (s_cmd_tvalid || m_stat_tready));
+
+  reg presetn_q;
+  always @(posedge pclk) begin
+    presetn_q <= presetn;
+  end
+
+  cov_pclk_reset : cover property (@(posedge pclk) presetn_q && !presetn);
+  cov_pclk_access_after : cover property (@(posedge pclk) !presetn_q && presetn && psel);
+
+endmodule
+
+bind kkp_top kkp_cover #(
+    .LANES(LANES)
+) u_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pclk          (pclk),
+    .presetn       (presetn),
+    .paddr         (paddr),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .s_cmd_tvalid  (s_cmd_tvalid),
+    .s_cmd_tready  (s_cmd_tready),
+    .s_cmd_tdata   (s_cmd_tdata),
+    .m_stat_tvalid (m_stat_tvalid),
+    .m_stat_tready (m_stat_tready),
+    .m_stat_tdata  (m_stat_tdata),
+    .m_servo_tvalid(m_servo_tvalid),
+    .m_servo_tready(m_servo_tready),
+    .m_servo_tdata (m_servo_tdata),
+    .rd_gate       (rd_gate),
+    .eq_cnt        (eq_cnt),
+    .ld_cnt        (ld_cnt)
+);

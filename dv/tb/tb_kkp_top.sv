@@ -706,7 +706,7 @@ module tb_kkp_top #(
     int fields;
     mask = 10'h3FF;
 
-    // Verilator's $sscanf gives -1 rather than a count when the text ends
+    // One simulator's $sscanf gives -1 rather than a count when the text ends
     // before the format, so the optional mask is parsed on its own.
     fields = $sscanf(line, "expect lba=%d ok=%d flags=0x%h", lba, ok, flags);
     if (fields == 3 && line.len() > 0) begin

@@ -15,9 +15,13 @@ the sync events without ever holding them off. A job server runs the LDPC decode
 on captured sectors, and the release side sends each sector to the formatter as 512
 beats of 64 bits followed by one status word, in command order.
 
-In the present build every sector runs global iteration 1 only: the streaming soft
-detector's LLRs followed by one decoder pass. The scheduler rules that will follow
-are fixed in section 9 and marked as built or not built.
+A scheduler runs global iterations on every captured sector up to its zone's
+budget. Global iteration 1 is the streaming soft detector's LLRs followed by a
+decoder pass, and every later one is a pass of the iterative soft detector
+(through ``kkp_sbuf_itd``) followed by a decoder pass. The decoder serves the
+oldest ready sector and abandons a younger sector's pass for it. The iterative
+detector serves the oldest sector only. Every pass must fit before the sector's
+deadline, which is counted in cycles from the sector's last sample.
 
 The build parameters are listed in the following table.
 
@@ -31,8 +35,9 @@ SLOTS      2     4     Sectors held at once
 Every signal is synchronous to ``clk``. ``rst_n`` is the synchronized active-low
 reset, and the units that drive the packed stream, the LLR stream and the sync
 events are reset with the sector buffer. While it is low every queue is empty,
-every slot is free, and ``ctl_fd_rdy``, ``dj_start``, ``dl_gnt``, ``dl_vld``,
-``dw_rdy``, ``dx_rdy``, ``m_rdata_tvalid`` and ``sb_stat_vld`` are low.
+every slot is free, and ``ctl_fd_rdy``, ``dj_start``, ``dj_abort``, ``dl_gnt``,
+``dl_vld``, ``dw_rdy``, ``dx_rdy``, ``it_pk_vld``, ``m_rdata_tvalid`` and
+``sb_stat_vld`` are low.
 ``ctl_fd_rdy`` stays low in the first cycle after reset, so a descriptor presented
 then is taken one cycle later. Slot RAM contents are not reset. They are never read
 before they are written, apart from the LLR columns of section 5.4.
@@ -66,7 +71,7 @@ sd_sof             in     1              First LLR group of a fragment
 sd_eof             in     1              Last LLR group of a fragment
 ctl_fd_vld         in     1              Descriptor valid
 ctl_fd_rdy         out    1              Descriptor ready
-ctl_fd_data        in     64             Descriptor
+ctl_fd_data        in     64             Descriptor, sectime in bits 63:56
 cfg_dec_cfg        in     32             Decoder configuration register
 dj_start           out    1              Start a decoder pass (pulse)
 dj_slot            out    2              Slot of the pass
@@ -98,7 +103,23 @@ m_rdata_tlast      out    1              Last beat of a sector
 sb_stat_vld        out    1              Status word valid
 sb_stat_rdy        in     1              Status word ready
 sb_stat_data       out    64             Status word
+it_pk_vld          out    1              Iterative detector input group valid
+it_pk_cnt          out    4              Bauds in the group
+it_pk_smp          out    LANES*8        Stored equalized samples
+it_pk_era          out    LANES          Stored erasure flags
+it_pk_sof          out    1              First group of a fragment
+it_pk_eof          out    1              Last group of a fragment
+it_tgt             out    24             Target snapshot of the sector
+it_prior           out    LANES*6        Prior LLRs (decoder extrinsics)
+it_sd_vld          in     1              Iterative detector LLR group valid
+it_sd_cnt          in     4              LLRs in the group
+it_sd_llr          in     LANES*6        Channel LLRs of the iterative pass
+it_sd_sof          in     1              First LLR group of a fragment
+it_sd_eof          in     1              Last LLR group of a fragment
 ================== ====== ============== ===================================================
+
+The ``it_*`` ports connect the second soft-detector instance and are driven by
+``kkp_sbuf_itd`` (section "Iterative detector feed").
 
 The sector buffer reads one field of the decoder configuration register
 (``cfg_dec_cfg``), given in the following table. The other bits belong to the
@@ -283,7 +304,7 @@ Descriptor intake
 
 Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
 for each sector that has no fragment. The fields used are lba, split_bytes, split,
-second, discard, nocap, illegal and aborted. Descriptors enter a queue of two
+second, discard, nocap, illegal, aborted, budget and sectime. Descriptors enter a queue of two
 entries, and ``ctl_fd_rdy`` is a register that is high while that queue has room
 for one more. The intake takes the head of the queue one cycle after its handshake
 at the earliest, and one descriptor per cycle unless a queue it needs is full. The
@@ -376,10 +397,11 @@ Pass start
 A pass is started with a one-cycle ``dj_start`` and its arguments, which are held
 until the pass ends. ``dj_slot`` is the slot, ``dj_lba`` the sector's LBA,
 ``dj_iters`` the iters field of ``cfg_dec_cfg`` sampled at the start, and
-``dj_final`` is high when the descriptor's budget is 1 or 0. The decoder must
-accept a new pass in any cycle after the one that ended the previous pass with
-``dj_done`` or ``dj_abort``. The sector buffer raises the next ``dj_start`` two
-cycles after ``dj_done`` at the earliest.
+``dj_final`` is high when the pass is the sector's last by budget (section
+"Scheduler", "Global iterations"). The decoder must accept a new pass in any
+cycle after the one that ended the previous pass with ``dj_done`` or
+``dj_abort``. The sector buffer raises the next ``dj_start`` two cycles after
+``dj_done`` or ``dj_abort`` at the earliest.
 
 Column loads
 ------------
@@ -416,45 +438,231 @@ or extrinsic handshake. The result is stored with the sector, which then counts 
 global iteration and holds a releasable result. ``dj_abort`` ends a pass without a
 result and leaves the slot's LLR columns as they were.
 
-Scheduler rules
-===============
+The write-out of a pass starts in the first cycle of the pass with ``dw_vld`` or
+``dx_vld`` high. ``dj_abort`` is the registered abort request gated by ``dw_vld``
+and ``dx_vld`` of the same cycle, so it is never high in or after that cycle of
+the pass. This gate is the only combinational path from the decoder's outputs to
+its inputs. An abort request that meets the write-out is dropped, and the pass
+runs to ``dj_done``.
 
-The rules of the scheduler and whether each one is built are listed in the
-following table.
+Scheduler
+=========
 
-==== ======================================================================= =========
+Slot states
+-----------
+
+The scheduler keeps a state for every slot, listed in the following table. With
+it each slot holds the sector's passes (decoder passes that ended with
+``dj_done``), its budget, its sector time, its deadline counter and its forced
+flag.
+
+===== ======= ======================================================================
+Code  State   Meaning
+===== ======= ======================================================================
+0     FREE    Slot not allocated
+1     CAPT    Allocated, capture not ended
+2     DRDY    Waiting for a decoder pass
+3     DRUN    Decoder pass running
+4     IRDY    Waiting for an iterative-detector pass
+5     IRUN    Iterative-detector pass running
+6     FINAL   Result fixed, waiting for release
+===== ======= ======================================================================
+
+Slots are ordered by age. A slot allocated earlier holds an older sector, and
+because slots are allocated in descriptor order, the oldest sector is also the
+first in command order. The order is kept as an age matrix of one bit per pair of
+slots, written at allocation.
+
+Global iterations
+-----------------
+
+A sector whose capture ends (section "Sector completion") goes from CAPT to FINAL
+when it carries sync_fail, illegal or aborted, and to DRDY otherwise. A decoder
+pass takes it from DRDY to DRUN. When the pass ends with ``dj_done`` the passes
+count goes up by one and the sector becomes
+
+* FINAL when ``dj_ok`` is high (converged, ok or miscorrected by its CRC),
+* FINAL when the passes count has reached the budget (a budget of 0 counts as 1),
+* IRDY otherwise.
+
+An iterative pass takes the sector from IRDY to IRUN, and its ``it_done`` returns
+it to DRDY for the next decoder pass. The iterative pass reads the decoder's
+extrinsic LLRs as priors and leaves the pass's channel LLRs in every LLR column,
+so the next decoder pass starts from the slot exactly as the first one did.
+``dj_final`` is high on a pass when the passes count plus one is at least the
+budget. The status word's iterations field is the passes count.
+
+Deadlines
+---------
+
+Time is counted in clock cycles. The descriptor's sectime field gives the sector
+time ``T`` in units of 128 cycles (Kokopu-RDC Microarchitecture, section
+"Fragment descriptors"). A sector's deadline is
+
+    ``deadline = e + 3 + 384 * T - 520``
+
+where ``e`` is the cycle of the ``pk_eof`` group of the sector's last fragment
+(the second fragment of a split sector), 384 is three sector times in units of
+128 cycles and 520 is the release time (section "Pass lengths"). The slot keeps
+the cycles left to its deadline in a down-counter, loaded in cycle ``e + 3`` and
+decremented by one in every later cycle until it reaches zero. Before it is
+loaded the counter does not run. A sector whose capture ends without a
+``pk_eof`` of its last fragment has its counter loaded in the cycle after its
+capture ends. In the following, ``left(t)`` is the counter's value in cycle ``t``,
+which is the deadline less ``t`` and never below zero.
+
+Pass lengths
+------------
+
+The worst-case length of a pass, from its start cycle (``dj_start`` or
+``it_start``) to the cycle of its end (``dj_done`` or ``it_done``), and the release
+time are given in the following table. ``I`` is ``dj_iters``, with 1 for 0. The
+decoder's lengths follow from the decoder chapter's cycle counts (load 102,
+local iterations ``279 I``, drain 35, write-out with reads and writes alternating
+on the slot's LLR port, unsatisfied-check sweep 290) with about ten cycles to
+spare.
+
+================================ ================ ================
+Length                           Large build      Small build
+================================ ================ ================
+``L_dec``, ``dj_final`` low      279 I + 640      279 I + 640
+``L_fin``, ``dj_final`` high     279 I + 530      279 I + 530
+``L_it``, iterative pass         4,944            9,632
+Release time                     520              520
+================================ ================ ================
+
+At the default of four local iterations ``L_dec`` is 1,756 and ``L_fin`` is 1,646.
+The lengths are constants of the build. ``L_it`` covers the largest sector that a
+slot holds (37,504 bauds at LANES bauds per cycle) and the detector's latency.
+The release time covers 512 beats, the status word and the four cycles from a
+sector becoming final at the head of the release queue to its first beat.
+
+Start rules
+-----------
+
+A decoder pass of a sector starts in cycle ``t`` only if ``left(t)`` is at least
+``L_fin`` when the pass will have ``dj_final`` high, and at least ``L_dec``
+otherwise. An iterative pass starts in cycle ``t`` only if ``left(t)`` is at least
+``L_it`` plus the length of the decoder pass that will follow it, because an
+iterative pass without a following decoder pass cannot change the result. A
+sector in DRDY or IRDY whose next pass no longer fits becomes FINAL with the
+forced flag. This happens within two cycles of the cycle in which ``left``
+first falls below the required length.
+
+When ``left`` reaches zero while a pass of the sector runs, an iterative pass is
+ended with ``it_abort``, and a decoder pass with ``dj_abort`` unless its write-out
+has started. The sector then becomes FINAL with the forced flag and releases the
+result of its last completed decoder pass. A decoder pass whose write-out has
+started always runs to ``dj_done``, and the sector is then handled as above.
+
+The forced flag is set only when the scheduler makes a sector final while it has
+budget left and has not converged. A sector made final before its first decoder
+pass releases zero data beats and the status of a failed sector. A sector made
+final after a pass releases that pass's result, ok or failed by its checks.
+
+Decoder service
+---------------
+
+The decoder serves the oldest sector in DRDY whose pass fits. When the decoder is
+idle and such a sector is in DRDY in cycle ``x``, ``dj_start`` for it is raised in
+cycle ``x + 1``, and the slot is in DRUN from cycle ``x + 1``.
+
+When a sector older than the one in the decoder is in DRDY with a pass that fits,
+and the running pass has shown no ``dw_vld`` or ``dx_vld``, the running pass is
+abandoned. The abort request is raised in the next cycle and passes to
+``dj_abort`` unless ``dw_vld`` or ``dx_vld`` is high in that cycle (section
+"Decoder job protocol"). The abandoned sector returns to DRDY with its passes
+count unchanged, and its next pass starts again from the slot's LLRs, which an
+unfinished pass has not changed. The older sector's ``dj_start`` follows two
+cycles after ``dj_abort``.
+
+Iterative detector service
+--------------------------
+
+The iterative detector serves only the oldest sector that has a global iteration
+left. A sector has one left in CAPT when its budget is above 1, in DRDY or DRUN
+when its passes count plus one is below its budget, and always in IRDY and IRUN.
+When that sector is in IRDY in cycle ``x``, its pass fits and the detector is
+idle, ``it_start`` is raised in cycle ``x + 1`` with the sector's descriptor
+fields, and the slot is in IRUN from cycle ``x + 1``. If the oldest such sector
+is in any other state, the detector waits, so a younger sector's pass never
+delays an older one.
+
+Forced termination
+------------------
+
+When an allocation takes the last free slot, every slot being busy after it, the
+oldest other busy slot has its deadline pulled in. If the allocation is made in
+cycle ``a`` (the cycle after the descriptor is accepted), the slot's counter is
+set in cycle ``a + 1`` to the smaller of its own next value and
+``128 * T_c - 520``, where ``T_c`` is the sectime of the capturing sector. A
+counter that was not yet running starts then. The pulled-in sector thus ends its
+release before the capturing sector's last sample, which is at least ``128 *
+T_c`` cycles after its allocation, so the next sector finds a free slot. The
+start rules and the running-pass rule above then apply to the new deadline.
+
+Rules
+-----
+
+The rules of the scheduler are listed in the following table.
+
+==== ======================================================================= =====
 Rule Statement                                                               Built
-==== ======================================================================= =========
-S1   Sectors enter the decoder queue in capture order, and the decoder       yes
-     serves the oldest ready sector
-S2   One decoder pass per sector (global iteration 1)                        yes
-S3   ``dj_final`` is high when the descriptor's budget is 1 or 0             yes
-S4   A pass's extrinsic and decision write-out is never interrupted. Once    yes, by S5
-     the first ``dw_vld`` or ``dx_vld`` of a pass has been seen, the pass
-     is not aborted and counts as complete when it ends, so a preempted pass
-     never leaves extrinsic LLRs where the restart expects channel LLRs
-S5   ``dj_abort`` is raised only before a pass's write-out starts            yes (never raised)
-S6   Later global iterations: the iterative detector, with the decoder's     no
-     extrinsic LLRs as priors, then a decoder pass, until the sector
-     converges or its budget is used
-S7   The iterative detector serves only the oldest sector with a global      no
+==== ======================================================================= =====
+S1   Sectors become ready in capture order, and the decoder serves the       yes
+     oldest ready sector whose pass fits
+S2   Every decodable sector gets at least one decoder pass unless its        yes
+     deadline or a forced termination comes first
+S3   ``dj_final`` is high exactly on the pass that is the sector's last by   yes
+     budget
+S4   A pass's write-out is never interrupted. Once ``dw_vld`` or ``dx_vld``  yes
+     of a pass has been high, the pass runs to ``dj_done``
+S5   ``dj_abort`` is raised only before a pass's write-out starts, and only  yes
+     for a preemption or a deadline
+S6   Global iterations run up to the budget: decoder pass, then, unless      yes
+     ``dj_ok`` or the budget is used, an iterative pass, then a decoder pass
+S7   The iterative detector serves only the oldest sector with a global      yes
      iteration left
-S8   Deadlines: a sector's deadline is the cycle of its last sample plus     no
-     three sector times less the release time, and a pass starts only if
-     its worst-case length fits before the deadline
-S9   Preemption: a younger sector's pass is abandoned with ``dj_abort``      no
-     when an older sector becomes ready, and restarted later from its slot
-S10  Forced termination: when a sector takes the last free slot, the         no
-     deadline of the oldest unreleased sector is pulled in so that its
-     release ends before the capturing sector's last sample. A sector
-     terminated before its first pass is failed with zero data beats and
-     the forced flag
+S8   A pass starts only if its worst-case length fits before the deadline,   yes
+     and a sector whose next pass does not fit is final with its last
+     result and the forced flag
+S9   A younger sector's decoder pass is abandoned with ``dj_abort`` when an  yes
+     older sector is ready, and restarts later from its slot
+S10  An allocation of the last free slot pulls the oldest other sector's     yes
+     deadline in to ``128 * T_c - 520`` cycles
 S11  A capture start with no free slot makes an overrun sector               yes
 S12  Release in command order, each sector exactly once                      yes
-==== ======================================================================= =========
+==== ======================================================================= =====
 
-With only global iteration 1, a younger sector is never ready before an older one,
-so preemption has no case to act on, and ``dj_abort`` is held low.
+Release budget
+--------------
+
+The release bound at 2.5 Gb/s (ratio 0.9375, sectime 38 in the large build) for a
+sector that runs three global iterations with four local iterations per pass is
+given in the following table. The steps are the cycle counts stated in this
+chapter and the decoder chapter, with the iterative passes at their worst-case
+length and no other sector in the way.
+
+================================================ ============
+Step after the sector's last sample              Cycles
+================================================ ============
+Streaming detector tail                          128
+Capture end to ``dj_start``                      8
+Two decoder passes with write-out and sweep      3,492
+Two gaps to ``it_start`` and back                8
+Two iterative passes                             9,888
+Last decoder pass, stopped in local iteration 4  1,349
+Release                                          520
+Total                                            15,393
+Three sector times (``3 * 128 * 38``)            14,592
+================================================ ============
+
+The total does not fit. An iterative pass starts only after the decoder's
+``dj_done``, which follows the extrinsic write-out and the unsatisfied-check
+sweep, so both are on the sector's path, and the sectime field rounds the sector
+time down by up to 127 cycles. The start rules then stop such a sector after two
+global iterations at 2.5 Gb/s in the large build. The deadline holds, and the
+third global iteration is lost.
 
 Release
 =======
@@ -489,10 +697,11 @@ kind       1
 ok         A pass ran, ``dj_ok`` and ``dj_crc_ok`` were high, and none of
            sync_fail, illegal, aborted and overrun is set
 flags      recovered, truncated, overrun, sync_fail, illegal and aborted as
-           above. miscorrection when ``dj_ok`` was high and ``dj_crc_ok`` low.
-           forced and write_fault are 0
-iterations 1 when a pass ran, 0 otherwise
-unsat      ``dj_unsat`` when a pass ran, 0 otherwise
+           above. miscorrection when ``dj_ok`` was high and ``dj_crc_ok`` low
+           on the last pass. forced as section "Scheduler", "Start rules" gives
+           it. write_fault is 0
+iterations The passes count: decoder passes that ended with ``dj_done``
+unsat      ``dj_unsat`` of the last pass when a pass ran, 0 otherwise
 lba        The sector's LBA
 ========== ====================================================================
 
@@ -518,6 +727,19 @@ Last beat taken in cycle ``t``                 ``sb_stat_vld`` in cycle ``t + 1`
 Status word taken in cycle ``t``               Slot free from cycle ``t + 1``
 Descriptor accepted in cycle ``t``             Slot marked busy from cycle ``t + 2``, and
                                                excluded from allocation from ``t + 1``
+``pk_eof`` of a sector's last fragment in      Deadline counter loaded in cycle ``e + 3``
+cycle ``e``
+Sector in DRDY in cycle ``x``, decoder idle    ``dj_start`` in cycle ``x + 1``
+Preemption condition in cycle ``x``            ``dj_abort`` in cycle ``x + 1``
+``dj_abort`` in cycle ``a``                    Next ``dj_start`` in cycle ``a + 2`` at the
+                                               earliest
+``dj_done`` in cycle ``e``, pass not final     Slot in IRDY from cycle ``e + 1``
+Sector in IRDY in cycle ``x``, detector idle,  ``it_start`` in cycle ``x + 1``
+oldest with an iteration left
+``it_done`` in cycle ``d``                     Slot in DRDY from cycle ``d + 1``
+Iterative column request granted in cycle      ``ir_vld`` in cycle ``t + 2``
+``t``
+Iterative column taken in cycle ``t``          RAM written at end of ``t + 1``
 ============================================== ===========================================
 
 Assertions
@@ -533,7 +755,18 @@ The bound checkers assert the following:
 * the decoder never starts on, reads or writes a slot that is still capturing,
 * every sector is released exactly once, in descriptor order, with exactly 512
   beats and ``m_rdata_tlast`` on the last,
-* ``dj_abort`` is never raised during a write-out,
+* ``dj_abort`` is never raised during a write-out, nor outside a pass,
+* a decoder pass starts only on a slot in DRDY, an iterative pass only on the
+  oldest slot with a global iteration left, and no slot is in the decoder and the
+  iterative detector at once,
+* ``dj_final`` is high exactly when the passes count plus one reaches the budget,
+* every pass starts with ``left`` at least its worst-case length,
+* a sector with a running deadline counter is final in the cycle after the
+  counter reaches zero at the latest, unless a decoder pass of it is in its
+  write-out, in which case it is final in the cycle after that pass's
+  ``dj_done``,
+* a final sector at the head of the release queue has its status word taken
+  within 520 cycles when ``m_rdata_tready`` and ``sb_stat_rdy`` stay high,
 * no queue overflows, every ``pk_sof`` and ``sd_sof`` finds its fragment, a
   fragment's sync outcome arrives before the next fragment's LLRs, and a column
   spill never meets a group of another column.

@@ -1462,6 +1462,7 @@ static void smd_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 typedef struct {
     const int      *y;
     const int      *era;
+    const int      *prior;   /* NULL for the streaming instance */
     int             count;
     int             tgt[3];
     int             p1[8];
@@ -1485,16 +1486,22 @@ static int64_t sd_gamma(const sd_ctx_t *c, int64_t n, int j)
     int64_t big_e;
     int64_t e;
 
+    int64_t cost = 0;
+
     if (n < 0 || n >= c->count)
         return 0;
+    if (c->prior && (j & 1) == 0 && c->prior[n] > 0)
+        cost = (int64_t)c->prior[n] << c->r_shift;
+    if (c->prior && (j & 1) == 1 && c->prior[n] < 0)
+        cost = (int64_t)(-c->prior[n]) << c->r_shift;
     if (n < 2 || c->era[n] || c->era[n - 1] || c->era[n - 2])
-        return 0;
+        return cost;
     d0 = c->tgt[0] * sd_level(j, 0) + c->tgt[1] * sd_level(j, 1) + c->tgt[2] * sd_level(j, 2);
     d1 = c->tgt[0] * sd_level(j, 1) + c->tgt[1] * sd_level(j, 2) + c->tgt[2] * sd_level(j, 3);
     d2 = c->tgt[0] * sd_level(j, 2) + c->tgt[1] * sd_level(j, 3) + c->tgt[2] * sd_level(j, 4);
     big_e = 64 * (c->y[n] - d0) - c->p1[p] * (c->y[n - 1] - d1) - c->p2[p] * (c->y[n - 2] - d2);
     e = clamp(round_s(big_e, 6 + c->k_shift), -63, 63);
-    return e * e + c->bias[p];
+    return e * e + c->bias[p] + cost;
 }
 
 static void sd_window(const sd_ctx_t *c, int k, int *llr)
@@ -1580,6 +1587,8 @@ static void sd_window(const sd_ctx_t *c, int k, int *llr)
             }
         }
         x = best_even - best_odd;
+        if (c->prior)
+            x -= (int64_t)c->prior[m] * ((int64_t)1 << c->r_shift);
         llr[m] = c->era[m] ? 0 : (int)clamp(round_s(x, c->r_shift), -31, 31);
     }
 }
@@ -1587,11 +1596,18 @@ static void sd_window(const sd_ctx_t *c, int k, int *llr)
 void rd_sdet_fragment(const int *y, const int *era, int count, const int *tgt,
                       const uint32_t *np, int *llr)
 {
+    rd_sdet_fragment_prior(y, era, NULL, count, tgt, np, llr);
+}
+
+void rd_sdet_fragment_prior(const int *y, const int *era, const int *prior, int count,
+                            const int *tgt, const uint32_t *np, int *llr)
+{
     sd_ctx_t c;
     int k;
 
     c.y = y;
     c.era = era;
+    c.prior = prior;
     c.count = count;
     for (k = 0; k < 3; k++)
         c.tgt[k] = tgt[k];
@@ -1616,6 +1632,7 @@ static void sd_windows_upto(sd_frag_t *f, int last)
 
     c.y = f->y;
     c.era = f->era;
+    c.prior = NULL;
     c.count = f->count;
     for (k = 0; k < 3; k++)
         c.tgt[k] = f->tgt[k];

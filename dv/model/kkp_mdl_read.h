@@ -150,6 +150,10 @@ const rd_chain_t *kkp_model_chain(void *model);
 void rd_sdet_fragment(const int *y, const int *era, int count, const int *tgt,
                       const uint32_t *np, int *llr);
 
+/* The same with a prior LLR per baud (iterative instance). */
+void rd_sdet_fragment_prior(const int *y, const int *era, const int *prior, int count,
+                            const int *tgt, const uint32_t *np, int *llr);
+
 #ifdef __cplusplus
 }
 #endif

@@ -9,6 +9,7 @@
 #include <string.h>
 
 #include "kkp_mdl.h"
+#include "kkp_mdl_iter.h"
 #include "kkp_mdl_read.h"
 #include "kkp_model.h"
 
@@ -45,6 +46,8 @@
 #define ACT_STAT_FAIL 101
 #define ACT_STAT_HIST 102
 #define ACT_STAT_SNR  103
+
+#define IMPAIR_BURST  2
 
 #define CMD_READ      1
 #define CMD_WRITE     2
@@ -142,6 +145,7 @@ typedef struct {
     long long mask;
     int       ready;
     long long last_frag;   /* read sector's last fragment, -1 otherwise */
+    long long sector;      /* capture sector of a legal read, -1 otherwise */
 } expect_t;
 
 typedef struct {
@@ -158,9 +162,12 @@ typedef struct {
     int      complete;
     int      flags;
     int      iters;
+    int      budget;
     size_t   stat_seq;
     size_t   beat_seq;
     int8_t  *llr;
+    long long frag_seq[2];
+    it_sector_t *it;
 } cap_sector_t;
 
 typedef struct {
@@ -175,6 +182,11 @@ typedef struct {
     int      done;
     int      mse;
     int      mse_known;
+    int      stored;     /* bauds kept for the iterative detector */
+    int8_t  *smp;
+    uint8_t *era;
+    int      tgt[3];
+    uint32_t np[9];
 } cap_frag_t;
 
 typedef struct {
@@ -194,6 +206,7 @@ typedef struct {
     int            is_drop;
     kkp_asperity_t asp;
     double         drop_at;
+    double         burst_snr;
 } impair_t;
 
 typedef struct {
@@ -239,6 +252,8 @@ typedef struct {
     double         level[MAX_READERS];
     int            asps;
     kkp_asperity_t *asp;
+    int            bursts;
+    kkp_asperity_t *burst;   /* amplitude holds the added noise sigma */
     int            words_taken;
     int            servo_left;
     int            servo_lead;
@@ -295,6 +310,9 @@ struct kkp_model {
     size_t         sm_frag;
     size_t         sd_frag;
     long long      sd_baud;
+    size_t         pk_frag;
+    long long      pk_baud;
+    int            pk_open;
     int            sd_active;
     uint32_t       dec_cfg;
     uint32_t       snr_thr;
@@ -376,6 +394,7 @@ static void session_clear(session_t *s)
     free(s->frag);
     free(s->trans);
     free(s->asp);
+    free(s->burst);
     memset(s, 0, sizeof *s);
 }
 
@@ -399,8 +418,19 @@ void kkp_model_free(void *model)
     queue_free(&m->servo);
     for (k = 0; k < STREAMS; k++)
         queue_free(&m->stream[k]);
-    for (k = 0; (size_t)k < m->cap_sector.tail; k++)
-        free(((cap_sector_t *)m->cap_sector.data)[k].llr);
+    for (k = 0; (size_t)k < m->cap_sector.tail; k++) {
+        cap_sector_t *cs = &((cap_sector_t *)m->cap_sector.data)[k];
+
+        free(cs->llr);
+        if (cs->it) {
+            it_sector_free(cs->it);
+            free(cs->it);
+        }
+    }
+    for (k = 0; (size_t)k < m->cap_frag.tail; k++) {
+        free(((cap_frag_t *)m->cap_frag.data)[k].smp);
+        free(((cap_frag_t *)m->cap_frag.data)[k].era);
+    }
     queue_free(&m->cap_sector);
     queue_free(&m->cap_frag);
     rd_free(m->rd);
@@ -790,7 +820,7 @@ static int do_impair(model_t *m, tokens_t *t, int is_drop)
     impair_t imp;
     const char *text;
     long long number;
-    int from = is_drop ? 2 : 1;
+    int from = is_drop == 1 ? 2 : 1;
 
     memset(&imp, 0, sizeof imp);
     imp.is_drop = is_drop;
@@ -803,8 +833,13 @@ static int do_impair(model_t *m, tokens_t *t, int is_drop)
             return -1;
         imp.frag = (int)number;
     }
-    if (is_drop) {
+    if (is_drop == 1) {
         if (parse_real(m, find(t, "at"), &imp.drop_at) != 0)
+            return -1;
+    } else if (is_drop == IMPAIR_BURST) {
+        if (parse_real(m, find(t, "start"), &imp.asp.start) != 0 ||
+            parse_real(m, find(t, "len"), &imp.asp.length) != 0 ||
+            parse_real(m, find(t, "snr"), &imp.burst_snr) != 0)
             return -1;
     } else {
         if (parse_real(m, find(t, "start"), &imp.asp.start) != 0 ||
@@ -833,6 +868,7 @@ static void push_status(model_t *m, int kind, int ok, int flags, int iterations,
     e.mask = mask;
     e.ready = 1;
     e.last_frag = -1;
+    e.sector = -1;
     queue_push(&m->stat, &e);
 }
 
@@ -908,6 +944,7 @@ static void expect_read(model_t *m, const command_t *c)
             cs.lba = lba;
             cs.frags = (c->split && sector == c->split_sector) ? 2 : 1;
             cs.iters = (int)(m->dec_cfg & 15u);
+            cs.budget = (int)((c->regs.zone[0] >> 24) & 15u);
             cs.stat_seq = queue_seq(&m->stat);
             cs.beat_seq = queue_seq(&m->rdata);
             cs.llr = (int8_t *)calloc(KKP_CW_BITS, 1);
@@ -915,6 +952,7 @@ static void expect_read(model_t *m, const command_t *c)
             memset(&e, 0, sizeof e);
             memset(&b, 0, sizeof b);
             e.last_frag = last_frag;
+            e.sector = (long long)queue_seq(&m->cap_sector) - 1;
             queue_push(&m->stat, &e);
             for (k = 0; k < KKP_BEATS; k++)
                 queue_push(&m->rdata, &b);
@@ -1202,6 +1240,8 @@ int kkp_model_line(void *model, const char *line)
         rc = do_channel(m, &t);
     else if (strcmp(t.key[0], "asperity") == 0)
         rc = do_impair(m, &t, 0);
+    else if (strcmp(t.key[0], "burst") == 0)
+        rc = do_impair(m, &t, IMPAIR_BURST);
     else if (strcmp(t.key[0], "gate") == 0 && t.count >= 2 && strcmp(t.key[1], "drop") == 0 &&
              !t.value[1]) {
         t.used[1] = 1;
@@ -1343,6 +1383,91 @@ int kkp_model_exp_rdata(void *model, long long *beat, int *last, int *known)
     *last = b.last;
     *known = b.known;
     return 1;
+}
+
+static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced);
+
+int kkp_model_exp_read_info(void *model, long long *sector, int *budget, int *passes)
+{
+    model_t *m = (model_t *)model;
+    const expect_t *head = (const expect_t *)queue_head(&m->stat);
+    const cap_sector_t *cs;
+
+    if (!head || !head->ready)
+        return 0;
+    *sector = head->sector;
+    *budget = 0;
+    *passes = 0;
+    cs = head->sector < 0 ? NULL : (const cap_sector_t *)queue_at(&m->cap_sector,
+                                                                   (size_t)head->sector);
+    if (cs && cs->it) {
+        *budget = cs->budget;
+        *passes = cs->it->passes;
+    }
+    return 1;
+}
+
+int kkp_model_exp_choose(void *model, int count, int forced)
+{
+    model_t *m = (model_t *)model;
+    const expect_t *head = (const expect_t *)queue_head(&m->stat);
+    const cap_sector_t *cs;
+
+    if (!head || !head->ready)
+        return 0;
+    cs = head->sector < 0 ? NULL : (const cap_sector_t *)queue_at(&m->cap_sector,
+                                                                   (size_t)head->sector);
+    if (!cs || !cs->it)
+        return count == 0 && !forced ? 1 : -1;
+    if (count < 0 || count > cs->it->passes)
+        return -1;
+    if ((cs->flags & (1 << KKP_F_SYNCFAIL)) && (count != 0 || forced))
+        return -1;
+    expect_result(m, cs, count, forced);
+    return 1;
+}
+
+int kkp_model_it_info(void *model, long long sector, int *passes, int *frags)
+{
+    model_t *m = (model_t *)model;
+    const cap_sector_t *cs;
+
+    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+        return -1;
+    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
+    if (!cs || !cs->it)
+        return 0;
+    *passes = cs->it->passes > 0 ? cs->it->passes - 1 : 0;
+    *frags = cs->it->frags;
+    return 1;
+}
+
+int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
+                     unsigned int *rec)
+{
+    model_t *m = (model_t *)model;
+    const cap_sector_t *cs;
+    const it_frag_t *f;
+    int k;
+
+    rec[0] = 0;
+    rec[1] = 0;
+    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+        return -1;
+    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
+    if (!cs || !cs->it || pass < 1 || pass >= cs->it->passes || frag < 0 ||
+        frag >= cs->it->frags || !cs->it->it_llr[pass][frag])
+        return -1;
+    f = &cs->it->frag[frag];
+    for (k = 0; k < 8 && start + k < f->len; k++) {
+        unsigned int value = (unsigned int)cs->it->it_llr[pass][frag][start + k] & 0x3Fu;
+        int bit = 6 * k;
+
+        rec[bit / 32] |= value << (bit % 32);
+        if (bit % 32 > 26)
+            rec[bit / 32 + 1] |= value >> (32 - bit % 32);
+    }
+    return f->len;
 }
 
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp)
@@ -1617,6 +1742,7 @@ static void session_start(model_t *m, const command_t *c)
             int bits = kkp_frame(cw, split, frag, frame);
             const impair_t *drop = impair_of(c, sector, frag, 1);
             const impair_t *asp = impair_of(c, sector, frag, 0);
+            const impair_t *burst = impair_of(c, sector, frag, IMPAIR_BURST);
             double gate_off = at + bits + cfg->lag;
 
             if (drop && drop->drop_at < bits)
@@ -1631,6 +1757,21 @@ static void session_start(model_t *m, const command_t *c)
                 s->asp[s->asps] = asp->asp;
                 s->asp[s->asps].start += at;
                 s->asps++;
+            }
+            if (burst && c->kind == CMD_READ) {
+                kkp_chan_cfg_t noisy = *cfg;
+                double base = kkp_chan_sigma(cfg, c->ratio, 0);
+                double high;
+
+                noisy.snr_db = burst->burst_snr;
+                noisy.snr2_db = burst->burst_snr;
+                high = kkp_chan_sigma(&noisy, c->ratio, 0);
+                s->burst = (kkp_asperity_t *)realloc(s->burst, (size_t)(s->bursts + 1) *
+                                                                   sizeof *s->burst);
+                s->burst[s->bursts] = burst->asp;
+                s->burst[s->bursts].start += at;
+                s->burst[s->bursts].amplitude = high > base ? sqrt(high * high - base * base) : 0.0;
+                s->bursts++;
             }
             at += bits + (frag == 0 && kkp_frag_count(split) == 2 ? cfg->wedge : cfg->gap);
         }
@@ -1675,47 +1816,72 @@ static int current_frag(const session_t *s, double pos)
 }
 
 /* ---------------------------------------------------------------------------
- * Sector outcome, global iteration 1
+ * Sector outcome
  * ------------------------------------------------------------------------- */
-static void finalize(model_t *m, cap_sector_t *cs)
+/* Result k of a sector goes to its status word and its 512 beats */
+static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
 {
-    static kkp_dec_result_t res;
     expect_t *e = (expect_t *)queue_at(&m->stat, cs->stat_seq);
-    int ran = !(cs->flags & (1 << KKP_F_SYNCFAIL));
-    int ok = 0;
-    int unsat = 0;
-    int flags = cs->flags;
-    int k;
+    int b;
 
-    if (ran) {
-        kkp_ldpc_decode(&m->code, cs->llr, cs->lba, cs->iters, &res);
-        ok = res.ok && res.crc_ok;
-        unsat = res.unsat;
-        if (res.ok && !res.crc_ok)
-            flags |= 1 << KKP_F_MISCORR;
-    }
     if (e) {
-        e->word = ((long long)KKP_ST_READ << 60) | ((long long)ok << 59) |
-                  ((long long)flags << 48) | ((long long)ran << 44) |
-                  ((long long)unsat << 32) | (long long)cs->lba;
+        e->word = it_word(cs->it, k, forced);
         e->mask = MASK_ALL;
         e->ready = 1;
     }
-    for (k = 0; k < KKP_BEATS; k++) {
-        beat_t *b = (beat_t *)queue_at(&m->rdata, cs->beat_seq + (size_t)k);
-        uint64_t beat = 0;
-        int i;
+    for (b = 0; b < KKP_BEATS; b++) {
+        beat_t *beat = (beat_t *)queue_at(&m->rdata, cs->beat_seq + (size_t)b);
 
-        if (!b)
+        if (!beat)
             continue;
-        if (ran)
-            for (i = 0; i < 64; i++)
-                beat |= (uint64_t)res.info[64 * k + i] << i;
-        b->beat = (long long)beat;
-        b->last = k == KKP_BEATS - 1;
-        b->known = 1;
-        b->ready = 1;
+        beat->beat = (long long)cs->it->res[k].beat[b];
+        beat->last = b == KKP_BEATS - 1;
+        beat->known = 1;
+        beat->ready = 1;
     }
+}
+
+/* The sector's global-iteration loop runs once its capture is complete, and
+ * the result of the unforced run is expected until the testbench picks the
+ * count the block reports. */
+static void finalize(model_t *m, cap_sector_t *cs)
+{
+    it_sector_t *it = (it_sector_t *)calloc(1, sizeof *it);
+    int f;
+
+    it->lba = cs->lba;
+    it->budget = cs->budget;
+    it->iters = cs->iters;
+    it->flags = cs->flags;
+    it->frags = cs->frags;
+    for (f = 0; f < cs->frags; f++) {
+        cap_frag_t *fr = (cap_frag_t *)queue_at(&m->cap_frag, (size_t)cs->frag_seq[f]);
+
+        if (!fr)
+            continue;
+        it->frag[f].bits = fr->bits;
+        it->frag[f].first = fr->first;
+        it->frag[f].align = fr->align;
+        it->frag[f].len = fr->stored;
+        it->frag[f].smp = fr->smp;
+        it->frag[f].era = fr->era;
+        fr->smp = NULL;
+        fr->era = NULL;
+        if (f == 0) {
+            memcpy(it->tgt, fr->tgt, sizeof it->tgt);
+            memcpy(it->np, fr->np, sizeof it->np);
+        }
+    }
+    cs->it = it;
+    if (cs->flags & (1 << KKP_F_SYNCFAIL)) {
+        it->res = (it_result_t *)calloc(1, sizeof *it->res);
+        it->passes = 0;
+        it->res[0].word = ((long long)KKP_ST_READ << 60) | ((long long)cs->flags << 48) |
+                          (long long)cs->lba;
+    } else {
+        it_run(&m->code, it, cs->llr);
+    }
+    expect_result(m, cs, it->passes, 0);
     free(cs->llr);
     cs->llr = NULL;
 }
@@ -1735,6 +1901,10 @@ static void frag_check(model_t *m, cap_frag_t *f)
         cs->flags |= 1 << KKP_F_RECOVERED;
     if (f->outcome == 1 && !f->placed_last)
         cs->flags |= 1 << KKP_F_TRUNCATED;
+    if (cs->complete < 2)
+        cs->frag_seq[cs->complete] =
+            (long long)(f - (cap_frag_t *)m->cap_frag.data) - (long long)m->cap_frag.head +
+            (long long)m->cap_frag.popped;
     if (++cs->complete == cs->frags)
         finalize(m, cs);
 }
@@ -1744,8 +1914,40 @@ static void capture_cycle(model_t *m)
     const rd_sm_t *sm = rd_sm(m->rd);
     const rd_sd_t *sd = rd_sd(m->rd);
     const rd_eq_t *eq = rd_eq(m->rd);
+    const rd_pk_t *pk = rd_pk(m->rd);
     cap_frag_t *f;
     int k;
+
+    /* packed bauds of each fragment, up to its cap, for the iterative detector */
+    if (pk->vld && (pk->sof || m->pk_open)) {
+        m->pk_open = !pk->eof;
+        if (pk->sof) {
+            m->pk_frag++;
+            m->pk_baud = 0;
+        }
+        f = (cap_frag_t *)queue_at(&m->cap_frag, m->pk_frag - 1);
+        if (f && f->sector >= 0) {
+            int cap = f->bits + IT_CAP_EXTRA;
+
+            if (pk->sof) {
+                for (k = 0; k < 3; k++)
+                    f->tgt[k] = eq->tgt[k];
+                memcpy(f->np, m->active_regs.np, sizeof f->np);
+                free(f->smp);
+                free(f->era);
+                f->smp = (int8_t *)calloc((size_t)cap, 1);
+                f->era = (uint8_t *)calloc((size_t)cap, 1);
+                f->stored = 0;
+            }
+            for (k = 0; k < pk->cnt && f->smp; k++, m->pk_baud++) {
+                if (m->pk_baud >= cap)
+                    continue;
+                f->smp[m->pk_baud] = (int8_t)pk->smp[k];
+                f->era[m->pk_baud] = (uint8_t)pk->era[k];
+                f->stored = (int)m->pk_baud + 1;
+            }
+        }
+    }
 
     if (eq->mse_vld) {
         f = (cap_frag_t *)queue_at(&m->cap_frag, m->mse_frag++);
@@ -1857,6 +2059,9 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
                 volts += signal + cfg->asym * signal * signal / cfg->amp;
                 for (k = 0; k < s->asps; k++)
                     volts += kkp_chan_asperity(&s->asp[k], pos);
+                for (k = 0; k < s->bursts; k++)
+                    if (pos >= s->burst[k].start && pos < s->burst[k].start + s->burst[k].length)
+                        volts += s->burst[k].amplitude * kkp_rng_gauss(&m->rng);
                 m->true_pos[reader][lane] = pos - s->frag[current_frag(s, s->pos)].start;
             }
             volts += kkp_chan_sigma(cfg, ratio, reader) * kkp_rng_gauss(&m->rng);

@@ -56,8 +56,13 @@
  *       gap 96, wedge 1200, idle 256, media perp.
  *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
  *   gate drop sector=K at=N [frag=0|1]
+ *   burst sector=K start=N len=N snr=DB [frag=0|1]
  *       Impairments of the next read command's sector K, in bits from the
- *       fragment's first preamble bit (amp 6.0 V by default).
+ *       fragment's first preamble bit (amp 6.0 V by default). A burst adds
+ *       noise over its span so that the total noise there is that of the
+ *       given SNR, and does nothing with noise=off. A burst of a few
+ *       thousand bits at 6 to 10 dB below the channel makes a sector need
+ *       its full global-iteration budget or fail.
  *   precomp table=c0,c1,c2,c3
  *       Precompensation code of a transition, indexed by 2 * (transition on
  *       the bit before) + (transition on the bit after); default 0,0,1,2.
@@ -152,16 +157,47 @@ double kkp_model_true_pos(void *model, int reader, int lane);
  * predicts. Returns 1 when the next word is known, 0 when it is not known
  * yet. A write sector's word is known when its line is fed. A legal read
  * sector's word becomes known once the model's own read chain has passed the
- * sector's last fragment through one decoder pass (global iteration 1), so
+ * sector's last fragment through its decoder and detector passes, so
  * it depends on the samples stepped so far, on the register writes of the
  * script and on the clock alignment given under kkp_model_exp_stream. The
- * model assumes that no sector is overrun or forced. */
+ * word is that of the unforced run (see kkp_model_exp_choose). The model
+ * assumes that no sector is overrun. */
 int kkp_model_exp_stat(void *model, long long *word, long long *mask);
 
 /* Next expected m_rdata beat and tlast, known as the sector's status word
  * is. known is 0 when the model does not predict the beat's data (tlast is
  * still predicted). Returns 1 or 0 as above. */
 int kkp_model_exp_rdata(void *model, long long *beat, int *last, int *known);
+
+/* Global iterations of the read sector at the head of the status queue.
+ * Its status word and beats are those of the unforced run (the converged
+ * pass, or the budget) until kkp_model_exp_choose picks the count that the
+ * block reported. Returns 1 when the head word is known, with sector (the
+ * capture sector, -1 for a sector the model never decodes), the zone budget
+ * and passes, the count of the unforced run (0 when no pass can run). */
+int kkp_model_exp_read_info(void *model, long long *sector, int *budget, int *passes);
+
+/* Make the head status word and its 512 beats those of the result after
+ * count global iterations, with the forced flag set when forced is 1. Count
+ * 0 gives zero beats. Returns 1 when done, 0 when the head is not known yet,
+ * -1 when the sector cannot end with that count (beyond the unforced run, or
+ * a sector without a decoder pass given a count or the forced flag). Call it
+ * before the head's beats are taken with kkp_model_exp_rdata. */
+int kkp_model_exp_choose(void *model, int count, int forced);
+
+/* Iterative soft-detector passes of capture sector n (numbered from 0 over
+ * the legal read sectors in command order): passes is the number of
+ * detector passes in the unforced run, frags the sector's fragments.
+ * Returns 1 when known, 0 while the sector is not captured, -1 for a sector
+ * that does not exist. */
+int kkp_model_it_info(void *model, long long sector, int *passes, int *frags);
+
+/* LLRs of detector pass p (1 .. passes; pass p follows decoder pass p) of a
+ * fragment, bauds start to start + 7 packed 6 bits each from bit 0 of rec
+ * (2 words), zero past the end. Returns the fragment's length in bauds, or
+ * -1 when there is no such pass. */
+int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
+                     unsigned int *rec);
 
 /* Next expected m_nrz word: data (8 bits, bit 0 first on the medium) and
  * pcomp (16 bits, bit 0's code in [1:0]). Returns 1 or 0 as above. */

@@ -664,6 +664,199 @@ time down by up to 127 cycles. The start rules then stop such a sector after two
 global iterations at 2.5 Gb/s in the large build. The deadline holds, and the
 third global iteration is lost.
 
+Iterative detector feed
+=======================
+
+Pass
+----
+
+A pass of the iterative soft detector runs the stored samples of one sector
+through the second soft-detector instance, with the decoder's extrinsic LLRs as
+priors, and replaces the slot's LLR columns with the channel LLRs it produces.
+``kkp_sbuf_itd`` reads the samples region and the LLR region of the pass's slot,
+drives the detector's packed stream (``it_pk_*``, ``it_tgt``, ``it_prior``) and
+takes its LLR stream (``it_sd_*``). A pass is started by a one-cycle
+``it_start`` with its job fields, runs at ``LANES`` bauds per cycle, and ends with
+a one-cycle ``it_done`` once all 96 columns hold the pass's channel LLRs.
+
+The job fields are sampled in the cycle of ``it_start`` and are listed in the
+following table. The scheduler takes them from the slot's descriptor and from the
+fragment lengths reported by the sample capture.
+
+================ ====== ===================================================
+Field            Width  Content
+================ ====== ===================================================
+it_slot          2      Slot of the pass
+it_desc_tgt      24     Target word of the descriptor (section 4)
+it_desc_align0   16     ``A0``, baud index of fragment 0's data bit 0
+it_desc_align1   16     ``A1``, the same for fragment 1
+it_desc_len0     16     ``len0``, bauds stored for fragment 0
+it_desc_len1     16     ``len1``, bauds stored for fragment 1, 0 when unsplit
+it_desc_split    1      The sector has two fragments
+it_desc_bytes    13     Split offset ``B`` in bytes
+================ ====== ===================================================
+
+The sample capture reports the stored length of every fragment it stores on
+``fl_vld``, ``fl_slot``, ``fl_second`` and ``fl_len``. ``fl_len`` is the number of
+bauds from ``pk_sof`` to the end of the ``pk_eof`` group, or the fragment's cap
+(``n + 304``) if that is smaller. ``fl_vld`` is a one-cycle pulse in cycle
+``t + 2`` for a ``pk_eof`` group presented in cycle ``t``. Dropped fragments are
+not reported.
+
+Fragments and groups
+--------------------
+
+Fragment 0 is always presented, and fragment 1 follows it when
+``it_desc_split`` is high. A fragment with a stored length of zero is skipped. The
+geometry of each fragment is listed in the following table, with ``n`` and ``p``
+as in section 5.1 and ``L = 2*LANES`` the bauds of one samples word.
+
+=========== ======== ============ ========= ======================================
+Fragment    Bauds    ``n``        ``p``     Base word
+=========== ======== ============ ========= ======================================
+0, unsplit  ``len0`` 36,864       0         0
+0, split    ``len0`` ``8B``       0         0
+1           ``len1`` 36,864 - 8B  ``8B``    ``ceil((8B + 304) / L)``
+=========== ======== ============ ========= ======================================
+
+A fragment of ``m`` bauds is presented as ``G = ceil(m / LANES)`` groups. Group
+``g`` carries bauds ``g*LANES`` onward, with ``it_pk_cnt`` equal to ``LANES`` in
+every group but the last, which carries ``m - LANES*(G - 1)``. ``it_pk_sof`` is
+high on group 0 and ``it_pk_eof`` on group ``G - 1``, both on the same group when
+``G`` is 1. Baud ``b`` of the fragment is read from samples word
+``base + floor(b / L)``, from lane ``j = b mod L`` of that word: its sample from
+bits ``[9j +: 8]`` and its erasure flag from bit ``9j + 8``. Lane ``l`` of a
+group carries baud ``g*LANES + l``. Lanes at and above ``it_pk_cnt`` carry a zero
+sample, a clear erasure flag and a zero prior. ``it_tgt`` is ``it_desc_tgt`` from
+the cycle after ``it_start`` until the next ``it_start``.
+
+Priors
+------
+
+The prior of baud ``b`` of a fragment is found by the placement rule of section
+5.1, applied with the fragment's ``A``, ``n`` and ``p``. When the rule gives a
+codeword position ``q``, the prior is the 6-bit value at row ``q mod 384`` of
+column ``floor(q / 384)`` of the slot's LLR region as it stood at ``it_start``.
+This is the decoder's extrinsic LLR, or zero for a column whose flag is clear.
+Every other baud has a zero prior. Unlike the LLR capture, the feed knows the
+alignment before the first group, so no baud is excluded for the first group or
+for a late alignment, and a fragment aligned from SM2 gets the prior of every
+position in full.
+
+Every fragment of a sector that is decoded has ``n`` of at least 2,048, so the
+boundaries of the rule (``d = 0``, 1,024, 1,056 and ``n + 32``) are at least 32
+bauds apart and a group crosses at most one of them. The positions of a fragment
+are therefore met in rising order, one per positioned baud, with no gap.
+
+Channel LLRs and column writes
+------------------------------
+
+The LLR groups on ``it_sd_*`` belong to the fragments in presentation order. The
+baud index of an LLR counts from 0 at ``it_sd_sof``, lane by lane, and lanes at and
+above ``it_sd_cnt`` are ignored. The LLR of baud ``b`` is placed by the same rule
+and fragment geometry as the prior of baud ``b``, at row ``q mod 384`` of column
+``floor(q / 384)``, exactly as it arrives. Erasure flags are not examined. LLRs of
+bauds without a position are dropped.
+
+Each column is written once per pass with ``iw_vld``, ``iw_col`` and
+``iw_data`` (row ``r`` at ``[6r +: 6]``). Columns that hold a placed LLR are
+written first, in rising column order, and hold zero in every row that no LLR of
+the pass reached. The column that contains the split point is written once, with
+the rows of both fragments. A column is offered for writing in one of these
+cases:
+
+* its row 383 has been placed,
+* an LLR of a later column has been placed, or fragment 1's ``it_sd_sof`` has
+  arrived and fragment 1 starts in a later column,
+* the last LLR group of the pass has been placed.
+
+Every column that no LLR reached is then written with all rows zero, in rising
+column order. ``it_done`` follows the last of the 96 writes, so the decoder's next
+pass reads only channel LLRs.
+
+Column reads
+------------
+
+Priors are read with ``ir_req`` and ``ir_col``, one whole column per request.
+A fragment reads the columns from ``floor(p / 384)`` to ``floor((p + n - 1) / 384)``
+in rising order, each once, and at most two columns ahead of the column whose
+priors are being presented. The column that contains the split point is read by
+both fragments. A fragment that is truncated (``len`` shorter than its positions)
+may read up to two columns that it does not use. Data of a request granted after
+the fragment has ended, or in the cycle of ``it_abort`` or later, is dropped.
+Because the reads of a column come before the presentation of its bauds, and its
+write comes after the detector has returned them, every column is read before it
+is written, and no column is written twice.
+
+Flow and conditions
+-------------------
+
+The feed presents at most one group per cycle. Within a fragment a group is held
+back only while its priors have not yet been read. Before the first group of a
+fragment the feed waits until at least ``2*LANES`` priors from the fragment's
+first position onward are ready, and until ``LAT`` cycles (the soft detector's
+latency, 128 in the large build and 148 in the small) have passed since the
+previous ``it_pk_sof``. The soft detector's stream conditions then hold, and the
+packed stream has no gap inside a fragment, whenever both of the following hold:
+
+* every column request is granted within 32 cycles of the cycle in which
+  ``ir_req`` rises for it,
+* every column write is taken within 16 cycles of the cycle in which ``iw_vld``
+  rises for it.
+
+``kkp_sbuf`` meets both when it grants the feed in every cycle of a pass apart
+from those in which it takes a column write. Under any other grant pattern the
+column contents and the order of writes stay as above, but a late grant can make
+a gap of more than three cycles in the packed stream, after which the detector's
+LLRs are not defined. The bound checker reports such a gap and a write buffer
+overflow.
+
+Latencies
+---------
+
+The latencies are listed in the following table. ``S`` is the number of
+``LANES``-baud chunks before fragment 1's first position within its column,
+``((8B) mod 384) / LANES``.
+
+=============================================== ==============================================
+From                                            To
+=============================================== ==============================================
+``it_start`` in cycle ``s``, ``ir_gnt`` high    Fragment 0's first group in cycle ``s + 8``
+from ``s + 1``
+Fragment 0's last group in cycle ``e``,         Fragment 1's first group in cycle ``e + 7 + S``,
+``ir_gnt`` high from ``e``                      and no earlier than ``LAT`` cycles after
+                                                fragment 0's first group
+The pass's last LLR group in cycle ``u``        ``it_done`` in cycle ``u + 4``, or in the cycle
+                                                after the last column write is taken if that
+                                                is later
+Column write offered in cycle ``t``             Next column write offered in cycle ``t + 1`` at
+                                                the earliest
+=============================================== ==============================================
+
+``it_busy`` is high from the cycle after ``it_start`` to the cycle of ``it_done``.
+``it_start`` must only be raised while ``it_busy`` is low.
+
+Abort and reset
+---------------
+
+``it_abort`` ends a pass at once. No column request or column write is presented
+after the cycle of ``it_abort``, so a write taken in that cycle is the last one of
+the pass, and ``it_done`` is not raised. ``it_busy`` is low from the next cycle,
+and a new pass can be started then. If a fragment is open at the detector (its
+first group presented, its last not), the feed presents one closing group in the
+cycle after ``it_abort``: ``it_pk_eof`` high, ``it_pk_cnt`` 1, and a zero sample,
+erasure flag and prior. The LLR groups of the aborted pass are dropped as they
+return. The next pass's first group keeps the ``LAT`` spacing after the aborted
+pass's last ``it_pk_sof``.
+
+A column whose write was taken before the abort holds channel LLRs, and the others
+hold extrinsic LLRs, so the scheduler must run the aborted sector's iterative pass
+again before its next decoder pass.
+
+During reset ``it_busy``, ``it_done``, ``it_pk_vld``, ``ir_req`` and ``iw_vld`` are
+low, and a pass in progress is lost. A pass can be started in the first cycle after
+reset.
+
 Release
 =======
 

@@ -28,6 +28,15 @@ package kkp_tb_pkg;
                                                   output longint mask);
   import "DPI-C" function int kkp_model_exp_stream(input chandle m, input int stream,
                                                    output bit [2047:0] rec);
+  import "DPI-C" function int kkp_model_exp_read_info(input chandle m, output longint sector,
+                                                      output int budget, output int passes);
+  import "DPI-C" function int kkp_model_exp_choose(input chandle m, input int count,
+                                                   input int forced);
+  import "DPI-C" function int kkp_model_it_info(input chandle m, input longint sector,
+                                                output int passes, output int frags);
+  import "DPI-C" function int kkp_model_it_llr(input chandle m, input longint sector, input int pass,
+                                               input int frag, input int start,
+                                               output bit [63:0] rec);
 
   localparam int ACT_APB_WRITE = 1;
   localparam int ACT_APB_READ  = 2;
@@ -84,6 +93,37 @@ package kkp_tb_pkg;
   function automatic bit frag_skip(input int index);
     if (!$test$plusargs("skip_discard")) return 1'b0;
     return index >= 0 && index < frag_discard.size() && frag_discard[index];
+  endfunction
+
+  // Global iterations. Sectors are the model's capture sectors, the legal
+  // read sectors of an episode in command order. The scoreboard marks a
+  // sector released when its status word is taken, and the iterative
+  // detector's monitor counts the passes it has matched.
+  bit     it_released [longint];
+  int     it_next_pass [longint];
+  int     it_next_frag [longint];
+  longint it_low;
+  longint it_frags_matched;
+  longint it_frags_cut;
+  longint it_errors;
+  longint it_frags_needed;   // fragments of the iterative passes the status words report
+  int     it_passes_hist [16];   // reported global iterations per read sector
+  longint it_forced;
+
+  bit     it_mon_present;
+
+  // The iterative soft-detector instance, by its name in kkp_top
+  function automatic bit is_iterative_path(input string path);
+    for (int i = 0; i + 9 <= path.len(); i++)
+      if (path.substr(i, i + 8) == "u_sdet_it") return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void it_clear();
+    it_released.delete();
+    it_next_pass.delete();
+    it_next_frag.delete();
+    it_low = 0;
   endfunction
 
   // Build of the running testbench, for monitors bound inside the units
@@ -198,6 +238,9 @@ package kkp_tb_pkg;
     endcase
   endfunction
 
+  localparam int KKP_F_FORCED_BIT  = 2;
+  localparam int KKP_F_OVERRUN_BIT = 3;
+  localparam int KKP_F_SYNCFAIL_BIT = 4;
   localparam int KKP_F_ILLEGAL_BIT = 6;
   localparam int KKP_F_ABORTED_BIT = 7;
   localparam int KKP_BEATS_N       = 512;
@@ -355,9 +398,10 @@ package kkp_tb_pkg;
     function void got_rdata(input bit [63:0] beat, input bit last);
       pend_rdata.push_back({last, beat});
       beats_seen++;
-      match_rdata();
     endfunction
 
+    // Beats wait until their sector's status word gives the global
+    // iterations to compare against, so one call takes one sector
     function void match_rdata();
       longint    exp_beat;
       int        exp_last;
@@ -404,6 +448,7 @@ package kkp_tb_pkg;
           done_wbits.push_back(sect_wbits);
           done_wknown.push_back(written_data.exists(sect_lba));
           sect_beats = 0;
+          return;
         end
       end
     endfunction
@@ -423,7 +468,22 @@ package kkp_tb_pkg;
       longint    exp_word;
       longint    exp_mask;
       bit [63:0] got;
+      longint    sector;
+      int        budget;
+      int        passes;
+      int        rc;
       while (pend_stat.size() != 0) begin
+        got = pend_stat[0];
+        if (got[63:60] == 4'h1) begin
+          if (kkp_model_exp_read_info(model, sector, budget, passes) == 0) return;
+          rc = kkp_model_exp_choose(model, int'(got[47:44]), int'(got[48+KKP_F_FORCED_BIT]));
+          if (rc < 0)
+            fail($sformatf("LBA %0d reports %0d global iterations%s, the model's unforced run ends after %0d (budget %0d)",
+                           got[31:0], got[47:44], got[48+KKP_F_FORCED_BIT] ? " with the forced flag" : "",
+                           passes, budget));
+          check_iter_rules(got, sector, budget, passes);
+          match_rdata();
+        end
         if (kkp_model_exp_stat(model, exp_word, exp_mask) == 0) return;
         got = pend_stat.pop_front();
         if (exp_mask != -1) stat_unpredicted++;
@@ -434,6 +494,39 @@ package kkp_tb_pkg;
         end
         check_stat_rules(got);
       end
+    endfunction
+
+    // Global iterations against the model's unforced run: the budget is used
+    // unless the sector converged earlier, and fewer passes come only with
+    // the forced flag
+    function void check_iter_rules(input bit [63:0] word, input longint sector, input int budget,
+                                   input int passes);
+      int count;
+      bit forced;
+      int passes_it;
+      int frags;
+      count  = int'(word[47:44]);
+      forced = word[48+KKP_F_FORCED_BIT];
+      it_passes_hist[count]++;
+      if (forced) it_forced++;
+      if (sector >= 0) it_released[sector] = 1'b1;
+      if (passes == 0) begin
+        if (forced || count != 0)
+          fail($sformatf("LBA %0d has no decoder pass in the model, but reports %0d iterations, forced %0d",
+                         word[31:0], count, forced));
+        return;
+      end
+      if (count > 1 && kkp_model_it_info(model, sector, passes_it, frags) == 1)
+        it_frags_needed += longint'(count - 1) * frags;
+      if (count > budget)
+        fail($sformatf("LBA %0d used %0d global iterations of a budget of %0d", word[31:0], count,
+                       budget));
+      if (!forced && count != passes)
+        fail($sformatf("LBA %0d released after %0d global iterations without the forced flag, the unforced run %s after %0d",
+                       word[31:0], count, passes < budget ? "converges" : "uses its budget", passes));
+      if (forced && count >= passes)
+        fail($sformatf("LBA %0d forced after %0d global iterations, but the unforced run ends after %0d",
+                       word[31:0], count, passes));
     endfunction
 
     // Rules that hold whatever the schedule was
@@ -529,7 +622,6 @@ package kkp_tb_pkg;
     endfunction
 
     function void match_all();
-      match_rdata();
       match_stat();
       match_servo();
       match_nrz();

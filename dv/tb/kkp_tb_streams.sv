@@ -29,11 +29,9 @@ module kkp_tb_stream_mon #(
   int          frag;
 
   // The soft detector's iterative instance shares the module, so only the
-  // streaming instance is compared
+  // streaming instance is compared here
   function automatic bit is_iterative(input string path);
-    for (int i = 0; i + 4 <= path.len(); i++)
-      if (path.substr(i, i + 3).tolower() == "iter") return 1'b1;
-    return 1'b0;
+    return is_iterative_path(path);
   endfunction
 
   // Partial-group counts seen, a cover point of the test plan
@@ -233,6 +231,165 @@ module kkp_tb_fe_mon (
 endmodule
 
 // ============================================================================
+// Iterative soft-detector monitor
+// ============================================================================
+// The order of iterative passes depends on the schedule, so each fragment of
+// a pass is collected whole and compared with the next expected pass of every
+// unreleased sector, LLR by LLR, and must match one of them. A fragment cut
+// short by an abort is compared as far as its LLRs do not depend on the cut.
+module kkp_tb_it_mon #(
+    parameter integer LANES = 8
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               sd_vld,
+    input wire [3:0]         sd_cnt,
+    input wire [LANES*6-1:0] sd_llr,
+    input wire               sd_sof,
+    input wire               sd_eof
+);
+
+  import kkp_tb_pkg::*;
+
+  bit      enabled;
+  int      seen_episode;
+  bit      open;
+  int      llr [$];
+  longint  fragments;
+  longint  cycle_sof;
+
+  initial begin
+    enabled = is_iterative_path($sformatf("%m"));
+    if (enabled) it_mon_present = 1'b1;
+  end
+
+  // First difference against one expected fragment, -1 when it matches
+  function automatic int differs(input longint sector, input int pass, input int frag,
+                                 input bit whole, output int length, output int expected);
+    bit [63:0] rec;
+    int        compare;
+    length   = kkp_model_it_llr(model, sector, pass, frag, 0, rec);
+    expected = 0;
+    if (length < 0) return 0;
+    if (whole && llr.size() > length) return length;
+    if (!whole && llr.size() > length) return length;
+    // A fragment closed early by an abort changes the last two windows
+    compare = llr.size() < length ? llr.size() - 2 * 32 - LANES : llr.size();
+    for (int start = 0; start < compare; start += 8) begin
+      void'(kkp_model_it_llr(model, sector, pass, frag, start, rec));
+      for (int k = 0; k < 8 && start + k < compare; k++) begin
+        expected = int'($signed(rec[6*k+:6]));
+        if (llr[start+k] != expected) return start + k;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void fragment_end(input bit whole);
+    longint sector;
+    longint best_sector;
+    int     passes;
+    int     frags;
+    int     pass;
+    int     frag;
+    int     at;
+    int     length;
+    int     expected;
+    int     best_at;
+    int     best_pass;
+    int     best_frag;
+    int     best_length;
+    int     best_expected;
+    bit     found;
+    found     = 1'b0;
+    best_at   = -2;
+    best_sector = -1;
+    best_pass = 0;
+    best_frag = 0;
+    best_length = 0;
+    best_expected = 0;
+    while (it_released.exists(it_low)) it_low++;
+    for (sector = it_low; !found && sector < it_low + 64; sector++) begin
+      if (it_released.exists(sector)) continue;
+      if (kkp_model_it_info(model, sector, passes, frags) != 1) break;
+      if (!it_next_pass.exists(sector)) begin
+        it_next_pass[sector] = 1;
+        it_next_frag[sector] = 0;
+      end
+      pass = it_next_pass[sector];
+      frag = it_next_frag[sector];
+      if (pass > passes) continue;
+      at = differs(sector, pass, frag, whole, length, expected);
+      if (at < 0) begin
+        found = 1'b1;
+        if (whole && llr.size() == length) begin
+          it_frags_matched++;
+          if (frag + 1 < frags) begin
+            it_next_frag[sector] = frag + 1;
+          end else begin
+            it_next_frag[sector] = 0;
+            it_next_pass[sector] = pass + 1;
+          end
+        end else begin
+          it_frags_cut++;
+        end
+      end else if (at > best_at) begin
+        best_at       = at;
+        best_sector   = sector;
+        best_pass     = pass;
+        best_frag     = frag;
+        best_length   = length;
+        best_expected = expected;
+      end
+    end
+    if (!found) begin
+      it_errors++;
+      if (it_errors <= 8) begin
+        if (best_sector < 0)
+          $error("[it stream] fragment of %0d LLRs from cycle %0d matches no expected iterative pass",
+                 llr.size(), cycle_sof);
+        else
+          $error("[it stream] fragment of %0d LLRs from cycle %0d: nearest is sector %0d pass %0d fragment %0d (%0d LLRs), first difference at baud %0d, expected %0d, seen %0d",
+                 llr.size(), cycle_sof, best_sector, best_pass, best_frag, best_length, best_at,
+                 best_expected, best_at < llr.size() ? llr[best_at] : 0);
+      end
+    end
+    llr.delete();
+    open = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!enabled) begin
+    end else if (rst_n !== 1'b1 || episode != seen_episode || model == null) begin
+      llr.delete();
+      open         = 1'b0;
+      seen_episode = episode;
+    end else if (sd_vld === 1'b1) begin
+      if (sd_sof) begin
+        if (open) fragment_end(1'b0);
+        open      = 1'b1;
+        cycle_sof = $time;
+      end
+      if (open) begin
+        if (sd_cnt == 0 || sd_cnt > LANES) begin
+          it_errors++;
+          $error("[it stream] LLR group with count %0d", sd_cnt);
+        end
+        for (int k = 0; k < sd_cnt && k < LANES; k++) llr.push_back(int'($signed(sd_llr[6*k+:6])));
+        if (sd_eof) begin
+          fragment_end(1'b1);
+          fragments++;
+        end
+      end else begin
+        it_errors++;
+        if (it_errors <= 8) $error("[it stream] LLR group outside a fragment");
+      end
+    end
+  end
+
+endmodule
+
+// ============================================================================
 // Binds
 // ============================================================================
 // One define per stream turns its monitor on, so a unit whose ports change can
@@ -326,5 +483,19 @@ bind kkp_sdet kkp_tb_stream_mon #(
     .sof  (sd_sof),
     .frag_end(1'b0),
     .rec  (2048'({sd_eof, sd_sof, sd_llr, sd_cnt, sd_vld}))
+);
+`endif
+
+`ifdef KKP_TB_MON_IT
+bind kkp_sdet kkp_tb_it_mon #(
+    .LANES(LANES)
+) u_tb_it_mon (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .sd_vld(sd_vld),
+    .sd_cnt(sd_cnt),
+    .sd_llr(sd_llr),
+    .sd_sof(sd_sof),
+    .sd_eof(sd_eof)
 );
 `endif

@@ -149,6 +149,9 @@ module tb_kkp_top #(
   int      rst_pclk_len;
   int      quiet_cycles;
   bit      release_check; // hold every read release to three sector times
+  bit      release_print; // print every read sector's release time
+  bit      rst_need_passes; // clk reset waits for a decoder and an iterative pass
+  int      need_preempt_wo; // passes that must see a preemption during their write-out
   bit      writeback;     // every legal sector must come back with every bit
 
   string      activity;       // what the testbench waits for, for the watchdog
@@ -176,6 +179,9 @@ module tb_kkp_top #(
     if (!$value$plusargs("rst_pclk_len=%d", rst_pclk_len)) rst_pclk_len = 6;
     if (!$value$plusargs("quiet=%d", quiet_cycles)) quiet_cycles = 2000;
     release_check = $test$plusargs("release_check");
+    release_print = $test$plusargs("release_print");
+    rst_need_passes = $test$plusargs("rst_need_passes");
+    if (!$value$plusargs("need_preempt_wo=%d", need_preempt_wo)) need_preempt_wo = 0;
     writeback     = $test$plusargs("writeback");
     tb_readers = READERS;
     tb_lanes   = LANES;
@@ -401,30 +407,148 @@ module tb_kkp_top #(
   longint     release_worst;
   real        release_worst_st;
 
+  // --------------------------------------------------------------------------
+  // Scheduler events on the decoder job and iterative-detector wires
+  // --------------------------------------------------------------------------
+  // A decoder pass whose write-out has started cannot be abandoned. When an
+  // iterative pass ends during that write-out and the decoder's next pass
+  // goes to another slot right after dj_done, a preemption was due during
+  // the write-out and was held off, which is the case the review asks for.
+  bit     sched_dec_busy;
+  bit     sched_it_busy;
+  bit     dec_wo;
+  longint dec_wo_start;
+  longint dec_done_at;
+  bit [1:0] dec_slot;
+  bit     dec_wo_it_end;
+  bit     dec_after_wo;
+  longint it_last_group;
+  longint it_end_at;
+  int     cov_preempt;
+  int     cov_preempt_wo;
+  int     cov_dec_passes;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      sched_dec_busy = 1'b0;
+      sched_it_busy  = 1'b0;
+      dec_wo         = 1'b0;
+      dec_after_wo   = 1'b0;
+      it_last_group  = -1000;
+      it_end_at      = -1000;
+    end else begin
+`ifdef KKP_TB_IT_WIRES
+      if (u_dut.it_pk_vld === 1'b1 || u_dut.it_sd_vld === 1'b1) it_last_group = cycle;
+      if (u_dut.it_sd_vld === 1'b1 && u_dut.it_sd_eof === 1'b1) it_end_at = cycle;
+`endif
+      sched_it_busy = cycle - it_last_group < 8;
+      if (dec_after_wo && u_dut.dj_start === 1'b1) begin
+        if (u_dut.dj_slot !== dec_slot && cycle - dec_done_at <= 4) cov_preempt_wo++;
+        dec_after_wo = 1'b0;
+      end
+      if (u_dut.dj_start === 1'b1) begin
+        sched_dec_busy = 1'b1;
+        dec_slot       = u_dut.dj_slot;
+        dec_wo         = 1'b0;
+        dec_wo_it_end  = 1'b0;
+        cov_dec_passes++;
+      end
+      if (sched_dec_busy && !dec_wo && (u_dut.dw_vld === 1'b1 || u_dut.dx_vld === 1'b1)) begin
+        dec_wo       = 1'b1;
+        dec_wo_start = cycle;
+      end
+      if (dec_wo && it_end_at >= dec_wo_start) dec_wo_it_end = 1'b1;
+      if (u_dut.dj_abort === 1'b1) begin
+        cov_preempt++;
+        sched_dec_busy = 1'b0;
+      end
+      if (u_dut.dj_done === 1'b1) begin
+        sched_dec_busy = 1'b0;
+        dec_after_wo   = dec_wo && dec_wo_it_end;
+        dec_done_at    = cycle;
+      end
+    end
+  end
+
   // Sector time of a zone in cycles, from its NCO step
   function automatic real sector_cycles(input int zone);
     return 37072.0 * real'(zone_table[zone][23:0]) / 4194304.0 / real'(LANES);
   endfunction
 
-  // Rules of the scheduler that hold whatever the schedule: iterations
-  // within the zone's budget, forced termination only below it, and release
-  // within three sector times of the sector's last sample
+  // Worst-case pass lengths of the sector-buffer chapter, section "Scheduler",
+  // with the largest local-iteration count, for the forced-flag rule
+  localparam longint L_IT      = LANES == 8 ? 4944 : 9632;
+  localparam longint L_DEC_MAX = 279 * 15 + 640;
+  localparam longint T_RELEASE = 520;
+
+  // Slot occupancy from the descriptors, by LBA. A slot is taken when the
+  // descriptor of a sector's first fragment is accepted and freed when its
+  // status word is taken. A sector that was in the buffer while every slot
+  // was busy may be forced by the pulled-in deadline.
+  int     occupied;
+  bit     fd_slotted  [bit [31:0]];
+  bit     fd_saw_full [bit [31:0]];
+  int     fd_sectime  [bit [31:0]];
+  int     rel_forced;
+  int     rel_full_budget;
+  int     rel_overrun;
+
+  function automatic void occupancy_clear();
+    occupied = 0;
+    fd_slotted.delete();
+    fd_saw_full.delete();
+    fd_sectime.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      occupancy_clear();
+    end else if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
+                 u_dut.ctl_fd_data[46] === 1'b0) begin
+      bit [31:0] lba;
+      lba             = u_dut.ctl_fd_data[31:0];
+      fd_sectime[lba] = int'(u_dut.ctl_fd_data[63:56]);
+      fd_slotted[lba] = !u_dut.ctl_fd_data[47] && !u_dut.ctl_fd_data[48] && occupied < SLOTS;
+      fd_saw_full[lba] = 1'b0;
+      if (fd_slotted[lba]) begin
+        occupied++;
+        if (occupied == SLOTS)
+          foreach (fd_slotted[other]) if (fd_slotted[other]) fd_saw_full[other] = 1'b1;
+      end
+    end
+  end
+
+  // Rules of the scheduler that need the time line: iterations within the
+  // zone's budget, the forced flag only below it and only with a full buffer
+  // or a deadline that no further pass fits, and release within three sector
+  // times of the sector's last sample
   function automatic void check_read_schedule(input bit [63:0] word);
-    int     zone;
-    int     budget;
-    longint latency;
-    real    sector_times;
+    int        zone;
+    int        budget;
+    longint    latency;
+    longint    earliest;
+    real       sector_times;
+    bit [31:0] lba;
+    bit        forced;
     if (rd_released >= rd_zone.size()) return;
     zone   = rd_zone[rd_released];
     budget = int'(zone_table[zone][27:24]);
+    lba    = word[31:0];
+    forced = word[48+KKP_F_FORCED_BIT];
     if (word[59] || word[57:48] == 10'h0) begin
       if (int'(word[47:44]) > budget)
         tb_fail($sformatf("LBA %0d used %0d global iterations, zone %0d budget %0d", word[31:0],
                           word[47:44], zone, budget));
     end
-    if (word[48+KKP_F_FORCED] && int'(word[47:44]) >= budget)
+    if (forced && int'(word[47:44]) >= budget)
       tb_fail($sformatf("LBA %0d forced after %0d iterations, budget %0d", word[31:0], word[47:44],
                         budget));
+    if (forced) rel_forced++;
+    if (int'(word[47:44]) == budget) rel_full_budget++;
+    if (word[48+KKP_F_OVERRUN_BIT]) begin
+      rel_overrun++;
+      if (release_check) tb_fail($sformatf("LBA %0d released with the overrun flag", lba));
+    end
     if (rd_released < rd_end.size() && zone_table[zone][31]) begin
       latency      = cycle - rd_end[rd_released];
       sector_times = real'(latency) / sector_cycles(zone);
@@ -432,9 +556,30 @@ module tb_kkp_top #(
         release_worst    = latency;
         release_worst_st = sector_times;
       end
+      if (release_print)
+        $display("[tb] release LBA %0d: %0d cycles, %.2f sector times (limit 3.00), %0d global iterations%s%s",
+                 lba, latency, sector_times, word[47:44], forced ? ", forced" : "",
+                 word[59] ? "" : ", failed");
       if (release_check && sector_times > 3.0)
         tb_fail($sformatf("LBA %0d released %0d cycles (%.2f sector times) after its last sample",
                           word[31:0], latency, sector_times));
+
+      // The deadline is counted from the last packed group, which follows the
+      // gate's fall, so this bound is on the safe side.
+      if (forced && fd_sectime.exists(lba) && !fd_saw_full[lba]) begin
+        earliest = rd_end[rd_released] + 384 * longint'(fd_sectime[lba]) - T_RELEASE - L_IT -
+                   L_DEC_MAX;
+        if (cycle < earliest)
+          tb_fail($sformatf("LBA %0d forced %0d cycles after its last sample with no full buffer, before its deadline less the longest pass (%0d cycles)",
+                            lba, latency, earliest - rd_end[rd_released]));
+      end
+    end
+    if (forced && !fd_sectime.exists(lba))
+      tb_fail($sformatf("LBA %0d forced, but no descriptor of it was seen", lba));
+    if (fd_slotted.exists(lba)) begin
+      if (fd_slotted[lba]) occupied--;
+      fd_slotted.delete(lba);
+      fd_saw_full.delete(lba);
     end
     rd_released++;
   endfunction
@@ -686,11 +831,13 @@ module tb_kkp_top #(
   // --------------------------------------------------------------------------
   // Outcomes the specification fixes
   // --------------------------------------------------------------------------
-  // A case line "expect lba=N ok=B flags=0xF [mask=0xM]" gives the status a
-  // read sector must report, from the rules of the specification. It is
-  // checked on top of the model's prediction and never goes to the model.
-  // ok=2 leaves the ok bit open, and mask selects the flags that are fixed.
+  // A case line "expect lba=N ok=B flags=0xF [mask=0xM [iter=K]]" gives the
+  // status a read sector must report, from the rules of the specification.
+  // It is checked on top of the model's prediction and never goes to the
+  // model. ok=2 leaves the ok bit open, mask selects the flags that are
+  // fixed, and iter fixes the global iterations.
   bit [21:0] spec_status [bit [31:0]];  // {ok decided, ok, mask, flags}
+  int        spec_iter   [bit [31:0]];
   int        spec_seen;
 
   task automatic take_expect(input string path, input int number, input string line);
@@ -699,13 +846,16 @@ module tb_kkp_top #(
     int flags;
     int mask;
     int fields;
+    int iter;
     mask   = 10'h3FF;
-    fields = $sscanf(line, "expect lba=%d ok=%d flags=%h mask=%h", lba, ok, flags, mask);
+    fields = $sscanf(line, "expect lba=%d ok=%d flags=%h mask=%h iter=%d", lba, ok, flags, mask,
+                     iter);
     if (fields < 3) begin
       tb_fail($sformatf("%s:%0d: cannot parse '%s'", path, number, line));
       return;
     end
     spec_status[lba] = {ok != 2, ok[0], mask[9:0], flags[9:0]};
+    if (fields == 5) spec_iter[lba] = iter;
   endtask
 
   function automatic void check_spec_status(input bit [63:0] word);
@@ -716,6 +866,10 @@ module tb_kkp_top #(
       tb_fail($sformatf("LBA %0d: the specification gives %sflags=0x%03h (mask 0x%03h), seen %s",
                         word[31:0], rule[21] ? $sformatf("ok=%0d ", rule[20]) : "", rule[9:0],
                         rule[19:10], stat_text(word)));
+    if (spec_iter.exists(word[31:0]) && int'(word[47:44]) != spec_iter[word[31:0]])
+      tb_fail($sformatf("LBA %0d: the specification gives %0d global iterations, seen %s", word[31:0],
+                        spec_iter[word[31:0]], stat_text(word)));
+    spec_iter.delete(word[31:0]);
     spec_status.delete(word[31:0]);
     spec_seen++;
   endfunction
@@ -840,6 +994,8 @@ module tb_kkp_top #(
     rd_zone.delete();
     frag_discard.delete();
     rd_end.delete();
+    it_clear();
+    occupancy_clear();
     frags_left    = 0;
     rd_released   = 0;
     wdata_run     = 1'b1;
@@ -897,9 +1053,15 @@ module tb_kkp_top #(
     sb.close(cut);
     sb.report();
     sb_errors += sb.errors;
-    if (rd_released != 0)
+    if (rd_released != 0) begin
       $display("[tb] release: worst %0d cycles after the last sample, %.2f sector times (limit 3.00)%s",
                release_worst, release_worst_st, release_check ? "" : ", not held to the limit");
+      $display("[tb] schedule: %0d read sectors, %0d at their full budget, %0d forced, %0d overrun",
+               rd_released, rel_full_budget, rel_forced, rel_overrun);
+    end
+    if (cov_dec_passes != 0)
+      $display("[tb] decoder: %0d passes started, %0d abandoned, %0d held to the end of a write-out for an older sector",
+               cov_dec_passes, cov_preempt, cov_preempt_wo);
     adc_run   = 1'b0;
     wdata_run = 1'b0;
   endtask
@@ -1063,7 +1225,14 @@ module tb_kkp_top #(
       end
       begin
         if (rst_clk_at >= 0) begin
-          while (kkp_model_cycle(model) < rst_clk_at) @(posedge clk);
+          while (kkp_model_cycle(model) < rst_clk_at ||
+                 (rst_need_passes && !(sched_dec_busy && sched_it_busy) && !timeline_done))
+            @(posedge clk);
+          if (rst_need_passes)
+            $display("[tb] clk reset with a decoder pass %s and an iterative pass %s",
+                     sched_dec_busy ? "running" : "idle", sched_it_busy ? "running" : "idle");
+          if (rst_need_passes && !(sched_dec_busy && sched_it_busy))
+            tb_fail("no cycle with a decoder pass and an iterative pass both running before the time line ended");
           clk_reset_hit = 1'b1;
         end else begin
           wait (0);
@@ -1124,6 +1293,31 @@ module tb_kkp_top #(
         $display("[tb] first unit boundary that differs from the model: %s stream, record %0d at %0t",
                  stream_name(s), stream_first[s], stream_first_t[s]);
         break;
+      end
+    end
+    if (cov_preempt_wo < need_preempt_wo) begin
+      tb_fail($sformatf("a preemption during a write-out was reached %0d times, the test needs %0d",
+                        cov_preempt_wo, need_preempt_wo));
+      errors++;
+    end
+    for (int k = 0; k < 16; k++)
+      if (it_passes_hist[k] != 0)
+        $display("[tb] read sectors released after %0d global iterations: %0d", k, it_passes_hist[k]);
+    if (!it_mon_present) begin
+      $display("[tb] stream it: no iterative soft-detector instance in this build, not monitored");
+      if (it_frags_needed != 0) begin
+        tb_fail($sformatf("%0d iterative-pass fragments reported by the status words, none monitored",
+                          it_frags_needed));
+        errors++;
+      end
+    end else begin
+      $display("[tb] stream it: %0d fragments matched, %0d cut short, %0d mismatches, %0d expected from the status words",
+               it_frags_matched, it_frags_cut, it_errors, it_frags_needed);
+      errors += it_errors;
+      if (it_frags_matched < it_frags_needed) begin
+        tb_fail($sformatf("stream it: %0d fragments of reported iterative passes never seen",
+                          it_frags_needed - it_frags_matched));
+        errors++;
       end
     end
     if (u_dut.u_top_chk.outstanding() != 0) begin

@@ -6,6 +6,7 @@
 +define+KKP_TB_MON_PK
 +define+KKP_TB_MON_SM
 +define+KKP_TB_MON_SD
++define+KKP_TB_MON_IT
 -F ../../rtl/kkp_large.f
 -F ../../rtl/kkp_chk.f
 kkp_tb_pkg.sv

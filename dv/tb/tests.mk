@@ -61,6 +61,45 @@ $(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=750
 $(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=15000))
 
 # -----------------------------------------------------------------------------
+# Global iterations and the scheduler
+# -----------------------------------------------------------------------------
+# Release bound with hard sectors: 8 sectors in CI, 32 with one in ten hard
+# outside it. Every sector's release time is printed in sector times.
+$(eval $(call tb_test,tb_sched_release_large,large,tb_sched_release,41,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_release_small,small,tb_sched_release,42,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_release32_large_long,large,tb_sched_release32,43,+stall=200000 +release_check +release_print))
+$(eval $(call tb_test,tb_sched_release32_small_long,small,tb_sched_release32,44,+stall=200000 +release_check +release_print))
+
+# A younger sector ready while an older one still iterates
+$(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check))
+$(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check))
+
+# A preemption due during a write-out is held off, and the younger sector's
+# next pass reads channel LLRs (bit-true compare of every later pass)
+$(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1))
+$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48,+need_preempt_wo=1))
+
+# Split read with hard sectors ahead of the split
+$(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check))
+$(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split,50,+release_check))
+
+# A run of failing sectors fills the buffer
+$(eval $(call tb_test,tb_sched_fill_large,large,tb_sched_fill,51,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check +release_print))
+
+# Read gate drop while earlier sectors iterate, and a clk reset with a
+# decoder pass and an iterative pass running, then an access in the first
+# cycle after it
+$(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53))
+$(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate,54))
+$(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_rst,56,+rst_clk_at=6000 +rst_need_passes +case2=$(TB_CASES)/tb_rst_after.cmd))
+
+# Early stop: sectors that converge at the first pass report one iteration
+$(eval $(call tb_test,tb_sched_early_large,large,tb_sched_early,57))
+$(eval $(call tb_test,tb_sched_early_small,small,tb_sched_early,58))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.

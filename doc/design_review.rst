@@ -40,13 +40,14 @@ DR-8   medium   SM1 lost leaves timing recovery in acquisition mode,  Gains swit
                                                                                                                                tb_asperity_sm1_large
                 and an asperity in an estimator window corrupts the   close. Windows with flagged samples are not used.
                 loaded phase and gain.
-DR-9   high     A younger sector holds the decoder or the iterative   Earliest-deadline decoder service with preemption,    Not built (scheduler)
-                detector while an older sector runs out of budget.    in-order iterative detector, budget with drains.
+DR-9   high     A younger sector holds the decoder or the iterative   Earliest-deadline decoder service with preemption,    tb_sched_younger_large,
+                detector while an older sector runs out of budget.    in-order iterative detector, budget with drains.      tb_sched_younger_small,
+                                                                                                                            tb_sched_release_large
 R2-1   high     An aborted write leaves the formatter's beats in the  The formatter supplies and the write path discards    wr_errors (unit level)
                 stream, and the next write records them as good.      all 512 beats of every aborted write sector before
                                                                       its status.
-R2-2   high     Preempting a pass during its extrinsic write-out      The write-out is never interrupted and the pass       Not built (scheduler), rule in the
-                leaves extrinsics where the restart expects channel   counts as complete after it.                          sector-buffer chapter
+R2-2   high     Preempting a pass during its extrinsic write-out      The write-out is never interrupted and the pass       tb_sched_preempt_wo_large,
+                leaves extrinsics where the restart expects channel   counts as complete after it.                          tb_sched_preempt_wo_small
                 LLRs.
 R2-3   medium   The PES budget leaves out the front-end delay line,   The servo demodulator takes reader 0's samples ahead  Not built (servo), budget in the
                 and the small build exceeds 48 cycles.                of the delay line through its own corrections.        Microarchitecture, case in the test plan

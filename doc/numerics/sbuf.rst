@@ -826,12 +826,20 @@ from ``s + 1``
 Fragment 0's last group in cycle ``e``,         Fragment 1's first group in cycle ``e + 7 + S``,
 ``ir_gnt`` high from ``e``                      and no earlier than ``LAT`` cycles after
                                                 fragment 0's first group
-The pass's last LLR group in cycle ``u``        ``it_done`` in cycle ``u + 4``, or in the cycle
+The pass's last LLR group in cycle ``u``        ``it_done`` in cycle ``u + 5``, or in the cycle
                                                 after the last column write is taken if that
                                                 is later
 Column write offered in cycle ``t``             Next column write offered in cycle ``t + 1`` at
                                                 the earliest
 =============================================== ==============================================
+
+With every grant given and every write taken at once, a pass therefore lasts
+``19 + G0 + G1 + S + LAT`` cycles from ``it_start`` to ``it_done`` for a split
+sector and ``13 + G0 + LAT`` for an unsplit one, where ``G0`` and ``G1`` are the
+group counts of the fragments, plus one cycle for every zero column. Fragments
+stored to their caps (37,472 bauds in all) give at most 4,878 cycles in the large
+build and 9,629 in the small build. A short fragment 0 can hold fragment 1 back
+for the ``LAT`` spacing, but such a pass stays below these figures.
 
 ``it_busy`` is high from the cycle after ``it_start`` to the cycle of ``it_done``.
 ``it_start`` must only be raised while ``it_busy`` is low.

@@ -29,6 +29,12 @@ module kkp_sbuf_smpcap #(
     output reg [ 1:0] tg_slot,
     output reg [23:0] tg_data,
 
+    // stored fragment length
+    output reg        fl_vld,
+    output reg [ 1:0] fl_slot,
+    output reg        fl_second,
+    output reg [15:0] fl_len,
+
     // samples RAM write
     output reg                smp_wen,
     output reg [         1:0] smp_slot,
@@ -99,6 +105,7 @@ module kkp_sbuf_smpcap #(
 
   reg ctx_act;
   reg ctx_drop;
+  reg ctx_second;
   reg [1:0] ctx_slot;
   reg [SMP_AW-1:0] ctx_base;
   reg [15:0] ctx_cap;
@@ -107,18 +114,19 @@ module kkp_sbuf_smpcap #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_vld   <= 1'b0;
-      s1_cnt   <= 4'd0;
-      s1_sof   <= 1'b0;
-      s1_eof   <= 1'b0;
-      ctx_act  <= 1'b0;
-      ctx_drop <= 1'b1;
-      ctx_slot <= 2'd0;
-      ctx_base <= {SMP_AW{1'b0}};
-      ctx_cap  <= 16'd0;
-      tg_vld   <= 1'b0;
-      tg_slot  <= 2'd0;
-      tg_data  <= 24'd0;
+      s1_vld     <= 1'b0;
+      s1_cnt     <= 4'd0;
+      s1_sof     <= 1'b0;
+      s1_eof     <= 1'b0;
+      ctx_act    <= 1'b0;
+      ctx_drop   <= 1'b1;
+      ctx_second <= 1'b0;
+      ctx_slot   <= 2'd0;
+      ctx_base   <= {SMP_AW{1'b0}};
+      ctx_cap    <= 16'd0;
+      tg_vld     <= 1'b0;
+      tg_slot    <= 2'd0;
+      tg_data    <= 24'd0;
     end else begin
       s1_vld <= pk_vld;
       s1_cnt <= pk_cnt;
@@ -126,14 +134,15 @@ module kkp_sbuf_smpcap #(
       s1_eof <= pk_eof;
       tg_vld <= 1'b0;
       if (sof_now) begin
-        ctx_act  <= 1'b1;
-        ctx_drop <= !sel_ok || sel_drop;
-        ctx_slot <= sel_slot;
-        ctx_base <= sel_base[SMP_AW-1:0];
-        ctx_cap  <= frag_bits + SLACK[15:0];
-        tg_vld   <= sel_ok && !sel_drop && !sel_second;
-        tg_slot  <= sel_slot;
-        tg_data  <= eq_tgt;
+        ctx_act    <= 1'b1;
+        ctx_drop   <= !sel_ok || sel_drop;
+        ctx_second <= sel_second;
+        ctx_slot   <= sel_slot;
+        ctx_base   <= sel_base[SMP_AW-1:0];
+        ctx_cap    <= frag_bits + SLACK[15:0];
+        tg_vld     <= sel_ok && !sel_drop && !sel_second;
+        tg_slot    <= sel_slot;
+        tg_data    <= eq_tgt;
       end else if (s1_vld && s1_eof) begin
         ctx_act <= 1'b0;
       end
@@ -181,6 +190,28 @@ module kkp_sbuf_smpcap #(
       if (keep) begin
         smp_slot <= ctx_slot;
         smp_addr <= word;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Stored length at the fragment end
+  // ------------------------------------------------------------------------
+  wire [17:0] frag_end = baud + {14'd0, s1_cnt};
+  wire        end_now = s1_vld && s1_eof && in_frag && !ctx_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_vld    <= 1'b0;
+      fl_slot   <= 2'd0;
+      fl_second <= 1'b0;
+      fl_len    <= 16'd0;
+    end else begin
+      fl_vld <= end_now;
+      if (end_now) begin
+        fl_slot   <= ctx_slot;
+        fl_second <= ctx_second;
+        fl_len    <= (frag_end > {2'b00, ctx_cap}) ? ctx_cap : frag_end[15:0];
       end
     end
   end

@@ -300,6 +300,8 @@ module tb_kkp_ctrl;
     d[50] = nocap;
     d[54:51] = c.entry[27:24];
     d[55] = c.first;
+    // sector time in units of 128 cycles at eight samples per cycle
+    d[63:56] = 8'((longint'(37072) * longint'(c.entry[23:0])) >> 32);
     return d;
   endfunction
 
@@ -660,6 +662,7 @@ module tb_kkp_ctrl;
     known = write ? wd_budget_known.pop_front() : fd_budget_known.pop_front();
     if (!known) begin
       expected[54:51] = d[54:51];
+      expected[63:56] = d[63:56];
     end
     check_eq(write ? "write descriptor" : "read descriptor", d, expected);
   endfunction

@@ -2,3 +2,4 @@ kkp_sbuf_chk.sv
 kkp_sbuf_intake_chk.sv
 kkp_sbuf_smpcap_chk.sv
 kkp_sbuf_llrcap_chk.sv
+kkp_sbuf_sched_chk.sv

@@ -2,5 +2,10 @@
 kkp_sbuf_intake.v
 kkp_sbuf_smpcap.v
 kkp_sbuf_llrcap.v
+kkp_sbuf_itd_prior.v
+kkp_sbuf_itd_place.v
+kkp_sbuf_itd_wb.v
+kkp_sbuf_itd.v
+kkp_sbuf_sched.v
 kkp_sbuf_rel.v
 kkp_sbuf.v

@@ -40,11 +40,11 @@ module kkp_sbuf #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // decoder job
-    output reg         dj_start,
-    output reg  [ 1:0] dj_slot,
-    output reg  [31:0] dj_lba,
-    output reg  [ 3:0] dj_iters,
-    output reg         dj_final,
+    output wire        dj_start,
+    output wire [ 1:0] dj_slot,
+    output wire [31:0] dj_lba,
+    output wire [ 3:0] dj_iters,
+    output wire        dj_final,
     output wire        dj_abort,
     input  wire        dj_done,
     input  wire        dj_ok,
@@ -75,7 +75,22 @@ module kkp_sbuf #(
     output wire        m_rdata_tlast,
     output wire        sb_stat_vld,
     input  wire        sb_stat_rdy,
-    output wire [63:0] sb_stat_data
+    output wire [63:0] sb_stat_data,
+
+    // iterative soft detector
+    output wire               it_pk_vld,
+    output wire [        3:0] it_pk_cnt,
+    output wire [LANES*8-1:0] it_pk_smp,
+    output wire [  LANES-1:0] it_pk_era,
+    output wire               it_pk_sof,
+    output wire               it_pk_eof,
+    output wire [       23:0] it_tgt,
+    output wire [LANES*6-1:0] it_prior,
+    input  wire               it_sd_vld,
+    input  wire [        3:0] it_sd_cnt,
+    input  wire [LANES*6-1:0] it_sd_llr,
+    input  wire               it_sd_sof,
+    input  wire               it_sd_eof
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared header, only the status fields are used here
@@ -94,7 +109,6 @@ module kkp_sbuf #(
   localparam [6:0] DESC_COL = 7'd86;
   localparam integer COL_W = 2304;
   localparam integer DEC_W = 384;
-  localparam integer DQ_DEPTH = 4;
   localparam integer SW = (SLOTS > 2) ? 2 : 1;
 
   // ------------------------------------------------------------------------
@@ -105,6 +119,9 @@ module kkp_sbuf #(
   wire [      1:0] al_slot;
   wire [     31:0] al_lba;
   wire [      3:0] al_budget;
+  wire [      7:0] al_sectime;
+  wire             al_split;
+  wire [     12:0] al_bytes;
   wire             al_illegal;
   wire             al_aborted;
   wire [     19:0] fq_pk_ent0;
@@ -137,6 +154,9 @@ module kkp_sbuf #(
       .al_slot    (al_slot),
       .al_lba     (al_lba),
       .al_budget  (al_budget),
+      .al_sectime (al_sectime),
+      .al_split   (al_split),
+      .al_bytes   (al_bytes),
       .al_illegal (al_illegal),
       .al_aborted (al_aborted),
       .fq_pk_ent0 (fq_pk_ent0),
@@ -167,6 +187,10 @@ module kkp_sbuf #(
   wire [       1:0] smp_slot;
   wire [SMP_AW-1:0] smp_addr;
   wire [ SMP_W-1:0] smp_wdata;
+  wire              fl_vld;
+  wire [       1:0] fl_slot;
+  wire              fl_second;
+  wire [      15:0] fl_len;
 
   kkp_sbuf_smpcap #(
       .LANES (LANES),
@@ -191,7 +215,11 @@ module kkp_sbuf #(
       .smp_wen  (smp_wen),
       .smp_slot (smp_slot),
       .smp_addr (smp_addr),
-      .smp_wdata(smp_wdata)
+      .smp_wdata(smp_wdata),
+      .fl_vld   (fl_vld),
+      .fl_slot  (fl_slot),
+      .fl_second(fl_second),
+      .fl_len   (fl_len)
   );
 
   // ------------------------------------------------------------------------
@@ -247,204 +275,171 @@ module kkp_sbuf #(
   );
 
   // ------------------------------------------------------------------------
-  // Slot descriptors
+  // Scheduler
   // ------------------------------------------------------------------------
-  reg [   SLOTS-1:0] sl_busy;
-  reg [   SLOTS-1:0] sl_final;
-  reg [   SLOTS-1:0] sl_res;
-  reg [   SLOTS-1:0] sl_ok;
-  reg [   SLOTS-1:0] sl_crc;
-  reg [   SLOTS-1:0] sl_rec;
-  reg [   SLOTS-1:0] sl_trunc;
-  reg [   SLOTS-1:0] sl_sfail;
-  reg [   SLOTS-1:0] sl_illegal;
-  reg [   SLOTS-1:0] sl_aborted;
-  reg [        31:0] sl_lba     [0:SLOTS-1];
-  reg [         3:0] sl_budget  [0:SLOTS-1];
-  reg [        11:0] sl_unsat   [0:SLOTS-1];
-  reg [LLR_COLS-1:0] sl_colv    [0:SLOTS-1];
-  reg [        23:0] sl_tgt     [0:SLOTS-1];
-  reg [        15:0] sl_align0  [0:SLOTS-1];
-  reg [        15:0] sl_align1  [0:SLOTS-1];
+  wire                dec_busy;
+  wire                it_start;
+  wire [         1:0] it_slot;
+  wire                it_abort;
+  wire                it_done;
+  wire                it_run;
+  wire [        23:0] it_desc_tgt;
+  wire [        15:0] it_desc_align0;
+  wire [        15:0] it_desc_align1;
+  wire [        15:0] it_desc_len0;
+  wire [        15:0] it_desc_len1;
+  wire                it_desc_split;
+  wire [        12:0] it_desc_bytes;
+  wire [        55:0] sx_desc;
+  wire                fr_vld;
+  wire [         1:0] fr_slot;
+  wire [   SLOTS-1:0] slot_final;
+  wire [   SLOTS-1:0] slot_result;
+  wire [SLOTS*64-1:0] slot_stat;
 
-  assign slot_busy_v = sl_busy;
+  kkp_sbuf_sched #(
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_iters     (cfg_dec_cfg[3:0]),
+      .al_vld        (al_vld),
+      .al_slot       (al_slot),
+      .al_lba        (al_lba),
+      .al_budget     (al_budget),
+      .al_sectime    (al_sectime),
+      .al_split      (al_split),
+      .al_bytes      (al_bytes),
+      .al_illegal    (al_illegal),
+      .al_aborted    (al_aborted),
+      .tg_vld        (tg_vld),
+      .tg_slot       (tg_slot),
+      .tg_data       (tg_data),
+      .fe_vld        (fe_vld),
+      .fe_slot       (fe_slot),
+      .fe_second     (fe_second),
+      .fe_close      (fe_close),
+      .fe_fail       (fe_fail),
+      .fe_rec        (fe_rec),
+      .fe_trunc      (fe_trunc),
+      .fe_idx        (fe_idx),
+      .fl_vld        (fl_vld),
+      .fl_slot       (fl_slot),
+      .fl_second     (fl_second),
+      .fl_len        (fl_len),
+      .sx_vld        (sx_vld),
+      .sx_slot       (sx_slot),
+      .sx_desc       (sx_desc),
+      .dj_start      (dj_start),
+      .dj_slot       (dj_slot),
+      .dj_lba        (dj_lba),
+      .dj_iters      (dj_iters),
+      .dj_final      (dj_final),
+      .dj_abort      (dj_abort),
+      .dj_done       (dj_done),
+      .dj_ok         (dj_ok),
+      .dj_crc_ok     (dj_crc_ok),
+      .dj_unsat      (dj_unsat),
+      .dw_vld        (dw_vld),
+      .dx_vld        (dx_vld),
+      .dec_busy      (dec_busy),
+      .it_start      (it_start),
+      .it_slot       (it_slot),
+      .it_abort      (it_abort),
+      .it_done       (it_done),
+      .it_run        (it_run),
+      .it_desc_tgt   (it_desc_tgt),
+      .it_desc_align0(it_desc_align0),
+      .it_desc_align1(it_desc_align1),
+      .it_desc_len0  (it_desc_len0),
+      .it_desc_len1  (it_desc_len1),
+      .it_desc_split (it_desc_split),
+      .it_desc_bytes (it_desc_bytes),
+      .fr_vld        (fr_vld),
+      .fr_slot       (fr_slot),
+      .slot_busy     (slot_busy_v),
+      .slot_final    (slot_final),
+      .slot_result   (slot_result),
+      .slot_stat     (slot_stat)
+  );
 
-  // decoder state
-  reg dec_busy;
-  reg dxw_vld;
-  reg [6:0] dxw_col;
-  reg [2303:0] dxw_data;
-  reg dww_vld;
-  reg [6:0] dww_col;
-  reg [383:0] dww_data;
+  // ------------------------------------------------------------------------
+  // Column flags
+  // ------------------------------------------------------------------------
+  // A column whose flag is clear reads as zero, so allocation needs no sweep
+  // of the LLR RAM.
+  reg     [LLR_COLS-1:0] sl_colv                    [0:SLOTS-1];
 
-  // decoder queue
-  reg [1:0] dq_mem[0:DQ_DEPTH-1];
-  reg [2:0] dq_wp;
-  reg [2:0] dq_rp;
-  wire dq_vld = (dq_wp != dq_rp);
-  wire [1:0] dq_head = dq_mem[dq_rp[1:0]];
-  wire              sx_decode = sx_vld && !(sl_sfail[sx_slot[SW-1:0]] || sl_illegal[sx_slot[SW-1:0]] || sl_aborted[sx_slot[SW-1:0]]);
-  wire dj_take = !dec_busy && !dj_start && dq_vld;
+  reg                    dxw_vld;
+  reg     [         6:0] dxw_col;
+  reg     [   COL_W-1:0] dxw_data;
+  reg                    dww_vld;
+  reg     [         6:0] dww_col;
+  reg     [   DEC_W-1:0] dww_data;
+  reg                    iww_vld;
+  reg     [         6:0] iww_col;
+  reg     [   COL_W-1:0] iww_data;
 
-  // release
-  wire fr_vld;
-  wire [1:0] fr_slot;
+  wire                   iw_vld;
+  wire    [         6:0] iw_col;
+  wire    [   COL_W-1:0] iw_data;
+  wire                   iw_rdy;
+  wire                   iw_take = iw_vld && iw_rdy;
 
-  integer s;
+  integer                s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sl_busy    <= {SLOTS{1'b0}};
-      sl_final   <= {SLOTS{1'b0}};
-      sl_res     <= {SLOTS{1'b0}};
-      sl_ok      <= {SLOTS{1'b0}};
-      sl_crc     <= {SLOTS{1'b0}};
-      sl_rec     <= {SLOTS{1'b0}};
-      sl_trunc   <= {SLOTS{1'b0}};
-      sl_sfail   <= {SLOTS{1'b0}};
-      sl_illegal <= {SLOTS{1'b0}};
-      sl_aborted <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
-        sl_lba[s]    <= 32'd0;
-        sl_budget[s] <= 4'd0;
-        sl_unsat[s]  <= 12'd0;
-        sl_colv[s]   <= {LLR_COLS{1'b0}};
-        sl_tgt[s]    <= 24'd0;
-        sl_align0[s] <= 16'd0;
-        sl_align1[s] <= 16'd0;
+        sl_colv[s] <= {LLR_COLS{1'b0}};
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        // allocation
         if (al_vld && (al_slot == s[1:0])) begin
-          sl_busy[s]    <= 1'b1;
-          sl_final[s]   <= 1'b0;
-          sl_res[s]     <= 1'b0;
-          sl_ok[s]      <= 1'b0;
-          sl_crc[s]     <= 1'b0;
-          sl_rec[s]     <= 1'b0;
-          sl_trunc[s]   <= 1'b0;
-          sl_sfail[s]   <= 1'b0;
-          sl_illegal[s] <= al_illegal;
-          sl_aborted[s] <= al_aborted;
-          sl_lba[s]     <= al_lba;
-          sl_budget[s]  <= al_budget;
-          sl_unsat[s]   <= 12'd0;
-          sl_colv[s]    <= {LLR_COLS{1'b0}};
-          sl_tgt[s]     <= 24'd0;
-          sl_align0[s]  <= 16'd0;
-          sl_align1[s]  <= 16'd0;
-        end
-
-        // target snapshot
-        if (tg_vld && (tg_slot == s[1:0])) begin
-          sl_tgt[s] <= tg_data;
-        end
-
-        // fragment outcome
-        if (fe_vld && (fe_slot == s[1:0])) begin
-          if (fe_close) begin
-            sl_aborted[s] <= 1'b1;
+          sl_colv[s] <= {LLR_COLS{1'b0}};
+        end else begin
+          if (lw_en && (lw_slot == s[1:0])) begin
+            sl_colv[s][lw_col] <= 1'b1;
           end
-          if (fe_fail) begin
-            sl_sfail[s] <= 1'b1;
+          if (dxw_vld && (dj_slot == s[1:0])) begin
+            sl_colv[s][dxw_col] <= 1'b1;
           end
-          if (fe_rec) begin
-            sl_rec[s] <= 1'b1;
+          if (iww_vld && (it_slot == s[1:0])) begin
+            sl_colv[s][iww_col] <= 1'b1;
           end
-          if (fe_trunc) begin
-            sl_trunc[s] <= 1'b1;
-          end
-          if (fe_second) begin
-            sl_align1[s] <= fe_idx;
-          end else begin
-            sl_align0[s] <= fe_idx;
-          end
-        end
-
-        // columns written
-        if (lw_en && (lw_slot == s[1:0])) begin
-          sl_colv[s][lw_col] <= 1'b1;
-        end
-        if (dxw_vld && (dj_slot == s[1:0])) begin
-          sl_colv[s][dxw_col] <= 1'b1;
-        end
-
-        // capture done
-        if (sx_vld && (sx_slot == s[1:0])) begin
-          if (!sx_decode) begin
-            sl_final[s] <= 1'b1;
-          end
-        end
-
-        // pass result
-        if (dec_busy && dj_done && (dj_slot == s[1:0])) begin
-          sl_res[s]   <= 1'b1;
-          sl_ok[s]    <= dj_ok;
-          sl_crc[s]   <= dj_crc_ok;
-          sl_unsat[s] <= dj_unsat;
-          sl_final[s] <= 1'b1;
-        end
-
-        // release end
-        if (fr_vld && (fr_slot == s[1:0])) begin
-          sl_busy[s]  <= 1'b0;
-          sl_final[s] <= 1'b0;
         end
       end
     end
   end
 
   // ------------------------------------------------------------------------
-  // Decoder job control
+  // Column writes
   // ------------------------------------------------------------------------
-  assign dj_abort = 1'b0;
-  assign dw_rdy   = dec_busy;
-  assign dx_rdy   = dec_busy;
+  assign dw_rdy = dec_busy;
+  assign dx_rdy = dec_busy;
+  assign iw_rdy = it_run && !it_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dq_wp    <= 3'd0;
-      dq_rp    <= 3'd0;
-      dec_busy <= 1'b0;
-      dj_start <= 1'b0;
-      dj_slot  <= 2'd0;
-      dj_lba   <= 32'd0;
-      dj_iters <= 4'd0;
-      dj_final <= 1'b0;
-      dxw_vld  <= 1'b0;
-      dxw_col  <= 7'd0;
-      dww_vld  <= 1'b0;
-      dww_col  <= 7'd0;
-      for (s = 0; s < DQ_DEPTH; s = s + 1) begin
-        dq_mem[s] <= 2'd0;
-      end
+      dxw_vld <= 1'b0;
+      dxw_col <= 7'd0;
+      dww_vld <= 1'b0;
+      dww_col <= 7'd0;
+      iww_vld <= 1'b0;
+      iww_col <= 7'd0;
     end else begin
-      if (sx_decode) begin
-        dq_mem[dq_wp[1:0]] <= sx_slot;
-        dq_wp <= dq_wp + 1'b1;
-      end
-
-      dj_start <= dj_take;
-      if (dj_take) begin
-        dq_rp    <= dq_rp + 1'b1;
-        dec_busy <= 1'b1;
-        dj_slot  <= dq_head;
-        dj_lba   <= sl_lba[dq_head[SW-1:0]];
-        dj_iters <= cfg_dec_cfg[3:0];
-        dj_final <= (sl_budget[dq_head[SW-1:0]] <= 4'd1);
-      end else if (dec_busy && dj_done) begin
-        dec_busy <= 1'b0;
-      end
-
       dxw_vld <= dx_vld && dx_rdy;
       dww_vld <= dw_vld && dw_rdy;
+      iww_vld <= iw_take;
       if (dx_vld && dx_rdy) begin
         dxw_col <= dx_col;
       end
       if (dw_vld && dw_rdy) begin
         dww_col <= dw_col;
+      end
+      if (iw_take) begin
+        iww_col <= iw_col;
       end
     end
   end
@@ -456,20 +451,36 @@ module kkp_sbuf #(
     if (dw_vld && dw_rdy) begin
       dww_data <= dw_data;
     end
+    if (iw_take) begin
+      iww_data <= iw_data;
+    end
   end
 
   // ------------------------------------------------------------------------
-  // Column load port
+  // Column reads
   // ------------------------------------------------------------------------
-  // Capture keeps priority on the LLR RAM, then extrinsic writes. The grant
-  // is a ready: a request is taken in a cycle with dl_req and dl_gnt high.
-  wire cap_on_dec = lw_en && (lw_slot == dj_slot);
-  wire dl_take = dl_req && dl_gnt;
+  // Capture keeps priority on the LLR RAM, then the column writes. Both
+  // grants are readies built from registers only.
+  wire             ir_req;
+  wire [      6:0] ir_col;
+  wire             ir_gnt;
+  reg              ir_vld;
+  reg  [COL_W-1:0] ir_data;
+
+  wire             cap_on_dec = lw_en && (lw_slot == dj_slot);
+  wire             cap_on_it = lw_en && (lw_slot == it_slot);
+  wire             dl_take = dl_req && dl_gnt;
+  wire             ir_take = ir_req && ir_gnt;
+
   assign dl_gnt = dec_busy && !dxw_vld && !cap_on_dec;
+  assign ir_gnt = it_run && !it_abort && !iww_vld && !cap_on_it;
 
   reg              dlr_pend;
   reg  [   SW-1:0] dlr_slot;
   reg  [      6:0] dlr_col;
+  reg              irr_pend;
+  reg  [   SW-1:0] irr_slot;
+  reg  [      6:0] irr_col;
   wire [COL_W-1:0] llr_rdata[0:SLOTS-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -478,13 +489,23 @@ module kkp_sbuf #(
       dlr_slot <= {SW{1'b0}};
       dlr_col  <= 7'd0;
       dl_vld   <= 1'b0;
+      irr_pend <= 1'b0;
+      irr_slot <= {SW{1'b0}};
+      irr_col  <= 7'd0;
+      ir_vld   <= 1'b0;
     end else begin
       dlr_pend <= dl_take;
       if (dl_take) begin
         dlr_slot <= dj_slot[SW-1:0];
         dlr_col  <= dl_col;
       end
-      dl_vld <= dlr_pend;
+      dl_vld   <= dlr_pend;
+      irr_pend <= ir_take;
+      if (ir_take) begin
+        irr_slot <= it_slot[SW-1:0];
+        irr_col  <= ir_col;
+      end
+      ir_vld <= irr_pend;
     end
   end
 
@@ -492,41 +513,80 @@ module kkp_sbuf #(
     if (dlr_pend) begin
       dl_data <= sl_colv[dlr_slot][dlr_col] ? llr_rdata[dlr_slot] : {COL_W{1'b0}};
     end
+    if (irr_pend) begin
+      ir_data <= sl_colv[irr_slot][irr_col] ? llr_rdata[irr_slot] : {COL_W{1'b0}};
+    end
   end
+
+  // ------------------------------------------------------------------------
+  // Iterative detector feed
+  // ------------------------------------------------------------------------
+  wire              sr_en;
+  wire [SMP_AW-1:0] sr_addr;
+  wire [ SMP_W-1:0] sr_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // the feed's own view of its pass, checked against it_run
+  wire              it_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kkp_sbuf_itd #(
+      .LANES (LANES),
+      .SMP_AW(SMP_AW)
+  ) u_itd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .it_start      (it_start),
+      .it_slot       (it_slot),
+      .it_abort      (it_abort),
+      .it_done       (it_done),
+      .it_busy       (it_busy),
+      .it_desc_tgt   (it_desc_tgt),
+      .it_desc_align0(it_desc_align0),
+      .it_desc_align1(it_desc_align1),
+      .it_desc_len0  (it_desc_len0),
+      .it_desc_len1  (it_desc_len1),
+      .it_desc_split (it_desc_split),
+      .it_desc_bytes (it_desc_bytes),
+      .sr_en         (sr_en),
+      .sr_addr       (sr_addr),
+      .sr_data       (sr_data),
+      .ir_req        (ir_req),
+      .ir_col        (ir_col),
+      .ir_gnt        (ir_gnt),
+      .ir_vld        (ir_vld),
+      .ir_data       (ir_data),
+      .iw_vld        (iw_vld),
+      .iw_col        (iw_col),
+      .iw_data       (iw_data),
+      .iw_rdy        (iw_rdy),
+      .it_pk_vld     (it_pk_vld),
+      .it_pk_cnt     (it_pk_cnt),
+      .it_pk_smp     (it_pk_smp),
+      .it_pk_era     (it_pk_era),
+      .it_pk_sof     (it_pk_sof),
+      .it_pk_eof     (it_pk_eof),
+      .it_tgt        (it_tgt),
+      .it_prior      (it_prior),
+      .it_sd_vld     (it_sd_vld),
+      .it_sd_cnt     (it_sd_cnt),
+      .it_sd_llr     (it_sd_llr),
+      .it_sd_sof     (it_sd_sof),
+      .it_sd_eof     (it_sd_eof)
+  );
 
   // ------------------------------------------------------------------------
   // Release
   // ------------------------------------------------------------------------
-  wire                rr_en;
-  wire [         1:0] rr_slot;
-  wire [         6:0] rr_col;
-  wire [   DEC_W-1:0] dec_rdata [0:SLOTS-1];
-  reg  [      SW-1:0] rr_slot_q;
-  reg  [SLOTS*64-1:0] slot_stat;
+  wire             rr_en;
+  wire [      1:0] rr_slot;
+  wire [      6:0] rr_col;
+  wire [DEC_W-1:0] dec_rdata [0:SLOTS-1];
+  reg  [   SW-1:0] rr_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_slot_q <= {SW{1'b0}};
     end else if (rr_en) begin
       rr_slot_q <= rr_slot[SW-1:0];
-    end
-  end
-
-  always @(*) begin
-    slot_stat = {(SLOTS * 64) {1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_stat[s*64+KKP_S_KIND_LSB+:4] = KKP_ST_READ;
-      slot_stat[s*64 + KKP_S_OK]                           = sl_res[s] && sl_ok[s] && sl_crc[s]
-                                                                   && !(sl_sfail[s] || sl_illegal[s] || sl_aborted[s]);
-      slot_stat[s*64+KKP_S_FLAG_LSB+KKP_F_RECOVERED] = sl_rec[s];
-      slot_stat[s*64+KKP_S_FLAG_LSB+KKP_F_TRUNCATED] = sl_trunc[s];
-      slot_stat[s*64+KKP_S_FLAG_LSB+KKP_F_SYNCFAIL] = sl_sfail[s];
-      slot_stat[s*64+KKP_S_FLAG_LSB+KKP_F_MISCORR] = sl_res[s] && sl_ok[s] && !sl_crc[s];
-      slot_stat[s*64+KKP_S_FLAG_LSB+KKP_F_ILLEGAL] = sl_illegal[s];
-      slot_stat[s*64+KKP_S_FLAG_LSB+KKP_F_ABORTED] = sl_aborted[s];
-      slot_stat[s*64+KKP_S_ITER_LSB+:4] = {3'd0, sl_res[s]};
-      slot_stat[s*64+KKP_S_UNSAT_LSB+:12] = sl_res[s] ? sl_unsat[s] : 12'd0;
-      slot_stat[s*64+KKP_S_LBA_LSB+:32] = sl_lba[s];
     end
   end
 
@@ -543,8 +603,8 @@ module kkp_sbuf #(
       .oq_flags      (oq_flags),
       .oq_pop        (oq_pop),
       .oq_lock       (oq_lock),
-      .slot_final    (sl_final),
-      .slot_result   (sl_res),
+      .slot_final    (slot_final),
+      .slot_result   (slot_result),
       .slot_stat     (slot_stat),
       .rr_en         (rr_en),
       .rr_slot       (rr_slot),
@@ -564,44 +624,74 @@ module kkp_sbuf #(
   // ------------------------------------------------------------------------
   // Descriptor word, written after the last word of the decoded region
   // ------------------------------------------------------------------------
-  wire [SW-1:0] sx_index = sx_slot[SW-1:0];
-  wire [DEC_W-1:0] desc_word = {
-    {(DEC_W - 56) {1'b0}}, sl_align1[sx_index], sl_align0[sx_index], sl_tgt[sx_index]
-  };
+  wire [DEC_W-1:0] desc_word = {{(DEC_W - 56) {1'b0}}, sx_desc};
 
   // ------------------------------------------------------------------------
   // Slot RAMs
   // ------------------------------------------------------------------------
+  wire [SMP_W-1:0] smp_rdata[0:SLOTS-1];
+  reg  [   SW-1:0] sr_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_slot_q <= {SW{1'b0}};
+    end else if (sr_en) begin
+      sr_slot_q <= it_slot[SW-1:0];
+    end
+  end
+
+  assign sr_data = smp_rdata[sr_slot_q];
+
   genvar g;
 
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      // samples region
-      wire             smp_en = smp_wen && (smp_slot == g);
-      /* verilator lint_off UNUSEDSIGNAL */ // samples are read by the iterative detector, which follows
-      wire [SMP_W-1:0] smp_rdata;
-      /* verilator lint_on UNUSEDSIGNAL */
+      // samples region, capture first
+      wire              smp_cap = smp_wen && (smp_slot == g);
+      wire              smp_it = sr_en && (it_slot == g);
+      wire [SMP_AW-1:0] smp_port_addr = smp_cap ? smp_addr : sr_addr;
 
       kkp_ram_sp #(
           .WIDTH(SMP_W),
           .DEPTH(SMP_WORDS)
       ) u_smp (
           .clk  (clk),
-          .en   (smp_en),
-          .we   (1'b1),
-          .addr (smp_addr),
+          .en   (smp_cap || smp_it),
+          .we   (smp_cap),
+          .addr (smp_port_addr),
           .wdata(smp_wdata),
-          .rdata(smp_rdata)
+          .rdata(smp_rdata[g])
       );
 
-      // LLR region
+      // LLR region, fixed priority: capture, dx, iw, dl, ir
       wire             llr_cap = lw_en && (lw_slot == g);
       wire             llr_dx = dxw_vld && (dj_slot == g);
+      wire             llr_iw = iww_vld && (it_slot == g);
       wire             llr_dl = dl_take && (dj_slot == g);
-      wire             llr_en = llr_cap || llr_dx || llr_dl;
-      wire             llr_we = llr_cap || llr_dx;
-      wire [      6:0] llr_addr = llr_cap ? lw_col : (llr_dx ? dxw_col : dl_col);
-      wire [COL_W-1:0] llr_wdata = llr_cap ? lw_data : dxw_data;
+      wire             llr_ir = ir_take && (it_slot == g);
+      wire             llr_en = llr_cap || llr_dx || llr_iw || llr_dl || llr_ir;
+      wire             llr_we = llr_cap || llr_dx || llr_iw;
+      reg  [      6:0] llr_addr;
+      reg  [COL_W-1:0] llr_wdata;
+
+      always @(*) begin
+        if (llr_cap) begin
+          llr_addr  = lw_col;
+          llr_wdata = lw_data;
+        end else if (llr_dx) begin
+          llr_addr  = dxw_col;
+          llr_wdata = dxw_data;
+        end else if (llr_iw) begin
+          llr_addr  = iww_col;
+          llr_wdata = iww_data;
+        end else if (llr_dl) begin
+          llr_addr  = dl_col;
+          llr_wdata = dxw_data;
+        end else begin
+          llr_addr  = ir_col;
+          llr_wdata = iww_data;
+        end
+      end
 
       kkp_ram_sp #(
           .WIDTH(COL_W),

@@ -11,7 +11,7 @@ module kkp_sbuf_intake #(
     // descriptors from control
     input  wire        ctl_fd_vld,
     output wire        ctl_fd_rdy,
-    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first and the reserved bits are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first is not needed here
     input  wire [63:0] ctl_fd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -21,6 +21,9 @@ module kkp_sbuf_intake #(
     output reg  [      1:0] al_slot,
     output reg  [     31:0] al_lba,
     output reg  [      3:0] al_budget,
+    output reg  [      7:0] al_sectime,
+    output reg              al_split,
+    output reg  [     12:0] al_bytes,
     output reg              al_illegal,
     output reg              al_aborted,
 
@@ -62,7 +65,7 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // Descriptor queue, two entries, so that the ready is a register
   // ------------------------------------------------------------------------
-  reg  [54:0] dq_mem                                                  [0:1];
+  reg  [62:0] dq_mem                                                  [0:1];
   reg  [ 1:0] dq_wp;
   reg  [ 1:0] dq_rp;
   reg         dq_rdy;
@@ -71,7 +74,7 @@ module kkp_sbuf_intake #(
   wire [ 1:0] dq_used = dq_wp - dq_rp;
   wire [ 1:0] dq_used_nx = dq_used + {1'b0, dq_push} - {1'b0, dq_pop};
   wire        hd_vld = (dq_used != 2'd0);
-  wire [54:0] hd_data = dq_mem[dq_rp[0]];
+  wire [62:0] hd_data = dq_mem[dq_rp[0]];
 
   assign ctl_fd_rdy = dq_rdy;
 
@@ -94,7 +97,7 @@ module kkp_sbuf_intake #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wp[0]] <= ctl_fd_data[54:0];
+      dq_mem[dq_wp[0]] <= {ctl_fd_data[63:56], ctl_fd_data[54:0]};
     end
   end
 
@@ -110,6 +113,7 @@ module kkp_sbuf_intake #(
   wire            d_illegal = hd_data[49];
   wire            d_aborted = hd_data[50];
   wire [     3:0] d_budget = hd_data[54:51];
+  wire [     7:0] d_sectime = hd_data[62:55];
 
   // ------------------------------------------------------------------------
   // Fragment queue storage
@@ -268,6 +272,9 @@ module kkp_sbuf_intake #(
       al_slot    <= 2'd0;
       al_lba     <= 32'd0;
       al_budget  <= 4'd0;
+      al_sectime <= 8'd0;
+      al_split   <= 1'b0;
+      al_bytes   <= 13'd0;
       al_illegal <= 1'b0;
       al_aborted <= 1'b0;
       for (i = 0; i < FQ_DEPTH; i = i + 1) begin
@@ -307,6 +314,9 @@ module kkp_sbuf_intake #(
         al_slot    <= free_slot;
         al_lba     <= d_lba;
         al_budget  <= d_budget;
+        al_sectime <= d_sectime;
+        al_split   <= d_split;
+        al_bytes   <= d_sb;
         al_illegal <= d_illegal;
         al_aborted <= d_aborted;
       end

@@ -1,0 +1,184 @@
+// ============================================================================
+// kkp_sbuf_sched_chk.sv : scheduler rule assertions
+// ============================================================================
+
+module kkp_sbuf_sched_chk #(
+    parameter int LANES = 8,
+    parameter int SLOTS = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   al_vld,
+    input logic [            1:0] al_slot,
+    input logic                   dj_start,
+    input logic [            1:0] dj_slot,
+    input logic                   dj_final,
+    input logic                   dj_abort,
+    input logic                   dj_done,
+    input logic                   dw_vld,
+    input logic                   dx_vld,
+    input logic                   dec_busy,
+    input logic                   wo_q,
+    input logic                   it_start,
+    input logic [            1:0] it_slot,
+    input logic                   it_abort,
+    input logic                   it_done,
+    input logic                   it_run,
+    input logic                   fr_vld,
+    input logic [            1:0] fr_slot,
+    input logic [      SLOTS-1:0] is_free,
+    input logic [      SLOTS-1:0] is_drdy,
+    input logic [      SLOTS-1:0] is_drun,
+    input logic [      SLOTS-1:0] is_irdy,
+    input logic [      SLOTS-1:0] is_irun,
+    input logic [      SLOTS-1:0] is_final,
+    input logic [      SLOTS-1:0] last_pass,
+    input logic [      SLOTS-1:0] left_zero,
+    input logic [      SLOTS-1:0] it_first,
+    input logic [      SLOTS-1:0] fit_q,
+    input logic [      SLOTS-1:0] fit_known,
+    input logic [SLOTS*SLOTS-1:0] order_flat
+);
+
+  // ---------------------------------------------------------------------------
+  // Slot ownership
+  // ---------------------------------------------------------------------------
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) al_vld |-> is_free[al_slot])
+  else $error("kkp_sbuf_sched: slot allocated twice");
+
+  a_free_final :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_vld |-> is_final[fr_slot])
+  else $error("kkp_sbuf_sched: slot released before it is final");
+
+  a_one_dec :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(is_drun) == int'(dec_busy))
+  else $error("kkp_sbuf_sched: decoder state and slot states disagree");
+
+  a_one_it :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(is_irun) == int'(it_run))
+  else $error("kkp_sbuf_sched: iterative detector state and slot states disagree");
+
+  a_dec_it_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_busy && it_run && dj_slot == it_slot))
+  else $error("kkp_sbuf_sched: decoder and iterative detector on one slot");
+
+  // ---------------------------------------------------------------------------
+  // Pass starts
+  // ---------------------------------------------------------------------------
+  // The previous cycle's slot vectors, indexed by this cycle's slot
+  logic [      SLOTS-1:0] ready_d;
+  logic [      SLOTS-1:0] it_ready_d;
+  logic [      SLOTS-1:0] last_pass_d;
+  logic [SLOTS*SLOTS-1:0] order_d;
+
+  always_ff @(posedge clk) begin
+    ready_d     <= is_drdy & fit_known & fit_q;
+    it_ready_d  <= it_first & is_irdy & fit_known & fit_q;
+    last_pass_d <= last_pass;
+    order_d     <= order_flat;
+  end
+
+  a_dec_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> ready_d[dj_slot])
+  else $error("kkp_sbuf_sched: decoder pass started on a slot that was not ready");
+
+  a_dec_start_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_start |-> (order_d[dj_slot*SLOTS+:SLOTS] & ready_d) == '0)
+  else $error("kkp_sbuf_sched: decoder pass started while an older slot was ready");
+
+  a_dec_final :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> dj_final == last_pass_d[dj_slot])
+  else $error("kkp_sbuf_sched: dj_final is not the budget rule");
+
+  a_it_start_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) it_start |-> it_ready_d[it_slot])
+  else $error("kkp_sbuf_sched: iterative pass not on the oldest slot with an iteration left");
+
+  a_it_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) it_start |-> !$past(it_run))
+  else $error("kkp_sbuf_sched: iterative pass started while one runs");
+
+  a_dec_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> !$past(dec_busy))
+  else $error("kkp_sbuf_sched: decoder pass started while one runs");
+
+  // ---------------------------------------------------------------------------
+  // Pass ends
+  // ---------------------------------------------------------------------------
+  a_abort_write_out :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> dec_busy && !wo_q && !dw_vld && !dx_vld)
+  else $error("kkp_sbuf_sched: decoder pass aborted during its write-out");
+
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |=> !dj_abort)
+  else $error("kkp_sbuf_sched: dj_abort longer than one cycle");
+
+  a_done_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_done |-> dec_busy)
+  else $error("kkp_sbuf_sched: dj_done outside a pass");
+
+  a_it_done_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) it_done |-> it_run)
+  else $error("kkp_sbuf_sched: it_done outside a pass");
+
+  a_it_abort_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) it_abort |-> it_run && left_zero[it_slot])
+  else $error("kkp_sbuf_sched: iterative pass aborted before its deadline");
+
+  // ---------------------------------------------------------------------------
+  // Deadlines
+  // ---------------------------------------------------------------------------
+  // A sector is final within five cycles of its deadline, unless its decoder
+  // pass is in the write-out, which always runs to dj_done.
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_deadline
+      a_final_by_deadline :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          left_zero[g] && (is_drdy[g] || is_irdy[g] || is_irun[g]
+                           || (is_drun[g] && !wo_q && !dw_vld && !dx_vld)) [* 6] |-> 1'b0)
+      else $error("kkp_sbuf_sched: slot %0d not final at its deadline", g);
+    end
+  endgenerate
+
+endmodule
+
+bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
+    .LANES(LANES),
+    .SLOTS(SLOTS)
+) u_kkp_sbuf_sched_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .al_vld    (al_vld),
+    .al_slot   (al_slot),
+    .dj_start  (dj_start),
+    .dj_slot   (dj_slot),
+    .dj_final  (dj_final),
+    .dj_abort  (dj_abort),
+    .dj_done   (dj_done),
+    .dw_vld    (dw_vld),
+    .dx_vld    (dx_vld),
+    .dec_busy  (dec_busy),
+    .wo_q      (wo_q),
+    .it_start  (it_start),
+    .it_slot   (it_slot),
+    .it_abort  (it_abort),
+    .it_done   (it_done),
+    .it_run    (it_run),
+    .fr_vld    (fr_vld),
+    .fr_slot   (fr_slot),
+    .is_free   (is_free),
+    .is_drdy   (is_drdy),
+    .is_drun   (is_drun),
+    .is_irdy   (is_irdy),
+    .is_irun   (is_irun),
+    .is_final  (is_final),
+    .last_pass (last_pass),
+    .left_zero (left_zero),
+    .it_first  (it_first),
+    .fit_q     (fit_q),
+    .fit_known (fit_known),
+    .order_flat(order_flat)
+);

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_kkp_sbuf.sv : sector buffer testbench with stream and decoder models
+// tb_kkp_sbuf.sv : sector buffer and scheduler testbench
 // ============================================================================
 
 // Random values are assigned to narrower fields on purpose.
@@ -23,6 +23,9 @@ module tb_kkp_sbuf;
   localparam int DL_LEN = 256;
   localparam int Z = 384;
   localparam int INFO = 86;
+  localparam int L_IT = (LANES == 8) ? 4944 : 9700;
+  localparam int REL_TIME = 520;
+  localparam int SECTIME = (LANES == 8) ? 40 : 80;
   localparam bit [31:0] SM1 = 32'h80F5_B4A3;
   localparam bit [31:0] SM2 = 32'h548C_1BE0;
 
@@ -91,6 +94,19 @@ module tb_kkp_sbuf;
   logic               sb_stat_vld;
   logic               sb_stat_rdy;
   logic [       63:0] sb_stat_data;
+  logic               it_pk_vld;
+  logic [        3:0] it_pk_cnt;
+  logic [LANES*8-1:0] it_pk_smp;
+  logic [  LANES-1:0] it_pk_era;
+  logic               it_pk_sof;
+  logic               it_pk_eof;
+  logic [       23:0] it_tgt;
+  logic [LANES*6-1:0] it_prior;
+  logic               it_sd_vld;
+  logic [        3:0] it_sd_cnt;
+  logic [LANES*6-1:0] it_sd_llr;
+  logic               it_sd_sof;
+  logic               it_sd_eof;
 
   kkp_sbuf #(
       .LANES(LANES),
@@ -147,7 +163,20 @@ module tb_kkp_sbuf;
       .m_rdata_tlast (m_rdata_tlast),
       .sb_stat_vld   (sb_stat_vld),
       .sb_stat_rdy   (sb_stat_rdy),
-      .sb_stat_data  (sb_stat_data)
+      .sb_stat_data  (sb_stat_data),
+      .it_pk_vld     (it_pk_vld),
+      .it_pk_cnt     (it_pk_cnt),
+      .it_pk_smp     (it_pk_smp),
+      .it_pk_era     (it_pk_era),
+      .it_pk_sof     (it_pk_sof),
+      .it_pk_eof     (it_pk_eof),
+      .it_tgt        (it_tgt),
+      .it_prior      (it_prior),
+      .it_sd_vld     (it_sd_vld),
+      .it_sd_cnt     (it_sd_cnt),
+      .it_sd_llr     (it_sd_llr),
+      .it_sd_sof     (it_sd_sof),
+      .it_sd_eof     (it_sd_eof)
   );
 
   // ---------------------------------------------------------------------------
@@ -162,6 +191,7 @@ module tb_kkp_sbuf;
   task automatic fail(input string msg);
     errors++;
     $error("%0d: %s", cyc, msg);
+    if (errors > 40) $fatal(1, "too many errors");
   endtask
 
   // sector plan
@@ -182,13 +212,26 @@ module tb_kkp_sbuf;
     int        late;
     bit        ahead;
     int        budget;
-    bit        dec_ok;
+    int        sectime;
+    int        conv_pass;
     bit        dec_crc;
-    int        unsat;
     bit        overrun;
     bit        slotted;
-    bit        decoded;
     bit        started;
+    // schedule seen on the ports
+    int        passes;
+    bit        last_ok;
+    bit        last_crc;
+    int        last_unsat;
+    bit        done;
+    bit        in_dec;
+    bit        in_it;
+    bit        it_waiting;
+    int        ready_at;
+    int        stored[2];
+    int        eof_cyc;
+    longint    deadline;
+    bit        aborted_it;
   } sector_t;
 
   sector_t                sect   [MAXS];
@@ -239,18 +282,20 @@ module tb_kkp_sbuf;
 
   function automatic int new_sector(input int kind);
     int s;
-    s               = nsect++;
-    sect[s]         = '{default: 0};
-    sect[s].kind    = kind;
-    sect[s].lba     = next_lba++;
-    sect[s].lead[0] = $urandom_range(0, 64);
-    sect[s].lead[1] = $urandom_range(0, 64);
-    sect[s].gap[0]  = $urandom_range(30, 80);
-    sect[s].gap[1]  = $urandom_range(30, 80);
-    sect[s].budget  = $urandom_range(1, 3);
-    sect[s].dec_ok  = $urandom_range(0, 3) != 0;
-    sect[s].dec_crc = $urandom_range(0, 5) != 0;
-    sect[s].unsat   = sect[s].dec_ok ? 0 : $urandom_range(1, 4095);
+    s                 = nsect++;
+    sect[s]           = '{default: 0};
+    sect[s].kind      = kind;
+    sect[s].lba       = next_lba++;
+    sect[s].lead[0]   = $urandom_range(0, 64);
+    sect[s].lead[1]   = $urandom_range(0, 64);
+    sect[s].gap[0]    = $urandom_range(30, 80);
+    sect[s].gap[1]    = $urandom_range(30, 80);
+    sect[s].budget    = $urandom_range(1, 4);
+    sect[s].sectime   = SECTIME;
+    sect[s].conv_pass = $urandom_range(0, 4);
+    sect[s].dec_crc   = $urandom_range(0, 5) != 0;
+    sect[s].deadline  = 64'h7FFF_FFFF_FFFF;
+    sect[s].ready_at  = -1;
     exp_smp[s].delete();
     for (int q = 0; q < CW; q++) begin
       exp_llr[s][q] = 0;
@@ -377,6 +422,24 @@ module tb_kkp_sbuf;
     end
   endfunction
 
+  // back-to-back sectors with full budgets, so that deadlines, preemption and
+  // forced termination all happen
+  function automatic void plan_sched(input int count);
+    int s;
+    for (int k = 0; k < count; k++) begin
+      s = new_sector(K_CAP);
+      sect[s].budget = $urandom_range(2, 4);
+      sect[s].conv_pass = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 4);
+      sect[s].gap[0] = $urandom_range(1, 40);
+      // a pause lets the small build's two slots run global iterations
+      if (SLOTS == 2 && $urandom_range(0, 2) == 0) sect[s].gap[0] = $urandom_range(12000, 25000);
+      if ($urandom_range(0, 5) == 0) begin
+        sect[s].split = 1;
+        sect[s].sb = $urandom_range(256, 4352);
+      end
+    end
+  endfunction
+
   function automatic void plan_reset(input int part);
     int s;
     if (part == 0) begin
@@ -430,10 +493,11 @@ module tb_kkp_sbuf;
     w[48+1] = trunc;
     w[48+4] = sfail;
     if (pass) begin
-      w[59]    = sect[s].dec_ok && sect[s].dec_crc;
-      w[48+5]  = sect[s].dec_ok && !sect[s].dec_crc;
-      w[47:44] = 4'd1;
-      w[43:32] = sect[s].unsat;
+      w[59]    = sect[s].last_ok && sect[s].last_crc;
+      w[48+5]  = sect[s].last_ok && !sect[s].last_crc;
+      w[48+2]  = !sect[s].last_ok && sect[s].passes < sect[s].budget;
+      w[47:44] = sect[s].passes;
+      w[43:32] = sect[s].last_unsat;
     end
     return w;
   endfunction
@@ -580,7 +644,8 @@ module tb_kkp_sbuf;
     if (sect[s].cut[f] != 0)
       len = sect[s].lead[f] + 160 + sect[s].cut[f] + (sect[s].cut[f] > 1024 ? 32 : 0);
     else len += sect[s].tail[f];
-    cap                 = n + 304;
+    cap = n + 304;
+    if (!dropped) sect[s].stored[f] = (len < cap) ? len : cap;
     base                = (f == 0) ? 0 : (8 * sect[s].sb + 304 + 2 * LANES - 1) / (2 * LANES);
 
     fid                 = nfrag++;
@@ -639,6 +704,10 @@ module tb_kkp_sbuf;
           sm_idx.push_back(0);
           frag[fid].outc = OUT_FAIL;
         end
+        if (r.eof && !dropped && (f == 1 || !sect[s].split)) begin
+          sect[s].eof_cyc = cyc;
+          set_deadline(s, longint'(cyc) + 3 + 384 * sect[s].sectime - REL_TIME);
+        end
         cycle(1, 4'(cnt), smp, era, r.sof, r.eof, r, r.sof ? hash32(sect[s].lba, 77) : $urandom);
         idx += cnt;
       end else begin
@@ -666,6 +735,7 @@ module tb_kkp_sbuf;
     d[49]    = sect[s].illegal;
     d[50]    = sect[s].aborted;
     d[54:51] = sect[s].budget;
+    d[63:56] = sect[s].sectime;
     return d;
   endfunction
 
@@ -721,29 +791,145 @@ module tb_kkp_sbuf;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Schedule rules, from the port events
+  // ---------------------------------------------------------------------------
+  function automatic void set_deadline(input int s, input longint d);
+    if (d < sect[s].deadline) sect[s].deadline = d;
+  endfunction
+
+  function automatic bit decodable(input int s);
+    if (!sect[s].slotted || sect[s].closed || sect[s].illegal || sect[s].aborted) return 0;
+    if (sect[s].kind != K_CAP || sect[s].outc[0] == OUT_FAIL) return 0;
+    if (sect[s].split && sect[s].outc[1] == OUT_FAIL) return 0;
+    return 1;
+  endfunction
+
+  function automatic int iters_eff();
+    return (cfg_dec_cfg[3:0] == 0) ? 1 : int'(cfg_dec_cfg[3:0]);
+  endfunction
+
+  // worst-case length of the sector's next decoder pass
+  function automatic int dec_len(input int s);
+    return 279 * iters_eff() + ((sect[s].passes + 1 >= sect[s].budget) ? 530 : 640);
+  endfunction
+
+  function automatic longint left_of(input int s);
+    return sect[s].deadline - longint'(cyc);
+  endfunction
+
+  // a sector that can still take a pass, as far as the ports tell
+  function automatic bit alive(input int s);
+    if (!decodable(s) || sect[s].done) return 0;
+    if (sect[s].it_waiting && left_of(s) < L_IT + dec_len(s) + 3) return 0;
+    if (!sect[s].it_waiting && !sect[s].in_it && left_of(s) < dec_len(s) + 3) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit has_iter(input int s);
+    return alive(s) && (sect[s].in_it || sect[s].it_waiting || sect[s].passes + 1 < sect[s].budget);
+  endfunction
+
+  int slot_sid  [4];
+  int alloc_q   [$];
+
+  // ---------------------------------------------------------------------------
   // Decoder stand-in
   // ---------------------------------------------------------------------------
-  int          job_sid;
-  bit          job_on;
-  int          req_col;
-  int          got_col;
-  int          req_wo;
-  int          got_wo;
-  int          dx_next;
-  int          dw_next;
-  bit [2303:0] col_q     [$];
-  int          done_wait;
+  int job_sid;
+  bit job_on;
+  int job_pass;
+  bit job_conv;
+  int req_col;
+  int got_col;
+  int req_wo;
+  int got_wo;
+  int dx_next;
+  int dw_next;
+  int owed;
+  int drop;
+  int iter_wait;
+  bit wo_seen;
+  int done_wait;
 
   function automatic int sid_of(input bit [31:0] lba);
     for (int s = 0; s < nsect; s++) if (sect[s].lba == lba) return s;
     return -1;
   endfunction
 
+  function automatic bit [383:0] pass_word(input int s, input int k, input int col);
+    return dec_word(sect[s].lba ^ (k << 24), col);
+  endfunction
+
+  function automatic bit [2303:0] ext_col(input int s, input int k, input int col);
+    return {72{hash32(sect[s].lba ^ (k << 24), 1000 + col)}};
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_on = 0;
-      col_q.delete();
+      owed   = 0;
+      drop   = 0;
     end else begin
+      // column returns, the aborted pass's first
+      if (dl_vld) begin
+        owed--;
+        if (drop > 0) drop--;
+        else if (job_on) begin
+          if (got_col < 96) begin
+            check_column(job_sid, got_col, dl_data);
+            got_col++;
+          end else begin
+            check_column(job_sid, got_wo, dl_data);
+            got_wo++;
+          end
+        end else fail("column data with no pass");
+      end
+      if (dl_req && dl_gnt) begin
+        owed++;
+        if (req_col < 96) req_col++;
+        else req_wo++;
+      end
+      if (dx_vld && dx_rdy) begin
+        dx_next++;
+        wo_seen = 1;
+      end
+      if (dw_vld && dw_rdy) begin
+        dw_next++;
+        wo_seen = 1;
+      end
+      if (dj_abort) begin
+        checks++;
+        if (!job_on) fail("dj_abort with no pass");
+        else begin
+          bit reason;
+          reason = left_of(job_sid) <= 2;
+          for (int o = 0; o < job_sid; o++)
+          if (alive(o) && !sect[o].in_it && !sect[o].it_waiting) reason = 1;
+          if (!reason) fail($sformatf("sector %0d aborted with no older sector ready", job_sid));
+          if (wo_seen) fail("dj_abort after the write-out started");
+          sect[job_sid].in_dec = 0;
+          if (left_of(job_sid) <= 2) sect[job_sid].done = 1;
+          aborts++;
+        end
+        job_on = 0;
+        drop   = owed;
+      end
+      if (dj_done) begin
+        if (!job_on) fail("dj_done with no pass");
+        job_on = 0;
+        if (job_sid >= 0) begin
+          sect[job_sid].in_dec     = 0;
+          sect[job_sid].passes     = job_pass;
+          sect[job_sid].last_ok    = dj_ok;
+          sect[job_sid].last_crc   = dj_crc_ok;
+          sect[job_sid].last_unsat = dj_unsat;
+          if (dj_ok || job_pass >= sect[job_sid].budget) sect[job_sid].done = 1;
+          else begin
+            sect[job_sid].it_waiting = 1;
+            sect[job_sid].ready_at   = -1;
+          end
+        end
+      end
       if (dj_start) begin
         if (job_on) fail("dj_start during a pass");
         job_sid = sid_of(dj_lba);
@@ -754,38 +940,40 @@ module tb_kkp_sbuf;
         got_wo = 0;
         dx_next = 0;
         dw_next = 0;
+        wo_seen = 0;
         done_wait = $urandom_range(0, 6);
+        iter_wait = ($urandom_range(0, 3) == 0) ? 279 * iters_eff() + 35 :
+            $urandom_range(0, 279 * iters_eff());
         if (job_sid < 0) fail($sformatf("dj_start for unknown LBA %0h", dj_lba));
         else begin
           checks++;
-          if (sect[job_sid].decoded) fail("sector decoded twice");
-          sect[job_sid].decoded = 1;
+          job_pass = sect[job_sid].passes + 1;
+          job_conv = (job_pass == sect[job_sid].conv_pass);
+          if (!decodable(job_sid)) fail($sformatf("sector %0d should not be decoded", job_sid));
+          if (sect[job_sid].done || sect[job_sid].in_it || sect[job_sid].it_waiting)
+            fail($sformatf("sector %0d decoded out of turn", job_sid));
           if (dj_iters != cfg_dec_cfg[3:0]) fail("dj_iters differs from the register");
-          if (dj_final != (sect[job_sid].budget <= 1))
+          if (dj_final != (job_pass >= sect[job_sid].budget))
             fail("dj_final differs from the budget rule");
-          if (!sect[job_sid].slotted || sect[job_sid].closed || sect[job_sid].illegal
-              || sect[job_sid].aborted || sect[job_sid].outc[0] == OUT_FAIL
-              || (sect[job_sid].split && sect[job_sid].outc[1] == OUT_FAIL))
-            fail($sformatf("sector %0d should not be decoded", job_sid));
+          if (left_of(job_sid) < dec_len(job_sid))
+            fail($sformatf(
+                 "sector %0d decoder pass started with %0d cycles left, needs %0d",
+                 job_sid,
+                 left_of(
+                     job_sid
+                 ),
+                 dec_len(
+                     job_sid
+                 )
+                 ));
+          // an older sector back from the detector must be served first
+          for (int o = 0; o < job_sid; o++)
+          if (alive(o) && sect[o].ready_at >= 0 && int'(cyc) - sect[o].ready_at > 3)
+            fail($sformatf("sector %0d decoded while older sector %0d waits", job_sid, o));
+          sect[job_sid].in_dec   = 1;
+          sect[job_sid].ready_at = -1;
         end
       end
-      // load, then a second read of every column during an extrinsic write-out
-      if (dl_req && dl_gnt) begin
-        if (req_col < 96) req_col++;
-        else req_wo++;
-      end
-      if (dl_vld) begin
-        if (got_col < 96) begin
-          check_column(job_sid, got_col, dl_data);
-          got_col++;
-        end else begin
-          check_column(job_sid, got_wo, dl_data);
-          got_wo++;
-        end
-      end
-      if (dx_vld && dx_rdy) dx_next++;
-      if (dw_vld && dw_rdy) dw_next++;
-      if (dj_done) job_on = 0;
     end
   end
 
@@ -826,32 +1014,218 @@ module tb_kkp_sbuf;
           dl_req = 1;
           dl_col = 7'(req_col);
         end
-      end else if (got_col == 96 && (dw_next < INFO || (!dj_final && dx_next < 96))) begin
+      end else if (got_col == 96 && iter_wait > 0) begin
+        iter_wait--;
+      end else if (got_col == 96 && (dw_next < INFO || (!dj_final && !job_conv && dx_next < 96))) begin
         // write-out: re-read for the extrinsics, dx after each return, dw interleaved
-        if (!dj_final && req_wo < 96 && req_wo - dx_next < 16 && $urandom_range(0, 9) < 7) begin
+        if (!dj_final && !job_conv && req_wo < 96 && req_wo - dx_next < 16 && $urandom_range(
+                0, 9
+            ) < 7) begin
           dl_req = 1;
           dl_col = 7'(req_wo);
         end
-        if (!dj_final && dx_next < got_wo && $urandom_range(0, 9) < 7) begin
+        if (!dj_final && !job_conv && dx_next < got_wo && $urandom_range(0, 9) < 7) begin
           dx_vld  = 1;
           dx_col  = 7'(dx_next);
-          dx_data = {72{hash32(sect[job_sid].lba, 1000 + dx_next)}};
+          dx_data = ext_col(job_sid, job_pass, dx_next);
         end
         if (dw_next < INFO && $urandom_range(0, 9) < 6) begin
           dw_vld  = 1;
           dw_col  = 7'(dw_next);
-          dw_data = dec_word(sect[job_sid].lba, dw_next);
+          dw_data = pass_word(job_sid, job_pass, dw_next);
         end
       end else if (dw_next == INFO) begin
         if (done_wait > 0) done_wait--;
         else begin
           dj_done   = 1;
-          dj_ok     = sect[job_sid].dec_ok;
-          dj_crc_ok = sect[job_sid].dec_crc;
-          dj_unsat  = 12'(sect[job_sid].unsat);
+          dj_ok     = job_conv;
+          dj_crc_ok = job_conv ? sect[job_sid].dec_crc : $urandom;
+          dj_unsat  = job_conv ? 12'd0 : 12'($urandom_range(1, 4095));
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Iterative detector: job checks and a behavioural soft detector
+  // ---------------------------------------------------------------------------
+  int  it_sid;
+  int  it_frag;
+  int  it_baud;
+  int  it_k;
+  byte new_llr [CW];
+  typedef struct {
+    bit               vld;
+    bit [3:0]         cnt;
+    bit [LANES*6-1:0] llr;
+    bit               sof;
+    bit               eof;
+  } itrec_t;
+  itrec_t it_line      [DL_LEN];
+  int     it_frag_next;
+  int     it_out_baud;
+
+  // codeword position of baud b of fragment f, -1 if none
+  function automatic int frag_pos(input int s, input int f, input int b);
+    int n;
+    int p;
+    int d;
+    n = !sect[s].split ? CW : (f == 0 ? 8 * sect[s].sb : CW - 8 * sect[s].sb);
+    p = (sect[s].split && f == 1) ? 8 * sect[s].sb : 0;
+    d = b - (sect[s].lead[f] + 160);
+    if (d >= 0 && d < 1024) return p + d;
+    if (d >= 1056 && d < n + 32) return p + d - 32;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      it_sid = -1;
+    end else begin
+      if (dut.it_start) begin
+        int o;
+        checks++;
+        it_sid  = slot_sid[dut.it_slot];
+        it_frag = 0;
+        it_baud = 0;
+        if (it_sid < 0) fail("iterative pass on an empty slot");
+        else begin
+          it_k = sect[it_sid].passes;
+          if (!sect[it_sid].it_waiting) fail($sformatf("sector %0d iterated out of turn", it_sid));
+          if (left_of(it_sid) < L_IT + dec_len(it_sid))
+            fail($sformatf(
+                 "sector %0d iterative pass started with %0d cycles left (dut %0d) eof %0d dl %0d pulls %0d",
+                 it_sid,
+                 left_of(
+                     it_sid
+                 ),
+                 dut.u_sched.sl_left[dut.it_slot],
+                 sect[it_sid].eof_cyc,
+                 sect[it_sid].deadline,
+                 pulls
+                 ));
+          for (o = 0; o < it_sid; o++)
+          if (has_iter(o))
+            fail($sformatf(
+                 "sector %0d iterated while older sector %0d has an iteration left", it_sid, o));
+          sect[it_sid].it_waiting = 0;
+          sect[it_sid].in_it = 1;
+          for (int q = 0; q < CW; q++) new_llr[q] = 0;
+        end
+      end
+      if (dut.it_abort && it_sid >= 0) begin
+        checks++;
+        if (left_of(it_sid) > 2) fail($sformatf("sector %0d iterative pass aborted early", it_sid));
+        sect[it_sid].in_it = 0;
+        sect[it_sid].done = 1;
+        it_sid = -1;
+      end
+      if (dut.it_done && it_sid >= 0) begin
+        checks++;
+        for (int q = 0; q < CW; q++) exp_llr[it_sid][q] = new_llr[q];
+        it_passes++;
+        sect[it_sid].in_it = 0;
+        sect[it_sid].ready_at = cyc + 1;
+        it_sid = -1;
+      end
+      // presented groups: samples, priors and target against the slot contents
+      if (it_pk_vld && it_sid >= 0) begin
+        int s;
+        s = it_sid;
+        if (it_pk_sof) begin
+          if (it_baud != 0 || (it_frag > 0 && !sect[s].split)) fail("iterative fragment order");
+          it_baud = 0;
+        end
+        if (it_tgt !== 24'(hash32(sect[s].lba, 77))) fail("iterative target differs");
+        for (int l = 0; l < LANES; l++) begin
+          if (l < it_pk_cnt) begin
+            int q;
+            int word;
+            int base;
+            bit [LANES*18-1:0] w;
+            bit [8:0] want;
+            bit [2303:0] e;
+            byte pv;
+            byte wv;
+            base = (it_frag == 0) ? 0 : (8 * sect[s].sb + 304 + 2 * LANES - 1) / (2 * LANES);
+            word = base + it_baud / (2 * LANES);
+            w = exp_smp[s].exists(word) ? exp_smp[s][word] : '0;
+            want = w[(it_baud%(2*LANES))*9+:9];
+            if ({it_pk_era[l], it_pk_smp[l*8+:8]} !== want) begin
+              fail($sformatf("sector %0d fragment %0d baud %0d sample differs", s, it_frag, it_baud
+                   ));
+            end
+            q  = frag_pos(s, it_frag, it_baud);
+            pv = $signed(it_prior[l*6+:6]);
+            wv = 0;
+            if (q >= 0 && it_k > 0) begin
+              e  = ext_col(s, it_k, q / Z);
+              wv = $signed(e[(q%Z)*6+:6]);
+            end
+            if (pv != wv)
+              fail($sformatf("sector %0d position %0d prior %0d, expected %0d", s, q, pv, wv));
+          end else if (it_prior[l*6+:6] !== 6'd0) begin
+            fail("prior in an unused lane");
+          end
+          if (l < it_pk_cnt) it_baud++;
+        end
+        if (it_pk_eof) begin
+          if (it_baud != sect[s].stored[it_frag])
+            fail($sformatf(
+                 "sector %0d fragment %0d presented %0d bauds, stored %0d",
+                 s,
+                 it_frag,
+                 it_baud,
+                 sect[s].stored[it_frag]
+                 ));
+          it_frag++;
+          it_baud = 0;
+        end
+      end
+    end
+  end
+
+  // detector model: fixed latency, one LLR per presented baud
+
+  always @(negedge clk) begin
+    itrec_t r;
+    itrec_t o;
+    r = '{default: 0};
+    if (rst_n && it_pk_vld && it_sid >= 0) begin
+      r.vld = 1;
+      r.cnt = it_pk_cnt;
+      r.sof = it_pk_sof;
+      r.eof = it_pk_eof;
+      if (it_pk_sof && it_out_baud != 0) it_out_baud = 0;
+      for (int l = 0; l < LANES; l++) begin
+        int q;
+        int mag;
+        q   = frag_pos(it_sid, it_frag_next, it_out_baud + l);
+        mag = 1 + (hash32(sect[it_sid].lba ^ (it_k << 24), q) % 31);
+        if (l < it_pk_cnt && q >= 0) begin
+          r.llr[l*6+:6] = cw[it_sid][q] ? 6'(mag) : 6'(-mag);
+          new_llr[q] = cw[it_sid][q] ? byte'(mag) : byte'(-mag);
+        end else begin
+          r.llr[l*6+:6] = $urandom;
+        end
+      end
+      it_out_baud += it_pk_cnt;
+      if (it_pk_eof) begin
+        it_frag_next++;
+        it_out_baud = 0;
+      end
+    end
+    if (!rst_n || (dut.it_start === 1'b1)) begin
+      it_frag_next = 0;
+      it_out_baud  = 0;
+    end
+    it_line[cyc%DL_LEN] = r;
+    o = (cyc >= SD_LAT) ? it_line[(cyc-SD_LAT)%DL_LEN] : '{default: 0};
+    it_sd_vld = rst_n && o.vld;
+    it_sd_cnt = o.cnt;
+    it_sd_llr = o.llr;
+    it_sd_sof = o.sof;
+    it_sd_eof = o.eof;
   end
 
   // ---------------------------------------------------------------------------
@@ -863,6 +1237,10 @@ module tb_kkp_sbuf;
   int rel_beat;
   int released;
   int rel_sid;
+  int pulls;
+  int forced;
+  int aborts;
+  int it_passes;
 
   always @(negedge clk) begin
     m_rdata_tready = !hold_rdata && ($urandom_range(0, 99) < rdy_pct);
@@ -888,6 +1266,7 @@ module tb_kkp_sbuf;
             if (slots_used < SLOTS) begin
               sect[s].slotted = 1;
               slots_used++;
+              alloc_q.push_back(s);
             end else begin
               sect[s].overrun = 1;
             end
@@ -902,9 +1281,9 @@ module tb_kkp_sbuf;
           rel_sid = rel_order[0];
           want = '0;
           st = expect_status(rel_sid);
-          if (st[47:44] == 4'd1) begin
+          if (st[47:44] != 4'd0) begin
             bit [383:0] w;
-            w = dec_word(sect[rel_sid].lba, rel_beat / 6);
+            w = pass_word(rel_sid, sect[rel_sid].passes, rel_beat / 6);
             want = w[(rel_beat%6)*64+:64];
           end
           if (m_rdata_tdata !== want)
@@ -927,14 +1306,41 @@ module tb_kkp_sbuf;
           else checks++;
           if (sect[rel_sid].slotted) begin
             slots_used--;
+            slot_sid[dut.u_rel.cur_slot] = -1;
             check_samples(rel_sid, dut.u_rel.cur_slot);
             check_descriptor(rel_sid, dut.u_rel.cur_slot);
-            if (sect[rel_sid].decoded && sect[rel_sid].budget > 1)
-              check_extrinsic(rel_sid, dut.u_rel.cur_slot);
+            check_forced(rel_sid);
           end
           released++;
         end
         rel_beat = 0;
+      end
+      // allocation, and the deadline pull-in when it takes the last free slot
+      if (dut.al_vld) begin
+        int c;
+        int busy;
+        int oldest;
+        if (alloc_q.size() == 0) fail("slot allocated for no sector");
+        else begin
+          c = alloc_q.pop_front();
+          busy = 0;
+          oldest = -1;
+          for (int k = 0; k < SLOTS; k++) begin
+            if (slot_sid[k] >= 0) begin
+              busy++;
+              if (oldest < 0 || slot_sid[k] < oldest) oldest = slot_sid[k];
+            end
+          end
+          if (slot_sid[dut.al_slot] >= 0) fail("slot allocated twice");
+          slot_sid[dut.al_slot] = c;
+          if (busy == SLOTS - 1 && oldest >= 0) begin
+            int pull;
+            pull = 128 * sect[c].sectime - REL_TIME;
+            if (pull < 0) pull = 0;
+            set_deadline(oldest, longint'(cyc) + 1 + pull);
+            pulls++;
+          end
+        end
       end
     end
     cyc++;
@@ -956,27 +1362,16 @@ module tb_kkp_sbuf;
     endcase
   endfunction
 
-  function automatic bit [2303:0] peek_llr(input int slot, input int col);
-    case (slot)
-      0: return dut.g_slot[0].u_llr.g_array.mem[col];
-      1: return dut.g_slot[1].u_llr.g_array.mem[col];
-`ifndef KKP_SMALL
-      2: return dut.g_slot[2].u_llr.g_array.mem[col];
-      3: return dut.g_slot[3].u_llr.g_array.mem[col];
-`endif
-      default: return '0;
-    endcase
-  endfunction
-
-  // extrinsic columns of a non-final pass replace the channel LLRs
-  task automatic check_extrinsic(input int s, input int slot);
-    for (int c = 0; c < 96; c++) begin
-      if (peek_llr(slot, c) !== {72{hash32(sect[s].lba, 1000 + c)}}) begin
-        fail($sformatf("sector %0d extrinsic column %0d not in the LLR region", s, c));
-        return;
-      end
-    end
-    checks++;
+  // a forced sector must have run out of time for its next pass
+  task automatic check_forced(input int s);
+    int need;
+    if (!decodable(s) || sect[s].last_ok || sect[s].passes >= sect[s].budget) return;
+    forced++;
+    need = dec_len(s) + (sect[s].it_waiting ? L_IT : 0);
+    if (!sect[s].done && left_of(s) >= need + 4)
+      fail($sformatf(
+           "sector %0d forced with %0d cycles left, next pass needs %0d", s, left_of(s), need));
+    else checks++;
   endtask
 
   function automatic bit [383:0] peek_dec(input int slot, input int col);
@@ -1033,6 +1428,16 @@ module tb_kkp_sbuf;
     sm_kind.delete();
     sm_idx.delete();
     slots_used = 0;
+    alloc_q.delete();
+    for (int k = 0; k < nsect; k++) begin
+      sect[k].done       = 1;
+      sect[k].in_dec     = 0;
+      sect[k].in_it      = 0;
+      sect[k].it_waiting = 0;
+    end
+    job_on = 0;
+    it_sid = -1;
+    for (int k = 0; k < 4; k++) slot_sid[k] = -1;
     for (int k = 0; k < DL_LEN; k++) dline[k] = idle_rec();
   endtask
 
@@ -1071,6 +1476,10 @@ module tb_kkp_sbuf;
     hold_rdata     = 0;
     force_stat_rdy = 0;
     rdy_pct        = 80;
+    pulls          = 0;
+    forced         = 0;
+    aborts         = 0;
+    it_passes      = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     cfg_dec_cfg = 32'h0000_0004;
@@ -1135,6 +1544,18 @@ module tb_kkp_sbuf;
           end
         join
         wait_released(nsect);
+      end
+      "sched": begin
+        plan_sched(24);
+        rdy_pct = 95;
+        run_plan(0, nsect);
+        wait_released(nsect);
+        $display("%0d iterative passes, %0d aborts, %0d pull-ins, %0d forced sectors", it_passes,
+                 aborts, pulls, forced);
+        if (it_passes == 0) fail("no iterative pass ran");
+        if (aborts == 0 && SLOTS > 2) fail("no decoder pass was abandoned");
+        if (pulls == 0) fail("no deadline was pulled in");
+        if (forced == 0) fail("no sector was forced");
       end
       "reset": begin
         plan_reset(0);

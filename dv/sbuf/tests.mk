@@ -59,3 +59,18 @@ sbuf_reset_small_TOP  := tb_kkp_sbuf
 sbuf_reset_small_DUT  := kkp_sbuf
 sbuf_reset_small_ARGS := +scenario=reset +cycles=400000
 sbuf_reset_small_SEED := 1
+
+# scheduler: budgets, deadlines, preemption and forced termination
+TESTS += sbuf_sched_large
+sbuf_sched_large_F    := dv/sbuf/sbuf_large.f
+sbuf_sched_large_TOP  := tb_kkp_sbuf
+sbuf_sched_large_DUT  := kkp_sbuf
+sbuf_sched_large_ARGS := +scenario=sched +cycles=1500000
+sbuf_sched_large_SEED := 1
+
+TESTS += sbuf_sched_small
+sbuf_sched_small_F    := dv/sbuf/sbuf_small.f
+sbuf_sched_small_TOP  := tb_kkp_sbuf
+sbuf_sched_small_DUT  := kkp_sbuf
+sbuf_sched_small_ARGS := +scenario=sched +cycles=3000000
+sbuf_sched_small_SEED := 1

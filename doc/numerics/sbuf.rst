@@ -384,9 +384,8 @@ final sector without a decoder pass releases zero data beats.
 When the ``sd_eof`` group of a sector's last fragment is presented in cycle ``u``
 and the fragment's outcome is already known, the sector is final or in the decoder
 queue at the end of cycle ``u + 5``, or ``u + 6`` when that group ends in the first
-rows of a new column. The decoder queue is served in order. A sector queued at the
-end of cycle ``x`` into an empty queue, with the decoder idle, gets its
-``dj_start`` in cycle ``x + 2``.
+rows of a new column. Joining the decoder queue is the step to state DRDY of
+section "Scheduler", which also gives the service order.
 
 Decoder job protocol
 ====================
@@ -396,7 +395,8 @@ Pass start
 
 A pass is started with a one-cycle ``dj_start`` and its arguments, which are held
 until the pass ends. ``dj_slot`` is the slot, ``dj_lba`` the sector's LBA,
-``dj_iters`` the iters field of ``cfg_dec_cfg`` sampled at the start, and
+``dj_iters`` the iters field of ``cfg_dec_cfg`` as it stood two cycles before the
+start, and
 ``dj_final`` is high when the pass is the sector's last by budget (section
 "Scheduler", "Global iterations"). The decoder must accept a new pass in any
 cycle after the one that ended the previous pass with ``dj_done`` or
@@ -527,7 +527,7 @@ Length                           Large build      Small build
 ================================ ================ ================
 ``L_dec``, ``dj_final`` low      279 I + 640      279 I + 640
 ``L_fin``, ``dj_final`` high     279 I + 530      279 I + 530
-``L_it``, iterative pass         4,944            9,632
+``L_it``, iterative pass         4,944            9,700
 Release time                     520              520
 ================================ ================ ================
 
@@ -546,7 +546,7 @@ otherwise. An iterative pass starts in cycle ``t`` only if ``left(t)`` is at lea
 ``L_it`` plus the length of the decoder pass that will follow it, because an
 iterative pass without a following decoder pass cannot change the result. A
 sector in DRDY or IRDY whose next pass no longer fits becomes FINAL with the
-forced flag. This happens within two cycles of the cycle in which ``left``
+forced flag. This happens within three cycles of the cycle in which ``left``
 first falls below the required length.
 
 When ``left`` reaches zero while a pass of the sector runs, an iterative pass is
@@ -563,18 +563,25 @@ final after a pass releases that pass's result, ok or failed by its checks.
 Decoder service
 ---------------
 
-The decoder serves the oldest sector in DRDY whose pass fits. When the decoder is
-idle and such a sector is in DRDY in cycle ``x``, ``dj_start`` for it is raised in
-cycle ``x + 1``, and the slot is in DRUN from cycle ``x + 1``.
+Each slot has a registered fit flag, computed from ``left`` and the length of the
+pass that the slot waits for. A slot that enters DRDY or IRDY at the end of cycle
+``x`` has its first fit flag in cycle ``x + 2``, and the scheduler acts on a
+waiting slot only from then on.
+
+The decoder serves the oldest sector in DRDY whose pass fits. When a sector enters
+DRDY at the end of cycle ``x``, with the decoder idle and no older sector
+waiting, ``dj_start`` for it is raised in cycle ``x + 3``, and the slot is in
+DRUN from the same cycle.
 
 When a sector older than the one in the decoder is in DRDY with a pass that fits,
 and the running pass has shown no ``dw_vld`` or ``dx_vld``, the running pass is
-abandoned. The abort request is raised in the next cycle and passes to
-``dj_abort`` unless ``dw_vld`` or ``dx_vld`` is high in that cycle (section
-"Decoder job protocol"). The abandoned sector returns to DRDY with its passes
-count unchanged, and its next pass starts again from the slot's LLRs, which an
-unfinished pass has not changed. The older sector's ``dj_start`` follows two
-cycles after ``dj_abort``.
+abandoned. The older sector is first seen in cycle ``x + 2`` when it entered DRDY
+at the end of cycle ``x``, and the abort request is raised in cycle ``x + 3``. It
+passes to ``dj_abort`` unless ``dw_vld`` or ``dx_vld`` is high in that cycle
+(section "Decoder job protocol"). The abandoned sector returns to DRDY with its
+passes count unchanged, and its next pass starts again from the slot's LLRs,
+which an unfinished pass has not changed. The older sector's ``dj_start``
+follows two cycles after ``dj_abort``.
 
 Iterative detector service
 --------------------------
@@ -582,9 +589,9 @@ Iterative detector service
 The iterative detector serves only the oldest sector that has a global iteration
 left. A sector has one left in CAPT when its budget is above 1, in DRDY or DRUN
 when its passes count plus one is below its budget, and always in IRDY and IRUN.
-When that sector is in IRDY in cycle ``x``, its pass fits and the detector is
-idle, ``it_start`` is raised in cycle ``x + 1`` with the sector's descriptor
-fields, and the slot is in IRUN from cycle ``x + 1``. If the oldest such sector
+When that sector enters IRDY at the end of cycle ``x``, its pass fits and the
+detector is idle, ``it_start`` is raised in cycle ``x + 3`` with the sector's
+descriptor fields, and the slot is in IRUN from the same cycle. If the oldest such sector
 is in any other state, the detector waits, so a younger sector's pass never
 delays an older one.
 
@@ -647,13 +654,13 @@ length and no other sector in the way.
 Step after the sector's last sample              Cycles
 ================================================ ============
 Streaming detector tail                          128
-Capture end to ``dj_start``                      8
+Capture end to ``dj_start``                      9
 Two decoder passes with write-out and sweep      3,492
-Two gaps to ``it_start`` and back                8
+Two gaps to ``it_start`` and back                12
 Two iterative passes                             9,888
 Last decoder pass, stopped in local iteration 4  1,349
 Release                                          520
-Total                                            15,393
+Total                                            15,398
 Three sector times (``3 * 128 * 38``)            14,592
 ================================================ ============
 
@@ -919,8 +926,6 @@ LLR group in cycle ``u``                       Placed in the assembly register a
                                                ``u + 3``
 Last LLR group of a sector in cycle ``u``      Sector final or queued at end of ``u + 5``
                                                (``u + 6`` across a column start)
-Sector queued at end of cycle ``x``, queue     ``dj_start`` in cycle ``x + 2``
-otherwise empty, decoder idle
 Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 2``
 Decoded or extrinsic handshake in cycle ``t``  RAM written at end of ``t + 1``
 ``dj_done`` in cycle ``e``                     Sector final from cycle ``e + 1``
@@ -930,13 +935,15 @@ Descriptor accepted in cycle ``t``             Slot marked busy from cycle ``t +
                                                excluded from allocation from ``t + 1``
 ``pk_eof`` of a sector's last fragment in      Deadline counter loaded in cycle ``e + 3``
 cycle ``e``
-Sector in DRDY in cycle ``x``, decoder idle    ``dj_start`` in cycle ``x + 1``
-Preemption condition in cycle ``x``            ``dj_abort`` in cycle ``x + 1``
+Sector enters DRDY at end of cycle ``x``,      ``dj_start`` in cycle ``x + 3``
+decoder idle, no older sector waiting
+Older sector enters DRDY at end of cycle       ``dj_abort`` in cycle ``x + 3``
+``x``, younger pass before its write-out
 ``dj_abort`` in cycle ``a``                    Next ``dj_start`` in cycle ``a + 2`` at the
                                                earliest
 ``dj_done`` in cycle ``e``, pass not final     Slot in IRDY from cycle ``e + 1``
-Sector in IRDY in cycle ``x``, detector idle,  ``it_start`` in cycle ``x + 1``
-oldest with an iteration left
+Sector enters IRDY at end of cycle ``x``,      ``it_start`` in cycle ``x + 3``
+detector idle, oldest with an iteration left
 ``it_done`` in cycle ``d``                     Slot in DRDY from cycle ``d + 1``
 Iterative column request granted in cycle      ``ir_vld`` in cycle ``t + 2``
 ``t``

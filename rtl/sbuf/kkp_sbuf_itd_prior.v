@@ -54,7 +54,9 @@ module kkp_sbuf_itd_prior #(
 
   wire [1:0] held = {1'b0, head_vld} + {1'b0, ahead_vld} + {1'b0, grant_p1} + {1'b0, grant_p2};
 
-  assign ir_req = run && !flush && !next_over && (held < 2'd2);
+  // A request in the cycle of a flush is dropped by the grant pipeline, so the
+  // flush (an abort among its causes) is kept off this output.
+  assign ir_req = run && !next_over && (held < 2'd2);
   assign ir_col = next_col;
 
   wire granted = ir_req && ir_gnt;

@@ -211,6 +211,21 @@ module kkp_top #(
   wire                         sd_sof;
   wire                         sd_eof;
 
+  // iterative detector feed and LLRs
+  wire                         it_pk_vld;
+  wire [3:0]                   it_pk_cnt;
+  wire [LANES*8-1:0]           it_pk_smp;
+  wire [LANES-1:0]             it_pk_era;
+  wire                         it_pk_sof;
+  wire                         it_pk_eof;
+  wire [23:0]                  it_tgt;
+  wire [LANES*6-1:0]           it_prior;
+  wire                         it_sd_vld;
+  wire [3:0]                   it_sd_cnt;
+  wire [LANES*6-1:0]           it_sd_llr;
+  wire                         it_sd_sof;
+  wire                         it_sd_eof;
+
   // decoder jobs
   wire                         dj_start;
   wire [1:0]                   dj_slot;
@@ -566,6 +581,32 @@ module kkp_top #(
   );
 
   // ==========================================================================
+  // Iterative soft detector
+  // ==========================================================================
+  kkp_sdet #(
+      .LANES(LANES)
+  ) u_sdet_it (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .pk_vld     (it_pk_vld),
+      .pk_cnt     (it_pk_cnt),
+      .pk_smp     (it_pk_smp),
+      .pk_era     (it_pk_era),
+      .pk_sof     (it_pk_sof),
+      .pk_eof     (it_pk_eof),
+      .eq_tgt     (it_tgt),
+      .sd_prior   (it_prior),
+      .cfg_np_wr  (cfg_np_wr),
+      .cfg_np_idx (cfg_np_idx),
+      .cfg_np_data(cfg_np_data),
+      .sd_vld     (it_sd_vld),
+      .sd_cnt     (it_sd_cnt),
+      .sd_llr     (it_sd_llr),
+      .sd_sof     (it_sd_sof),
+      .sd_eof     (it_sd_eof)
+  );
+
+  // ==========================================================================
   // Sector buffer and decoder
   // ==========================================================================
   kkp_sbuf #(
@@ -590,6 +631,19 @@ module kkp_top #(
       .sd_llr        (sd_llr),
       .sd_sof        (sd_sof),
       .sd_eof        (sd_eof),
+      .it_pk_vld     (it_pk_vld),
+      .it_pk_cnt     (it_pk_cnt),
+      .it_pk_smp     (it_pk_smp),
+      .it_pk_era     (it_pk_era),
+      .it_pk_sof     (it_pk_sof),
+      .it_pk_eof     (it_pk_eof),
+      .it_tgt        (it_tgt),
+      .it_prior      (it_prior),
+      .it_sd_vld     (it_sd_vld),
+      .it_sd_cnt     (it_sd_cnt),
+      .it_sd_llr     (it_sd_llr),
+      .it_sd_sof     (it_sd_sof),
+      .it_sd_eof     (it_sd_eof),
       .ctl_fd_vld    (ctl_fd_vld),
       .ctl_fd_rdy    (ctl_fd_rdy),
       .ctl_fd_data   (ctl_fd_data),

@@ -34,7 +34,7 @@ SYNTH_FLAGS    = $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
 # -----------------------------------------------------------------------------
 # Units (large build parameters)
 # -----------------------------------------------------------------------------
-SYNTH_UNITS    = fe itr gbox eq ldet smd sdet sbuf ldpc ctrl wr
+SYNTH_UNITS    = fe itr gbox eq ldet smd sdet sbuf itd ldpc ctrl wr
 
 fe_SYN_TOP     = kkp_fe
 fe_SYN_PARAMS  = LANES=8
@@ -53,6 +53,9 @@ sdet_SYN_TOP   = kkp_sdet
 sdet_SYN_PARAMS= LANES=8
 sbuf_SYN_TOP   = kkp_sbuf
 sbuf_SYN_PARAMS= LANES=8 SLOTS=4
+itd_SYN_TOP    = kkp_sbuf_itd
+itd_SYN_PARAMS = LANES=8 SMP_AW=12
+itd_SYN_DIR    = sbuf
 ldpc_SYN_TOP   = kkp_ldpc
 ldpc_SYN_PARAMS= SLOT_W=2
 ctrl_SYN_TOP   = kkp_ctrl

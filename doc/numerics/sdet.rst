@@ -310,6 +310,13 @@ gate must still keep the last two.
 * two ``pk_sof`` groups are at least LAT cycles apart, because the latched
   table and target are kept for two fragments at a time.
 
+The iterative instance takes its packed stream from the sector buffer's
+iterative detector feed (Kokopu-RDC Sector Buffer, section "Iterative detector
+feed"). The feed keeps these conditions as long as its column reads are granted
+in time, and it presents stored fragments of any length, so a sector cut short by
+the read gate is detected again over the bauds that were stored. Both instances
+are written through the same table port, so they hold the same table.
+
 The checkers bound to the unit assert each condition, that no window is
 dispatched to an engine whose queue of one is full, and that every LLR group
 has been written by its engine before the output stage reads it.

@@ -416,8 +416,8 @@ module kkp_sbuf #(
   // ------------------------------------------------------------------------
   // Column writes
   // ------------------------------------------------------------------------
-  assign dw_rdy = dec_busy;
-  assign dx_rdy = dec_busy;
+  assign dw_rdy = dec_busy && !dj_abort;
+  assign dx_rdy = dec_busy && !dj_abort;
   assign iw_rdy = it_run && !it_abort;
 
   always @(posedge clk or negedge rst_n) begin

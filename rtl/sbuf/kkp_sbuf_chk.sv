@@ -6,48 +6,52 @@ module kkp_sbuf_chk #(
     parameter int LANES = 8,
     parameter int SLOTS = 4
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ctl_fd_vld,
-    input logic        ctl_fd_rdy,
-    input logic [63:0] ctl_fd_data,
-    input logic        m_rdata_tvalid,
-    input logic        m_rdata_tready,
-    input logic [63:0] m_rdata_tdata,
-    input logic        m_rdata_tlast,
-    input logic        sb_stat_vld,
-    input logic        sb_stat_rdy,
-    input logic [63:0] sb_stat_data,
-    input logic        dj_start,
-    input logic [ 1:0] dj_slot,
-    input logic        dj_abort,
-    input logic        dj_done,
-    input logic        dec_busy,
-    input logic        dl_req,
-    input logic        dl_gnt,
-    input logic        dl_vld,
-    input logic        dw_vld,
-    input logic        dw_rdy,
-    input logic [ 6:0] dw_col,
-    input logic        dx_vld,
-    input logic        dx_rdy,
-    input logic [ 6:0] dx_col,
-    input logic        smp_wen,
-    input logic [ 1:0] smp_slot,
-    input logic [15:0] smp_addr,
-    input logic        lw_en,
-    input logic [ 1:0] lw_slot,
-    input logic [ 6:0] lw_col,
-    input logic        al_vld,
-    input logic [ 1:0] al_slot,
-    input logic        sx_vld,
-    input logic [ 1:0] sx_slot,
-    input logic        fr_vld,
-    input logic [ 1:0] fr_slot,
-    input logic        dxw_vld,
-    input logic        dww_vld,
-    input logic        rr_en,
-    input logic [ 1:0] rr_slot
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ctl_fd_vld,
+    input logic             ctl_fd_rdy,
+    input logic [     63:0] ctl_fd_data,
+    input logic             m_rdata_tvalid,
+    input logic             m_rdata_tready,
+    input logic [     63:0] m_rdata_tdata,
+    input logic             m_rdata_tlast,
+    input logic             sb_stat_vld,
+    input logic             sb_stat_rdy,
+    input logic [     63:0] sb_stat_data,
+    input logic             dj_start,
+    input logic [      1:0] dj_slot,
+    input logic             dj_abort,
+    input logic             dj_done,
+    input logic             dec_busy,
+    input logic             dl_req,
+    input logic             dl_gnt,
+    input logic             dl_vld,
+    input logic             dw_vld,
+    input logic             dw_rdy,
+    input logic [      6:0] dw_col,
+    input logic             dx_vld,
+    input logic             dx_rdy,
+    input logic [      6:0] dx_col,
+    input logic             smp_wen,
+    input logic [      1:0] smp_slot,
+    input logic [     15:0] smp_addr,
+    input logic             lw_en,
+    input logic [      1:0] lw_slot,
+    input logic [      6:0] lw_col,
+    input logic             al_vld,
+    input logic [      1:0] al_slot,
+    input logic             sx_vld,
+    input logic [      1:0] sx_slot,
+    input logic             fr_vld,
+    input logic [      1:0] fr_slot,
+    input logic             dxw_vld,
+    input logic             dww_vld,
+    input logic             rr_en,
+    input logic [      1:0] rr_slot,
+    input logic             oq_vld,
+    input logic             oq_slotless,
+    input logic [      1:0] oq_slot,
+    input logic [SLOTS-1:0] slot_final
 );
 
   localparam int SMP_WORDS = 37504 / (2 * LANES);
@@ -77,13 +81,15 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: status word dropped or changed before it was taken");
 
   a_dw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dw_vld && !dw_rdy |=> dw_vld && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dw_vld && !dw_rdy && !dj_abort |=> dw_vld && $stable(
       dw_col
   ))
   else $error("kkp_sbuf: decoded column dropped by the decoder");
 
   a_dx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dx_vld && !dx_rdy |=> dx_vld && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dx_vld && !dx_rdy && !dj_abort |=> dx_vld && $stable(
       dx_col
   ))
   else $error("kkp_sbuf: extrinsic column dropped by the decoder");
@@ -124,7 +130,8 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: pass end outside a pass");
 
   a_abort_write_out :
-  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> !write_out && !dw_vld && !dx_vld)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_abort |-> !write_out && !(dw_vld && dw_rdy) && !(dx_vld && dx_rdy))
   else $error("kkp_sbuf: pass aborted during its write-out");
 
   // ---------------------------------------------------------------------------
@@ -178,6 +185,31 @@ module kkp_sbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (dw_vld |-> dw_col < 86) and (dx_vld |-> dx_col < 96))
   else $error("kkp_sbuf: decoder column out of range");
+
+  // ---------------------------------------------------------------------------
+  // Release time of a final sector
+  // ---------------------------------------------------------------------------
+  // The count runs while a final slotted sector is at the head of the release
+  // queue, and the check is skipped for a sector whose release was held off.
+  int unsigned rel_wait;
+  logic        rel_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_wait <= 0;
+      rel_held <= 1'b0;
+    end else if (sb_stat_vld && sb_stat_rdy) begin
+      rel_wait <= 0;
+      rel_held <= 1'b0;
+    end else if (oq_vld && !oq_slotless && slot_final[oq_slot]) begin
+      rel_wait <= rel_wait + 1;
+      if (!m_rdata_tready || !sb_stat_rdy) rel_held <= 1'b1;
+    end
+  end
+
+  a_release_time :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_held || rel_wait <= 520)
+  else $error("kkp_sbuf: final sector not released within 520 cycles");
 
   // ---------------------------------------------------------------------------
   // In-order, exactly-once release
@@ -266,5 +298,9 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .dxw_vld       (dxw_vld),
     .dww_vld       (dww_vld),
     .rr_en         (rr_en),
-    .rr_slot       (rr_slot)
+    .rr_slot       (rr_slot),
+    .oq_vld        (oq_vld),
+    .oq_slotless   (oq_slotless),
+    .oq_slot       (oq_slot),
+    .slot_final    (slot_final)
 );

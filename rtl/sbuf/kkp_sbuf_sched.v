@@ -295,9 +295,10 @@ module kkp_sbuf_sched #(
   wire             abort_set = dec_busy && !dj_start && !wo_q && !wo_now && !abort_q && !dj_done
                                && (preempt || left_zero[run_idx]);
 
-  // The request is a register. Gating it with this cycle's dw_vld and dx_vld
-  // is what keeps an abort off a write-out that starts in the request cycle.
-  assign dj_abort = abort_q && dec_busy && !wo_now && !dj_done;
+  // The abort is a register, so it cannot see a column first offered in its
+  // own cycle. kkp_sbuf holds dw_rdy and dx_rdy low in that cycle, and the
+  // decoder flushes the column, so nothing of the pass reaches the slot.
+  assign dj_abort = abort_q;
 
   // ------------------------------------------------------------------------
   // Iterative detector choice

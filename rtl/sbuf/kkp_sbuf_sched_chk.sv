@@ -108,7 +108,7 @@ module kkp_sbuf_sched_chk #(
   // Pass ends
   // ---------------------------------------------------------------------------
   a_abort_write_out :
-  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> dec_busy && !wo_q && !dw_vld && !dx_vld)
+  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> dec_busy && !wo_q && !dj_done)
   else $error("kkp_sbuf_sched: decoder pass aborted during its write-out");
 
   a_abort_pulse :

@@ -439,11 +439,11 @@ global iteration and holds a releasable result. ``dj_abort`` ends a pass without
 result and leaves the slot's LLR columns as they were.
 
 The write-out of a pass starts in the first cycle of the pass with ``dw_vld`` or
-``dx_vld`` high. ``dj_abort`` is the registered abort request gated by ``dw_vld``
-and ``dx_vld`` of the same cycle, so it is never high in or after that cycle of
-the pass. This gate is the only combinational path from the decoder's outputs to
-its inputs. An abort request that meets the write-out is dropped, and the pass
-runs to ``dj_done``.
+``dx_vld`` high. ``dj_abort`` is a register, raised only when neither signal has
+been high in any earlier cycle of the pass. A column that the decoder first
+offers in the cycle of ``dj_abort`` is not taken, because ``dw_rdy`` and
+``dx_rdy`` are low in that cycle, and the decoder flushes it. An aborted pass
+therefore never hands a column to the slot.
 
 Scheduler
 =========
@@ -546,8 +546,9 @@ otherwise. An iterative pass starts in cycle ``t`` only if ``left(t)`` is at lea
 ``L_it`` plus the length of the decoder pass that will follow it, because an
 iterative pass without a following decoder pass cannot change the result. A
 sector in DRDY or IRDY whose next pass no longer fits becomes FINAL with the
-forced flag. This happens within three cycles of the cycle in which ``left``
-first falls below the required length.
+forced flag. This happens within five cycles of the cycle in which ``left``
+first falls below the required length (three, and two more when a pull-in meets
+the slot in that time).
 
 When ``left`` reaches zero while a pass of the sector runs, an iterative pass is
 ended with ``it_abort``, and a decoder pass with ``dj_abort`` unless its write-out
@@ -576,9 +577,9 @@ DRUN from the same cycle.
 When a sector older than the one in the decoder is in DRDY with a pass that fits,
 and the running pass has shown no ``dw_vld`` or ``dx_vld``, the running pass is
 abandoned. The older sector is first seen in cycle ``x + 2`` when it entered DRDY
-at the end of cycle ``x``, and the abort request is raised in cycle ``x + 3``. It
-passes to ``dj_abort`` unless ``dw_vld`` or ``dx_vld`` is high in that cycle
-(section "Decoder job protocol"). The abandoned sector returns to DRDY with its
+at the end of cycle ``x``, and ``dj_abort`` is raised in cycle ``x + 3`` if
+neither signal was high up to cycle ``x + 2`` (section "Decoder job
+protocol"). The abandoned sector returns to DRDY with its
 passes count unchanged, and its next pass starts again from the slot's LLRs,
 which an unfinished pass has not changed. The older sector's ``dj_start``
 follows two cycles after ``dj_abort``.
@@ -625,7 +626,7 @@ S3   ``dj_final`` is high exactly on the pass that is the sector's last by   yes
 S4   A pass's write-out is never interrupted. Once ``dw_vld`` or ``dx_vld``  yes
      of a pass has been high, the pass runs to ``dj_done``
 S5   ``dj_abort`` is raised only before a pass's write-out starts, and only  yes
-     for a preemption or a deadline
+     for a preemption or a deadline. No column is taken in its cycle
 S6   Global iterations run up to the budget: decoder pass, then, unless      yes
      ``dj_ok`` or the budget is used, an iterative pass, then a decoder pass
 S7   The iterative detector serves only the oldest sector with a global      yes
@@ -969,10 +970,8 @@ The bound checkers assert the following:
   iterative detector at once,
 * ``dj_final`` is high exactly when the passes count plus one reaches the budget,
 * every pass starts with ``left`` at least its worst-case length,
-* a sector with a running deadline counter is final in the cycle after the
-  counter reaches zero at the latest, unless a decoder pass of it is in its
-  write-out, in which case it is final in the cycle after that pass's
-  ``dj_done``,
+* a sector whose deadline counter has reached zero is final within five cycles,
+  unless a decoder pass of it is in its write-out, which runs to ``dj_done``,
 * a final sector at the head of the release queue has its status word taken
   within 520 cycles when ``m_rdata_tready`` and ``sb_stat_rdy`` stay high,
 * no queue overflows, every ``pk_sof`` and ``sd_sof`` finds its fragment, a

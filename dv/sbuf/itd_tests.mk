@@ -68,3 +68,21 @@ itd_reset_l4_DUT  := kkp_sbuf_itd
 itd_reset_l4_C    := dv/sbuf/itd_ref.c
 itd_reset_l4_ARGS := +mode=reset +passes=10 +seed=28
 itd_reset_l4_SEED := 28
+
+# Column reads withheld far beyond the stated bound: column contents and write
+# order still hold, with the detector's output taken as it came back
+TESTS += itd_drought_l8
+itd_drought_l8_F    := dv/sbuf/itd_l8.f
+itd_drought_l8_TOP  := tb_kkp_sbuf_itd
+itd_drought_l8_DUT  := kkp_sbuf_itd
+itd_drought_l8_C    := dv/sbuf/itd_ref.c
+itd_drought_l8_ARGS := +mode=drought +passes=8 +seed=29
+itd_drought_l8_SEED := 29
+
+TESTS += itd_drought_l4
+itd_drought_l4_F    := dv/sbuf/itd_l4.f
+itd_drought_l4_TOP  := tb_kkp_sbuf_itd
+itd_drought_l4_DUT  := kkp_sbuf_itd
+itd_drought_l4_C    := dv/sbuf/itd_ref.c
+itd_drought_l4_ARGS := +mode=drought +passes=6 +seed=30
+itd_drought_l4_SEED := 30

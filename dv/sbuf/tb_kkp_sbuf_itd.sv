@@ -30,7 +30,8 @@ module tb_kkp_sbuf_itd;
     MODE_FULL,
     MODE_RAND,
     MODE_ABORT,
-    MODE_RESET
+    MODE_RESET,
+    MODE_DROUGHT
   } mode_t;
 
   // ---------------------------------------------------------------------------
@@ -280,6 +281,17 @@ module tb_kkp_sbuf_itd;
         end
         iw_rdy <= (sdet_rand(100) < 40) || (wait_w >= 10);
       end
+      // Grants withheld for up to 300 cycles, writes still taken in time
+      MODE_DROUGHT: begin
+        if (drought > 0) begin
+          drought <= drought - 1;
+          ir_gnt  <= 1'b0;
+        end else begin
+          ir_gnt <= (sdet_rand(100) < 50);
+          if (sdet_rand(300) == 0) drought <= 40 + sdet_rand(260);
+        end
+        iw_rdy <= (sdet_rand(100) < 40) || (wait_w >= 10);
+      end
       default: begin
         ir_gnt <= !(iw_vld && iw_rdy);
         iw_rdy <= 1'b1;
@@ -319,6 +331,8 @@ module tb_kkp_sbuf_itd;
   longint start_cyc = 0;
   longint first_grp     [2];
   longint last_grp      [2];
+  longint prev_grp = 0;
+  int     gaps = 0;
   int     out_tags      [$];
   bit     out_live      [$];
 
@@ -342,6 +356,8 @@ module tb_kkp_sbuf_itd;
         fail("group presented outside a pass");
       end else begin
         int cnt;
+        if (pres_open && cyc - prev_grp > 3) gaps++;
+        prev_grp = cyc;
         if (it_pk_sof) begin
           if (pres_open) fail("fragment start inside an open fragment");
           pres_f = next_frag(pres_f);
@@ -418,7 +434,7 @@ module tb_kkp_sbuf_itd;
           int llr;
           llr = int'($signed(it_sd_llr[l*6+:6]));
           itd_obs(out_f, out_b + l, llr);
-          if (llr != itd_llr(out_f, out_b + l))
+          if (mode != MODE_DROUGHT && llr != itd_llr(out_f, out_b + l))
             fail($sformatf(
                  "fragment %0d baud %0d: detector LLR %0d, reference %0d",
                  out_f,
@@ -650,7 +666,7 @@ module tb_kkp_sbuf_itd;
       if (last_write + 1 > want) want = last_write + 1;
       if (job_len[0] + job_len[1] == 0) want = done_cyc;
       if (done_cyc != want) fail($sformatf("it_done in cycle %0d, expected %0d", done_cyc, want));
-      if (mode != MODE_RAND) check_timing();
+      if (mode != MODE_RAND && mode != MODE_DROUGHT) check_timing();
       passes_done++;
     end
     check_region(aborted);
@@ -668,13 +684,22 @@ module tb_kkp_sbuf_itd;
     if (!$value$plusargs("passes=%d", passes)) passes = 8;
     if (!$value$plusargs("mode=%s", mode_name)) mode_name = "full";
     case (mode_name)
-      "rand":  mode = MODE_RAND;
+      "rand": mode = MODE_RAND;
       "abort": mode = MODE_ABORT;
       "reset": mode = MODE_RESET;
+      "drought": mode = MODE_DROUGHT;
       default: mode = MODE_FULL;
     endcase
     sdet_seed(seed);
     sdet_ref_reset();
+
+    // A late grant leaves a gap in the packed stream, after which the
+    // detector's LLRs are not defined. The columns are then checked against
+    // the LLRs that came back, and the detector's own checks are off.
+    if (mode == MODE_DROUGHT) begin
+      $assertoff(0, tb_kkp_sbuf_itd.u_sdet);
+      $assertoff(0, tb_kkp_sbuf_itd.dut.u_kkp_sbuf_itd_chk.a_no_gap);
+    end
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -694,6 +719,9 @@ module tb_kkp_sbuf_itd;
     $display(
         "itd %s LANES=%0d: %0d passes ended, %0d groups, %0d LLRs, %0d latencies checked, %0d errors",
         mode_name, LANES, passes_done, groups_checked, llr_checked, timing_checked, errors);
+    if (mode == MODE_DROUGHT) $display("gaps of more than three cycles in a fragment: %0d", gaps);
+    if (mode == MODE_DROUGHT && gaps == 0) fail("no drought reached the packed stream");
+    if (mode != MODE_DROUGHT && gaps != 0) fail("gap in the packed stream with grants in time");
     if (errors == 0 && groups_checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

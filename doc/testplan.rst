@@ -114,18 +114,26 @@ tb_sched_release32 (_long)     32 back-to-back sectors at 2.5 Gb/s (large) and 1
                                sectors 5, 15 and 25 hard
 tb_sched_younger               Sector 0 hard while sectors 1 to 3 are ready and converge at once
 tb_sched_preempt_wo            Eight hard sectors. A preemption that falls in a younger sector's
-                               write-out must be held off at least once (``+need_preempt_wo=1``),
-                               and the bit-true compare of the later passes shows that the younger
-                               sector's next pass read channel LLRs
+                               write-out must be held off at least once (``+need_preempt_wo=1``,
+                               large build), and the bit-true compare of the later passes shows
+                               that the younger sector's next pass read channel LLRs
 tb_sched_split                 Sector 6 split by a servo wedge while hard sectors 4 and 5 iterate
 tb_sched_fill                  Eight failing sectors in a row fill the buffer: forced termination,
                                in-order release, no overrun and no hang
 tb_sched_rgate                 Read gate drop in sector 2 while hard sectors 0 and 1 iterate
 tb_sched_rst                   Reset of clk in a cycle with a decoder pass and an iterative pass both
-                               running (``+rst_need_passes``), then a command in the first cycle
-                               after it
+                               running (``+rst_need_passes=2``, large build) or either running
+                               (small build), then a command in the first cycle after it
 tb_sched_early                 High SNR: every sector reports exactly one global iteration
 ============================== ======================================================================
+
+In the small build the two slots make every back-to-back sector but the last of
+a command take the last free slot, which pulls the older sector's deadline in to
+one sector time less the release time. That leaves less than ``L_it`` plus a
+decoder pass after the first pass, so only the last sector of a back-to-back read
+gets a second global iteration, and a decoder pass of one sector never runs beside
+an iterative pass of another. The small-build variants of tb_sched_preempt_wo and
+tb_sched_rst therefore cannot reach their case and check the passes that run.
 
 The model's own self-test (``model_iter``) checks at a marginal SNR (22.5 dB) that
 the global iterations converge more sectors than one pass, that the per-count

@@ -150,7 +150,7 @@ module tb_kkp_top #(
   int      quiet_cycles;
   bit      release_check; // hold every read release to three sector times
   bit      release_print; // print every read sector's release time
-  bit      rst_need_passes; // clk reset waits for a decoder and an iterative pass
+  int      rst_need_passes; // clk reset waits for 2: a decoder and an iterative pass, 1: either
   int      need_preempt_wo; // passes that must see a preemption during their write-out
   bit      writeback;     // every legal sector must come back with every bit
 
@@ -180,7 +180,7 @@ module tb_kkp_top #(
     if (!$value$plusargs("quiet=%d", quiet_cycles)) quiet_cycles = 2000;
     release_check = $test$plusargs("release_check");
     release_print = $test$plusargs("release_print");
-    rst_need_passes = $test$plusargs("rst_need_passes");
+    if (!$value$plusargs("rst_need_passes=%d", rst_need_passes)) rst_need_passes = 0;
     if (!$value$plusargs("need_preempt_wo=%d", need_preempt_wo)) need_preempt_wo = 0;
     writeback     = $test$plusargs("writeback");
     tb_readers = READERS;
@@ -428,6 +428,14 @@ module tb_kkp_top #(
   int     cov_preempt_wo;
   int     cov_dec_passes;
 
+  function automatic bit passes_running(input int need);
+    case (need)
+      0:       return 1'b1;
+      1:       return sched_dec_busy || sched_it_busy;
+      default: return sched_dec_busy && sched_it_busy;
+    endcase
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       sched_dec_busy = 1'b0;
@@ -544,7 +552,7 @@ module tb_kkp_top #(
       tb_fail($sformatf("LBA %0d forced after %0d iterations, budget %0d", word[31:0], word[47:44],
                         budget));
     if (forced) rel_forced++;
-    if (int'(word[47:44]) == budget) rel_full_budget++;
+    if (budget != 0 && int'(word[47:44]) == budget) rel_full_budget++;
     if (word[48+KKP_F_OVERRUN_BIT]) begin
       rel_overrun++;
       if (release_check) tb_fail($sformatf("LBA %0d released with the overrun flag", lba));
@@ -996,6 +1004,9 @@ module tb_kkp_top #(
     rd_end.delete();
     it_clear();
     occupancy_clear();
+    rel_forced      = 0;
+    rel_full_budget = 0;
+    rel_overrun     = 0;
     frags_left    = 0;
     rd_released   = 0;
     wdata_run     = 1'b1;
@@ -1226,13 +1237,15 @@ module tb_kkp_top #(
       begin
         if (rst_clk_at >= 0) begin
           while (kkp_model_cycle(model) < rst_clk_at ||
-                 (rst_need_passes && !(sched_dec_busy && sched_it_busy) && !timeline_done))
+                 (!passes_running(rst_need_passes) && !timeline_done))
             @(posedge clk);
-          if (rst_need_passes)
+          if (rst_need_passes != 0)
             $display("[tb] clk reset with a decoder pass %s and an iterative pass %s",
                      sched_dec_busy ? "running" : "idle", sched_it_busy ? "running" : "idle");
-          if (rst_need_passes && !(sched_dec_busy && sched_it_busy))
-            tb_fail("no cycle with a decoder pass and an iterative pass both running before the time line ended");
+          if (!passes_running(rst_need_passes))
+            tb_fail($sformatf("no cycle with %s running before the time line ended",
+                              rst_need_passes == 2 ? "a decoder pass and an iterative pass" :
+                              "a decoder or an iterative pass"));
           clk_reset_hit = 1'b1;
         end else begin
           wait (0);

@@ -75,9 +75,12 @@ $(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_
 $(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check))
 
 # A preemption due during a write-out is held off, and the younger sector's
-# next pass reads channel LLRs (bit-true compare of every later pass)
+# next pass reads channel LLRs (bit-true compare of every later pass). In the
+# small build the buffer's two slots pull every older sector's deadline in
+# before a younger sector is captured, so the case cannot arise there and
+# the test only checks the passes that run.
 $(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1))
-$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48,+need_preempt_wo=1))
+$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48))
 
 # Split read with hard sectors ahead of the split
 $(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check))
@@ -89,11 +92,12 @@ $(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check 
 
 # Read gate drop while earlier sectors iterate, and a clk reset with a
 # decoder pass and an iterative pass running, then an access in the first
-# cycle after it
+# cycle after it. The two never run at once in the small build (see above),
+# so there the reset waits for either.
 $(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53))
 $(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate,54))
-$(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes +case2=$(TB_CASES)/tb_rst_after.cmd))
-$(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_rst,56,+rst_clk_at=6000 +rst_need_passes +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes=2 +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_rst,56,+rst_clk_at=6000 +rst_need_passes=1 +case2=$(TB_CASES)/tb_rst_after.cmd))
 
 # Early stop: sectors that converge at the first pass report one iteration
 $(eval $(call tb_test,tb_sched_early_large,large,tb_sched_early,57))

@@ -7,6 +7,7 @@
 +define+KKP_TB_MON_SM
 +define+KKP_TB_MON_SD
 +define+KKP_TB_MON_IT
++define+KKP_TB_IT_WIRES
 -F ../../rtl/kkp_small.f
 -F ../../rtl/kkp_chk.f
 kkp_tb_pkg.sv

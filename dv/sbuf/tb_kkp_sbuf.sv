@@ -1110,6 +1110,7 @@ module tb_kkp_sbuf;
                  "sector %0d iterated while older sector %0d has an iteration left", it_sid, o));
           sect[it_sid].it_waiting = 0;
           sect[it_sid].in_it = 1;
+          it_began = cyc;
           for (int q = 0; q < CW; q++) new_llr[q] = 0;
         end
       end
@@ -1124,6 +1125,9 @@ module tb_kkp_sbuf;
         checks++;
         for (int q = 0; q < CW; q++) exp_llr[it_sid][q] = new_llr[q];
         it_passes++;
+        if (int'(cyc) - it_began > it_longest) it_longest = cyc - it_began;
+        if (int'(cyc) - it_began > L_IT)
+          fail($sformatf("iterative pass of %0d cycles, longer than %0d", cyc - it_began, L_IT));
         sect[it_sid].in_it = 0;
         sect[it_sid].ready_at = cyc + 1;
         it_sid = -1;
@@ -1241,6 +1245,8 @@ module tb_kkp_sbuf;
   int forced;
   int aborts;
   int it_passes;
+  int it_began;
+  int it_longest;
 
   always @(negedge clk) begin
     m_rdata_tready = !hold_rdata && ($urandom_range(0, 99) < rdy_pct);
@@ -1480,6 +1486,7 @@ module tb_kkp_sbuf;
     forced         = 0;
     aborts         = 0;
     it_passes      = 0;
+    it_longest     = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     cfg_dec_cfg = 32'h0000_0004;
@@ -1550,8 +1557,9 @@ module tb_kkp_sbuf;
         rdy_pct = 95;
         run_plan(0, nsect);
         wait_released(nsect);
-        $display("%0d iterative passes, %0d aborts, %0d pull-ins, %0d forced sectors", it_passes,
-                 aborts, pulls, forced);
+        $display(
+            "%0d iterative passes (longest %0d cycles), %0d aborts, %0d pull-ins, %0d forced sectors",
+            it_passes, it_longest, aborts, pulls, forced);
         if (it_passes == 0) fail("no iterative pass ran");
         if (aborts == 0 && SLOTS > 2) fail("no decoder pass was abandoned");
         if (pulls == 0) fail("no deadline was pulled in");

@@ -695,7 +695,7 @@ fragment lengths reported by the sample capture.
 Field            Width  Content
 ================ ====== ===================================================
 it_slot          2      Slot of the pass
-it_desc_tgt      24     Target word of the descriptor (section 4)
+it_desc_tgt      24     Target word of the descriptor (section "Sample capture")
 it_desc_align0   16     ``A0``, baud index of fragment 0's data bit 0
 it_desc_align1   16     ``A1``, the same for fragment 1
 it_desc_len0     16     ``len0``, bauds stored for fragment 0
@@ -717,7 +717,7 @@ Fragments and groups
 Fragment 0 is always presented, and fragment 1 follows it when
 ``it_desc_split`` is high. A fragment with a stored length of zero is skipped. The
 geometry of each fragment is listed in the following table, with ``n`` and ``p``
-as in section 5.1 and ``L = 2*LANES`` the bauds of one samples word.
+as in section "Codeword positions" and ``L = 2*LANES`` the bauds of one samples word.
 
 =========== ======== ============ ========= ======================================
 Fragment    Bauds    ``n``        ``p``     Base word
@@ -742,11 +742,13 @@ Priors
 ------
 
 The prior of baud ``b`` of a fragment is found by the placement rule of section
-5.1, applied with the fragment's ``A``, ``n`` and ``p``. When the rule gives a
+"Codeword positions", applied with the fragment's ``A``, ``n`` and ``p``. When the rule gives a
 codeword position ``q``, the prior is the 6-bit value at row ``q mod 384`` of
-column ``floor(q / 384)`` of the slot's LLR region as it stood at ``it_start``.
-This is the decoder's extrinsic LLR, or zero for a column whose flag is clear.
-Every other baud has a zero prior. Unlike the LLR capture, the feed knows the
+column ``floor(q / 384)`` of the slot's LLR region when the feed reads that
+column. ``kkp_sbuf`` grants the read of a column only after the extrinsic write of
+that column by the sector's latest decoder pass, so the value is the decoder's
+extrinsic LLR, or zero for a column whose flag is clear. Every other baud has a
+zero prior. Unlike the LLR capture, the feed knows the
 alignment before the first group, so no baud is excluded for the first group or
 for a late alignment, and a fragment aligned from SM2 gets the prior of every
 position in full.

@@ -3,7 +3,10 @@
 // ============================================================================
 
 module kkp_sbuf_rel #(
-    parameter integer SLOTS = 4
+    parameter integer SLOTS = 4,
+    // Beats per sector. The proofs run with a few, so that a release fits
+    // within their depth.
+    parameter integer BEATS = 512
 ) (
     input wire clk,
     input wire rst_n,
@@ -55,7 +58,7 @@ module kkp_sbuf_rel #(
   localparam [1:0] ST_STAT = 2'd2;
 
   localparam [6:0] LAST_COL = 7'd85;
-  localparam [8:0] LAST_BEAT = 9'd511;
+  localparam [8:0] LAST_BEAT = BEATS[8:0] - 9'd1;
   localparam [2:0] LAST_SUB = 3'd5;
 
   reg  [1:0] state;

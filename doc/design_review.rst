@@ -42,6 +42,7 @@ DR-8   medium   SM1 lost leaves timing recovery in acquisition mode,  Gains swit
                 loaded phase and gain.
 DR-9   high     A younger sector holds the decoder or the iterative   Earliest-deadline decoder service with preemption,    tb_sched_younger_large,
                 detector while an older sector runs out of budget.    in-order iterative detector, budget with drains.      tb_sched_younger_small,
+                                                                                                                            tb_sched_abort_large,
                                                                                                                             tb_sched_release_large
 R2-1   high     An aborted write leaves the formatter's beats in the  The formatter supplies and the write path discards    wr_errors (unit level)
                 stream, and the next write records them as good.      all 512 beats of every aborted write sector before

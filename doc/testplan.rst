@@ -113,6 +113,10 @@ tb_sched_release               8 back-to-back sectors, sectors 4 and 5 hard, rel
 tb_sched_release32 (_long)     32 back-to-back sectors at 2.5 Gb/s (large) and 1.25 Gb/s (small),
                                sectors 5, 15 and 25 hard
 tb_sched_younger               Sector 0 hard while sectors 1 to 3 are ready and converge at once
+tb_sched_abort                 Sectors 8,000 bits apart, so that hard sector 0 is ready again
+                               before younger sector 1's first pass writes out. That pass must be
+                               abandoned at least once (``+need_abort=1``, large build) and its
+                               restart matches the model bit for bit
 tb_sched_preempt_wo            Eight hard sectors. A preemption that falls in a younger sector's
                                write-out must be held off at least once (``+need_preempt_wo=1``,
                                large build), and the bit-true compare of the later passes shows
@@ -132,8 +136,9 @@ a command take the last free slot, which pulls the older sector's deadline in to
 one sector time less the release time. That leaves less than ``L_it`` plus a
 decoder pass after the first pass, so only the last sector of a back-to-back read
 gets a second global iteration, and a decoder pass of one sector never runs beside
-an iterative pass of another. The small-build variants of tb_sched_preempt_wo and
-tb_sched_rst therefore cannot reach their case and check the passes that run.
+an iterative pass of another. The small-build variants of tb_sched_abort,
+tb_sched_preempt_wo and tb_sched_rst therefore cannot reach their case and check
+the passes that run.
 
 The model's own self-test (``model_iter``) checks at a marginal SNR (22.5 dB) that
 the global iterations converge more sectors than one pass, that the per-count

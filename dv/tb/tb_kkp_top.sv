@@ -152,6 +152,8 @@ module tb_kkp_top #(
   bit      release_print; // print every read sector's release time
   int      rst_need_passes; // clk reset waits for 2: a decoder and an iterative pass, 1: either
   int      need_preempt_wo; // passes that must see a preemption during their write-out
+  int      need_abort;      // decoder passes that must be abandoned for an older sector
+  bit      sched_trace;     // print the decoder and iterative-detector events
   bit      writeback;     // every legal sector must come back with every bit
 
   string      activity;       // what the testbench waits for, for the watchdog
@@ -182,6 +184,8 @@ module tb_kkp_top #(
     release_print = $test$plusargs("release_print");
     if (!$value$plusargs("rst_need_passes=%d", rst_need_passes)) rst_need_passes = 0;
     if (!$value$plusargs("need_preempt_wo=%d", need_preempt_wo)) need_preempt_wo = 0;
+    if (!$value$plusargs("need_abort=%d", need_abort)) need_abort = 0;
+    sched_trace = $test$plusargs("sched_trace");
     writeback     = $test$plusargs("writeback");
     tb_readers = READERS;
     tb_lanes   = LANES;
@@ -448,7 +452,17 @@ module tb_kkp_top #(
 `ifdef KKP_TB_IT_WIRES
       if (u_dut.it_pk_vld === 1'b1 || u_dut.it_sd_vld === 1'b1) it_last_group = cycle;
       if (u_dut.it_sd_vld === 1'b1 && u_dut.it_sd_eof === 1'b1) it_end_at = cycle;
+      if (sched_trace && u_dut.it_pk_vld === 1'b1 && u_dut.it_pk_sof === 1'b1)
+        $display("[tb] %0d: iterative pass fragment starts", cycle);
+      if (sched_trace && u_dut.it_sd_vld === 1'b1 && u_dut.it_sd_eof === 1'b1)
+        $display("[tb] %0d: iterative pass fragment ends", cycle);
 `endif
+      if (sched_trace && u_dut.dj_start === 1'b1)
+        $display("[tb] %0d: decoder pass starts, slot %0d", cycle, u_dut.dj_slot);
+      if (sched_trace && u_dut.dj_abort === 1'b1) $display("[tb] %0d: decoder pass abandoned", cycle);
+      if (sched_trace && u_dut.dj_done === 1'b1) $display("[tb] %0d: decoder pass done", cycle);
+      if (sched_trace && !dec_wo && sched_dec_busy && (u_dut.dw_vld === 1'b1 || u_dut.dx_vld === 1'b1))
+        $display("[tb] %0d: decoder write-out starts", cycle);
       sched_it_busy = cycle - it_last_group < 8;
       if (dec_after_wo && u_dut.dj_start === 1'b1) begin
         if (u_dut.dj_slot !== dec_slot && cycle - dec_done_at <= 4) cov_preempt_wo++;
@@ -1307,6 +1321,11 @@ module tb_kkp_top #(
                  stream_name(s), stream_first[s], stream_first_t[s]);
         break;
       end
+    end
+    if (cov_preempt < need_abort) begin
+      tb_fail($sformatf("%0d decoder passes abandoned for an older sector, the test needs %0d",
+                        cov_preempt, need_abort));
+      errors++;
     end
     if (cov_preempt_wo < need_preempt_wo) begin
       tb_fail($sformatf("a preemption during a write-out was reached %0d times, the test needs %0d",

@@ -74,13 +74,18 @@ $(eval $(call tb_test,tb_sched_release32_small_long,small,tb_sched_release32,44,
 $(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check))
 $(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check))
 
+# A younger decoder pass abandoned for an older sector and restarted from its
+# slot (large build, see below for the small)
+$(eval $(call tb_test,tb_sched_abort_large,large,tb_sched_abort,59,+need_abort=1 +sched_trace))
+$(eval $(call tb_test,tb_sched_abort_small,small,tb_sched_abort,60,+sched_trace))
+
 # A preemption due during a write-out is held off, and the younger sector's
 # next pass reads channel LLRs (bit-true compare of every later pass). In the
 # small build the buffer's two slots pull every older sector's deadline in
 # before a younger sector is captured, so the case cannot arise there and
 # the test only checks the passes that run.
-$(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1))
-$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48))
+$(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1 +sched_trace))
+$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48,+sched_trace))
 
 # Split read with hard sectors ahead of the split
 $(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check))

@@ -297,6 +297,8 @@ module kkp_sbuf #(
   wire [   SLOTS-1:0] slot_result;
   wire [SLOTS*64-1:0] slot_stat;
 
+  wire                dx_take = dx_vld && dx_rdy;
+
   kkp_sbuf_sched #(
       .LANES(LANES),
       .SLOTS(SLOTS)
@@ -343,6 +345,7 @@ module kkp_sbuf #(
       .dj_unsat      (dj_unsat),
       .dw_vld        (dw_vld),
       .dx_vld        (dx_vld),
+      .dx_take       (dx_take),
       .dec_busy      (dec_busy),
       .it_start      (it_start),
       .it_slot       (it_slot),
@@ -416,9 +419,29 @@ module kkp_sbuf #(
   // ------------------------------------------------------------------------
   // Column writes
   // ------------------------------------------------------------------------
+  // While the feed works on the slot of a decoder pass in its write-out, the
+  // slot's LLR port runs a fixed round of four cycles: dx write, dl read, iw
+  // write, ir read. A write taken in one cycle lands in the next, so its
+  // ready is high one cycle ahead of its turn.
+  localparam [1:0] PH_DX = 2'd0;
+  localparam [1:0] PH_DL = 2'd1;
+  localparam [1:0] PH_IW = 2'd2;
+  localparam [1:0] PH_IR = 2'd3;
+
+  reg  [1:0] phase;
+  wire       shared = dec_busy && it_run && (dj_slot == it_slot);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= PH_DX;
+    end else begin
+      phase <= phase + 2'd1;
+    end
+  end
+
   assign dw_rdy = dec_busy && !dj_abort;
-  assign dx_rdy = dec_busy && !dj_abort;
-  assign iw_rdy = it_run && !it_abort;
+  assign dx_rdy = dec_busy && !dj_abort && (!shared || (phase == PH_DX - 2'd1));
+  assign iw_rdy = it_run && !it_abort && (!shared || (phase == PH_IW - 2'd1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,19 +484,45 @@ module kkp_sbuf #(
   // ------------------------------------------------------------------------
   // Capture keeps priority on the LLR RAM, then the column writes. Both
   // grants are readies built from registers only.
-  wire             ir_req;
-  wire [      6:0] ir_col;
-  wire             ir_gnt;
-  reg              ir_vld;
-  reg  [COL_W-1:0] ir_data;
+  wire ir_req;
+  wire [6:0] ir_col;
+  wire ir_gnt;
+  reg ir_vld;
+  reg [COL_W-1:0] ir_data;
 
-  wire             cap_on_dec = lw_en && (lw_slot == dj_slot);
-  wire             cap_on_it = lw_en && (lw_slot == it_slot);
-  wire             dl_take = dl_req && dl_gnt;
-  wire             ir_take = ir_req && ir_gnt;
+  wire same_slot = (dj_slot == it_slot);
+  wire dec_port_busy = dxw_vld || (iww_vld && same_slot) || (lw_en && (lw_slot == dj_slot));
+  wire it_port_busy = iww_vld || (dxw_vld && same_slot) || (lw_en && (lw_slot == it_slot));
+  wire dl_take = dl_req && dl_gnt;
+  wire ir_take = ir_req && ir_gnt;
 
-  assign dl_gnt = dec_busy && !dxw_vld && !cap_on_dec;
-  assign ir_gnt = it_run && !it_abort && !iww_vld && !cap_on_it;
+  // The feed reads a column of the decoder's slot only once the pass has
+  // written that column's extrinsics. Its requests never pass the column
+  // after the last one granted, so the bound is kept in a register.
+  reg [6:0] ext_mark;
+  reg [6:0] ir_next;
+  wire prior_ok = !(dec_busy && same_slot) || (ir_next < ext_mark);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_mark <= 7'd0;
+      ir_next  <= 7'd0;
+    end else begin
+      if (dj_start) begin
+        ext_mark <= 7'd0;
+      end else if (dxw_vld) begin
+        ext_mark <= ext_mark + 7'd1;
+      end
+      if (it_start) begin
+        ir_next <= 7'd0;
+      end else if (ir_take) begin
+        ir_next <= ir_col + 7'd1;
+      end
+    end
+  end
+
+  assign dl_gnt = dec_busy && !dec_port_busy && (!shared || (phase == PH_DL));
+  assign ir_gnt = it_run && !it_abort && !it_port_busy && prior_ok && (!shared || (phase == PH_IR));
 
   reg              dlr_pend;
   reg  [   SW-1:0] dlr_slot;

@@ -51,7 +51,13 @@ module kkp_sbuf_chk #(
     input logic             oq_vld,
     input logic             oq_slotless,
     input logic [      1:0] oq_slot,
-    input logic [SLOTS-1:0] slot_final
+    input logic [SLOTS-1:0] slot_final,
+    input logic             iww_vld,
+    input logic [      1:0] it_slot,
+    input logic             ir_req,
+    input logic             ir_gnt,
+    input logic [      6:0] ir_col,
+    input logic [      6:0] ext_mark
 );
 
   localparam int SMP_WORDS = 37504 / (2 * LANES);
@@ -176,6 +182,17 @@ module kkp_sbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(lw_en && (dxw_vld || dl_gnt) && lw_slot == dj_slot) && !(dxw_vld && dl_gnt))
   else $error("kkp_sbuf: two clients on one LLR RAM");
+
+  a_llr_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_slot == it_slot |-> !(dxw_vld && iww_vld) && !(dl_req && dl_gnt && (iww_vld || ir_req && ir_gnt))
+      && !(ir_req && ir_gnt && dxw_vld))
+  else $error("kkp_sbuf: decoder and iterative detector on one LLR port in one cycle");
+
+  a_prior_after_extrinsic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ir_req && ir_gnt && dec_busy && dj_slot == it_slot |-> ir_col < ext_mark)
+  else $error("kkp_sbuf: prior column read before the decoder wrote its extrinsics");
 
   a_dec_one_client :
   assert property (@(posedge clk) disable iff (!rst_n) !(dww_vld && rr_en && rr_slot == dj_slot))
@@ -302,5 +319,11 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .oq_vld        (oq_vld),
     .oq_slotless   (oq_slotless),
     .oq_slot       (oq_slot),
-    .slot_final    (slot_final)
+    .slot_final    (slot_final),
+    .iww_vld       (iww_vld),
+    .it_slot       (it_slot),
+    .ir_req        (ir_req),
+    .ir_gnt        (ir_gnt),
+    .ir_col        (ir_col),
+    .ext_mark      (ext_mark)
 );

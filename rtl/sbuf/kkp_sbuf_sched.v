@@ -55,6 +55,7 @@ module kkp_sbuf_sched #(
     input  wire [11:0] dj_unsat,
     input  wire        dw_vld,
     input  wire        dx_vld,
+    input  wire        dx_take,
     output reg         dec_busy,
 
     // iterative detector job
@@ -99,7 +100,7 @@ module kkp_sbuf_sched #(
   localparam integer LW = 17;
   localparam [LW-1:0] LEFT_MAX = {LW{1'b1}};
   localparam [LW-1:0] ITER_CYCLES = 17'd279;
-  localparam [LW-1:0] DEC_EXTRA = 17'd640;
+  localparam [LW-1:0] DEC_EXTRA = 17'd830;
   localparam [LW-1:0] FIN_EXTRA = 17'd530;
   localparam [LW-1:0] IT_LEN = (LANES == 8) ? 17'd4944 : 17'd9700;
   localparam [LW-1:0] REL_TIME = 17'd520;
@@ -140,6 +141,8 @@ module kkp_sbuf_sched #(
   reg     [SLOTS-1:0] fit_q;
   reg     [SLOTS-1:0] wait_q;
   reg     [SLOTS-1:0] wait_it_q;
+  reg     [SLOTS-1:0] it_fresh;
+  reg                 dx_seen;
   reg     [SLOTS-1:0] pull_q;
   wire    [SLOTS-1:0] pull;
 
@@ -162,6 +165,9 @@ module kkp_sbuf_sched #(
   reg     [SLOTS-1:0] last_pass;
   reg     [SLOTS-1:0] has_iter;
   reg     [SLOTS-1:0] left_zero;
+  reg     [SLOTS-1:0] it_wait;
+  reg     [SLOTS-1:0] feed_on;
+  reg     [SLOTS-1:0] feed_end;
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -177,6 +183,13 @@ module kkp_sbuf_sched #(
                    || ((is_drdy[s] || is_drun[s]) && !last_pass[s])
                    || is_irdy[s] || is_irun[s];
       left_zero[s] = sl_run[s] && (sl_left[s] == {LW{1'b0}});
+      // a non-final decoder pass in its write-out can hand the slot to the feed
+      it_wait[s]   = is_irdy[s]
+                   || (is_drun[s] && dec_busy && (dj_slot == s[1:0]) && dx_seen
+                       && !last_pass[s] && !it_fresh[s]
+                       && !(it_run && (it_slot == s[1:0])));
+      feed_on[s] = it_run && (it_slot == s[1:0]) && !it_done && !it_abort;
+      feed_end[s] = it_run && (it_slot == s[1:0]) && it_done;
     end
   end
 
@@ -222,8 +235,7 @@ module kkp_sbuf_sched #(
   // ------------------------------------------------------------------------
   reg  [LW-1:0] need_dec_q;
   reg  [LW-1:0] need_fin_q;
-  reg  [LW-1:0] need_it_dec_q;
-  reg  [LW-1:0] need_it_fin_q;
+  reg  [LW-1:0] need_it_q;
   reg  [   3:0] iters_d1;
   reg  [   3:0] iters_d2;
 
@@ -232,19 +244,17 @@ module kkp_sbuf_sched #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      need_dec_q    <= LEFT_MAX;
-      need_fin_q    <= LEFT_MAX;
-      need_it_dec_q <= LEFT_MAX;
-      need_it_fin_q <= LEFT_MAX;
-      iters_d1      <= 4'd0;
-      iters_d2      <= 4'd0;
+      need_dec_q <= LEFT_MAX;
+      need_fin_q <= LEFT_MAX;
+      need_it_q  <= LEFT_MAX;
+      iters_d1   <= 4'd0;
+      iters_d2   <= 4'd0;
     end else begin
-      iters_d1      <= cfg_iters;
-      iters_d2      <= iters_d1;
-      need_dec_q    <= iter_len + DEC_EXTRA + FIT_LAG;
-      need_fin_q    <= iter_len + FIN_EXTRA + FIT_LAG;
-      need_it_dec_q <= iter_len + DEC_EXTRA + IT_LEN + FIT_LAG;
-      need_it_fin_q <= iter_len + FIN_EXTRA + IT_LEN + FIT_LAG;
+      iters_d1   <= cfg_iters;
+      iters_d2   <= iters_d1;
+      need_dec_q <= iter_len + DEC_EXTRA + FIT_LAG;
+      need_fin_q <= iter_len + FIN_EXTRA + FIT_LAG;
+      need_it_q  <= IT_LEN + FIT_LAG;
     end
   end
 
@@ -252,8 +262,8 @@ module kkp_sbuf_sched #(
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (is_irdy[s]) begin
-        need[s] = last_pass[s] ? need_it_fin_q : need_it_dec_q;
+      if (it_wait[s]) begin
+        need[s] = need_it_q;
       end else begin
         need[s] = last_pass[s] ? need_fin_q : need_dec_q;
       end
@@ -272,15 +282,15 @@ module kkp_sbuf_sched #(
       for (s = 0; s < SLOTS; s = s + 1) begin
         fit_q[s] <= !sl_run[s] || (sl_left[s] >= need[s]);
       end
-      wait_q    <= is_drdy | is_irdy;
-      wait_it_q <= is_irdy;
+      wait_q    <= is_drdy | it_wait;
+      wait_it_q <= it_wait;
       pull_q    <= pull;
     end
   end
 
   // A pull-in also makes the flag stale, for the two cycles it takes to reach
   // the counter and the flag.
-  wire [SLOTS-1:0] fit_known = wait_q & (is_drdy | is_irdy) & ~(wait_it_q ^ is_irdy) & ~pull & ~pull_q;
+  wire [SLOTS-1:0] fit_known = wait_q & (is_drdy | it_wait) & ~(wait_it_q ^ it_wait) & ~pull & ~pull_q;
 
   // ------------------------------------------------------------------------
   // Decoder choice and preemption
@@ -304,11 +314,14 @@ module kkp_sbuf_sched #(
   // Iterative detector choice
   // ------------------------------------------------------------------------
   wire [SLOTS-1:0] it_first = oldest_of(has_iter, order_flat);
-  wire [SLOTS-1:0] it_ready = it_first & is_irdy & fit_known & fit_q;
+  wire [SLOTS-1:0] it_ready = it_first & it_wait & fit_known & fit_q;
   wire [1:0] it_idx = index_of(it_first);
   wire it_take = !it_run && !it_start && (it_ready != {SLOTS{1'b0}});
   wire [SW-1:0] it_run_idx = it_slot[SW-1:0];
-  wire it_abort_set = it_run && !it_start && !it_abort && !it_done && left_zero[it_run_idx];
+  // The feed is stopped at the deadline, and when the decoder pass that it
+  // overlaps converges, which makes the sector final.
+  wire it_conv = dec_busy && dj_done && dj_ok && (dj_slot == it_slot);
+  wire it_abort_set = it_run && !it_start && !it_abort && !it_done && (left_zero[it_run_idx] || it_conv);
 
   // ------------------------------------------------------------------------
   // Forced termination
@@ -376,6 +389,7 @@ module kkp_sbuf_sched #(
       sl_illegal <= {SLOTS{1'b0}};
       sl_aborted <= {SLOTS{1'b0}};
       sl_split   <= {SLOTS{1'b0}};
+      it_fresh   <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         st[s]         <= ST_FREE;
         older[s]      <= {SLOTS{1'b0}};
@@ -437,7 +451,7 @@ module kkp_sbuf_sched #(
         end
 
         // waiting sector whose next pass no longer fits
-        if (fit_known[s] && !fit_q[s]) begin
+        if (fit_known[s] && !fit_q[s] && (is_drdy[s] || is_irdy[s])) begin
           st[s]        <= ST_FINAL;
           sl_forced[s] <= 1'b1;
         end
@@ -453,7 +467,16 @@ module kkp_sbuf_sched #(
             sl_ok[s]     <= dj_ok;
             sl_crc[s]    <= dj_crc_ok;
             sl_unsat[s]  <= dj_unsat;
-            st[s]        <= (dj_ok || last_pass[s]) ? ST_FINAL : ST_IRDY;
+            it_fresh[s]  <= 1'b0;
+            if (dj_ok || last_pass[s]) begin
+              st[s] <= ST_FINAL;
+            end else if (it_fresh[s] || feed_end[s]) begin
+              st[s] <= ST_DRDY;
+            end else if (feed_on[s]) begin
+              st[s] <= ST_IRUN;
+            end else begin
+              st[s] <= ST_IRDY;
+            end
           end else if (dj_abort) begin
             if (left_zero[s]) begin
               st[s]        <= ST_FINAL;
@@ -465,16 +488,19 @@ module kkp_sbuf_sched #(
         end
 
         // iterative pass start, end and abort
-        if (it_take && it_ready[s]) begin
+        if (it_take && it_ready[s] && is_irdy[s]) begin
           st[s] <= ST_IRUN;
         end
-        if (it_run && (it_slot == s[1:0])) begin
+        if (it_run && (it_slot == s[1:0]) && is_irun[s]) begin
           if (it_done) begin
             st[s] <= ST_DRDY;
           end else if (it_abort) begin
             st[s]        <= ST_FINAL;
             sl_forced[s] <= 1'b1;
           end
+        end
+        if (feed_end[s] && is_drun[s] && !dj_done) begin
+          it_fresh[s] <= 1'b1;
         end
 
         // release end
@@ -494,6 +520,7 @@ module kkp_sbuf_sched #(
           sl_run[s]     <= 1'b0;
           sl_passes[s]  <= 4'd0;
           sl_forced[s]  <= 1'b0;
+          it_fresh[s]   <= 1'b0;
           sl_res[s]     <= 1'b0;
           sl_ok[s]      <= 1'b0;
           sl_crc[s]     <= 1'b0;
@@ -534,9 +561,15 @@ module kkp_sbuf_sched #(
       dj_final <= 1'b0;
       abort_q  <= 1'b0;
       wo_q     <= 1'b0;
+      dx_seen  <= 1'b0;
     end else begin
       dj_start <= dec_take;
       abort_q  <= abort_set;
+      if (dec_take) begin
+        dx_seen <= 1'b0;
+      end else if (dec_busy && dx_take) begin
+        dx_seen <= 1'b1;
+      end
       if (dec_take) begin
         dec_busy <= 1'b1;
         dj_slot  <= dec_idx;

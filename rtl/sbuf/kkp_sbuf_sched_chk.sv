@@ -19,6 +19,7 @@ module kkp_sbuf_sched_chk #(
     input logic                   dx_vld,
     input logic                   dec_busy,
     input logic                   wo_q,
+    input logic                   dx_seen,
     input logic                   it_start,
     input logic [            1:0] it_slot,
     input logic                   it_abort,
@@ -35,6 +36,7 @@ module kkp_sbuf_sched_chk #(
     input logic [      SLOTS-1:0] last_pass,
     input logic [      SLOTS-1:0] left_zero,
     input logic [      SLOTS-1:0] it_first,
+    input logic [      SLOTS-1:0] it_wait,
     input logic [      SLOTS-1:0] fit_q,
     input logic [      SLOTS-1:0] fit_known,
     input logic [SLOTS*SLOTS-1:0] order_flat
@@ -56,12 +58,22 @@ module kkp_sbuf_sched_chk #(
   else $error("kkp_sbuf_sched: decoder state and slot states disagree");
 
   a_one_it :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(is_irun) == int'(it_run))
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      is_irun
+  ) <= int'(it_run) && (!it_run || is_irun[it_slot] || is_drun[it_slot] || is_final[it_slot]))
   else $error("kkp_sbuf_sched: iterative detector state and slot states disagree");
 
-  a_dec_it_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_busy && it_run && dj_slot == it_slot))
-  else $error("kkp_sbuf_sched: decoder and iterative detector on one slot");
+  // The feed shares a slot with the decoder only during the write-out of a
+  // pass that is not the sector's last.
+  a_dec_it_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_busy && it_run && dj_slot == it_slot |-> dx_seen && !dj_final)
+  else $error("kkp_sbuf_sched: decoder and iterative detector on one slot outside a write-out");
+
+  a_free_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fr_vld |-> !(it_run && it_slot == fr_slot) && !(dec_busy && dj_slot == fr_slot))
+  else $error("kkp_sbuf_sched: slot released while a pass runs on it");
 
   // ---------------------------------------------------------------------------
   // Pass starts
@@ -74,7 +86,7 @@ module kkp_sbuf_sched_chk #(
 
   always_ff @(posedge clk) begin
     ready_d     <= is_drdy & fit_known & fit_q;
-    it_ready_d  <= it_first & is_irdy & fit_known & fit_q;
+    it_ready_d  <= it_first & it_wait & fit_known & fit_q;
     last_pass_d <= last_pass;
     order_d     <= order_flat;
   end
@@ -124,8 +136,10 @@ module kkp_sbuf_sched_chk #(
   else $error("kkp_sbuf_sched: it_done outside a pass");
 
   a_it_abort_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n) it_abort |-> it_run && left_zero[it_slot])
-  else $error("kkp_sbuf_sched: iterative pass aborted before its deadline");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      it_abort |-> it_run && (left_zero[it_slot] || is_final[it_slot]))
+  else
+    $error("kkp_sbuf_sched: iterative pass aborted before its deadline or the end of its sector");
 
   // ---------------------------------------------------------------------------
   // Deadlines
@@ -162,6 +176,7 @@ bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
     .dx_vld    (dx_vld),
     .dec_busy  (dec_busy),
     .wo_q      (wo_q),
+    .dx_seen   (dx_seen),
     .it_start  (it_start),
     .it_slot   (it_slot),
     .it_abort  (it_abort),
@@ -178,6 +193,7 @@ bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
     .last_pass (last_pass),
     .left_zero (left_zero),
     .it_first  (it_first),
+    .it_wait   (it_wait),
     .fit_q     (fit_q),
     .fit_known (fit_known),
     .order_flat(order_flat)

@@ -187,6 +187,7 @@ module tb_kkp_sbuf;
   int unsigned checks;
   string       scenario;
   int unsigned max_cycles;
+  bit          verbose;
 
   task automatic fail(input string msg);
     errors++;
@@ -227,6 +228,8 @@ module tb_kkp_sbuf;
     bit        in_dec;
     bit        in_it;
     bit        it_waiting;
+    bit        dec_ended;
+    bit        it_ended;
     int        ready_at;
     int        stored[2];
     int        eof_cyc;
@@ -810,7 +813,7 @@ module tb_kkp_sbuf;
 
   // worst-case length of the sector's next decoder pass
   function automatic int dec_len(input int s);
-    return 279 * iters_eff() + ((sect[s].passes + 1 >= sect[s].budget) ? 530 : 640);
+    return 279 * iters_eff() + ((sect[s].passes + 1 >= sect[s].budget) ? 530 : 830);
   endfunction
 
   function automatic longint left_of(input int s);
@@ -820,7 +823,7 @@ module tb_kkp_sbuf;
   // a sector that can still take a pass, as far as the ports tell
   function automatic bit alive(input int s);
     if (!decodable(s) || sect[s].done) return 0;
-    if (sect[s].it_waiting && left_of(s) < L_IT + dec_len(s) + 3) return 0;
+    if (sect[s].it_waiting && left_of(s) < L_IT + 3) return 0;
     if (!sect[s].it_waiting && !sect[s].in_it && left_of(s) < dec_len(s) + 3) return 0;
     return 1;
   endfunction
@@ -839,6 +842,12 @@ module tb_kkp_sbuf;
   bit job_on;
   int job_pass;
   bit job_conv;
+  bit job_stop;
+  bit job_dx;
+  // offers held until taken
+  bit dl_up;
+  bit dx_up;
+  bit dw_up;
   int req_col;
   int got_col;
   int req_wo;
@@ -868,6 +877,9 @@ module tb_kkp_sbuf;
     if (!rst_n) begin
       job_on = 0;
       owed   = 0;
+      dl_up  = 0;
+      dx_up  = 0;
+      dw_up  = 0;
       drop   = 0;
     end else begin
       // column returns, the aborted pass's first
@@ -885,15 +897,19 @@ module tb_kkp_sbuf;
         end else fail("column data with no pass");
       end
       if (dl_req && dl_gnt) begin
+        dl_up = 0;
         owed++;
         if (req_col < 96) req_col++;
         else req_wo++;
       end
       if (dx_vld && dx_rdy) begin
+        dx_up = 0;
         dx_next++;
         wo_seen = 1;
+        job_dx  = 1;
       end
       if (dw_vld && dw_rdy) begin
+        dw_up = 0;
         dw_next++;
         wo_seen = 1;
       end
@@ -913,6 +929,9 @@ module tb_kkp_sbuf;
         end
         job_on = 0;
         drop   = owed;
+        dl_up  = 0;
+        dx_up  = 0;
+        dw_up  = 0;
       end
       if (dj_done) begin
         if (!job_on) fail("dj_done with no pass");
@@ -925,14 +944,17 @@ module tb_kkp_sbuf;
           sect[job_sid].last_unsat = dj_unsat;
           if (dj_ok || job_pass >= sect[job_sid].budget) sect[job_sid].done = 1;
           else begin
-            sect[job_sid].it_waiting = 1;
-            sect[job_sid].ready_at   = -1;
+            sect[job_sid].dec_ended = 1;
+            sect[job_sid].ready_at  = -1;
           end
         end
       end
       if (dj_start) begin
         if (job_on) fail("dj_start during a pass");
         job_sid = sid_of(dj_lba);
+        dl_up = 0;
+        dx_up = 0;
+        dw_up = 0;
         job_on = 1;
         req_col = 0;
         got_col = 0;
@@ -949,8 +971,13 @@ module tb_kkp_sbuf;
           checks++;
           job_pass = sect[job_sid].passes + 1;
           job_conv = (job_pass == sect[job_sid].conv_pass);
+          // a converging pass either stops, or ends its iterations and makes
+          // the full write-out before it reports the syndrome
+          job_stop = job_conv && ($urandom_range(0, 1) == 0);
+          job_dx   = 0;
           if (!decodable(job_sid)) fail($sformatf("sector %0d should not be decoded", job_sid));
-          if (sect[job_sid].done || sect[job_sid].in_it || sect[job_sid].it_waiting)
+          if (sect[job_sid].done || sect[job_sid].in_it || sect[job_sid].it_waiting
+              || sect[job_sid].dec_ended)
             fail($sformatf("sector %0d decoded out of turn", job_sid));
           if (dj_iters != cfg_dec_cfg[3:0]) fail("dj_iters differs from the register");
           if (dj_final != (job_pass >= sect[job_sid].budget))
@@ -1010,29 +1037,34 @@ module tb_kkp_sbuf;
     dx_col    = $urandom;
     if (rst_n && job_on && job_sid >= 0) begin
       if (req_col < 96) begin
-        if ($urandom_range(0, 9) < 8) begin
+        if (dl_up || $urandom_range(0, 9) < 8) begin
           dl_req = 1;
           dl_col = 7'(req_col);
+          dl_up  = 1;
         end
       end else if (got_col == 96 && iter_wait > 0) begin
         iter_wait--;
-      end else if (got_col == 96 && (dw_next < INFO || (!dj_final && !job_conv && dx_next < 96))) begin
+      end else if (got_col == 96 && (dw_next < INFO || (!dj_final && !job_stop && dx_next < 96))) begin
         // write-out: re-read for the extrinsics, dx after each return, dw interleaved
-        if (!dj_final && !job_conv && req_wo < 96 && req_wo - dx_next < 16 && $urandom_range(
+        if (dl_up || (!dj_final && !job_stop && req_wo < 96 && req_wo - dx_next < 16
+                      && $urandom_range(
                 0, 9
-            ) < 7) begin
+            ) < 7)) begin
           dl_req = 1;
           dl_col = 7'(req_wo);
+          dl_up  = 1;
         end
-        if (!dj_final && !job_conv && dx_next < got_wo && $urandom_range(0, 9) < 7) begin
+        if (dx_up || (!dj_final && !job_stop && dx_next < got_wo && $urandom_range(0, 9) < 7)) begin
           dx_vld  = 1;
           dx_col  = 7'(dx_next);
           dx_data = ext_col(job_sid, job_pass, dx_next);
+          dx_up   = 1;
         end
-        if (dw_next < INFO && $urandom_range(0, 9) < 6) begin
+        if (dw_up || (dw_next < INFO && $urandom_range(0, 9) < 6)) begin
           dw_vld  = 1;
           dw_col  = 7'(dw_next);
           dw_data = pass_word(job_sid, job_pass, dw_next);
+          dw_up   = 1;
         end
       end else if (dw_next == INFO) begin
         if (done_wait > 0) done_wait--;
@@ -1085,14 +1117,24 @@ module tb_kkp_sbuf;
       if (dut.it_start) begin
         int o;
         checks++;
+        if (verbose) $display("%0d: it_start slot %0d", cyc, dut.it_slot);
         it_sid  = slot_sid[dut.it_slot];
         it_frag = 0;
         it_baud = 0;
         if (it_sid < 0) fail("iterative pass on an empty slot");
         else begin
-          it_k = sect[it_sid].passes;
-          if (!sect[it_sid].it_waiting) fail($sformatf("sector %0d iterated out of turn", it_sid));
-          if (left_of(it_sid) < L_IT + dec_len(it_sid))
+          // the feed may start on the write-out of a pass that is not the last
+          if (sect[it_sid].in_dec) begin
+            it_k = job_pass;
+            if (job_sid != it_sid || !job_dx || job_pass >= sect[it_sid].budget)
+              fail($sformatf("sector %0d iterated before its write-out", it_sid));
+            overlaps++;
+          end else begin
+            it_k = sect[it_sid].passes;
+            if (!sect[it_sid].it_waiting)
+              fail($sformatf("sector %0d iterated out of turn", it_sid));
+          end
+          if (left_of(it_sid) < L_IT)
             fail($sformatf(
                  "sector %0d iterative pass started with %0d cycles left (dut %0d) eof %0d dl %0d pulls %0d",
                  it_sid,
@@ -1116,7 +1158,9 @@ module tb_kkp_sbuf;
       end
       if (dut.it_abort && it_sid >= 0) begin
         checks++;
-        if (left_of(it_sid) > 2) fail($sformatf("sector %0d iterative pass aborted early", it_sid));
+        if (verbose) $display("%0d: it_abort sector %0d left %0d", cyc, it_sid, left_of(it_sid));
+        if (left_of(it_sid) > 2 && !sect[it_sid].last_ok)
+          fail($sformatf("sector %0d iterative pass aborted early", it_sid));
         sect[it_sid].in_it = 0;
         sect[it_sid].done = 1;
         it_sid = -1;
@@ -1129,7 +1173,7 @@ module tb_kkp_sbuf;
         if (int'(cyc) - it_began > L_IT)
           fail($sformatf("iterative pass of %0d cycles, longer than %0d", cyc - it_began, L_IT));
         sect[it_sid].in_it = 0;
-        sect[it_sid].ready_at = cyc + 1;
+        sect[it_sid].it_ended = 1;
         it_sid = -1;
       end
       // presented groups: samples, priors and target against the slot contents
@@ -1189,13 +1233,35 @@ module tb_kkp_sbuf;
     end
   end
 
+  // A sector is ready for its next decoder pass once both its decoder pass
+  // and its iterative pass have ended, in either order.
+  always @(negedge clk) begin
+    for (int s = 0; s < nsect; s++) begin
+      if (sect[s].dec_ended && !sect[s].in_it) begin
+        sect[s].dec_ended = 0;
+        if (sect[s].it_ended) begin
+          sect[s].it_ended = 0;
+          sect[s].ready_at = cyc;
+        end else begin
+          sect[s].it_waiting = 1;
+        end
+      end
+      if (sect[s].it_ended && !sect[s].in_dec && !sect[s].dec_ended) begin
+        sect[s].it_ended = 0;
+        sect[s].ready_at = cyc;
+      end
+    end
+  end
+
   // detector model: fixed latency, one LLR per presented baud
 
   always @(negedge clk) begin
     itrec_t r;
     itrec_t o;
     r = '{default: 0};
-    if (rst_n && it_pk_vld && it_sid >= 0) begin
+    // Every presented group returns, also the closing group of an aborted
+    // pass, as the soft detector returns it.
+    if (rst_n && it_pk_vld) begin
       r.vld = 1;
       r.cnt = it_pk_cnt;
       r.sof = it_pk_sof;
@@ -1204,8 +1270,8 @@ module tb_kkp_sbuf;
       for (int l = 0; l < LANES; l++) begin
         int q;
         int mag;
-        q   = frag_pos(it_sid, it_frag_next, it_out_baud + l);
-        mag = 1 + (hash32(sect[it_sid].lba ^ (it_k << 24), q) % 31);
+        q   = (it_sid >= 0) ? frag_pos(it_sid, it_frag_next, it_out_baud + l) : -1;
+        mag = (q >= 0) ? 1 + (hash32(sect[it_sid].lba ^ (it_k << 24), q) % 31) : 0;
         if (l < it_pk_cnt && q >= 0) begin
           r.llr[l*6+:6] = cw[it_sid][q] ? 6'(mag) : 6'(-mag);
           new_llr[q] = cw[it_sid][q] ? byte'(mag) : byte'(-mag);
@@ -1222,6 +1288,9 @@ module tb_kkp_sbuf;
     if (!rst_n || (dut.it_start === 1'b1)) begin
       it_frag_next = 0;
       it_out_baud  = 0;
+    end
+    if (!rst_n) begin
+      for (int k = 0; k < DL_LEN; k++) it_line[k] = '{default: 0};
     end
     it_line[cyc%DL_LEN] = r;
     o = (cyc >= SD_LAT) ? it_line[(cyc-SD_LAT)%DL_LEN] : '{default: 0};
@@ -1245,6 +1314,7 @@ module tb_kkp_sbuf;
   int forced;
   int aborts;
   int it_passes;
+  int overlaps;
   int it_began;
   int it_longest;
 
@@ -1373,7 +1443,7 @@ module tb_kkp_sbuf;
     int need;
     if (!decodable(s) || sect[s].last_ok || sect[s].passes >= sect[s].budget) return;
     forced++;
-    need = dec_len(s) + (sect[s].it_waiting ? L_IT : 0);
+    need = sect[s].it_waiting ? L_IT : dec_len(s);
     if (!sect[s].done && left_of(s) >= need + 4)
       fail($sformatf(
            "sector %0d forced with %0d cycles left, next pass needs %0d", s, left_of(s), need));
@@ -1440,6 +1510,8 @@ module tb_kkp_sbuf;
       sect[k].in_dec     = 0;
       sect[k].in_it      = 0;
       sect[k].it_waiting = 0;
+      sect[k].dec_ended  = 0;
+      sect[k].it_ended   = 0;
     end
     job_on = 0;
     it_sid = -1;
@@ -1486,8 +1558,10 @@ module tb_kkp_sbuf;
     forced         = 0;
     aborts         = 0;
     it_passes      = 0;
+    overlaps       = 0;
     it_longest     = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
+    verbose = $test$plusargs("verbose");
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     cfg_dec_cfg = 32'h0000_0004;
     eq_tgt      = 24'h10_40_F8;
@@ -1558,8 +1632,9 @@ module tb_kkp_sbuf;
         run_plan(0, nsect);
         wait_released(nsect);
         $display(
-            "%0d iterative passes (longest %0d cycles), %0d aborts, %0d pull-ins, %0d forced sectors",
-            it_passes, it_longest, aborts, pulls, forced);
+            "%0d iterative passes (longest %0d cycles, %0d on a write-out), %0d aborts, %0d pull-ins, %0d forced sectors",
+            it_passes, it_longest, overlaps, aborts, pulls, forced);
+        if (overlaps == 0) fail("no iterative pass started on a write-out");
         if (it_passes == 0) fail("no iterative pass ran");
         if (aborts == 0 && SLOTS > 2) fail("no decoder pass was abandoned");
         if (pulls == 0) fail("no deadline was pulled in");

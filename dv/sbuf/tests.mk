@@ -74,3 +74,18 @@ sbuf_sched_small_TOP  := tb_kkp_sbuf
 sbuf_sched_small_DUT  := kkp_sbuf
 sbuf_sched_small_ARGS := +scenario=sched +cycles=3000000
 sbuf_sched_small_SEED := 1
+
+# scheduler, a second seed
+TESTS += sbuf_sched_s4_large
+sbuf_sched_s4_large_F    := dv/sbuf/sbuf_large.f
+sbuf_sched_s4_large_TOP  := tb_kkp_sbuf
+sbuf_sched_s4_large_DUT  := kkp_sbuf
+sbuf_sched_s4_large_ARGS := +scenario=sched +cycles=1500000
+sbuf_sched_s4_large_SEED := 4
+
+TESTS += sbuf_sched_s4_small
+sbuf_sched_s4_small_F    := dv/sbuf/sbuf_small.f
+sbuf_sched_s4_small_TOP  := tb_kkp_sbuf
+sbuf_sched_s4_small_DUT  := kkp_sbuf
+sbuf_sched_s4_small_ARGS := +scenario=sched +cycles=3000000
+sbuf_sched_s4_small_SEED := 4

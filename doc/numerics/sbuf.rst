@@ -478,19 +478,28 @@ Global iterations
 
 A sector whose capture ends (section "Sector completion") goes from CAPT to FINAL
 when it carries sync_fail, illegal or aborted, and to DRDY otherwise. A decoder
-pass takes it from DRDY to DRUN. When the pass ends with ``dj_done`` the passes
-count goes up by one and the sector becomes
+pass takes it from DRDY to DRUN. ``dj_final`` is high on a pass when the passes
+count plus one is at least the budget (a budget of 0 counts as 1).
 
-* FINAL when ``dj_ok`` is high (converged, ok or miscorrected by its CRC),
-* FINAL when the passes count has reached the budget (a budget of 0 counts as 1),
+A pass with ``dj_final`` low that is not stopped writes the extrinsic LLRs of
+every column on ``dx`` and then runs its unsatisfied-check sweep. From the first
+``dx`` handshake of such a pass the sector may get its iterative pass, which then
+runs beside the rest of the decoder pass on the same slot (section "Port
+sharing"). When the decoder pass ends with ``dj_done`` the passes count goes up
+by one and the sector becomes
+
+* FINAL when ``dj_ok`` is high (converged, ok or miscorrected by its CRC). An
+  iterative pass still running on the sector is ended with ``it_abort``,
+* FINAL when the passes count has reached the budget,
+* DRDY when its iterative pass has already ended with ``it_done``,
+* IRUN when its iterative pass is still running,
 * IRDY otherwise.
 
-An iterative pass takes the sector from IRDY to IRUN, and its ``it_done`` returns
-it to DRDY for the next decoder pass. The iterative pass reads the decoder's
-extrinsic LLRs as priors and leaves the pass's channel LLRs in every LLR column,
-so the next decoder pass starts from the slot exactly as the first one did.
-``dj_final`` is high on a pass when the passes count plus one is at least the
-budget. The status word's iterations field is the passes count.
+An iterative pass started from IRDY takes the sector to IRUN, and ``it_done`` in
+IRUN returns it to DRDY for the next decoder pass. The iterative pass reads the
+decoder's extrinsic LLRs as priors and leaves the pass's channel LLRs in every LLR
+column, so the next decoder pass starts from the slot exactly as the first one
+did. The status word's iterations field is the passes count.
 
 Deadlines
 ---------
@@ -518,20 +527,20 @@ The worst-case length of a pass, from its start cycle (``dj_start`` or
 ``it_start``) to the cycle of its end (``dj_done`` or ``it_done``), and the release
 time are given in the following table. ``I`` is ``dj_iters``, with 1 for 0. The
 decoder's lengths follow from the decoder chapter's cycle counts (load 102,
-local iterations ``279 I``, drain 35, write-out with reads and writes alternating
-on the slot's LLR port, unsatisfied-check sweep 290) with about ten cycles to
-spare.
+local iterations ``279 I``, drain 35, write-out at four cycles a column when it
+shares the slot's LLR port with the iterative detector, unsatisfied-check sweep
+290) with about ten cycles to spare.
 
 ================================ ================ ================
 Length                           Large build      Small build
 ================================ ================ ================
-``L_dec``, ``dj_final`` low      279 I + 640      279 I + 640
+``L_dec``, ``dj_final`` low      279 I + 830      279 I + 830
 ``L_fin``, ``dj_final`` high     279 I + 530      279 I + 530
 ``L_it``, iterative pass         4,944            9,700
 Release time                     520              520
 ================================ ================ ================
 
-At the default of four local iterations ``L_dec`` is 1,756 and ``L_fin`` is 1,646.
+At the default of four local iterations ``L_dec`` is 1,946 and ``L_fin`` is 1,646.
 The lengths are constants of the build. ``L_it`` covers the largest sector that a
 slot holds (37,504 bauds at LANES bauds per cycle) and the detector's latency.
 The release time covers 512 beats, the status word and the four cycles from a
@@ -543,8 +552,7 @@ Start rules
 A decoder pass of a sector starts in cycle ``t`` only if ``left(t)`` is at least
 ``L_fin`` when the pass will have ``dj_final`` high, and at least ``L_dec``
 otherwise. An iterative pass starts in cycle ``t`` only if ``left(t)`` is at least
-``L_it`` plus the length of the decoder pass that will follow it, because an
-iterative pass without a following decoder pass cannot change the result. A
+``L_it``. The decoder pass that follows it is checked on its own when it is due. A
 sector in DRDY or IRDY whose next pass no longer fits becomes FINAL with the
 forced flag. This happens within five cycles of the cycle in which ``left``
 first falls below the required length (three, and two more when a pull-in meets
@@ -590,11 +598,41 @@ Iterative detector service
 The iterative detector serves only the oldest sector that has a global iteration
 left. A sector has one left in CAPT when its budget is above 1, in DRDY or DRUN
 when its passes count plus one is below its budget, and always in IRDY and IRUN.
-When that sector enters IRDY at the end of cycle ``x``, its pass fits and the
-detector is idle, ``it_start`` is raised in cycle ``x + 3`` with the sector's
-descriptor fields, and the slot is in IRUN from the same cycle. If the oldest such sector
-is in any other state, the detector waits, so a younger sector's pass never
-delays an older one.
+That sector waits for the detector in IRDY, and in DRUN from the cycle after the
+first ``dx`` handshake of its pass. When the detector is idle and the pass fits,
+``it_start`` is raised with the sector's descriptor fields three cycles after the
+sector began to wait: in cycle ``x + 3`` for a sector that entered IRDY at the end
+of cycle ``x``, or for a first ``dx`` handshake in cycle ``x``. If the oldest
+sector with a global iteration left is not waiting, the detector waits, so a
+younger sector's pass never delays an older one.
+
+Port sharing
+------------
+
+While the iterative detector works on the slot of a decoder pass in its
+write-out, four clients meet on the slot's one-port LLR RAM. The port then runs a
+fixed round of four cycles, listed in the following table, and every grant and
+ready is formed from registers. A write taken in one cycle is made in the next,
+so its ready is high in the cycle before its turn. Outside this case each client
+has the port as in section "Decoder job protocol".
+
+===== ===================================================================
+Cycle Use of the port
+===== ===================================================================
+0     Extrinsic column write (``dx_rdy`` high in cycle 3)
+1     Decoder column read (``dl_gnt``)
+2     Iterative column write (``iw_rdy`` high in cycle 1)
+3     Prior column read (``ir_gnt``)
+===== ===================================================================
+
+The feed reads the priors of a column only after the decoder has written that
+column's extrinsic LLRs in the current pass. The sector buffer counts the
+extrinsic columns written in the pass (the decoder writes them in rising order)
+and grants a prior read only while the column after the last one granted is below
+that count. The feed asks for columns in rising order, at most one beyond the last
+one granted, so the bound holds for every request. The decoder re-reads column
+``c`` before its ``dx`` write of ``c``, and the feed writes ``c`` only after it
+has read it, so the decoder never reads the feed's channel LLRs within a pass.
 
 Forced termination
 ------------------
@@ -628,7 +666,8 @@ S4   A pass's write-out is never interrupted. Once ``dw_vld`` or ``dx_vld``  yes
 S5   ``dj_abort`` is raised only before a pass's write-out starts, and only  yes
      for a preemption or a deadline. No column is taken in its cycle
 S6   Global iterations run up to the budget: decoder pass, then, unless      yes
-     ``dj_ok`` or the budget is used, an iterative pass, then a decoder pass
+     ``dj_ok`` or the budget is used, an iterative pass (from the first
+     ``dx`` handshake), then a decoder pass after both have ended
 S7   The iterative detector serves only the oldest sector with a global      yes
      iteration left
 S8   A pass starts only if its worst-case length fits before the deadline,   yes
@@ -647,30 +686,32 @@ Release budget
 
 The release bound at 2.5 Gb/s (ratio 0.9375, sectime 38 in the large build) for a
 sector that runs three global iterations with four local iterations per pass is
-given in the following table. The steps are the cycle counts stated in this
-chapter and the decoder chapter, with the iterative passes at their worst-case
-length and no other sector in the way.
+given in the following table. The decoder steps are the cycle counts of the
+decoder chapter, and the iterative pass is the longest one measured by
+``make test-sbuf_sched_large`` (the testbench reports it). No other sector is in
+the way.
 
 ================================================ ============
 Step after the sector's last sample              Cycles
 ================================================ ============
 Streaming detector tail                          128
 Capture end to ``dj_start``                      9
-Two decoder passes with write-out and sweep      3,492
-Two gaps to ``it_start`` and back                12
-Two iterative passes                             9,888
+Two decoder passes to their first ``dx``         2,528
+(load 102, 4 x 279, drain 35, 11)
+Two gaps to ``it_start`` and to ``dj_start``     12
+Two iterative passes, measured                   9,714
 Last decoder pass, stopped in local iteration 4  1,349
 Release                                          520
-Total                                            15,398
+Total                                            14,260
 Three sector times (``3 * 128 * 38``)            14,592
 ================================================ ============
 
-The total does not fit. An iterative pass starts only after the decoder's
-``dj_done``, which follows the extrinsic write-out and the unsatisfied-check
-sweep, so both are on the sector's path, and the sectime field rounds the sector
-time down by up to 127 cycles. The start rules then stop such a sector after two
-global iterations at 2.5 Gb/s in the large build. The deadline holds, and the
-third global iteration is lost.
+The third decoder pass starts 12,391 cycles after the last sample and needs
+``L_fin`` = 1,646 cycles, which ends 35 cycles before the deadline (14,072). With
+the iterative passes at their worst-case length ``L_it`` the third pass would not
+fit, and the sector would be released after two global iterations with the forced
+flag. The margin is small mainly because the sectime field rounds the sector time
+down (4,864 cycles against 4,943).
 
 Iterative detector feed
 =======================
@@ -945,8 +986,10 @@ Older sector enters DRDY at end of cycle       ``dj_abort`` in cycle ``x + 3``
 ``dj_abort`` in cycle ``a``                    Next ``dj_start`` in cycle ``a + 2`` at the
                                                earliest
 ``dj_done`` in cycle ``e``, pass not final     Slot in IRDY from cycle ``e + 1``
-Sector enters IRDY at end of cycle ``x``,      ``it_start`` in cycle ``x + 3``
-detector idle, oldest with an iteration left
+Sector enters IRDY at end of cycle ``x``, or   ``it_start`` in cycle ``x + 3``
+first ``dx`` handshake of its pass in cycle
+``x``, detector idle, oldest with an iteration
+left
 ``it_done`` in cycle ``d``                     Slot in DRDY from cycle ``d + 1``
 Iterative column request granted in cycle      ``ir_vld`` in cycle ``t + 2``
 ``t``
@@ -968,8 +1011,10 @@ The bound checkers assert the following:
   beats and ``m_rdata_tlast`` on the last,
 * ``dj_abort`` is never raised during a write-out, nor outside a pass,
 * a decoder pass starts only on a slot in DRDY, an iterative pass only on the
-  oldest slot with a global iteration left, and no slot is in the decoder and the
-  iterative detector at once,
+  oldest slot with a global iteration left, and the decoder and the iterative
+  detector share a slot only in the write-out of a pass that is not the last,
+* no two clients use the LLR port of a slot in one cycle, and a prior column is
+  read only after the pass's extrinsic write of that column,
 * ``dj_final`` is high exactly when the passes count plus one reaches the budget,
 * every pass starts with ``left`` at least its worst-case length,
 * a sector whose deadline counter has reached zero is final within five cycles,

@@ -6,6 +6,10 @@
  * fragment arrays can be filled with stored samples and priors. */
 #include "../sdet/sdet_ref.c"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define CW_BITS   36864
 #define COLS      96
 #define ROWS      384
@@ -115,6 +119,9 @@ void itd_job_new(int kind, int lanes)
             }
         }
     }
+    /* now and then nothing stored for fragment 0 */
+    if (kind == 0 && sdet_rand(16) == 0)
+        fr_len[0] = 0;
     job[F_ALIGN0] = fr_align[0];
     job[F_ALIGN1] = fr_align[1];
     job[F_LEN0] = fr_len[0];
@@ -160,3 +167,7 @@ void itd_finish(int observed)
         }
     }
 }
+
+#ifdef __cplusplus
+}
+#endif

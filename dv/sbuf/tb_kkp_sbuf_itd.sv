@@ -329,12 +329,14 @@ module tb_kkp_sbuf_itd;
   bit     pres_open = 0;
   bit     close_due = 0;
   longint start_cyc = 0;
-  longint first_grp     [2];
-  longint last_grp      [2];
+  longint first_grp            [2];
+  longint last_grp             [2];
   longint prev_grp = 0;
+  longint last_sof_cyc = -1000;
+  longint prev_sof_cyc = -1000;
   int     gaps = 0;
-  int     out_tags      [$];
-  bit     out_live      [$];
+  int     out_tags             [$];
+  bit     out_live             [$];
 
   function automatic int next_frag(input int f);
     int n;
@@ -364,6 +366,8 @@ module tb_kkp_sbuf_itd;
           pres_b = 0;
           pres_open = 1;
           if (pres_f < 2) first_grp[pres_f] = cyc;
+          if (pres_f == 0) prev_sof_cyc = last_sof_cyc;
+          last_sof_cyc = cyc;
           out_tags.push_back(pres_f);
           out_live.push_back(1);
         end
@@ -584,11 +588,17 @@ module tb_kkp_sbuf_itd;
   task automatic check_timing();
     longint want;
     int     skip;
+    // the first group also keeps the detector spacing after the previous one
     if (job_len[0] != 0) begin
       want = start_cyc + 8;
+      if (want < prev_sof_cyc + LAT) want = prev_sof_cyc + LAT;
       timing_checked++;
       if (first_grp[0] != want)
-        fail($sformatf("first group in cycle s + %0d, expected s + 8", first_grp[0] - start_cyc));
+        fail($sformatf(
+             "first group in cycle s + %0d, expected s + %0d",
+             first_grp[0] - start_cyc,
+             want - start_cyc
+             ));
     end
     if (job_split && job_len[0] != 0 && job_len[1] != 0) begin
       skip = ((8 * job_bytes) % 384) / LANES;
@@ -650,7 +660,8 @@ module tb_kkp_sbuf_itd;
             if (it_busy || it_pk_vld || iw_vld || ir_req) fail("outputs active in reset");
           end
           reset_held = 1;
-          close_due  = 0;
+          last_sof_cyc = -1000;
+          close_due = 0;
           out_tags.delete();
           out_live.delete();
           out_ok = 0;

@@ -833,8 +833,9 @@ A fragment reads the columns from ``floor(p / 384)`` to ``floor((p + n - 1) / 38
 in rising order, each once, and at most two columns ahead of the column whose
 priors are being presented. The column that contains the split point is read by
 both fragments. A fragment that is truncated (``len`` shorter than its positions)
-may read up to two columns that it does not use. Data of a request granted after
-the fragment has ended, or in the cycle of ``it_abort`` or later, is dropped.
+may read up to two columns that it does not use. Column data still owed to
+fragment 0 when fragment 1 starts, or to a pass when ``it_abort`` comes, is dropped
+as it returns.
 Because the reads of a column come before the presentation of its bauds, and its
 write comes after the detector has returned them, every column is read before it
 is written, and no column is written twice.

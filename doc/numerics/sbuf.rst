@@ -852,16 +852,18 @@ previous ``it_pk_sof``. The soft detector's stream conditions then hold, and the
 packed stream has no gap inside a fragment, whenever both of the following hold:
 
 * every column request is granted within 32 cycles of the cycle in which
-  ``ir_req`` rises for it,
+  ``ir_req`` rises for it, or of the fragment's first group if that is later,
 * every column write is taken within 16 cycles of the cycle in which ``iw_vld``
   rises for it.
 
-``kkp_sbuf`` meets both when it grants the feed in every cycle of a pass apart
-from those in which it takes a column write. Under any other grant pattern the
-column contents and the order of writes stay as above, but a late grant can make
-a gap of more than three cycles in the packed stream, after which the detector's
-LLRs are not defined. The bound checker reports such a gap and a write buffer
-overflow.
+``kkp_sbuf`` meets both. It grants a read and takes a write once in every four
+cycles in the round of section "Port sharing", and grants a read in every cycle
+without a column write otherwise. A read held back before the first group of a
+fragment, for example until the decoder has written the column's extrinsic LLRs,
+only delays that group. Under any other grant pattern the column contents and the
+order of writes stay as above, but a late grant can make a gap of more than three
+cycles in the packed stream, after which the detector's LLRs are not defined. The
+bound checker reports such a gap and a write buffer overflow.
 
 Latencies
 ---------

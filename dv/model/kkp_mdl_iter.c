@@ -126,9 +126,13 @@ void it_run(const kkp_code_t *code, it_sector_t *s, const int8_t *llr0)
         kkp_ldpc_decode(code, channel, s->lba, s->iters, &dec);
         keep_result(s, k, &dec);
 
-        /* a pass whose decisions satisfy every check writes no extrinsics */
+        /* A pass that converges on its final decisions has written its
+         * extrinsics first, so the block may have begun a detector pass on
+         * them. That pass is kept for the monitor and never counted. */
         if (dec.ok) {
             s->passes = k;
+            if (k < budget)
+                detector_pass(s, k, dec.ext, channel);
             break;
         }
         if (k == budget)

@@ -42,7 +42,8 @@ typedef struct {
     int          tgt[3];  /* target snapshot of the sector                */
     uint32_t     np[9];   /* soft-detector table                          */
     it_result_t *res;     /* res[k], k = 0 .. passes                      */
-    int8_t      *it_llr[IT_PASSES_MAX][2]; /* detector pass j output, j = 1 .. passes - 1 */
+    int8_t      *it_llr[IT_PASSES_MAX][2]; /* detector pass j output, j = 1 .. passes - 1,
+                                            * and j = passes after a converged pass */
 } it_sector_t;
 
 /* Codeword position of baud b of a fragment, or -1 when it is not placed */

@@ -1455,7 +1455,7 @@ int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int star
     if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
         return -1;
     cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
-    if (!cs || !cs->it || pass < 1 || pass >= cs->it->passes || frag < 0 ||
+    if (!cs || !cs->it || pass < 1 || pass > cs->it->passes || frag < 0 ||
         frag >= cs->it->frags || !cs->it->it_llr[pass][frag])
         return -1;
     f = &cs->it->frag[frag];

@@ -195,7 +195,9 @@ int kkp_model_it_info(void *model, long long sector, int *passes, int *frags);
 /* LLRs of detector pass p (1 .. passes; pass p follows decoder pass p) of a
  * fragment, bauds start to start + 7 packed 6 bits each from bit 0 of rec
  * (2 words), zero past the end. Returns the fragment's length in bauds, or
- * -1 when there is no such pass. */
+ * -1 when there is no such pass. Pass passes + 1 also exists when the
+ * unforced run converged below its budget: the detector pass on that
+ * decoder pass's extrinsics, which the block may begin and must abort. */
 int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
                      unsigned int *rec);
 

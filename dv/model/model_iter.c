@@ -106,8 +106,10 @@ static void run(const char *root, int count, run_t *out)
                                                ((uint64_t)rec[1] << 32) | rec[0]);
             }
         }
-        CHECK(kkp_model_it_llr(m, id, passes, 0, 0, rec) == -1, "sector %d pass beyond the run",
-              sector);
+        CHECK(kkp_model_it_llr(m, id, passes + 1, 0, 0, rec) == -1,
+              "sector %d pass beyond the run", sector);
+        CHECK((kkp_model_it_llr(m, id, passes, 0, 0, rec) > 0) == (passes < 3),
+              "sector %d: detector pass after the converged pass", sector);
         out->sectors++;
     }
     CHECK(kkp_model_exp_stat(m, &word, &mask) == 0, "status beyond the read");

@@ -237,6 +237,8 @@ endmodule
 // a pass is collected whole and compared with the next expected pass of every
 // unreleased sector, LLR by LLR, and must match one of them. A fragment cut
 // short by an abort is compared as far as its LLRs do not depend on the cut.
+// An iterative pass may begin at a decoder pass's extrinsic write-out, so a
+// cut pass can also follow a decoder pass that then converged.
 module kkp_tb_it_mon #(
     parameter integer LANES = 8
 ) (
@@ -256,7 +258,7 @@ module kkp_tb_it_mon #(
   bit      open;
   int      llr [$];
   longint  fragments;
-  longint  cycle_sof;
+  time     time_sof;
 
   initial begin
     enabled = is_iterative_path($sformatf("%m"));
@@ -318,8 +320,11 @@ module kkp_tb_it_mon #(
       end
       pass = it_next_pass[sector];
       frag = it_next_frag[sector];
-      if (pass > passes) continue;
+      if (pass > passes + 1) continue;
       at = differs(sector, pass, frag, whole, length, expected);
+
+      // The pass after a converged decoder pass may begin and must be cut
+      if (at < 0 && pass == passes + 1 && llr.size() >= length) at = length;
       if (at < 0) begin
         found = 1'b1;
         if (whole && llr.size() == length) begin
@@ -346,11 +351,11 @@ module kkp_tb_it_mon #(
       it_errors++;
       if (it_errors <= 8) begin
         if (best_sector < 0)
-          $error("[it stream] fragment of %0d LLRs from cycle %0d matches no expected iterative pass",
-                 llr.size(), cycle_sof);
+          $error("[it stream] fragment of %0d LLRs from %0t matches no expected iterative pass",
+                 llr.size(), time_sof);
         else
-          $error("[it stream] fragment of %0d LLRs from cycle %0d: nearest is sector %0d pass %0d fragment %0d (%0d LLRs), first difference at baud %0d, expected %0d, seen %0d",
-                 llr.size(), cycle_sof, best_sector, best_pass, best_frag, best_length, best_at,
+          $error("[it stream] fragment of %0d LLRs from %0t: nearest is sector %0d pass %0d fragment %0d (%0d LLRs), first difference at baud %0d, expected %0d, seen %0d",
+                 llr.size(), time_sof, best_sector, best_pass, best_frag, best_length, best_at,
                  best_expected, best_at < llr.size() ? llr[best_at] : 0);
       end
     end
@@ -368,7 +373,7 @@ module kkp_tb_it_mon #(
       if (sd_sof) begin
         if (open) fragment_end(1'b0);
         open      = 1'b1;
-        cycle_sof = $time;
+        time_sof = $time;
       end
       if (open) begin
         if (sd_cnt == 0 || sd_cnt > LANES) begin

@@ -893,7 +893,10 @@ sector and ``13 + G0 + LAT`` for an unsplit one, where ``G0`` and ``G1`` are the
 group counts of the fragments, plus one cycle for every zero column. Fragments
 stored to their caps (37,472 bauds in all) give at most 4,878 cycles in the large
 build and 9,629 in the small build. A short fragment 0 can hold fragment 1 back
-for the ``LAT`` spacing, but such a pass stays below these figures.
+for the ``LAT`` spacing, but such a pass stays below these figures. The latencies
+of the table are checked on every pass of the unit tests ``itd_full_l8`` and
+``itd_full_l4`` (``make test-itd_full_l8``), and the two maxima are computed from
+them, not measured.
 
 ``it_busy`` is high from the cycle after ``it_start`` to the cycle of ``it_done``.
 ``it_start`` must only be raised while ``it_busy`` is low.

@@ -482,26 +482,27 @@ module kkp_sbuf #(
   // ------------------------------------------------------------------------
   // Column reads
   // ------------------------------------------------------------------------
-  // Capture keeps priority on the LLR RAM, then the column writes. Both
-  // grants are readies built from registers only.
-  wire ir_req;
-  wire [6:0] ir_col;
-  wire ir_gnt;
-  reg ir_vld;
-  reg [COL_W-1:0] ir_data;
+  // Capture keeps priority on the LLR RAM, then the column writes. The read
+  // grants leave capture out: a slot that is decoded or iterated has ended its
+  // capture (asserted), and the grants stay short paths from registers.
+  wire             ir_req;
+  wire [      6:0] ir_col;
+  wire             ir_gnt;
+  reg              ir_vld;
+  reg  [COL_W-1:0] ir_data;
 
-  wire same_slot = (dj_slot == it_slot);
-  wire dec_port_busy = dxw_vld || (iww_vld && same_slot) || (lw_en && (lw_slot == dj_slot));
-  wire it_port_busy = iww_vld || (dxw_vld && same_slot) || (lw_en && (lw_slot == it_slot));
-  wire dl_take = dl_req && dl_gnt;
-  wire ir_take = ir_req && ir_gnt;
+  wire             same_slot = (dj_slot == it_slot);
+  wire             dec_port_busy = dxw_vld || (iww_vld && same_slot);
+  wire             it_port_busy = iww_vld || (dxw_vld && same_slot);
+  wire             dl_take = dl_req && dl_gnt;
+  wire             ir_take = ir_req && ir_gnt;
 
   // The feed reads a column of the decoder's slot only once the pass has
   // written that column's extrinsics. Its requests never pass the column
   // after the last one granted, so the bound is kept in a register.
-  reg [6:0] ext_mark;
-  reg [6:0] ir_next;
-  wire prior_ok = !(dec_busy && same_slot) || (ir_next < ext_mark);
+  reg  [      6:0] ext_mark;
+  reg  [      6:0] ir_next;
+  wire             prior_ok = !(dec_busy && same_slot) || (ir_next < ext_mark);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

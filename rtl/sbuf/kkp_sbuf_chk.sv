@@ -189,6 +189,10 @@ module kkp_sbuf_chk #(
       && !(ir_req && ir_gnt && dxw_vld))
   else $error("kkp_sbuf: decoder and iterative detector on one LLR port in one cycle");
 
+  a_it_not_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lw_en && (ir_gnt || iww_vld) && lw_slot == it_slot))
+  else $error("kkp_sbuf: iterative detector on a slot that the capture writes");
+
   a_prior_after_extrinsic :
   assert property (@(posedge clk) disable iff (!rst_n)
       ir_req && ir_gnt && dec_busy && dj_slot == it_slot |-> ir_col < ext_mark)
@@ -231,8 +235,10 @@ module kkp_sbuf_chk #(
   // ---------------------------------------------------------------------------
   // In-order, exactly-once release
   // ---------------------------------------------------------------------------
-  logic [31:0] expect_lba[$];
-  int unsigned beats;
+  logic        [31:0] expect_lba[$];
+  int unsigned        beats;
+  logic               head_vld;
+  logic        [31:0] head_lba;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,29 +250,34 @@ module kkp_sbuf_chk #(
       end
       if (m_rdata_tvalid && m_rdata_tready) begin
         beats <= beats + 1;
-        if (m_rdata_tlast != (beats == 511)) begin
-          $error("kkp_sbuf: tlast on beat %0d", beats);
-        end
-        if (beats > 511) begin
-          $error("kkp_sbuf: more than 512 beats before a status word");
-        end
       end
       if (sb_stat_vld && sb_stat_rdy) begin
         beats <= 0;
-        if (beats != 512) begin
-          $error("kkp_sbuf: status word after %0d beats", beats);
-        end
-        if (expect_lba.size() == 0) begin
-          $error("kkp_sbuf: status word for no sector");
-        end else begin
-          if (sb_stat_data[31:0] != expect_lba[0]) begin
-            $error("kkp_sbuf: status for LBA %0h, expected %0h", sb_stat_data[31:0], expect_lba[0]);
-          end
+        if (expect_lba.size() != 0) begin
           void'(expect_lba.pop_front());
         end
       end
     end
   end
+
+  always_comb begin
+    head_vld = (expect_lba.size() != 0);
+    head_lba = head_vld ? expect_lba[0] : 32'd0;
+  end
+
+  a_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rdata_tvalid && m_rdata_tready |-> beats < 512 && m_rdata_tlast == (beats == 511))
+  else $error("kkp_sbuf: beat %0d past the sector or tlast misplaced", beats);
+
+  a_beats_status :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_stat_vld && sb_stat_rdy |-> beats == 512)
+  else $error("kkp_sbuf: status word after %0d beats", beats);
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_stat_vld && sb_stat_rdy |-> head_vld && sb_stat_data[31:0] == head_lba)
+  else $error("kkp_sbuf: status for LBA %0h, expected %0h", sb_stat_data[31:0], head_lba);
 
 endmodule
 

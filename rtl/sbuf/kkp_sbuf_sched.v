@@ -187,7 +187,7 @@ module kkp_sbuf_sched #(
       it_wait[s]   = is_irdy[s]
                    || (is_drun[s] && dec_busy && (dj_slot == s[1:0]) && dx_seen
                        && !last_pass[s] && !it_fresh[s]
-                       && !(it_run && (it_slot == s[1:0])));
+                       && !(it_run && (it_slot == s[1:0])) && !dj_done);
       feed_on[s] = it_run && (it_slot == s[1:0]) && !it_done && !it_abort;
       feed_end[s] = it_run && (it_slot == s[1:0]) && it_done;
     end
@@ -318,10 +318,10 @@ module kkp_sbuf_sched #(
   wire [1:0] it_idx = index_of(it_first);
   wire it_take = !it_run && !it_start && (it_ready != {SLOTS{1'b0}});
   wire [SW-1:0] it_run_idx = it_slot[SW-1:0];
-  // The feed is stopped at the deadline, and when the decoder pass that it
-  // overlaps converges, which makes the sector final.
-  wire it_conv = dec_busy && dj_done && dj_ok && (dj_slot == it_slot);
-  wire it_abort_set = it_run && !it_start && !it_abort && !it_done && (left_zero[it_run_idx] || it_conv);
+  // The feed is stopped at the deadline, and on a slot that has become final,
+  // which happens when the decoder pass that it overlaps converges.
+  wire it_abort_set = it_run && !it_start && !it_abort && !it_done
+                      && (left_zero[it_run_idx] || is_final[it_run_idx]);
 
   // ------------------------------------------------------------------------
   // Forced termination

@@ -70,6 +70,10 @@ module kkp_sbuf_sched_chk #(
       dec_busy && it_run && dj_slot == it_slot |-> dx_seen && !dj_final)
   else $error("kkp_sbuf_sched: decoder and iterative detector on one slot outside a write-out");
 
+  a_feed_on_final :
+  assert property (@(posedge clk) disable iff (!rst_n) (it_run && is_final[it_slot]) [* 4] |-> 1'b0)
+  else $error("kkp_sbuf_sched: iterative pass left running on a final slot");
+
   a_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       fr_vld |-> !(it_run && it_slot == fr_slot) && !(dec_busy && dj_slot == fr_slot))

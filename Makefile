@@ -12,6 +12,7 @@ XFAIL   :=
 include tools/flow.mk
 include tools/synth.mk
 include $(sort $(wildcard dv/*/tests.mk))
+include dv/formal/formal.mk
 -include dv/known_issues.mk
 
 # -----------------------------------------------------------------------------

@@ -1,0 +1,27 @@
+[tasks]
+bmc
+cover
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 40
+prove: mode prove
+multiclock off
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+prove: abc pdr
+
+[script]
+read_slang -I . kkp_sbuf_sched.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+prep -top kkp_sbuf_fv
+
+[files]
+../../rtl/include/kkp_regs.vh
+../../rtl/sbuf/kkp_sbuf_sched.v
+../../rtl/sbuf/kkp_sbuf_rel.v
+kkp_sbuf_fv.sv

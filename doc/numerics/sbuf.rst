@@ -1030,3 +1030,76 @@ The bound checkers assert the following:
 * no queue overflows, every ``pk_sof`` and ``sd_sof`` finds its fragment, a
   fragment's sync outcome arrives before the next fragment's LLRs, and a column
   spill never meets a group of another column.
+* an iterative pass never runs for more than three cycles on a final slot, and
+  no slot is released while a pass runs on it.
+
+Formal proof
+============
+
+The scheduler and the release sequencer are proved together with SymbiYosys at
+two slots (``make formal``). The harness instantiates ``kkp_sbuf_sched`` and
+``kkp_sbuf_rel`` with LANES 4, keeps the release queue of slotted sectors in
+allocation order, and runs the release with 4 beats a sector (parameter BEATS)
+so that whole sector lifetimes fit within the depth. Every input is free apart
+from the constraints in the following table, which are what the intake, the
+captures, the decoder and the feed guarantee.
+
+=================== ==========================================================
+Source              Constraint
+=================== ==========================================================
+Reset               Asserted in the first cycle only
+Intake              Allocation only of a slot that is not held, and not of the
+                    slot allocated in the cycle before
+Captures            Fragment outcome, stored length and capture end only for a
+                    capturing slot, capture end not with its allocation
+Decoder             ``dw_vld`` and ``dx_vld`` only in a pass and not in its
+                    start cycle, ``dj_done`` only in a pass after a column was
+                    offered, ``dx_rdy`` low with ``dj_abort``
+Feed                ``it_done`` only in a running pass, not in its start or
+                    abort cycle
+=================== ==========================================================
+
+The properties are immediate assertions in the harness. They are listed in the
+following table, and each is also a concurrent assertion of the bound checkers,
+on in every simulation.
+
+=========================================================== ==================
+Property                                                    Checker assertion
+=========================================================== ==================
+Slots are released in allocation order, each once           a_release_order,
+                                                            a_free_final
+The scheduler holds a slot exactly from allocation to       a_alloc_free
+release
+Every sector gives BEATS beats and then one status word     a_beats,
+                                                            a_beats_status
+``dj_abort`` only in a pass, before any column was offered  a_abort_write_out
+Passes only on held and captured slots                      a_dec_not_capturing
+The decoder and the feed share a slot only in the           a_dec_it_share
+write-out of a pass that is not the last
+No slot is released while a pass runs on it                 a_free_idle
+``dj_final`` exactly on the last pass by budget             a_dec_final
+The oldest ready sector gets the decoder, the oldest with   a_dec_start_oldest,
+an iteration left gets the feed                             a_it_start_oldest
+A decoder pass starts with ``left`` at least its length     a_dec_start_ready
+A sector is final within five cycles of its deadline        a_final_by_deadline
+The feed stops within three cycles of its sector becoming   a_feed_on_final
+final
+=========================================================== ==================
+
+The results are given in the following table. The cover task shows that a
+release, a decoder abort and a feed pass beside a decoder pass are reached, so the
+bounded check is not vacuous.
+
+=========== =============================== ======================================
+Task        Method                          Result
+=========== =============================== ======================================
+bmc         Bounded model check, depth 24   Pass (``make formal-sbuf-bmc``)
+cover       Reachability, depth 40          All three reached by step 9
+                                            (``make formal-sbuf-cover``)
+prove       Unbounded, IC3 (PDR)            Undecided: no result within its
+                                            time limit (``make formal-sbuf-prove``)
+=========== =============================== ======================================
+
+``make formal`` runs the bmc and cover tasks. The properties therefore hold for
+every run of at most 24 cycles from reset, which covers two complete sector
+lifetimes at 4 beats a sector, and are not proved beyond that depth.

@@ -89,3 +89,6 @@ sbuf_sched_s4_small_TOP  := tb_kkp_sbuf
 sbuf_sched_s4_small_DUT  := kkp_sbuf
 sbuf_sched_s4_small_ARGS := +scenario=sched +cycles=3000000
 sbuf_sched_s4_small_SEED := 4
+
+# iterative detector feed
+include dv/sbuf/itd_tests.mk

@@ -3,3 +3,5 @@ kkp_sbuf_intake_chk.sv
 kkp_sbuf_smpcap_chk.sv
 kkp_sbuf_llrcap_chk.sv
 kkp_sbuf_sched_chk.sv
+kkp_sbuf_itd_chk.sv
+kkp_sbuf_itd_wb_chk.sv

@@ -410,9 +410,10 @@ The decoder requests LLR columns of the pass's slot with ``dl_req`` and ``dl_col
 A request is taken in a cycle with ``dl_req`` and ``dl_gnt`` high, and its column
 is presented on ``dl_data`` with ``dl_vld`` two cycles later, in request order.
 ``dl_gnt`` does not depend on ``dl_req``. It is low outside a pass, in the cycle
-after an extrinsic column is taken, and in a cycle in which the capture writes the
-pass's slot, which cannot happen while the slot is being decoded. Data of a request granted in the cycle of ``dj_abort`` or later is
-still presented and must be dropped by the decoder.
+after an extrinsic column is taken, in the cycle after an iterative column is
+taken for the same slot, and in the cycles of the port round that are not its own
+(section "Port sharing"). Data of a request granted in the cycle of ``dj_abort``
+or later is still presented and must be dropped by the decoder.
 
 During an extrinsic write-out the decoder reads every column again, and reads and
 writes of one LLR region then alternate on its single port. The write of an
@@ -427,7 +428,9 @@ A decoded column is taken in a cycle with ``dw_vld`` and ``dw_rdy`` and written 
 the pass's decoded region at the end of the next cycle. An extrinsic column is
 taken with ``dx_vld`` and ``dx_rdy`` and written to the pass's LLR region at the
 end of the next cycle, and its column flag is set. Both ready signals are high
-during a pass. They are low outside one.
+during a pass and low outside one and in the cycle of ``dj_abort``. While the
+iterative detector shares the slot, ``dx_rdy`` is high only in the cycle before
+the extrinsic write's turn of the port round.
 
 Pass end
 --------

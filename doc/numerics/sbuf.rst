@@ -909,7 +909,8 @@ Abort and reset
 
 ``it_abort`` ends a pass at once. No column request or column write is presented
 after the cycle of ``it_abort``, so a write taken in that cycle is the last one of
-the pass, and ``it_done`` is not raised. ``it_busy`` is low from the next cycle,
+the pass, and ``it_done`` is not raised. An ``it_abort`` in the cycle of
+``it_start`` cancels that pass before anything is read, presented or written. ``it_busy`` is low from the next cycle,
 and a new pass can be started then. If a fragment is open at the detector (its
 first group presented, its last not), the feed presents one closing group in the
 cycle after ``it_abort``: ``it_pk_eof`` high, ``it_pk_cnt`` 1, and a zero sample,

@@ -214,6 +214,7 @@ module tb_kkp_sbuf_itd;
   int     groups_checked = 0;
   longint llr_checked = 0;
   int     timing_checked = 0;
+  int     early_aborts = 0;
 
   bit     pass_live = 0;
   int     job_len            [2];
@@ -551,7 +552,8 @@ module tb_kkp_sbuf_itd;
   // cycle with the reset released
   bit reset_held = 0;
 
-  task automatic start_pass();
+  // early 1 raises it_abort with it_start, early 2 in the cycle after it
+  task automatic start_pass(input int early);
     for (int c = 0; c < COLS; c++) col_written[c] = 0;
     write_order.delete();
     pres_f    = -1;
@@ -568,6 +570,7 @@ module tb_kkp_sbuf_itd;
     end
     pass_live      <= 1'b1;
     it_start       <= 1'b1;
+    it_abort       <= (early == 1);
     it_slot        <= 2'(sdet_rand(4));
     it_desc_tgt    <= 24'(itd_get(F_TGT));
     it_desc_align0 <= 16'(itd_get(F_ALIGN0));
@@ -579,9 +582,15 @@ module tb_kkp_sbuf_itd;
     @(posedge clk);
     cfg_np_wr     <= 1'b0;
     it_start      <= 1'b0;
+    it_abort      <= (early == 2);
     it_desc_tgt   <= 24'(sdet_rand(1 << 24));
     it_desc_len0  <= 16'(sdet_rand(65536));
     it_desc_bytes <= 13'(sdet_rand(8192));
+    if (early != 0) begin
+      @(posedge clk);
+      it_abort  <= 1'b0;
+      pass_live <= 1'b0;
+    end
   endtask
 
   // Latencies of the chapter, checked where every grant was given
@@ -631,12 +640,24 @@ module tb_kkp_sbuf_itd;
     longint want;
     bit     aborted;
     longint abort_at;
+    int     early;
 
-    start_pass();
-    limit = 30000 * 8 / LANES;
+    early = (mode == MODE_ABORT) ? sdet_rand(6) : 0;
+    if (early > 2) early = 0;
+    start_pass(early);
+    limit   = 30000 * 8 / LANES;
     aborted = 0;
+    if (early != 0) begin
+      aborted = 1;
+      repeat (LAT + 20) begin
+        @(posedge clk);
+        if (it_busy || it_pk_vld || iw_vld || ir_req || it_done)
+          fail("activity after an early abort");
+      end
+      early_aborts++;
+    end
     abort_at = (mode == MODE_ABORT || mode == MODE_RESET) ? cyc + 1 + sdet_rand(limit / 3) : -1;
-    while (!it_done) begin
+    while (!aborted && !it_done) begin
       @(posedge clk);
       if (cyc >= start_cyc + limit) begin
         fail("pass did not end");
@@ -727,12 +748,14 @@ module tb_kkp_sbuf_itd;
 
     rst_n <= 1'b1;
     repeat (LAT + 20) @(posedge clk);
-    $display(
-        "itd %s LANES=%0d: %0d passes ended, %0d groups, %0d LLRs, %0d latencies checked, %0d errors",
-        mode_name, LANES, passes_done, groups_checked, llr_checked, timing_checked, errors);
     if (mode == MODE_DROUGHT) $display("gaps of more than three cycles in a fragment: %0d", gaps);
     if (mode == MODE_DROUGHT && gaps == 0) fail("no drought reached the packed stream");
     if (mode != MODE_DROUGHT && gaps != 0) fail("gap in the packed stream with grants in time");
+    if (mode == MODE_ABORT)
+      $display("aborts with it_start or in the next cycle: %0d", early_aborts);
+    $display(
+        "itd %s LANES=%0d: %0d passes ended, %0d groups, %0d LLRs, %0d latencies checked, %0d errors",
+        mode_name, LANES, passes_done, groups_checked, llr_checked, timing_checked, errors);
     if (errors == 0 && groups_checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -35,7 +35,7 @@ module kkp_sbuf_itd_chk #(
   // Job handshake
   // ------------------------------------------------------------------------
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) it_start |-> !it_busy && !it_abort)
+  assert property (@(posedge clk) disable iff (!rst_n) it_start |-> !it_busy)
   else $error("kkp_sbuf_itd: it_start while a pass runs");
 
   a_done_busy :

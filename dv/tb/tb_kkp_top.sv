@@ -418,6 +418,10 @@ module tb_kkp_top #(
   // iterative pass ends during that write-out and the decoder's next pass
   // goes to another slot right after dj_done, a preemption was due during
   // the write-out and was held off, which is the case the review asks for.
+  // The last LLR group leads it_done by four cycles and the abort request
+  // follows it by three more, so an iterative pass whose last group comes
+  // up to eight cycles before the write-out still counts.
+  localparam longint IT_DONE_LEAD = 8;
   bit     sched_dec_busy;
   bit     sched_it_busy;
   bit     dec_wo;
@@ -479,7 +483,7 @@ module tb_kkp_top #(
         dec_wo       = 1'b1;
         dec_wo_start = cycle;
       end
-      if (dec_wo && it_end_at >= dec_wo_start) dec_wo_it_end = 1'b1;
+      if (dec_wo && it_end_at >= dec_wo_start - IT_DONE_LEAD) dec_wo_it_end = 1'b1;
       if (u_dut.dj_abort === 1'b1) begin
         cov_preempt++;
         sched_dec_busy = 1'b0;

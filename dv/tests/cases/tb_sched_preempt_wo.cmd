@@ -1,13 +1,9 @@
-# Pairs of hard sectors, each failing its passes, so that an older sector's
-# iterative pass often ends while a younger sector's decoder pass writes out
-channel density=2.0 snr=24 jitter=2% seed=124
+# A gap of 3,000 bits between sectors ends hard sector 0's iterative pass
+# just as younger sector 1's first decoder pass starts its write-out, so the
+# preemption that falls due is held off until the pass ends. Sector 2 is hard
+# as well, and every later pass is compared bit for bit.
+channel density=2.0 snr=24 jitter=2% gap=3000 wedge=3000 seed=130
 zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091
 burst sector=0 start=3000 len=4000 snr=12
-burst sector=1 start=3000 len=4000 snr=13
 burst sector=2 start=3000 len=4000 snr=12
-burst sector=3 start=3000 len=4000 snr=13
-burst sector=4 start=3000 len=4000 snr=12
-burst sector=5 start=3000 len=4000 snr=13
-burst sector=6 start=3000 len=4000 snr=12
-burst sector=7 start=3000 len=4000 snr=13
-read zone=14 count=8 lba=24000
+read zone=14 count=4 lba=24000

@@ -129,7 +129,7 @@ $(BUILD)/tb/verilator/model/libkkp_model.a: $(TB_VL_MODEL_O)
 tb-verilate-%: $(BUILD)/tb/verilator/model/libkkp_model.a
 	@mkdir -p $(BUILD)/tb/verilator/$*
 	$(VERILATOR) $(TB_VL_FLAGS) $(if $(filter small,$*),-GREADERS=1 -GLANES=4 -GSLOTS=2) \
-	  -Mdir $(BUILD)/tb/verilator/$* -F dv/tb/tb_$*.f $(CURDIR)/$< -LDFLAGS -lm -o tb_kkp_top \
+	  -Mdir $(BUILD)/tb/verilator/$* -F dv/tb/tb_$*.f $(abspath $<) -LDFLAGS -lm -o tb_kkp_top \
 	  > $(BUILD)/tb/verilator/$*/build.log 2>&1 || (tail -40 $(BUILD)/tb/verilator/$*/build.log; exit 1)
 	@echo "tb-verilate $*: built $(BUILD)/tb/verilator/$*/tb_kkp_top"
 

@@ -135,9 +135,10 @@ tb_sched_early                 High SNR: every sector reports exactly one global
 In the small build the two slots make every back-to-back sector but the last of
 a command take the last free slot, which pulls the older sector's deadline in to
 one sector time less the release time. That leaves less than ``L_it`` plus a
-decoder pass after the first pass, so only the last sector of a back-to-back read
-gets a second global iteration, and a decoder pass of one sector never runs beside
-an iterative pass of another. The small-build variants of tb_sched_abort,
+decoder pass after the first pass, so a sector followed at the normal gap by
+another gets no second global iteration (the last sector of a read, or one cut
+short by the read gate, can get one), and a decoder pass of one sector never runs
+beside an iterative pass of another. The small-build variants of tb_sched_abort,
 tb_sched_preempt_wo and tb_sched_rst therefore cannot reach their case and check
 the passes that run.
 

@@ -68,7 +68,9 @@ static int place(int f, int b)
 int itd_place(int f, int b) { return place(f, b); }
 
 /* Random sector: geometry, stored samples of each fragment. kind 0 is
- * anything, 1 full fragments only, 2 truncated fragments only. */
+ * anything, 1 full fragments only, 2 truncated fragments only, 3 a split
+ * sector with nothing stored for fragment 0, 4 an unsplit sector with
+ * nothing stored. */
 void itd_job_new(int kind, int lanes)
 {
     int frags;
@@ -77,7 +79,7 @@ void itd_job_new(int kind, int lanes)
 
     (void)lanes;
     job[F_TGT] = tgts[sdet_rand(3)];
-    job[F_SPLIT] = sdet_rand(5) < 2;
+    job[F_SPLIT] = kind == 3 || (kind != 4 && sdet_rand(5) < 2);
     job[F_BYTES] = 256 + sdet_rand(4097);
     switch (sdet_rand(6)) {
     case 0: job[F_BYTES] = 48 * (6 + sdet_rand(85)); break;
@@ -120,7 +122,7 @@ void itd_job_new(int kind, int lanes)
         }
     }
     /* now and then nothing stored for fragment 0 */
-    if (kind == 0 && sdet_rand(16) == 0)
+    if (kind >= 3 || (kind == 0 && sdet_rand(8) == 0))
         fr_len[0] = 0;
     job[F_ALIGN0] = fr_align[0];
     job[F_ALIGN1] = fr_align[1];

@@ -215,6 +215,7 @@ module tb_kkp_sbuf_itd;
   longint llr_checked = 0;
   int     timing_checked = 0;
   int     early_aborts = 0;
+  int     empty_first = 0;
 
   bit     pass_live = 0;
   int     job_len            [2];
@@ -516,8 +517,9 @@ module tb_kkp_sbuf_itd;
     itd_job_new(kind, LANES);
     job_len[0] = itd_get(F_LEN0);
     job_len[1] = itd_get(F_LEN1);
-    job_split  = itd_get(F_SPLIT) != 0;
-    job_bytes  = itd_get(F_BYTES);
+    if (job_len[0] == 0) empty_first++;
+    job_split = itd_get(F_SPLIT) != 0;
+    job_bytes = itd_get(F_BYTES);
 
     // samples: stored bauds by the capture layout, other lanes left random
     for (int w = 0; w < SMP_WORDS; w++) begin
@@ -741,7 +743,7 @@ module tb_kkp_sbuf_itd;
     for (int p = 0; p < passes; p++) begin
       bit keep;
       keep = (p > 0) && (mode == MODE_ABORT || mode == MODE_RESET) && (sdet_rand(2) == 0);
-      load_job((p == 0) ? 1 : 0, !keep);
+      load_job((p < 3) ? (p == 0 ? 1 : p + 2) : 0, !keep);
       if (!reset_held) repeat (sdet_rand(3)) @(posedge clk);
       run_pass(0);
     end
@@ -753,6 +755,7 @@ module tb_kkp_sbuf_itd;
     if (mode != MODE_DROUGHT && gaps != 0) fail("gap in the packed stream with grants in time");
     if (mode == MODE_ABORT)
       $display("aborts with it_start or in the next cycle: %0d", early_aborts);
+    $display("passes with nothing stored for fragment 0: %0d", empty_first);
     $display(
         "itd %s LANES=%0d: %0d passes ended, %0d groups, %0d LLRs, %0d latencies checked, %0d errors",
         mode_name, LANES, passes_done, groups_checked, llr_checked, timing_checked, errors);

@@ -503,8 +503,8 @@ module tb_kkp_top #(
 
   // Worst-case pass lengths of the sector-buffer chapter, section "Scheduler",
   // with the largest local-iteration count, for the forced-flag rule
-  localparam longint L_IT      = LANES == 8 ? 4944 : 9632;
-  localparam longint L_DEC_MAX = 279 * 15 + 640;
+  localparam longint L_IT      = LANES == 8 ? 4944 : 9700;
+  localparam longint L_DEC_MAX = 279 * 15 + 830;
   localparam longint T_RELEASE = 520;
 
   // Slot occupancy from the descriptors, by LBA. A slot is taken when the

@@ -1100,10 +1100,11 @@ Task        Method                          Result
 bmc         Bounded model check, depth 24   Pass (``make formal-sbuf-bmc``)
 cover       Reachability, depth 40          All three reached by step 9
                                             (``make formal-sbuf-cover``)
-prove       Unbounded, IC3 (PDR)            Undecided: no result within its
-                                            time limit (``make formal-sbuf-prove``)
+prove       Unbounded, IC3 (PDR)            Pass, every property
+                                            (``make formal-sbuf-prove``)
 =========== =============================== ======================================
 
-``make formal`` runs the bmc and cover tasks. The properties therefore hold for
-every run of at most 24 cycles from reset, which covers two complete sector
-lifetimes at 4 beats a sector, and are not proved beyond that depth.
+``make formal`` runs all three tasks. The unbounded task proves the properties in
+every reachable state of the harness, at two slots and 4 beats a sector, and runs
+for about half an hour. The bounded task finds a counterexample of up to
+24 cycles in a few minutes and serves while the design changes.

@@ -15,9 +15,13 @@ the sync events without ever holding them off. A job server runs the LDPC decode
 on captured sectors, and the release side sends each sector to the formatter as 512
 beats of 64 bits followed by one status word, in command order.
 
-In the present build every sector runs global iteration 1 only: the streaming soft
-detector's LLRs followed by one decoder pass. The scheduler rules that will follow
-are fixed in section 9 and marked as built or not built.
+A scheduler runs global iterations on every captured sector up to its zone's
+budget. Global iteration 1 is the streaming soft detector's LLRs followed by a
+decoder pass, and every later one is a pass of the iterative soft detector
+(through ``kkp_sbuf_itd``) followed by a decoder pass. The decoder serves the
+oldest ready sector and abandons a younger sector's pass for it. The iterative
+detector serves the oldest sector only. Every pass must fit before the sector's
+deadline, which is counted in cycles from the sector's last sample.
 
 The build parameters are listed in the following table.
 
@@ -31,8 +35,9 @@ SLOTS      2     4     Sectors held at once
 Every signal is synchronous to ``clk``. ``rst_n`` is the synchronized active-low
 reset, and the units that drive the packed stream, the LLR stream and the sync
 events are reset with the sector buffer. While it is low every queue is empty,
-every slot is free, and ``ctl_fd_rdy``, ``dj_start``, ``dl_gnt``, ``dl_vld``,
-``dw_rdy``, ``dx_rdy``, ``m_rdata_tvalid`` and ``sb_stat_vld`` are low.
+every slot is free, and ``ctl_fd_rdy``, ``dj_start``, ``dj_abort``, ``dl_gnt``,
+``dl_vld``, ``dw_rdy``, ``dx_rdy``, ``it_pk_vld``, ``m_rdata_tvalid`` and
+``sb_stat_vld`` are low.
 ``ctl_fd_rdy`` stays low in the first cycle after reset, so a descriptor presented
 then is taken one cycle later. Slot RAM contents are not reset. They are never read
 before they are written, apart from the LLR columns of section 5.4.
@@ -66,7 +71,7 @@ sd_sof             in     1              First LLR group of a fragment
 sd_eof             in     1              Last LLR group of a fragment
 ctl_fd_vld         in     1              Descriptor valid
 ctl_fd_rdy         out    1              Descriptor ready
-ctl_fd_data        in     64             Descriptor
+ctl_fd_data        in     64             Descriptor, sectime in bits 63:56
 cfg_dec_cfg        in     32             Decoder configuration register
 dj_start           out    1              Start a decoder pass (pulse)
 dj_slot            out    2              Slot of the pass
@@ -98,7 +103,23 @@ m_rdata_tlast      out    1              Last beat of a sector
 sb_stat_vld        out    1              Status word valid
 sb_stat_rdy        in     1              Status word ready
 sb_stat_data       out    64             Status word
+it_pk_vld          out    1              Iterative detector input group valid
+it_pk_cnt          out    4              Bauds in the group
+it_pk_smp          out    LANES*8        Stored equalized samples
+it_pk_era          out    LANES          Stored erasure flags
+it_pk_sof          out    1              First group of a fragment
+it_pk_eof          out    1              Last group of a fragment
+it_tgt             out    24             Target snapshot of the sector
+it_prior           out    LANES*6        Prior LLRs (decoder extrinsics)
+it_sd_vld          in     1              Iterative detector LLR group valid
+it_sd_cnt          in     4              LLRs in the group
+it_sd_llr          in     LANES*6        Channel LLRs of the iterative pass
+it_sd_sof          in     1              First LLR group of a fragment
+it_sd_eof          in     1              Last LLR group of a fragment
 ================== ====== ============== ===================================================
+
+The ``it_*`` ports connect the second soft-detector instance and are driven by
+``kkp_sbuf_itd`` (section "Iterative detector feed").
 
 The sector buffer reads one field of the decoder configuration register
 (``cfg_dec_cfg``), given in the following table. The other bits belong to the
@@ -283,7 +304,7 @@ Descriptor intake
 
 Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
 for each sector that has no fragment. The fields used are lba, split_bytes, split,
-second, discard, nocap, illegal and aborted. Descriptors enter a queue of two
+second, discard, nocap, illegal, aborted, budget and sectime. Descriptors enter a queue of two
 entries, and ``ctl_fd_rdy`` is a register that is high while that queue has room
 for one more. The intake takes the head of the queue one cycle after its handshake
 at the earliest, and one descriptor per cycle unless a queue it needs is full. The
@@ -363,9 +384,8 @@ final sector without a decoder pass releases zero data beats.
 When the ``sd_eof`` group of a sector's last fragment is presented in cycle ``u``
 and the fragment's outcome is already known, the sector is final or in the decoder
 queue at the end of cycle ``u + 5``, or ``u + 6`` when that group ends in the first
-rows of a new column. The decoder queue is served in order. A sector queued at the
-end of cycle ``x`` into an empty queue, with the decoder idle, gets its
-``dj_start`` in cycle ``x + 2``.
+rows of a new column. Joining the decoder queue is the step to state DRDY of
+section "Scheduler", which also gives the service order.
 
 Decoder job protocol
 ====================
@@ -375,11 +395,13 @@ Pass start
 
 A pass is started with a one-cycle ``dj_start`` and its arguments, which are held
 until the pass ends. ``dj_slot`` is the slot, ``dj_lba`` the sector's LBA,
-``dj_iters`` the iters field of ``cfg_dec_cfg`` sampled at the start, and
-``dj_final`` is high when the descriptor's budget is 1 or 0. The decoder must
-accept a new pass in any cycle after the one that ended the previous pass with
-``dj_done`` or ``dj_abort``. The sector buffer raises the next ``dj_start`` two
-cycles after ``dj_done`` at the earliest.
+``dj_iters`` the iters field of ``cfg_dec_cfg`` as it stood two cycles before the
+start, and
+``dj_final`` is high when the pass is the sector's last by budget (section
+"Scheduler", "Global iterations"). The decoder must accept a new pass in any
+cycle after the one that ended the previous pass with ``dj_done`` or
+``dj_abort``. The sector buffer raises the next ``dj_start`` two cycles after
+``dj_done`` or ``dj_abort`` at the earliest.
 
 Column loads
 ------------
@@ -388,9 +410,10 @@ The decoder requests LLR columns of the pass's slot with ``dl_req`` and ``dl_col
 A request is taken in a cycle with ``dl_req`` and ``dl_gnt`` high, and its column
 is presented on ``dl_data`` with ``dl_vld`` two cycles later, in request order.
 ``dl_gnt`` does not depend on ``dl_req``. It is low outside a pass, in the cycle
-after an extrinsic column is taken, and in a cycle in which the capture writes the
-pass's slot, which cannot happen while the slot is being decoded. Data of a request granted in the cycle of ``dj_abort`` or later is
-still presented and must be dropped by the decoder.
+after an extrinsic column is taken, in the cycle after an iterative column is
+taken for the same slot, and in the cycles of the port round that are not its own
+(section "Port sharing"). Data of a request granted in the cycle of ``dj_abort``
+or later is still presented and must be dropped by the decoder.
 
 During an extrinsic write-out the decoder reads every column again, and reads and
 writes of one LLR region then alternate on its single port. The write of an
@@ -405,7 +428,9 @@ A decoded column is taken in a cycle with ``dw_vld`` and ``dw_rdy`` and written 
 the pass's decoded region at the end of the next cycle. An extrinsic column is
 taken with ``dx_vld`` and ``dx_rdy`` and written to the pass's LLR region at the
 end of the next cycle, and its column flag is set. Both ready signals are high
-during a pass. They are low outside one.
+during a pass and low outside one and in the cycle of ``dj_abort``. While the
+iterative detector shares the slot, ``dx_rdy`` is high only in the cycle before
+the extrinsic write's turn of the port round.
 
 Pass end
 --------
@@ -416,45 +441,490 @@ or extrinsic handshake. The result is stored with the sector, which then counts 
 global iteration and holds a releasable result. ``dj_abort`` ends a pass without a
 result and leaves the slot's LLR columns as they were.
 
-Scheduler rules
-===============
+The write-out of a pass starts in the first cycle of the pass with ``dw_vld`` or
+``dx_vld`` high. ``dj_abort`` is a register, raised only when neither signal has
+been high in any earlier cycle of the pass. A column that the decoder first
+offers in the cycle of ``dj_abort`` is not taken, because ``dw_rdy`` and
+``dx_rdy`` are low in that cycle, and the decoder flushes it. An aborted pass
+therefore never hands a column to the slot.
 
-The rules of the scheduler and whether each one is built are listed in the
-following table.
+Scheduler
+=========
 
-==== ======================================================================= =========
+Slot states
+-----------
+
+The scheduler keeps a state for every slot, listed in the following table. With
+it each slot holds the sector's passes (decoder passes that ended with
+``dj_done``), its budget, its sector time, its deadline counter and its forced
+flag.
+
+===== ======= ======================================================================
+Code  State   Meaning
+===== ======= ======================================================================
+0     FREE    Slot not allocated
+1     CAPT    Allocated, capture not ended
+2     DRDY    Waiting for a decoder pass
+3     DRUN    Decoder pass running
+4     IRDY    Waiting for an iterative-detector pass
+5     IRUN    Iterative-detector pass running
+6     FINAL   Result fixed, waiting for release
+===== ======= ======================================================================
+
+Slots are ordered by age. A slot allocated earlier holds an older sector, and
+because slots are allocated in descriptor order, the oldest sector is also the
+first in command order. The order is kept as an age matrix of one bit per pair of
+slots, written at allocation.
+
+Global iterations
+-----------------
+
+A sector whose capture ends (section "Sector completion") goes from CAPT to FINAL
+when it carries sync_fail, illegal or aborted, and to DRDY otherwise. A decoder
+pass takes it from DRDY to DRUN. ``dj_final`` is high on a pass when the passes
+count plus one is at least the budget (a budget of 0 counts as 1).
+
+A pass with ``dj_final`` low that is not stopped writes the extrinsic LLRs of
+every column on ``dx`` and then runs its unsatisfied-check sweep. From the first
+``dx`` handshake of such a pass the sector may get its iterative pass, which then
+runs beside the rest of the decoder pass on the same slot (section "Port
+sharing"). When the decoder pass ends with ``dj_done`` the passes count goes up
+by one and the sector becomes
+
+* FINAL when ``dj_ok`` is high (converged, ok or miscorrected by its CRC). An
+  iterative pass still running on the sector is ended with ``it_abort``,
+* FINAL when the passes count has reached the budget,
+* DRDY when its iterative pass has already ended with ``it_done``,
+* IRUN when its iterative pass is still running,
+* IRDY otherwise.
+
+An iterative pass started from IRDY takes the sector to IRUN, and ``it_done`` in
+IRUN returns it to DRDY for the next decoder pass. The iterative pass reads the
+decoder's extrinsic LLRs as priors and leaves the pass's channel LLRs in every LLR
+column, so the next decoder pass starts from the slot exactly as the first one
+did. The status word's iterations field is the passes count.
+
+Deadlines
+---------
+
+Time is counted in clock cycles. The descriptor's sectime field gives the sector
+time ``T`` in units of 128 cycles (Kokopu-RDC Microarchitecture, section
+"Fragment descriptors"). A sector's deadline is
+
+    ``deadline = e + 3 + 384 * T - 520``
+
+where ``e`` is the cycle of the ``pk_eof`` group of the sector's last fragment
+(the second fragment of a split sector), 384 is three sector times in units of
+128 cycles and 520 is the release time (section "Pass lengths"). The slot keeps
+the cycles left to its deadline in a down-counter, loaded in cycle ``e + 3`` and
+decremented by one in every later cycle until it reaches zero. Before it is
+loaded the counter does not run. A sector whose capture ends without a
+``pk_eof`` of its last fragment has its counter loaded in the cycle after its
+capture ends. In the following, ``left(t)`` is the counter's value in cycle ``t``,
+which is the deadline less ``t`` and never below zero.
+
+Pass lengths
+------------
+
+The worst-case length of a pass, from its start cycle (``dj_start`` or
+``it_start``) to the cycle of its end (``dj_done`` or ``it_done``), and the release
+time are given in the following table. ``I`` is ``dj_iters``, with 1 for 0. The
+decoder's lengths follow from the decoder chapter's cycle counts (load 102,
+local iterations ``279 I``, drain 35, write-out at four cycles a column when it
+shares the slot's LLR port with the iterative detector, unsatisfied-check sweep
+290) with about ten cycles to spare.
+
+================================ ================ ================
+Length                           Large build      Small build
+================================ ================ ================
+``L_dec``, ``dj_final`` low      279 I + 830      279 I + 830
+``L_fin``, ``dj_final`` high     279 I + 530      279 I + 530
+``L_it``, iterative pass         4,944            9,700
+Release time                     520              520
+================================ ================ ================
+
+At the default of four local iterations ``L_dec`` is 1,946 and ``L_fin`` is 1,646.
+The lengths are constants of the build. ``L_it`` covers the largest sector that a
+slot holds (37,504 bauds at LANES bauds per cycle) and the detector's latency.
+The release time covers 512 beats, the status word and the four cycles from a
+sector becoming final at the head of the release queue to its first beat.
+
+Start rules
+-----------
+
+A decoder pass of a sector starts in cycle ``t`` only if ``left(t)`` is at least
+``L_fin`` when the pass will have ``dj_final`` high, and at least ``L_dec``
+otherwise. An iterative pass starts in cycle ``t`` only if ``left(t)`` is at least
+``L_it``. The decoder pass that follows it is checked on its own when it is due. A
+sector in DRDY or IRDY whose next pass no longer fits becomes FINAL with the
+forced flag. This happens within five cycles of the cycle in which ``left``
+first falls below the required length (three, and two more when a pull-in meets
+the slot in that time).
+
+When ``left`` reaches zero while a pass of the sector runs, an iterative pass is
+ended with ``it_abort``, and a decoder pass with ``dj_abort`` unless its write-out
+has started. The sector then becomes FINAL with the forced flag and releases the
+result of its last completed decoder pass. A decoder pass whose write-out has
+started always runs to ``dj_done``, and the sector is then handled as above.
+
+The forced flag is set only when the scheduler makes a sector final while it has
+budget left and has not converged. A sector made final before its first decoder
+pass releases zero data beats and the status of a failed sector. A sector made
+final after a pass releases that pass's result, ok or failed by its checks.
+
+Decoder service
+---------------
+
+Each slot has a registered fit flag, computed from ``left`` and the length of the
+pass that the slot waits for. A slot that enters DRDY or IRDY at the end of cycle
+``x`` has its first fit flag in cycle ``x + 2``, and the scheduler acts on a
+waiting slot only from then on.
+
+The decoder serves the oldest sector in DRDY whose pass fits. When a sector enters
+DRDY at the end of cycle ``x``, with the decoder idle and no older sector
+waiting, ``dj_start`` for it is raised in cycle ``x + 3``, and the slot is in
+DRUN from the same cycle.
+
+When a sector older than the one in the decoder is in DRDY with a pass that fits,
+and the running pass has shown no ``dw_vld`` or ``dx_vld``, the running pass is
+abandoned. The older sector is first seen in cycle ``x + 2`` when it entered DRDY
+at the end of cycle ``x``, and ``dj_abort`` is raised in cycle ``x + 3`` if
+neither signal was high up to cycle ``x + 2`` (section "Decoder job
+protocol"). The abandoned sector returns to DRDY with its
+passes count unchanged, and its next pass starts again from the slot's LLRs,
+which an unfinished pass has not changed. The older sector's ``dj_start``
+follows two cycles after ``dj_abort``.
+
+Iterative detector service
+--------------------------
+
+The iterative detector serves only the oldest sector that has a global iteration
+left. A sector has one left in CAPT when its budget is above 1, in DRDY or DRUN
+when its passes count plus one is below its budget, and always in IRDY and IRUN.
+That sector waits for the detector in IRDY, and in DRUN from the cycle after the
+first ``dx`` handshake of its pass. When the detector is idle and the pass fits,
+``it_start`` is raised with the sector's descriptor fields three cycles after the
+sector began to wait: in cycle ``x + 3`` for a sector that entered IRDY at the end
+of cycle ``x``, or for a first ``dx`` handshake in cycle ``x``. If the oldest
+sector with a global iteration left is not waiting, the detector waits, so a
+younger sector's pass never delays an older one.
+
+Port sharing
+------------
+
+While the iterative detector works on the slot of a decoder pass in its
+write-out, four clients meet on the slot's one-port LLR RAM. The port then runs a
+fixed round of four cycles, listed in the following table, and every grant and
+ready is formed from registers. A write taken in one cycle is made in the next,
+so its ready is high in the cycle before its turn. Outside this case each client
+has the port as in section "Decoder job protocol".
+
+===== ===================================================================
+Cycle Use of the port
+===== ===================================================================
+0     Extrinsic column write (``dx_rdy`` high in cycle 3)
+1     Decoder column read (``dl_gnt``)
+2     Iterative column write (``iw_rdy`` high in cycle 1)
+3     Prior column read (``ir_gnt``)
+===== ===================================================================
+
+The feed reads the priors of a column only after the decoder has written that
+column's extrinsic LLRs in the current pass. The sector buffer counts the
+extrinsic columns written in the pass (the decoder writes them in rising order)
+and grants a prior read only while the column after the last one granted is below
+that count. The feed asks for columns in rising order, at most one beyond the last
+one granted, so the bound holds for every request. The decoder re-reads column
+``c`` before its ``dx`` write of ``c``, and the feed writes ``c`` only after it
+has read it, so the decoder never reads the feed's channel LLRs within a pass.
+
+Forced termination
+------------------
+
+When an allocation takes the last free slot, every slot being busy after it, the
+oldest other busy slot has its deadline pulled in. If the allocation is made in
+cycle ``a`` (the cycle after the descriptor is accepted), the slot's counter is
+set in cycle ``a + 1`` to the smaller of its own next value and
+``128 * T_c - 520``, where ``T_c`` is the sectime of the capturing sector. A
+counter that was not yet running starts then. The pulled-in sector thus ends its
+release before the capturing sector's last sample, which is at least ``128 *
+T_c`` cycles after its allocation, so the next sector finds a free slot. The
+start rules and the running-pass rule above then apply to the new deadline.
+
+Rules
+-----
+
+The rules of the scheduler are listed in the following table.
+
+==== ======================================================================= =====
 Rule Statement                                                               Built
-==== ======================================================================= =========
-S1   Sectors enter the decoder queue in capture order, and the decoder       yes
-     serves the oldest ready sector
-S2   One decoder pass per sector (global iteration 1)                        yes
-S3   ``dj_final`` is high when the descriptor's budget is 1 or 0             yes
-S4   A pass's extrinsic and decision write-out is never interrupted. Once    yes, by S5
-     the first ``dw_vld`` or ``dx_vld`` of a pass has been seen, the pass
-     is not aborted and counts as complete when it ends, so a preempted pass
-     never leaves extrinsic LLRs where the restart expects channel LLRs
-S5   ``dj_abort`` is raised only before a pass's write-out starts            yes (never raised)
-S6   Later global iterations: the iterative detector, with the decoder's     no
-     extrinsic LLRs as priors, then a decoder pass, until the sector
-     converges or its budget is used
-S7   The iterative detector serves only the oldest sector with a global      no
+==== ======================================================================= =====
+S1   Sectors become ready in capture order, and the decoder serves the       yes
+     oldest ready sector whose pass fits
+S2   Every decodable sector gets at least one decoder pass unless its        yes
+     deadline or a forced termination comes first
+S3   ``dj_final`` is high exactly on the pass that is the sector's last by   yes
+     budget
+S4   A pass's write-out is never interrupted. Once ``dw_vld`` or ``dx_vld``  yes
+     of a pass has been high, the pass runs to ``dj_done``
+S5   ``dj_abort`` is raised only before a pass's write-out starts, and only  yes
+     for a preemption or a deadline. No column is taken in its cycle
+S6   Global iterations run up to the budget: decoder pass, then, unless      yes
+     ``dj_ok`` or the budget is used, an iterative pass (from the first
+     ``dx`` handshake), then a decoder pass after both have ended
+S7   The iterative detector serves only the oldest sector with a global      yes
      iteration left
-S8   Deadlines: a sector's deadline is the cycle of its last sample plus     no
-     three sector times less the release time, and a pass starts only if
-     its worst-case length fits before the deadline
-S9   Preemption: a younger sector's pass is abandoned with ``dj_abort``      no
-     when an older sector becomes ready, and restarted later from its slot
-S10  Forced termination: when a sector takes the last free slot, the         no
-     deadline of the oldest unreleased sector is pulled in so that its
-     release ends before the capturing sector's last sample. A sector
-     terminated before its first pass is failed with zero data beats and
-     the forced flag
+S8   A pass starts only if its worst-case length fits before the deadline,   yes
+     and a sector whose next pass does not fit is final with its last
+     result and the forced flag
+S9   A younger sector's decoder pass is abandoned with ``dj_abort`` when an  yes
+     older sector is ready, and restarts later from its slot
+S10  An allocation of the last free slot pulls the oldest other sector's     yes
+     deadline in to ``128 * T_c - 520`` cycles
 S11  A capture start with no free slot makes an overrun sector               yes
 S12  Release in command order, each sector exactly once                      yes
-==== ======================================================================= =========
+==== ======================================================================= =====
 
-With only global iteration 1, a younger sector is never ready before an older one,
-so preemption has no case to act on, and ``dj_abort`` is held low.
+Release budget
+--------------
+
+The release bound at 2.5 Gb/s (ratio 0.9375, sectime 38 in the large build) for a
+sector that runs three global iterations with four local iterations per pass is
+given in the following table. The decoder steps are the cycle counts of the
+decoder chapter, and the iterative pass is the longest one measured by
+``make test-sbuf_sched_large`` (the testbench reports it). No other sector is in
+the way.
+
+================================================ ============
+Step after the sector's last sample              Cycles
+================================================ ============
+Streaming detector tail                          128
+Capture end to ``dj_start``                      9
+Two decoder passes to their first ``dx``         2,528
+(load 102, 4 x 279, drain 35, 11)
+Two gaps to ``it_start`` and to ``dj_start``     12
+Two iterative passes, measured                   9,714
+Last decoder pass, stopped in local iteration 4  1,349
+Release                                          520
+Total                                            14,260
+Three sector times (``3 * 128 * 38``)            14,592
+================================================ ============
+
+The third decoder pass starts 12,391 cycles after the last sample and needs
+``L_fin`` = 1,646 cycles, which ends 35 cycles before the deadline (14,072). With
+the iterative passes at their worst-case length ``L_it`` the third pass would not
+fit, and the sector would be released after two global iterations with the forced
+flag. The margin is small mainly because the sectime field rounds the sector time
+down (4,864 cycles against 4,943).
+
+Iterative detector feed
+=======================
+
+Pass
+----
+
+A pass of the iterative soft detector runs the stored samples of one sector
+through the second soft-detector instance, with the decoder's extrinsic LLRs as
+priors, and replaces the slot's LLR columns with the channel LLRs it produces.
+``kkp_sbuf_itd`` reads the samples region and the LLR region of the pass's slot,
+drives the detector's packed stream (``it_pk_*``, ``it_tgt``, ``it_prior``) and
+takes its LLR stream (``it_sd_*``). A pass is started by a one-cycle
+``it_start`` with its job fields, runs at ``LANES`` bauds per cycle, and ends with
+a one-cycle ``it_done`` once all 96 columns hold the pass's channel LLRs.
+
+The job fields are sampled in the cycle of ``it_start`` and are listed in the
+following table. The scheduler takes them from the slot's descriptor and from the
+fragment lengths reported by the sample capture.
+
+================ ====== ===================================================
+Field            Width  Content
+================ ====== ===================================================
+it_slot          2      Slot of the pass
+it_desc_tgt      24     Target word of the descriptor (section "Sample capture")
+it_desc_align0   16     ``A0``, baud index of fragment 0's data bit 0
+it_desc_align1   16     ``A1``, the same for fragment 1
+it_desc_len0     16     ``len0``, bauds stored for fragment 0
+it_desc_len1     16     ``len1``, bauds stored for fragment 1, 0 when unsplit
+it_desc_split    1      The sector has two fragments
+it_desc_bytes    13     Split offset ``B`` in bytes
+================ ====== ===================================================
+
+The sample capture reports the stored length of every fragment it stores on
+``fl_vld``, ``fl_slot``, ``fl_second`` and ``fl_len``. ``fl_len`` is the number of
+bauds from ``pk_sof`` to the end of the ``pk_eof`` group, or the fragment's cap
+(``n + 304``) if that is smaller. ``fl_vld`` is a one-cycle pulse in cycle
+``t + 2`` for a ``pk_eof`` group presented in cycle ``t``. Dropped fragments are
+not reported.
+
+Fragments and groups
+--------------------
+
+Fragment 0 is always presented, and fragment 1 follows it when
+``it_desc_split`` is high. A fragment with a stored length of zero is skipped. The
+geometry of each fragment is listed in the following table, with ``n`` and ``p``
+as in section "Codeword positions" and ``L = 2*LANES`` the bauds of one samples word.
+
+=========== ======== ============ ========= ======================================
+Fragment    Bauds    ``n``        ``p``     Base word
+=========== ======== ============ ========= ======================================
+0, unsplit  ``len0`` 36,864       0         0
+0, split    ``len0`` ``8B``       0         0
+1           ``len1`` 36,864 - 8B  ``8B``    ``ceil((8B + 304) / L)``
+=========== ======== ============ ========= ======================================
+
+A fragment of ``m`` bauds is presented as ``G = ceil(m / LANES)`` groups. Group
+``g`` carries bauds ``g*LANES`` onward, with ``it_pk_cnt`` equal to ``LANES`` in
+every group but the last, which carries ``m - LANES*(G - 1)``. ``it_pk_sof`` is
+high on group 0 and ``it_pk_eof`` on group ``G - 1``, both on the same group when
+``G`` is 1. Baud ``b`` of the fragment is read from samples word
+``base + floor(b / L)``, from lane ``j = b mod L`` of that word: its sample from
+bits ``[9j +: 8]`` and its erasure flag from bit ``9j + 8``. Lane ``l`` of a
+group carries baud ``g*LANES + l``. Lanes at and above ``it_pk_cnt`` carry a zero
+sample, a clear erasure flag and a zero prior. ``it_tgt`` is ``it_desc_tgt`` from
+the cycle after ``it_start`` until the next ``it_start``.
+
+Priors
+------
+
+The prior of baud ``b`` of a fragment is found by the placement rule of section
+"Codeword positions", applied with the fragment's ``A``, ``n`` and ``p``. When the rule gives a
+codeword position ``q``, the prior is the 6-bit value at row ``q mod 384`` of
+column ``floor(q / 384)`` of the slot's LLR region when the feed reads that
+column. ``kkp_sbuf`` grants the read of a column only after the extrinsic write of
+that column by the sector's latest decoder pass, so the value is the decoder's
+extrinsic LLR, or zero for a column whose flag is clear. Every other baud has a
+zero prior. Unlike the LLR capture, the feed knows the
+alignment before the first group, so no baud is excluded for the first group or
+for a late alignment, and a fragment aligned from SM2 gets the prior of every
+position in full.
+
+Every fragment of a sector that is decoded has ``n`` of at least 2,048, so the
+boundaries of the rule (``d = 0``, 1,024, 1,056 and ``n + 32``) are at least 32
+bauds apart and a group crosses at most one of them. The positions of a fragment
+are therefore met in rising order, one per positioned baud, with no gap.
+
+Channel LLRs and column writes
+------------------------------
+
+The LLR groups on ``it_sd_*`` belong to the fragments in presentation order. The
+baud index of an LLR counts from 0 at ``it_sd_sof``, lane by lane, and lanes at and
+above ``it_sd_cnt`` are ignored. The LLR of baud ``b`` is placed by the same rule
+and fragment geometry as the prior of baud ``b``, at row ``q mod 384`` of column
+``floor(q / 384)``, exactly as it arrives. Erasure flags are not examined. LLRs of
+bauds without a position are dropped.
+
+Each column is written once per pass with ``iw_vld``, ``iw_col`` and
+``iw_data`` (row ``r`` at ``[6r +: 6]``). Columns that hold a placed LLR are
+written first, in rising column order, and hold zero in every row that no LLR of
+the pass reached. The column that contains the split point is written once, with
+the rows of both fragments. A column is offered for writing in one of these
+cases:
+
+* its row 383 has been placed,
+* an LLR of a later column has been placed, or fragment 1's ``it_sd_sof`` has
+  arrived and fragment 1 starts in a later column,
+* the last LLR group of the pass has been placed.
+
+Every column that no LLR reached is then written with all rows zero, in rising
+column order. ``it_done`` follows the last of the 96 writes, so the decoder's next
+pass reads only channel LLRs.
+
+Column reads
+------------
+
+Priors are read with ``ir_req`` and ``ir_col``, one whole column per request.
+A fragment reads the columns from ``floor(p / 384)`` to ``floor((p + n - 1) / 384)``
+in rising order, each once, and at most two columns ahead of the column whose
+priors are being presented. The column that contains the split point is read by
+both fragments. A fragment that is truncated (``len`` shorter than its positions)
+may read up to two columns that it does not use. Column data still owed to
+fragment 0 when fragment 1 starts, or to a pass when ``it_abort`` comes, is dropped
+as it returns.
+Because the reads of a column come before the presentation of its bauds, and its
+write comes after the detector has returned them, every column is read before it
+is written, and no column is written twice.
+
+Flow and conditions
+-------------------
+
+The feed presents at most one group per cycle. Within a fragment a group is held
+back only while its priors have not yet been read. Before the first group of a
+fragment the feed waits until at least ``2*LANES`` priors from the fragment's
+first position onward are ready, and until ``LAT`` cycles (the soft detector's
+latency, 128 in the large build and 148 in the small) have passed since the
+previous ``it_pk_sof``. The soft detector's stream conditions then hold, and the
+packed stream has no gap inside a fragment, whenever both of the following hold:
+
+* every column request is granted within 32 cycles of the cycle in which
+  ``ir_req`` rises for it, or of the fragment's first group if that is later,
+* every column write is taken within 16 cycles of the cycle in which ``iw_vld``
+  rises for it.
+
+``kkp_sbuf`` meets both. It grants a read and takes a write once in every four
+cycles in the round of section "Port sharing", and grants a read in every cycle
+without a column write otherwise. A read held back before the first group of a
+fragment, for example until the decoder has written the column's extrinsic LLRs,
+only delays that group. Under any other grant pattern the column contents and the
+order of writes stay as above, but a late grant can make a gap of more than three
+cycles in the packed stream, after which the detector's LLRs are not defined. The
+bound checker reports such a gap and a write buffer overflow.
+
+Latencies
+---------
+
+The latencies are listed in the following table. ``S`` is the number of
+``LANES``-baud chunks before fragment 1's first position within its column,
+``((8B) mod 384) / LANES``.
+
+=============================================== ==============================================
+From                                            To
+=============================================== ==============================================
+``it_start`` in cycle ``s``, ``ir_gnt`` high    Fragment 0's first group in cycle ``s + 8``
+from ``s + 1``
+Fragment 0's last group in cycle ``e``,         Fragment 1's first group in cycle ``e + 7 + S``,
+``ir_gnt`` high from ``e``                      and no earlier than ``LAT`` cycles after
+                                                fragment 0's first group
+The pass's last LLR group in cycle ``u``        ``it_done`` in cycle ``u + 5``, or in the cycle
+                                                after the last column write is taken if that
+                                                is later
+Column write offered in cycle ``t``             Next column write offered in cycle ``t + 1`` at
+                                                the earliest
+=============================================== ==============================================
+
+With every grant given and every write taken at once, a pass therefore lasts
+``19 + G0 + G1 + S + LAT`` cycles from ``it_start`` to ``it_done`` for a split
+sector and ``13 + G0 + LAT`` for an unsplit one, where ``G0`` and ``G1`` are the
+group counts of the fragments, plus one cycle for every zero column. Fragments
+stored to their caps (37,472 bauds in all) give at most 4,878 cycles in the large
+build and 9,629 in the small build. A short fragment 0 can hold fragment 1 back
+for the ``LAT`` spacing, but such a pass stays below these figures. The latencies
+of the table are checked on every pass of the unit tests ``itd_full_l8`` and
+``itd_full_l4`` (``make test-itd_full_l8``), and the two maxima are computed from
+them, not measured.
+
+``it_busy`` is high from the cycle after ``it_start`` to the cycle of ``it_done``.
+``it_start`` must only be raised while ``it_busy`` is low.
+
+Abort and reset
+---------------
+
+``it_abort`` ends a pass at once. No column request or column write is presented
+after the cycle of ``it_abort``, so a write taken in that cycle is the last one of
+the pass, and ``it_done`` is not raised. An ``it_abort`` in the cycle of
+``it_start`` cancels that pass before anything is read, presented or written. ``it_busy`` is low from the next cycle,
+and a new pass can be started then. If a fragment is open at the detector (its
+first group presented, its last not), the feed presents one closing group in the
+cycle after ``it_abort``: ``it_pk_eof`` high, ``it_pk_cnt`` 1, and a zero sample,
+erasure flag and prior. The LLR groups of the aborted pass are dropped as they
+return. The next pass's first group keeps the ``LAT`` spacing after the aborted
+pass's last ``it_pk_sof``.
+
+A column whose write was taken before the abort holds channel LLRs, and the others
+hold extrinsic LLRs, so the scheduler must run the aborted sector's iterative pass
+again before its next decoder pass.
+
+During reset ``it_busy``, ``it_done``, ``it_pk_vld``, ``ir_req`` and ``iw_vld`` are
+low, and a pass in progress is lost. A pass can be started in the first cycle after
+reset.
 
 Release
 =======
@@ -489,10 +959,11 @@ kind       1
 ok         A pass ran, ``dj_ok`` and ``dj_crc_ok`` were high, and none of
            sync_fail, illegal, aborted and overrun is set
 flags      recovered, truncated, overrun, sync_fail, illegal and aborted as
-           above. miscorrection when ``dj_ok`` was high and ``dj_crc_ok`` low.
-           forced and write_fault are 0
-iterations 1 when a pass ran, 0 otherwise
-unsat      ``dj_unsat`` when a pass ran, 0 otherwise
+           above. miscorrection when ``dj_ok`` was high and ``dj_crc_ok`` low
+           on the last pass. forced as section "Scheduler", "Start rules" gives
+           it. write_fault is 0
+iterations The passes count: decoder passes that ended with ``dj_done``
+unsat      ``dj_unsat`` of the last pass when a pass ran, 0 otherwise
 lba        The sector's LBA
 ========== ====================================================================
 
@@ -509,8 +980,6 @@ LLR group in cycle ``u``                       Placed in the assembly register a
                                                ``u + 3``
 Last LLR group of a sector in cycle ``u``      Sector final or queued at end of ``u + 5``
                                                (``u + 6`` across a column start)
-Sector queued at end of cycle ``x``, queue     ``dj_start`` in cycle ``x + 2``
-otherwise empty, decoder idle
 Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 2``
 Decoded or extrinsic handshake in cycle ``t``  RAM written at end of ``t + 1``
 ``dj_done`` in cycle ``e``                     Sector final from cycle ``e + 1``
@@ -518,6 +987,23 @@ Last beat taken in cycle ``t``                 ``sb_stat_vld`` in cycle ``t + 1`
 Status word taken in cycle ``t``               Slot free from cycle ``t + 1``
 Descriptor accepted in cycle ``t``             Slot marked busy from cycle ``t + 2``, and
                                                excluded from allocation from ``t + 1``
+``pk_eof`` of a sector's last fragment in      Deadline counter loaded in cycle ``e + 3``
+cycle ``e``
+Sector enters DRDY at end of cycle ``x``,      ``dj_start`` in cycle ``x + 3``
+decoder idle, no older sector waiting
+Older sector enters DRDY at end of cycle       ``dj_abort`` in cycle ``x + 3``
+``x``, younger pass before its write-out
+``dj_abort`` in cycle ``a``                    Next ``dj_start`` in cycle ``a + 2`` at the
+                                               earliest
+``dj_done`` in cycle ``e``, pass not final     Slot in IRDY from cycle ``e + 1``
+Sector enters IRDY at end of cycle ``x``, or   ``it_start`` in cycle ``x + 3``
+first ``dx`` handshake of its pass in cycle
+``x``, detector idle, oldest with an iteration
+left
+``it_done`` in cycle ``d``                     Slot in DRDY from cycle ``d + 1``
+Iterative column request granted in cycle      ``ir_vld`` in cycle ``t + 2``
+``t``
+Iterative column taken in cycle ``t``          RAM written at end of ``t + 1``
 ============================================== ===========================================
 
 Assertions
@@ -533,7 +1019,92 @@ The bound checkers assert the following:
 * the decoder never starts on, reads or writes a slot that is still capturing,
 * every sector is released exactly once, in descriptor order, with exactly 512
   beats and ``m_rdata_tlast`` on the last,
-* ``dj_abort`` is never raised during a write-out,
+* ``dj_abort`` is never raised during a write-out, nor outside a pass,
+* a decoder pass starts only on a slot in DRDY, an iterative pass only on the
+  oldest slot with a global iteration left, and the decoder and the iterative
+  detector share a slot only in the write-out of a pass that is not the last,
+* no two clients use the LLR port of a slot in one cycle, and a prior column is
+  read only after the pass's extrinsic write of that column,
+* ``dj_final`` is high exactly when the passes count plus one reaches the budget,
+* every pass starts with ``left`` at least its worst-case length,
+* a sector whose deadline counter has reached zero is final within five cycles,
+  unless a decoder pass of it is in its write-out, which runs to ``dj_done``,
+* a final sector at the head of the release queue has its status word taken
+  within 520 cycles when ``m_rdata_tready`` and ``sb_stat_rdy`` stay high,
 * no queue overflows, every ``pk_sof`` and ``sd_sof`` finds its fragment, a
   fragment's sync outcome arrives before the next fragment's LLRs, and a column
   spill never meets a group of another column.
+* an iterative pass never runs for more than three cycles on a final slot, and
+  no slot is released while a pass runs on it.
+
+Formal proof
+============
+
+The scheduler and the release sequencer are proved together with SymbiYosys at
+two slots (``make formal``). The harness instantiates ``kkp_sbuf_sched`` and
+``kkp_sbuf_rel`` with LANES 4, keeps the release queue of slotted sectors in
+allocation order, and runs the release with 4 beats a sector (parameter BEATS)
+so that whole sector lifetimes fit within the depth. Every input is free apart
+from the constraints in the following table, which are what the intake, the
+captures, the decoder and the feed guarantee.
+
+=================== ==========================================================
+Source              Constraint
+=================== ==========================================================
+Reset               Asserted in the first cycle only
+Intake              Allocation only of a slot that is not held, and not of the
+                    slot allocated in the cycle before
+Captures            Fragment outcome, stored length and capture end only for a
+                    capturing slot, capture end not with its allocation
+Decoder             ``dw_vld`` and ``dx_vld`` only in a pass and not in its
+                    start cycle, ``dj_done`` only in a pass after a column was
+                    offered, ``dx_rdy`` low with ``dj_abort``
+Feed                ``it_done`` only in a running pass, not in its start or
+                    abort cycle
+=================== ==========================================================
+
+The properties are immediate assertions in the harness. They are listed in the
+following table, and each is also a concurrent assertion of the bound checkers,
+on in every simulation.
+
+=========================================================== ==================
+Property                                                    Checker assertion
+=========================================================== ==================
+Slots are released in allocation order, each once           a_release_order,
+                                                            a_free_final
+The scheduler holds a slot exactly from allocation to       a_alloc_free
+release
+Every sector gives BEATS beats and then one status word     a_beats,
+                                                            a_beats_status
+``dj_abort`` only in a pass, before any column was offered  a_abort_write_out
+Passes only on held and captured slots                      a_dec_not_capturing
+The decoder and the feed share a slot only in the           a_dec_it_share
+write-out of a pass that is not the last
+No slot is released while a pass runs on it                 a_free_idle
+``dj_final`` exactly on the last pass by budget             a_dec_final
+The oldest ready sector gets the decoder, the oldest with   a_dec_start_oldest,
+an iteration left gets the feed                             a_it_start_oldest
+A decoder pass starts with ``left`` at least its length     a_dec_start_ready
+A sector is final within five cycles of its deadline        a_final_by_deadline
+The feed stops within three cycles of its sector becoming   a_feed_on_final
+final
+=========================================================== ==================
+
+The results are given in the following table. The cover task shows that a
+release, a decoder abort and a feed pass beside a decoder pass are reached, so the
+bounded check is not vacuous.
+
+=========== =============================== ======================================
+Task        Method                          Result
+=========== =============================== ======================================
+bmc         Bounded model check, depth 24   Pass (``make formal-sbuf-bmc``)
+cover       Reachability, depth 40          All three reached by step 9
+                                            (``make formal-sbuf-cover``)
+prove       Unbounded, IC3 (PDR)            Pass, every property
+                                            (``make formal-sbuf-prove``)
+=========== =============================== ======================================
+
+``make formal`` runs all three tasks. The unbounded task proves the properties in
+every reachable state of the harness, at two slots and 4 beats a sector, and runs
+for about half an hour. The bounded task finds a counterexample of up to
+24 cycles in a few minutes and serves while the design changes.

@@ -158,6 +158,54 @@ $(eval $(call tb_test,tb_zone_short_large,large,tb_zone_short,64))
 $(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
 
 # -----------------------------------------------------------------------------
+# Global iterations and the scheduler
+# -----------------------------------------------------------------------------
+# Release bound with hard sectors: 8 sectors in CI, 32 with one in ten hard
+# outside it. Every sector's release time is printed in sector times.
+$(eval $(call tb_test,tb_sched_release_large,large,tb_sched_release,41,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_release_small,small,tb_sched_release,42,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_release32_large_long,large,tb_sched_release32,43,+stall=200000 +release_check +release_print))
+$(eval $(call tb_test,tb_sched_release32_small_long,small,tb_sched_release32,44,+stall=200000 +release_check +release_print))
+
+# A younger sector ready while an older one still iterates
+$(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check))
+$(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check))
+
+# A younger decoder pass abandoned for an older sector and restarted from its
+# slot (large build, see below for the small)
+$(eval $(call tb_test,tb_sched_abort_large,large,tb_sched_abort,59,+need_abort=1 +sched_trace))
+$(eval $(call tb_test,tb_sched_abort_small,small,tb_sched_abort,60,+sched_trace))
+
+# A preemption due during a write-out is held off, and the younger sector's
+# next pass reads channel LLRs (bit-true compare of every later pass). In the
+# small build the buffer's two slots pull every older sector's deadline in
+# before a younger sector is captured, so the case cannot arise there and
+# the test only checks the passes that run.
+$(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1 +sched_trace))
+$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48,+sched_trace))
+
+# Split read with hard sectors ahead of the split
+$(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check))
+$(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split,50,+release_check))
+
+# A run of failing sectors fills the buffer
+$(eval $(call tb_test,tb_sched_fill_large,large,tb_sched_fill,51,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check +release_print))
+
+# Read gate drop while earlier sectors iterate, and a clk reset with a
+# decoder pass and an iterative pass running, then an access in the first
+# cycle after it. The two never run at once in the small build (see above),
+# so there the reset waits for either.
+$(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53))
+$(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate,54))
+$(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes=2 +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_rst,56,+rst_clk_at=6000 +rst_need_passes=1 +case2=$(TB_CASES)/tb_rst_after.cmd))
+
+# Early stop: sectors that converge at the first pass report one iteration
+$(eval $(call tb_test,tb_sched_early_large,large,tb_sched_early,57))
+$(eval $(call tb_test,tb_sched_early_small,small,tb_sched_early,58))
+
+# -----------------------------------------------------------------------------
 # Testbench build in Verilator, for coverage
 # -----------------------------------------------------------------------------
 # The RTL is linted on its own, so warnings here do not stop the build.
@@ -178,7 +226,7 @@ $(BUILD)/tb/verilator/model/libkkp_model.a: $(TB_VL_MODEL_O)
 tb-verilate-%: $(BUILD)/tb/verilator/model/libkkp_model.a
 	@mkdir -p $(BUILD)/tb/verilator/$*
 	$(VERILATOR) $(TB_VL_FLAGS) $(if $(filter small,$*),-GREADERS=1 -GLANES=4 -GSLOTS=2) \
-	  -Mdir $(BUILD)/tb/verilator/$* -F dv/tb/tb_$*.f $(CURDIR)/$< -LDFLAGS -lm -o tb_kkp_top \
+	  -Mdir $(BUILD)/tb/verilator/$* -F dv/tb/tb_$*.f $(abspath $<) -LDFLAGS -lm -o tb_kkp_top \
 	  > $(BUILD)/tb/verilator/$*/build.log 2>&1 || (tail -40 $(BUILD)/tb/verilator/$*/build.log; exit 1)
 	@echo "tb-verilate $*: built $(BUILD)/tb/verilator/$*/tb_kkp_top"
 

@@ -6,48 +6,58 @@ module kkp_sbuf_chk #(
     parameter int LANES = 8,
     parameter int SLOTS = 4
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ctl_fd_vld,
-    input logic        ctl_fd_rdy,
-    input logic [63:0] ctl_fd_data,
-    input logic        m_rdata_tvalid,
-    input logic        m_rdata_tready,
-    input logic [63:0] m_rdata_tdata,
-    input logic        m_rdata_tlast,
-    input logic        sb_stat_vld,
-    input logic        sb_stat_rdy,
-    input logic [63:0] sb_stat_data,
-    input logic        dj_start,
-    input logic [ 1:0] dj_slot,
-    input logic        dj_abort,
-    input logic        dj_done,
-    input logic        dec_busy,
-    input logic        dl_req,
-    input logic        dl_gnt,
-    input logic        dl_vld,
-    input logic        dw_vld,
-    input logic        dw_rdy,
-    input logic [ 6:0] dw_col,
-    input logic        dx_vld,
-    input logic        dx_rdy,
-    input logic [ 6:0] dx_col,
-    input logic        smp_wen,
-    input logic [ 1:0] smp_slot,
-    input logic [15:0] smp_addr,
-    input logic        lw_en,
-    input logic [ 1:0] lw_slot,
-    input logic [ 6:0] lw_col,
-    input logic        al_vld,
-    input logic [ 1:0] al_slot,
-    input logic        sx_vld,
-    input logic [ 1:0] sx_slot,
-    input logic        fr_vld,
-    input logic [ 1:0] fr_slot,
-    input logic        dxw_vld,
-    input logic        dww_vld,
-    input logic        rr_en,
-    input logic [ 1:0] rr_slot
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ctl_fd_vld,
+    input logic             ctl_fd_rdy,
+    input logic [     63:0] ctl_fd_data,
+    input logic             m_rdata_tvalid,
+    input logic             m_rdata_tready,
+    input logic [     63:0] m_rdata_tdata,
+    input logic             m_rdata_tlast,
+    input logic             sb_stat_vld,
+    input logic             sb_stat_rdy,
+    input logic [     63:0] sb_stat_data,
+    input logic             dj_start,
+    input logic [      1:0] dj_slot,
+    input logic             dj_abort,
+    input logic             dj_done,
+    input logic             dec_busy,
+    input logic             dl_req,
+    input logic             dl_gnt,
+    input logic             dl_vld,
+    input logic             dw_vld,
+    input logic             dw_rdy,
+    input logic [      6:0] dw_col,
+    input logic             dx_vld,
+    input logic             dx_rdy,
+    input logic [      6:0] dx_col,
+    input logic             smp_wen,
+    input logic [      1:0] smp_slot,
+    input logic [     15:0] smp_addr,
+    input logic             lw_en,
+    input logic [      1:0] lw_slot,
+    input logic [      6:0] lw_col,
+    input logic             al_vld,
+    input logic [      1:0] al_slot,
+    input logic             sx_vld,
+    input logic [      1:0] sx_slot,
+    input logic             fr_vld,
+    input logic [      1:0] fr_slot,
+    input logic             dxw_vld,
+    input logic             dww_vld,
+    input logic             rr_en,
+    input logic [      1:0] rr_slot,
+    input logic             oq_vld,
+    input logic             oq_slotless,
+    input logic [      1:0] oq_slot,
+    input logic [SLOTS-1:0] slot_final,
+    input logic             iww_vld,
+    input logic [      1:0] it_slot,
+    input logic             ir_req,
+    input logic             ir_gnt,
+    input logic [      6:0] ir_col,
+    input logic [      6:0] ext_mark
 );
 
   localparam int SMP_WORDS = 37504 / (2 * LANES);
@@ -77,13 +87,15 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: status word dropped or changed before it was taken");
 
   a_dw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dw_vld && !dw_rdy |=> dw_vld && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dw_vld && !dw_rdy && !dj_abort |=> dw_vld && $stable(
       dw_col
   ))
   else $error("kkp_sbuf: decoded column dropped by the decoder");
 
   a_dx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dx_vld && !dx_rdy |=> dx_vld && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dx_vld && !dx_rdy && !dj_abort |=> dx_vld && $stable(
       dx_col
   ))
   else $error("kkp_sbuf: extrinsic column dropped by the decoder");
@@ -124,7 +136,8 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: pass end outside a pass");
 
   a_abort_write_out :
-  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> !write_out && !dw_vld && !dx_vld)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_abort |-> !write_out && !(dw_vld && dw_rdy) && !(dx_vld && dx_rdy))
   else $error("kkp_sbuf: pass aborted during its write-out");
 
   // ---------------------------------------------------------------------------
@@ -170,6 +183,21 @@ module kkp_sbuf_chk #(
       !(lw_en && (dxw_vld || dl_gnt) && lw_slot == dj_slot) && !(dxw_vld && dl_gnt))
   else $error("kkp_sbuf: two clients on one LLR RAM");
 
+  a_llr_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_slot == it_slot |-> !(dxw_vld && iww_vld) && !(dl_req && dl_gnt && (iww_vld || ir_req && ir_gnt))
+      && !(ir_req && ir_gnt && dxw_vld))
+  else $error("kkp_sbuf: decoder and iterative detector on one LLR port in one cycle");
+
+  a_it_not_capturing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lw_en && (ir_gnt || iww_vld) && lw_slot == it_slot))
+  else $error("kkp_sbuf: iterative detector on a slot that the capture writes");
+
+  a_prior_after_extrinsic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ir_req && ir_gnt && dec_busy && dj_slot == it_slot |-> ir_col < ext_mark)
+  else $error("kkp_sbuf: prior column read before the decoder wrote its extrinsics");
+
   a_dec_one_client :
   assert property (@(posedge clk) disable iff (!rst_n) !(dww_vld && rr_en && rr_slot == dj_slot))
   else $error("kkp_sbuf: two clients on one decoded RAM");
@@ -180,10 +208,37 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: decoder column out of range");
 
   // ---------------------------------------------------------------------------
+  // Release time of a final sector
+  // ---------------------------------------------------------------------------
+  // The count runs while a final slotted sector is at the head of the release
+  // queue, and the check is skipped for a sector whose release was held off.
+  int unsigned rel_wait;
+  logic        rel_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_wait <= 0;
+      rel_held <= 1'b0;
+    end else if (sb_stat_vld && sb_stat_rdy) begin
+      rel_wait <= 0;
+      rel_held <= 1'b0;
+    end else if (oq_vld && !oq_slotless && slot_final[oq_slot]) begin
+      rel_wait <= rel_wait + 1;
+      if (!m_rdata_tready || !sb_stat_rdy) rel_held <= 1'b1;
+    end
+  end
+
+  a_release_time :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_held || rel_wait <= 520)
+  else $error("kkp_sbuf: final sector not released within 520 cycles");
+
+  // ---------------------------------------------------------------------------
   // In-order, exactly-once release
   // ---------------------------------------------------------------------------
-  logic [31:0] expect_lba[$];
-  int unsigned beats;
+  logic        [31:0] expect_lba[$];
+  int unsigned        beats;
+  logic               head_vld;
+  logic        [31:0] head_lba;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,29 +250,34 @@ module kkp_sbuf_chk #(
       end
       if (m_rdata_tvalid && m_rdata_tready) begin
         beats <= beats + 1;
-        if (m_rdata_tlast != (beats == 511)) begin
-          $error("kkp_sbuf: tlast on beat %0d", beats);
-        end
-        if (beats > 511) begin
-          $error("kkp_sbuf: more than 512 beats before a status word");
-        end
       end
       if (sb_stat_vld && sb_stat_rdy) begin
         beats <= 0;
-        if (beats != 512) begin
-          $error("kkp_sbuf: status word after %0d beats", beats);
-        end
-        if (expect_lba.size() == 0) begin
-          $error("kkp_sbuf: status word for no sector");
-        end else begin
-          if (sb_stat_data[31:0] != expect_lba[0]) begin
-            $error("kkp_sbuf: status for LBA %0h, expected %0h", sb_stat_data[31:0], expect_lba[0]);
-          end
+        if (expect_lba.size() != 0) begin
           void'(expect_lba.pop_front());
         end
       end
     end
   end
+
+  always_comb begin
+    head_vld = (expect_lba.size() != 0);
+    head_lba = head_vld ? expect_lba[0] : 32'd0;
+  end
+
+  a_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rdata_tvalid && m_rdata_tready |-> beats < 512 && m_rdata_tlast == (beats == 511))
+  else $error("kkp_sbuf: beat %0d past the sector or tlast misplaced", beats);
+
+  a_beats_status :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_stat_vld && sb_stat_rdy |-> beats == 512)
+  else $error("kkp_sbuf: status word after %0d beats", beats);
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_stat_vld && sb_stat_rdy |-> head_vld && sb_stat_data[31:0] == head_lba)
+  else $error("kkp_sbuf: status for LBA %0h, expected %0h", sb_stat_data[31:0], head_lba);
 
 endmodule
 
@@ -266,5 +326,15 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .dxw_vld       (dxw_vld),
     .dww_vld       (dww_vld),
     .rr_en         (rr_en),
-    .rr_slot       (rr_slot)
+    .rr_slot       (rr_slot),
+    .oq_vld        (oq_vld),
+    .oq_slotless   (oq_slotless),
+    .oq_slot       (oq_slot),
+    .slot_final    (slot_final),
+    .iww_vld       (iww_vld),
+    .it_slot       (it_slot),
+    .ir_req        (ir_req),
+    .ir_gnt        (ir_gnt),
+    .ir_col        (ir_col),
+    .ext_mark      (ext_mark)
 );

@@ -94,13 +94,33 @@ Bits    Field  Meaning
 6:4     R      LLR shift, 0 to 7
 ======= ====== ================================================================
 
-Bits not listed are ignored. After reset every pattern entry is zero, K is 0
-and R is 3. With no predictor and no bias the branch metric is the squared
-Euclidean distance, so the reset table makes the detector a plain max-log-MAP
-detector for white noise. The reset shifts suit low noise. Where the noise
-deviation exceeds about 16 sample codes, K should be at least 1, because the
-error clamp at 63 units otherwise cuts into the noise, and R should grow with
-the noise power to keep the LLRs out of saturation.
+Bits not listed are ignored. After reset the table holds the values in the
+following table, which were trained on the nominal channel of the test plan
+(density 2.0, 2% jitter, 24 dB, target gpr3) by ``make sdet-table``. Each
+pattern's predictor is a least-squares fit of its noise on the noise of the two
+bauds before, and its bias grows with the log of its residual deviation. With
+these values the detector gives about 7% more bit errors than a floating-point
+detector with the same predictors on the same samples, against 66% more for a
+table without predictors at R = 3. Firmware loads another table for another
+channel.
+
+======= ============ ====== ====== ======
+Entry   NP_DATA      P1     P2     B
+======= ============ ====== ====== ======
+0       0x19F00A     10     -16    25
+1       0x01EA02     2      -22    1
+2       0x01ED00     0      -19    1
+3       0x07E7FF     -1     -25    7
+4       0x0BE7FF     -1     -25    11
+5       0x00ECFF     -1     -20    0
+6       0x00EA00     0      -22    0
+7       0x15EF08     8      -17    21
+8       0x000060     K = 0, R = 6
+======= ============ ====== ====== ======
+
+Where the noise deviation exceeds about 16 sample codes, K should be at least 1,
+because the error clamp at 63 units otherwise cuts into the noise, and R should
+grow with the noise power to keep the LLRs out of saturation.
 
 The table and ``eq_tgt`` are latched in the cycle that carries ``pk_sof``, and
 the latched values serve the whole fragment. A write in that same cycle

@@ -141,14 +141,17 @@ static int tab_p1[PAT], tab_p2[PAT], tab_b[PAT];
 static int tab_k, tab_r;
 static unsigned tab_word[PAT + 1];
 
+void sdet_ref_write(int idx, int data);
+
+static const unsigned tab_reset[PAT + 1] = {
+    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FFu, 0x0BE7FFu,
+    0x00ECFFu, 0x00EA00u, 0x15EF08u, 0x000060u,
+};
+
 void sdet_ref_reset(void)
 {
-    for (int p = 0; p < PAT; p++)
-        tab_p1[p] = tab_p2[p] = tab_b[p] = 0;
-    tab_k = 0;
-    tab_r = 3;
     for (int i = 0; i <= PAT; i++)
-        tab_word[i] = i == PAT ? 0x30u : 0u;
+        sdet_ref_write(i, (int)tab_reset[i]);
 }
 
 void sdet_ref_write(int idx, int data)

@@ -29,8 +29,13 @@ module kkp_sdet_prm #(
     output reg [2*32*CW-1:0] prm_c
 );
 
+  // Reset table: noise predictors and biases trained on the nominal channel
+  // (density 2.0, 2% jitter, 24 dB, target gpr3), entry 0 in the low byte
+  localparam [63:0] P1_RESET = 64'h08_00_ff_ff_ff_00_02_0a;
+  localparam [63:0] P2_RESET = 64'hef_ea_ec_e7_e7_ed_ea_f0;
+  localparam [63:0] BIAS_RESET = 64'h15_00_00_0b_07_01_01_19;
   localparam [2:0] K_RESET = 3'd0;
-  localparam [2:0] R_RESET = 3'd3;
+  localparam [2:0] R_RESET = 3'd6;
 
   // ---------------------------------------------------------------------------
   // Table
@@ -45,9 +50,9 @@ module kkp_sdet_prm #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_p1   <= 64'd0;
-      tab_p2   <= 64'd0;
-      tab_bias <= 64'd0;
+      tab_p1   <= P1_RESET;
+      tab_p2   <= P2_RESET;
+      tab_bias <= BIAS_RESET;
       tab_k    <= K_RESET;
       tab_r    <= R_RESET;
     end else if (cfg_np_wr) begin
@@ -69,9 +74,9 @@ module kkp_sdet_prm #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prm_p1   <= {2 * 64{1'b0}};
-      prm_p2   <= {2 * 64{1'b0}};
-      prm_bias <= {2 * 64{1'b0}};
+      prm_p1   <= {P1_RESET, P1_RESET};
+      prm_p2   <= {P2_RESET, P2_RESET};
+      prm_bias <= {BIAS_RESET, BIAS_RESET};
       prm_k    <= {K_RESET, K_RESET};
       prm_r    <= {R_RESET, R_RESET};
       set_tgt  <= 48'd0;

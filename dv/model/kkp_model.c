@@ -12,6 +12,12 @@
 #include "kkp_mdl_read.h"
 #include "kkp_model.h"
 
+
+/* soft-detector table after reset (Numerics: Soft Detector, section Table) */
+static const uint32_t np_reset[9] = {
+    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FFu, 0x0BE7FFu,
+    0x00ECFFu, 0x00EA00u, 0x15EF08u, 0x000060u,
+};
 /* ---------------------------------------------------------------------------
  * Register map
  * ------------------------------------------------------------------------- */
@@ -353,7 +359,8 @@ void *kkp_model_new(int readers, int lanes, int slots)
     queue_init(&m->cap_sector, sizeof(cap_sector_t));
     queue_init(&m->cap_frag, sizeof(cap_frag_t));
     m->watch = (1 << (KKP_STREAM_SD + 1)) - 1;
-    m->regs.np[8] = 3u << 4;
+    for (k = 0; k < 9; k++)
+        m->regs.np[k] = np_reset[k];
     m->snr_lowest = 0x7FFF;
 
     /* register reset values of the Interface Specification */

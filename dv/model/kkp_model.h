@@ -40,7 +40,7 @@
  *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, NP_IDX and NP_DATA (an
  *       NP_DATA write sets the soft-detector entry NP_IDX). Every register
  *       the script does not write is taken as 0, and the soft-detector
- *       table as all zero with an LLR shift of 3.
+ *       table as its reset contents.
  *   channel [snr=DB] [snr2=DB] [density=D] [jitter=J] [offset=F] [skew=K]
  *        [amp=V] [dc=V] [asym=A] [precomp=P] [lead=N] [lag=N] [gap=N]
  *        [wedge=N] [idle=N] [servo=CYCLES] [seed=S] [data=S]

@@ -1,0 +1,554 @@
+# =============================================================================
+# kkp_float.py : floating-point model of the read chain
+# =============================================================================
+
+import math
+import os
+import re
+from dataclasses import dataclass
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+CODE_HEADER = os.path.join(HERE, "..", "model", "kkp_ldpc_code.h")
+
+# -----------------------------------------------------------------------------
+# Sector format
+# -----------------------------------------------------------------------------
+Z = 384
+ROWS = 10
+COLS = 96
+CW_BITS = 36864
+INFO_BITS = 33024
+USER_BITS = 32768
+PRE_BITS = 128
+MARK_BITS = 32
+SM1 = 0x80F5B4A3
+SM2 = 0x548C1BE0
+SM2_GAP = 1024
+CRC_POLY = 0x04C11DB7
+LANES = 8
+
+# Packed bauds of a fragment start with the decision delay's old bauds
+PACKED_LAG = 8
+
+
+@dataclass
+class Config:
+    ratio: float = 0.9375
+    target: tuple = (1.0, 1.25, 0.375)
+    taps: tuple = (-0.0532, 0.1156, -0.4574, 0.5011, 0.6616, -0.1714,
+                   -0.0795, 0.0035, -0.0128, -0.0057, -0.0003, -0.0091)
+    pref: float = 48.0
+    kp_acq: int = 3
+    ki_acq: int = 9
+    kp_trk: int = 5
+    ki_trk: int = 13
+    mm_start: int = 136
+    sm_thr: int = 2
+    sm_run: int = 32
+    sm_pre_win: int = 150
+    sm1_win: int = 160
+    sm2_win: int = 160
+    iters: int = 4
+    budget: int = 1
+    # Noise predictor per pattern: p1, p2 and the noise deviation in target
+    # units. None gives the plain Euclidean metric at unit deviation.
+    predictor: object = None
+    sigma: float = 0.25
+
+
+# -----------------------------------------------------------------------------
+# Code, scrambler and CRC
+# -----------------------------------------------------------------------------
+def load_base():
+    text = open(CODE_HEADER).read()
+    body = re.search(r"kkp_ldpc_base\[[^]]*\]\[[^]]*\]\s*=\s*\{(.*?)\};", text, re.S)
+    values = [int(v) for v in re.findall(r"-?\d+", body.group(1))]
+    return np.array(values, dtype=np.int64).reshape(ROWS, COLS)
+
+
+def scrambler(count):
+    reg = [1] * 23
+    seq = np.zeros(count, dtype=np.uint8)
+    for i in range(count):
+        bit = reg[-18] ^ reg[-23]
+        seq[i] = bit
+        reg.append(bit)
+        reg.pop(0)
+    return seq
+
+
+def crc_bits(bits, lba):
+    reg = (~lba) & 0xFFFFFFFF
+    for bit in bits:
+        feedback = ((reg >> 31) & 1) ^ int(bit)
+        reg = (reg << 1) & 0xFFFFFFFF
+        if feedback:
+            reg ^= CRC_POLY
+    return reg
+
+
+class Code:
+    def __init__(self):
+        self.base = load_base()
+        self.scramble = scrambler(INFO_BITS)
+        self.layers = []
+        for row in range(ROWS):
+            cols = np.nonzero(self.base[row] >= 0)[0]
+            rows = np.arange(Z)
+            index = np.stack([c * Z + (rows + self.base[row, c]) % Z for c in cols])
+            self.layers.append(index)
+        self.checks = np.concatenate(self.layers, axis=0)
+
+    def unsat(self, hard):
+        total = 0
+        for index in self.layers:
+            total += int(np.count_nonzero(np.bitwise_xor.reduce(hard[index], axis=0)))
+        return total
+
+    def crc_ok(self, info, lba):
+        received = 0
+        for j in range(32):
+            received |= int(info[USER_BITS + j]) << (31 - j)
+        return crc_bits(info[:USER_BITS], lba) == received
+
+
+_CODE = None
+
+
+def code():
+    global _CODE
+    if _CODE is None:
+        _CODE = Code()
+    return _CODE
+
+
+# -----------------------------------------------------------------------------
+# Layered normalized min-sum
+# -----------------------------------------------------------------------------
+NORM = 0.75
+CLEAN_LAYERS = 10
+
+
+def ldpc_decode(channel, lba, iters, floating=True):
+    c = code()
+    app = channel.astype(np.float64).copy()
+    messages = [np.zeros(index.shape) for index in c.layers]
+    clean = 0
+    stopped = False
+    used = max(iters, 1)
+    for iteration in range(max(iters, 1)):
+        for layer, index in enumerate(c.layers):
+            aligned = app[index]
+            v = aligned - messages[layer]
+            vote = v >= 0
+            hard_in = aligned >= 0
+            magnitude = np.abs(v)
+            order = np.argsort(magnitude, axis=0)
+            first = order[0]
+            rows = np.arange(Z)
+            min1 = magnitude[first, rows]
+            min2 = magnitude[order[1], rows]
+            parity = np.bitwise_xor.reduce(vote, axis=0)
+            check_fail = np.bitwise_xor.reduce(hard_in, axis=0)
+            size = NORM * np.where(np.arange(len(index))[:, None] == first[None, :],
+                                   min2[None, :], min1[None, :])
+            sign = np.where(parity[None, :] ^ vote, 1.0, -1.0)
+            new = sign * size
+            updated = v + new
+            changed = np.any((updated >= 0) != hard_in)
+            app[index] = updated
+            messages[layer] = new
+            if not check_fail.any() and not changed:
+                clean += 1
+            else:
+                clean = 0
+            if clean >= CLEAN_LAYERS:
+                stopped = True
+                used = iteration + 1
+                break
+        if stopped:
+            break
+    hard = (app >= 0).astype(np.uint8)
+    unsat = 0 if stopped else c.unsat(hard)
+    info = hard[:INFO_BITS] ^ c.scramble
+    return dict(ok=unsat == 0, crc_ok=c.crc_ok(info, lba), unsat=unsat, iters=used,
+                info=info, app=app)
+
+
+# -----------------------------------------------------------------------------
+# Front end and acquisition
+# -----------------------------------------------------------------------------
+def lanczos(v):
+    return np.sinc(v) * np.sinc(v / 3.0)
+
+
+def acquire(x, cfg):
+    step = 1.0 / cfg.ratio
+    f0 = cfg.ratio / 4.0
+    windows = [math.ceil(32 * k * step) for k in range(6)]
+    n = np.arange(32)
+    angle = []
+    magnitude = []
+    sums = []
+    for start in windows:
+        seg = x[start:start + 32].astype(np.float64)
+        if len(seg) < 32:
+            angle.append(0.0)
+            magnitude.append(0.0)
+            sums.append(0.0)
+            continue
+        basis = np.exp(-2j * np.pi * f0 * (start + n))
+        vector = np.sum((seg - seg.mean()) * basis)
+        angle.append(np.angle(vector) / (2 * np.pi))
+        magnitude.append(np.abs(vector))
+        sums.append(seg.mean())
+
+    def wrap(turns):
+        return (turns + 0.5) % 1.0 - 0.5
+
+    reference = min(magnitude[2], magnitude[3])
+    threshold = reference * 15.0 / 16.0
+    advance = wrap(angle[3] - angle[2])
+
+    def accepted(k):
+        predicted = angle[2] + (k - 2) * advance
+        return magnitude[k] >= threshold and abs(wrap(angle[k] - predicted)) <= 1.0 / 32.0
+
+    first = 0 if accepted(1) and accepted(0) else (1 if accepted(1) else 2)
+    last = 5 if accepted(4) and accepted(5) else (4 if accepted(4) else 3)
+
+    # Frequency from the run, phase at the centre of its last window
+    span = windows[last] - windows[first]
+    drift = wrap(angle[last] - angle[first])
+    frequency = f0 + drift / span
+    step_load = 1.0 / (4.0 * frequency)
+    centre = windows[last] + 16
+    psi = (angle[last] + f0 * centre) % 1.0
+    fraction = (0.5 - 4.0 * psi) % 1.0
+    whole = math.floor(centre / step_load + fraction)
+    position = centre + (fraction - whole) * step_load
+    if position < 0:
+        position += step_load
+
+    amplitude = 2.0 * (magnitude[2] + magnitude[3]) / 2.0 / 32.0
+    dc = (sums[2] + sums[3]) / 2.0
+    gain = cfg.pref / amplitude if amplitude > 0 else 1.0
+    return dict(dc=dc, gain=gain, step=step_load, position=position, first=first, last=last)
+
+
+# -----------------------------------------------------------------------------
+# Loop detector
+# -----------------------------------------------------------------------------
+LOOP_SYMBOLS = np.array([[a, b, c] for a in (1.0, -1.0) for b in (1.0, -1.0)
+                         for c in (1.0, -1.0)])
+
+
+def loop_decisions(window, target):
+    """Decide the baud at position 6 of each row of a (count, 12) window."""
+    ideal = LOOP_SYMBOLS @ np.asarray(target)
+    # Branch (a, b, c) is index 4a + 2b + c with 0 for +1. States are (a, b).
+    forward = np.zeros((window.shape[0], 4))
+    for k in range(7):
+        metric = np.abs(window[:, k, None] - ideal[None, :])
+        candidates = forward[:, np.arange(8) % 4] + metric
+        forward = np.minimum(candidates[:, 0::2], candidates[:, 1::2])
+    backward = np.zeros((window.shape[0], 4))
+    for k in range(11, 6, -1):
+        metric = np.abs(window[:, k, None] - ideal[None, :])
+        candidates = metric + backward[:, np.arange(8) // 2]
+        backward = np.minimum(candidates[:, :4], candidates[:, 4:])
+    total = forward + backward
+    one = total[:, :2].min(axis=1)
+    zero = total[:, 2:].min(axis=1)
+    return np.where(one < zero, 1.0, -1.0)
+
+
+# -----------------------------------------------------------------------------
+# Sync marks
+# -----------------------------------------------------------------------------
+def mark_bits(mark):
+    return np.array([(mark >> (31 - j)) & 1 for j in range(32)], dtype=np.int64)
+
+
+class SyncMarks:
+    IDLE, PREAMBLE, MARK1, MARK2 = range(4)
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.phase = self.PREAMBLE
+        self.run = 0
+        self.preamble = None
+        self.track = False
+        self.align = None
+        self.recovered = False
+        self.decisions = [0] * PACKED_LAG
+        self.sm1 = mark_bits(SM1)
+        self.sm2 = mark_bits(SM2)
+
+    def matched(self, mark, end):
+        if end < 31:
+            return False
+        window = np.array(self.decisions[end - 31:end + 1])
+        return int(np.count_nonzero(window != mark)) <= self.cfg.sm_thr
+
+    def push(self, bit):
+        """Take the decision of the next packed index (1 for +1)."""
+        k = len(self.decisions)
+        self.decisions.append(bit)
+        cfg = self.cfg
+        if self.phase == self.PREAMBLE:
+            if k >= 2 and self.decisions[k] != self.decisions[k - 2]:
+                self.run += 1
+            else:
+                self.run = 0
+            if self.run >= max(cfg.sm_run, 1) and k < cfg.sm_pre_win:
+                self.preamble = k
+                self.phase = self.MARK1
+            elif k >= cfg.sm_pre_win - 1:
+                self.phase = self.IDLE
+                self.track = True
+        elif self.phase == self.MARK1:
+            p = self.preamble
+            if p + 31 <= k < p + 31 + cfg.sm1_win and self.matched(self.sm1, k):
+                self.align = k + 1
+                self.track = True
+                self.phase = self.IDLE
+            elif k >= p + 30 + cfg.sm1_win:
+                self.track = True
+                self.phase = self.MARK2
+        elif self.phase == self.MARK2:
+            p = self.preamble
+            if p + 1087 <= k < p + 1087 + cfg.sm2_win and self.matched(self.sm2, k):
+                self.align = k - 1055
+                self.recovered = True
+                self.phase = self.IDLE
+            elif k >= p + 1086 + cfg.sm2_win:
+                self.phase = self.IDLE
+
+
+# -----------------------------------------------------------------------------
+# Timing recovery, equalizer and loop detector in one cycle loop
+# -----------------------------------------------------------------------------
+def equalize(bauds, taps, scale=32.0):
+    """y[n] = sum of w[k] x[n+3-k] in target units."""
+    padded = np.concatenate([bauds, np.zeros(3)])
+    full = np.convolve(padded, np.asarray(taps))
+    return full[3:3 + len(bauds)] / scale
+
+
+def read_fragment(x, cfg):
+    """Resample, equalize and decide one fragment of reader-0 ADC samples."""
+    acq = acquire(x, cfg)
+    fe = (x.astype(np.float64) - acq["dc"]) * acq["gain"]
+    g0, g1, g2 = cfg.target
+    taps = np.asarray(cfg.taps)
+    latency = 10
+    batch = 4
+
+    step_fragment = 1.0 / cfg.ratio
+    integ = acq["step"] - step_fragment
+    step = acq["step"]
+    instant = acq["position"]
+    blocks = len(fe) // LANES
+    capacity = len(fe) + 64
+    bauds = np.zeros(capacity)
+    eq = np.zeros(capacity + 12)
+    decisions = np.zeros(capacity + 3)
+    count = 0
+    decided = 0
+    errors = np.zeros(blocks + latency + batch + 2)
+    decision_block = np.zeros(capacity, dtype=np.int64)
+    sync = SyncMarks(cfg)
+    track_block = None
+    padded = np.concatenate([np.zeros(8), fe, np.zeros(8)])
+    taps_offsets = np.arange(-2, 4)
+
+    for block in range(blocks):
+        # Loop updates from the decision stream
+        if block >= latency:
+            tracking = track_block is not None and track_block < block
+            kp, ki = (cfg.kp_trk, cfg.ki_trk) if tracking else (cfg.kp_acq, cfg.ki_acq)
+            error = errors[block - latency]
+            if kp:
+                instant += error * 2.0 ** (-4 - kp)
+            if ki:
+                integ += error * 2.0 ** (-6 - ki)
+            step = step_fragment + integ
+
+        # Bauds of the block
+        limit = LANES * block + LANES - 3
+        if instant < limit:
+            number = int(math.ceil((limit - instant) / step))
+            instants = instant + step * np.arange(number)
+            instants = instants[instants < limit]
+            base = np.floor(instants).astype(np.int64)
+            offsets = base[:, None] + taps_offsets[None, :]
+            weights = lanczos(offsets - instants[:, None])
+            values = np.sum(weights * padded[offsets + 8], axis=1) / weights.sum(axis=1)
+            bauds[count:count + len(values)] = values
+            decision_block[count:count + len(values)] = block
+            count += len(values)
+            instant = instants[-1] + step
+
+        # Decisions, sync marks and timing errors, a few blocks at a time
+        if block % batch != batch - 1 and block != blocks - 1:
+            continue
+        decide_to = count - 8
+        if decide_to <= decided:
+            continue
+        lo = max(decided - 6 - 3, 0)
+        hi = decide_to + 6
+        segment = np.concatenate([np.zeros(8), bauds[:hi + 3]])[lo:]
+        y_seg = np.convolve(segment, taps)[11:11 + hi - lo] / 32.0
+        eq[lo + 6:hi + 6] = y_seg
+        todo = np.arange(decided, decide_to)
+        window = eq[todo[:, None] + np.arange(12)[None, :]]
+        new = loop_decisions(window, cfg.target)
+        decisions[todo + 3] = new
+        for m, a in zip(todo, new):
+            if sync.phase != SyncMarks.IDLE:
+                sync.push(1 if a > 0 else 0)
+                if sync.track and track_block is None:
+                    track_block = int(decision_block[m + 8])
+        taken = todo[todo + PACKED_LAG >= cfg.mm_start]
+        taken = taken[taken >= 3]
+        if len(taken):
+            d = decisions
+            y_now = eq[taken + 6]
+            y_prev = eq[taken + 5]
+            x_now = g0 * d[taken + 3] + g1 * d[taken + 2] + g2 * d[taken + 1]
+            x_prev = g0 * d[taken + 2] + g1 * d[taken + 1] + g2 * d[taken]
+            np.add.at(errors, decision_block[taken + 8], y_now * x_prev - y_prev * x_now)
+        decided = decide_to
+
+    bauds = bauds[:count]
+    y = equalize(bauds, taps)
+    align = None if sync.align is None else sync.align - PACKED_LAG
+    return dict(bauds=bauds, y=y, decisions=decisions[3:3 + decided], align=align,
+                recovered=sync.recovered, acq=acq)
+
+
+# -----------------------------------------------------------------------------
+# Soft detector
+# -----------------------------------------------------------------------------
+WINDOW = 32
+BRANCHES = np.arange(32)
+BRANCH_BITS = (BRANCHES[:, None] >> np.arange(5)[None, :]) & 1
+BRANCH_SYMBOLS = 2.0 * BRANCH_BITS - 1.0
+FROM_STATE = BRANCHES >> 1
+TO_STATE = BRANCHES % 16
+PATTERN = BRANCHES % 8
+
+
+def branch_metrics(y, prior, cfg):
+    """gamma[n][j] in natural-log units, without the prior."""
+    g = np.asarray(cfg.target)
+    a = BRANCH_SYMBOLS
+    d0 = g[0] * a[:, 0] + g[1] * a[:, 1] + g[2] * a[:, 2]
+    d1 = g[0] * a[:, 1] + g[1] * a[:, 2] + g[2] * a[:, 3]
+    d2 = g[0] * a[:, 2] + g[1] * a[:, 3] + g[2] * a[:, 4]
+    count = len(y)
+    y1 = np.concatenate([[0.0], y[:-1]])
+    y2 = np.concatenate([[0.0, 0.0], y[:-2]])
+    if cfg.predictor is None:
+        p1 = np.zeros(8)
+        p2 = np.zeros(8)
+        sigma = np.full(8, cfg.sigma)
+    else:
+        p1, p2, sigma = (np.asarray(v, dtype=np.float64) for v in cfg.predictor)
+    p = PATTERN
+    error = (y[:, None] - d0[None, :]) - p1[p][None, :] * (y1[:, None] - d1[None, :]) \
+        - p2[p][None, :] * (y2[:, None] - d2[None, :])
+    variance = sigma[p] ** 2
+    gamma = error ** 2 / (2.0 * variance[None, :]) + np.log(sigma[p] / sigma.min())[None, :]
+    gamma[:2] = 0.0
+    return gamma
+
+
+def soft_detect(y, prior, cfg):
+    """Extrinsic LLRs of a fragment, positive favours 1, natural-log units."""
+    count = len(y)
+    gamma = branch_metrics(y, prior, cfg)
+    cost = np.zeros((count, 32))
+    odd = (BRANCHES % 2 == 1)
+    cost[:, ~odd] = np.maximum(prior, 0.0)[:, None]
+    cost[:, odd] = np.maximum(-prior, 0.0)[:, None]
+    gamma = gamma + cost
+
+    windows = (count + WINDOW - 1) // WINDOW
+    pad = WINDOW
+    total = windows * WINDOW + 2 * pad
+    padded = np.zeros((total, 32))
+    padded[pad:pad + count] = gamma
+
+    starts = np.arange(windows) * WINDOW + pad
+    # Forward: from zero before baud 32k-32, keep alpha before each window baud
+    alpha = np.zeros((windows, 16))
+    alpha_store = np.zeros((WINDOW, windows, 16))
+    for i in range(2 * WINDOW):
+        position = starts - WINDOW + i
+        if i >= WINDOW:
+            alpha_store[i - WINDOW] = alpha
+        candidates = alpha[:, FROM_STATE] + padded[position]
+        alpha = np.minimum(candidates[:, :16], candidates[:, 16:])
+    # Backward: from zero after baud 32k+63 down to the window
+    beta = np.zeros((windows, 16))
+    llr = np.zeros((WINDOW, windows))
+    beta_store = np.zeros((WINDOW, windows, 16))
+    for i in range(2 * WINDOW - 1, -1, -1):
+        position = starts + i
+        if i < WINDOW:
+            beta_store[i] = beta
+        candidates = padded[position] + beta[:, TO_STATE]
+        beta = np.minimum(candidates[:, 0::2], candidates[:, 1::2])
+    for i in range(WINDOW):
+        position = starts + i
+        t = alpha_store[i][:, FROM_STATE] + padded[position] + beta_store[i][:, TO_STATE]
+        llr[i] = t[:, ~odd].min(axis=1) - t[:, odd].min(axis=1)
+    llr = llr.T.reshape(-1)[:count]
+    return llr - prior
+
+
+# -----------------------------------------------------------------------------
+# Codeword positions
+# -----------------------------------------------------------------------------
+def data_positions(align, count):
+    """Fragment baud of each codeword bit of an unsplit sector."""
+    q = np.arange(CW_BITS)
+    offset = np.where(q < SM2_GAP, q, q + MARK_BITS)
+    positions = align + offset
+    return positions, positions < count
+
+
+# -----------------------------------------------------------------------------
+# Sector
+# -----------------------------------------------------------------------------
+def read_sector(x, lba, cfg):
+    chain = read_fragment(x, cfg)
+    result = dict(ok=False, sync=chain["align"] is not None, iterations=0, unsat=-1,
+                  info=None, chain=chain, llr=None)
+    if chain["align"] is None:
+        return result
+    y = chain["y"]
+    positions, inside = data_positions(chain["align"], len(y))
+    prior = np.zeros(len(y))
+    for iteration in range(1, max(cfg.budget, 1) + 1):
+        detected = soft_detect(y, prior, cfg)
+        channel = np.zeros(CW_BITS)
+        channel[inside] = detected[positions[inside]]
+        if iteration == 1:
+            result["llr"] = channel
+        final = iteration >= max(cfg.budget, 1)
+        decoded = ldpc_decode(channel, lba, cfg.iters)
+        result.update(iterations=iteration, unsat=decoded["unsat"], info=decoded["info"])
+        if decoded["ok"]:
+            result["ok"] = bool(decoded["crc_ok"])
+            break
+        if final:
+            break
+        extrinsic = decoded["app"] - channel
+        prior = np.zeros(len(y))
+        prior[positions[inside]] = extrinsic[inside]
+    return result

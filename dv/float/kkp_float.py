@@ -345,7 +345,7 @@ def read_fragment(x, cfg):
     g0, g1, g2 = cfg.target
     taps = np.asarray(cfg.taps)
     latency = 10
-    batch = 4
+    batch = 8
 
     step_fragment = 1.0 / cfg.ratio
     integ = acq["step"] - step_fragment
@@ -368,7 +368,7 @@ def read_fragment(x, cfg):
     for block in range(blocks):
         # Loop updates from the decision stream
         if block >= latency:
-            tracking = track_block is not None and track_block < block
+            tracking = track_block is not None and track_block <= block - latency
             kp, ki = (cfg.kp_trk, cfg.ki_trk) if tracking else (cfg.kp_acq, cfg.ki_acq)
             error = errors[block - latency]
             if kp:
@@ -400,7 +400,10 @@ def read_fragment(x, cfg):
             continue
         lo = max(decided - 6 - 3, 0)
         hi = decide_to + 6
-        segment = np.concatenate([np.zeros(8), bauds[:hi + 3]])[lo:]
+        if lo >= 8:
+            segment = bauds[lo - 8:hi + 3]
+        else:
+            segment = np.concatenate([np.zeros(8 - lo), bauds[:hi + 3]])
         y_seg = np.convolve(segment, taps)[11:11 + hi - lo] / 32.0
         eq[lo + 6:hi + 6] = y_seg
         todo = np.arange(decided, decide_to)
@@ -408,10 +411,11 @@ def read_fragment(x, cfg):
         new = loop_decisions(window, cfg.target)
         decisions[todo + 3] = new
         for m, a in zip(todo, new):
-            if sync.phase != SyncMarks.IDLE:
-                sync.push(1 if a > 0 else 0)
-                if sync.track and track_block is None:
-                    track_block = int(decision_block[m + 8])
+            if sync.phase == SyncMarks.IDLE:
+                break
+            sync.push(1 if a > 0 else 0)
+            if sync.track and track_block is None:
+                track_block = int(decision_block[m + 8])
         taken = todo[todo + PACKED_LAG >= cfg.mm_start]
         taken = taken[taken >= 3]
         if len(taken):

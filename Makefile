@@ -13,6 +13,7 @@ include tools/flow.mk
 include tools/synth.mk
 include $(sort $(wildcard dv/*/tests.mk))
 -include dv/known_issues.mk
+include dv/float/loss.mk
 
 # -----------------------------------------------------------------------------
 # Top-level targets

@@ -1,0 +1,27 @@
+# =============================================================================
+# loss.mk : implementation loss against the floating-point model
+# =============================================================================
+
+# Sweep of the loss run
+LOSS_SNRS     ?= 23.0 23.5 24.0 24.5 25.0
+LOSS_SECTORS  ?= 512
+LOSS_BUDGET   ?= 1
+LOSS_JOBS     ?= 0
+LOSS_TABLE    ?= trained
+
+# -----------------------------------------------------------------------------
+# Runs outside CI
+# -----------------------------------------------------------------------------
+.PHONY: loss loss-stages sdet-table
+loss: $(FLOAT_DRIVER) $(FLOAT_LIB)
+	python3 $(FLOAT_DIR)/loss.py --driver $(FLOAT_DRIVER) --work $(FLOAT_BIN)/loss \
+	  --snr $(LOSS_SNRS) --sectors $(LOSS_SECTORS) --budget $(LOSS_BUDGET) \
+	  --jobs $(LOSS_JOBS) --table $(LOSS_TABLE)
+
+loss-stages: $(FLOAT_DRIVER) $(FLOAT_LIB)
+	python3 $(FLOAT_DIR)/stages.py --driver $(FLOAT_DRIVER) --lib $(FLOAT_LIB) \
+	  --work $(FLOAT_BIN)/stages --jobs $(LOSS_JOBS)
+
+sdet-table: $(FLOAT_DRIVER) $(FLOAT_LIB)
+	python3 $(FLOAT_DIR)/train_sdet.py --driver $(FLOAT_DRIVER) --lib $(FLOAT_LIB) \
+	  --work $(FLOAT_BIN)/train --out $(FLOAT_DIR)/sdet_table.json --jobs $(LOSS_JOBS)

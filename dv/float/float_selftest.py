@@ -15,6 +15,7 @@ import runs  # noqa: E402
 
 HIGH_SNR_DB = 30.0
 HIGH_SNR_SECTORS = 4
+GLOBAL_SIGMA = 0.48
 failures = []
 
 
@@ -91,6 +92,24 @@ def test_detectors():
 
 
 # -----------------------------------------------------------------------------
+# Global iterations on a synthetic fragment
+# -----------------------------------------------------------------------------
+def test_global(sector):
+    rng = np.random.default_rng(11)
+    frame = sector["frame"]
+    cfg = kf.Config(iters=1, sigma=GLOBAL_SIGMA)
+    y = ideal_samples(frame, cfg.target) + rng.normal(0.0, GLOBAL_SIGMA, len(frame))
+    truth = runs.codeword(frame)[:kf.INFO_BITS] ^ kf.code().scramble
+    single = kf.decode_fragment(y, runs.DATA_START, sector["lba"], cfg)
+    cfg.budget = 3
+    several = kf.decode_fragment(y, runs.DATA_START, sector["lba"], cfg)
+    check("one pass of one local iteration fails", not single["ok"],
+          f"(unsat {single['unsat']})")
+    check("later global iterations decode", several["ok"] and several["iterations"] > 1
+          and np.array_equal(several["info"], truth), f"(iterations {several['iterations']})")
+
+
+# -----------------------------------------------------------------------------
 # Acquisition on a synthetic preamble
 # -----------------------------------------------------------------------------
 def test_acquisition():
@@ -100,7 +119,7 @@ def test_acquisition():
     n = np.arange(400)
     amplitude = 20.0
     x = 3.0 + amplitude * np.cos(2 * np.pi * n / (4.0 * step) + 0.7)
-    acq = kf.acquire(x, cfg)
+    acq = kf.acquire([x, x], cfg)
     check("acquisition step within 0.02%", abs(acq["step"] / step - 1.0) < 2e-4,
           f"({acq['step']:.5f} for {step:.5f})")
     check("acquisition gain maps the preamble to pref",
@@ -121,7 +140,7 @@ def test_acquisition():
 def test_chain(sectors):
     cfg = kf.Config(budget=3)
     for sector in sectors:
-        result = kf.read_sector(sector["adc"][:, 0], sector["lba"], cfg)
+        result = kf.read_sector(sector["adc"], sector["lba"], cfg)
         truth = runs.codeword(sector["frame"])[:kf.INFO_BITS] ^ kf.code().scramble
         good = result["ok"] and result["info"] is not None \
             and np.array_equal(result["info"], truth)
@@ -143,6 +162,7 @@ def main():
     cw, info = test_code(sectors[0])
     test_decoder(cw, info, sectors[0]["lba"])
     test_detectors()
+    test_global(sectors[0])
     test_acquisition()
     test_chain(sectors)
 

@@ -184,30 +184,37 @@ def lanczos(v):
     return np.sinc(v) * np.sinc(v / 3.0)
 
 
-def acquire(x, cfg):
-    step = 1.0 / cfg.ratio
-    f0 = cfg.ratio / 4.0
-    windows = [math.ceil(32 * k * step) for k in range(6)]
+def window_vectors(x, windows, f0):
+    """Angle in turns, magnitude and mean of each preamble window."""
     n = np.arange(32)
-    angle = []
-    magnitude = []
-    sums = []
+    angle, magnitude, mean = [], [], []
     for start in windows:
         seg = x[start:start + 32].astype(np.float64)
         if len(seg) < 32:
             angle.append(0.0)
             magnitude.append(0.0)
-            sums.append(0.0)
+            mean.append(0.0)
             continue
-        basis = np.exp(-2j * np.pi * f0 * (start + n))
-        vector = np.sum((seg - seg.mean()) * basis)
+        vector = np.sum((seg - seg.mean()) * np.exp(-2j * np.pi * f0 * (start + n)))
         angle.append(np.angle(vector) / (2 * np.pi))
         magnitude.append(np.abs(vector))
-        sums.append(seg.mean())
+        mean.append(seg.mean())
+    return angle, magnitude, mean
 
-    def wrap(turns):
-        return (turns + 0.5) % 1.0 - 0.5
 
+def wrap(turns):
+    return (turns + 0.5) % 1.0 - 0.5
+
+
+def acquire(readers, cfg):
+    """Gain, DC, step and first baud instant from the preamble windows."""
+    step = 1.0 / cfg.ratio
+    f0 = cfg.ratio / 4.0
+    windows = [math.ceil(32 * k * step) for k in range(6)]
+    vectors = [window_vectors(x, windows, f0) for x in readers]
+    angle, magnitude, sums = vectors[0]
+
+    # Preamble run on reader 0
     reference = min(magnitude[2], magnitude[3])
     threshold = reference * 15.0 / 16.0
     advance = wrap(angle[3] - angle[2])
@@ -219,9 +226,9 @@ def acquire(x, cfg):
     first = 0 if accepted(1) and accepted(0) else (1 if accepted(1) else 2)
     last = 5 if accepted(4) and accepted(5) else (4 if accepted(4) else 3)
 
-    # Frequency from the run, phase at the centre of its last window
+    # Frequency from the run of every reader, phase from reader 0
     span = windows[last] - windows[first]
-    drift = wrap(angle[last] - angle[first])
+    drift = np.mean([wrap(v[0][last] - v[0][first]) for v in vectors])
     frequency = f0 + drift / span
     step_load = 1.0 / (4.0 * frequency)
     centre = windows[last] + 16
@@ -338,10 +345,14 @@ def equalize(bauds, taps, scale=32.0):
     return full[3:3 + len(bauds)] / scale
 
 
-def read_fragment(x, cfg):
-    """Resample, equalize and decide one fragment of reader-0 ADC samples."""
-    acq = acquire(x, cfg)
-    fe = (x.astype(np.float64) - acq["dc"]) * acq["gain"]
+def read_fragment(adc, cfg):
+    """Resample, equalize and decide one fragment of ADC samples."""
+    # The block registers the read gate once before the front end, so its
+    # fragment starts with the ADC cycle after the gate rises.
+    adc = adc[LANES:]
+    readers = [adc[:, r].astype(np.float64) for r in range(adc.shape[1])]
+    acq = acquire(readers, cfg)
+    fe = (readers[0] - acq["dc"]) * acq["gain"]
     g0, g1, g2 = cfg.target
     taps = np.asarray(cfg.taps)
     latency = 10
@@ -529,14 +540,10 @@ def data_positions(align, count):
 # -----------------------------------------------------------------------------
 # Sector
 # -----------------------------------------------------------------------------
-def read_sector(x, lba, cfg):
-    chain = read_fragment(x, cfg)
-    result = dict(ok=False, sync=chain["align"] is not None, iterations=0, unsat=-1,
-                  info=None, chain=chain, llr=None)
-    if chain["align"] is None:
-        return result
-    y = chain["y"]
-    positions, inside = data_positions(chain["align"], len(y))
+def decode_fragment(y, align, lba, cfg):
+    """Global iterations of the soft detector and decoder on one fragment."""
+    positions, inside = data_positions(align, len(y))
+    result = dict(ok=False, iterations=0, unsat=-1, info=None, llr=None)
     prior = np.zeros(len(y))
     for iteration in range(1, max(cfg.budget, 1) + 1):
         detected = soft_detect(y, prior, cfg)
@@ -544,15 +551,24 @@ def read_sector(x, lba, cfg):
         channel[inside] = detected[positions[inside]]
         if iteration == 1:
             result["llr"] = channel
-        final = iteration >= max(cfg.budget, 1)
         decoded = ldpc_decode(channel, lba, cfg.iters)
         result.update(iterations=iteration, unsat=decoded["unsat"], info=decoded["info"])
         if decoded["ok"]:
             result["ok"] = bool(decoded["crc_ok"])
             break
-        if final:
+        if iteration >= max(cfg.budget, 1):
             break
         extrinsic = decoded["app"] - channel
         prior = np.zeros(len(y))
         prior[positions[inside]] = extrinsic[inside]
+    return result
+
+
+def read_sector(adc, lba, cfg):
+    chain = read_fragment(adc, cfg)
+    if chain["align"] is None:
+        return dict(ok=False, sync=False, iterations=0, unsat=-1, info=None, llr=None,
+                    chain=chain)
+    result = decode_fragment(chain["y"], chain["align"], lba, cfg)
+    result.update(sync=True, chain=chain)
     return result

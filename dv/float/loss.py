@@ -53,7 +53,7 @@ def run(task):
     for sector in sectors:
         fixed_fail += not runs.status_ok(sector["word"])
         fixed_iterations = max(fixed_iterations, (sector["word"] >> 44) & 0xF)
-        result = kf.read_sector(sector["adc"][:, 0], sector["lba"], cfg)
+        result = kf.read_sector(sector["adc"], sector["lba"], cfg)
         float_fail += not result["ok"]
         if result["ok"]:
             truth = runs.codeword(sector["frame"])[:kf.INFO_BITS] ^ kf.code().scramble
@@ -103,8 +103,12 @@ def main():
     tasks = [(args.driver, args.work, snr, args.seed + i, args.budget, np_table,
               float_table) for snr in args.snr for i in range(count)]
     started = time.time()
+    results = []
     with multiprocessing.Pool(jobs) as pool:
-        results = pool.map(run, tasks, chunksize=1)
+        for result in pool.imap_unordered(run, tasks):
+            results.append(result)
+            print(f"run {len(results)} of {len(tasks)}: {result[0]:.2f} dB, "
+                  f"{result[2]} bit-true and {result[3]} floating-point failures", flush=True)
     elapsed = time.time() - started
 
     # Sector counts per point

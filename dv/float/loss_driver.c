@@ -8,6 +8,7 @@
 
 #include "kkp_model.h"
 #include "kkp_mdl.h"
+#include "kkp_mdl_read.h"
 
 #define READERS      2
 #define LANES        8
@@ -32,6 +33,7 @@ typedef struct {
     uint32_t    np[9];
     int         packed;
     int         noise;
+    int         acq;
 } options_t;
 
 static void usage(void)
@@ -79,6 +81,8 @@ static void parse(int argc, char **argv, options_t *opt)
             opt->packed = atoi(val);
         else if (!strcmp(key, "noise"))
             opt->noise = atoi(val);
+        else if (!strcmp(key, "acq"))
+            opt->acq = atoi(val);
         else if (!strcmp(key, "np")) {
             const char *cursor = val;
             int n = 0;
@@ -272,6 +276,7 @@ int main(int argc, char **argv)
     int gate_fragment = -1;
     int pk_fragment = -1;
     int known = 0;
+    int acq_reported = -1;
     long long idle = 0;
     int running = 1;
 
@@ -283,6 +288,18 @@ int main(int argc, char **argv)
         if (gate && gate_fragment >= 0 && gate_fragment < opt.count)
             push_samples(&caps[gate_fragment], adc);
         prev_gate = gate;
+
+        /* Acquisition estimate of each fragment, for diagnostics */
+        if (opt.acq) {
+            rd_acq_t acq;
+            rd_acq(kkp_model_chain(model), &acq);
+            if (acq.done && acq_reported < gate_fragment) {
+                acq_reported = gate_fragment;
+                fprintf(stderr, "acq %d first %d last %d s_load %.6f pos %.4f\n",
+                        gate_fragment, acq.first, acq.last, (double)acq.s_load / 4194304.0,
+                        (double)acq.pos / 4194304.0);
+            }
+        }
 
         while (opt.packed && kkp_model_exp_stream(model, KKP_STREAM_PK, rec) == 1)
             push_packed(caps, &pk_fragment, rec, opt.count);

@@ -80,7 +80,7 @@ def run(task):
             fails["float_det"] += not good(kf.ldpc_decode(float_llr, lba, iters), truth)
 
         # Floating-point front end
-        result = kf.read_sector(sector["adc"][:, 0], lba, cfg)
+        result = kf.read_sector(sector["adc"], lba, cfg)
         fails["float"] += not (result["ok"] and np.array_equal(result["info"], truth))
         if result["llr"] is None:
             fails["float_front"] += 1

@@ -72,7 +72,7 @@ def batch(task):
             fixed_samples.append((sector["pk_smp"].copy(), start, frame, sector["lba"]))
         if not float_chain:
             continue
-        chain = kf.read_fragment(sector["adc"][:, 0], cfg)
+        chain = kf.read_fragment(sector["adc"], cfg)
         decisions = (chain["decisions"] > 0).astype(np.uint8)
         start, agreement = runs.frame_offset(decisions, frame)
         if agreement > 0.95:

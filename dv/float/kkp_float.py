@@ -365,6 +365,7 @@ def read_fragment(adc, cfg):
     blocks = len(fe) // LANES
     capacity = len(fe) + 64
     bauds = np.zeros(capacity)
+    instants_all = np.zeros(capacity)
     eq = np.zeros(capacity + 12)
     decisions = np.zeros(capacity + 3)
     count = 0
@@ -399,6 +400,7 @@ def read_fragment(adc, cfg):
             weights = lanczos(offsets - instants[:, None])
             values = np.sum(weights * padded[offsets + 8], axis=1) / weights.sum(axis=1)
             bauds[count:count + len(values)] = values
+            instants_all[count:count + len(values)] = instants
             decision_block[count:count + len(values)] = block
             count += len(values)
             instant = instants[-1] + step
@@ -442,7 +444,7 @@ def read_fragment(adc, cfg):
     y = equalize(bauds, taps)
     align = None if sync.align is None else sync.align - PACKED_LAG
     return dict(bauds=bauds, y=y, decisions=decisions[3:3 + decided], align=align,
-                recovered=sync.recovered, acq=acq)
+                recovered=sync.recovered, acq=acq, instants=instants_all[:count])
 
 
 # -----------------------------------------------------------------------------

@@ -34,12 +34,14 @@ typedef struct {
     int         packed;
     int         noise;
     int         acq;
+    const char *trace;
 } options_t;
 
 static void usage(void)
 {
     fprintf(stderr, "usage: loss_driver out=FILE snr=DB seed=S count=N [budget=B] "
-                    "[lba=L] [jitter=J] [density=D] [np=e0,...,e8] [packed=1] [noise=0]\n");
+                    "[lba=L] [jitter=J] [density=D] [np=e0,...,e8] [packed=1] [noise=0] "
+                    "[acq=1] [trace=FILE]\n");
     exit(2);
 }
 
@@ -83,6 +85,8 @@ static void parse(int argc, char **argv, options_t *opt)
             opt->noise = atoi(val);
         else if (!strcmp(key, "acq"))
             opt->acq = atoi(val);
+        else if (!strcmp(key, "trace"))
+            opt->trace = val;
         else if (!strcmp(key, "np")) {
             const char *cursor = val;
             int n = 0;
@@ -277,6 +281,8 @@ int main(int argc, char **argv)
     int pk_fragment = -1;
     int known = 0;
     int acq_reported = -1;
+    int trace_fragment = -1;
+    FILE *trace = opt.trace ? fopen(opt.trace, "wb") : NULL;
     long long idle = 0;
     int running = 1;
 
@@ -288,6 +294,18 @@ int main(int argc, char **argv)
         if (gate && gate_fragment >= 0 && gate_fragment < opt.count)
             push_samples(&caps[gate_fragment], adc);
         prev_gate = gate;
+
+        /* Reader-0 baud instants of each fragment, for diagnostics */
+        if (trace) {
+            const rd_bd_t *bd = rd_bd(kkp_model_chain(model));
+            if (bd->sof)
+                trace_fragment++;
+            for (int lane = 0; lane < bd->cnt; lane++) {
+                long long row[3] = { trace_fragment, kkp_model_cycle(model),
+                                     (long long)bd->instant[lane] };
+                fwrite(row, sizeof(row), 1, trace);
+            }
+        }
 
         /* Acquisition estimate of each fragment, for diagnostics */
         if (opt.acq) {
@@ -357,6 +375,8 @@ int main(int argc, char **argv)
         fwrite(caps[s].pk_dec, 1, (size_t)npk, f);
     }
     fclose(f);
+    if (trace)
+        fclose(trace);
     kkp_model_free(model);
     return 0;
 }

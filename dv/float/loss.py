@@ -153,6 +153,8 @@ def main():
     if loss > LOSS_LIMIT_DB:
         print("LOSS FAILED")
         return 1
+    if loss < 0:
+        print("Note: the floating-point model fails more sectors than the bit-true model")
     print("LOSS PASSED")
     return 0
 

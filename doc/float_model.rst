@@ -198,10 +198,10 @@ slips: at 22.5 dB the bit-true detector and decoder failed none of the 244
 sectors whose front end held lock (section 3), while 12 of 256 slipped. The
 slipping sectors that were examined had a frequency estimate from windows 2 and 3
 alone (Kokopu-RDC Numerics: Timing Recovery, section on the preamble run) and
-slipped within the first 1,500 bauds. On sectors that hold lock in both models,
-the floating-point baud instants stay within 0.05 sample of the bit-true ones
-over the whole sector (``loss_driver`` with ``trace=FILE``). On the slipping
-sector that was traced, the two loops parted near the end of the preamble, where
+slipped within the first 1,500 bauds. On the two traced sectors that held lock in
+both models, the floating-point baud instants stayed within 0.05 sample of the
+bit-true ones over the whole sector (``loss_driver`` with ``trace=FILE``). On the
+slipping sector that was traced, the two loops parted near the end of the preamble, where
 the Mueller-Muller errors of a few cycles had opposite signs in the two models,
 and only the floating-point loop slipped. Which marginal sectors slip therefore
 differs between the models. The

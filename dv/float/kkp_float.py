@@ -32,6 +32,10 @@ LANES = 8
 # Packed bauds of a fragment start with the decision delay's old bauds
 PACKED_LAG = 8
 
+# Cycles from a decision to the loop gains it switches, through the gearbox
+# and the sync-mark detector
+TRACK_DELAY = 3
+
 
 @dataclass
 class Config:
@@ -380,7 +384,8 @@ def read_fragment(adc, cfg):
     for block in range(blocks):
         # Loop updates from the decision stream
         if block >= latency:
-            tracking = track_block is not None and track_block <= block - latency
+            tracking = track_block is not None and \
+                track_block + TRACK_DELAY <= block - latency
             kp, ki = (cfg.kp_trk, cfg.ki_trk) if tracking else (cfg.kp_acq, cfg.ki_acq)
             error = errors[block - latency]
             if kp:

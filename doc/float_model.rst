@@ -34,7 +34,8 @@ Timing recovery         NCO in samples, six-tap Lanczos interpolator
                         ``sinc(v) sinc(v/3)`` at the exact phase, normalized to
                         unit DC gain, Mueller-Muller detector and
                         proportional-integral loop with the LOOP_GAIN shifts as
-                        powers of two and a loop delay of 10 cycles
+                        powers of two, a loop delay of 10 cycles and the
+                        tracking gains from three cycles after the SM1 decision
 Equalizer               12-tap FIR with the zone seed taps as real numbers, cursor
                         at tap 3, target (1, 1.25, 0.375), adaptation frozen
 Loop detector           Four-state windowed Viterbi with six warm-up and five
@@ -172,7 +173,7 @@ LOSS_JOBS      0                          Processes, 0 for one per core
 
 The measured run is listed in the following table. It used four SNR points of
 256 sectors each (``make loss LOSS_SNRS="22.0 23.0 24.0 25.0" LOSS_SECTORS=256``),
-a budget of 1 and the trained table, and took 22 minutes with three processes on
+a budget of 1 and the trained table, and took 17 minutes with three processes on
 a shared machine. Both models together take about 1.8 s of processor time per
 sector, so the default run of 2,560 sectors needs about 80 processor-minutes. No
 floating-point sector passed with wrong data.
@@ -180,34 +181,34 @@ floating-point sector passed with wrong data.
 ========== ========= ===================== ===========================
 SNR (dB)   Sectors   Bit-true failures     Floating-point failures
 ========== ========= ===================== ===========================
-22.0       256       17                    26
-23.0       256       11                    13
-24.0       256       5                     7
-25.0       256       1                     2
+22.0       256       17                    17
+23.0       256       11                    9
+24.0       256       5                     4
+25.0       256       1                     1
 ========== ========= ===================== ===========================
 
 The fitted SNR at a failure rate of 1e-2 is 24.88 dB for the bit-true model and
-25.18 dB for the floating-point model, so the measured loss is -0.30 dB against
-the limit of 0.3 dB. The failure rate falls slowly with SNR, and the points near
-the crossing hold one to seven failures each, so the two SNRs are uncertain by
-several tenths of a decibel.
+24.47 dB for the floating-point model, so the measured loss is 0.41 dB and the
+run fails against the limit of 0.3 dB. The two models differ by three failed
+sectors of 1,024, which is well inside the counting error of these points. The
+failure rate falls by only about 0.4 decades per decibel near the crossing, so a
+difference of 0.3 dB is a change of about 35% in the failure rate there. Telling
+it apart at two standard deviations needs about 35 failures per model at each of
+two points near the crossing, which is about 3,500 sectors per point. The run of
+this size has not been made.
 
-A negative loss means that the floating-point model fails more sectors than the
-bit-true model. Nearly all failures of both models at these SNRs are timing-loop
-slips: at 22.5 dB the bit-true detector and decoder failed none of the 244
-sectors whose front end held lock (section 3), while 12 of 256 slipped. The
-slipping sectors that were examined had a frequency estimate from windows 2 and 3
-alone (Kokopu-RDC Numerics: Timing Recovery, section on the preamble run) and
-slipped within the first 1,500 bauds. On the two traced sectors that held lock in
-both models, the floating-point baud instants stayed within 0.05 sample of the
-bit-true ones over the whole sector (``loss_driver`` with ``trace=FILE``). On the
-slipping sector that was traced, the two loops parted near the end of the preamble, where
-the Mueller-Muller errors of a few cycles had opposite signs in the two models,
-and only the floating-point loop slipped. Which marginal sectors slip therefore
-differs between the models. The
-measurement therefore bounds the loss of the timing loop's arithmetic together
-with that of the detector and decoder, and the loss of the detector and decoder
-alone is better seen in sections 3 and 5.
+Nearly all failures of both models at these SNRs are timing-loop slips: at
+22.5 dB the bit-true detector and decoder failed none of the 244 sectors whose
+front end held lock (section 3), while 12 of 256 slipped. The slipping sectors
+that were examined had a frequency estimate from windows 2 and 3 alone
+(Kokopu-RDC Numerics: Timing Recovery, section on the preamble run) and slipped
+within the first 1,500 bauds. On the two traced sectors that held lock in both
+models, the floating-point baud instants stayed within 0.05 sample of the
+bit-true ones over the whole sector (``loss_driver`` with ``trace=FILE``). The
+tracking gains must switch three cycles after the SM1 decision, as the gearbox
+and the sync-mark detector delay ``sm_track``. Switching them at the decision
+itself made the floating-point model fail 26 sectors of 256 at 22 dB against
+the bit-true model's 17.
 
 The bit-true side runs one global iteration, because the C model does not yet
 run later ones. ``loss.py`` refuses a run with ``LOSS_BUDGET`` above 1 in which no
@@ -223,25 +224,25 @@ bit-true detector and decoder are the C model's own functions, called through a
 shared library built from ``dv/model``.
 
 The sector failures at 22 dB over 256 sectors (two runs of ``stages.py`` with
-64 and 192 sectors, seeds from 7001 and 7101, summed) are listed in the
+128 sectors each, seeds from 7001 and from 7101, summed) are listed in the
 following table. Every chain used a budget of 1, four local iterations and the
 trained table.
 
 ================================================ =================
 Chain                                            Failures of 256
 ================================================ =================
-Bit-true model (status word)                     18
-Bit-true front end, detector and decoder         17
-Bit-true front end and detector, float decoder   16
-Bit-true front end, float detector and decoder   16
-Float front end and detector, bit-true decoder   25
-Floating-point model                             23
+Bit-true model (status word)                     19
+Bit-true front end, detector and decoder         18
+Bit-true front end and detector, float decoder   17
+Bit-true front end, float detector and decoder   18
+Float front end and detector, bit-true decoder   19
+Floating-point model                             17
 ================================================ =================
 
-With the bit-true front end, floating-point arithmetic in the detector and
-decoder removes one failure of 256 (17 to 16). The chains with the floating-point
-front end fail more often, which places the difference between the two models
-in the front end and timing loop.
+No stage changes the failure count by more than one sector of 256 when it is
+swapped into floating point, so none of them shows a loss that this number of
+sectors can resolve. The floating-point decoder saves one sector against the
+bit-true decoder on the bit-true detector's LLRs.
 
 Self-test
 =========

@@ -263,12 +263,14 @@ asperity detection, erasures, MR asymmetry correction, DC, gain or baseline
 loop, LMS adaptation, second reader in the data path or split sector. It applies
 both loop terms 10 cycles after the block whose decisions formed them, where the
 timing-recovery chapter applies the integral term to the step one or two cycles
-later than the proportional term. The
-alignment in the stage attribution uses the written frame, so sync-mark failures
-of the bit-true front end count only in the bit-true model's own status.
+later than the proportional term. The alignment in the stage attribution uses
+the written frame, so sync-mark failures of the bit-true front end count only in
+the bit-true model's own status.
 
 The floating-point predictor in ``sdet_table.json`` was fitted before the model
-took its fragment start a cycle after the gate and its frequency from both
-readers. Those changes move the equalized samples of a locked sector very little,
+took its fragment start a cycle after the gate, its frequency from both readers
+and its tracking gains three cycles after the SM1 decision, and the loss and
+stage runs above used that predictor. Those changes move the equalized samples
+of a locked sector very little,
 and the register table is fitted on the bit-true samples alone, but a new
 ``make sdet-table`` run will give slightly different floating-point values.

@@ -169,6 +169,7 @@ LOSS_SECTORS   512                        Sectors per point, in runs of 32
 LOSS_BUDGET    1                          Global-iteration budget of both models
 LOSS_TABLE     trained                    Bit-true table: ``trained`` or ``reset``
 LOSS_JOBS      0                          Processes, 0 for one per core
+LOSS_SEED      5001                       Seed of the first run of 32 sectors
 ============== ========================== ==========================================
 
 The measured run is listed in the following table. It used four SNR points of

@@ -57,7 +57,7 @@ class Config:
     iters: int = 4
     budget: int = 1
     # Noise predictor per pattern: p1, p2 and the noise deviation in target
-    # units. None gives the plain Euclidean metric at unit deviation.
+    # units. None gives the plain Euclidean metric with deviation sigma.
     predictor: object = None
     sigma: float = 0.25
 
@@ -103,7 +103,6 @@ class Code:
             rows = np.arange(Z)
             index = np.stack([c * Z + (rows + self.base[row, c]) % Z for c in cols])
             self.layers.append(index)
-        self.checks = np.concatenate(self.layers, axis=0)
 
     def unsat(self, hard):
         total = 0
@@ -135,7 +134,7 @@ NORM = 0.75
 CLEAN_LAYERS = 10
 
 
-def ldpc_decode(channel, lba, iters, floating=True):
+def ldpc_decode(channel, lba, iters):
     c = code()
     app = channel.astype(np.float64).copy()
     messages = [np.zeros(index.shape) for index in c.layers]

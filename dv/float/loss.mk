@@ -8,6 +8,7 @@ LOSS_SECTORS  ?= 512
 LOSS_BUDGET   ?= 1
 LOSS_JOBS     ?= 0
 LOSS_TABLE    ?= trained
+LOSS_SEED     ?= 5001
 
 # -----------------------------------------------------------------------------
 # Runs outside CI
@@ -16,7 +17,7 @@ LOSS_TABLE    ?= trained
 loss: $(FLOAT_DRIVER) $(FLOAT_LIB)
 	python3 $(FLOAT_DIR)/loss.py --driver $(FLOAT_DRIVER) --work $(FLOAT_BIN)/loss \
 	  --snr $(LOSS_SNRS) --sectors $(LOSS_SECTORS) --budget $(LOSS_BUDGET) \
-	  --jobs $(LOSS_JOBS) --table $(LOSS_TABLE)
+	  --jobs $(LOSS_JOBS) --table $(LOSS_TABLE) --seed $(LOSS_SEED)
 
 loss-stages: $(FLOAT_DRIVER) $(FLOAT_LIB)
 	python3 $(FLOAT_DIR)/stages.py --driver $(FLOAT_DRIVER) --lib $(FLOAT_LIB) \

@@ -191,7 +191,23 @@ SNR (dB)   Sectors   Bit-true failures     Floating-point failures
 The fitted SNR at a failure rate of 1e-2 is 24.88 dB for the bit-true model and
 24.47 dB for the floating-point model, so the measured loss is 0.41 dB and the
 run fails against the limit of 0.3 dB. The two models differ by three failed
-sectors of 1,024, which is well inside the counting error of these points. The
+sectors of 1,024, which is well inside the counting error of these points.
+
+A second run on other sectors (``make loss LOSS_SNRS="23.0 24.0 25.0"
+LOSS_SECTORS=256 LOSS_SEED=6001``) gave the results in the following table and
+a loss of 0.63 dB (bit-true 23.78 dB, floating point 23.14 dB), fitted from two
+points per model.
+
+========== ========= ===================== ===========================
+SNR (dB)   Sectors   Bit-true failures     Floating-point failures
+========== ========= ===================== ===========================
+23.0       256       6                     3
+24.0       256       2                     1
+25.0       256       0                     0
+========== ========= ===================== ===========================
+
+Over both runs the bit-true model failed 42 sectors and the floating-point
+model 35, a difference of less than one standard deviation of the sum. The
 failure rate falls by only about 0.4 decades per decibel near the crossing, so a
 difference of 0.3 dB is a change of about 35% in the failure rate there. Telling
 it apart at two standard deviations needs about 35 failures per model at each of

@@ -102,9 +102,10 @@ The register table is formed from the bit-true fit as follows:
   and decoder on a separate set of sectors, then by their unsatisfied checks and
   bit errors. The LLR scale is then ``c / 2^R`` per natural-log unit.
 
-The trained table is listed in the following table. The residual deviations
-lie between 10.7 and 11.8 sample codes, so ``K`` is 0, and entry 8 holds 0x60
-(``K = 0``, ``R = 6``), which gives 3.8 LLR codes per natural-log unit.
+The trained pattern entries are listed in the following table. The residual
+deviations lie between 10.7 and 11.8 sample codes, so ``K`` is 0, and entry 8
+holds 0x60 (``K = 0``, ``R = 6``), which gives 3.8 LLR codes per natural-log
+unit.
 
 ======= ========== ===== ===== =====
 Entry   NP_DATA    P1    P2    B
@@ -117,7 +118,6 @@ Entry   NP_DATA    P1    P2    B
 5       0x00ECFF   -1    -20   0
 6       0x00EA00   0     -22   0
 7       0x15EF08   8     -17   21
-8       0x000060   K 0, R 6
 ======= ========== ===== ===== =====
 
 The fit used 254 sectors at 24 dB and the choice of ``R`` 244 other sectors at

@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, mutants and model targets
+# Makefile : lint, test, elab, mutants, coverage and formal targets
 # =============================================================================
 
 BUILD   ?= build
@@ -15,6 +15,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 -include dv/known_issues.mk
 include dv/cov/coverage.mk
+include dv/float/loss.mk
 
 # -----------------------------------------------------------------------------
 # Top-level targets
@@ -22,7 +23,7 @@ include dv/cov/coverage.mk
 .PHONY: all ci lint test test-long elab mutants clean list-tests
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 lint: $(addprefix lint-,$(BUILDS))
 

@@ -3,14 +3,17 @@
 # =============================================================================
 
 SBY          ?= sby
-FORMAL_TASKS := bmc cover prove
 FORMAL_DIR    = $(abspath $(BUILD))/formal
 
-.PHONY: formal
-formal: $(addprefix formal-sbuf-,$(FORMAL_TASKS))
+# CI runs the bounded check (depth 24) and the cover task. The unbounded
+# proof takes about half an hour, so it runs outside CI with formal-prove.
+.PHONY: formal formal-prove
+formal: formal-sbuf-bmc formal-sbuf-cover
+
+formal-prove: formal-sbuf-prove
 
 # A task passes only when the prover reports PASS; a time-out, an error or an
-# undecided proof fails the target. The unbounded task takes about half an hour.
+# undecided proof fails the target.
 formal-sbuf-%:
 	@mkdir -p $(FORMAL_DIR)
 	@cd dv/formal && timeout $(or $(FORMAL_TIMEOUT),3600) $(SBY) -f -d $(FORMAL_DIR)/kkp_sbuf_$* \

@@ -63,6 +63,6 @@ elabtest-%:
 # Tools present
 # -----------------------------------------------------------------------------
 tools-check:
-	@for tool in poppy gatesyn verilator slang; do \
+	@for tool in poppy gatesyn verilator slang sby yosys; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done

@@ -1041,7 +1041,7 @@ Formal proof
 ============
 
 The scheduler and the release sequencer are proved together with SymbiYosys at
-two slots (``make formal``). The harness instantiates ``kkp_sbuf_sched`` and
+two slots. The harness instantiates ``kkp_sbuf_sched`` and
 ``kkp_sbuf_rel`` with LANES 4, keeps the release queue of slotted sectors in
 allocation order, and runs the release with 4 beats a sector (parameter BEATS)
 so that whole sector lifetimes fit within the depth. Every input is free apart
@@ -1104,7 +1104,8 @@ prove       Unbounded, IC3 (PDR)            Pass, every property
                                             (``make formal-sbuf-prove``)
 =========== =============================== ======================================
 
-``make formal`` runs all three tasks. The unbounded task proves the properties in
-every reachable state of the harness, at two slots and 4 beats a sector, and runs
-for about half an hour. The bounded task finds a counterexample of up to
-24 cycles in a few minutes and serves while the design changes.
+``make formal``, which CI runs, is the bounded task and the cover task. The
+bounded task finds a counterexample of up to 24 cycles in a few minutes. The
+unbounded task (``make formal-prove``) proves the properties in every reachable
+state of the harness, at two slots and 4 beats a sector, and runs for about half
+an hour, so it runs outside CI.

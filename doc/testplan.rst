@@ -51,12 +51,15 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
                                     at +0.5% and -0.5%                 itr_acq_pos_small,
                                                                        itr_acq_neg_small, model_timing
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
-                                                                       itr_slip_long
+                                                                       itr_slip_long,
+                                                                       itr_slip_small_long
 Sector release                      3 sector times, in order, no stall tb_sched_release32_large_long,
                                     with one sector in ten at its full tb_sched_release32_small_long
                                     budget                             (32 sectors), tb_sched_release_large,
                                                                        tb_sched_release_small (8 sectors)
-Fixed-point loss                    0.3 dB at sector failure 1e-2      Not built (floating-point model)
+Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss (outside CI), and
+                                                                       float_selftest for the
+                                                                       floating-point model itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
 

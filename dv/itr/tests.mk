@@ -41,7 +41,7 @@ $(eval $(call itr_test,itr_reset_small,small,reset))
 $(eval $(call itr_test,itr_ta_offset,large,ta_offset))
 # A full 32-sector read at ratio 0.99, +0.5% and -0.5%
 $(eval $(call itr_long,itr_slip_long,large,slip_long))
-$(eval $(call itr_long,itr_slip_long_small,small,slip_long))
+$(eval $(call itr_long,itr_slip_small_long,small,slip_long))
 
 # The equalizer and loop detector in the loop instead of the stand-in
 define itr_eq_test

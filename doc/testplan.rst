@@ -202,7 +202,7 @@ beside an iterative pass of another. The small-build variants of tb_sched_abort,
 tb_sched_preempt_wo and tb_sched_rst therefore cannot reach their case and check
 the passes that run.
 
-The model's own self-test (``model_iter``) checks at a marginal SNR (22.5 dB) that
+The model's own self-test (``model_iter``) checks at a marginal SNR (20.5 dB) that
 the global iterations converge more sectors than one pass, that the per-count
 results and detector passes are identical in two runs, and that a burst sector
 takes its whole budget.

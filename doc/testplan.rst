@@ -177,8 +177,9 @@ tb_sched_abort                 Sectors 8,000 bits apart, so that hard sector 0 i
                                before younger sector 1's first pass writes out. That pass must be
                                abandoned at least once (``+need_abort=1``, large build) and its
                                restart matches the model bit for bit
-tb_sched_preempt_wo            Sectors 3,000 bits apart, so that hard sector 0 is ready again as
-                               younger sector 1's first pass starts its write-out. The preemption
+tb_sched_preempt_wo            Sectors 2,500 bits apart, so that hard sector 0 is ready again as
+                               younger sector 1's first pass starts its write-out (a milder burst
+                               keeps that pass from stopping early). The preemption
                                must be held off at least once (``+need_preempt_wo=1``, large
                                build), and the bit-true compare of the later passes shows that
                                the younger sector's next pass read channel LLRs

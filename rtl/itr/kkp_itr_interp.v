@@ -44,19 +44,25 @@ module kkp_itr_interp #(
   reg [LANES*27-1:0] q_n;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [4:0] idx_s0[0:LANES*TAPS-1];
+  reg [3:0] idx_lo_s0[0:LANES*TAPS-1];
   reg [LANES*TAPS*6-1:0] phase_s0;
+  reg [4:0] idx_n[0:LANES*TAPS-1];
 
   // q >> 22 lies in 2 to LANES + 11: the offset holds the 11 older samples
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
       q_n[l*27+:27] = pos_n[l*27+:27] + off_n;
+      for (t = 0; t < TAPS; t = t + 1) begin
+        idx_n[l*TAPS+t] = q_n[l*27+22+:5] + t[4:0];
+      end
     end
   end
 
   always @(posedge clk) begin
     for (l = 0; l < LANES; l = l + 1) begin
       for (t = 0; t < TAPS; t = t + 1) begin
-        idx_s0[l*TAPS+t] <= q_n[l*27+22+:5] + t[4:0];
+        idx_s0[l*TAPS+t]    <= idx_n[l*TAPS+t];
+        idx_lo_s0[l*TAPS+t] <= 4'b0001 << idx_n[l*TAPS+t][1:0];
         phase_s0[(l*TAPS+t)*6+:6] <= q_n[l*27+16+:6];
       end
     end
@@ -88,10 +94,31 @@ module kkp_itr_interp #(
   reg signed [      9:0] tap_smp;
   reg signed [      9:0] tap_coef;
 
+  // The low two index bits arrive one-hot, so the first select level is an
+  // AND-OR rather than two levels of 2:1 muxes on the interpolator's
+  // critical path.
+  function automatic [9:0] pick;
+    input [SPAN*10-1:0] window;
+    input [2:0] high;
+    input [3:0] low;
+    reg [9:0] group[0:SPAN/4-1];
+    integer g;
+    integer k;
+    begin
+      for (g = 0; g < SPAN / 4; g = g + 1) begin
+        group[g] = 10'd0;
+        for (k = 0; k < 4; k = k + 1) begin
+          group[g] = group[g] | ({10{low[k]}} & window[(4*g+k)*10+:10]);
+        end
+      end
+      pick = group[high];
+    end
+  endfunction
+
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
       for (t = 0; t < TAPS; t = t + 1) begin
-        tap_smp = $signed(win[idx_s0[l*TAPS+t]*10+:10]);
+        tap_smp = $signed(pick(win, idx_s0[l*TAPS+t][4:2], idx_lo_s0[l*TAPS+t]));
         tap_coef = $signed(coef[(l*TAPS+t)*10+:10]);
         prod_m[l*TAPS+t] = $signed({{10{tap_coef[9]}}, tap_coef}) *
             $signed({{10{tap_smp[9]}}, tap_smp});

@@ -227,9 +227,28 @@ and the sync-mark detector delay ``sm_track``. Switching them at the decision
 itself made the floating-point model fail 26 sectors of 256 at 22 dB against
 the bit-true model's 17.
 
-The bit-true side runs one global iteration, because the C model does not yet
-run later ones. ``loss.py`` refuses a run with ``LOSS_BUDGET`` above 1 in which no
-bit-true sector reports more than one global iteration.
+The two runs above were made before the timing-recovery chapter's run-averaged
+zero phase and counted gain shift, which change the bit-true model's slips, and
+have not been repeated since.
+
+With the zone budget of 3 both models run global iterations. ``loss.py`` refuses
+a run with ``LOSS_BUDGET`` above 1 in which no bit-true sector reports more than
+one global iteration. A short run (``make loss LOSS_BUDGET=3 LOSS_SNRS="20.5 21.5
+22.5" LOSS_SECTORS=128``, 4 minutes on six processes) gave the results in the
+following table.
+
+========== ========= ===================== ===========================
+SNR (dB)   Sectors   Bit-true failures     Floating-point failures
+========== ========= ===================== ===========================
+20.5       128       19                    20
+21.5       128       3                     10
+22.5       128       2                     6
+========== ========= ===================== ===========================
+
+The floating-point model fails more sectors than the bit-true model once global
+iterations run, and its crossing of 1e-2 lies outside the sweep, so the run
+reports the loss as not measured. Its global iterations are therefore not yet a
+valid reference, and the loss at the zone budget is not known.
 
 Stage attribution
 =================

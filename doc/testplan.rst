@@ -211,7 +211,11 @@ takes its whole budget.
 Cover points
 ============
 
-The cover points below are measured by the top-level and unit tests.
+The cover points below are cover properties on the block's ports and stream
+wires (``dv/cov/kkp_cover.sv``), counted by ``make coverage`` over every top-level
+test of the CI set. A command of 256 sectors, six bauds in a cycle, an overrun,
+an APB access in the first pclk cycle after its reset and a zone-table write
+during a command are not reached by any CI test yet.
 
 * Every command field at its limits (count 1 and 256, split at 256 and 4,352 bytes).
 * An illegal read and an illegal write followed by legal commands.

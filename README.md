@@ -117,9 +117,9 @@ table.
 | PES error against the true position, sweep over a full track, worst / rms, large and small build | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass, large / small build | 4,857 / 9,444 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests | COVERAGE_FIGURES | `coverage` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 91.2% of 1,396 blocks, 95.0% of 1,658 branches (limit 90%), 43 of 49 cover points | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded | `formal`, `formal-prove` |
-| Mutants | MUTANT_FIGURES | `mutants` |
+| Mutants, 30 one-line faults across the eleven units | 26 killed by their tests, 4 proved equivalent, none waived | `mutants` |
 
 Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
 summarized in the following table. `syn/README.rst` gives the method, the
@@ -127,7 +127,7 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, ldpc, ctrl, wr) | 992 to 836,662 | 154 to 125,561 | +57 to +326 ps | `synth-UNIT` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,207 | +105 to +326 ps | `synth-UNIT` |
 | Whole block, large build | 1,355,897 | 368,008 | +119 ps | `synth` |
 | Whole block, small build | 1,145,180 | 279,818 | +94 ps | `synth` |
 
@@ -140,9 +140,11 @@ The sync-mark detector was taken through the stock layout flow to GDS with
 positive setup and hold slack at both corners and no DRC violation (`pnr-smd`).
 
 The top-level tests compare every unit-boundary stream of the read path (front
-end, baud, equalized, decision, packed, sync events and streaming LLRs) with the
-bit-true model, record by record, and every status word and data beat in command
-order.
+end, baud, equalized, decision, packed, sync events, streaming LLRs and the
+iterative detector's LLRs of every pass) with the bit-true model, record by
+record, every status word and data beat in command order against the model's
+result for the global iterations reported, every NRZ word and precompensation
+code, and every servo word.
 
 ## Known issues
 
@@ -174,9 +176,12 @@ without failing.
   against 0.3 dB with global iteration 1 only. The models differ by 7 failed
   sectors of 1,792, inside the counting error, and swapping one stage at a time
   into floating point moves the failures by at most one sector of 256. Most
-  failures near 1e-2 are timing slips. The loss with the zone budget of 3
-  (`make loss LOSS_BUDGET=3`, about 80 processor-minutes) and a run large enough
-  to resolve 0.3 dB (about 3,500 sectors a point) have not been made. The
+  failures near 1e-2 are timing slips. With the zone budget of 3 (`make loss
+  LOSS_BUDGET=3 LOSS_SNRS="20.5 21.5 22.5" LOSS_SECTORS=128`, 4 minutes on six
+  processes), the floating-point model fails more sectors than the bit-true one
+  (20, 10 and 6 of 128 against 19, 3 and 2), so its global iterations are not yet
+  a valid reference and the loss at the zone budget is not measured. A run large
+  enough to resolve 0.3 dB (about 3,500 sectors a point) has not been made. The
   floating-point model has no asperities, DC, gain or baseline loops, LMS or
   split sectors.
 - **Thin release margin at 2.5 Gb/s.** A sector that needs three global
@@ -207,7 +212,11 @@ without failing.
   above the threshold, so at low SNR a ripple on the rising correlation can
   place the mark a sample early, and the burst windows move with it. The PES is
   linear in track units only for a reader one track wide.
-- **Coverage below its limit.** COVERAGE_KNOWN
+- **Cover points not reached.** Six cover points of the test plan are reached by
+  no CI test: a command of 256 sectors, six bauds in a cycle (a ratio near 0.75)
+  at the equalizer and the gearbox, an overrun, an APB access in the first pclk
+  cycle after its reset, and a zone-table write during a command
+  (`COV_KNOWN_MISS` in `dv/known_issues.mk`).
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
   sector. CI runs the bounded check (depth 24) and the cover task; the unbounded
   proof runs outside CI (`formal-prove`, about 33 minutes).

@@ -129,7 +129,7 @@ constraints and every path.
 |---|---|---|---|---|
 | Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,207 | +105 to +326 ps | `synth-UNIT` |
 | Whole block, large build | 2,298,808 | 564,335 | +121 ps | `synth` |
-| Whole block, small build | 2,014,022 | 438,543 | +71 ps | `synth` |
+| Whole block, small build | 2,014,823 | 438,759 | +117 ps | `synth` |
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 builds (`synth-loops`, which also needs the unit runs). Synthesis pads paths

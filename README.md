@@ -83,8 +83,8 @@ make synth      # synthesis and timing of both builds, outside CI
 ```
 
 `.ci/run` runs `make ci`, which is lint, test, elab, mutants, coverage and
-formal. The tools behind
-these targets, their versions and the step each one runs are in `tools/README.rst`.
+formal. The tools behind these targets, their versions and the step each one
+runs are in `tools/README.rst`.
 
 ## Measured results
 
@@ -107,7 +107,7 @@ are the requirements'.
 | Same, small build at 1.25 Gb/s | 3 sector times | 0.27 sector times worst | `test-tb_sched_release32_small_long` |
 | Same, 8 sectors with two hard ones, large / small | 3 sector times | 2.95 / 0.27 sector times | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
-| Fixed-point loss at sector failure rate 1e-2, global iteration 1 only | 0.3 dB | 0.41 dB and 0.63 dB in two runs of 1,024 and 768 sectors (missed as measured, difference within the counting error) | `loss` |
+| Fixed-point loss at sector failure rate 1e-2, global iteration 1 only | 0.3 dB | 0.41 dB and 0.63 dB in two runs of 1,024 and 768 sectors, made before the acquisition redesign (missed as measured, difference within the counting error) | `loss` |
 
 Other figures, without a limit of the requirements, are given in the following
 table.

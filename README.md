@@ -117,7 +117,7 @@ table.
 | PES error against the true position, sweep over a full track, worst / rms, large and small build | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass, large / small build | 4,857 / 9,444 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 91.2% of 1,396 blocks, 95.0% of 1,658 branches (limit 90%), 43 of 49 cover points | `coverage` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 91.2% of 1,400 blocks, 95.0% of 1,658 branches (limit 90%), 43 of 49 cover points | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded | `formal`, `formal-prove` |
 | Mutants, 30 one-line faults across the eleven units | 26 killed by their tests, 4 proved equivalent, none waived | `mutants` |
 

@@ -87,7 +87,7 @@ module kkp_ctrl_regs #(
   `include "kkp_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [31:0] ID_VALUE = 32'h4B4B_0001;
+  localparam [31:0] ID_VALUE = {KKP_ID_CODE, KKP_RELEASE_MAJOR, KKP_RELEASE_MINOR};
   localparam [31:0] BUILD_VALUE = {QDEPTH[7:0], SLOTS[7:0], LANES[7:0], READERS[7:0]};
 
   localparam integer IRQ_W = 5;

@@ -6,6 +6,13 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // ---------------------------------------------------------------------------
+// Identification and release
+// ---------------------------------------------------------------------------
+localparam [15:0] KKP_ID_CODE       = 16'h4B4B;
+localparam [7:0]  KKP_RELEASE_MAJOR = 8'd1;
+localparam [7:0]  KKP_RELEASE_MINOR = 8'd0;
+
+// ---------------------------------------------------------------------------
 // Register addresses (byte offsets, 32-bit registers)
 // ---------------------------------------------------------------------------
 localparam [11:0] KKP_R_ID          = 12'h000;

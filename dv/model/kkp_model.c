@@ -58,6 +58,7 @@ static const uint32_t np_reset[9] = {
 #define REG_CTRL      0x008
 
 #define IMPAIR_BURST  3
+#define IMPAIR_OVERRUN 4
 
 #define CMD_READ      1
 #define CMD_WRITE     2
@@ -177,6 +178,7 @@ typedef struct {
     int      flags;
     int      iters;
     int      budget;
+    int      overrun;    /* no slot at its capture start, never decoded */
     size_t   stat_seq;
     size_t   beat_seq;
     int8_t  *llr;
@@ -219,7 +221,8 @@ typedef struct {
 typedef struct {
     int            sector;
     int            frag;
-    int            is_drop;    /* 0 asperity, 1 gate drop, 2 late write data, 3 burst */
+    int            is_drop;    /* 0 asperity, 1 gate drop, 2 late write data, 3 burst,
+                                  4 overrun */
     kkp_asperity_t asp;
     double         drop_at;
     int            lead;
@@ -884,6 +887,8 @@ static int do_impair(model_t *m, tokens_t *t, int is_drop)
     } else if (is_drop == 1) {
         if (parse_real(m, find(t, "at"), &imp.drop_at) != 0)
             return -1;
+    } else if (is_drop == IMPAIR_OVERRUN) {
+        /* the sector alone, no fields */
     } else if (is_drop == IMPAIR_BURST) {
         if (parse_real(m, find(t, "start"), &imp.asp.start) != 0 ||
             parse_real(m, find(t, "len"), &imp.asp.length) != 0 ||
@@ -946,6 +951,32 @@ static void push_frag(model_t *m, int sector, int bits, int first)
     queue_push(&m->cap_frag, &f);
 }
 
+/* First fragment of a sector, counted over the command's fragments */
+static int first_frag_of(const command_t *c, int sector)
+{
+    return sector + (c->split && sector > c->split_sector);
+}
+
+/* A sector whose first gate never comes before the abort */
+static int stopped(const command_t *c, int sector)
+{
+    return c->stop >= 0 && first_frag_of(c, sector) >= c->stop;
+}
+
+static void push_zero_beats(model_t *m)
+{
+    beat_t b;
+    int k;
+
+    for (k = 0; k < KKP_BEATS; k++) {
+        memset(&b, 0, sizeof b);
+        b.last = k == KKP_BEATS - 1;
+        b.known = 1;
+        b.ready = 1;
+        queue_push(&m->rdata, &b);
+    }
+}
+
 static void expect_read(model_t *m, const command_t *c)
 {
     size_t base = queue_seq(&m->cap_frag);
@@ -956,6 +987,8 @@ static void expect_read(model_t *m, const command_t *c)
     for (sector = 0; sector < c->count; sector++) {
         int id = c->illegal ? -1 : (int)queue_seq(&m->cap_sector) + sector;
 
+        if (stopped(c, sector))
+            break;
         if (c->split && sector == c->split_sector) {
             push_frag(m, id, 8 * c->split_bytes, 0);
             push_frag(m, id, KKP_CW_BITS - 8 * c->split_bytes, 8 * c->split_bytes);
@@ -963,28 +996,24 @@ static void expect_read(model_t *m, const command_t *c)
             push_frag(m, id, KKP_CW_BITS, 0);
         }
     }
-    if (c->split && c->split_sector >= c->count)
+    if (c->split && c->split_sector >= c->count && !stopped(c, c->count))
         push_frag(m, -1, KKP_CW_BITS, 0);
 
     for (sector = 0; sector < c->count; sector++) {
         uint32_t lba = (uint32_t)(c->lba + (uint64_t)sector);
         long long last_frag = (long long)base + sector +
                               (c->split && (sector >= c->split_sector || sector == c->count - 1));
-        beat_t b;
+        int aborted = stopped(c, sector) ? 1 << KKP_F_ABORTED : 0;
 
-        if (c->illegal) {
-            push_status(m, KKP_ST_READ, 0, 1 << KKP_F_ILLEGAL, 0, 0, lba, MASK_ALL);
-            ((expect_t *)queue_at(&m->stat, queue_seq(&m->stat) - 1))->last_frag = last_frag;
-            for (k = 0; k < KKP_BEATS; k++) {
-                b.beat = 0;
-                b.last = k == KKP_BEATS - 1;
-                b.known = 1;
-                b.ready = 1;
-                queue_push(&m->rdata, &b);
-            }
+        if (c->illegal || aborted) {
+            push_status(m, KKP_ST_READ, 0, (c->illegal ? 1 << KKP_F_ILLEGAL : 0) | aborted, 0, 0,
+                        lba, MASK_ALL);
+            if (!aborted)
+                ((expect_t *)queue_at(&m->stat, queue_seq(&m->stat) - 1))->last_frag = last_frag;
+            push_zero_beats(m);
         } else {
             expect_t e;
-
+            beat_t b;
             cap_sector_t cs;
 
             /* filled in when the sector has passed the read chain */
@@ -993,6 +1022,7 @@ static void expect_read(model_t *m, const command_t *c)
             cs.frags = (c->split && sector == c->split_sector) ? 2 : 1;
             cs.iters = (int)(m->dec_cfg & 15u);
             cs.budget = (int)((c->regs.zone[0] >> 24) & 15u);
+            cs.overrun = impair_of(c, sector, 0, IMPAIR_OVERRUN) != NULL;
             cs.stat_seq = queue_seq(&m->stat);
             cs.beat_seq = queue_seq(&m->rdata);
             cs.llr = (int8_t *)calloc(KKP_CW_BITS, 1);
@@ -1197,11 +1227,11 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             c.split = 1;
         }
         if ((text = find(t, "stop"))) {
-            if (kind != CMD_WRITE)
-                return fail(m, "stop applies to a write");
             if (parse_int(m, text, 0, 512, &number) != 0)
                 return -1;
             c.stop = (int)number;
+            if (kind == CMD_READ && c.split && c.stop == c.split_sector + 1)
+                return fail(m, "a read cannot stop inside its split sector");
         }
         if (leftover(m, t, 1) != 0)
             return -1;
@@ -1459,6 +1489,8 @@ int kkp_model_line(void *model, const char *line)
         rc = do_wait(m, &t, 1);
     else if (strcmp(t.key[0], "burst") == 0)
         rc = do_impair(m, &t, IMPAIR_BURST);
+    else if (strcmp(t.key[0], "overrun") == 0)
+        rc = do_impair(m, &t, IMPAIR_OVERRUN);
     else if (strcmp(t.key[0], "gate") == 0 && t.count >= 2 && strcmp(t.key[1], "drop") == 0 &&
              !t.value[1]) {
         t.used[1] = 1;
@@ -1660,7 +1692,7 @@ int kkp_model_exp_choose(void *model, int count, int forced)
         return count == 0 && !forced ? 1 : -1;
     if (count < 0 || count > cs->it->passes)
         return -1;
-    if ((cs->flags & (1 << KKP_F_SYNCFAIL)) && (count != 0 || forced))
+    if ((cs->flags & (1 << KKP_F_SYNCFAIL) || cs->overrun) && (count != 0 || forced))
         return -1;
     expect_result(m, cs, count, forced);
     return 1;
@@ -2197,7 +2229,15 @@ static void finalize(model_t *m, cap_sector_t *cs)
         }
     }
     cs->it = it;
-    if (cs->flags & (1 << KKP_F_SYNCFAIL)) {
+
+    /* An overrun sector passes the read chain up to the sector buffer, which
+     * drops it, so none of its capture flags are reported. */
+    if (cs->overrun) {
+        it->res = (it_result_t *)calloc(1, sizeof *it->res);
+        it->passes = 0;
+        it->res[0].word = ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_OVERRUN)) |
+                          (long long)cs->lba;
+    } else if (cs->flags & (1 << KKP_F_SYNCFAIL)) {
         it->res = (it_result_t *)calloc(1, sizeof *it->res);
         it->passes = 0;
         it->res[0].word = ((long long)KKP_ST_READ << 60) | ((long long)cs->flags << 48) |

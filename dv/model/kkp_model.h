@@ -34,9 +34,12 @@
  *       The default LBA is N * 65536. User data is a fixed function of the
  *       LBA and the data seed.
  *   write zone=N count=C [split=S@B] [lba=L] stop=F
- *       A write whose fragments from F on get no gate, so that an abort or
- *       the timeout ends it. Its sectors whose last fragment has no gate are
- *       expected to report aborted.
+ *   read zone=N count=C [split=S@B] [lba=L] stop=F
+ *       A command whose fragments from F on get no gate, so that an abort or
+ *       the timeout ends it. Its write sectors whose last fragment has no
+ *       gate are expected to report aborted. Its read sectors whose first
+ *       fragment has no gate are expected to report aborted with zero data
+ *       beats. A read may not stop between the parts of its split sector.
  *   servo wedge=W [track=T] [pos=P] [width=R] [shift=S] [mark=on|off]
  *         [ta=START,LEN,AMP]
  *       A servo command and the wedge it reads, in the format of the servo
@@ -106,6 +109,11 @@
  *       is that of the given SNR. It does nothing with noise=off. A burst of
  *       a few thousand bits at 6 to 10 dB below the channel makes a sector
  *       need its full global-iteration budget or fail.
+ *   overrun sector=K
+ *       Sector K of the next read command finds no free slot at its capture
+ *       start, because the testbench holds m_stat. It passes the read chain
+ *       up to the sector buffer and is expected to report failed with the
+ *       overrun flag, no iteration, unsat 0 and zero data beats.
  *   late sector=K lead=N [fault=0|1]
  *       The first write-data beat of the next write command's sector K is
  *       held until the gate of the sector's first fragment is N steps away
@@ -229,8 +237,8 @@ double kkp_model_true_pos(void *model, int reader, int lane);
  * sector's last fragment through its decoder and detector passes, so
  * it depends on the samples stepped so far, on the register writes of the
  * script and on the clock alignment given under kkp_model_exp_stream. The
- * word is that of the unforced run (see kkp_model_exp_choose). The model
- * assumes that no sector is overrun. */
+ * word is that of the unforced run (see kkp_model_exp_choose). Only the
+ * sectors that the script marks with an overrun line are overrun. */
 int kkp_model_exp_stat(void *model, long long *word, long long *mask);
 
 /* Next expected m_rdata beat and tlast, known as the sector's status word

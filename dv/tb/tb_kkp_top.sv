@@ -772,6 +772,7 @@ module tb_kkp_top #(
   end
 
 `include "tb_kkp_top_wr.svh"
+`include "tb_kkp_top_rst.svh"
 
   // ==========================================================================
   // Receivers
@@ -1287,7 +1288,8 @@ module tb_kkp_top #(
       begin
         if (rst_pclk_at >= 0) begin
           while (kkp_model_cycle(model) < rst_pclk_at) @(posedge clk);
-          reset_pclk_alone();
+          if (pclk_first) reset_pclk_first();
+          else reset_pclk_alone();
           pclk_reset_done = 1'b1;
         end
         wait (0);
@@ -1306,6 +1308,7 @@ module tb_kkp_top #(
 
     if (clk_reset_hit) begin
       reset_clk_alone({srcdir, "/", case2_path != "" ? case2_path : case_path});
+      if (rst_ports) ports_first_cycle();
       cmd_nogap = 1'b1;
       fork
         first_access_after_clk_reset();
@@ -1373,6 +1376,7 @@ module tb_kkp_top #(
         errors++;
       end
     end
+    errors += reset_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -244,3 +244,20 @@ tb-vl-test-%:
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log; then echo PASS > result; \
 	  elif [ $$rc -eq 124 ]; then echo TIMEOUT > result; else echo FAIL > result; fi; \
 	  echo "$* (Verilator): $$(cat result)"
+
+# -----------------------------------------------------------------------------
+# Accesses in the first cycle after a reset
+# -----------------------------------------------------------------------------
+# A reset of pclk alone in the second sector of a read and of a write, with
+# an APB read driven in the first pclk cycle after the release and the
+# channel registers read back after it
+$(eval $(call tb_test,tb_rst_pclk_first_large,large,tb_rst_traffic,71,+rst_pclk_at=7500 +pclk_first))
+$(eval $(call tb_test,tb_rst_pclk_first_small,small,tb_rst_traffic,72,+rst_pclk_at=15000 +pclk_first))
+$(eval $(call tb_test,tb_wr_rst_pclk_first_large,large,tb_wr_rst,73,+writeback +loopback=4 +rst_pclk_at=7000 +pclk_first))
+$(eval $(call tb_test,tb_wr_rst_pclk_first_small,small,tb_wr_rst,74,+writeback +loopback=4 +rst_pclk_at=14000 +pclk_first))
+
+# A reset of clk alone in the second sector of a write, then a command word,
+# a write beat and every ready offered in the first cycle after it
+$(eval $(call tb_test,tb_rst_clk_ports_large,large,tb_wr_rst,75,+writeback +loopback=2 +rst_clk_at=7000 +rst_ports +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
+$(eval $(call tb_test,tb_rst_clk_ports_small,small,tb_wr_rst,76,+writeback +loopback=2 +rst_clk_at=14000 +rst_ports +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
+

@@ -248,6 +248,7 @@ typedef struct {
     impair_t      *impair;
     rd_cfg_t       regs;
     int            stop;      /* fragments that get a gate, -1 for all */
+    size_t         cap_base;  /* first capture sector of a legal read */
 } command_t;
 
 /* One fragment on the time line, positions in bits from the session origin */
@@ -676,6 +677,42 @@ static int zone_valid(const zone_t *z)
            step <= KKP_STEP_MAX && budget != 0;
 }
 
+/* The last n reads or writes fed were still queued when the write of zone
+ * entry index completed, so they take the new entry at their dispatch. Each
+ * must name that entry and be legal with either entry. */
+static int requeue(model_t *m, int index, int n)
+{
+    const zone_t *z = &m->zone[index];
+    long long k;
+    size_t s;
+
+    if (!zone_valid(z))
+        return fail(m, "a queued command needs a valid new entry");
+    for (k = m->commands - 1; k >= 0 && n > 0; k--) {
+        command_t *c = &m->command[k];
+
+        if (c->kind == CMD_SERVO)
+            continue;
+        if (c->zone != index || c->illegal)
+            return fail(m, "a queued command must be a legal command of zone %d", index);
+        memcpy(c->regs.zone, z->word, sizeof c->regs.zone);
+        c->ratio = z->ratio;
+        if (c->kind == CMD_READ) {
+            for (s = c->cap_base; s < c->cap_base + (size_t)c->count; s++) {
+                cap_sector_t *cs = (cap_sector_t *)queue_at(&m->cap_sector, s);
+
+                if (cs)
+                    cs->budget = (int)((z->word[0] >> 24) & 15u);
+            }
+        }
+        n--;
+    }
+    if (n > 0)
+        return fail(m, "fewer queued commands than the zone line names");
+    memcpy(m->zone_port, z->word, sizeof m->zone_port);
+    return 0;
+}
+
 static int do_zone(model_t *m, tokens_t *t)
 {
     zone_t z;
@@ -689,6 +726,7 @@ static int do_zone(model_t *m, tokens_t *t)
     int budget = 3;
     int freeze = 0;
     int valid = 1;
+    int queued = 0;
     int reader;
     int k;
     action_t act;
@@ -740,6 +778,11 @@ static int do_zone(model_t *m, tokens_t *t)
         return -1;
     if ((text = find(t, "seed1")) && parse_list(m, text, seed[1], 12) != 0)
         return -1;
+    if ((text = find(t, "queued"))) {
+        if (parse_int(m, text, 0, 8, &number) != 0)
+            return -1;
+        queued = (int)number;
+    }
     if (leftover(m, t, 2) != 0)
         return -1;
 
@@ -757,6 +800,8 @@ static int do_zone(model_t *m, tokens_t *t)
     z.ratio = ratio;
     z.loaded = 1;
     m->zone[index] = z;
+    if (queued != 0 && requeue(m, (int)index, queued) != 0)
+        return -1;
 
     for (k = 0; k < 8; k++) {
         act.kind = KKP_ACT_APB_WRITE;
@@ -1263,6 +1308,7 @@ static int do_command(model_t *m, tokens_t *t, int kind)
         m->pend = NULL;
     }
 
+    c.cap_base = queue_seq(&m->cap_sector);
     m->command = (command_t *)realloc(m->command, (size_t)(m->commands + 1) * sizeof *m->command);
     m->command[m->commands++] = c;
 

@@ -23,12 +23,16 @@
  * Script lines (fields in any order, optional ones in brackets):
  *
  *   zone N ratio=R target=T budget=B [freeze=F] [valid=V] [step=S]
- *        [seed0=w0,...,w11] [seed1=w0,...,w11]
+ *        [seed0=w0,...,w11] [seed1=w0,...,w11] [queued=K]
  *       Step is round(2^22 / R). T is pr2 (1, 2, 1), gpr1 (1, 0.5, 0),
  *       gpr2 (1, 1, 0.25), gpr3 (1, 1.25, 0.375) or three numbers. The seed
  *       taps are reals (LSB 1/64); the default seed is 1.0 on reader 0's
  *       cursor tap 3 and 0 elsewhere. Writes ZONE_W0 to ZONE_W7, then
  *       ZONE_CMD with the entry number.
+ *   zone N ... queued=K
+ *       As above, for a write that completes while the last K reads or
+ *       writes fed (each of entry N and legal) wait in the queue, so that
+ *       they take the new entry at their dispatch.
  *   read zone=N count=C [split=S@B] [lba=L]
  *   write zone=N count=C [split=S@B] [lba=L]
  *       The default LBA is N * 65536. User data is a fixed function of the

@@ -773,6 +773,7 @@ module tb_kkp_top #(
 
 `include "tb_kkp_top_wr.svh"
 `include "tb_kkp_top_rst.svh"
+`include "tb_kkp_top_cov.svh"
 
   // ==========================================================================
   // Receivers
@@ -1377,6 +1378,7 @@ module tb_kkp_top #(
       end
     end
     errors += reset_cases_missed();
+    errors += cover_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

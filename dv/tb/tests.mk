@@ -261,3 +261,28 @@ $(eval $(call tb_test,tb_wr_rst_pclk_first_small,small,tb_wr_rst,74,+writeback +
 $(eval $(call tb_test,tb_rst_clk_ports_large,large,tb_wr_rst,75,+writeback +loopback=2 +rst_clk_at=7000 +rst_ports +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
 $(eval $(call tb_test,tb_rst_clk_ports_small,small,tb_wr_rst,76,+writeback +loopback=2 +rst_clk_at=14000 +rst_ports +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
 
+# -----------------------------------------------------------------------------
+# Cover points of the test plan at their limits
+# -----------------------------------------------------------------------------
+# The formatter holds m_rdata and m_stat until the middle of the last overrun
+# sector's capture, and each overrun must agree with the slot rule
+$(eval $(call tb_test,tb_overrun_large,large,tb_overrun_large,77,+hold_until=27000 +need_overrun=2))
+$(eval $(call tb_test,tb_overrun_small,small,tb_overrun_small,78,+hold_until=33000 +need_overrun=2))
+
+# Ratio 0.76, so that six bauds arrive in a cycle in the large build (three
+# in the small one), every stream compared
+$(eval $(call tb_test,tb_six_bauds_large,large,tb_six_bauds,79,+need_bauds=6))
+$(eval $(call tb_test,tb_six_bauds_small,small,tb_six_bauds,80,+need_bauds=3))
+
+# A read of 256 sectors: aborted after three sectors in CI, whole outside it
+$(eval $(call tb_test,tb_count256_large,large,tb_count256,81,+need_count=256 +bp_rdata=100))
+$(eval $(call tb_test,tb_count256_small,small,tb_count256,82,+need_count=256 +bp_rdata=100))
+$(eval $(call tb_test,tb_read256_large_long,large,tb_read256,83,+need_count=256 +release_check +max_cycles=2000000))
+$(eval $(call tb_test,tb_read256_small_long,small,tb_read256,84,+need_count=256 +release_check +max_cycles=3000000))
+tb_read256_large_long_TIMEOUT := 3600
+tb_read256_small_long_TIMEOUT := 5400
+
+# Zone 14 written while a read of zone 14 is active and another waits in
+# the queue
+$(eval $(call tb_test,tb_zone_busy_large,large,tb_zone_busy,85,+need_zone_busy=1 +need_zone_queued=1))
+$(eval $(call tb_test,tb_zone_busy_small,small,tb_zone_busy,86,+need_zone_busy=1 +need_zone_queued=1))

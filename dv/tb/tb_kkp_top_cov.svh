@@ -1,0 +1,192 @@
+// ============================================================================
+// tb_kkp_top_cov.svh : held releases, baud counts, zone writes, long commands
+// ============================================================================
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  longint hold_until;       // model cycle until which releases are held, -1 none
+  int     need_overrun;     // overrun sectors the test must reach
+  int     need_bauds;       // bauds per cycle that eq and ld must each reach
+  int     need_zone_busy;   // zone writes that must meet an outstanding read
+  int     need_zone_queued; // zone writes that must meet a queued command of the zone
+  int     need_count;       // read or write commands of this count that must be taken
+
+  initial begin
+    if (!$value$plusargs("hold_until=%d", hold_until)) hold_until = -1;
+    if (!$value$plusargs("need_overrun=%d", need_overrun)) need_overrun = 0;
+    if (!$value$plusargs("need_bauds=%d", need_bauds)) need_bauds = 0;
+    if (!$value$plusargs("need_zone_busy=%d", need_zone_busy)) need_zone_busy = 0;
+    if (!$value$plusargs("need_zone_queued=%d", need_zone_queued)) need_zone_queued = 0;
+    if (!$value$plusargs("need_count=%d", need_count)) need_count = 0;
+  end
+
+  // ==========================================================================
+  // Formatter holding its releases
+  // ==========================================================================
+  // m_rdata and m_stat are held from the start until the model has played
+  // the given cycle, so that no sector's release can end
+  initial begin
+    if (hold_until >= 0) begin
+      force m_rdata_tready = 1'b0;
+      force m_stat_tready = 1'b0;
+      while (model == null || kkp_model_cycle(model) < hold_until) @(posedge clk);
+      @(negedge clk);
+      release m_rdata_tready;
+      release m_stat_tready;
+      $display("[tb] releases resumed at model cycle %0d", kkp_model_cycle(model));
+    end
+  end
+
+  // Slots by the sector-buffer rules: one is taken when the first
+  // descriptor of a capturing sector is accepted, and freed in the cycle
+  // the sector buffer hands its status word on. A capture start with every
+  // slot taken is an overrun, and the status word must carry the flag
+  // exactly then.
+  int ovr_slots;
+  int ovr_seen;
+  bit ovr_rule[bit [31:0]];
+
+  always @(posedge clk) begin
+    bit [31:0] lba;
+    bit        flag;
+    if (rst_n !== 1'b1) begin
+      ovr_slots = 0;
+      ovr_rule.delete();
+    end else begin
+      if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
+          u_dut.ctl_fd_data[46] === 1'b0 && u_dut.ctl_fd_data[47] === 1'b0 &&
+          u_dut.ctl_fd_data[48] === 1'b0) begin
+        lba           = u_dut.ctl_fd_data[31:0];
+        ovr_rule[lba] = ovr_slots >= SLOTS;
+        if (ovr_slots < SLOTS) ovr_slots++;
+      end
+      if (u_dut.sb_stat_vld === 1'b1 && u_dut.sb_stat_rdy === 1'b1) begin
+        lba  = u_dut.sb_stat_data[31:0];
+        flag = u_dut.sb_stat_data[48+KKP_F_OVERRUN_BIT];
+        if (flag) ovr_seen++;
+        if (ovr_rule.exists(lba)) begin
+          if (ovr_rule[lba] != flag)
+            tb_fail($sformatf("LBA %0d: %s at its capture start, overrun flag %0d",
+                              lba, ovr_rule[lba] ? "no slot free" : "a slot free", flag));
+          if (!ovr_rule[lba]) ovr_slots--;
+          ovr_rule.delete(lba);
+        end else if (flag) begin
+          tb_fail($sformatf("LBA %0d reports an overrun without a capture start", lba));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bauds per cycle at the equalizer and the gearbox input
+  // ==========================================================================
+  longint eq_bauds[16];
+  longint ld_bauds[16];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (!$isunknown(u_dut.eq_cnt)) eq_bauds[u_dut.eq_cnt]++;
+      if (!$isunknown(u_dut.ld_cnt)) ld_bauds[u_dut.ld_cnt]++;
+    end
+  end
+
+  // ==========================================================================
+  // Zone-table write while a command of that zone is outstanding
+  // ==========================================================================
+  // A command is queued while the one ahead of it has not been played to
+  // its end, that is, before its own dispatch. Zones of accepted commands
+  // are kept in command order, -1 for a servo or dropped word.
+  int zone_busy_hits;
+  int zone_queued_hits;
+  int cmd_zone[$];
+
+  always @(posedge pclk) begin
+    bit busy;
+    int queued;
+    if (presetn === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
+        pwrite === 1'b1 && paddr == KKP_R_ZONE_CMD && pslverr === 1'b0) begin
+      busy = 1'b0;
+      for (int k = rd_released; k < rd_zone.size(); k++)
+        if (rd_zone[k] == int'(pwdata[5:0])) busy = 1'b1;
+      if (busy) begin
+        zone_busy_hits++;
+        $display("[tb] zone %0d written with %0d of its read sectors outstanding", pwdata[5:0],
+                 rd_zone.size() - rd_released);
+      end
+      queued = 0;
+      for (longint k = kkp_model_played(model) + 1; k < cmd_zone.size(); k++)
+        if (cmd_zone[k] == int'(pwdata[5:0])) queued++;
+      if (queued != 0) begin
+        zone_queued_hits++;
+        $display("[tb] zone %0d written with %0d of its commands queued", pwdata[5:0], queued);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Command counts taken on s_cmd
+  // ==========================================================================
+  bit cnt_second;
+  int count_hits;
+  int cnt_zone;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      cnt_second = 1'b0;
+      cmd_zone.delete();
+    end else if (s_cmd_tvalid === 1'b1 && s_cmd_tready === 1'b1) begin
+      if (cnt_second) begin
+        cnt_second = 1'b0;
+        cmd_zone.push_back(cnt_zone);
+      end else if (cmd_words(s_cmd_tdata) == 2) begin
+        cnt_second = 1'b1;
+        cnt_zone   = int'(s_cmd_tdata[59:54]);
+        if (need_count != 0 && cmd_count(s_cmd_tdata) == need_count) count_hits++;
+      end else begin
+        cmd_zone.push_back(-1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cases reached
+  // ==========================================================================
+  function automatic int cover_cases_missed();
+    int missed;
+    missed = 0;
+    if (hold_until >= 0 || need_overrun != 0)
+      $display("[tb] overrun: %0d sectors, %0d needed", ovr_seen, need_overrun);
+    if (ovr_seen < need_overrun) begin
+      tb_fail($sformatf("%0d overrun sectors reached, the test needs %0d", ovr_seen, need_overrun));
+      missed++;
+    end
+    if (need_bauds != 0) begin
+      for (int k = 0; k <= LANES; k++)
+        $display("[tb] cycles with %0d bauds: %0d at the equalizer, %0d at the gearbox input", k,
+                 eq_bauds[k], ld_bauds[k]);
+      if (eq_bauds[need_bauds] == 0 || ld_bauds[need_bauds] == 0) begin
+        tb_fail($sformatf("no cycle with %0d bauds at the equalizer and at the gearbox input",
+                          need_bauds));
+        missed++;
+      end
+    end
+    if (zone_busy_hits < need_zone_busy) begin
+      tb_fail($sformatf("%0d zone writes met an outstanding read of their zone, the test needs %0d",
+                        zone_busy_hits, need_zone_busy));
+      missed++;
+    end
+    if (zone_queued_hits < need_zone_queued) begin
+      tb_fail($sformatf("%0d zone writes met a queued command of their zone, the test needs %0d",
+                        zone_queued_hits, need_zone_queued));
+      missed++;
+    end
+    if (need_count != 0) begin
+      $display("[tb] commands of %0d sectors taken: %0d", need_count, count_hits);
+      if (count_hits == 0) begin
+        tb_fail($sformatf("no command of %0d sectors was taken", need_count));
+        missed++;
+      end
+    end
+    return missed;
+  endfunction

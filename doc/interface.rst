@@ -419,8 +419,8 @@ for a later command. A command of count zero has no status word.
 
 Status words wait for ``m_stat`` in a queue of two words. A read sector holds a
 buffer slot from the start of its capture until its status word enters that
-queue, which happens once its last data beat has been taken on ``m_rdata`` and
-fewer than two status words are waiting. A slot freed in one cycle can take a
+queue, which happens once its last data beat has been taken on ``m_rdata``, every
+earlier status word has entered the queue and fewer than two words are waiting. A slot freed in one cycle can take a
 capture that starts in the next. A formatter that holds ``m_rdata``, or holds
 ``m_stat`` with two words waiting, therefore keeps slots allocated, and a read
 sector whose capture starts while every slot is allocated is reported with the

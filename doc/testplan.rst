@@ -208,14 +208,70 @@ the global iterations converge more sectors than one pass, that the per-count
 results and detector passes are identical in two runs, and that a burst sector
 takes its whole budget.
 
+Resets and commands at their limits
+===================================
+
+These tests reach the cases of the requirements' reset rule and the cover
+points that need a command, a ratio or a formatter at its limit. Each runs in
+both builds (suffixes ``_large`` and ``_small``), compares every stream, status
+word and data beat with the reference model, and fails when its case was not
+reached. The tests are listed in the following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks beyond the model
+========================= ====================================================== ====================================
+tb_rst_pclk_first         Reset of pclk alone in the second sector of a read,    ID read normally, ``pready`` low
+                          with a write of IRQ_EN in flight. An APB read of ID    during the reset, channel registers
+                          is driven in the first pclk cycle after the release    as before, IRQ_EN old or written
+tb_wr_rst_pclk_first      As tb_rst_pclk_first, in the second sector of a write, As tb_rst_pclk_first, write-back
+                          with read-back of four sectors
+tb_rst_clk_ports          Reset of clk alone in the second sector of a write.    The six offers made in that cycle,
+                          In the first cycle after it a command word, a write    and every stream port idle during
+                          beat and all four readies are offered                  the reset
+tb_overrun                ``m_rdata`` and ``m_stat`` held from the start, so     Overrun flag of every sector
+                          that sectors SLOTS and SLOTS + 1 of a read find no     against the slot rule, at least two
+                          free slot, then a read of two sectors                  overruns, no hang
+tb_overrun_stat           ``m_stat`` alone held from the start, so that sectors  As tb_overrun
+                          SLOTS + 2 and SLOTS + 3 of a read find no free slot,
+                          then a read of two sectors
+tb_six_bauds              Three sectors at ratio 0.76                            A cycle with six bauds (three in
+                                                                                 the small build) at the equalizer
+                                                                                 and at the gearbox input
+tb_count256               A read of 256 sectors whose gates stop after three,    A command of 256 taken, 253 aborted
+                          then CTRL.ABORT and a read of two sectors              sectors in order with zero beats
+tb_read256 (``_long``)    A read of 256 sectors back to back                     A command of 256 taken, release
+                                                                                 bound
+tb_zone_busy              Zone 14 written in the first sector of a read of zone  A write met an active read of its
+                          14 while a second read of zone 14 waits in the queue,  zone, and a queued command of it
+                          then a third read
+========================= ====================================================== ====================================
+
+The slot rule is that of the interface specification (section "Status order").
+A capturing sector takes a slot when its first descriptor is accepted (the
+capture start) and frees it when its status word enters the two-word queue
+ahead of ``m_stat``. tb_overrun holds ``m_rdata`` and ``m_stat``, so that no
+slot is freed. tb_overrun_stat holds ``m_stat`` alone, so that two status
+words wait in the queue and the sectors behind them keep their slots. An
+overrun sector is expected to report failed with the overrun flag alone, no
+iteration, unsat zero and 512 zero beats.
+
+In tb_zone_busy the active read must keep the target and budget it read at
+dispatch, and the queued read and the later one must run on the new entry.
+The model gives a queued command the new entry when its case line says so
+(``queued=1``), and the testbench checks that the command was queued when
+the write completed.
+
+In the pclk tests ``pready`` is checked during the reset under traffic only.
+At power-up an internal reset that starts low in a random initial state sees
+no falling edge in simulation, so ``pready`` can keep its random value until
+the first pclk edge.
+
 Cover points
 ============
 
 The cover points below are cover properties on the block's ports and stream
 wires (``dv/cov/kkp_cover.sv``), counted by ``make coverage`` over every top-level
-test of the CI set. A command of 256 sectors, six bauds in a cycle, an overrun,
-an APB access in the first pclk cycle after its reset and a zone-table write
-during a command are not reached by any CI test yet.
+test of the CI set.
 
 * Every command field at its limits (count 1 and 256, split at 256 and 4,352 bytes).
 * An illegal read and an illegal write followed by legal commands.

@@ -6,6 +6,7 @@
   // Settings
   // ==========================================================================
   longint hold_until;       // model cycle until which releases are held, -1 none
+  bit     hold_stat_only;   // hold m_stat alone, with m_rdata running
   int     need_overrun;     // overrun sectors the test must reach
   int     need_bauds;       // bauds per cycle that eq and ld must each reach
   int     need_zone_busy;   // zone writes that must meet an outstanding read
@@ -14,6 +15,7 @@
 
   initial begin
     if (!$value$plusargs("hold_until=%d", hold_until)) hold_until = -1;
+    hold_stat_only = $test$plusargs("hold_stat_only");
     if (!$value$plusargs("need_overrun=%d", need_overrun)) need_overrun = 0;
     if (!$value$plusargs("need_bauds=%d", need_bauds)) need_bauds = 0;
     if (!$value$plusargs("need_zone_busy=%d", need_zone_busy)) need_zone_busy = 0;
@@ -24,35 +26,41 @@
   // ==========================================================================
   // Formatter holding its releases
   // ==========================================================================
-  // m_rdata and m_stat are held from the start until the model has played
-  // the given cycle, so that no sector's release can end
+  // m_rdata and m_stat, or m_stat alone, are held from the start until the
+  // model has played the given cycle
   initial begin
     if (hold_until >= 0) begin
-      force m_rdata_tready = 1'b0;
+      if (!hold_stat_only) force m_rdata_tready = 1'b0;
       force m_stat_tready = 1'b0;
       while (model == null || kkp_model_cycle(model) < hold_until) @(posedge clk);
       @(negedge clk);
-      release m_rdata_tready;
+      if (!hold_stat_only) release m_rdata_tready;
       release m_stat_tready;
       $display("[tb] releases resumed at model cycle %0d", kkp_model_cycle(model));
     end
   end
 
-  // Slots by the sector-buffer rules: one is taken when the first
-  // descriptor of a capturing sector is accepted, and freed in the cycle
-  // the sector buffer hands its status word on. A capture start with every
-  // slot taken is an overrun, and the status word must carry the flag
-  // exactly then.
-  int ovr_slots;
-  int ovr_seen;
-  bit ovr_rule[bit [31:0]];
+  // Slots by the rule of the status order. A capturing sector takes a slot
+  // when its first descriptor is accepted, and frees it when its status word
+  // enters the two-word queue ahead of m_stat: once its last beat has been
+  // taken on m_rdata, every earlier status word has entered and fewer than
+  // two wait. A capture start with every slot taken is an overrun, and the
+  // status word must carry the flag exactly then. Write statuses share the
+  // queue unseen at the ports, so the rule is held only in reads alone.
+  int        ovr_slots;
+  int        ovr_seen;
+  int        ovr_waiting;
+  bit        ovr_rule  [bit [31:0]];
+  bit [31:0] ovr_lbas  [$];  // read sectors in command order
+  bit [31:0] ovr_done  [$];  // last beat taken, status not yet in the queue
 
   always @(posedge clk) begin
     bit [31:0] lba;
-    bit        flag;
     if (rst_n !== 1'b1) begin
-      ovr_slots = 0;
+      ovr_slots   = 0;
+      ovr_waiting = 0;
       ovr_rule.delete();
+      ovr_done.delete();
     end else begin
       if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
           u_dut.ctl_fd_data[46] === 1'b0 && u_dut.ctl_fd_data[47] === 1'b0 &&
@@ -61,19 +69,26 @@
         ovr_rule[lba] = ovr_slots >= SLOTS;
         if (ovr_slots < SLOTS) ovr_slots++;
       end
-      if (u_dut.sb_stat_vld === 1'b1 && u_dut.sb_stat_rdy === 1'b1) begin
-        lba  = u_dut.sb_stat_data[31:0];
-        flag = u_dut.sb_stat_data[48+KKP_F_OVERRUN_BIT];
-        if (flag) ovr_seen++;
-        if (ovr_rule.exists(lba)) begin
-          if (ovr_rule[lba] != flag)
-            tb_fail($sformatf("LBA %0d: %s at its capture start, overrun flag %0d",
-                              lba, ovr_rule[lba] ? "no slot free" : "a slot free", flag));
-          if (!ovr_rule[lba]) ovr_slots--;
+      if (m_stat_tvalid === 1'b1 && m_stat_tready === 1'b1) begin
+        if (ovr_waiting > 0) ovr_waiting--;
+        if (m_stat_tdata[63:60] == 4'h1) begin
+          lba = m_stat_tdata[31:0];
+          if (m_stat_tdata[48+KKP_F_OVERRUN_BIT]) ovr_seen++;
+          if (hold_until >= 0 && ovr_rule.exists(lba) &&
+              ovr_rule[lba] != m_stat_tdata[48+KKP_F_OVERRUN_BIT])
+            tb_fail($sformatf("LBA %0d: %s at its capture start, overrun flag %0d", lba,
+                              ovr_rule[lba] ? "no slot free" : "a slot free",
+                              m_stat_tdata[48+KKP_F_OVERRUN_BIT]));
           ovr_rule.delete(lba);
-        end else if (flag) begin
-          tb_fail($sformatf("LBA %0d reports an overrun without a capture start", lba));
         end
+      end
+      if (m_rdata_tvalid === 1'b1 && m_rdata_tready === 1'b1 && m_rdata_tlast === 1'b1 &&
+          ovr_lbas.size() != 0)
+        ovr_done.push_back(ovr_lbas.pop_front());
+      while (ovr_done.size() != 0 && ovr_waiting < 2) begin
+        lba = ovr_done.pop_front();
+        ovr_waiting++;
+        if (ovr_rule.exists(lba) && !ovr_rule[lba]) ovr_slots--;
       end
     end
   end
@@ -130,18 +145,25 @@
   bit cnt_second;
   int count_hits;
   int cnt_zone;
+  bit cnt_read;
+  int cnt_sectors;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       cnt_second = 1'b0;
       cmd_zone.delete();
+      ovr_lbas.delete();
     end else if (s_cmd_tvalid === 1'b1 && s_cmd_tready === 1'b1) begin
       if (cnt_second) begin
         cnt_second = 1'b0;
         cmd_zone.push_back(cnt_zone);
+        if (cnt_read)
+          for (int k = 0; k < cnt_sectors; k++) ovr_lbas.push_back(s_cmd_tdata[31:0] + k);
       end else if (cmd_words(s_cmd_tdata) == 2) begin
-        cnt_second = 1'b1;
-        cnt_zone   = int'(s_cmd_tdata[59:54]);
+        cnt_second  = 1'b1;
+        cnt_zone    = int'(s_cmd_tdata[59:54]);
+        cnt_read    = cmd_op(s_cmd_tdata) == 1;
+        cnt_sectors = cmd_count(s_cmd_tdata);
         if (need_count != 0 && cmd_count(s_cmd_tdata) == need_count) count_hits++;
       end else begin
         cmd_zone.push_back(-1);

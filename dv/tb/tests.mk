@@ -269,6 +269,11 @@ $(eval $(call tb_test,tb_rst_clk_ports_small,small,tb_wr_rst,76,+writeback +loop
 $(eval $(call tb_test,tb_overrun_large,large,tb_overrun_large,77,+hold_until=27000 +need_overrun=2))
 $(eval $(call tb_test,tb_overrun_small,small,tb_overrun_small,78,+hold_until=33000 +need_overrun=2))
 
+# m_stat alone held: two status words wait in the queue, and the slots of
+# the sectors behind them stay allocated
+$(eval $(call tb_test,tb_overrun_stat_large,large,tb_overrun_stat_large,87,+hold_until=37000 +hold_stat_only +need_overrun=2))
+$(eval $(call tb_test,tb_overrun_stat_small,small,tb_overrun_stat_small,88,+hold_until=52000 +hold_stat_only +need_overrun=2))
+
 # Ratio 0.76, so that six bauds arrive in a cycle in the large build (three
 # in the small one), every stream compared
 $(eval $(call tb_test,tb_six_bauds_large,large,tb_six_bauds,79,+need_bauds=6))

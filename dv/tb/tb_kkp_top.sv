@@ -318,14 +318,17 @@ module tb_kkp_top #(
   // One access from the next pclk edge. A pclk reset in the middle of it
   // drops the access, as a master in that domain would, unless hold is set:
   // then the master keeps the access on the bus through the reset, which the
-  // block must not complete until its APB side is out of reset.
+  // block must not complete until its APB side is out of reset. With now
+  // set, the setup phase is driven in the current instant, so that it is
+  // sampled at the next pclk edge.
   task automatic apb_access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                            output bit [31:0] rdata, output int result, input bit hold = 1'b0);
+                            output bit [31:0] rdata, output int result, input bit hold = 1'b0,
+                            input bit now = 1'b0);
     apb_lock();
     activity = $sformatf("APB %s 0x%03h", write ? "write" : "read", addr);
     rdata  = 32'h0;
     result = APB_ABORTED;
-    @(posedge pclk);
+    if (!now) @(posedge pclk);
     if (presetn) begin
       psel    <= 1'b1;
       penable <= 1'b0;
@@ -1178,7 +1181,9 @@ module tb_kkp_top #(
     int        result;
     $display("[tb] reset of pclk at model cycle %0d", kkp_model_cycle(model));
     cov_reset.sample(1);
+    if (pclk_first) kept_regs_save();
     reg_read(KKP_R_IRQ_EN, prior);
+    pclk_reset_traffic = pclk_first;
     fork
       apb_access(1'b1, KKP_R_IRQ_EN, 32'h0000_0015, data, result);
       begin
@@ -1192,11 +1197,13 @@ module tb_kkp_top #(
     join
     if (result != APB_ABORTED)
       tb_fail($sformatf("the write in flight at the pclk reset completed (result %0d)", result));
-    apb_access(1'b0, KKP_R_ID, 32'h0, data, result);
+    pclk_reset_traffic = 1'b0;
+    apb_access(1'b0, KKP_R_ID, 32'h0, data, result, 1'b0, pclk_first);
     cov_reset.sample(3);
     if (result != APB_OK || data !== id_value)
       tb_fail($sformatf("ID in the first access after the pclk reset: 0x%08h (result %0d), expected 0x%08h",
                         data, result, id_value));
+    if (pclk_first) kept_regs_check();
     reg_read(KKP_R_IRQ_EN, data);
     if (data !== prior && data !== 32'h0000_0015)
       tb_fail($sformatf("IRQ_EN after the dropped write: 0x%08h, expected 0x%08h or 0x00000015",
@@ -1289,8 +1296,7 @@ module tb_kkp_top #(
       begin
         if (rst_pclk_at >= 0) begin
           while (kkp_model_cycle(model) < rst_pclk_at) @(posedge clk);
-          if (pclk_first) reset_pclk_first();
-          else reset_pclk_alone();
+          reset_pclk_alone();
           pclk_reset_done = 1'b1;
         end
         wait (0);

@@ -37,85 +37,34 @@
     end
   end
 
-  // Setup phase driven in the same instant as the release of presetn, so
-  // that the block samples psel at the first pclk edge out of reset
-  task automatic apb_first_access(input bit [11:0] addr, output bit [31:0] rdata,
-                                  output int result);
-    apb_lock();
-    activity = $sformatf("first APB read 0x%03h after the pclk reset", addr);
-    rdata   = 32'h0;
-    result  = APB_ABORTED;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = addr;
-    pwdata  = 32'h0;
-    pstrb   = 4'h0;
-    @(posedge pclk);
-    if (presetn === 1'b1 && psel === 1'b1) pclk_first_hits++;
-    penable <= 1'b1;
-    forever begin
-      @(posedge pclk);
-      if (pready === 1'b1) begin
-        rdata  = prdata;
-        result = pslverr === 1'b1 ? APB_SLVERR : APB_OK;
-        break;
-      end
-    end
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    progress();
-    apb_busy = 1'b0;
+  // An access whose setup phase is sampled at the first pclk edge after
+  // the release of presetn
+  bit presetn_last;
+
+  always @(posedge pclk) begin
+    if (pclk_first && presetn === 1'b1 && presetn_last === 1'b0 && psel === 1'b1)
+      pclk_first_hits++;
+    presetn_last = presetn;
+  end
+
+  // The access of the pclk reset task starts in the first cycle after the
+  // release, and the channel registers must read as before the reset
+  bit [31:0] kept[KEPT_REGS];
+
+  task automatic kept_regs_save();
+    foreach (KEPT_ADDR[k]) reg_read(KEPT_ADDR[k], kept[k]);
   endtask
 
-  // A write of IRQ_EN is in flight when presetn falls and is dropped by the
-  // master. The read of ID starts in the first pclk cycle after the release,
-  // and the channel registers must read as they did before the reset.
-  task automatic reset_pclk_first();
+  task automatic kept_regs_check();
     bit [31:0] data;
-    bit [31:0] prior;
-    bit [31:0] kept[KEPT_REGS];
-    int        result;
-    $display("[tb] reset of pclk at model cycle %0d, access in its first cycle",
-             kkp_model_cycle(model));
-    cov_reset.sample(1);
-    foreach (KEPT_ADDR[k]) reg_read(KEPT_ADDR[k], kept[k]);
-    reg_read(KKP_R_IRQ_EN, prior);
-    pclk_reset_traffic = 1'b1;
-    fork
-      apb_access(1'b1, KKP_R_IRQ_EN, 32'h0000_0015, data, result);
-      begin
-        repeat (3) @(posedge pclk);
-        #(PCLK_PERIOD / 3);
-        presetn = 1'b0;
-        repeat (rst_pclk_len) @(posedge pclk);
-        #(PCLK_PERIOD / 4);
-        presetn = 1'b1;
-      end
-    join
-    if (result != APB_ABORTED)
-      tb_fail($sformatf("the write in flight at the pclk reset completed (result %0d)", result));
-    pclk_reset_traffic = 1'b0;
-
-    apb_first_access(KKP_R_ID, data, result);
-    cov_reset.sample(3);
-    $display("[tb] first APB access after the pclk reset: %s, ID 0x%08h",
-             result == APB_OK ? "completed" : "PSLVERR", data);
-    if (result != APB_OK || data !== id_value)
-      tb_fail($sformatf("ID in the access started in the first cycle after the pclk reset: 0x%08h (result %0d), expected 0x%08h",
-                        data, result, id_value));
-
+    $display("[tb] first APB access started in the first pclk cycle after the reset: %0d",
+             pclk_first_hits);
     foreach (KEPT_ADDR[k]) begin
       reg_read(KEPT_ADDR[k], data);
       if (data !== kept[k])
         tb_fail($sformatf("register 0x%03h reads 0x%08h after the pclk reset, 0x%08h before",
                           KEPT_ADDR[k], data, kept[k]));
     end
-    reg_read(KKP_R_IRQ_EN, data);
-    if (data !== prior && data !== 32'h0000_0015)
-      tb_fail($sformatf("IRQ_EN after the dropped write: 0x%08h, expected 0x%08h or 0x00000015",
-                        data, prior));
-    reg_write(KKP_R_IRQ_EN, prior);
   endtask
 
   // ==========================================================================

@@ -255,11 +255,13 @@ words wait in the queue and the sectors behind them keep their slots. An
 overrun sector is expected to report failed with the overrun flag alone, no
 iteration, unsat zero and 512 zero beats.
 
-In tb_zone_busy the active read must keep the target and budget it read at
-dispatch, and the queued read and the later one must run on the new entry.
-The model gives a queued command the new entry when its case line says so
-(``queued=1``), and the testbench checks that the command was queued when
-the write completed.
+In tb_zone_busy the active read must keep the entry it read at dispatch, and
+the queued read and the later one must run on the new entry. The two entries
+differ in target and budget. Every sector converges in one pass, so only the
+target shows, in the equalizer stream. The model gives a queued command the
+new entry when its case line says so (``queued=1``), and the testbench checks
+that the command was queued when the write completed. Run with the old entry
+predicted for the queued read, the test fails on the equalizer stream.
 
 In the pclk tests ``pready`` is checked during the reset under traffic only.
 At power-up an internal reset that starts low in a random initial state sees

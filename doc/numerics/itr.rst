@@ -82,21 +82,15 @@ The basis tables hold ``C[k] = round(127 cos(2 pi k / 64))`` and
 Windows
 -------
 
-The estimator divides the first 192 bits of the fragment into six slots of 32
-bits and measures one window of 32 samples at the start of each. Window ``k``
-(0 to 5) holds samples ``W_k`` to ``W_k + 31``, with
+The estimator measures eleven overlapping windows of 32 samples on a grid of
+16 bits. Window ``k`` (0 to 10) holds samples ``W_k`` to ``W_k + 31``, with
 
-``W_k = ceil(32 * k * step) = (32 * k * step + 2^22 - 1) >> 22``.
+``W_k = ceil(16 * k * step) = (16 * k * step + 2^22 - 1) >> 22``.
 
-A seventh window, window 6, starts half a slot after window 3, at
-``W_6 = (112 * step + 2^22 - 1) >> 22``. It is used only when an asperity leaves
-window 3 as the one clean window of the guaranteed pair (section on the preamble
-run).
-
-Windows 2 and 3 lie inside bits 64 to 127, which are preamble bits wherever the
-preamble starts within the 64 bits the read gate may lead it by. The other
-windows join them when they turn out to hold preamble too (section on the
-preamble run).
+Windows 4, 5 and 6 lie inside bits 64 to 127, which are preamble bits wherever
+the preamble starts within the 64 bits the read gate may lead it by. They are
+the guaranteed windows. The others join the fit when they turn out to hold
+preamble (section on the window set). Window 10 ends last.
 
 Per reader and window the estimator sums
 
@@ -133,9 +127,9 @@ with ``A`` taken modulo 2^16 and ``T = 8192, 4836, 2555, 1297, 651, 326, 163, 81
 Gain and DC loads
 -----------------
 
-Windows 2 and 3 give the gain and DC. For reader ``r``, window 2 or 3 is clean
+Windows 4 and 6 give the gain and DC. For reader ``r``, window 4 or 6 is clean
 when neither reader 0's nor reader ``r``'s copy of it is flagged, and ``Mr`` is
-the mean of the clean ones' magnitudes (``(M2 + M3) >> 1``, or the one that is
+the mean of the clean ones' magnitudes (``(M4 + M6) >> 1``, or the one that is
 clean). Then
 
 * ``e`` is the position of ``Mr``'s leading one and ``j`` the six bits below it
@@ -143,111 +137,132 @@ clean). Then
 * ``R[j] = round(2^15 / (1 + (j + 0.5) / 64))``,
 * ``acq_gain = min(65535, (pref * R[j] * 13385) >> (e + 7))``, LSB 2^-12.
 
-The gain load is valid when window 2 or 3 is clean, ``pref`` is not zero and
-``Mr >= 64``. With ``Sx2`` and ``Sx3`` the window sums, ``acq_dc`` is
-``Sx2 + Sx3`` when both are clean and twice the clean one's sum otherwise, with
-LSB 2^-6. It is valid when window 2 or 3 is clean. The gain maps a preamble of
+The gain load is valid when window 4 or 6 is clean, ``pref`` is not zero and
+``Mr >= 64``. With ``Sx4`` and ``Sx6`` the window sums, ``acq_dc`` is
+``Sx4 + Sx6`` when both are clean and twice the clean one's sum otherwise, with
+LSB 2^-6. It is valid when window 4 or 6 is clean. The gain maps a preamble of
 amplitude ``Mr / 3346`` ADC LSB to ``pref`` at ``fe_smp``.
 
-Preamble run
+Window set
+----------
+
+Reader 0's set ``S_0`` holds the windows that measure preamble. ``B`` is the set
+of guaranteed windows (4, 5 and 6) that are unflagged for reader 0, and
+``lo`` and ``hi`` are its lowest and highest members. The reference magnitude
+``Mref`` is the smallest ``M_0,k`` over ``B``, or the largest ``M_0,k`` over
+all unflagged windows when ``B`` is empty. Every member of ``B`` is in ``S_0``.
+Another window ``k`` that is unflagged for reader 0 joins ``S_0`` as follows.
+
+* ``B`` has two or more members: ``M_0,k >= Mref - (Mref >> 2)`` and the 16-bit
+  signed value of ``theta_0,k - theta_0,lo - (k - lo) * d`` lies from -4096 to
+  4096, with the advance per grid step
+  ``d = wrap16(theta_0,hi - theta_0,lo) >>> (hi - lo - 1)``.
+* ``B`` has one member or none: ``M_0,k >= Mref - (Mref >> 4)``, because the
+  angle cannot be checked and a window lying partly outside the preamble can
+  pass the lower threshold.
+
+Windows with ``M_0,k < 64`` never join. ``wrap16`` is the 16-bit signed value of
+its argument taken modulo 2^16. Reader 1's set ``S_1`` (large build) is ``S_0``
+less the windows flagged for reader 1.
+
+Phase-slope fit
+---------------
+
+Each reader with two or more windows in its set contributes to a least-squares
+fit of window angle against window position, with a common slope and its own
+intercept. For reader ``r`` the anchor ``a_r`` is the lowest window of ``S_r``,
+and for each window ``k`` of ``S_r``
+
+* ``x_k = W_k - W_a`` (samples, 10-bit signed),
+* ``psi_r,k = wrap16(theta_r,k - theta_r,a)``,
+* ``w_r,k = min(255, M_r,k >> sh)``, with ``sh = max(0, e_ref - 7)`` and
+  ``e_ref`` the position of ``Mref``'s leading one.
+
+The reader's moments are
+
+* ``S0 = sum of w``, ``S1 = sum of w * x``, ``S2 = sum of w * x^2``,
+* ``T0 = sum of w * psi``, ``T1 = sum of w * x * psi``,
+* ``N_r = S0 * T1 - S1 * T0`` and ``D_r = S0 * S2 - S1^2``,
+
+and the fit takes ``N = N_0 + N_1`` and ``D = D_0 + D_1`` over the contributing
+readers. The fit has a slope when ``D > 0``. The slope is formed without a
+divider through the reciprocal table of the gain load: for ``v > 0``,
+``rcp(v)`` is ``R[j]`` with ``e`` the position of ``v``'s leading one and
+``j = ((v << 6) >> e) & 63``, so that ``1 / v`` is ``R[j] * 2^-(e + 15)`` within
+0.8%. Then
+
+* ``bq = sat_32((N * rcp(D)) >>> e_D)``, the slope in turns per sample with LSB
+  2^-31.
+
+Outlier rule
 ------------
 
-The run of preamble windows grows from the guaranteed windows that are clean for
-reader 0. A window ``k`` that is tested is accepted when reader 0's copy is
-unflagged, ``M_0,k >= Mthr`` and the 16-bit signed value of
-``theta_0,k - (theta_0,b + (k - b) * d)`` (all modulo 2^16) lies from -4096 to
-4096, with ``Mthr = Mref - (Mref >> 2)``. A window that is tested on its
-magnitude alone must reach ``Mstr = Mref - (Mref >> 4)`` instead, because its
-angle is not checked and a window that lies partly outside the preamble can pass
-``Mthr``. ``Mref``, the base window ``b``, the slot advance ``d`` and the run
-are set by the case, as listed below.
+After the first fit, every reader with three or more windows in its set tests
+its windows against the fitted line. The scaled residual of window ``k`` is
 
-* Windows 2 and 3 both clean: ``Mref = min(M_0,2, M_0,3)``, ``b = 2`` and
-  ``d = theta_0,3 - theta_0,2``. ``first`` is 0 when windows 1 and 0 are both
-  accepted, 1 when only window 1 is, else 2. ``last`` is 5 when windows 4 and 5
-  are both accepted, 4 when only window 4 is, else 3.
-* Only window 3 clean: ``Mref = M_0,3``, ``b = 3`` and
-  ``d = theta_0,4 - theta_0,3``. ``first`` is 3. ``last`` is 4 when reader 0's
-  window 4 is unflagged with ``M_0,4 >= Mstr``, and 5 when window 5 is then
-  accepted too. Otherwise ``last`` is 6 when reader 0's window 6 is unflagged
-  with ``M_0,6 >= Mstr``, and the run is then windows 3 and 6 alone. Else
-  ``last`` is 3.
-* Only window 2 clean: ``Mref = M_0,2``, ``b = 2`` and
-  ``d = theta_0,2 - theta_0,1``. ``last`` is 2. ``first`` is 1 when reader 0's
-  window 1 is unflagged with ``M_0,1 >= Mstr``, and 0 when window 0 is then
-  accepted too, else 2.
+``res_k = S0 * psi_k - T0 - ((bq * (S0 * x_k - S1)) >>> 15)``
+
+which is ``S0`` times the window's departure from the line in 2^-16 turn. The
+window with the largest ``|res_k|`` (the lowest such index on a tie) is dropped
+from the reader's set when ``|res_k| > S0 << 10``, that is when it departs from
+the line by more than 1/64 turn. Its terms are taken out of the moments, the
+anchor stays, and the fit is made once more to give ``bq2``. When no window is
+dropped, ``bq2 = bq``. At most one window per reader is dropped.
 
 Frequency load
 --------------
 
-When the run holds at least two windows (``last > first``), every reader whose
-windows of the run are all unflagged gives
-``d_r = theta_r,last - theta_r,first`` as a 16-bit signed number. The windows of
-the run are ``first`` to ``last``, or windows 3 and 6 when ``last`` is 6.
-``dtheta`` is ``d_0``, or ``(d_0 + d_1) >>> 1`` when reader 1 qualifies too
-(large build). The nominal spacing ``B`` of the run is ``32 * m`` bauds with
-``m = last - first`` (1 to 5), and 16 bauds for windows 3 and 6. With
-``inv = 65536, 32768, 21845, 16384, 13107`` for ``m`` from 1 to 5, ``inv = 131072``
-for windows 3 and 6, and ``D = W_last - W_first``:
+The slope gives the frequency term in samples per baud, with LSB 2^-32:
 
-* ``f0 = (-(dtheta * step * inv)) >>> 25``, the frequency term for a spacing of
-  exactly ``B`` bauds (LSB 2^-32),
-* ``E = B * step - D * 2^22``, the spacing's departure from it (LSB 2^-22),
-* ``c = 65536 + (((E * ratio) >>> 35) * inv >>> 16)``, the correction in Q16,
-* ``integ_load = clamp((f0 * c) >>> 16, -2^27, 2^27 - 1)``.
+* ``Q = (step * step) >> 22``, the square of the step (LSB 2^-22),
+* ``f = -((bq2 * Q) >>> 19)``,
+* ``integ_est = clamp(f, -(step << 3), step << 3)``.
 
-Otherwise ``integ_load = 0``. The loaded step is
-``S_load = max(step + (integ_load >>> 10), 2^22 + 2^14)``.
+The clamp holds the load within 1/128 of the step, which is the legal offset of
+0.5% with a margin of 0.28%, so an estimate that a flagged or noisy window has
+spoiled can never move the loop's start outside its pull-in range. The estimate
+is valid when the fit has a slope, and ``integ_est = 0`` otherwise. The
+first-order form of ``1 / (ratio + 4 * slope)`` leaves an error below 0.5% of
+the offset.
 
-A frequency load therefore needs two unflagged windows inside the preamble:
-windows 2 and 3, window 1 with window 2, or window 3 with window 4 or window 6.
-An asperity over the first half of the preamble leaves window 3 clean when the
-flagged span, guard included, ends before bit 96 of the fragment. Window 6 then
-gives the frequency when the preamble reaches bit 143, that is when the read gate
-leads the preamble by at least 16 bits, so the 48 preamble bits from fragment
-bit 96 to bit 143 must be unflagged. Window 4 takes over from window 6 when the
-gate leads by 32 bits or more. A flagged span that reaches into window 3 as well
-as window 2 leaves no load of any kind, and the loop starts from the zone's step.
-Windows 3 and 6 are only 16 bauds apart, so this frequency load is coarse and
-the loop must pull in the rest.
+A frequency load therefore needs two windows in the set. With the read gate
+leading the preamble by 56 or 64 bits and an asperity over the first 64 preamble
+bits, every guaranteed window is flagged, and windows 8 and 9, or 9 and 10,
+which lie in the last 56 clean preamble bits, give a load from a single pair
+16 bits apart.
 
-Near the top of the ratio range the frequency load carries a bias that no choice
-of window length or spacing removes. The preamble's third harmonic, at three
-quarters of the baud rate, folds to within ``1 - ratio * (1 + offset)`` of the
-fundamental in the sampled stream, which is 0.005 to 0.015 of the sample rate at
-ratio 0.99 and an offset of 0.5% either way. A 32-sample window cannot separate
-the two, and the fold's phase against the fundamental moves with the sampling
-phase of the window, by less than a turn over the whole preamble. Each window's
-angle therefore carries a ripple of up to the harmonic's amplitude relative to the
-fundamental (about 0.04 rad at the nominal user density of 2.0), and the
-frequency load from windows 64 bauds apart can be off by up to about 15% of the
-offset at ratio 0.99 and +0.5%. At ratio 0.9375 the fold lies about 0.06 of the
-sample rate away, near the null of a 32-sample window, and the bias stays below
-2%.
+Third harmonic near ratio one
+-----------------------------
+
+The preamble's third harmonic, at three quarters of the baud rate, folds to
+``1 - ratio * (1 + offset)`` of the sample rate above the fundamental, which is
+0.005 to 0.015 at ratio 0.99 and an offset of 0.5% either way. Separating the
+fold from the fundamental by a window null needs a window of at least
+``1 / 0.005 = 200`` samples, longer than the preamble, and resampling to bauds
+before the DFT does not help because the fold is already present in the raw
+samples. Each window's angle therefore carries a ripple of the harmonic's
+relative amplitude (about 0.04 rad at the nominal user density of 2.0) with a
+period of 67 to 200 samples. The fit over the whole run spans up to 128 bits of
+window starts and drops a window the ripple has pushed furthest, which reduces
+the bias against a pair of windows, but does not remove it. The loop pulls in
+the rest, and the tracking gains are chosen with this case among those measured
+(section on tracking gains).
 
 Zero-phase load
 ---------------
 
-The phase window of reader 0 is ``last`` when window 2 or window 3 is clean,
-else there is none. The latest window is preferred because the error of the frequency
-load grows with the distance from the phase window to the data. Its angle is
-replaced by the mean of the run's angles, each moved to the phase window along
-reader 0's phase advance, because the angle of a single 32-sample window is
-noisy at the nominal SNR. With ``m = last - first``, when ``m >= 1`` and the run
-is not windows 3 and 6:
+The phase window ``p`` is the highest window of ``S_0`` after the outlier rule,
+and there is none when ``S_0`` is empty. Its angle is taken from reader 0's fitted
+line rather than from the window alone, because the angle of a single 32-sample
+window is noisy at the nominal SNR:
 
-* ``d_0 = theta_0,last - theta_0,first`` as a 16-bit signed number,
-* ``ds = (d_0 * inv) >>> 16``, with ``inv`` from the frequency load's table for
-  ``m`` (the advance per slot, 16-bit signed),
-* ``e_k = theta_0,k + (last - k) * ds - theta_0,last`` as a 16-bit signed number,
-  for ``k`` from ``first`` to ``last``,
-* ``esum`` is the sum of the ``e_k`` (19-bit signed),
-* ``theta = (theta_0,last + ((esum * invn) >>> 16)) mod 2^16``, with
-  ``invn = 32768, 21845, 16384, 13107, 10923`` for ``m`` from 1 to 5.
+* ``g = T0 + ((bq2 * (S0 * x_p - S1)) >>> 15)`` with reader 0's moments after the
+  outlier rule,
+* ``theta = (theta_0,a + ((g * rcp(S0)) >>> (e_S + 15))) mod 2^16``, with ``e_S``
+  the position of ``S0``'s leading one.
 
-Otherwise ``theta = theta_0,last``. The average uses reader 0 alone, also when
-reader 1 joins the frequency load. For the phase window with first sample ``W``
-and the angle ``theta``, with ``Sc = W + 16``:
+For the phase window with first sample ``W = W_p`` and the angle ``theta``, with
+``Sc = W + 16``:
 
 * ``psi = (theta + (phi[Sc] >> 8)) mod 2^16``, the preamble phase at the centre,
 * ``u = (2^15 - 4 * psi) mod 2^16``, the baud fraction (LSB 2^-16) at which the
@@ -255,17 +270,49 @@ and the angle ``theta``, with ``Sc = W + 16``:
 * ``K = (Sc * ratio + u * 2^8) >> 24``,
 * ``p = Sc * 2^22 + (((u - K * 2^16) * S_load) >>> 16)``, and ``p0 = p + S_load``
   when ``p < 0``, else ``p0 = p``,
-* ``acq_pos = (p0 + 3 * 2^22) mod 2^27``.
+* ``acq_pos = (p0 + 3 * 2^22) mod 2^27``,
 
-With no phase window ``acq_pos = 3 * 2^22``. The bit centres of a 2T preamble sit
-at a quarter period on either side of its zero crossings, which gives the factor
-4 and the offset of half a baud.
+with ``S_load = max(step + (integ_est >>> 10), 2^22 + 2^14)``. With no phase
+window ``acq_pos = 3 * 2^22``. The bit centres of a 2T preamble sit at a quarter
+period on either side of its zero crossings, which gives the factor 4 and the
+offset of half a baud.
+
+Warm start
+----------
+
+Within a command the offset of the track changes slowly, and the loop's
+integrator at the end of a fragment holds a frequency averaged over thousands
+of bauds. The NCO therefore keeps a warm value:
+
+* at the edge that ends a cycle with ``fe_eof``, ``warm <= integ`` and
+  ``warm_ok <=`` 1 when ``sm_align`` was seen since the fragment's ``ld_sof``,
+  else 0,
+* at the edge that ends a cycle with ``fe_sof`` and not ``fe_sof_cmd``, with
+  ``warm_ok`` set, ``integ <= warm + ((integ_est - warm) >>> 2)`` when the
+  estimate is valid and ``integ <= warm`` otherwise.
+
+The first fragment of a command (``fe_sof_cmd``) starts cold, from
+``integ_est``, and so does a fragment after one that found no sync mark. The
+acquisition target is measured on cold starts. A warm start applies one cycle
+after the cold load of ``fe_sof_next``, so the first two blocks of a warm
+fragment use ``S_load``, whose error is that of the preamble estimate.
+``warm`` and ``warm_ok`` reset to 0.
+
+Tracking gains
+--------------
+
+The loop gains are LOOP_GAIN fields, and the values below are those that the
+tests and the reset value use. They were chosen in the bit-true model by the
+slip run (``make slip``), which counts sectors that lost or repeated a baud
+below the nominal SNR, and not from a jitter-free source. The decision delay of
+the loop detector is fixed by its look-ahead of 5 bauds (Kokopu-RDC Numerics:
+Loop Detector) and was not varied.
 
 Timing of the loads
 -------------------
 
 The raw tap's ``sof`` resets the loads to their nominal values: both valid bits
-clear, ``acq_pos = 3 * 2^22``, ``integ_load = 0``, ``S_load = step`` and the
+clear, ``acq_pos = 3 * 2^22``, ``integ_est = 0``, ``S_load = step`` and the
 multiples ``k * step``. When the estimate is complete (within the cycles given in
 the front-end chapter's delay-line table), the computed values replace them, and
 they are held until the next ``sof``. The front end applies gain and DC to the
@@ -313,7 +360,8 @@ cycle with ``fe_sof_next`` high and to ``P`` and ``mul_k`` otherwise
 and at the edge:
 
 * ``P <= clamp(Pu + mu_n - LANES * 2^22 + prop, 0, 2^27 - 1)``,
-* ``integ <= integ_load`` with ``fe_sof_next``, else
+* ``integ <= integ_est`` with ``fe_sof_next``, the warm value of the section on
+  the warm start with ``fe_sof`` when it applies, else
   ``clamp(integ + iupd, -2^27, 2^27 - 1)``,
 * ``S <= S_load`` with ``fe_sof_next``, else
   ``max(Sf + (integ >>> 10), 2^22 + 2^14)``,
@@ -332,7 +380,9 @@ the edge that ends a decision cycle in which the loops are armed and the baud
 index after the cycle's last valid lane (the index the next baud would get) is
 at least ``136 + 32 * acq_len``. The clear takes precedence. The gain loop's
 shifts follow the same ``trk`` (``itr_trk``).
-The floor on ``S`` keeps it above one sample per baud, so a block never needs
+The integrator's range of plus or minus 2^27 is 1/32 sample per baud, at least
+1.6% to 3.1% of the step over the legal ratios, which leaves room for the legal offset and
+the loop's overshoot, while the load is held to 1/128 of the step. The floor on ``S`` keeps it above one sample per baud, so a block never needs
 more than LANES bauds. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``,
 ``Sr``, ``Sf`` and ``trk`` reset to ``3 * 2^22``, 0, ``2^22 + 2^14``,
 ``k * 2^22``, 0, ``3 * 2^22``, ``2^23``, ``2^23`` and 0.
@@ -561,6 +611,7 @@ ld_yg            in     LANES*48
 ld_era           in     LANES
 ld_sof           in     1
 sm_track         in     1                     Switch to tracking
+sm_align         in     1                     Sync mark found (warm start)
 bd_cnt           out    4                     Baud stream
 bd_smp           out    READERS*LANES*10
 bd_era           out    LANES

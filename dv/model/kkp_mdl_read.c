@@ -80,7 +80,7 @@ typedef struct {
     int64_t p[RD_READERS][RD_LANES];
 } fe_block_t;
 
-#define ACQ_WIN 7  /* windows 0 to 5, and window 6 half a slot after window 3 */
+#define ACQ_WIN 11  /* windows on a grid of 16 bits */
 
 typedef struct {
     /* accumulation */
@@ -98,6 +98,10 @@ typedef struct {
     int     done;
     int     first;
     int     last;
+    int     set;
+    int     dropped;
+    int     integ_ok;
+    int64_t centre;        /* phase window centre, samples from sof */
     /* results, nominal from the raw tap's sof */
     int     dc[RD_READERS];
     int     dc_ok[RD_READERS];
@@ -161,6 +165,15 @@ struct rd_chain {
     int64_t    Sf;            /* zone step of the fragment on fe_smp */
     int64_t    mul[RD_LANES + 1];
     int64_t    e_mm;
+    int64_t    warm;          /* integrator at the end of the last fragment */
+    int        warm_ok;
+    int        sync_seen;     /* sm_align since ld_sof */
+    int        warm_go;       /* warm start pending in this fragment */
+    int64_t    warm_at;       /* fragment cycle of the warm start */
+    int64_t    frag_cycle;    /* cycles since fe_sof */
+    int64_t    est_integ;     /* estimate latched with the loads */
+    int        est_ok;
+    int        nco_new;       /* NCO loaded, decisions still of the last fragment */
     int        gerr;
     int        berr;
     int        trk;
@@ -307,7 +320,7 @@ rd_chain_t *rd_new(int readers, int lanes)
     make_tables();
     rd->readers = readers;
     rd->lanes = lanes;
-    rd->dly = 2 * 192 / lanes + 24;
+    rd->dly = 2 * 192 / lanes + 48;
     for (r = 0; r < RD_READERS; r++) {
         rd->g[r] = 1 << 16;
         rd->last_hit[r] = -1000000;
@@ -319,6 +332,7 @@ rd_chain_t *rd_new(int readers, int lanes)
     rd->Sf = 1ll << 23;
     rd->div_step = -1;
     rd->acq.pos = 3 * ONE22;
+    rd->acq.s_load = ONE22 + (1 << 14);
     rd->hist_era = 1;
     for (k = 0; k <= RD_LANES; k++)
         rd->mul[k] = k * ONE22;
@@ -407,29 +421,79 @@ static int wrap16(int64_t value)
     return sext((uint32_t)(value & 0xFFFF), 16);
 }
 
-/* Preamble-run test of window k against base b and slot advance d */
-static int run_ok(const int64_t *mag, const int *theta, const int *flag, int k, int b,
-                  int64_t d, int64_t mthr)
+/* Reciprocal from the gain table: 1 / v is rcp * 2^-(e + 15) */
+static int64_t rcp(int64_t v, int *e)
 {
-    int dev;
+    int lead = leading_one(v);
+    int j = (int)(((v << 6) >> lead) & 63);
 
-    if (flag[k] || mag[k] < mthr)
+    *e = lead;
+    return (int64_t)round_half_away(32768.0 / (1.0 + (j + 0.5) / 64.0));
+}
+
+/* Moments of one reader's window set */
+typedef struct {
+    int64_t s0, s1, s2, t0, t1;
+} moments_t;
+
+static void moments_add(moments_t *m, int64_t w, int64_t x, int64_t psi, int sign)
+{
+    m->s0 += sign * w;
+    m->s1 += sign * w * x;
+    m->s2 += sign * w * x * x;
+    m->t0 += sign * w * psi;
+    m->t1 += sign * w * x * psi;
+}
+
+/* Common slope of the readers' fits, turns per sample with LSB 2^-31 */
+static int fit_slope(const moments_t *m, int readers, const int *used, int64_t *bq)
+{
+    __int128 n = 0;
+    __int128 d = 0;
+    __int128 prod;
+    int64_t r_d;
+    int e;
+    int r;
+
+    for (r = 0; r < readers; r++)
+        if (used[r]) {
+            n += (__int128)m[r].s0 * m[r].t1 - (__int128)m[r].s1 * m[r].t0;
+            d += (__int128)m[r].s0 * m[r].s2 - (__int128)m[r].s1 * m[r].s1;
+        }
+    if (d <= 0) {
+        *bq = 0;
         return 0;
-    dev = wrap16(theta[k] - (theta[b] + (int64_t)(k - b) * d));
-    return dev >= -4096 && dev <= 4096;
+    }
+    r_d = rcp((int64_t)d, &e);
+    prod = n * r_d;
+    prod = prod >> e; /* arithmetic on a signed __int128 */
+    if (prod > 2147483647)
+        prod = 2147483647;
+    if (prod < -2147483647 - 1)
+        prod = -2147483647 - 1;
+    *bq = (int64_t)prod;
+    return 1;
 }
 
 static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
-    static const int64_t inv_tab[6] = {0, 65536, 32768, 21845, 16384, 13107};
-    static const int64_t invn_tab[6] = {0, 32768, 21845, 16384, 13107, 10923};
     acq_t *a = &rd->acq;
     int64_t mag[RD_READERS][ACQ_WIN];
     int theta[RD_READERS][ACQ_WIN];
+    int in_set[RD_READERS][ACQ_WIN];
+    int anchor[RD_READERS];
+    int count[RD_READERS];
+    int used[RD_READERS] = {0};
+    moments_t mom[RD_READERS];
     int pref = (int)field(cfg->fe_cfg, 16, 9);
-    int first = 2;
-    int last = 3;
-    int run = 1;
+    int guaranteed[3] = {4, 5, 6};
+    int lo = -1;
+    int hi = -1;
+    int nb = 0;
+    int64_t mref = 0;
+    int64_t bq;
+    int valid;
+    int sh;
     int phase_win = -1;
     int r;
     int k;
@@ -442,21 +506,21 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
             cordic(sat(i1, 21), sat(q1, 21), &mag[r][k], &theta[r][k]);
         }
 
-    /* gain and DC from windows 2 and 3 */
+    /* gain and DC from windows 4 and 6 */
     for (r = 0; r < rd->readers; r++) {
-        int c2 = !a->flag[0][2] && !a->flag[r][2];
-        int c3 = !a->flag[0][3] && !a->flag[r][3];
+        int c4 = !a->flag[0][4] && !a->flag[r][4];
+        int c6 = !a->flag[0][6] && !a->flag[r][6];
         int64_t mr;
 
-        a->dc_ok[r] = c2 || c3;
+        a->dc_ok[r] = c4 || c6;
         a->gain_ok[r] = 0;
-        if (!c2 && !c3)
+        if (!c4 && !c6)
             continue;
-        if (c2 && c3) {
-            mr = (mag[r][2] + mag[r][3]) >> 1;
-            a->dc[r] = (int)sat(a->x_sum[r][2] + a->x_sum[r][3], 14);
+        if (c4 && c6) {
+            mr = (mag[r][4] + mag[r][6]) >> 1;
+            a->dc[r] = (int)sat(a->x_sum[r][4] + a->x_sum[r][6], 14);
         } else {
-            k = c2 ? 2 : 3;
+            k = c4 ? 4 : 6;
             mr = mag[r][k];
             a->dc[r] = (int)sat(2 * a->x_sum[r][k], 14);
         }
@@ -471,119 +535,169 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
         }
     }
 
-    /* preamble run on reader 0 */
-    {
-        const int64_t *m0 = mag[0];
-        const int *t0 = theta[0];
-        const int *f0 = a->flag[0];
-        int64_t mref;
-        int64_t mthr;
-        int64_t mstr;   /* windows tested on their magnitude alone */
-        int64_t d;
+    /* reader 0's window set */
+    memset(in_set, 0, sizeof in_set);
+    for (k = 0; k < 3; k++) {
+        int g = guaranteed[k];
 
-        if (!f0[2] && !f0[3]) {
-            mref = m0[2] < m0[3] ? m0[2] : m0[3];
-            mthr = mref - (mref >> 2);
-            d = t0[3] - t0[2];
-            if (run_ok(m0, t0, f0, 1, 2, d, mthr))
-                first = run_ok(m0, t0, f0, 0, 2, d, mthr) ? 0 : 1;
-            if (run_ok(m0, t0, f0, 4, 2, d, mthr))
-                last = run_ok(m0, t0, f0, 5, 2, d, mthr) ? 5 : 4;
-        } else if (!f0[3]) {
-            mref = m0[3];
-            mthr = mref - (mref >> 2);
-            mstr = mref - (mref >> 4);
-            d = t0[4] - t0[3];
-            first = 3;
-            last = 3;
-            if (!f0[4] && m0[4] >= mstr)
-                last = run_ok(m0, t0, f0, 5, 3, d, mthr) ? 5 : 4;
-            else if (!f0[6] && m0[6] >= mstr)
-                last = 6; /* windows 3 and 6 alone */
-        } else if (!f0[2]) {
-            mref = m0[2];
-            mthr = mref - (mref >> 2);
-            mstr = mref - (mref >> 4);
-            d = t0[2] - t0[1];
-            first = 2;
-            last = 2;
-            if (!f0[1] && m0[1] >= mstr)
-                first = run_ok(m0, t0, f0, 0, 2, d, mthr) ? 0 : 1;
-        } else {
-            run = 0;
+        if (!a->flag[0][g] && mag[0][g] >= 64) {
+            in_set[0][g] = 1;
+            if (lo < 0)
+                lo = g;
+            hi = g;
+            if (nb == 0 || mag[0][g] < mref)
+                mref = mag[0][g];
+            nb++;
         }
-        if (run)
-            phase_win = last;
     }
-    a->first = run ? first : -1;
-    a->last = run ? last : -1;
-    a->done = 1;
+    if (nb == 0)
+        for (k = 0; k < ACQ_WIN; k++)
+            if (!a->flag[0][k] && mag[0][k] > mref)
+                mref = mag[0][k];
+    for (k = 0; k < ACQ_WIN; k++) {
+        if (in_set[0][k] || a->flag[0][k] || mag[0][k] < 64)
+            continue;
+        if (nb >= 2) {
+            int64_t d = asr(wrap16(theta[0][hi] - theta[0][lo]), hi - lo - 1);
+            int dev = wrap16(theta[0][k] - theta[0][lo] - (int64_t)(k - lo) * d);
+
+            in_set[0][k] = mag[0][k] >= mref - (mref >> 2) && dev >= -4096 && dev <= 4096;
+        } else {
+            in_set[0][k] = mag[0][k] >= mref - (mref >> 4);
+        }
+    }
+    for (r = 1; r < rd->readers; r++)
+        for (k = 0; k < ACQ_WIN; k++)
+            in_set[r][k] = in_set[0][k] && !a->flag[r][k];
+
+    /* moments of each reader's fit */
+    sh = leading_one(mref) - 7;
+    if (sh < 0)
+        sh = 0;
+    memset(mom, 0, sizeof mom);
+    for (r = 0; r < rd->readers; r++) {
+        anchor[r] = -1;
+        count[r] = 0;
+        for (k = 0; k < ACQ_WIN; k++) {
+            int64_t w;
+
+            if (!in_set[r][k])
+                continue;
+            if (anchor[r] < 0)
+                anchor[r] = k;
+            w = mag[r][k] >> sh;
+            if (w > 255)
+                w = 255;
+            moments_add(&mom[r], w, a->w[k] - a->w[anchor[r]],
+                        wrap16(theta[r][k] - theta[r][anchor[r]]), 1);
+            count[r]++;
+        }
+        used[r] = count[r] >= 2;
+    }
+
+    /* fit over the whole set, and over the set less either end window */
+    valid = fit_slope(mom, rd->readers, used, &bq);
+    a->dropped = -1;
+    if (valid && count[0] >= 3) {
+        int ends[2];
+        moments_t mom_e[2][RD_READERS];
+        int used_e[2][RD_READERS];
+        int64_t bq_e[2];
+        int64_t dep[2];
+        int out[2];
+        int pick = -1;
+        int e;
+
+        ends[0] = anchor[0];
+        ends[1] = anchor[0];
+        for (k = 0; k < ACQ_WIN; k++)
+            if (in_set[0][k])
+                ends[1] = k;
+        for (e = 0; e < 2; e++) {
+            int win = ends[e];
+            int64_t x = a->w[win] - a->w[anchor[0]];
+            int64_t psi = wrap16(theta[0][win] - theta[0][anchor[0]]);
+            const moments_t *m0 = &mom_e[e][0];
+
+            for (r = 0; r < rd->readers; r++) {
+                mom_e[e][r] = mom[r];
+                used_e[e][r] = used[r];
+                if (in_set[r][win]) {
+                    int64_t w = mag[r][win] >> sh;
+
+                    if (w > 255)
+                        w = 255;
+                    moments_add(&mom_e[e][r], w, a->w[win] - a->w[anchor[r]],
+                                wrap16(theta[r][win] - theta[r][anchor[r]]), -1);
+                    used_e[e][r] = count[r] - 1 >= 2;
+                }
+            }
+            fit_slope(mom_e[e], rd->readers, used_e[e], &bq_e[e]);
+            dep[e] = m0->s0 * psi - m0->t0 - asr(bq_e[e] * (m0->s0 * x - m0->s1), 15);
+            if (dep[e] < 0)
+                dep[e] = -dep[e];
+            out[e] = dep[e] > (m0->s0 << 10);
+        }
+        if (out[0] && out[1])
+            pick = dep[0] * mom_e[1][0].s0 >= dep[1] * mom_e[0][0].s0 ? 0 : 1;
+        else if (out[0])
+            pick = 0;
+        else if (out[1])
+            pick = 1;
+        if (pick >= 0) {
+            for (r = 0; r < rd->readers; r++) {
+                mom[r] = mom_e[pick][r];
+                used[r] = used_e[pick][r];
+                if (in_set[r][ends[pick]])
+                    count[r]--;
+                in_set[r][ends[pick]] = 0;
+            }
+            bq = bq_e[pick];
+            a->dropped = ends[pick];
+        }
+    }
 
     /* frequency */
+    a->integ_ok = valid;
     a->integ_load = 0;
-    if (run && last > first) {
-        int64_t dtheta = 0;
-        int used = 0;
-        int pair = last == 6; /* windows 3 and 6 */
-        int m = pair ? 0 : last - first;
-        int64_t inv = pair ? 131072 : inv_tab[m];
-        int64_t B = pair ? 16 : 32 * m;
-        int64_t D = a->w[last] - a->w[first];
-        int64_t f0;
-        int64_t E;
-        int64_t c;
+    if (valid) {
+        int64_t q = (a->step * a->step) >> 22;
+        int64_t f = -asr(bq * q, 19);
+        int64_t limit = a->step << 3;
 
-        for (r = 0; r < rd->readers; r++) {
-            int clean = 1;
-
-            if (pair)
-                clean = !a->flag[r][3] && !a->flag[r][6];
-            else
-                for (k = first; k <= last; k++)
-                    if (a->flag[r][k])
-                        clean = 0;
-            if (clean && (r == 0 || used)) {
-                dtheta += wrap16(theta[r][last] - theta[r][first]);
-                used++;
-            }
-        }
-        if (used == 2)
-            dtheta = asr(dtheta, 1);
-        f0 = asr(-(dtheta * a->step * inv), 25);
-        E = B * a->step - D * ONE22;
-        c = 65536 + asr(asr(E * a->ratio, 35) * inv, 16);
-        a->integ_load = clamp(asr(f0 * c, 16), -(1ll << 27), (1ll << 27) - 1);
+        a->integ_load = clamp(f, -limit, limit);
     }
     a->s_load = a->step + asr(a->integ_load, 10);
     if (a->s_load < ONE22 + (1 << 14))
         a->s_load = ONE22 + (1 << 14);
 
-    /* zero phase, from the run's angles moved to the phase window */
+    /* zero phase from reader 0's fitted line at its last window */
+    for (k = 0; k < ACQ_WIN; k++)
+        if (in_set[0][k])
+            phase_win = k;
+    a->first = anchor[0];
+    a->last = phase_win;
+    a->set = 0;
+    for (k = 0; k < ACQ_WIN; k++)
+        a->set |= in_set[0][k] << k;
+    a->done = 1;
     if (phase_win >= 0) {
         int64_t centre = a->w[phase_win] + 16;
         int64_t inc = a->ratio >> 2;
         int64_t phi = (centre * inc) & 0xFFFFFF;
-        int64_t angle = theta[0][last];
-        int64_t psi;
-
-        if (last > first && last != 6) {
-            int m = last - first;
-            int64_t d0 = wrap16(theta[0][last] - theta[0][first]);
-            int64_t ds = wrap16(asr(d0 * inv_tab[m], 16));
-            int64_t esum = 0;
-
-            for (k = first; k <= last; k++)
-                esum += wrap16(theta[0][k] + (int64_t)(last - k) * ds - theta[0][last]);
-            esum = sat(esum, 19);
-            angle = (theta[0][last] + asr(esum * invn_tab[m], 16)) & 0xFFFF;
-        }
-        psi = (angle + (phi >> 8)) & 0xFFFF;
+        int64_t xp = a->w[phase_win] - a->w[anchor[0]];
+        int64_t g = mom[0].t0 + asr(bq * (mom[0].s0 * xp - mom[0].s1), 15);
+        int e_s;
+        int64_t r_s = rcp(mom[0].s0, &e_s);
+        int64_t angle = (theta[0][anchor[0]] + asr(g * r_s, e_s + 15)) & 0xFFFF;
+        int64_t psi = (angle + (phi >> 8)) & 0xFFFF;
         int64_t u = ((1 << 15) - 4 * psi) & 0xFFFF;
         int64_t kk = (centre * a->ratio + u * 256) >> 24;
         int64_t p = centre * ONE22 + asr((u - kk * 65536) * a->s_load, 16);
         int64_t p0 = p < 0 ? p + a->s_load : p;
 
         a->pos = (p0 + 3 * ONE22) & ((1ll << 27) - 1);
+        a->centre = centre;
     } else {
         a->pos = 3 * ONE22;
     }
@@ -625,14 +739,17 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->done = 0;
         a->first = -1;
         a->last = -1;
+        a->set = 0;
+        a->dropped = -1;
+        a->integ_ok = 0;
+        a->centre = 0;
         a->start = block_cycle * rd->lanes;
         /* no estimate while the ratio is not valid */
         a->active = step != 0 && rd->div_age >= 26;
         if (a->active) {
             a->ratio = ((1ll << 46) / step) & 0xFFFFFF;
-            for (k = 0; k < 6; k++)
-                a->w[k] = (32 * k * step + ONE22 - 1) >> 22;
-            a->w[6] = (112 * step + ONE22 - 1) >> 22;
+            for (k = 0; k < ACQ_WIN; k++)
+                a->w[k] = (16 * k * step + ONE22 - 1) >> 22;
         }
     }
     if (!a->active)
@@ -662,8 +779,8 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
                     if (rd->ext[r][(a->start + n) & EXT_MASK])
                         a->flag[r][k] = 1;
         }
-        /* window 5 ends last */
-        if (n == a->w[5] + 31 + gb) {
+        /* window 10 ends last */
+        if (n == a->w[ACQ_WIN - 1] + 31 + gb) {
             acq_finish(rd, cfg);
             a->active = 0;
         }
@@ -678,6 +795,9 @@ void rd_acq(const rd_chain_t *rd, rd_acq_t *out)
     out->done = a->done;
     out->first = a->first;
     out->last = a->last;
+    out->set = a->set;
+    out->dropped = a->dropped;
+    out->integ_ok = a->integ_ok;
     memcpy(out->dc, a->dc, sizeof out->dc);
     memcpy(out->dc_ok, a->dc_ok, sizeof out->dc_ok);
     memcpy(out->gain, a->gain, sizeof out->gain);
@@ -864,6 +984,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     int64_t mu[RD_LANES + 1];
     int64_t prop = 0;
     int64_t iupd = 0;
+    int64_t integ_before;
     int n = 0;
     int k;
     int r;
@@ -939,9 +1060,9 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         pu = rd->P;
         for (k = 0; k <= lanes; k++)
             mu[k] = rd->mul[k];
-        if (kp != 0)
+        if (kp != 0 && !rd->nco_new)
             prop = asr(rd->e_mm * 256, kp);
-        if (ki != 0)
+        if (ki != 0 && !rd->nco_new)
             iupd = asr(rd->e_mm * 65536, ki);
     }
     for (k = 0; k < lanes; k++) {
@@ -999,6 +1120,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         rd->berr = (int)sat(bsum, 12);
 
         /* NCO and loop registers */
+        integ_before = rd->integ;
         rd->P = clamp(pu + mu[n] - lanes * ONE22 + prop, 0, (1ll << 27) - 1);
         rd->L = (rd->acq.pos + rd->b[0]) & ((1ll << 27) - 1);
         skew_next(rd, cfg, rd->b);
@@ -1010,13 +1132,44 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         } else {
             int64_t s_old = rd->S;
 
-            rd->S = rd->Sf + asr(rd->integ, 10);
-            if (rd->S < ONE22 + (1 << 14))
-                rd->S = ONE22 + (1 << 14);
+            /* outside a fragment the step follows the next load, so the
+             * skew offsets of the first block use it */
+            if (fe->in_frag) {
+                rd->S = rd->Sf + asr(rd->integ, 10);
+                if (rd->S < ONE22 + (1 << 14))
+                    rd->S = ONE22 + (1 << 14);
+            } else {
+                rd->S = rd->acq.s_load;
+            }
             for (k = 0; k <= lanes; k++)
                 rd->mul[k] = k * s_old;
             rd->integ = clamp(rd->integ + iupd, -(1ll << 27), (1ll << 27) - 1);
         }
+
+        /* warm start within a command, once the phase window has passed */
+        {
+            int go = fe->sof ? !fe->sof_cmd && rd->warm_ok : rd->warm_go;
+            int64_t now = fe->sof ? 0 : rd->frag_cycle;
+
+            if (go && now == rd->warm_at)
+                rd->integ = rd->est_ok ? rd->warm + asr(rd->est_integ - rd->warm, 2) : rd->warm;
+            rd->warm_go = go && now != rd->warm_at;
+            rd->frag_cycle = now + 1 > 4095 ? 4095 : now + 1;
+        }
+        if (fe->sof_next) {
+            rd->est_integ = rd->acq.integ_load;
+            rd->est_ok = rd->acq.integ_ok;
+            rd->warm_at = rd->acq.centre / lanes;
+        }
+        if (fe->eof) {
+            rd->warm = integ_before;
+            rd->warm_ok = rd->sync_seen || sm->align;
+        }
+        rd->sync_seen = ld->sof ? 0 : (rd->sync_seen || sm->align);
+        if (fe->sof_next)
+            rd->nco_new = 1;
+        else if (ld->sof)
+            rd->nco_new = 0;
         rd->e_mm = sat(zsum, 24);
 
         /* fragment step: Sf from Sr between fragments, Sr at the raw sof */
@@ -1026,14 +1179,15 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             rd->Sr = step;
     }
 
-    if (raw->sof) {
+    if (ld->sof) {
         rd->trk = 0;
-        rd->armed = 0;
     } else if (acq_len == 0 && sm->track) {
         rd->trk = 1;
     } else if (acq_len != 0 && rd->armed && rd->ld_index >= 136 + 32 * acq_len) {
         rd->trk = 1;
     }
+    if (ld->eof)
+        rd->armed = 0;
 }
 
 /* ---------------------------------------------------------------------------
@@ -1744,6 +1898,8 @@ static void sdet_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 /* ---------------------------------------------------------------------------
  * One cycle of the chain
  * ------------------------------------------------------------------------- */
+int rd_sdet_enable = 1;
+
 void rd_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD_LANES],
               int rd_gate, int cmd_first)
 {
@@ -1759,6 +1915,7 @@ void rd_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD_LANES]
     ld_cycle(rd);
     gbox_cycle(rd);
     smd_cycle(rd, cfg);
-    sdet_cycle(rd, cfg);
+    if (rd_sdet_enable)
+        sdet_cycle(rd, cfg);
     rd->cycle++;
 }

@@ -110,8 +110,11 @@ typedef struct {
 /* Acquisition estimate of the latest fragment, for diagnostics */
 typedef struct {
     int     done;        /* estimate complete */
-    int     first;       /* preamble run, -1 when there is none */
-    int     last;        /* 6: windows 3 and 6 alone */
+    int     first;       /* anchor, lowest window of reader 0's set, -1 none */
+    int     last;        /* phase window, highest of the set */
+    int     set;         /* reader 0's window set after the outlier rule */
+    int     dropped;     /* reader 0's outlier, -1 none */
+    int     integ_ok;    /* frequency estimate valid */
     int     dc[RD_READERS];
     int     dc_ok[RD_READERS];
     int     gain[RD_READERS];
@@ -130,6 +133,10 @@ void rd_free(rd_chain_t *rd);
  * block sees them on its ports. */
 void rd_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD_LANES],
               int rd_gate, int cmd_first);
+
+/* Streaming soft detector on (1, the default) or off. Off leaves the LLR
+ * stream empty, so no sector decodes; only the timing runs use it. */
+extern int rd_sdet_enable;
 
 /* Stream values in the cycle just run. */
 const rd_fe_t *rd_fe(const rd_chain_t *rd);

@@ -14,11 +14,16 @@ typedef struct {
     double offset;     /* relative error of the samples per baud */
     int    lead;       /* bauds of silence before the preamble */
     int    pre_len;    /* bauds of preamble, silence after it, 0 endless */
-    int    spike_win;  /* window with an asperity on reader 0, -1 none */
-    int    spike_win2; /* second such window (its last 8 samples), -1 none */
+    double shift;      /* turns the pattern moves by after pre_len, 0 silence */
+    int    spike_win;  /* window whose samples 8 to 15 carry an asperity on
+                        * reader 0, so it and the window before are flagged,
+                        * -1 none */
+    int    spike_win2; /* second such window, -1 none */
     int    late_step;  /* step set this many cycles before the gate, 0 early */
-    int    first;      /* expected preamble run, -1 none */
+    int    first;      /* expected anchor and phase window, -1 none */
     int    last;
+    int    dropped;    /* expected outlier, -1 none */
+    int    loads;      /* gain and DC loads expected */
 } acq_case_t;
 
 static const double AMP = 40.0;
@@ -28,7 +33,7 @@ static const int PREF = 128;
 
 static int64_t window_start(int64_t step, int k)
 {
-    return (32 * k * step + (1ll << 22) - 1) >> 22;
+    return (16 * k * step + (1ll << 22) - 1) >> 22;
 }
 
 static void run_case(const acq_case_t *c)
@@ -51,7 +56,7 @@ static void run_case(const acq_case_t *c)
     if (c->spike_win >= 0)
         spike[0] = window_start(step, c->spike_win) + 8;
     if (c->spike_win2 >= 0)
-        spike[1] = window_start(step, c->spike_win2) + 24; /* clear of window 6 */
+        spike[1] = window_start(step, c->spike_win2) + 8;
 
     for (cycle = 0; cycle < 150; cycle++) {
         int gate = cycle >= 64;
@@ -69,6 +74,8 @@ static void run_case(const acq_case_t *c)
 
                 if (n >= 0 && t >= 0.0 && (c->pre_len == 0 || t < c->pre_len * t_true))
                     v += AMP * cos(2.0 * PI * (t / (4.0 * t_true) + PHASE));
+                else if (n >= 0 && t >= 0.0 && c->shift != 0.0)
+                    v += AMP * cos(2.0 * PI * (t / (4.0 * t_true) + PHASE + c->shift));
                 for (s = 0; s < 2; s++)
                     if (r == 0 && spike[s] >= 0 && n >= spike[s] && n < spike[s] + 8)
                         v = 120.0;
@@ -87,11 +94,14 @@ static void run_case(const acq_case_t *c)
         return;
     }
     CHECK(acq.done, "%s: estimate not complete", c->name);
-    CHECK(acq.first == c->first && acq.last == c->last, "%s: run %d..%d, expected %d..%d",
-          c->name, acq.first, acq.last, c->first, c->last);
-    if (c->first < 0) {
+    CHECK(acq.first == c->first && acq.last == c->last, "%s: set %d..%d (0x%03x), expected %d..%d",
+          c->name, acq.first, acq.last, acq.set, c->first, c->last);
+    CHECK(acq.dropped == c->dropped, "%s: window %d dropped, expected %d", c->name, acq.dropped,
+          c->dropped);
+    if (!c->loads)
         CHECK(!acq.dc_ok[0] && !acq.dc_ok[1] && !acq.gain_ok[0] && !acq.gain_ok[1],
-              "%s: loads valid with windows 2 and 3 flagged", c->name);
+              "%s: loads valid with windows 4 and 6 flagged", c->name);
+    if (c->first < 0) {
         CHECK(acq.pos == 3 * (1ll << 22) && acq.integ_load == 0 && acq.s_load == step,
               "%s: nominal position and step expected", c->name);
     } else {
@@ -102,7 +112,7 @@ static void run_case(const acq_case_t *c)
         double centre = frac - floor(frac);         /* bit centres at half a baud */
         int r;
 
-        for (r = 0; r < 2; r++) {
+        for (r = 0; r < 2 && c->loads; r++) {
             double gain = acq.gain[r] / 4096.0 * 4.0 * AMP;
 
             CHECK(acq.dc_ok[r] && fabs(acq.dc[r] / 64.0 - DC) <= 2.0,
@@ -124,9 +134,9 @@ static void run_case(const acq_case_t *c)
               "%s: position %.3f outside the first two bauds", c->name, p);
         CHECK(fabs(centre - 0.5) < 0.06, "%s: position %.3f samples is %.3f baud from a bit "
               "centre", c->name, p, centre - 0.5);
-        printf("%s: run %d..%d, step %lld (true %.0f), position %.3f samples, "
+        printf("%s: set 0x%03x, step %lld (true %.0f), position %.3f samples, "
                "centre error %.3f baud, gain %d, dc %d\n",
-               c->name, acq.first, acq.last, (long long)acq.s_load, s_true, p, centre - 0.5,
+               c->name, acq.set, (long long)acq.s_load, s_true, p, centre - 0.5,
                acq.gain[0], acq.dc[0]);
     }
     rd_free(rd);
@@ -135,22 +145,20 @@ static void run_case(const acq_case_t *c)
 int main(void)
 {
     static const acq_case_t cases[] = {
-        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, -1, -1, 0, 0, 5},
-        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, -1, -1, 0, 0, 5},
-        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, -1, -1, 0, 0, 5},
-        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, -1, -1, 0, 0, 5},
-        {"lead 40", 0.9375, 0.002, 40, 0, -1, -1, 0, 2, 5},
-        {"lead 20", 0.9375, -0.002, 20, 0, -1, -1, 0, 1, 5},
-        {"asperity window 3", 0.9375, 0.002, 0, 0, 3, -1, 0, 0, 2},
-        {"asperity window 2", 0.9375, -0.002, 0, 0, 2, -1, 0, 3, 5},
-        {"asperity window 4", 0.5, 0.003, 0, 0, 4, -1, 0, 0, 3},
-        {"asperity windows 2 and 4", 0.9375, 0.002, 0, 0, 2, 4, 0, 3, 6},
-        {"asperity windows 2 and 4 0.5", 0.5, -0.003, 0, 0, 2, 4, 0, 3, 6},
-        {"asperity window 2 lead 20", 0.9375, -0.002, 20, 128, 2, -1, 0, 3, 6},
-        {"asperity window 2 lead 40", 0.9375, 0.002, 40, 128, 2, -1, 0, 3, 4},
-        {"asperity window 2 lead 8", 0.9375, 0.0, 8, 128, 2, -1, 0, 3, 3},
-        {"asperity windows 2 and 3", 0.9375, 0.0, 0, 0, 2, 3, 0, -1, -1},
-        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, -1, -1, 10, 0, 5},
+        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
+        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
+        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
+        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
+        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
+        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1},
+        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1},
+        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1},
+        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1},
+        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1},
+        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0},
+        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0},
+        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 0},
+        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1},
     };
     size_t k;
 

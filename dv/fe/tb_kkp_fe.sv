@@ -6,7 +6,7 @@ module tb_kkp_fe #(
     parameter int LANES = 8
 );
 
-  localparam int DLY = 2 * 192 / LANES + 24;
+  localparam int DLY = 2 * 192 / LANES + 48;
   localparam int NCYC = 6000;
   localparam int NS = NCYC * LANES;
 

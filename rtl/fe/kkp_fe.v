@@ -37,7 +37,7 @@ module kkp_fe #(
     output wire                fe_raw_gate
 );
 
-  localparam integer DLY = 2 * 192 / LANES + 24;
+  localparam integer DLY = 2 * 192 / LANES + 48;
 
   // --------------------------------------------------------------------------
   // R: input registers and fragment start

@@ -3,6 +3,7 @@ kkp_itr.v
 kkp_itr_div.v
 kkp_itr_est.v
 kkp_itr_est_win.v
+kkp_itr_fit.v
 kkp_itr_cordic.v
 kkp_itr_nco.v
 kkp_itr_interp.v

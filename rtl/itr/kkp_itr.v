@@ -31,7 +31,9 @@ module kkp_itr #(
     input  wire [        LANES*48-1:0] ld_yg,
     input  wire [           LANES-1:0] ld_era,
     input  wire                        ld_sof,
+    input  wire                        ld_eof,
     input  wire                        sm_track,
+    input  wire                        sm_align,
     output reg  [                 3:0] bd_cnt,
     output wire [READERS*LANES*10-1:0] bd_smp,
     output wire [           LANES-1:0] bd_era,
@@ -66,8 +68,12 @@ module kkp_itr #(
 
   wire [        26:0] acq_pos;
   wire [        27:0] acq_integ;
+  wire                acq_integ_ok;
   wire [        24:0] acq_step;
   wire [LANES*28-1:0] acq_mul;
+  /* verilator lint_off UNUSEDSIGNAL */  // the warm start counts whole blocks
+  wire [        10:0] acq_centre;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kkp_itr_est #(
       .READERS(READERS),
@@ -89,9 +95,11 @@ module kkp_itr #(
       .acq_gain_ok(itr_acq_gain_ok),
       .acq_rdy    (itr_acq_rdy),
       .acq_pos    (acq_pos),
-      .acq_integ  (acq_integ),
-      .acq_step   (acq_step),
-      .acq_mul    (acq_mul)
+      .acq_integ   (acq_integ),
+      .acq_integ_ok(acq_integ_ok),
+      .acq_step    (acq_step),
+      .acq_mul     (acq_mul),
+      .acq_centre  (acq_centre)
   );
 
   // --------------------------------------------------------------------------
@@ -104,7 +112,7 @@ module kkp_itr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itr_trk <= 1'b0;
-    end else if (fe_raw_sof) begin
+    end else if (ld_sof) begin
       itr_trk <= 1'b0;
     end else if (acq_counted ? acq_over : sm_track) begin
       itr_trk <= 1'b1;
@@ -166,6 +174,62 @@ module kkp_itr #(
   end
 
   // --------------------------------------------------------------------------
+  // Warm start within a command, and the loads held for the fragment
+  // --------------------------------------------------------------------------
+  localparam integer LANE_BITS = (LANES == 8) ? 3 : 2;
+  localparam [11:0] COUNT_MAX = 12'hFFF;
+
+  wire signed [27:0] integ;
+  reg                nco_new;
+  reg signed  [27:0] est_integ;
+  reg                est_ok;
+  reg         [ 7:0] warm_at;
+  reg         [11:0] frag_count;
+  reg                warm_go;
+  reg signed  [27:0] warm;
+  reg                warm_ok;
+  reg                sync_seen;
+
+  wire        [11:0] count_now = fe_sof ? 12'd0 : frag_count;
+  wire               go_now = fe_sof ? (!fe_sof_cmd && warm_ok) : warm_go;
+  wire               at_warm = (count_now == {4'd0, warm_at});
+  wire               warm_load = go_now && at_warm;
+  wire signed [28:0] warm_gap = $signed({est_integ[27], est_integ}) - $signed({warm[27], warm});
+  /* verilator lint_off UNUSEDSIGNAL */  // the blend lies between two 28-bit values
+  wire signed [28:0] warm_mix = $signed({warm[27], warm}) + (warm_gap >>> 2);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [27:0] warm_integ = est_ok ? $unsigned(warm_mix[27:0]) : $unsigned(warm);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_new    <= 1'b0;
+      est_integ  <= 28'sd0;
+      est_ok     <= 1'b0;
+      warm_at    <= 8'd0;
+      frag_count <= 12'd0;
+      warm_go    <= 1'b0;
+      warm       <= 28'sd0;
+      warm_ok    <= 1'b0;
+      sync_seen  <= 1'b0;
+    end else begin
+      if (fe_sof_next) nco_new <= 1'b1;
+      else if (ld_sof) nco_new <= 1'b0;
+      if (fe_sof_next) begin
+        est_integ <= $signed(acq_integ);
+        est_ok    <= acq_integ_ok;
+        warm_at   <= acq_centre[LANE_BITS+7:LANE_BITS];
+      end
+      frag_count <= (count_now == COUNT_MAX) ? COUNT_MAX : count_now + 12'd1;
+      warm_go    <= go_now && !at_warm;
+      if (fe_eof) begin
+        warm    <= integ;
+        warm_ok <= sync_seen | sm_align;
+      end
+      sync_seen <= ld_sof ? 1'b0 : (sync_seen | sm_align);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // NCO and loop filter
   // --------------------------------------------------------------------------
   wire [        23:0] e_mm;
@@ -182,6 +246,10 @@ module kkp_itr #(
       .rst_n     (rst_n),
       .step      (step_frag),
       .load      (fe_sof_next),
+      .in_block  (in_block),
+      .hold      (nco_new),
+      .warm_load (warm_load),
+      .warm_integ(warm_integ),
       .load_pos  (load_pos),
       .load_integ(acq_integ),
       .load_step (acq_step),
@@ -192,7 +260,8 @@ module kkp_itr #(
       .nco_pos   (nco_pos),
       .nco_pos_n (nco_pos_n),
       .nco_cnt   (nco_cnt),
-      .nco_step  (nco_step)
+      .nco_step  (nco_step),
+      .integ     (integ)
   );
 
   // --------------------------------------------------------------------------
@@ -302,7 +371,7 @@ module kkp_itr #(
   ) u_mm (
       .clk     (clk),
       .rst_n   (rst_n),
-      .disarm  (fe_raw_sof),
+      .disarm  (ld_eof),
       .acq_len (acq_len),
       .ld_cnt  (ld_cnt),
       .ld_smp  (ld_smp),

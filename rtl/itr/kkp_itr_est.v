@@ -23,21 +23,19 @@ module kkp_itr_est #(
     output reg                        acq_rdy,
     output reg  [               26:0] acq_pos,
     output reg  [               27:0] acq_integ,
+    output reg                        acq_integ_ok,
     output reg  [               24:0] acq_step,
-    output reg  [       LANES*28-1:0] acq_mul
+    output reg  [       LANES*28-1:0] acq_mul,
+    output reg  [               10:0] acq_centre
 );
 
   localparam integer IDX_W = 11;
-  localparam integer WINS = 7;
-  // Window 6 starts half a slot after window 3; window 5 still closes last
-  localparam integer HALF = 6;
-  localparam integer LAST = 5;
-  localparam integer SLOTS = 8;
-  localparam integer POST = 9;
+  localparam integer WINS = 11;
+  localparam integer LAST = 10;
+  localparam integer SLOTS = 16;
+  localparam integer POST = 25;
   localparam [26:0] POS_BASE = 27'h0C0_0000;
   localparam [25:0] STEP_MIN = 26'h040_4000;
-  localparam signed [47:0] INTEG_MAX = 48'sd134217727;
-  localparam signed [47:0] INTEG_MIN = -48'sd134217728;
   localparam signed [15:0] PHASE_TOL = 16'sd4096;
 
   integer                    l;
@@ -56,7 +54,7 @@ module kkp_itr_est #(
   wire    [WINS*READERS-1:0] win_bad;
   wire                       fdone;
   wire                       vld_e4;
-  wire    [             2:0] tag_e4;
+  wire    [             3:0] tag_e4;
   wire    [  READERS*21-1:0] ci_e4;
   wire    [  READERS*21-1:0] cq_e4;
   wire    [  READERS*13-1:0] x_e4;
@@ -104,7 +102,7 @@ module kkp_itr_est #(
   // CORDIC per reader, one window at a time
   // --------------------------------------------------------------------------
   wire [   READERS-1:0] cd_vld;
-  wire [ READERS*3-1:0] cd_tag;
+  wire [ READERS*4-1:0] cd_tag;
   wire [READERS*23-1:0] cd_mag;
   wire [READERS*16-1:0] cd_ang;
 
@@ -112,7 +110,7 @@ module kkp_itr_est #(
   generate
     for (gr = 0; gr < READERS; gr = gr + 1) begin : g_cordic
       kkp_itr_cordic #(
-          .TAG_W(3)
+          .TAG_W(4)
       ) u_cordic (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -121,7 +119,7 @@ module kkp_itr_est #(
           .in_i   (ci_e4[gr*21+:21]),
           .in_q   (cq_e4[gr*21+:21]),
           .out_vld(cd_vld[gr]),
-          .out_tag(cd_tag[gr*3+:3]),
+          .out_tag(cd_tag[gr*4+:4]),
           .out_mag(cd_mag[gr*23+:23]),
           .out_ang(cd_ang[gr*16+:16])
       );
@@ -129,21 +127,21 @@ module kkp_itr_est #(
   endgenerate
 
   // Vectors by {reader, window}
-  reg [22:0] mag[0:15];
-  reg [15:0] ang[0:15];
-  reg [12:0] sx2[0:READERS-1];
-  reg [12:0] sx3[0:READERS-1];
+  reg [22:0] mag[0:31];
+  reg [15:0] ang[0:31];
+  reg [12:0] sx4[0:READERS-1];
+  reg [12:0] sx6[0:READERS-1];
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
       for (k = 0; k < WINS; k = k + 1) begin
-        if (cd_vld[r] && cd_tag[r*3+:3] == k[2:0]) begin
-          mag[{r[0], k[2:0]}] <= cd_mag[r*23+:23];
-          ang[{r[0], k[2:0]}] <= cd_ang[r*16+:16];
+        if (cd_vld[r] && cd_tag[r*4+:4] == k[3:0]) begin
+          mag[{r[0], k[3:0]}] <= cd_mag[r*23+:23];
+          ang[{r[0], k[3:0]}] <= cd_ang[r*16+:16];
         end
       end
-      if (vld_e4 && tag_e4 == 3'd2) sx2[r] <= x_e4[r*13+:13];
-      if (vld_e4 && tag_e4 == 3'd3) sx3[r] <= x_e4[r*13+:13];
+      if (vld_e4 && tag_e4 == 4'd4) sx4[r] <= x_e4[r*13+:13];
+      if (vld_e4 && tag_e4 == 4'd6) sx6[r] <= x_e4[r*13+:13];
     end
   end
 
@@ -158,55 +156,47 @@ module kkp_itr_est #(
       started   <= 1'b0;
     end else begin
       if (sof_e2) have_last <= 1'b0;
-      else if (cd_vld[0] && cd_tag[2:0] == 3'd5) have_last <= 1'b1;
+      else if (cd_vld[0] && cd_tag[3:0] == LAST[3:0]) have_last <= 1'b1;
       if (sof_e2) started <= 1'b0;
       else if (start) started <= 1'b1;
     end
   end
 
   // --------------------------------------------------------------------------
-  // P1: guaranteed windows, preamble run, gain and DC inputs
+  // A1: gain and DC inputs, guaranteed windows, reference magnitude
   // --------------------------------------------------------------------------
-  // Windows 2 and 3 always lie in the preamble. Windows 1 and 0 before them,
-  // and 4 and 5 after them, join the run when they are clean, strong and in
-  // phase with the preamble.
-  reg [READERS-1:0] g2;
-  reg [READERS-1:0] g3;
+  // Windows 4, 5 and 6 lie in the preamble for every gate lead. Windows 4 and
+  // 6 give the gain and DC.
+  reg [READERS-1:0] g4;
+  reg [READERS-1:0] g6;
   reg [       22:0] mr      [0:READERS-1];
   reg [       13:0] xs2     [0:READERS-1];
   reg [        4:0] lead    [0:READERS-1];
   /* verilator lint_off UNUSEDSIGNAL */  // the mean of two magnitudes drops its last bit
   reg [       23:0] msum;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [        2:0] in_b;
+  reg [        3:0] lo;
+  reg [        3:0] hi;
+  reg [        1:0] nb;
   reg [       22:0] mref;
-  reg [       22:0] mthr;
-  // A window tested on its magnitude alone must be nearly whole preamble
-  reg [       22:0] mstrict;
-  reg [       15:0] dslot;
-  reg [       15:0] pred;
-  reg [       15:0] pdev;
-  /* verilator lint_off UNUSEDSIGNAL */  // the guaranteed windows are never tested for the run
-  reg [   WINS-1:0] accept;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [        2:0] first;
-  reg [        2:0] last;
-  reg               core;
-  reg               half;
+  reg [       15:0] dspan;
+  reg [       15:0] dstep;
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      g2[r] = ~bad[2][r] & ~bad[2][0];
-      g3[r] = ~bad[3][r] & ~bad[3][0];
-      msum  = {1'b0, mag[{r[0], 3'd2}]} + {1'b0, mag[{r[0], 3'd3}]};
-      if (g2[r] && g3[r]) begin
+      g4[r] = ~bad[4][r] & ~bad[4][0];
+      g6[r] = ~bad[6][r] & ~bad[6][0];
+      msum  = {1'b0, mag[{r[0], 4'd4}]} + {1'b0, mag[{r[0], 4'd6}]};
+      if (g4[r] && g6[r]) begin
         mr[r]  = msum[23:1];
-        xs2[r] = $unsigned($signed({sx2[r][12], sx2[r]}) + $signed({sx3[r][12], sx3[r]}));
-      end else if (g3[r]) begin
-        mr[r]  = mag[{r[0], 3'd3}];
-        xs2[r] = {sx3[r], 1'b0};
+        xs2[r] = $unsigned($signed({sx4[r][12], sx4[r]}) + $signed({sx6[r][12], sx6[r]}));
+      end else if (g6[r]) begin
+        mr[r]  = mag[{r[0], 4'd6}];
+        xs2[r] = {sx6[r], 1'b0};
       end else begin
-        mr[r]  = mag[{r[0], 3'd2}];
-        xs2[r] = {sx2[r], 1'b0};
+        mr[r]  = mag[{r[0], 4'd4}];
+        xs2[r] = {sx4[r], 1'b0};
       end
       lead[r] = 5'd0;
       for (b = 0; b < 23; b = b + 1) begin
@@ -214,158 +204,635 @@ module kkp_itr_est #(
       end
     end
 
-    // Both guaranteed windows clean: the run grows on both sides. One of them
-    // flagged (an asperity over half the preamble): the run grows away from it.
-    core = g2[0] & g3[0];
-    half = 1'b0;
-    if (core) mref = (mag[2] < mag[3]) ? mag[2] : mag[3];
-    else if (g3[0]) mref = mag[3];
-    else mref = mag[2];
-    mthr = mref - {2'd0, mref[22:2]};
-    mstrict = mref - {4'd0, mref[22:4]};
-    if (core) dslot = ang[3] - ang[2];
-    else if (g3[0]) dslot = ang[4] - ang[3];
-    else dslot = ang[2] - ang[1];
-    for (k = 0; k < WINS; k = k + 1) begin
-      pred = (core || !g3[0]) ? ang[2] + dslot * (k[15:0] - 16'd2)
-                              : ang[3] + dslot * (k[15:0] - 16'd3);
-      pdev = ang[k] - pred;
-      accept[k] = !bad[k][0] && (mag[k] >= mthr) && ($signed(pdev) <= PHASE_TOL) &&
-          ($signed(pdev) >= -PHASE_TOL);
+    lo   = 4'd0;
+    hi   = 4'd0;
+    nb   = 2'd0;
+    mref = 23'd0;
+    for (k = 4; k <= 6; k = k + 1) begin
+      in_b[k-4] = ~bad[k][0] && (mag[k] >= 23'd64);
     end
-    if (core) begin
-      first = 3'd2;
-      if (accept[1]) first = 3'd1;
-      if (accept[1] && accept[0]) first = 3'd0;
-      last = 3'd3;
-      if (accept[4]) last = 3'd4;
-      if (accept[4] && accept[5]) last = 3'd5;
-    end else if (g3[0]) begin
-      // window 4 sets the slot advance, so only its magnitude is checked
-      first = 3'd3;
-      last  = 3'd3;
-      if (!bad[4][0] && mag[4] >= mstrict) last = 3'd4;
-      if (last == 3'd4 && accept[5]) last = 3'd5;
-      // Window 4 runs past the preamble or holds flags: window 6, half a slot
-      // after window 3, gives the advance
-      half = (last == 3'd3) && !bad[HALF][0] && (mag[HALF] >= mstrict);
-    end else begin
-      first = 3'd2;
-      last  = 3'd2;
-      if (!bad[1][0] && mag[1] >= mstrict) first = 3'd1;
-      if (first == 3'd1 && accept[0]) first = 3'd0;
+    for (k = 6; k >= 4; k = k - 1) begin
+      if (in_b[k-4]) lo = k[3:0];
     end
+    for (k = 4; k <= 6; k = k + 1) begin
+      if (in_b[k-4]) begin
+        hi = k[3:0];
+        if (nb == 2'd0 || mag[k] < mref) mref = mag[k];
+        nb = nb + 2'd1;
+      end
+    end
+    if (nb == 2'd0) begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (!bad[k][0] && mag[k] > mref) mref = mag[k];
+      end
+    end
+    dspan = ang[{1'b0, hi}] - ang[{1'b0, lo}];
+    dstep = (hi - lo == 4'd2) ? {dspan[15], dspan[15:1]} : dspan;
   end
 
-  reg [READERS-1:0] good2_p1;
-  reg [READERS-1:0] good3_p1;
-  reg [       22:0] mr_p1      [0:READERS-1];
-  reg [       13:0] dc_p1      [0:READERS-1];
-  reg [        4:0] lead_p1    [0:READERS-1];
-  reg [        2:0] first_p1;
-  reg [        2:0] last_p1;
-  reg               core_p1;
-  reg               half_p1;
-  reg               ph_ok_p1;
-  reg [        2:0] anchor_p1;
-  reg [READERS-1:0] span_ok_p1;
+  reg [READERS-1:0] good4_a1;
+  reg [READERS-1:0] good6_a1;
+  reg [       22:0] mr_a1    [0:READERS-1];
+  reg [       13:0] dc_a1    [0:READERS-1];
+  reg [        4:0] lead_a1  [0:READERS-1];
+  reg [        3:0] lo_a1;
+  reg [        1:0] nb_a1;
+  reg [       22:0] mref_a1;
+  reg [       15:0] dstep_a1;
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      mr_p1[r] <= mr[r];
-      dc_p1[r] <= xs2[r];
-      lead_p1[r] <= lead[r];
-      span_ok_p1[r] <= 1'b1;
-      for (k = 0; k < WINS; k = k + 1) begin
-        if (k[2:0] >= first && k[2:0] <= last && bad[k][r]) span_ok_p1[r] <= 1'b0;
-      end
-      if (half && bad[HALF][r]) span_ok_p1[r] <= 1'b0;
+      mr_a1[r]   <= mr[r];
+      dc_a1[r]   <= xs2[r];
+      lead_a1[r] <= lead[r];
     end
-    good2_p1  <= g2;
-    good3_p1  <= g3;
-    first_p1  <= first;
-    last_p1   <= half ? HALF[2:0] : last;
-    core_p1   <= (g2[0] | g3[0]) && (last != first);
-    half_p1   <= half;
-    ph_ok_p1  <= g2[0] | g3[0];
-    anchor_p1 <= half ? HALF[2:0] : last;
+    good4_a1 <= g4;
+    good6_a1 <= g6;
+    lo_a1    <= lo;
+    nb_a1    <= nb;
+    mref_a1  <= mref;
+    dstep_a1 <= dstep;
   end
 
   // --------------------------------------------------------------------------
-  // P2: phase advance over the run, spacing, anchor phase
+  // A2: window sets and weight shift
   // --------------------------------------------------------------------------
-  reg [16:0] dsum;
-  reg [15:0] ddif;
-  reg [ 1:0] dcnt;
-  reg [15:0] th;
-  reg [ 8:0] sc;
-  reg [ 2:0] m;
-  reg [17:0] inv_m;
-  reg [ 7:0] span_bits;
-  reg [10:0] spacing;
+  reg [WINS-1:0] set0;
+  reg [WINS-1:0] set1;
+  reg [    22:0] mthr;
+  reg [    22:0] mstr;
+  reg [    15:0] pred;
+  reg [    15:0] pdev;
+  reg [     4:0] mlead;
+  reg [     4:0] shift;
+  reg            clean;
+  reg signed [4:0] dk;
 
   always @(*) begin
-    dsum = 17'd0;
-    dcnt = 2'd0;
-    ddif = 16'd0;
-    for (r = 0; r < READERS; r = r + 1) begin
-      if (span_ok_p1[r] && (core_p1 || half_p1)) begin
-        ddif = ang[{r[0], last_p1}] - ang[{r[0], first_p1}];
-        dsum = dsum + {ddif[15], ddif};
-        dcnt = dcnt + 2'd1;
-      end
+    mthr = mref_a1 - {2'd0, mref_a1[22:2]};
+    mstr = mref_a1 - {4'd0, mref_a1[22:4]};
+    for (k = 0; k < WINS; k = k + 1) begin
+      dk      = $signed({1'b0, k[3:0]}) - $signed({1'b0, lo_a1});
+      pred    = ang[{1'b0, lo_a1}] + dstep_a1 * $unsigned({{11{dk[4]}}, dk});
+      pdev    = ang[k] - pred;
+      clean   = ~bad[k][0] && (mag[k] >= 23'd64);
+      if (k >= 4 && k <= 6) set0[k] = clean;
+      else if (nb_a1 >= 2'd2)
+        set0[k] = clean && (mag[k] >= mthr) && ($signed(pdev) <= PHASE_TOL) &&
+            ($signed(pdev) >= -PHASE_TOL);
+      else set0[k] = clean && (mag[k] >= mstr);
+      set1[k] = set0[k] && ~bad[k][READERS-1];
     end
-    th   = ang[{1'b0, anchor_p1}];
-    sc   = wstart[anchor_p1][8:0] + 9'd16;
-    m    = last_p1 - first_p1;
-    spacing = wstart[last_p1] - wstart[first_p1];
-    span_bits = {m, 5'd0};
-    case (m)
-      3'd1:    inv_m = 18'd65536;
-      3'd2:    inv_m = 18'd32768;
-      3'd3:    inv_m = 18'd21845;
-      3'd4:    inv_m = 18'd16384;
-      default: inv_m = 18'd13107;
-    endcase
-    if (half_p1) begin
-      span_bits = 8'd16;
-      inv_m     = 18'd131072;
+    mlead = 5'd0;
+    for (b = 0; b < 23; b = b + 1) begin
+      if (mref_a1[b]) mlead = b[4:0];
     end
+    shift = (mlead > 5'd7) ? mlead - 5'd7 : 5'd0;
   end
 
-  reg [15:0] d0_p2;
-  reg [ 2:0] m_p2;
-  reg        avg_ok_p2;
-  reg [15:0] dth_p2;
-  reg        fr_ok_p2;
-  reg [15:0] th_p2;
-  reg [ 8:0] sc_p2;
-  reg [ 7:0] span_p2;
-  reg [17:0] inv_m_p2;
-  reg [10:0] spacing_p2;
+  reg [WINS-1:0] set_a2[0:READERS-1];
+  reg [     4:0] shift_a2;
 
   always @(posedge clk) begin
-    d0_p2      <= ang[{1'b0, last_p1}] - ang[{1'b0, first_p1}];
-    m_p2       <= m;
-    avg_ok_p2  <= ~half_p1;
-    dth_p2     <= (dcnt == 2'd2) ? dsum[16:1] : dsum[15:0];
-    fr_ok_p2   <= (core_p1 || half_p1) && span_ok_p1[0];
-    th_p2      <= th;
-    sc_p2      <= sc;
-    span_p2    <= span_bits;
-    inv_m_p2   <= inv_m;
-    spacing_p2 <= spacing;
+    set_a2[0] <= set0;
+    if (READERS > 1) set_a2[READERS-1] <= set1;
+    shift_a2 <= shift;
   end
 
   // --------------------------------------------------------------------------
-  // P3: reciprocal, frequency products, preamble phase at the anchor
+  // A3: anchors, positions, angles and weights per window
+  // --------------------------------------------------------------------------
+  reg [3:0] anchor[0:READERS-1];
+  reg [3:0] count[0:READERS-1];
+  reg [3:0] top;
+  reg [3:0] next;
+  /* verilator lint_off UNUSEDSIGNAL */  // positions within the set differ by less than 512
+  reg [IDX_W-1:0] xdiff;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [22:0] wfull;
+
+  reg signed [ 9:0] x_n  [0:READERS*WINS-1];
+  reg signed [15:0] psi_n[0:READERS*WINS-1];
+  reg        [ 7:0] w_n  [0:READERS*WINS-1];
+
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      anchor[r] = 4'd0;
+      count[r]  = 4'd0;
+      for (k = WINS - 1; k >= 0; k = k - 1) begin
+        if (set_a2[r][k]) anchor[r] = k[3:0];
+      end
+      for (k = 0; k < WINS; k = k + 1) begin
+        count[r] = count[r] + {3'd0, set_a2[r][k]};
+      end
+      for (k = 0; k < WINS; k = k + 1) begin
+        xdiff              = wstart[k] - wstart[anchor[r]];
+        x_n[r*WINS+k]      = $signed(xdiff[9:0]);
+        psi_n[r*WINS+k]    = $signed(ang[{r[0], k[3:0]}] - ang[{r[0], anchor[r]}]);
+        wfull              = mag[{r[0], k[3:0]}] >> shift_a2;
+        w_n[r*WINS+k]      = (wfull > 23'd255) ? 8'd255 : wfull[7:0];
+      end
+    end
+    top  = 4'd0;
+    next = 4'd0;
+    for (k = 0; k < WINS; k = k + 1) begin
+      if (set_a2[0][k]) begin
+        next = top;
+        top  = k[3:0];
+      end
+    end
+  end
+
+  reg signed [ 9:0] x_a3  [0:READERS*WINS-1];
+  reg signed [15:0] psi_a3[0:READERS*WINS-1];
+  reg        [ 7:0] w_a3  [0:READERS*WINS-1];
+  reg        [ 3:0] anchor_a3[0:READERS-1];
+  reg        [ 3:0] count_a3 [0:READERS-1];
+  reg        [WINS-1:0] set_a3[0:READERS-1];
+  reg        [ 3:0] top_a3;
+  reg        [ 3:0] next_a3;
+
+  always @(posedge clk) begin
+    for (k = 0; k < READERS * WINS; k = k + 1) begin
+      x_a3[k]   <= x_n[k];
+      psi_a3[k] <= psi_n[k];
+      w_a3[k]   <= w_n[k];
+    end
+    for (r = 0; r < READERS; r = r + 1) begin
+      anchor_a3[r] <= anchor[r];
+      count_a3[r]  <= count[r];
+      set_a3[r]    <= set_a2[r];
+    end
+    top_a3  <= top;
+    next_a3 <= next;
+  end
+
+  // --------------------------------------------------------------------------
+  // A4, A5: moment terms per window
+  // --------------------------------------------------------------------------
+  reg signed [17:0] wx_a4 [0:READERS*WINS-1];
+  reg signed [23:0] wp_a4 [0:READERS*WINS-1];
+  reg        [16:0] xx_a4 [0:READERS*WINS-1];
+  reg signed [25:0] xp_a4 [0:READERS*WINS-1];
+  /* verilator lint_off UNUSEDSIGNAL */  // a square of at most 322 needs 17 bits
+  reg        [19:0] xx_full[0:READERS*WINS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    for (k = 0; k < READERS * WINS; k = k + 1) begin
+      xx_full[k] = $unsigned({{10{x_a3[k][9]}}, x_a3[k]} * {{10{x_a3[k][9]}}, x_a3[k]});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < READERS * WINS; k = k + 1) begin
+      wx_a4[k] <= $signed({1'b0, w_a3[k]}) * x_a3[k];
+      wp_a4[k] <= $signed({1'b0, w_a3[k]}) * psi_a3[k];
+      xx_a4[k] <= xx_full[k][16:0];
+      xp_a4[k] <= x_a3[k] * psi_a3[k];
+    end
+  end
+
+  reg [24:0] wxx_a5[0:READERS*WINS-1];
+  reg signed [33:0] wxp_a5[0:READERS*WINS-1];
+
+  always @(posedge clk) begin
+    for (k = 0; k < READERS * WINS; k = k + 1) begin
+      wxx_a5[k] <= w_a3[k] * xx_a4[k];
+      wxp_a5[k] <= $signed({1'b0, w_a3[k]}) * xp_a4[k];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A6: moments of each reader, and the terms of reader 0's end windows
+  // --------------------------------------------------------------------------
+  reg [11:0] s0_n[0:READERS-1];
+  reg signed [20:0] s1_n[0:READERS-1];
+  reg [28:0] s2_n[0:READERS-1];
+  reg signed [27:0] t0_n[0:READERS-1];
+  reg signed [35:0] t1_n[0:READERS-1];
+  reg [11:0] e0_n[0:2*READERS-1];
+  reg signed [20:0] e1_n[0:2*READERS-1];
+  reg [28:0] e2_n[0:2*READERS-1];
+  reg signed [27:0] f0_n[0:2*READERS-1];
+  reg signed [35:0] f1_n[0:2*READERS-1];
+  integer end_win;
+  integer e;
+
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      s0_n[r] = 12'd0;
+      s1_n[r] = 21'sd0;
+      s2_n[r] = 29'd0;
+      t0_n[r] = 28'sd0;
+      t1_n[r] = 36'sd0;
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (set_a3[r][k]) begin
+          s0_n[r] = s0_n[r] + {4'd0, w_a3[r*WINS+k]};
+          s1_n[r] = s1_n[r] + {{3{wx_a4[r*WINS+k][17]}}, wx_a4[r*WINS+k]};
+          s2_n[r] = s2_n[r] + {4'd0, wxx_a5[r*WINS+k]};
+          t0_n[r] = t0_n[r] + {{4{wp_a4[r*WINS+k][23]}}, wp_a4[r*WINS+k]};
+          t1_n[r] = t1_n[r] + {{2{wxp_a5[r*WINS+k][33]}}, wxp_a5[r*WINS+k]};
+        end
+      end
+      for (e = 0; e < 2; e = e + 1) begin
+        end_win        = (e == 0) ? {28'd0, anchor_a3[0]} : {28'd0, top_a3};
+        e0_n[e*READERS+r] = 12'd0;
+        e1_n[e*READERS+r] = 21'sd0;
+        e2_n[e*READERS+r] = 29'd0;
+        f0_n[e*READERS+r] = 28'sd0;
+        f1_n[e*READERS+r] = 36'sd0;
+        if (set_a3[r][end_win]) begin
+          e0_n[e*READERS+r] = {4'd0, w_a3[r*WINS+end_win]};
+          e1_n[e*READERS+r] = {{3{wx_a4[r*WINS+end_win][17]}}, wx_a4[r*WINS+end_win]};
+          e2_n[e*READERS+r] = {4'd0, wxx_a5[r*WINS+end_win]};
+          f0_n[e*READERS+r] = {{4{wp_a4[r*WINS+end_win][23]}}, wp_a4[r*WINS+end_win]};
+          f1_n[e*READERS+r] = {{2{wxp_a5[r*WINS+end_win][33]}}, wxp_a5[r*WINS+end_win]};
+        end
+      end
+    end
+  end
+
+  reg [11:0] s0_a6[0:READERS-1];
+  reg signed [20:0] s1_a6[0:READERS-1];
+  reg [28:0] s2_a6[0:READERS-1];
+  reg signed [27:0] t0_a6[0:READERS-1];
+  reg signed [35:0] t1_a6[0:READERS-1];
+  reg [11:0] e0_a6[0:2*READERS-1];
+  reg signed [20:0] e1_a6[0:2*READERS-1];
+  reg [28:0] e2_a6[0:2*READERS-1];
+  reg signed [27:0] f0_a6[0:2*READERS-1];
+  reg signed [35:0] f1_a6[0:2*READERS-1];
+
+  always @(posedge clk) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      s0_a6[r] <= s0_n[r];
+      s1_a6[r] <= s1_n[r];
+      s2_a6[r] <= s2_n[r];
+      t0_a6[r] <= t0_n[r];
+      t1_a6[r] <= t1_n[r];
+    end
+    for (k = 0; k < 2 * READERS; k = k + 1) begin
+      e0_a6[k] <= e0_n[k];
+      e1_a6[k] <= e1_n[k];
+      e2_a6[k] <= e2_n[k];
+      f0_a6[k] <= f0_n[k];
+      f1_a6[k] <= f1_n[k];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A7: moments of the three fits: all windows, less the lowest, less the
+  // highest of reader 0's set
+  // --------------------------------------------------------------------------
+  localparam integer FITS = 3;
+
+  reg [FITS*READERS*12-1:0] fs0_a7;
+  reg [FITS*READERS*21-1:0] fs1_a7;
+  reg [FITS*READERS*29-1:0] fs2_a7;
+  reg [FITS*READERS*28-1:0] ft0_a7;
+  reg [FITS*READERS*36-1:0] ft1_a7;
+  reg [   FITS*READERS-1:0] fused_a7;
+  reg [        READERS-1:0] held [0:1];
+  integer                   f;
+
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      held[0][r] = set_a3[r][anchor_a3[0]];
+      held[1][r] = set_a3[r][top_a3];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (f = 0; f < FITS; f = f + 1) begin
+      for (r = 0; r < READERS; r = r + 1) begin
+        if (f == 0) begin
+          fs0_a7[(f*READERS+r)*12+:12] <= s0_a6[r];
+          fs1_a7[(f*READERS+r)*21+:21] <= s1_a6[r];
+          fs2_a7[(f*READERS+r)*29+:29] <= s2_a6[r];
+          ft0_a7[(f*READERS+r)*28+:28] <= t0_a6[r];
+          ft1_a7[(f*READERS+r)*36+:36] <= t1_a6[r];
+          fused_a7[f*READERS+r] <= (count_a3[r] >= 4'd2);
+        end else begin
+          fs0_a7[(f*READERS+r)*12+:12] <= s0_a6[r] - e0_a6[(f-1)*READERS+r];
+          fs1_a7[(f*READERS+r)*21+:21] <= s1_a6[r] - e1_a6[(f-1)*READERS+r];
+          fs2_a7[(f*READERS+r)*29+:29] <= s2_a6[r] - e2_a6[(f-1)*READERS+r];
+          ft0_a7[(f*READERS+r)*28+:28] <= t0_a6[r] - f0_a6[(f-1)*READERS+r];
+          ft1_a7[(f*READERS+r)*36+:36] <= t1_a6[r] - f1_a6[(f-1)*READERS+r];
+          fused_a7[f*READERS+r] <= (count_a3[r] - {3'd0, held[f-1][r]} >= 4'd2);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A8 to A12: the three fits side by side
+  // --------------------------------------------------------------------------
+  wire [FITS*32-1:0] slope;
+  /* verilator lint_off UNUSEDSIGNAL */  // a fit without an end window has a slope whenever the full fit has
+  wire [   FITS-1:0] slope_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar gf;
+  generate
+    for (gf = 0; gf < FITS; gf = gf + 1) begin : g_fit
+      kkp_itr_fit #(
+          .READERS(READERS)
+      ) u_fit (
+          .clk     (clk),
+          .s0      (fs0_a7[gf*READERS*12+:READERS*12]),
+          .s1      (fs1_a7[gf*READERS*21+:READERS*21]),
+          .s2      (fs2_a7[gf*READERS*29+:READERS*29]),
+          .t0      (ft0_a7[gf*READERS*28+:READERS*28]),
+          .t1      (ft1_a7[gf*READERS*36+:READERS*36]),
+          .used    (fused_a7[gf*READERS+:READERS]),
+          .slope   (slope[gf*32+:32]),
+          .slope_ok(slope_ok[gf])
+      );
+    end
+  endgenerate
+
+  // Departure terms of the end windows from reader 0's moments without them,
+  // ready long before the slopes
+  reg signed [22:0] dep_a_a8[0:1];
+  reg signed [28:0] dep_c_a8[0:1];
+  reg [11:0] dep_s0_a8[0:1];
+  reg signed [22:0] dep_a_n[0:1];
+  reg signed [28:0] dep_c_n[0:1];
+  reg signed [12:0] s0_e;
+  reg signed [20:0] s1_e;
+  reg signed [27:0] t0_e;
+  /* verilator lint_off UNUSEDSIGNAL */  // an index of reader 0's windows
+  integer end_e;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    for (e = 0; e < 2; e = e + 1) begin
+      end_e      = (e == 0) ? {28'd0, anchor_a3[0]} : {28'd0, top_a3};
+      s0_e       = $signed({1'b0, fs0_a7[(e+1)*READERS*12+:12]});
+      s1_e       = $signed(fs1_a7[(e+1)*READERS*21+:21]);
+      t0_e       = $signed(ft0_a7[(e+1)*READERS*28+:28]);
+      dep_a_n[e] = s0_e * x_a3[end_e] - $signed({{2{s1_e[20]}}, s1_e});
+      dep_c_n[e] = s0_e * psi_a3[end_e] - $signed({t0_e[27], t0_e});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < 2; e = e + 1) begin
+      dep_s0_a8[e] <= fs0_a7[(e+1)*READERS*12+:12];
+      dep_a_a8[e]  <= dep_a_n[e];
+      dep_c_a8[e]  <= dep_c_n[e];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A13 to A15: outlier test of the end windows
+  // --------------------------------------------------------------------------
+  reg signed [54:0] dep_p_a13[0:1];
+
+  always @(posedge clk) begin
+    for (e = 0; e < 2; e = e + 1) begin
+      dep_p_a13[e] <= $signed(slope[(e+1)*32+:32]) * dep_a_a8[e];
+    end
+  end
+
+  reg signed [40:0] dep_full[0:1];
+  reg [40:0] dep_abs[0:1];
+  /* verilator lint_off UNUSEDSIGNAL */  // the shifted product stays within 41 bits
+  reg signed [54:0] dep_sh[0:1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // a departure stays below 2^40
+  reg [40:0] dep_abs_a14[0:1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [1:0] out_a14;
+
+  always @(*) begin
+    for (e = 0; e < 2; e = e + 1) begin
+      dep_sh[e]   = dep_p_a13[e] >>> 15;
+      dep_full[e] = $signed({{12{dep_c_a8[e][28]}}, dep_c_a8[e]}) - $signed(dep_sh[e][40:0]);
+      dep_abs[e]  = dep_full[e][40] ? $unsigned(-dep_full[e]) : $unsigned(dep_full[e]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < 2; e = e + 1) begin
+      dep_abs_a14[e] <= dep_abs[e];
+      out_a14[e]     <= dep_abs[e] > {19'd0, dep_s0_a8[e], 10'd0};
+    end
+  end
+
+  reg [1:0] pick_a15;
+  reg [51:0] cross_lo;
+  reg [51:0] cross_hi;
+  reg dropping;
+
+  always @(*) begin
+    cross_lo = dep_abs_a14[0][39:0] * dep_s0_a8[1];
+    cross_hi = dep_abs_a14[1][39:0] * dep_s0_a8[0];
+    dropping = slope_ok[0] && (count_a3[0] >= 4'd3);
+  end
+
+  always @(posedge clk) begin
+    if (!dropping) pick_a15 <= 2'd0;
+    else if (out_a14[0] && out_a14[1]) pick_a15 <= (cross_lo >= cross_hi) ? 2'd1 : 2'd2;
+    else if (out_a14[0]) pick_a15 <= 2'd1;
+    else if (out_a14[1]) pick_a15 <= 2'd2;
+    else pick_a15 <= 2'd0;
+  end
+
+  // --------------------------------------------------------------------------
+  // A16: the chosen fit and reader 0's moments of it
+  // --------------------------------------------------------------------------
+  reg signed [31:0] bq_a16;
+  reg [11:0] s0_a16;
+  reg signed [20:0] s1_a16;
+  reg signed [27:0] t0_a16;
+  reg [3:0] phase_a16;
+  reg phase_ok_a16;
+  reg valid_a16;
+
+  always @(posedge clk) begin
+    bq_a16       <= $signed(slope[pick_a15*32+:32]);
+    s0_a16       <= fs0_a7[pick_a15*READERS*12+:12];
+    s1_a16       <= $signed(fs1_a7[pick_a15*READERS*21+:21]);
+    t0_a16       <= $signed(ft0_a7[pick_a15*READERS*28+:28]);
+    phase_a16    <= (pick_a15 == 2'd2) ? next_a3 : top_a3;
+    phase_ok_a16 <= (count_a3[0] != 4'd0);
+    valid_a16    <= slope_ok[0];
+  end
+
+  // --------------------------------------------------------------------------
+  // A17 to A20: frequency load, fitted angle at the phase window
+  // --------------------------------------------------------------------------
+  wire [15:0] recip_s0;
+  reg [3:0] s0_lead;
+  /* verilator lint_off UNUSEDSIGNAL */  // six bits below the leading one index the table
+  reg [17:0] s0_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    s0_lead = 4'd0;
+    for (b = 0; b < 12; b = b + 1) begin
+      if (s0_a16[b]) s0_lead = b[3:0];
+    end
+    s0_norm = {s0_a16, 6'd0} >> s0_lead;
+  end
+
+  kkp_itr_recip u_recip_s0 (
+      .index(s0_norm[5:0]),
+      .recip(recip_s0)
+  );
+
+  reg signed [22:0] ap_a17;
+  reg [15:0] rs_a17;
+  reg [3:0] es_a17;
+  reg [10:0] sc_a17;
+  /* verilator lint_off UNUSEDSIGNAL */  // the square of the step is kept to 2^-22
+  reg [47:0] sq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [24:0] sq_a17;
+  /* verilator lint_off UNUSEDSIGNAL */  // positions within the set differ by less than 512
+  reg [IDX_W-1:0] xp_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    xp_diff = wstart[phase_a16] - wstart[anchor_a3[0]];
+    sq_full = step * step;
+  end
+
+  always @(posedge clk) begin
+    ap_a17  <= $signed({1'b0, s0_a16}) * $signed(xp_diff[9:0]) - $signed({{2{s1_a16[20]}}, s1_a16});
+    rs_a17  <= recip_s0;
+    es_a17  <= s0_lead;
+    sc_a17  <= wstart[phase_a16] + 11'd16;
+    sq_a17  <= sq_full[46:22];
+  end
+
+  reg signed [54:0] gp_a18;
+  reg signed [57:0] fp_a18;
+
+  always @(posedge clk) begin
+    gp_a18 <= bq_a16 * ap_a17;
+    fp_a18 <= bq_a16 * $signed({1'b0, sq_a17});
+  end
+
+  reg signed [40:0] g_a19;
+  reg signed [27:0] integ_a19;
+  reg signed [38:0] f_neg;
+  wire signed [27:0] limit = $signed({1'b0, step, 3'd0});
+  /* verilator lint_off UNUSEDSIGNAL */  // both shifted products stay within the bits kept
+  reg signed [57:0] fp_sh;
+  reg signed [54:0] gp_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    fp_sh = fp_a18 >>> 19;
+    gp_sh = gp_a18 >>> 15;
+    f_neg = -$signed(fp_sh[38:0]);
+  end
+
+  always @(posedge clk) begin
+    g_a19 <= $signed({{13{t0_a16[27]}}, t0_a16}) + $signed(gp_sh[40:0]);
+    if (!valid_a16) integ_a19 <= 28'sd0;
+    else if (f_neg > $signed({{11{limit[27]}}, limit})) integ_a19 <= limit;
+    else if (f_neg < -$signed({{11{limit[27]}}, limit})) integ_a19 <= -limit;
+    else integ_a19 <= f_neg[27:0];
+  end
+
+  reg signed [56:0] gr_a20;
+  reg [24:0] step_a20;
+  reg [25:0] step_sum;
+
+  always @(*) begin
+    step_sum = {2'b00, step} + $unsigned({{8{integ_a19[27]}}, integ_a19[27:10]});
+  end
+
+  always @(posedge clk) begin
+    gr_a20   <= g_a19 * $signed({1'b0, rs_a17});
+    step_a20 <= (step_sum < STEP_MIN) ? STEP_MIN[24:0] : step_sum[24:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // A21 to A25: preamble phase at the window centre, start position, step
+  // multiples
+  // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // the phase of the centre wraps modulo one turn
+  reg [34:0] phc;
+  reg [56:0] gr_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // four times the phase wraps
+  reg [15:0] psi_a21;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [34:0] kc_a21;
+
+  always @(*) begin
+    phc   = {24'd0, sc_a17} * {11'd0, inc};
+    gr_sh = $unsigned(gr_a20 >>> ({1'b0, es_a17} + 5'd15));
+  end
+
+  always @(posedge clk) begin
+    psi_a21 <= ang[{1'b0, anchor_a3[0]}] + gr_sh[15:0] + phc[23:8];
+    kc_a21  <= {24'd0, sc_a17} * {11'd0, ratio};
+  end
+
+  reg [15:0] u_n;
+  /* verilator lint_off UNUSEDSIGNAL */  // the baud count keeps bits 31:24
+  reg [34:0] k_w;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [24:0] uk_a22;
+
+  always @(*) begin
+    u_n = 16'h8000 - {psi_a21[13:0], 2'b00};
+    k_w = kc_a21 + {11'd0, u_n, 8'd0};
+  end
+
+  always @(posedge clk) begin
+    uk_a22 <= $signed({9'd0, u_n}) - $signed({1'b0, k_w[31:24], 16'd0});
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the product is kept to 2^-22 and the start lies below 2^27
+  reg signed [50:0] ps_full;
+  reg signed [33:0] p_plus;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [33:0] pos_a23;
+  reg [26:0] pos_n;
+  reg [27:0] mul_w;
+  reg [LANES*28-1:0] mul_n;
+
+  always @(*) begin
+    ps_full = $signed({{26{uk_a22[24]}}, uk_a22}) * $signed({26'd0, step_a20});
+  end
+
+  always @(posedge clk) begin
+    pos_a23 <= $signed({1'b0, sc_a17, 22'd0}) + $signed(ps_full[49:16]);
+  end
+
+  always @(*) begin
+    p_plus = pos_a23[33] ? pos_a23 + $signed({9'd0, step_a20}) : pos_a23;
+    pos_n  = phase_ok_a16 ? p_plus[26:0] + POS_BASE : POS_BASE;
+    for (l = 0; l < LANES; l = l + 1) begin
+      mul_w = {3'd0, step_a20} * (l[27:0] + 28'd1);
+      mul_n[l*28+:28] = mul_w;
+    end
+  end
+
+  reg [26:0] pos_a24;
+  reg [LANES*28-1:0] mul_a24;
+
+  always @(posedge clk) begin
+    pos_a24 <= pos_n;
+    mul_a24 <= mul_n;
+  end
+
+  // --------------------------------------------------------------------------
+  // A1 to A4: gain
   // --------------------------------------------------------------------------
   wire [READERS*16-1:0] recip;
 
   generate
     for (gr = 0; gr < READERS; gr = gr + 1) begin : g_recip
       /* verilator lint_off UNUSEDSIGNAL */  // six bits below the leading one index the table
-      wire [22:0] mr_sh = mr_p1[gr] >> (lead_p1[gr] - 5'd6);
+      wire [22:0] mr_sh = mr_a1[gr] >> (lead_a1[gr] - 5'd6);
       /* verilator lint_on UNUSEDSIGNAL */
       kkp_itr_recip u_recip (
           .index(mr_sh[5:0]),
@@ -374,225 +841,25 @@ module kkp_itr_est #(
     end
   endgenerate
 
-  reg [24:0] gp_p3[0:READERS-1];
-  // dth / m in P3, times the step in P4, negated in P5
-  reg signed [33:0] fq_p3;
-  reg [23:0] step_p3;
-  reg signed [33:0] err_p3;
-  reg [15:0] psi_p3;
-  reg [32:0] k_p3;
-  /* verilator lint_off UNUSEDSIGNAL */  // the phase of the anchor wraps modulo one turn
-  reg [32:0] phc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [33:0] span_x;
-  reg signed [33:0] span_d;
-
-  always @(*) begin
-    phc    = {24'd0, sc_p2} * {9'd0, inc};
-    span_x = $signed({10'd0, step}) * $signed({26'd0, span_p2});
-    span_d = $signed({1'b0, spacing_p2, 22'd0});
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the advance per slot keeps bits 31:16 of the product
-  reg signed [33:0] ds_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [15:0] ds_p3;
-
-  always @(*) begin
-    ds_full = $signed({{18{d0_p2[15]}}, d0_p2}) * $signed({16'd0, inv_m_p2});
-  end
-
-  always @(posedge clk) begin
-    ds_p3 <= ds_full[31:16];
-    for (r = 0; r < READERS; r = r + 1) begin
-      gp_p3[r] <= {16'd0, pref} * {9'd0, recip[r*16+:16]};
-    end
-    fq_p3 <= $signed({{18{dth_p2[15]}}, dth_p2}) * $signed({16'd0, inv_m_p2});
-    step_p3 <= step;
-    err_p3 <= span_x - span_d;
-    psi_p3 <= th_p2 + phc[23:8];
-    k_p3 <= {24'd0, sc_p2} * {9'd0, ratio};
-  end
-
-  // --------------------------------------------------------------------------
-  // P4: gain, first frequency estimate, spacing correction, baud fraction
-  // --------------------------------------------------------------------------
-  reg [15:0] gain_n[0:READERS-1];
-  reg [READERS-1:0] gain_ok_n;
+  reg [24:0] gp_a2[0:READERS-1];
+  reg [15:0] gain_a3[0:READERS-1];
+  reg [READERS-1:0] gain_ok_a3;
   reg [38:0] gfull;
-  reg [38:0] gshift;
-  /* verilator lint_off UNUSEDSIGNAL */  // products keep the bits the formulas name
-  reg signed [57:0] ct_full;
-  reg [33:0] k_w;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [15:0] u_n;
+  reg [38:0] gshift[0:READERS-1];
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      gfull = {14'd0, gp_p3[r]} * 39'd13385;
-      gshift = gfull >> (lead_p1[r] + 5'd7);
-      gain_n[r] = (gshift > 39'd65535) ? 16'hFFFF : gshift[15:0];
-      gain_ok_n[r] = (good2_p1[r] | good3_p1[r]) && (pref != 9'd0) && (mr_p1[r] >= 23'd64);
+      gfull     = {14'd0, gp_a2[r]} * 39'd13385;
+      gshift[r] = gfull >> (lead_a1[r] + 5'd7);
     end
-    ct_full = $signed({{24{err_p3[33]}}, err_p3}) * $signed({34'd0, ratio});
   end
-
-  reg [15:0] gain_p4[0:READERS-1];
-  reg [READERS-1:0] gain_ok_p4;
-  reg signed [57:0] fq_p4;
-  reg signed [22:0] ct_p4;
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      gain_p4[r] <= gain_n[r];
+      gp_a2[r] <= {16'd0, pref} * {9'd0, recip[r*16+:16]};
+      gain_a3[r] <= (gshift[r] > 39'd65535) ? 16'hFFFF : gshift[r][15:0];
+      gain_ok_a3[r] <= (good4_a1[r] | good6_a1[r]) && (pref != 9'd0) && (mr_a1[r] >= 23'd64);
     end
-    gain_ok_p4 <= gain_ok_n;
-    fq_p4      <= $signed({{24{fq_p3[33]}}, fq_p3}) * $signed({34'd0, step_p3});
-    ct_p4      <= $signed(ct_full[57:35]);
-  end
-
-  // --------------------------------------------------------------------------
-  // P4 to P6: run-averaged anchor phase, baud fraction
-  // --------------------------------------------------------------------------
-  // Each run window's angle is moved to the anchor along reader 0's advance
-  // per slot, and the residues are averaged.
-  reg        [ 2:0] back;
-  reg        [15:0] e_k;
-  reg signed [18:0] esum;
-  reg        [15:0] invn;
-
-  always @(*) begin
-    esum = 19'sd0;
-    for (k = 0; k < LAST + 1; k = k + 1) begin
-      back = last_p1 - k[2:0];
-      e_k  = ang[{1'b0, k[2:0]}] + $unsigned(ds_p3) * {13'd0, back} - ang[{1'b0, last_p1}];
-      if (avg_ok_p2 && k[2:0] >= first_p1 && k[2:0] <= last_p1) begin
-        esum = esum + $signed({{3{e_k[15]}}, e_k});
-      end
-    end
-    case (m_p2)
-      3'd1:    invn = 16'd32768;
-      3'd2:    invn = 16'd21845;
-      3'd3:    invn = 16'd16384;
-      3'd4:    invn = 16'd13107;
-      3'd5:    invn = 16'd10923;
-      default: invn = 16'd0;
-    endcase
-  end
-
-  reg signed [18:0] esum_p4;
-  reg        [15:0] invn_p4;
-  reg        [15:0] psi_p4;
-
-  always @(posedge clk) begin
-    esum_p4 <= esum;
-    invn_p4 <= invn;
-    psi_p4  <= psi_p3;
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the mean keeps bits 31:16, and four times the phase wraps
-  reg signed [35:0] avg_full;
-  reg        [15:0] psi_p5;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin
-    avg_full = $signed({{17{esum_p4[18]}}, esum_p4}) * $signed({20'd0, invn_p4});
-  end
-
-  always @(posedge clk) begin
-    psi_p5 <= psi_p4 + avg_full[31:16];
-  end
-
-  reg [15:0] u_p6;
-  reg [ 7:0] kk_p6;
-
-  always @(*) begin
-    u_n = 16'h8000 - {psi_p5[13:0], 2'b00};
-    k_w = {1'b0, k_p3} + {10'd0, u_n, 8'd0};
-  end
-
-  always @(posedge clk) begin
-    u_p6  <= u_n;
-    kk_p6 <= k_w[31:24];
-  end
-
-  // --------------------------------------------------------------------------
-  // P5: correction factor; P6: integrator load
-  // --------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */  // products keep the bits the formulas name
-  reg signed [41:0] cm_full;
-  reg signed [50:0] it_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [17:0] cq_p5;
-  reg signed [32:0] dstep_p5;
-  /* verilator lint_off UNUSEDSIGNAL */  // the first estimate is kept to 2^-32
-  reg signed [57:0] fq_neg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [47:0] it_w;
-  reg signed [27:0] integ_n;
-
-  always @(*) begin
-    cm_full = $signed({{19{ct_p4[22]}}, ct_p4}) * $signed({24'd0, inv_m_p2});
-    fq_neg  = -fq_p4;
-  end
-
-  always @(posedge clk) begin
-    cq_p5    <= 18'sd65536 + $signed(cm_full[33:16]);
-    dstep_p5 <= $signed(fq_neg[57:25]);
-  end
-
-  always @(*) begin
-    it_full = $signed({{18{dstep_p5[32]}}, dstep_p5}) * $signed({{33{cq_p5[17]}}, cq_p5});
-    it_w    = $signed({{13{it_full[50]}}, it_full[50:16]});
-    if (!fr_ok_p2) integ_n = 28'sd0;
-    else if (it_w > INTEG_MAX) integ_n = $signed(INTEG_MAX[27:0]);
-    else if (it_w < INTEG_MIN) integ_n = $signed(INTEG_MIN[27:0]);
-    else integ_n = $signed(it_w[27:0]);
-  end
-
-  reg signed [27:0] integ_p6;
-
-  always @(posedge clk) begin
-    integ_p6 <= integ_n;
-  end
-
-  // --------------------------------------------------------------------------
-  // P7 to P9: loaded step, start position, step multiples
-  // --------------------------------------------------------------------------
-  reg        [        25:0] step_sum;
-  reg        [        24:0] step_n;
-  /* verilator lint_off UNUSEDSIGNAL */  // the product is kept to 2^-22 and the start lies below 2^27
-  reg signed [        50:0] ps_full;
-  reg signed [        33:0] p_plus;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg        [        26:0] pos_n;
-  reg        [        27:0] mul_w;
-
-  reg        [        24:0] step_p7;
-  reg signed [        24:0] uk_p7;
-  reg signed [        33:0] pos_p8;
-  reg        [        26:0] pos_p9;
-  reg        [LANES*28-1:0] mul_p9;
-  reg        [LANES*28-1:0] mul_n;
-
-  always @(*) begin
-    step_sum = {2'b00, step} + $unsigned({{8{integ_p6[27]}}, integ_p6[27:10]});
-    step_n   = (step_sum < STEP_MIN) ? STEP_MIN[24:0] : step_sum[24:0];
-    ps_full  = $signed({{26{uk_p7[24]}}, uk_p7}) * $signed({26'd0, step_p7});
-    p_plus   = pos_p8[33] ? pos_p8 + $signed({9'd0, step_p7}) : pos_p8;
-    pos_n    = ph_ok_p1 ? p_plus[26:0] + POS_BASE : POS_BASE;
-    for (l = 0; l < LANES; l = l + 1) begin
-      mul_w = {3'd0, step_p7} * (l[27:0] + 28'd1);
-      mul_n[l*28+:28] = mul_w;
-    end
-  end
-
-  always @(posedge clk) begin
-    step_p7 <= step_n;
-    uk_p7   <= $signed({9'd0, u_p6}) - $signed({1'b0, kk_p6, 16'd0});
-    pos_p8  <= $signed({3'd0, sc_p2, 22'd0}) + $signed(ps_full[49:16]);
-    pos_p9  <= pos_n;
-    mul_p9  <= mul_n;
   end
 
   // --------------------------------------------------------------------------
@@ -612,37 +879,43 @@ module kkp_itr_est #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post        <= {POST{1'b0}};
-      acq_rdy     <= 1'b0;
-      acq_dc_ok   <= {READERS{1'b0}};
-      acq_gain_ok <= {READERS{1'b0}};
-      acq_dc      <= {READERS * 14{1'b0}};
-      acq_gain    <= {READERS * 16{1'b0}};
-      acq_pos     <= POS_BASE;
-      acq_integ   <= 28'd0;
-      acq_step    <= 25'h040_0000;
-      acq_mul     <= {LANES * 28{1'b0}};
+      post         <= {POST{1'b0}};
+      acq_rdy      <= 1'b0;
+      acq_dc_ok    <= {READERS{1'b0}};
+      acq_gain_ok  <= {READERS{1'b0}};
+      acq_dc       <= {READERS * 14{1'b0}};
+      acq_gain     <= {READERS * 16{1'b0}};
+      acq_pos      <= POS_BASE;
+      acq_integ    <= 28'd0;
+      acq_integ_ok <= 1'b0;
+      acq_step     <= STEP_MIN[24:0];
+      acq_mul      <= {LANES * 28{1'b0}};
+      acq_centre   <= 11'd0;
     end else begin
       post <= {post[POST-2:0], start};
       if (raw_sof) begin
-        acq_rdy     <= 1'b0;
-        acq_dc_ok   <= {READERS{1'b0}};
-        acq_gain_ok <= {READERS{1'b0}};
-        acq_pos     <= POS_BASE;
-        acq_integ   <= 28'd0;
-        acq_step    <= {1'b0, step};
-        acq_mul     <= mul_nominal;
+        acq_rdy      <= 1'b0;
+        acq_dc_ok    <= {READERS{1'b0}};
+        acq_gain_ok  <= {READERS{1'b0}};
+        acq_pos      <= POS_BASE;
+        acq_integ    <= 28'd0;
+        acq_integ_ok <= 1'b0;
+        acq_step     <= {1'b0, step};
+        acq_mul      <= mul_nominal;
+        acq_centre   <= 11'd0;
       end else if (post[POST-1] && est_ok) begin
-        acq_rdy   <= 1'b1;
-        acq_pos   <= pos_p9;
-        acq_integ <= $unsigned(integ_p6);
-        acq_step  <= step_p7;
-        acq_mul   <= mul_p9;
+        acq_rdy      <= 1'b1;
+        acq_pos      <= pos_a24;
+        acq_integ    <= $unsigned(integ_a19);
+        acq_integ_ok <= valid_a16;
+        acq_step     <= step_a20;
+        acq_mul      <= mul_a24;
+        acq_centre   <= phase_ok_a16 ? sc_a17 : 11'd0;
         for (r = 0; r < READERS; r = r + 1) begin
-          acq_dc_ok[r]       <= good2_p1[r] | good3_p1[r];
-          acq_dc[r*14+:14]   <= dc_p1[r];
-          acq_gain_ok[r]     <= gain_ok_p4[r];
-          acq_gain[r*16+:16] <= gain_p4[r];
+          acq_dc_ok[r]       <= good4_a1[r] | good6_a1[r];
+          acq_dc[r*14+:14]   <= dc_a1[r];
+          acq_gain_ok[r]     <= gain_ok_a3[r];
+          acq_gain[r*16+:16] <= gain_a3[r];
         end
       end
     end

@@ -17,26 +17,26 @@ module kkp_itr_est_win #(
     input  wire [READERS*LANES*8-1:0] raw_smp,
     input  wire [  READERS*LANES-1:0] raw_ext,
     input  wire                       raw_sof,
-    output wire [           8*11-1:0] win_start,
+    output wire [          16*11-1:0] win_start,
     output wire [               23:0] win_inc,
     output reg                        est_ok,
     output reg                        sof_e2,
-    output wire [      7*READERS-1:0] win_bad,
+    output wire [     11*READERS-1:0] win_bad,
     output reg                        fdone,
     output reg                        vld_e4,
-    output reg  [                2:0] tag_e4,
+    output reg  [                3:0] tag_e4,
     output reg  [     READERS*21-1:0] ci_e4,
     output reg  [     READERS*21-1:0] cq_e4,
     output reg  [     READERS*13-1:0] x_e4
 );
 
   localparam integer IDX_W = 11;
-  localparam integer WINS = 7;
-  // Window 6 starts half a slot after window 3; window 5 still closes last
-  localparam integer HALF = 6;
-  localparam integer LAST = 5;
-  // Starts of eight slots, so every 3-bit window number reads a defined start
-  localparam integer SLOTS = 8;
+  localparam integer WINS = 11;
+  localparam integer LAST = 10;
+  // Starts of sixteen slots, so every 4-bit window number reads a defined start
+  localparam integer SLOTS = 16;
+  // Windows k and k + 4 share a bank, so a bank is free for a cycle between them
+  localparam integer BANKS = 4;
   localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
   localparam [IDX_W-1:0] BLOCK = LANES[IDX_W-1:0];
 
@@ -45,15 +45,14 @@ module kkp_itr_est_win #(
   integer                k;
 
   // --------------------------------------------------------------------------
-  // Window starts, one per 32-bit slot of the first 192 bits, and window 6
-  // at bit 112
+  // Window starts on a grid of 16 bits
   // --------------------------------------------------------------------------
   reg     [   IDX_W-1:0] wstart    [0:SLOTS-1];
   reg     [   IDX_W-1:0] fstart    [0:SLOTS-1];
   reg     [        23:0] inc;
   reg     [LANES*24-1:0] inc_lane;
   reg     [        23:0] inc_block;
-  /* verilator lint_off UNUSEDSIGNAL */  // a start is the whole part of 32k steps, rounded up
+  /* verilator lint_off UNUSEDSIGNAL */  // a start is the whole part of 16k steps, rounded up
   reg     [        32:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -62,7 +61,7 @@ module kkp_itr_est_win #(
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      wbit        = (k == HALF) ? 9'd112 : {1'b0, k[2:0], 5'd0};
+      wbit        = (k < WINS) ? {1'b0, k[3:0], 4'd0} : 9'd0;
       slot        = {9'd0, step} * {24'd0, wbit} + 33'h3F_FFFF;
       wstart_n[k] = slot[32:22];
     end
@@ -104,13 +103,11 @@ module kkp_itr_est_win #(
   end
 
   // --------------------------------------------------------------------------
-  // E1: table index, window and flag masks, window ends
+  // E1: table index, bank and flag masks, window ends
   // --------------------------------------------------------------------------
   reg [LANES*6-1:0] tix;
-  reg [  LANES-1:0] in_even;
-  reg [  LANES-1:0] in_odd;
-  reg [  LANES-1:0] in_half;
-  reg [  LANES-1:0] flm     [0:WINS-1];
+  reg [  LANES-1:0] in_bank [0:BANKS-1];
+  reg [  LANES-1:0] flm     [ 0:WINS-1];
   reg [   WINS-1:0] wend;
   reg               fend;
   reg [  IDX_W-1:0] n_l;
@@ -118,20 +115,19 @@ module kkp_itr_est_win #(
   /* verilator lint_off UNUSEDSIGNAL */  // the top six bits of the rounded phase index the table
   reg [       23:0] ph_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  integer           b;
 
   always @(*) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      in_bank[b] = {LANES{1'b0}};
+    end
     for (l = 0; l < LANES; l = l + 1) begin
       n_l = index_now + l[IDX_W-1:0];
       ph_r = phase_now + inc_lane[l*24+:24] + 24'h02_0000;
       tix[l*6+:6] = ph_r[23:18];
-      in_even[l] = 1'b0;
-      in_odd[l] = 1'b0;
-      in_half[l] = 1'b0;
       for (k = 0; k < WINS; k = k + 1) begin
         if (live && n_l >= wstart[k] && n_l < wstart[k] + 11'd32) begin
-          if (k == HALF) in_half[l] = 1'b1;
-          else if (k % 2 == 0) in_even[l] = 1'b1;
-          else in_odd[l] = 1'b1;
+          in_bank[k%BANKS][l] = 1'b1;
         end
         flm[k][l] = live && (n_l >= fstart[k]) && (n_l < fstart[k] + 11'd32);
       end
@@ -146,20 +142,18 @@ module kkp_itr_est_win #(
 
   reg [READERS*LANES*8-1:0] x_e1;
   reg [        LANES*6-1:0] tix_e1;
-  reg [          LANES-1:0] even_e1;
-  reg [          LANES-1:0] odd_e1;
-  reg [          LANES-1:0] half_e1;
-  reg [  READERS*LANES-1:0] bad_e1  [0:WINS-1];
+  reg [          LANES-1:0] bank_e1[0:BANKS-1];
+  reg [  READERS*LANES-1:0] bad_e1 [ 0:WINS-1];
   reg                       sof_e1;
   reg [           WINS-1:0] wend_e1;
   reg                       fend_e1;
 
   always @(posedge clk) begin
-    tix_e1  <= tix;
-    even_e1 <= in_even;
-    odd_e1  <= in_odd;
-    half_e1 <= in_half;
-    x_e1    <= raw_smp;
+    tix_e1 <= tix;
+    x_e1   <= raw_smp;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      bank_e1[b] <= in_bank[b];
+    end
     for (k = 0; k < WINS; k = k + 1) begin
       for (r = 0; r < READERS; r = r + 1) begin
         bad_e1[k][r*LANES+:LANES] <= raw_ext[r*LANES+:LANES] & flm[k];
@@ -214,15 +208,13 @@ module kkp_itr_est_win #(
     end
   end
 
-  reg signed [       15:0] pc_e2   [0:READERS*LANES-1];
-  reg signed [       15:0] ps_e2   [0:READERS*LANES-1];
-  reg signed [        7:0] x_e2    [0:READERS*LANES-1];
-  reg signed [        7:0] c_e2    [        0:LANES-1];
-  reg signed [        7:0] s_e2    [        0:LANES-1];
-  reg        [  LANES-1:0] even_e2;
-  reg        [  LANES-1:0] odd_e2;
-  reg        [  LANES-1:0] half_e2;
-  reg        [READERS-1:0] bad_e2  [         0:WINS-1];
+  reg signed [       15:0] pc_e2  [0:READERS*LANES-1];
+  reg signed [       15:0] ps_e2  [0:READERS*LANES-1];
+  reg signed [        7:0] x_e2   [0:READERS*LANES-1];
+  reg signed [        7:0] c_e2   [        0:LANES-1];
+  reg signed [        7:0] s_e2   [        0:LANES-1];
+  reg        [  LANES-1:0] bank_e2[        0:BANKS-1];
+  reg        [READERS-1:0] bad_e2 [         0:WINS-1];
   reg        [   WINS-1:0] wend_e2;
   reg                      fend_e2;
 
@@ -241,9 +233,9 @@ module kkp_itr_est_win #(
       c_e2[l] <= $signed(cos_e1[l*8+:8]);
       s_e2[l] <= $signed(sin_e1[l*8+:8]);
     end
-    even_e2 <= even_e1;
-    odd_e2  <= odd_e1;
-    half_e2 <= half_e1;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      bank_e2[b] <= bank_e1[b];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -259,40 +251,31 @@ module kkp_itr_est_win #(
   end
 
   // --------------------------------------------------------------------------
-  // E3: window sums in three banks: even windows, odd windows, window 6
+  // E3: window sums in four banks, window k in bank k mod 4
   // --------------------------------------------------------------------------
   // A bank is read out the cycle after its window ends and cleared then,
   // which is long before its next window starts.
-  localparam integer BANKS = 3;
-
-  reg signed [       19:0] acc_i      [0:BANKS*READERS-1];
-  reg signed [       19:0] acc_q      [0:BANKS*READERS-1];
-  reg signed [       12:0] acc_x      [0:BANKS*READERS-1];
-  reg signed [       12:0] acc_c      [        0:BANKS-1];
-  reg signed [       12:0] acc_s      [        0:BANKS-1];
-  reg        [READERS-1:0] bad        [         0:WINS-1];
+  reg signed [       19:0] acc_i[0:BANKS*READERS-1];
+  reg signed [       19:0] acc_q[0:BANKS*READERS-1];
+  reg signed [       12:0] acc_x[0:BANKS*READERS-1];
+  reg signed [       12:0] acc_c[        0:BANKS-1];
+  reg signed [       12:0] acc_s[        0:BANKS-1];
+  reg        [READERS-1:0] bad  [         0:WINS-1];
   reg        [   WINS-1:0] done;
   reg        [  BANKS-1:0] clr;
 
-  reg signed [       19:0] ni         [0:BANKS*READERS-1];
-  reg signed [       19:0] nq         [0:BANKS*READERS-1];
-  reg signed [       12:0] nx         [0:BANKS*READERS-1];
-  reg signed [       12:0] nc         [        0:BANKS-1];
-  reg signed [       12:0] ns         [        0:BANKS-1];
-  reg        [  LANES-1:0] bank_lanes;
-  integer                  b;
+  reg signed [       19:0] ni   [0:BANKS*READERS-1];
+  reg signed [       19:0] nq   [0:BANKS*READERS-1];
+  reg signed [       12:0] nx   [0:BANKS*READERS-1];
+  reg signed [       12:0] nc   [        0:BANKS-1];
+  reg signed [       12:0] ns   [        0:BANKS-1];
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      case (b)
-        0:       bank_lanes = even_e2;
-        1:       bank_lanes = odd_e2;
-        default: bank_lanes = half_e2;
-      endcase
       nc[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b];
       ns[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b];
       for (l = 0; l < LANES; l = l + 1) begin
-        if (bank_lanes[l]) begin
+        if (bank_e2[b][l]) begin
           nc[b] = nc[b] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
           ns[b] = ns[b] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
         end
@@ -302,7 +285,7 @@ module kkp_itr_est_win #(
         nq[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
         nx[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
         for (l = 0; l < LANES; l = l + 1) begin
-          if (bank_lanes[l]) begin
+          if (bank_e2[b][l]) begin
             ni[b*READERS+r] = ni[b*READERS+r] +
                 $signed({{4{pc_e2[r*LANES+l][15]}}, pc_e2[r*LANES+l]});
             nq[b*READERS+r] = nq[b*READERS+r] -
@@ -338,11 +321,14 @@ module kkp_itr_est_win #(
       for (k = 0; k < WINS; k = k + 1) begin
         bad[k] <= sof_e2 ? bad_e2[k] : (bad[k] | bad_e2[k]);
       end
-      done   <= wend_e2;
-      fdone  <= (fdone & ~sof_e2) | fend_e2;
-      clr[0] <= wend_e2[0] | wend_e2[2] | wend_e2[4];
-      clr[1] <= wend_e2[1] | wend_e2[3] | wend_e2[5];
-      clr[2] <= wend_e2[HALF];
+      done  <= wend_e2;
+      fdone <= (fdone & ~sof_e2) | fend_e2;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        clr[b] <= 1'b0;
+        for (k = b; k < WINS; k = k + BANKS) begin
+          if (wend_e2[k]) clr[b] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -350,12 +336,13 @@ module kkp_itr_est_win #(
   // E4: the window mean is taken out of the bin, because a DC offset leaks
   // into a 32-sample DFT at up to a tenth of the preamble's magnitude
   // --------------------------------------------------------------------------
-  wire                        odd_done = done[1] | done[3] | done[5];
+  // Windows end at least two blocks apart, so one window is read per cycle.
   wire                        any_done = |done;
-  wire                        half_done = done[HALF];
-  reg        [           2:0] done_win;
+  reg        [           3:0] done_win;
+  reg        [           1:0] done_bank;
   reg        [READERS*21-1:0] ci;
   reg        [READERS*21-1:0] cq;
+  reg        [READERS*13-1:0] xw;
   /* verilator lint_off UNUSEDSIGNAL */  // the mean is the window sum over 32, so five bits drop
   reg signed [          25:0] mi;
   reg signed [          25:0] mq;
@@ -369,38 +356,37 @@ module kkp_itr_est_win #(
   reg signed [          19:0] qm;
 
   always @(*) begin
-    done_win = 3'd0;
+    done_win = 4'd0;
     for (k = 0; k < WINS; k = k + 1) begin
-      if (done[k]) done_win = k[2:0];
+      if (done[k]) done_win = k[3:0];
     end
-    cm = half_done ? acc_c[2] : odd_done ? acc_c[1] : acc_c[0];
-    sm = half_done ? acc_s[2] : odd_done ? acc_s[1] : acc_s[0];
+    done_bank = done_win[1:0];
+    cm = acc_c[done_bank];
+    sm = acc_s[done_bank];
     for (r = 0; r < READERS; r = r + 1) begin
-      xm = half_done ? acc_x[2*READERS+r] : odd_done ? acc_x[READERS+r] : acc_x[r];
-      im = half_done ? acc_i[2*READERS+r] : odd_done ? acc_i[READERS+r] : acc_i[r];
-      qm = half_done ? acc_q[2*READERS+r] : odd_done ? acc_q[READERS+r] : acc_q[r];
+      xm = acc_x[done_bank*READERS+r];
+      im = acc_i[done_bank*READERS+r];
+      qm = acc_q[done_bank*READERS+r];
       mi = $signed({{13{xm[12]}}, xm}) * $signed({{13{cm[12]}}, cm});
       mq = $signed({{13{xm[12]}}, xm}) * $signed({{13{sm[12]}}, sm});
       vi = $signed({im[19], im}) - $signed(mi[25:5]);
       vq = $signed({qm[19], qm}) + $signed(mq[25:5]);
       ci[r*21+:21] = $unsigned(vi);
       cq[r*21+:21] = $unsigned(vq);
+      xw[r*13+:13] = $unsigned(xm);
     end
   end
-
 
   always @(posedge clk) begin
     ci_e4 <= ci;
     cq_e4 <= cq;
-    for (r = 0; r < READERS; r = r + 1) begin
-      x_e4[r*13+:13] <= $unsigned(odd_done ? acc_x[READERS+r] : acc_x[r]);
-    end
+    x_e4  <= xw;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vld_e4 <= 1'b0;
-      tag_e4 <= 3'd0;
+      tag_e4 <= 4'd0;
     end else begin
       vld_e4 <= any_done;
       tag_e4 <= done_win;

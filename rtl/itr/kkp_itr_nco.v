@@ -9,6 +9,10 @@ module kkp_itr_nco #(
     input  wire                rst_n,
     input  wire [        23:0] step,
     input  wire                load,
+    input  wire                in_block,
+    input  wire                hold,
+    input  wire                warm_load,
+    input  wire [        27:0] warm_integ,
     input  wire [        26:0] load_pos,
     input  wire [        27:0] load_integ,
     input  wire [        24:0] load_step,
@@ -19,7 +23,8 @@ module kkp_itr_nco #(
     output reg  [LANES*27-1:0] nco_pos,
     output reg  [LANES*27-1:0] nco_pos_n,
     output reg  [         3:0] nco_cnt,
-    output reg  [        24:0] nco_step
+    output reg  [        24:0] nco_step,
+    output reg signed [  27:0] integ
 );
 
   localparam [27:0] BLOCK = {LANES[5:0], 22'd0};
@@ -31,7 +36,6 @@ module kkp_itr_nco #(
   integer                   k;
 
   reg        [        26:0] nco_p;
-  reg signed [        27:0] integ;
   reg        [LANES*28-1:0] mul;
 
   // --------------------------------------------------------------------------
@@ -73,9 +77,10 @@ module kkp_itr_nco #(
   // --------------------------------------------------------------------------
   wire signed [33:0] e_prop = $signed({{2{e_mm[23]}}, e_mm, 8'd0});
   wire signed [40:0] e_int = $signed({e_mm[23], e_mm, 16'd0});
-  wire signed [33:0] prop = (kp == 5'd0) ? 34'sd0 : (e_prop >>> kp);
+  // The errors of the last fragment's tail are held off once the next one is loaded
+  wire signed [33:0] prop = (kp == 5'd0 || hold) ? 34'sd0 : (e_prop >>> kp);
   // The load takes its integrator whole, so the update needs no load term
-  wire signed [40:0] iupd = (ki == 5'd0) ? 41'sd0 : (e_int >>> ki);
+  wire signed [40:0] iupd = (ki == 5'd0 || hold) ? 41'sd0 : (e_int >>> ki);
 
   wire signed [33:0] p_run = $signed({6'd0, pn_r}) - $signed({6'd0, BLOCK}) + prop;
   wire signed [33:0] p_load = $signed({6'd0, pn_l}) - $signed({6'd0, BLOCK});
@@ -104,10 +109,11 @@ module kkp_itr_nco #(
 
   always @(*) begin
     if (load) integ_new = $signed(load_integ);
+    else if (warm_load) integ_new = $signed(warm_integ);
     else if (i_next > INTEG_MAX) integ_new = $signed(INTEG_MAX[27:0]);
     else if (i_next < INTEG_MIN) integ_new = $signed(INTEG_MIN[27:0]);
     else integ_new = $signed(i_next[27:0]);
-    if (load) step_new = load_step;
+    if (load || !in_block) step_new = load_step;
     else if (step_sum < STEP_MIN) step_new = STEP_MIN[24:0];
     else step_new = step_sum[24:0];
     for (k = 0; k < LANES; k = k + 1) begin

@@ -18,7 +18,8 @@ module itr_chain #(
     input  logic [               31:0] cfg_loop_gain,
     input  logic [               31:0] cfg_skew,
     input  logic [              255:0] zone,
-    input  logic                       sm_track
+    input  logic                       sm_track,
+    input  logic                       sm_align
 );
 
   import "DPI-C" function real src_eq_tap(input int k);
@@ -118,7 +119,9 @@ module itr_chain #(
       .ld_yg          (ld_yg),
       .ld_era         (ld_era),
       .ld_sof         (ld_sof),
+      .ld_eof         (ld_eof),
       .sm_track       (sm_track),
+      .sm_align       (sm_align),
       .bd_cnt         (bd_cnt),
       .bd_smp         (bd_smp),
       .bd_era         (bd_era),

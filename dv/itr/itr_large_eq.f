@@ -9,6 +9,7 @@
 ../../rtl/itr/kkp_itr_div.v
 ../../rtl/itr/kkp_itr_est.v
 ../../rtl/itr/kkp_itr_est_win.v
+../../rtl/itr/kkp_itr_fit.v
 ../../rtl/itr/kkp_itr_cordic.v
 ../../rtl/itr/kkp_itr_nco.v
 ../../rtl/itr/kkp_itr_interp.v

@@ -31,7 +31,7 @@ module tb_kkp_itr #(
   import "DPI-C" function void mdl_fe(output int smp[16], output int era[16], output int mark[5]);
   import "DPI-C" function void mdl_bd(output int smp[16], output int era[16], output int mark[4]);
 
-  localparam int DLY = 2 * 192 / LANES + 24;
+  localparam int DLY = 2 * 192 / LANES + 48;
   localparam int FE_LAT = 11 + DLY;
   localparam int PREF = 128;
   localparam int MAXC = 640000;
@@ -50,6 +50,7 @@ module tb_kkp_itr #(
 
   logic [READERS*LANES*8-1:0] adc_a, adc_b;
   logic gate = 1'b0;
+  logic cmd_first_v = 1'b1;
   logic sm_track = 1'b0;
   logic [31:0] cfg_ta_thr, cfg_ta_guard, cfg_fe_cfg, cfg_loop_gain, cfg_skew;
   logic [255:0] zone;
@@ -63,14 +64,15 @@ module tb_kkp_itr #(
       .rst_n        (rst_n),
       .adc_smp      (adc_a),
       .gate         (gate),
-      .cmd_first    (1'b1),
+      .cmd_first    (cmd_first_v),
       .cfg_ta_thr   (cfg_ta_thr),
       .cfg_ta_guard (cfg_ta_guard),
       .cfg_fe_cfg   (cfg_fe_cfg),
       .cfg_loop_gain(cfg_loop_gain),
       .cfg_skew     (cfg_skew),
       .zone         (zone),
-      .sm_track     (sm_track)
+      .sm_track     (sm_track),
+      .sm_align     (sm_track)
   );
 
   itr_chain #(
@@ -82,14 +84,15 @@ module tb_kkp_itr #(
       .rst_n        (rst_n),
       .adc_smp      (adc_b),
       .gate         (gate),
-      .cmd_first    (1'b1),
+      .cmd_first    (cmd_first_v),
       .cfg_ta_thr   (cfg_ta_thr),
       .cfg_ta_guard (cfg_ta_guard),
       .cfg_fe_cfg   (cfg_fe_cfg),
       .cfg_loop_gain(cfg_loop_gain),
       .cfg_skew     (cfg_skew),
       .zone         (zone),
-      .sm_track     (sm_track)
+      .sm_track     (sm_track),
+      .sm_align     (sm_track)
   );
 
   // --------------------------------------------------------------------------
@@ -168,6 +171,14 @@ module tb_kkp_itr #(
   // Timing error of every baud instant of chain_a
   // --------------------------------------------------------------------------
   int    meas_lo, meas_hi;
+  int    extra_lo[$], extra_hi[$];
+
+  // Measured range of bit n: 0 for meas_lo to meas_hi, i + 1 for extra range i
+  function automatic int range_of(int n);
+    if (n >= meas_lo && n < meas_hi) return 0;
+    foreach (extra_lo[i]) if (n >= extra_lo[i] && n < extra_hi[i]) return i + 1;
+    return -1;
+  endfunction
   real   err_sum2;
   real   err1_sum2;
   real   src_skew = 0.25;
@@ -212,20 +223,20 @@ module tb_kkp_itr #(
         n = nearest_bit(t);
         e = (t - src_bit_centre(n)) / bit_len;
         if (debug && n >= meas_lo - 300 && n < meas_hi && k == 0) $display("DBG cyc %0d bit %0d e %0.3f armed %0d emm %0d integ %0d ldcnt %0d ld %0d/%0d", cyc, n - meas_lo, e, chain_a.u_itr.u_mm.armed, $signed(chain_a.u_itr.e_mm), chain_a.u_itr.u_nco.integ, chain_a.ld_cnt, $signed(chain_a.ld_smp[7:0]), $signed(chain_a.ld_ideal[7:0]));
-        if (READERS > 1 && n >= meas_lo && n < meas_hi) begin
+        if (READERS > 1 && range_of(n) >= 0) begin
           // reader 1 lags by the source's skew and is sampled back1 earlier
           real t1, e1;
           t1 = real'(base) + pos - 3.0 - real'(chain_a.u_itr.back1) / 4194304.0;
           e1 = (t1 - src_bit_centre(n) - src_skew * bit_len) / bit_len;
           err1_sum2 += e1 * e1;
         end
-        if (n >= meas_lo && n < meas_hi) begin
+        if (range_of(n) >= 0) begin
           err_sum2 += e * e;
           if (e > err_max) err_max = e;
           if (-e > err_max) err_max = -e;
           err_n++;
         end
-        if (!skip_check && n >= meas_lo && n < meas_hi && last_bit >= meas_lo && n != last_bit + 1) begin
+        if (!skip_check && range_of(n) >= 0 && range_of(last_bit) == range_of(n) && n != last_bit + 1) begin
           slips++;
           if (slips < 10) $display("slip: baud at bit %0d after bit %0d (cycle %0d)", n, last_bit, cyc);
         end
@@ -302,8 +313,12 @@ module tb_kkp_itr #(
     longint integ;
     longint step;
     longint pos;
+    bit     integ_ok;
     int     first;
     int     last;
+    int     set;
+    int     dropped;
+    int     centre;
   } est_t;
 
   localparam int CORDIC_T[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -318,19 +333,56 @@ module tb_kkp_itr #(
     return (w >= 32768) ? w - 65536 : w;
   endfunction
 
+  // Reciprocal from the gain table: 1 / v is the result times 2^-(e + 15)
+  function automatic longint rcp_tab(longint v, output int e);
+    longint j;
+    e = 0;
+    for (int bit_i = 0; bit_i < 63; bit_i++) if (v >> bit_i & 1) e = bit_i;
+    j = ((v << 6) >> e) & 63;
+    return longint'($floor(32768.0 / (1.0 + (real'(j) + 0.5) / 64.0) + 0.5));
+  endfunction
+
+  typedef struct {
+    longint s0, s1, s2, t0, t1;
+  } mom_t;
+
+  // Common slope of the readers' fits, turns per sample with LSB 2^-31
+  function automatic bit fit_slope(mom_t m[2], bit used[2], output longint bq);
+    logic signed [127:0] n, d, p;
+    longint rd;
+    int e;
+    n = 0;
+    d = 0;
+    for (int r = 0; r < READERS; r++) begin
+      if (!used[r]) continue;
+      n += 128'(m[r].s0) * 128'(m[r].t1) - 128'(m[r].s1) * 128'(m[r].t0);
+      d += 128'(m[r].s0) * 128'(m[r].s2) - 128'(m[r].s1) * 128'(m[r].s1);
+    end
+    if (d <= 0) begin
+      bq = 0;
+      return 0;
+    end
+    rd = rcp_tab(longint'(d), e);
+    p = (n * 128'(rd)) >>> e;
+    if (p > 128'sd2147483647) p = 128'sd2147483647;
+    if (p < -128'sd2147483648) p = -128'sd2147483648;
+    bq = longint'(p);
+    return 1;
+  endfunction
+
   function automatic est_t est_expect(longint sof_n, longint step, int pref);
     est_t   e;
-    longint ratio, inc, wst[7], mag[2][7], ang[2][7], sx[2][7];
-    bit     bad[2][7];
-    bit     g2[2], g3[2], core, half, accept[6], span_ok[2];
-    longint mref, mthr, mstrict, dslot, b0, th0, first, last, dth, dsum;
-    int     nq;
+    longint ratio, inc, wst[11], mag[2][11], ang[2][11], sx[2][11];
+    bit     bad[2][11];
+    bit     g4[2], g6[2], in_set[2][11], used[2];
+    longint mref, dstep, bq, wgt;
+    int     lo, hi, nb, sh, anchor[2], count[2], phase, valid;
+    mom_t   mom[2];
     ratio = (longint'(1) << 46) / step;
     inc   = ratio >> 2;
-    for (int k = 0; k < 6; k++) wst[k] = (32 * k * step + 4194303) >> 22;
-    wst[6] = (112 * step + 4194303) >> 22;
+    for (int k = 0; k < 11; k++) wst[k] = (16 * k * step + 4194303) >> 22;
     for (int r = 0; r < READERS; r++) begin
-      for (int k = 0; k < 7; k++) begin
+      for (int k = 0; k < 11; k++) begin
         longint si, sq, ssx, scs, sss, ip, qp, x, y, a, xo;
         si = 0; sq = 0; ssx = 0; scs = 0; sss = 0;
         bad[r][k] = 0;
@@ -363,20 +415,20 @@ module tb_kkp_itr #(
       end
     end
 
-    // gain and DC from the guaranteed windows
+    // gain and DC from windows 4 and 6
     for (int r = 0; r < READERS; r++) begin
       longint mr, lead, j, rj, gain;
-      g2[r] = !bad[r][2] && !bad[0][2];
-      g3[r] = !bad[r][3] && !bad[0][3];
-      if (g2[r] && g3[r]) begin
-        mr = (mag[r][2] + mag[r][3]) >> 1;
-        e.dc[r] = int'(sx[r][2] + sx[r][3]);
-      end else if (g3[r]) begin
-        mr = mag[r][3];
-        e.dc[r] = int'(2 * sx[r][3]);
+      g4[r] = !bad[r][4] && !bad[0][4];
+      g6[r] = !bad[r][6] && !bad[0][6];
+      if (g4[r] && g6[r]) begin
+        mr = (mag[r][4] + mag[r][6]) >> 1;
+        e.dc[r] = int'(sx[r][4] + sx[r][6]);
+      end else if (g6[r]) begin
+        mr = mag[r][6];
+        e.dc[r] = int'(2 * sx[r][6]);
       end else begin
-        mr = mag[r][2];
-        e.dc[r] = int'(2 * sx[r][2]);
+        mr = mag[r][4];
+        e.dc[r] = int'(2 * sx[r][4]);
       end
       lead = 0;
       for (int bit_i = 0; bit_i < 23; bit_i++) if (mr >> bit_i & 1) lead = bit_i;
@@ -384,106 +436,167 @@ module tb_kkp_itr #(
       rj = longint'($floor(32768.0 / (1.0 + (real'(j) + 0.5) / 64.0) + 0.5));
       gain = (longint'(pref) * rj * 13385) >> (lead + 7);
       e.gain[r] = int'(gain > 65535 ? 65535 : gain);
-      e.dc_ok[r] = g2[r] || g3[r];
-      e.gain_ok[r] = (g2[r] || g3[r]) && pref != 0 && mr >= 64;
+      e.dc_ok[r] = g4[r] || g6[r];
+      e.gain_ok[r] = (g4[r] || g6[r]) && pref != 0 && mr >= 64;
     end
 
-    // preamble run on reader 0
-    core = g2[0] && g3[0];
-    if (core) begin
-      mref = (mag[0][2] < mag[0][3]) ? mag[0][2] : mag[0][3];
-      b0 = 2;
-      dslot = ang[0][3] - ang[0][2];
-    end else if (g3[0]) begin
-      mref = mag[0][3];
-      b0 = 3;
-      dslot = ang[0][4] - ang[0][3];
-    end else begin
-      mref = mag[0][2];
-      b0 = 2;
-      dslot = ang[0][2] - ang[0][1];
+    // reader 0's window set
+    lo = -1;
+    hi = -1;
+    nb = 0;
+    mref = 0;
+    for (int k = 0; k < 11; k++) begin
+      in_set[0][k] = 0;
+      in_set[1][k] = 0;
     end
-    mthr = mref - (mref >> 2);
-    mstrict = mref - (mref >> 4);
-    for (int k = 0; k < 6; k++) begin
-      longint dev;
-      dev = s16(ang[0][k] - (ang[0][b0] + (k - b0) * dslot));
-      accept[k] = !bad[0][k] && mag[0][k] >= mthr && dev >= -4096 && dev <= 4096;
+    for (int k = 4; k <= 6; k++) begin
+      if (!bad[0][k] && mag[0][k] >= 64) begin
+        in_set[0][k] = 1;
+        if (lo < 0) lo = k;
+        hi = k;
+        if (nb == 0 || mag[0][k] < mref) mref = mag[0][k];
+        nb++;
+      end
     end
-    if (core) begin
-      first = accept[1] ? (accept[0] ? 0 : 1) : 2;
-      last  = accept[4] ? (accept[5] ? 5 : 4) : 3;
-    end else if (g3[0]) begin
-      first = 3;
-      last  = (!bad[0][4] && mag[0][4] >= mstrict) ? (accept[5] ? 5 : 4) : 3;
-    end else begin
-      last  = 2;
-      first = (!bad[0][1] && mag[0][1] >= mstrict) ? (accept[0] ? 0 : 1) : 2;
+    if (nb == 0) for (int k = 0; k < 11; k++) if (!bad[0][k] && mag[0][k] > mref) mref = mag[0][k];
+    for (int k = 0; k < 11; k++) begin
+      if (in_set[0][k] || bad[0][k] || mag[0][k] < 64) continue;
+      if (nb >= 2) begin
+        longint dev;
+        dstep = asr(s16(ang[0][hi] - ang[0][lo]), hi - lo - 1);
+        dev = s16(ang[0][k] - ang[0][lo] - longint'(k - lo) * dstep);
+        in_set[0][k] = mag[0][k] >= mref - (mref >> 2) && dev >= -4096 && dev <= 4096;
+      end else begin
+        in_set[0][k] = mag[0][k] >= mref - (mref >> 4);
+      end
     end
-    // only window 3 of the guaranteed pair clean and window 4 unusable:
-    // windows 3 and 6, half a slot apart
-    half = !core && g3[0] && last == 3 && !bad[0][6] && mag[0][6] >= mstrict;
-    if (half) last = 6;
-    e.first = int'(first);
-    e.last  = int'(last);
-    if (debug)
-      for (int k = 0; k < 7; k++)
-        $display("DBGE window %0d bad %0d%0d mag %0d %0d ang %0d %0d thr %0d", k, bad[1][k], bad[0][k], mag[0][k], mag[1][k],
-                 ang[0][k], ang[1][k], mthr);
+    for (int k = 0; k < 11; k++) in_set[1][k] = (READERS > 1) && in_set[0][k] && !bad[1][k];
+
+    // moments
+    sh = 0;
+    for (int bit_i = 0; bit_i < 23; bit_i++) if (mref >> bit_i & 1) sh = bit_i;
+    sh = (sh > 7) ? sh - 7 : 0;
+    for (int r = 0; r < 2; r++) begin
+      mom[r] = '{0, 0, 0, 0, 0};
+      anchor[r] = -1;
+      count[r] = 0;
+      used[r] = 0;
+      if (r >= READERS) continue;
+      for (int k = 0; k < 11; k++) begin
+        longint x, p;
+        if (!in_set[r][k]) continue;
+        if (anchor[r] < 0) anchor[r] = k;
+        wgt = mag[r][k] >> sh;
+        if (wgt > 255) wgt = 255;
+        x = wst[k] - wst[anchor[r]];
+        p = s16(ang[r][k] - ang[r][anchor[r]]);
+        mom[r].s0 += wgt;
+        mom[r].s1 += wgt * x;
+        mom[r].s2 += wgt * x * x;
+        mom[r].t0 += wgt * p;
+        mom[r].t1 += wgt * x * p;
+        count[r]++;
+      end
+      used[r] = count[r] >= 2;
+    end
+
+    // fit, and the fits without either end window
+    valid = fit_slope(mom, used, bq);
+    e.dropped = -1;
+    if (valid && count[0] >= 3) begin
+      int ends[2], pick;
+      mom_t me[2][2];
+      bit ue[2][2], out[2];
+      longint bqe[2], dep[2];
+      ends[0] = anchor[0];
+      ends[1] = anchor[0];
+      for (int k = 0; k < 11; k++) if (in_set[0][k]) ends[1] = k;
+      for (int q = 0; q < 2; q++) begin
+        bit  ue_q[2];
+        mom_t me_q[2];
+        longint x, p, bq_q;
+        int w_end;
+        w_end = ends[q];
+        for (int r = 0; r < 2; r++) begin
+          me[q][r] = mom[r];
+          ue[q][r] = used[r];
+          if (r < READERS && in_set[r][w_end]) begin
+            longint xr, pr;
+            wgt = mag[r][w_end] >> sh;
+            if (wgt > 255) wgt = 255;
+            xr = wst[w_end] - wst[anchor[r]];
+            pr = s16(ang[r][w_end] - ang[r][anchor[r]]);
+            me[q][r].s0 -= wgt;
+            me[q][r].s1 -= wgt * xr;
+            me[q][r].s2 -= wgt * xr * xr;
+            me[q][r].t0 -= wgt * pr;
+            me[q][r].t1 -= wgt * xr * pr;
+            ue[q][r] = count[r] - 1 >= 2;
+          end
+          me_q[r] = me[q][r];
+          ue_q[r] = ue[q][r];
+        end
+        void'(fit_slope(me_q, ue_q, bq_q));
+        bqe[q] = bq_q;
+        x = wst[w_end] - wst[anchor[0]];
+        p = s16(ang[0][w_end] - ang[0][anchor[0]]);
+        dep[q] = me[q][0].s0 * p - me[q][0].t0 - asr(bq_q * (me[q][0].s0 * x - me[q][0].s1), 15);
+        if (dep[q] < 0) dep[q] = -dep[q];
+        out[q] = dep[q] > (me[q][0].s0 << 10);
+      end
+      pick = -1;
+      if (out[0] && out[1]) pick = (dep[0] * me[1][0].s0 >= dep[1] * me[0][0].s0) ? 0 : 1;
+      else if (out[0]) pick = 0;
+      else if (out[1]) pick = 1;
+      if (pick >= 0) begin
+        for (int r = 0; r < 2; r++) begin
+          mom[r] = me[pick][r];
+          in_set[r][ends[pick]] = 0;
+        end
+        bq = bqe[pick];
+        e.dropped = ends[pick];
+      end
+    end
 
     // frequency load
     e.integ = 0;
-    if ((g2[0] || g3[0]) && last > first) begin
-      longint m, inv, f0, ee, c, it;
-      dsum = 0;
-      nq = 0;
-      for (int r = 0; r < READERS; r++) begin
-        span_ok[r] = 1;
-        if (half) span_ok[r] = !bad[r][3] && !bad[r][6];
-        else for (longint k = first; k <= last; k++) if (bad[r][k]) span_ok[r] = 0;
-        if (span_ok[r]) begin
-          dsum += s16(ang[r][last] - ang[r][first]);
-          nq++;
-        end
-      end
-      dth = (nq == 2) ? asr(dsum, 1) : dsum;
-      m = last - first;
-      inv = (m == 1) ? 65536 : (m == 2) ? 32768 : (m == 3) ? 21845 : (m == 4) ? 16384 : 13107;
-      if (half) inv = 131072;
-      f0 = asr(-(dth * step * inv), 25);
-      ee = (half ? 16 : 32 * m) * step - (wst[last] - wst[first]) * 4194304;
-      c = 65536 + asr(asr(ee * ratio, 35) * inv, 16);
-      it = asr(f0 * c, 16);
-      if (it > 134217727) it = 134217727;
-      if (it < -134217728) it = -134217728;
-      if (span_ok[0]) e.integ = it;
+    e.integ_ok = valid;
+    if (valid) begin
+      longint q, f, lim;
+      q = (step * step) >> 22;
+      f = -asr(bq * q, 19);
+      lim = step << 3;
+      e.integ = (f > lim) ? lim : (f < -lim) ? -lim : f;
     end
     e.step = step + asr(e.integ, 10);
     if (e.step < 4194304 + 16384) e.step = 4194304 + 16384;
 
-    // zero-phase load from the run's angles moved to its last window
+    // zero-phase load from reader 0's fitted line at its last window
+    phase = -1;
+    e.set = 0;
+    for (int k = 0; k < 11; k++) if (in_set[0][k]) begin
+      phase = k;
+      e.set |= 1 << k;
+    end
+    e.first = anchor[0];
+    e.last = phase;
     e.pos = 3 * 4194304;
-    if (g2[0] || g3[0]) begin
-      longint sc, psi, u, kk, p, th;
-      th = ang[0][last];
-      if (!half && last > first) begin
-        longint m, inv, invn, d0, ds, esum;
-        m    = last - first;
-        inv  = (m == 1) ? 65536 : (m == 2) ? 32768 : (m == 3) ? 21845 : (m == 4) ? 16384 : 13107;
-        invn = (m == 1) ? 32768 : (m == 2) ? 21845 : (m == 3) ? 16384 : (m == 4) ? 13107 : 10923;
-        d0   = s16(ang[0][last] - ang[0][first]);
-        ds   = asr(d0 * inv, 16);
-        esum = 0;
-        for (longint k = first; k <= last; k++) esum += s16(ang[0][k] + (last - k) * ds - ang[0][last]);
-        th = (ang[0][last] + asr(esum * invn, 16)) & 64'hFFFF;
-      end
-      sc  = wst[last] + 16;
+    e.centre = 0;
+    if (phase >= 0) begin
+      longint sc, psi, u, kk, p, xp, g, rs, th;
+      int es;
+      sc  = wst[phase] + 16;
+      xp  = wst[phase] - wst[anchor[0]];
+      g   = mom[0].t0 + asr(bq * (mom[0].s0 * xp - mom[0].s1), 15);
+      rs  = rcp_tab(mom[0].s0, es);
+      th  = (ang[0][anchor[0]] + asr(g * rs, es + 15)) & 64'hFFFF;
       psi = (th + (((sc * inc) & 64'hFF_FFFF) >> 8)) & 64'hFFFF;
       u   = (32768 - 4 * psi) & 64'hFFFF;
       kk  = (sc * ratio + u * 256) >> 24;
       p   = sc * 4194304 + asr((u - kk * 65536) * e.step, 16);
       if (p < 0) p = p + e.step;
       e.pos = (p + 3 * 4194304) & ((longint'(1) << 27) - 1);
+      e.centre = int'(sc);
     end
     return e;
   endfunction
@@ -503,6 +616,8 @@ module tb_kkp_itr #(
       if ($signed(chain_a.u_itr.u_est.acq_integ) != e.integ) bad = 1;
       if (longint'(chain_a.u_itr.u_est.acq_step) != e.step) bad = 1;
       if (longint'(chain_a.u_itr.u_est.acq_pos) != e.pos) bad = 1;
+      if (chain_a.u_itr.u_est.acq_integ_ok != e.integ_ok) bad = 1;
+      if (int'(chain_a.u_itr.u_est.acq_centre) != e.centre) bad = 1;
       for (int l = 0; l < LANES; l++)
         if (longint'(chain_a.u_itr.u_est.acq_mul[l*28+:28]) != (l + 1) * e.step) bad = 1;
       for (int r = 0; r < READERS; r++) begin
@@ -512,6 +627,11 @@ module tb_kkp_itr #(
         if (e.dc_ok[r] && chain_a.u_itr.u_est.acq_dc[r*14+:14] != 14'(e.dc[r])) bad = 1;
       end
       est_checked++;
+      if (debug) $display("DBGX s0 %0d s1 %0d s2 %0d t0 %0d t1 %0d cnt %0d used %b den %0d num %0d slope %0d ok %b set %b",
+        chain_a.u_itr.u_est.s0_a6[0], $signed(chain_a.u_itr.u_est.s1_a6[0]), chain_a.u_itr.u_est.s2_a6[0],
+        $signed(chain_a.u_itr.u_est.t0_a6[0]), $signed(chain_a.u_itr.u_est.t1_a6[0]), chain_a.u_itr.u_est.count_a3[0],
+        chain_a.u_itr.u_est.fused_a7, $signed(chain_a.u_itr.u_est.g_fit[0].u_fit.den_f2), $signed(chain_a.u_itr.u_est.g_fit[0].u_fit.num_f2),
+        $signed(chain_a.u_itr.u_est.g_fit[0].u_fit.slope), chain_a.u_itr.u_est.slope_ok, chain_a.u_itr.u_est.set_a3[0]);
       if (bad) begin
         est_bad++;
         $error("acquisition loads differ from the chapter: integ %0d/%0d step %0d/%0d pos %0d/%0d gain_ok %b/%0d%0d dc_ok %b/%0d%0d gain %0d/%0d dc %0d/%0d run %0d..%0d",
@@ -520,6 +640,8 @@ module tb_kkp_itr #(
                chain_a.u_itr.u_est.acq_dc_ok, e.dc_ok[1], e.dc_ok[0],
                chain_a.u_itr.u_est.acq_gain[15:0], e.gain[0], $signed(chain_a.u_itr.u_est.acq_dc[13:0]), e.dc[0],
                e.first, e.last);
+        $display("  set %03x dropped %0d centre %0d/%0d integ_ok %0d/%0d", e.set, e.dropped,
+                 chain_a.u_itr.u_est.acq_centre, e.centre, chain_a.u_itr.u_est.acq_integ_ok, e.integ_ok);
         failures++;
       end
     end
@@ -528,7 +650,7 @@ module tb_kkp_itr #(
   always @(posedge clk) begin
     if (running && rst_n && chain_a.u_itr.fe_sof_next) begin
       freq_load = real'($signed(chain_a.u_itr.acq_integ)) / 4294967296.0;
-      if (debug) $display("DBGF first %0d last %0d", chain_a.u_itr.u_est.first_p1, chain_a.u_itr.u_est.last_p1);
+      if (debug) $display("DBGF set %03x dropped %0d", est_expected.set, est_expected.dropped);
     end
   end
 
@@ -905,7 +1027,7 @@ module tb_kkp_itr #(
     real rms;
     longint w2, w3;
     int step_i;
-    bit bad1, bad2;
+    bit bad1, bad2, any_bad;
     int want_ok;
     src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
     src_gap(400);
@@ -922,8 +1044,8 @@ module tb_kkp_itr #(
     meas_hi = meas_lo + 512;
     skip_check = 1;
     run(cycles_for_source(0));
-    // guaranteed windows 2 and 3 of the measured fragment, as placed by the
-    // estimator: 32 samples from ceil(32 k step)
+    // guaranteed windows 4 and 6 of the measured fragment, as placed by the
+    // estimator: 32 samples from ceil(16 k step)
     step_i = $rtoi(4194304.0 / ratio + 0.5);
     w2 = (longint'(step_i) * 64 + 4194303) / 4194304;
     w3 = (longint'(step_i) * 96 + 4194303) / 4194304;
@@ -942,21 +1064,28 @@ module tb_kkp_itr #(
     if (offset != 0.0)
       $display("MEASURED itr_ta_freq_err_lead%0d_off%0d %0.3f -", lead, $rtoi(offset * 1000),
                (freq_load - (1.0 / ratio) * (1.0 / (1.0 + offset) - 1.0)) / ((1.0 / ratio) * offset));
-    if (lead > 8 && !bad1) begin
-      $error("the asperity did not reach window 2; the case tests nothing");
+    // From a lead of 30 bits the asperity reaches window 4; at shorter leads it
+    // must still flag some window of the estimator
+    any_bad = 0;
+    for (int k = 0; k < 11; k++) begin
+      longint wk;
+      wk = (longint'(step_i) * 16 * k + 4194303) / 4194304;
+      for (longint n = 0; n < 32; n++) any_bad |= flagged(0, sof_sample + wk + n);
+    end
+    if ((lead >= 30 && !bad1) || !any_bad) begin
+      $error("the asperity did not reach window 4 (%0d) or any window (%0d); the case tests nothing", bad1, any_bad);
       failures++;
     end
     if (chain_a.acq_dc_ok[0] !== want_ok[0] || chain_a.acq_gain_ok[0] !== want_ok[0]) begin
       $error("DC and gain loads valid %b %b, expected %0d", chain_a.acq_dc_ok[0], chain_a.acq_gain_ok[0], want_ok);
       failures++;
     end
-    // every window of the run behind a frequency load must be clean; window 6
-    // (bit 112) pairs with window 3 alone
-    if (chain_a.u_itr.u_est.acq_integ !== '0) begin
-      for (int k = chain_a.u_itr.u_est.first_p1; k <= chain_a.u_itr.u_est.last_p1; k++) begin
+    // every window of the set behind a frequency load must be clean
+    if (chain_a.u_itr.u_est.acq_integ_ok) begin
+      for (int k = 0; k < 11; k++) begin
         longint wk;
-        if (chain_a.u_itr.u_est.last_p1 == 6 && k != 3 && k != 6) continue;
-        wk = (longint'(step_i) * (k == 6 ? 112 : 32 * k) + 4194303) / 4194304;
+        if (!est_expected.set[k]) continue;
+        wk = (longint'(step_i) * 16 * k + 4194303) / 4194304;
         for (longint n = 0; n < 32; n++) begin
           if (flagged(0, sof_sample + wk + n)) begin
             $error("frequency loaded from window %0d, which holds flagged samples", k);
@@ -1027,6 +1156,73 @@ module tb_kkp_itr #(
       failures++;
     end
     ta_thr = 0;
+  endtask
+
+  // A 32-fragment read of one command: every fragment after the first starts
+  // warm from the loop's frequency at the end of the one before it.
+  int warm_loads;
+  int gate_rises;
+  bit warm_mode;
+
+  always @(posedge clk) begin
+    if (running && rst_n && chain_a.u_itr.warm_load) warm_loads++;
+    if (running && gate && !gate_q) gate_rises++;
+    if (warm_mode && running && !gate && gate_rises > 0) cmd_first_v <= 1'b0;
+  end
+
+  task automatic warm_case(real ratio, real offset);
+    int f[32];
+    real rms;
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    for (int i = 0; i < 32; i++) begin
+      f[i] = src_frag(40, 1200, 1.0, -6.0, -1, 0, 0.0);
+      src_gap(200);
+    end
+    src_eq_design(PREF);
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    meas_lo = src_preamble_bit(f[0]) + 128;
+    meas_hi = meas_lo + 512;
+    extra_lo.delete();
+    extra_hi.delete();
+    for (int i = 1; i < 32; i++) begin
+      extra_lo.push_back(src_preamble_bit(f[i]) + 128);
+      extra_hi.push_back(src_preamble_bit(f[i]) + 640);
+    end
+    skip_check = 0;
+    warm_loads = 0;
+    gate_rises = 0;
+    cmd_first_v = 1'b1;
+    warm_mode = 1'b1;
+    run(cycles_for_source(0));
+    warm_mode = 1'b0;
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED itr_warm_loads_%0s_r%0d %0d 31", off_name(offset), $rtoi(ratio * 10000), warm_loads);
+    $display("MEASURED itr_warm_rms_%0s_r%0d_%0s %0.4f 0.04", off_name(offset), $rtoi(ratio * 10000),
+             READERS > 1 ? "large" : "small", rms);
+    $display("MEASURED itr_warm_slips_%0s_r%0d %0d 0", off_name(offset), $rtoi(ratio * 10000), slips);
+    if (warm_loads != 31) begin
+      $error("%0d warm starts in 31 fragments after the first", warm_loads);
+      failures++;
+    end
+    if (err_n < 32 * 450 || !(rms < 0.04) || slips != 0) begin
+      $error("warm fragments: %0d bauds, rms %0.4f, %0d slips", err_n, rms, slips);
+      failures++;
+    end
+    extra_lo.delete();
+    extra_hi.delete();
+    cmd_first_v = 1'b1;
+  endtask
+
+  // Asperity over the first 64 preamble bits at gate leads of 16 to 64 bits
+  task automatic ta_leads_case(real ratio);
+    for (int lead = 16; lead <= 64; lead += 16) begin
+      ta_case(ratio, 0.005, lead);
+      ta_case(ratio, -0.005, lead);
+    end
+    ta_case(ratio, 0.005, 56);
+    ta_case(ratio, -0.005, 56);
   endtask
 
   // Reset in the middle of a fragment: the next fragment acquires as if the
@@ -1119,6 +1315,15 @@ module tb_kkp_itr #(
         ta_case(0.9375, 0.0, 30);
         ta_case(0.9375, 0.005, 0);
         ta_case(0.9375, -0.005, 0);
+      end
+      "warm": begin
+        warm_case(0.9375, 0.005);
+        warm_case(0.5, -0.005);
+        warm_case(0.99, -0.005);
+      end
+      "ta_leads": begin
+        est_check = 1;
+        ta_leads_case(0.9375);
       end
       "ta_offset": begin
         int lead;

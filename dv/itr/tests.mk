@@ -62,6 +62,15 @@ $(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
 $(eval $(call itr_eq_test,itr_eq_acq_neg_small,small,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_slip,large,slip))
 $(eval $(call itr_eq_test,itr_eq_ta,large,ta))
+$(eval $(call itr_eq_test,itr_eq_ta_small,small,ta))
+$(eval $(call itr_eq_test,itr_eq_acq_zero,large,acq_zero))
+$(eval $(call itr_eq_test,itr_eq_acq_zero_small,small,acq_zero))
+# Asperity over the first 64 preamble bits, gate leads of 16 to 64 bits
+$(eval $(call itr_eq_test,itr_eq_ta_leads,large,ta_leads))
+$(eval $(call itr_eq_test,itr_eq_ta_leads_small,small,ta_leads))
+# 32 fragments of one command, every one after the first warm
+$(eval $(call itr_eq_test,itr_eq_warm,large,warm))
+$(eval $(call itr_eq_test,itr_eq_warm_small,small,warm))
 
 # Streams against the bit-true model
 define itr_model
@@ -92,15 +101,56 @@ $(eval $(call itr_zone,itr_zone_switch_large,large))
 $(eval $(call itr_zone,itr_zone_switch_small,small))
 
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
-# - small build, ratio 0.99 (and 0.5 at -0.5%): the preamble's third harmonic
-#   biases the frequency load and the loop does not pull it in within the
-#   measured 512 bits;
-# - large build with the equalizer in the loop, ratio 0.9375 at +0.5%: 0.0401;
-# - reader 1 flagged over the preamble: a window partly outside the preamble
-#   joins the run and the phase load is off (0.042 against 0.04);
-# - zone switch, small build: the loop is open in this test, and a frequency
-#   load from a run with a partial last window drifts into one slip.
+# - small build at ratio 0.99: 0.073 at +0.5%, 0.083 at -0.5% and 0.067 at 0
+#   (0.056 and 0.050 with the equalizer in the loop), and 0.066 at ratio 0.5
+#   and -0.5%; the preamble's third harmonic folds within 0.015 of the sample
+#   rate of the fundamental and biases the frequency load, and the loop does
+#   not pull the rest in within the measured 512 bits at the test's gains;
+# - reader 1 flagged over the preamble: 0.0413 (0.0415 with the equalizer);
+# - small build, asperity over the first 64 preamble bits at a gate lead of
+#   56 bits and -0.5%: 0.056.
 XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
-XFAIL += itr_eq_acq_pos itr_eq_acq_pos_small itr_eq_acq_neg_small
+XFAIL += itr_eq_acq_pos_small itr_eq_acq_neg_small
 XFAIL += itr_ta itr_eq_ta
-XFAIL += itr_zone_switch_small
+XFAIL += itr_eq_ta_leads_small
+
+# -----------------------------------------------------------------------------
+# Slips of the bit-true model over many sectors
+# -----------------------------------------------------------------------------
+SLIP_BIN           := $(abspath $(BUILD))/slip/model_slip
+SLIP_SECTORS       ?= 128
+SLIP_SWEEP         ?= 22 20 18
+SLIP_SWEEP_SECTORS ?= 256
+SLIP_JOBS          ?= 2
+
+$(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
+	@mkdir -p $(dir $@)
+	gcc -std=c99 -O2 -Wall -Wextra -Idv/model -o $@ $< $(FLOAT_MODEL_SRC) -lm
+
+# Every ratio and offset of both builds at the nominal SNR (9 cases of 128
+# sectors, 1,152 a build), then the sweep
+.PHONY: slip
+slip: $(SLIP_BIN)
+	python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors $(SLIP_SECTORS) \
+	  --sweep $(SLIP_SWEEP) --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS)
+
+# 64 sectors of each build at ratio 0.9375 and +0.5%, in CI
+TESTS += itr_slip_model
+
+.PHONY: test-itr_slip_model
+test-itr_slip_model:
+	@mkdir -p $(BUILD)/test/itr_slip_model
+	@rm -f $(BUILD)/test/itr_slip_model/result
+	@$(MAKE) --no-print-directory $(SLIP_BIN) > $(BUILD)/test/itr_slip_model/build.log 2>&1; \
+	  if [ $$? -ne 0 ]; then cat $(BUILD)/test/itr_slip_model/build.log; \
+	    echo FAIL > $(BUILD)/test/itr_slip_model/result; \
+	  else \
+	    timeout 300 python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors 64 --cases one \
+	      --jobs 1 > $(BUILD)/test/itr_slip_model/sim.log 2>&1; \
+	    rc=$$?; \
+	    if [ $$rc -eq 0 ] && tail -n 1 $(BUILD)/test/itr_slip_model/sim.log | grep -q '^PASS'; \
+	    then echo PASS > $(BUILD)/test/itr_slip_model/result; \
+	    elif [ $$rc -eq 124 ]; then echo TIMEOUT > $(BUILD)/test/itr_slip_model/result; \
+	    else echo FAIL > $(BUILD)/test/itr_slip_model/result; fi; \
+	  fi; \
+	  echo "itr_slip_model: $$(cat $(BUILD)/test/itr_slip_model/result)"

@@ -147,7 +147,8 @@ Window set
 ----------
 
 Reader 0's set ``S_0`` holds the windows that measure preamble. ``B`` is the set
-of guaranteed windows (4, 5 and 6) that are unflagged for reader 0, and
+of guaranteed windows (4, 5 and 6) that are unflagged for reader 0 and have
+``M_0,k >= 64``, and
 ``lo`` and ``hi`` are its lowest and highest members. The reference magnitude
 ``Mref`` is the smallest ``M_0,k`` over ``B``, or the largest ``M_0,k`` over
 all unflagged windows when ``B`` is empty. Every member of ``B`` is in ``S_0``.
@@ -197,17 +198,29 @@ divider through the reciprocal table of the gain load: for ``v > 0``,
 Outlier rule
 ------------
 
-After the first fit, every reader with three or more windows in its set tests
-its windows against the fitted line. The scaled residual of window ``k`` is
+A window that lies partly outside the preamble, or next to an asperity, sits at
+an end of the set, because a window inside the set cannot be partial and
+flagged windows have left it. When reader 0's set holds three or more windows,
+the fit is therefore also made without its lowest window and without its
+highest window. Each of the three fits removes the window's terms from the
+moments of every reader whose set holds it, and a reader keeps contributing
+only while two of its windows remain. For the end window ``e`` and reader 0's
+moments without it, the window's departure from the line fitted without it is
 
-``res_k = S0 * psi_k - T0 - ((bq * (S0 * x_k - S1)) >>> 15)``
+``dep_e = S0 * psi_0,e - T0 - ((bq_e * (S0 * x_e - S1)) >>> 15)``
 
-which is ``S0`` times the window's departure from the line in 2^-16 turn. The
-window with the largest ``|res_k|`` (the lowest such index on a tie) is dropped
-from the reader's set when ``|res_k| > S0 << 10``, that is when it departs from
-the line by more than 1/64 turn. Its terms are taken out of the moments, the
-anchor stays, and the fit is made once more to give ``bq2``. When no window is
-dropped, ``bq2 = bq``. At most one window per reader is dropped.
+which is ``S0`` times the departure in 2^-16 turn, with ``bq_e`` the slope of
+that fit. The end window is an outlier when ``|dep_e| > S0 << 10``, that is when
+it departs from the line of the other windows by more than 1/64 turn. Ranking
+the ends by their departure from the other windows' line, and not by their
+residual from a line they helped to fit, keeps a clean window from being
+dropped in place of a bad end window that pulls the line towards itself. When
+both ends are outliers, the one with the larger departure is dropped (compared
+as ``|dep_lo| * S0_hi`` against ``|dep_hi| * S0_lo``, the lowest window on a
+tie). The fit without the dropped window then stands, as ``bq2``, and the
+dropped window leaves the set. When neither end is an outlier, ``bq2 = bq``. At
+most one window is dropped, and the anchor keeps its angle as the reference of
+``psi`` when it is the window dropped.
 
 Frequency load
 --------------
@@ -241,12 +254,14 @@ fold from the fundamental by a window null needs a window of at least
 ``1 / 0.005 = 200`` samples, longer than the preamble, and resampling to bauds
 before the DFT does not help because the fold is already present in the raw
 samples. Each window's angle therefore carries a ripple of the harmonic's
-relative amplitude (about 0.04 rad at the nominal user density of 2.0) with a
-period of 67 to 200 samples. The fit over the whole run spans up to 128 bits of
-window starts and drops a window the ripple has pushed furthest, which reduces
-the bias against a pair of windows, but does not remove it. The loop pulls in
-the rest, and the tracking gains are chosen with this case among those measured
-(section on tracking gains).
+relative amplitude (about 0.043 rad at the nominal user density of 2.0) with a
+period of 67 to 200 samples. The ripple stays below the outlier threshold of
+1/64 turn (0.098 rad), so the outlier rule never acts on it. The fit over the
+whole run spans up to 128 bits of window starts, which reduces the bias against
+a pair of windows but does not remove it. A single pair 16 bits apart, the case
+of an asperity over the first half of the preamble, can carry a bias of up to
+0.15% of the step at ratio 0.99. The loop pulls in the rest, and the
+acquisition tests measure the result at ratio 0.99 and both offsets.
 
 Zero-phase load
 ---------------
@@ -273,40 +288,63 @@ For the phase window with first sample ``W = W_p`` and the angle ``theta``, with
 * ``acq_pos = (p0 + 3 * 2^22) mod 2^27``,
 
 with ``S_load = max(step + (integ_est >>> 10), 2^22 + 2^14)``. With no phase
-window ``acq_pos = 3 * 2^22``. The bit centres of a 2T preamble sit at a quarter
-period on either side of its zero crossings, which gives the factor 4 and the
-offset of half a baud.
+window ``acq_pos = 3 * 2^22``. The bit centres of a 2T preamble sit half a baud,
+an eighth of its period, on either side of its zero crossings, which gives the
+factor 4 and the offset of half a baud. The estimator also gives the phase
+window's centre ``Sc`` (0 with no phase window) for the warm start.
 
 Warm start
 ----------
 
 Within a command the offset of the track changes slowly, and the loop's
 integrator at the end of a fragment holds a frequency averaged over thousands
-of bauds. The NCO therefore keeps a warm value:
+of bauds. The NCO keeps it as a warm value, and blends it into the next
+fragment's frequency once the position load has been used:
 
 * at the edge that ends a cycle with ``fe_eof``, ``warm <= integ`` and
-  ``warm_ok <=`` 1 when ``sm_align`` was seen since the fragment's ``ld_sof``,
-  else 0,
-* at the edge that ends a cycle with ``fe_sof`` and not ``fe_sof_cmd``, with
-  ``warm_ok`` set, ``integ <= warm + ((integ_est - warm) >>> 2)`` when the
-  estimate is valid and ``integ <= warm`` otherwise.
+  ``warm_ok <=`` 1 when ``sm_align`` was seen since the fragment's ``ld_sof``
+  (or is seen in that cycle), else 0,
+* the fragment's count ``c`` is 0 in the cycle with ``fe_sof`` and rises by one
+  per cycle after it,
+* a warm start applies to a fragment whose ``fe_sof`` comes without
+  ``fe_sof_cmd`` while ``warm_ok`` is set, at the edge that ends the cycle with
+  ``c = Sc >> log2(LANES)``: ``integ <= warm + ((integ_est - warm) >>> 2)`` when
+  the estimate is valid, and ``integ <= warm`` otherwise.
 
-The first fragment of a command (``fe_sof_cmd``) starts cold, from
-``integ_est``, and so does a fragment after one that found no sync mark. The
-acquisition target is measured on cold starts. A warm start applies one cycle
-after the cold load of ``fe_sof_next``, so the first two blocks of a warm
-fragment use ``S_load``, whose error is that of the preamble estimate.
-``warm`` and ``warm_ok`` reset to 0.
+The position load places the bit grid at the phase window with the step
+``S_load``, so the NCO keeps that step until the phase window's centre has
+reached ``fe_smp``, and the better frequency takes over from there without a
+phase jump. The first fragment of a command starts cold, from ``integ_est``, and
+so does a fragment after one that found no sync mark. The acquisition target is
+measured on cold starts. ``integ_est``, its valid bit and ``Sc`` are latched at
+``fe_sof_next`` with the other loads. ``warm`` and ``warm_ok`` reset
+to 0.
 
 Tracking gains
 --------------
 
-The loop gains are LOOP_GAIN fields, and the values below are those that the
-tests and the reset value use. They were chosen in the bit-true model by the
-slip run (``make slip``), which counts sectors that lost or repeated a baud
-below the nominal SNR, and not from a jitter-free source. The decision delay of
-the loop detector is fixed by its look-ahead of 5 bauds (Kokopu-RDC Numerics:
-Loop Detector) and was not varied.
+The loop gains are LOOP_GAIN fields. They were chosen in the bit-true model by
+counting sectors that lost or repeated a baud below the nominal SNR, at ratio
+0.9375 and +0.5% in the large build with 512 sectors a point, and not from a
+jitter-free source. The sets compared are listed in the following table
+(``kp`` and ``ki`` for acquisition, then tracking, and ``acq_len``).
+
+=================== ============ ============ ============ =====================
+Gains               Slips 19 dB  Slips 20 dB  Slips 24 dB  Cold / warm rms 24 dB
+=================== ============ ============ ============ =====================
+4, 10, 5, 12, 0     5            0            0            0.034 / 0.028
+4, 11, 5, 12, 0     18           2            0            0.038 / 0.028
+4, 10, 5, 13, 6     (18 dB: 12)  1            0            0.035 / 0.033
+3, 9, 5, 13, 0      (18 dB: 34)  (not run)    0            0.036 / 0.032
+=================== ============ ============ ============ =====================
+
+The first set (LOOP_GAIN 0x00061544) is the recommended value and the default
+of the slip run. The 19 dB and 20 dB columns use 512 sectors, the 24 dB column
+256, and the figures in parentheses are from 256 sectors at 18 dB. The
+decision delay of the loop detector is fixed by its look-ahead of 5 bauds and
+was not varied. The unit tests keep their own gains (5 and 11 in both states)
+where a case says so.
+
 
 Timing of the loads
 -------------------
@@ -355,7 +393,8 @@ cycle with ``fe_sof_next`` high and to ``P`` and ``mul_k`` otherwise
 * ``n`` is the number of ``k`` with ``pos_k < LANES * 2^22`` (a prefix, since the
   positions rise),
 * ``prop = (e_mm * 2^8) >>> kp`` when ``kp`` is not 0, else 0; and
-  ``iupd = (e_mm * 2^16) >>> ki`` when ``ki`` is not 0, else 0,
+  ``iupd = (e_mm * 2^16) >>> ki`` when ``ki`` is not 0, else 0, both 0 while
+  ``new`` is set,
 
 and at the edge:
 
@@ -363,8 +402,8 @@ and at the edge:
 * ``integ <= integ_est`` with ``fe_sof_next``, the warm value of the section on
   the warm start with ``fe_sof`` when it applies, else
   ``clamp(integ + iupd, -2^27, 2^27 - 1)``,
-* ``S <= S_load`` with ``fe_sof_next``, else
-  ``max(Sf + (integ >>> 10), 2^22 + 2^14)``,
+* ``S <= S_load`` with ``fe_sof_next`` and in every cycle outside a fragment on
+  ``fe_smp``, else ``max(Sf + (integ >>> 10), 2^22 + 2^14)``,
 * ``mul_k <= k * S_load`` with ``fe_sof_next``, else ``k * S``,
 * ``L <= acq_pos + b0``,
 * ``Sr <= step`` with the raw tap's ``sof``, else held,
@@ -372,18 +411,26 @@ and at the edge:
   ``fe_smp``, else held (held from the cycle with ``fe_sof`` to the one with
   ``fe_eof``).
 
-``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``kp`` and
+``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``new`` is set
+at the edge that ends a cycle with ``fe_sof_next`` and cleared at the edge that
+ends a cycle with ``ld_sof``, so that the last fragment's decisions, which reach
+the loops after the NCO has been loaded for the next one, do not move it. Outside
+a fragment ``S`` follows ``S_load``, so that the skew offsets and the position
+load of a fragment's first block use the loaded step. ``kp`` and
 ``ki`` are the tracking fields when ``trk`` is set and the acquisition fields
-otherwise. ``trk`` is cleared by the raw tap's ``sof``. When ``acq_len`` is 0 it
+otherwise. ``trk`` is cleared by ``ld_sof``. When ``acq_len`` is 0 it
 is set by ``sm_track``. Otherwise ``sm_track`` is ignored, and ``trk`` is set at
 the edge that ends a decision cycle in which the loops are armed and the baud
 index after the cycle's last valid lane (the index the next baud would get) is
 at least ``136 + 32 * acq_len``. The clear takes precedence. The gain loop's
 shifts follow the same ``trk`` (``itr_trk``).
-The integrator's range of plus or minus 2^27 is 1/32 sample per baud, at least
-1.6% to 3.1% of the step over the legal ratios, which leaves room for the legal offset and
-the loop's overshoot, while the load is held to 1/128 of the step. The floor on ``S`` keeps it above one sample per baud, so a block never needs
-more than LANES bauds. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``,
+The integrator's range of plus or minus 2^27 is 1/32 sample per baud, 1.6% to
+3.1% of the step over the legal ratios (0.5 to 0.99), which leaves room for the
+legal offset and the loop's overshoot, while the load is held to 1/128 of the
+step. The floor on ``S`` keeps it above one sample per baud, so a block never
+needs more than LANES bauds. At ratio 0.99 and +0.5% the step is 1.0051, above
+the floor of 1.0039. A zone entry with a ratio outside the legal range is marked
+invalid by the control unit. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``,
 ``Sr``, ``Sf`` and ``trk`` reset to ``3 * 2^22``, 0, ``2^22 + 2^14``,
 ``k * 2^22``, 0, ``3 * 2^22``, ``2^23``, ``2^23`` and 0.
 
@@ -458,10 +505,17 @@ Bauds taken
 
 Timing recovery takes its errors from the decision stream (``ld_*``), whose
 valid lanes form a sequence of bauds ``m``. A baud index restarts at 0 at lane 0
-of the cycle with ``ld_sof``. The loops are armed from that cycle until the raw
-tap's next ``sof``. A baud is taken when the loops are armed, its index is at
-least 136, its lane is below ``ld_cnt`` and ``ld_era`` is clear. The first 136
-bauds cover the guaranteed preamble and the decision delay's old bauds. The
+of the cycle with ``ld_sof``. The loops are armed from that cycle to the one
+with ``ld_eof``, so the last bauds of a fragment are tracked even when the next
+fragment's gate has already risen. A baud is taken when the loops are armed,
+its index is at least 136, its lane is below ``ld_cnt`` and ``ld_era`` is clear.
+The first 136 bauds cover the guaranteed preamble and the decision delay's old
+bauds. With a gate lead above 8 bits the loops therefore take up to 56 bauds of
+the 2T pattern. Starting instead at the end of the preamble that the window set
+had found (``16 * max(p, 6) + 40``) was tried in the bit-true model and gave no
+gain: 0.0343 against 0.0354 rms on cold starts at 24 dB over 512 sectors, and
+one slip less in 512 at 20 dB, while the single-sector check of ``model_timing``
+went from 0.0339 to 0.0411, so the fixed start stands. The
 acquisition loads already hold for the preamble, and the Mueller-Muller error on
 the 2T pattern is offset by the equalizer's phase at the preamble frequency, so
 the loops start where the data can begin. The offset is that of the equalizer
@@ -610,6 +664,7 @@ ld_ideal         in     LANES*8
 ld_yg            in     LANES*48
 ld_era           in     LANES
 ld_sof           in     1
+ld_eof           in     1
 sm_track         in     1                     Switch to tracking
 sm_align         in     1                     Sync mark found (warm start)
 bd_cnt           out    4                     Baud stream

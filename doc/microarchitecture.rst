@@ -132,6 +132,14 @@ sm_fail        1      Both marks missed (pulse)
 ``sm_align`` or ``sm_fail`` is raised exactly once per fragment that reaches its
 preamble search, and ``sm_fail`` also for a fragment whose preamble is never found.
 
+Timing recovery takes three of these signals back. ``sm_track`` switches the
+timing and gain loops to their tracking gains, and ``sm_align`` marks a fragment
+that found a sync mark, whose loop frequency at ``fe_eof`` then starts the next
+fragment of the same command warm. The loops are armed from ``ld_sof`` to
+``ld_eof`` of the decision stream, so the last bauds of a fragment are tracked
+while the next fragment is already in the front end's delay line (Kokopu-RDC
+Numerics: Timing Recovery, sections on the warm start and the bauds taken).
+
 LLR stream
 ----------
 

@@ -52,7 +52,7 @@ F7       Output rounding (``fe_*``)                        11 + DLY cycles
 
 The delay line length depends on the build, as shown in the following table. It
 covers the estimator's windows at the lowest ratio (0.5), where the last one
-(window 5) ends 352 samples after the fragment start, the widest guard before a flag
+(window 10) ends 352 samples after the fragment start, the widest guard before a flag
 (31 samples) and the estimator's computation, so every estimate is ready when the
 fragment's first sample reaches F1. The samples are held in a RAM behind the
 common wrapper, and the flags and markers in registers.
@@ -60,11 +60,11 @@ common wrapper, and the flags and markers in registers.
 ======== ===== ===== ==========================================================
 Build    LANES DLY   Estimator ready (cycles after the raw tap's ``sof``)
 ======== ===== ===== ==========================================================
-Small    4     120   at most 112
-Large    8     72    at most 68
+Small    4     144   at most 126 (``make test-itr_eq_acq_zero_small``)
+Large    8     96    at most 82 (``make test-itr_acq_zero``)
 ======== ===== ===== ==========================================================
 
-``DLY`` is ``2*192/LANES + 24``. A checker asserts that no estimate is still
+``DLY`` is ``2*192/LANES + 48``. A checker asserts that no estimate is still
 being computed when the NCO takes its load.
 
 Gate and markers

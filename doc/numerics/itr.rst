@@ -351,9 +351,12 @@ Timing of the loads
 
 The raw tap's ``sof`` resets the loads to their nominal values: both valid bits
 clear, ``acq_pos = 3 * 2^22``, ``integ_est = 0``, ``S_load = step`` and the
-multiples ``k * step``. When the estimate is complete (within the cycles given in
-the front-end chapter's delay-line table), the computed values replace them, and
-they are held until the next ``sof``. The front end applies gain and DC to the
+multiples ``k * step``. When the estimate is complete, the computed values
+replace them, and they are held until the next ``sof``. The estimate takes 25
+cycles after the last window's vector (stages A1 to A25: the window set, the
+moments, the three fits of five stages each side by side, the outlier test, the
+frequency and the position), which the front end's delay line covers (Kokopu-RDC
+Numerics: Front End, table of the delay line). The front end applies gain and DC to the
 fragment's first sample, and the NCO applies the position, integrator and step
 to the block that carries ``fe_sof``.
 

@@ -132,10 +132,15 @@ module kkp_itr_est #(
   reg [12:0] sx4[0:READERS-1];
   reg [12:0] sx6[0:READERS-1];
 
+  // Slots 11 to 15 of each reader hold zero, so every 4-bit window number
+  // reads a defined vector
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      for (k = 0; k < WINS; k = k + 1) begin
-        if (cd_vld[r] && cd_tag[r*4+:4] == k[3:0]) begin
+      for (k = 0; k < 16; k = k + 1) begin
+        if (k >= WINS) begin
+          mag[{r[0], k[3:0]}] <= 23'd0;
+          ang[{r[0], k[3:0]}] <= 16'd0;
+        end else if (cd_vld[r] && cd_tag[r*4+:4] == k[3:0]) begin
           mag[{r[0], k[3:0]}] <= cd_mag[r*23+:23];
           ang[{r[0], k[3:0]}] <= cd_ang[r*16+:16];
         end

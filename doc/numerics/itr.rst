@@ -564,26 +564,30 @@ both arrive at the partial-group rate. A sample in the last lanes of a block can
 be first used by a baud of the next block, which costs one more cycle. The delays
 of the unit's own stages are from the netlist timing of the large build after
 synthesis at the slow ASAP7 corner, before layout, where every path of the unit
-met the 3.0 ns clock (worst register-to-register slack 283 ps, ``make synth-itr``). The MM and NCO
-figures exclude the 0.4 ns allowed for their inputs. The measured figures are from the loop-latency tests,
-which step the sampling phase of one of two otherwise identical channels and
-compare the two NCOs.
+met the 3.0 ns clock (worst slack 257 ps, 166,130 cells, ``make synth-itr`` and
+``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
+their inputs. The measured figures are from the loop-latency tests
+(``make test-itr_latency_small``, ``make test-itr_latency_large``), which step the
+sampling phase of one of two otherwise identical channels and compare the two
+NCOs. They were measured without an offset, and a single block of one baud at
+ratio 0.5 and -0.5% can add a cycle in the small build, which these tests do
+not reach.
 
 The small build (LANES 4) is shown in the following table.
 
 =============================================== ======= ====== ====== ======
 Stage                                           Delay   0.5    0.9375 0.99
 =============================================== ======= ====== ====== ======
-Interpolator sample select and multiply         2.6 ns  1      1      1
-Interpolator sum and rounding                   < 2.6   1      1      1
+Interpolator sample select and multiply         2.2 ns  1      1      1
+Interpolator sum and rounding                   1.5 ns  1      1      1
 First use in the next block                             1      1      1
 Equalizer history insert, FIR and reader sum    (eq)    2      2      2
 Arrival of 8 bauds (2, 3.75, 3.96 per cycle)            4      3      3
 Loop detector                                   (ld)    3      3      3
-MM select and sum                               2.3 ns  1      1      1
-Loop filter and NCO                             2.3 ns  1      1      1
+MM select and sum                               2.2 ns  1      1      1
+Loop filter and NCO                             2.2 ns  1      1      1
 Worst case (limit 14)                                   14     13     13
-Measured                                                14     11     12
+Measured                                                13     11     12
 =============================================== ======= ====== ====== ======
 
 The large build (LANES 8) is shown in the following table.
@@ -591,14 +595,14 @@ The large build (LANES 8) is shown in the following table.
 =============================================== ======= ====== ====== ======
 Stage                                           Delay   0.5    0.9375 0.99
 =============================================== ======= ====== ====== ======
-Interpolator sample select and multiply         2.6 ns  1      1      1
-Interpolator sum and rounding                   < 2.6   1      1      1
+Interpolator sample select and multiply         2.2 ns  1      1      1
+Interpolator sum and rounding                   1.5 ns  1      1      1
 First use in the next block                             1      1      1
 Equalizer history insert, FIR and reader sum    (eq)    2      2      2
 Arrival of 8 bauds (4, 7.5, 7.92 per cycle)             2      2      2
 Loop detector                                   (ld)    3      3      3
-MM select and sum                               2.3 ns  1      1      1
-Loop filter and NCO                             2.3 ns  1      1      1
+MM select and sum                               2.2 ns  1      1      1
+Loop filter and NCO                             2.2 ns  1      1      1
 Worst case (limit 14)                                   12     12     12
 Measured                                                12     10     10
 =============================================== ======= ====== ====== ======

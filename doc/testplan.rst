@@ -49,10 +49,14 @@ PES latency                         48 cycles after last burst sample  tb_servo_
                                                                        servo word of the other tests
 Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_pos, itr_acq_neg,
                                     at +0.5% and -0.5%                 itr_acq_pos_small,
-                                                                       itr_acq_neg_small, model_timing
+                                                                       itr_acq_neg_small, itr_eq_acq_*,
+                                                                       itr_eq_ta_leads(_small),
+                                                                       itr_eq_warm(_small), model_timing
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
                                                                        itr_slip_long,
                                                                        itr_slip_small_long
+No timing slip at the nominal SNR   none in 1,152 sectors a build      make slip (outside CI),
+                                                                       itr_slip_model (64 sectors)
 Sector release                      3 sector times, in order, no stall tb_sched_release32_large_long,
                                     with one sector in ten at its full tb_sched_release32_small_long
                                     budget                             (32 sectors), tb_sched_release_large,

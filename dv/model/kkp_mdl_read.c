@@ -1116,8 +1116,9 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             rd->hist_era = ld->era[k];
             rd->ld_index++;
         }
-        rd->gerr = (int)sat(gsum, 12);
-        rd->berr = (int)sat(bsum, 12);
+        /* the last fragment's tail does not move the next fragment's gain */
+        rd->gerr = rd->nco_new ? 0 : (int)sat(gsum, 12);
+        rd->berr = rd->nco_new ? 0 : (int)sat(bsum, 12);
 
         /* NCO and loop registers */
         integ_before = rd->integ;

@@ -372,6 +372,7 @@ module kkp_itr #(
       .clk     (clk),
       .rst_n   (rst_n),
       .disarm  (ld_eof),
+      .hold    (nco_new),
       .acq_len (acq_len),
       .ld_cnt  (ld_cnt),
       .ld_smp  (ld_smp),

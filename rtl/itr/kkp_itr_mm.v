@@ -8,6 +8,7 @@ module kkp_itr_mm #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                disarm,
+    input  wire                hold,
     input  wire [         3:0] acq_len,
     input  wire [         3:0] ld_cnt,
     input  wire [ LANES*8-1:0] ld_smp,
@@ -169,10 +170,13 @@ module kkp_itr_mm #(
       berr <= 12'd0;
     end else begin
       e_mm <= $unsigned(e_sum);
-      if (g_sum > 14'sd2047) gerr <= 12'h7FF;
+      // The last fragment's tail does not move the next fragment's gain
+      if (hold) gerr <= 12'd0;
+      else if (g_sum > 14'sd2047) gerr <= 12'h7FF;
       else if (g_sum < -14'sd2048) gerr <= 12'h800;
       else gerr <= $unsigned(g_sum[11:0]);
-      if (b_sum > 14'sd2047) berr <= 12'h7FF;
+      if (hold) berr <= 12'd0;
+      else if (b_sum > 14'sd2047) berr <= 12'h7FF;
       else if (b_sum < -14'sd2048) berr <= 12'h800;
       else berr <= $unsigned(b_sum[11:0]);
     end

@@ -551,7 +551,9 @@ With ``y_m = ld_smp`` and ``x_m = ld_ideal``,
 * ``itr_gerr <= sat_12(sum over taken bauds of (y_m - x_m) * sgn(x_m))``,
 * ``itr_berr <= sat_12(sum over taken bauds of (y_m - x_m))``,
 
-where ``sgn`` is -1, 0 or +1. The front end applies them at the next edge.
+where ``sgn`` is -1, 0 or +1, and both are 0 while ``new`` is set (section on the
+NCO), so that the last fragment's tail does not move the next fragment's gain
+and baseline after their loads. The front end applies them at the next edge.
 
 Latency
 =======

@@ -340,7 +340,13 @@ Gains               Slips 19 dB  Slips 20 dB  Slips 24 dB  Cold / warm rms 24 dB
 
 The first set (LOOP_GAIN 0x00061544) is the recommended value and the default
 of the slip run. The 19 dB and 20 dB columns use 512 sectors, the 24 dB column
-256, and the figures in parentheses are from 256 sectors at 18 dB. The
+256, and the figures in parentheses are from 256 sectors at 18 dB. These runs
+were made with the model as it stood while the gains were chosen, in which the
+loops took their first baud at the end of the preamble that the window set had
+found and the gain and baseline errors of a fragment's tail were not yet held
+off. With the fixed start of 136, the first set gave 0.0354 and 0.0280 (cold and
+warm rms at 24 dB, 512 sectors) and one slip in 512 sectors at 20 dB. The table
+has not been repeated on the final model. The
 decision delay of the loop detector is fixed by its look-ahead of 5 bauds and
 was not varied. The unit tests keep their own gains (5 and 11 in both states)
 where a case says so.

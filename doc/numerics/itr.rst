@@ -572,7 +572,7 @@ both arrive at the partial-group rate. A sample in the last lanes of a block can
 be first used by a baud of the next block, which costs one more cycle. The delays
 of the unit's own stages are from the netlist timing of the large build after
 synthesis at the slow ASAP7 corner, before layout, where every path of the unit
-met the 3.0 ns clock (worst slack 257 ps, 166,130 cells, ``make synth-itr`` and
+met the 3.0 ns clock (worst slack 153 ps, 165,967 cells, ``make synth-itr`` and
 ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
 their inputs. The measured figures are from the loop-latency tests
 (``make test-itr_latency_small``, ``make test-itr_latency_large``), which step the
@@ -593,7 +593,7 @@ Equalizer history insert, FIR and reader sum    (eq)    2      2      2
 Arrival of 8 bauds (2, 3.75, 3.96 per cycle)            4      3      3
 Loop detector                                   (ld)    3      3      3
 MM select and sum                               2.2 ns  1      1      1
-Loop filter and NCO                             2.2 ns  1      1      1
+Loop filter and NCO                             2.3 ns  1      1      1
 Worst case (limit 14)                                   14     13     13
 Measured                                                13     11     12
 =============================================== ======= ====== ====== ======
@@ -610,7 +610,7 @@ Equalizer history insert, FIR and reader sum    (eq)    2      2      2
 Arrival of 8 bauds (4, 7.5, 7.92 per cycle)             2      2      2
 Loop detector                                   (ld)    3      3      3
 MM select and sum                               2.2 ns  1      1      1
-Loop filter and NCO                             2.2 ns  1      1      1
+Loop filter and NCO                             2.3 ns  1      1      1
 Worst case (limit 14)                                   12     12     12
 Measured                                                12     10     10
 =============================================== ======= ====== ====== ======

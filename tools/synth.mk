@@ -81,6 +81,7 @@ define synth_run
 	@cd $(SYNTH_DIR)/$(1) && start=$$(date +%s) && \
 	  env TMPDIR=/tmp KKP_RAW_RESETS='$(5)' KKP_PORTS=$(or $(7),top) $(GATESYN) --top $(2) \
 	    $(foreach p,$(3),-G $(p)) $(foreach r,$(sort rst_n $(5)),--reset $(r)) $(SYNTH_FLAGS) $(6) \
+	    --stages $(abspath $(SYNTH_DIR)/$(1))/stages \
 	    --stat stat.txt -o $(2).v $(4) > synth.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -ne 0 ]; then tail -40 synth.log; echo "synthesis $(1): FAILED (exit $$rc)"; exit 1; fi

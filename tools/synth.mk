@@ -151,7 +151,7 @@ endef
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: synth synth-large synth-small synth-units synth-speed synth-loops
+.PHONY: synth synth-large synth-small synth-units synth-speed synth-loops pnr pnr-table
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
@@ -212,9 +212,28 @@ synth: synth-large synth-small
 # Layout of one unit: the stock flow on laypnr, from the unit's netlist
 # -----------------------------------------------------------------------------
 LAYPNR     ?= $(shell command -v laypnr)
-PNR_STAGE  ?= grt
+PNR_STAGE  ?= finish
+PNR_LIMIT  ?= 3600
+PNR_JOBS   ?= 2
 
-$(addprefix pnr-,$(SYNTH_UNITS)): pnr-%:
+# A unit that can't be laid out whole within PNR_LIMIT is laid out as
+# UNIT-reduced, synthesized with the parameters below. make pnr takes the
+# reduced size of such a unit, and pnr-UNIT still tries it whole.
+sdet_PNR_REDUCED = LANES=4
+
+PNR_REDUCED    = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_REDUCED),$(u)))
+PNR_UNITS      = $(filter-out $(PNR_REDUCED),$(SYNTH_UNITS)) $(addsuffix -reduced,$(PNR_REDUCED))
+$(foreach u,$(PNR_REDUCED), \
+  $(eval $(u)-reduced_SYN_TOP    = $($(u)_SYN_TOP)) \
+  $(eval $(u)-reduced_SYN_PARAMS = $($(u)_PNR_REDUCED)) \
+  $(eval $(u)-reduced_SYN_DIR    = $(or $($(u)_SYN_DIR),$(u))) \
+  $(eval $(u)-reduced_SYN_RESETS = $($(u)_SYN_RESETS)))
+
+$(addprefix synth-,$(addsuffix -reduced,$(PNR_REDUCED))): synth-%:
+	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
+
+# The layout stops at PNR_LIMIT seconds, and every process of the run with it.
+$(addprefix pnr-,$(SYNTH_UNITS) $(addsuffix -reduced,$(PNR_REDUCED))): pnr-%:
 	@test -x "$(LAYPNR)" || { echo "layout $*: laypnr not found: FAILED"; exit 1; }
 	@test -f $(SYNTH_DIR)/$*/$($*_SYN_TOP).v || \
 	  { echo "layout $*: no netlist (make synth-$*): FAILED"; exit 1; }
@@ -223,19 +242,22 @@ $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%:
 	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
 	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) \
 	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) \
-	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
 	      NUM_CORES=$(SYNTH_THREADS) $(PNR_STAGE) > flow.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
-	  if [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $*: FAILED (exit $$rc)"; exit 1; fi
-	@cd $(SYNTH_DIR)/pnr-$* && base=reports/asap7/$($*_SYN_TOP)/base && \
-	  rpt=$$base/6_finish.rpt && { [ -f $$rpt ] || rpt=$$base/5_global_route.rpt; } && \
-	  { echo "Layout report: $* ($($*_SYN_TOP)) to $(PNR_STAGE) in $$(cat seconds) s, from $$rpt"; \
-	    grep -E '^(tns|wns|worst slack) ' $$rpt; grep -E 'period_min' $$rpt; \
-	    awk '/^Corner: /{c=$$2} /slack \((MET|VIOLATED)\)/{print "  " c ": " $$0}' $$rpt | sort -u; \
-	    grep -h 'Number of violations' logs/asap7/$($*_SYN_TOP)/base/5_2_route.log 2>/dev/null | tail -1; \
-	    grep -h 'Design area' logs/asap7/$($*_SYN_TOP)/base/*.log | tail -1; \
-	  } > report.txt; cat report.txt
-	@cd $(SYNTH_DIR)/pnr-$* && \
-	  if grep -qE 'VIOLATED|^(tns|wns) max -|Number of violations = [1-9]' report.txt; then \
-	    echo "layout $*: timing or routing MISSED"; exit 1; else echo "layout $*: met"; fi
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then tail -5 flow.log; \
+	    echo "layout $*: stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \
+	  elif [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $*: FAILED (exit $$rc)"; exit 1; fi
+	@python3 $(CURDIR)/syn/pnr_table.py --check $(SYNTH_DIR) $*
+
+# Every unit: synthesis, layout through GDS, and the table of results
+pnr:
+	@rc=0; \
+	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix synth-,$(PNR_UNITS)) || rc=1; \
+	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
+	  python3 syn/pnr_table.py --check $(SYNTH_DIR) $(PNR_UNITS) > $(SYNTH_DIR)/pnr_table.txt || rc=1; \
+	  cat $(SYNTH_DIR)/pnr_table.txt; exit $$rc
+
+pnr-table:
+	@python3 syn/pnr_table.py $(SYNTH_DIR) $(PNR_UNITS)

@@ -41,3 +41,9 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+# Worst slack per corner, cells, area and unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(KKP_ROOT)/syn/kkp_signoff.tcl

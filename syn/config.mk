@@ -42,6 +42,10 @@ export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Asynchronous pins untimed during the floorplan repair only
+export PRE_FLOORPLAN_TCL   = $(KKP_ROOT)/syn/kkp_floorplan_pre.tcl
+export POST_FLOORPLAN_TCL  = $(KKP_ROOT)/syn/kkp_floorplan_post.tcl
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------

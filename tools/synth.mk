@@ -216,24 +216,27 @@ PNR_STAGE  ?= finish
 PNR_LIMIT  ?= 3600
 PNR_JOBS   ?= 2
 
-# A unit that can't be laid out whole within PNR_LIMIT is laid out as
-# UNIT-reduced, synthesized with the parameters below. make pnr takes the
-# reduced size of such a unit, and pnr-UNIT still tries it whole.
-sdet_PNR_REDUCED = LANES=4
+# A unit that can't be laid out whole within PNR_LIMIT is laid out by one
+# module of its own RTL, as UNIT-PART, synthesized with the top and parameters
+# below. make pnr takes that part, and pnr-UNIT still tries the unit whole.
+sdet_PNR_PART        = engine
+sdet_PNR_PART_TOP    = kkp_sdet_engine
+sdet_PNR_PART_PARAMS = LANES=8 ENGINE=0
 
-PNR_REDUCED    = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_REDUCED),$(u)))
-PNR_UNITS      = $(filter-out $(PNR_REDUCED),$(SYNTH_UNITS)) $(addsuffix -reduced,$(PNR_REDUCED))
-$(foreach u,$(PNR_REDUCED), \
-  $(eval $(u)-reduced_SYN_TOP    = $($(u)_SYN_TOP)) \
-  $(eval $(u)-reduced_SYN_PARAMS = $($(u)_PNR_REDUCED)) \
-  $(eval $(u)-reduced_SYN_DIR    = $(or $($(u)_SYN_DIR),$(u))) \
-  $(eval $(u)-reduced_SYN_RESETS = $($(u)_SYN_RESETS)))
+PNR_PARTED     = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_PART),$(u)))
+PNR_PARTS      = $(foreach u,$(PNR_PARTED),$(u)-$($(u)_PNR_PART))
+PNR_UNITS      = $(filter-out $(PNR_PARTED),$(SYNTH_UNITS)) $(PNR_PARTS)
+$(foreach u,$(PNR_PARTED), \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_TOP    = $($(u)_PNR_PART_TOP)) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_PARAMS = $($(u)_PNR_PART_PARAMS)) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_DIR    = $(or $($(u)_SYN_DIR),$(u))) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)))
 
-$(addprefix synth-,$(addsuffix -reduced,$(PNR_REDUCED))): synth-%:
+$(addprefix synth-,$(PNR_PARTS)): synth-%:
 	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
 
 # The layout stops at PNR_LIMIT seconds, and every process of the run with it.
-$(addprefix pnr-,$(SYNTH_UNITS) $(addsuffix -reduced,$(PNR_REDUCED))): pnr-%:
+$(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
 	@test -x "$(LAYPNR)" || { echo "layout $*: laypnr not found: FAILED"; exit 1; }
 	@test -f $(SYNTH_DIR)/$*/$($*_SYN_TOP).v || \
 	  { echo "layout $*: no netlist (make synth-$*): FAILED"; exit 1; }

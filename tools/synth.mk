@@ -222,6 +222,7 @@ PNR_JOBS   ?= 2
 sdet_PNR_PART        = engine
 sdet_PNR_PART_TOP    = kkp_sdet_engine
 sdet_PNR_PART_PARAMS = LANES=8 ENGINE=0
+sdet_PNR_PART_PORTS  = part
 
 PNR_PARTED     = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_PART),$(u)))
 PNR_PARTS      = $(foreach u,$(PNR_PARTED),$(u)-$($(u)_PNR_PART))
@@ -230,10 +231,11 @@ $(foreach u,$(PNR_PARTED), \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_TOP    = $($(u)_PNR_PART_TOP)) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_PARAMS = $($(u)_PNR_PART_PARAMS)) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_DIR    = $(or $($(u)_SYN_DIR),$(u))) \
-  $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)))
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_PORTS  = $($(u)_PNR_PART_PORTS)))
 
 $(addprefix synth-,$(PNR_PARTS)): synth-%:
-	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
+	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),$($*_SYN_PORTS))
 
 # The layout stops at PNR_LIMIT seconds, and every process of the run with it.
 $(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
@@ -243,7 +245,7 @@ $(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
 	@rm -rf $(SYNTH_DIR)/pnr-$* && mkdir -p $(SYNTH_DIR)/pnr-$*
 	@echo "layout $*: $($*_SYN_TOP) to $(PNR_STAGE)"
 	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
-	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) \
+	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) KKP_PORTS=$(or $($*_SYN_PORTS),unit) \
 	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) \
 	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \

@@ -13,8 +13,8 @@ export VERILOG_FILES       = $(KKP_NETLIST)
 export SYNTH_NETLIST_FILES = $(KKP_NETLIST)
 export SDC_FILE            = $(KKP_ROOT)/syn/kkp.sdc
 
-# Unit port budget of the constraints
-export KKP_PORTS           = unit
+# Port budget of the constraints, unit unless the make rule gives another
+export KKP_PORTS          ?= unit
 
 # -----------------------------------------------------------------------------
 # Libraries and corners

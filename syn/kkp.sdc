@@ -32,6 +32,15 @@ if {$ports eq "unit"} {
   set out_delay_min 40.0
 }
 
+# A module laid out alone as a part of its unit drives logic of the unit in
+# the same cycle, so its outputs are due by 1400 ps.
+if {$ports eq "part"} {
+  set in_delay_max  400.0
+  set in_delay_min  40.0
+  set out_delay_max 1500.0
+  set out_delay_min 40.0
+}
+
 set port_load       4.0
 set port_drive_cell BUFx2_ASAP7_75t_R
 

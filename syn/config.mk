@@ -39,8 +39,8 @@ export CORE_UTILIZATION    = 50
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
-# With a halo of 2 um, two register-file macros of wr were placed with their
-# pin edges facing across a 4.9 um channel, and the router left 1,149 M4
+# With a halo of 2 um, the register-file macros of wr were placed in pairs with
+# their pin edges facing across a 4.9 um channel, and the router left 1,149 M4
 # spacing violations at the pins. The halo is 4 um on each side.
 export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*

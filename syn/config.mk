@@ -45,6 +45,10 @@ export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Pins on every track of the edge layers, because itd has 5,100 ports, more
+# than a core of its size offers on every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
 # Asynchronous pins untimed during the floorplan repair only
 export PRE_FLOORPLAN_TCL   = $(KKP_ROOT)/syn/kkp_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL  = $(KKP_ROOT)/syn/kkp_floorplan_post.tcl

@@ -49,6 +49,9 @@ export GDS_ALLOW_EMPTY     = fake.*
 # than a core of its size offers on every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
+# Hold repair after the clock tree where the flow's own repair stops short
+export POST_CTS_TCL        = $(KKP_ROOT)/syn/kkp_hold.tcl
+
 # Asynchronous pins untimed during the floorplan repair only
 export PRE_FLOORPLAN_TCL   = $(KKP_ROOT)/syn/kkp_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL  = $(KKP_ROOT)/syn/kkp_floorplan_post.tcl

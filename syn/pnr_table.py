@@ -121,7 +121,7 @@ def main():
     args = parser.parse_args()
 
     header = (
-        f"{'Unit':<14} {'Parameters':<19} {'Cells':>8} {'Area um2':>10} {'Util':>5} "
+        f"{'Unit':<14} {'Parameters':<25} {'Cells':>8} {'Area um2':>10} {'Util':>5} "
         f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
         f"{'DRC':>5} {'Unrouted':>8} {'Time s':>7}  Result"
     )
@@ -141,7 +141,7 @@ def main():
         result = verdict(figures)
         missed |= result != "met"
         print(
-            f"{unit:<14} {figures['parameters']:<19} {figures['cells']:>8,} "
+            f"{unit:<14} {figures['parameters']:<25} {figures['cells']:>8,} "
             f"{figures['cell_area']:>10,.0f} {figures['utilization']:>4.0f}% "
             f"{figures[('setup_slack', 'WC')]:>9.0f} {figures[('hold_slack', 'WC')]:>8.0f} "
             f"{figures[('setup_slack', 'BC')]:>9.0f} {figures[('hold_slack', 'BC')]:>8.0f} "

@@ -682,6 +682,7 @@ module kkp_top #(
       .ctl_fd_vld    (ctl_fd_vld),
       .ctl_fd_rdy    (ctl_fd_rdy),
       .ctl_fd_data   (ctl_fd_data),
+      .ctl_zone      (ctl_zone),
       .cfg_dec_cfg   (cfg_dec_cfg),
       .dj_start      (dj_start),
       .dj_slot       (dj_slot),

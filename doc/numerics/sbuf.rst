@@ -71,7 +71,8 @@ sd_sof             in     1              First LLR group of a fragment
 sd_eof             in     1              Last LLR group of a fragment
 ctl_fd_vld         in     1              Descriptor valid
 ctl_fd_rdy         out    1              Descriptor ready
-ctl_fd_data        in     64             Descriptor, sectime in bits 63:56
+ctl_fd_data        in     64             Descriptor
+ctl_zone           in     256            Zone entry of the active command, step in bits 23:0
 cfg_dec_cfg        in     32             Decoder configuration register
 dj_start           out    1              Start a decoder pass (pulse)
 dj_slot            out    2              Slot of the pass
@@ -304,7 +305,7 @@ Descriptor intake
 
 Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
 for each sector that has no fragment. The fields used are lba, split_bytes, split,
-second, discard, nocap, illegal, aborted, budget and sectime. Descriptors enter a queue of two
+second, discard, nocap, illegal, aborted and budget. Descriptors enter a queue of two
 entries, and ``ctl_fd_rdy`` is a register that is high while that queue has room
 for one more. The intake takes the head of the queue one cycle after its handshake
 at the earliest, and one descriptor per cycle unless a queue it needs is full. The
@@ -507,47 +508,77 @@ did. The status word's iterations field is the passes count.
 Deadlines
 ---------
 
-Time is counted in clock cycles. The descriptor's sectime field gives the sector
-time ``T`` in units of 128 cycles (Kokopu-RDC Microarchitecture, section
-"Fragment descriptors"). A sector's deadline is
+Time is counted in clock cycles. The sector time ``T`` is the number of whole
+cycles that an unsplit sector of 37,072 bauds takes at the zone's step ``s``
+(``ctl_zone`` bits 23:0, samples per baud in units of 2^-22):
 
-    ``deadline = e + 3 + 384 * T - 520``
+    ``T = floor(37,072 * s / 2^(22 + log2 LANES))``
+
+The product is formed by shifts and adds from ``ctl_zone`` and registered, and
+each allocation takes the registered value. ``ctl_zone`` changes only when a
+command is dispatched, which is at least two cycles before the descriptor of its
+first fragment is taken, so every sector of a command gets its command's ``T``.
+The bound checker asserts that the registered value is current at every
+allocation. At ratio 0.9375 (step 4,473,924) ``T`` is 4,942 cycles in the large build
+and 9,885 in the small build. The descriptor's sectime field, which is rounded to
+units of 128 cycles, is not used. A sector's deadline is
+
+    ``deadline = e + 3 + 3 * T - 520``
 
 where ``e`` is the cycle of the ``pk_eof`` group of the sector's last fragment
-(the second fragment of a split sector), 384 is three sector times in units of
-128 cycles and 520 is the release time (section "Pass lengths"). The slot keeps
-the cycles left to its deadline in a down-counter, loaded in cycle ``e + 3`` and
-decremented by one in every later cycle until it reaches zero. Before it is
-loaded the counter does not run. A sector whose capture ends without a
-``pk_eof`` of its last fragment has its counter loaded in the cycle after its
-capture ends. In the following, ``left(t)`` is the counter's value in cycle ``t``,
-which is the deadline less ``t`` and never below zero.
+(the second fragment of a split sector) and 520 is the release time (section
+"Pass lengths"). The slot keeps the cycles left to its deadline in a
+down-counter, loaded in cycle ``e + 3`` and decremented by one in every later
+cycle until it reaches zero. Before it is loaded the counter does not run. A
+sector whose capture ends without a ``pk_eof`` of its last fragment has its
+counter loaded in the cycle after its capture ends. In the following,
+``left(t)`` is the counter's value in cycle ``t``, which is the deadline less
+``t`` and never below zero.
 
 Pass lengths
 ------------
 
-The worst-case length of a pass, from its start cycle (``dj_start`` or
-``it_start``) to the cycle of its end (``dj_done`` or ``it_done``), and the release
-time are given in the following table. ``I`` is ``dj_iters``, with 1 for 0. The
-decoder's lengths follow from the decoder chapter's cycle counts (load 102,
-local iterations ``279 I``, drain 35, write-out at four cycles a column when it
-shares the slot's LLR port with the iterative detector, unsatisfied-check sweep
-290) with about ten cycles to spare.
+The worst-case length of a pass runs from its start cycle (``dj_start`` or
+``it_start``) to the cycle of its end (``dj_done`` or ``it_done``). The lengths
+are derived in one include file (``kkp_sbuf_pass.vh``) from the decoder's cycle
+counts, the build's ``LANES`` and the iters field of ``cfg_dec_cfg``. ``I`` is
+``dj_iters``, with 1 for 0. The terms are listed in the following table.
+
+=========================================================== ===============
+Term                                                        Cycles
+=========================================================== ===============
+Load, ``dj_start`` to the first edge read                   102
+Local iterations                                            ``279 I``
+Drain, last edge read to the last APP write                 35
+Last APP write to the first ``dx`` handshake                11
+Extrinsic write-out, 95 more columns at one per port round  380
+Wait for the first column's turn of the port round          3
+Last APP write to the first ``dw`` handshake                8
+Decoded columns after the first                             85
+Last handshake to ``dj_done``, sweep included               290
+Iterative pass set-up (split sector)                        19
+Iterative pass groups and skip, ``(37,504 + 384) / LANES``  4,736 / 9,472
+Soft-detector latency ``LAT``                               128 / 148
+Three waits for the iterative pass's turn of the port round 9
+=========================================================== ===============
+
+The lengths and the release time are given in the following table.
 
 ================================ ================ ================
 Length                           Large build      Small build
 ================================ ================ ================
-``L_dec``, ``dj_final`` low      279 I + 830      279 I + 830
-``L_fin``, ``dj_final`` high     279 I + 530      279 I + 530
-``L_it``, iterative pass         4,944            9,700
+``L_dec``, ``dj_final`` low      279 I + 821      279 I + 821
+``L_fin``, ``dj_final`` high     279 I + 520      279 I + 520
+``L_it``, iterative pass         4,892            9,648
 Release time                     520              520
 ================================ ================ ================
 
-At the default of four local iterations ``L_dec`` is 1,946 and ``L_fin`` is 1,646.
-The lengths are constants of the build. ``L_it`` covers the largest sector that a
-slot holds (37,504 bauds at LANES bauds per cycle) and the detector's latency.
-The release time covers 512 beats, the status word and the four cycles from a
-sector becoming final at the head of the release queue to its first beat.
+At the default of four local iterations ``L_dec`` is 1,937 and ``L_fin`` is 1,636.
+``L_it`` covers the largest sector that a slot holds and the feed's latencies of
+section "Iterative detector feed". The release time covers 512 beats, the status
+word and the four cycles from a sector becoming final at the head of the release
+queue to its first beat. The bound checker asserts that no decoder pass ends later
+than its length after its start, and that no iterative pass does.
 
 Start rules
 -----------
@@ -644,10 +675,10 @@ When an allocation takes the last free slot, every slot being busy after it, the
 oldest other busy slot has its deadline pulled in. If the allocation is made in
 cycle ``a`` (the cycle after the descriptor is accepted), the slot's counter is
 set in cycle ``a + 1`` to the smaller of its own next value and
-``128 * T_c - 520``, where ``T_c`` is the sectime of the capturing sector. A
+``T_c - 520``, where ``T_c`` is the sector time of the capturing sector. A
 counter that was not yet running starts then. The pulled-in sector thus ends its
-release before the capturing sector's last sample, which is at least ``128 *
-T_c`` cycles after its allocation, so the next sector finds a free slot. The
+release before the capturing sector's last sample, which is at least ``T_c``
+cycles after its allocation, so the next sector finds a free slot. The
 start rules and the running-pass rule above then apply to the new deadline.
 
 Rules
@@ -679,7 +710,7 @@ S8   A pass starts only if its worst-case length fits before the deadline,   yes
 S9   A younger sector's decoder pass is abandoned with ``dj_abort`` when an  yes
      older sector is ready, and restarts later from its slot
 S10  An allocation of the last free slot pulls the oldest other sector's     yes
-     deadline in to ``128 * T_c - 520`` cycles
+     deadline in to ``T_c - 520`` cycles
 S11  A capture start with no free slot makes an overrun sector               yes
 S12  Release in command order, each sector exactly once                      yes
 ==== ======================================================================= =====
@@ -687,7 +718,7 @@ S12  Release in command order, each sector exactly once                      yes
 Release budget
 --------------
 
-The release bound at 2.5 Gb/s (ratio 0.9375, sectime 38 in the large build) for a
+The release bound at 2.5 Gb/s (ratio 0.9375, ``T`` = 4,942 in the large build) for a
 sector that runs three global iterations with four local iterations per pass is
 given in the following table. The decoder steps are the cycle counts of the
 decoder chapter, and the iterative pass is the longest one measured by
@@ -706,15 +737,13 @@ Two iterative passes, measured                   9,714
 Last decoder pass, stopped in local iteration 4  1,349
 Release                                          520
 Total                                            14,260
-Three sector times (``3 * 128 * 38``)            14,592
+Three sector times (``3 * 4,942``)               14,826
 ================================================ ============
 
 The third decoder pass starts 12,391 cycles after the last sample and needs
-``L_fin`` = 1,646 cycles, which ends 35 cycles before the deadline (14,072). With
-the iterative passes at their worst-case length ``L_it`` the third pass would not
-fit, and the sector would be released after two global iterations with the forced
-flag. The margin is small mainly because the sectime field rounds the sector time
-down (4,864 cycles against 4,943).
+``L_fin`` = 1,636 cycles, which ends 279 cycles before the deadline (14,306).
+With both iterative passes at their worst-case length ``L_it`` the third pass
+starts 70 cycles later and still fits, with 209 cycles to spare.
 
 Iterative detector feed
 =======================
@@ -1026,7 +1055,8 @@ The bound checkers assert the following:
 * no two clients use the LLR port of a slot in one cycle, and a prior column is
   read only after the pass's extrinsic write of that column,
 * ``dj_final`` is high exactly when the passes count plus one reaches the budget,
-* every pass starts with ``left`` at least its worst-case length,
+* every pass starts with ``left`` at least its worst-case length, and no pass
+  runs longer than that length,
 * a sector whose deadline counter has reached zero is final within five cycles,
   unless a decoder pass of it is in its write-out, which runs to ``dj_done``,
 * a final sector at the head of the release queue has its status word taken

@@ -21,7 +21,9 @@ read_slang -I . kkp_sbuf_sched.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
 prep -top kkp_sbuf_fv
 
 [files]
+../../rtl/include/kkp_defs.vh
 ../../rtl/include/kkp_regs.vh
+../../rtl/include/kkp_sbuf_pass.vh
 ../../rtl/sbuf/kkp_sbuf_sched.v
 ../../rtl/sbuf/kkp_sbuf_rel.v
 kkp_sbuf_fv.sv

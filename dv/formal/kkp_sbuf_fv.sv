@@ -10,7 +10,7 @@ module kkp_sbuf_fv (
     input logic [ 1:0] al_slot,
     input logic [31:0] al_lba,
     input logic [ 3:0] al_budget,
-    input logic [ 7:0] al_sectime,
+    input logic [15:0] al_sectime,
     input logic        al_split,
     input logic        al_illegal,
     input logic        al_aborted,
@@ -288,7 +288,7 @@ module kkp_sbuf_fv (
   logic [16:0] dec_len;
 
   assign dec_len = 17'd279 * ((dj_iters == 4'd0) ? 17'd1 : {13'd0, dj_iters})
-                 + (dj_final ? 17'd530 : 17'd640);
+                 + (dj_final ? 17'd520 : 17'd821);
 
   // A slot is past due while its deadline counter is zero and it still waits
   // for or runs a pass that may be ended.

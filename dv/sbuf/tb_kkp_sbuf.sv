@@ -23,9 +23,14 @@ module tb_kkp_sbuf;
   localparam int DL_LEN = 256;
   localparam int Z = 384;
   localparam int INFO = 86;
-  localparam int L_IT = (LANES == 8) ? 4944 : 9700;
   localparam int REL_TIME = 520;
-  localparam int SECTIME = (LANES == 8) ? 40 : 80;
+  // worst-case pass lengths of the scheduler, from the cycle counts of the
+  // decoder and the feed
+  localparam int L_DEC_FIXED = 102 + 35 + 11 + 95 * 4 + 3 + 290;
+  localparam int L_FIN_FIXED = 102 + 35 + 8 + 85 + 290;
+  localparam int L_IT = 19 + (37504 + 384) / LANES + SD_LAT + 9;
+  // zone step, a sector time that is not a whole number of 128 cycles
+  localparam bit [23:0] STEP = 24'd4600000;
   localparam bit [31:0] SM1 = 32'h80F5_B4A3;
   localparam bit [31:0] SM2 = 32'h548C_1BE0;
 
@@ -64,6 +69,7 @@ module tb_kkp_sbuf;
   logic               ctl_fd_rdy;
   logic [       63:0] ctl_fd_data;
   logic [       31:0] cfg_dec_cfg;
+  logic [      255:0] ctl_zone;
   logic               dj_start;
   logic [        1:0] dj_slot;
   logic [       31:0] dj_lba;
@@ -133,6 +139,7 @@ module tb_kkp_sbuf;
       .ctl_fd_vld    (ctl_fd_vld),
       .ctl_fd_rdy    (ctl_fd_rdy),
       .ctl_fd_data   (ctl_fd_data),
+      .ctl_zone      (ctl_zone),
       .cfg_dec_cfg   (cfg_dec_cfg),
       .dj_start      (dj_start),
       .dj_slot       (dj_slot),
@@ -294,7 +301,7 @@ module tb_kkp_sbuf;
     sect[s].gap[0]    = $urandom_range(30, 80);
     sect[s].gap[1]    = $urandom_range(30, 80);
     sect[s].budget    = $urandom_range(1, 4);
-    sect[s].sectime   = SECTIME;
+    sect[s].sectime   = sector_cycles(STEP);
     sect[s].conv_pass = $urandom_range(0, 4);
     sect[s].dec_crc   = $urandom_range(0, 5) != 0;
     sect[s].deadline  = 64'h7FFF_FFFF_FFFF;
@@ -709,7 +716,7 @@ module tb_kkp_sbuf;
         end
         if (r.eof && !dropped && (f == 1 || !sect[s].split)) begin
           sect[s].eof_cyc = cyc;
-          set_deadline(s, longint'(cyc) + 3 + 384 * sect[s].sectime - REL_TIME);
+          set_deadline(s, longint'(cyc) + 3 + 3 * sect[s].sectime - REL_TIME);
         end
         cycle(1, 4'(cnt), smp, era, r.sof, r.eof, r, r.sof ? hash32(sect[s].lba, 77) : $urandom);
         idx += cnt;
@@ -738,7 +745,7 @@ module tb_kkp_sbuf;
     d[49]    = sect[s].illegal;
     d[50]    = sect[s].aborted;
     d[54:51] = sect[s].budget;
-    d[63:56] = sect[s].sectime;
+    d[63:56] = 8'(sect[s].sectime / 128);
     return d;
   endfunction
 
@@ -807,13 +814,18 @@ module tb_kkp_sbuf;
     return 1;
   endfunction
 
+  // sector time in cycles: 37,072 bauds at the step's samples per baud
+  function automatic int sector_cycles(input bit [23:0] step);
+    return int'((longint'(37072) * longint'(step)) >> (22 + $clog2(LANES)));
+  endfunction
+
   function automatic int iters_eff();
     return (cfg_dec_cfg[3:0] == 0) ? 1 : int'(cfg_dec_cfg[3:0]);
   endfunction
 
   // worst-case length of the sector's next decoder pass
   function automatic int dec_len(input int s);
-    return 279 * iters_eff() + ((sect[s].passes + 1 >= sect[s].budget) ? 530 : 830);
+    return 279 * iters_eff() + ((sect[s].passes + 1 >= sect[s].budget) ? L_FIN_FIXED : L_DEC_FIXED);
   endfunction
 
   function automatic longint left_of(input int s);
@@ -1411,7 +1423,7 @@ module tb_kkp_sbuf;
           slot_sid[dut.al_slot] = c;
           if (busy == SLOTS - 1 && oldest >= 0) begin
             int pull;
-            pull = 128 * sect[c].sectime - REL_TIME;
+            pull = sect[c].sectime - REL_TIME;
             if (pull < 0) pull = 0;
             set_deadline(oldest, longint'(cyc) + 1 + pull);
             pulls++;
@@ -1564,6 +1576,7 @@ module tb_kkp_sbuf;
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     cfg_dec_cfg = 32'h0000_0004;
+    ctl_zone    = {232'd0, STEP};
     eq_tgt      = 24'h10_40_F8;
     ctl_fd_vld  = 0;
     ctl_fd_data = 0;

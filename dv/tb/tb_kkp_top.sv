@@ -516,9 +516,14 @@ module tb_kkp_top #(
 
   // Worst-case pass lengths of the sector-buffer chapter, section "Scheduler",
   // with the largest local-iteration count, for the forced-flag rule
-  localparam longint L_IT      = LANES == 8 ? 4944 : 9700;
-  localparam longint L_DEC_MAX = 279 * 15 + 830;
+  localparam longint L_IT      = 19 + (37504 + 384) / LANES + (LANES == 8 ? 128 : 148) + 9;
+  localparam longint L_DEC_MAX = 279 * 15 + 821;
   localparam longint T_RELEASE = 520;
+
+  // Whole cycles of a sector time, as the scheduler counts them
+  function automatic longint sector_cycles_floor(input bit [23:0] step);
+    return (longint'(37072) * longint'(step)) >> (22 + $clog2(LANES));
+  endfunction
 
   // Slot occupancy from the descriptors, by LBA. A slot is taken when the
   // descriptor of a sector's first fragment is accepted and freed when its
@@ -527,7 +532,7 @@ module tb_kkp_top #(
   int     occupied;
   bit     fd_slotted  [bit [31:0]];
   bit     fd_saw_full [bit [31:0]];
-  int     fd_sectime  [bit [31:0]];
+  longint fd_sectime  [bit [31:0]];
   int     rel_forced;
   int     rel_full_budget;
   int     rel_overrun;
@@ -546,7 +551,7 @@ module tb_kkp_top #(
                  u_dut.ctl_fd_data[46] === 1'b0) begin
       bit [31:0] lba;
       lba             = u_dut.ctl_fd_data[31:0];
-      fd_sectime[lba] = int'(u_dut.ctl_fd_data[63:56]);
+      fd_sectime[lba] = sector_cycles_floor(u_dut.ctl_zone[23:0]);
       fd_slotted[lba] = !u_dut.ctl_fd_data[47] && !u_dut.ctl_fd_data[48] && occupied < SLOTS;
       fd_saw_full[lba] = 1'b0;
       if (fd_slotted[lba]) begin
@@ -606,8 +611,7 @@ module tb_kkp_top #(
       // The deadline is counted from the last packed group, which follows the
       // gate's fall, so this bound is on the safe side.
       if (forced && fd_sectime.exists(lba) && !fd_saw_full[lba]) begin
-        earliest = rd_end[rd_released] + 384 * longint'(fd_sectime[lba]) - T_RELEASE - L_IT -
-                   L_DEC_MAX;
+        earliest = rd_end[rd_released] + 3 * fd_sectime[lba] - T_RELEASE - L_IT - L_DEC_MAX;
         if (cycle < earliest)
           tb_fail($sformatf("LBA %0d forced %0d cycles after its last sample with no full buffer, before its deadline less the longest pass (%0d cycles)",
                             lba, latency, earliest - rd_end[rd_released]));

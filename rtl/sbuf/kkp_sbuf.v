@@ -32,11 +32,12 @@ module kkp_sbuf #(
     input wire               sd_eof,
 
     // fragment descriptors
-    input  wire        ctl_fd_vld,
-    output wire        ctl_fd_rdy,
-    input  wire [63:0] ctl_fd_data,
-    /* verilator lint_off UNUSEDSIGNAL */  // bits above the iters field belong to the decoder
-    input  wire [31:0] cfg_dec_cfg,
+    input  wire         ctl_fd_vld,
+    output wire         ctl_fd_rdy,
+    input  wire [ 63:0] ctl_fd_data,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the zone's step and the iters field are read
+    input  wire [255:0] ctl_zone,
+    input  wire [ 31:0] cfg_dec_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // decoder job
@@ -119,7 +120,7 @@ module kkp_sbuf #(
   wire [      1:0] al_slot;
   wire [     31:0] al_lba;
   wire [      3:0] al_budget;
-  wire [      7:0] al_sectime;
+  wire [     15:0] al_sectime;
   wire             al_split;
   wire [     12:0] al_bytes;
   wire             al_illegal;
@@ -142,6 +143,7 @@ module kkp_sbuf #(
   wire             oq_lock;
 
   kkp_sbuf_intake #(
+      .LANES(LANES),
       .SLOTS(SLOTS)
   ) u_intake (
       .clk        (clk),
@@ -149,6 +151,7 @@ module kkp_sbuf #(
       .ctl_fd_vld (ctl_fd_vld),
       .ctl_fd_rdy (ctl_fd_rdy),
       .ctl_fd_data(ctl_fd_data),
+      .zone_step  (ctl_zone[KKP_Z_STEP_LSB+:24]),
       .slot_busy  (slot_busy_v),
       .al_vld     (al_vld),
       .al_slot    (al_slot),

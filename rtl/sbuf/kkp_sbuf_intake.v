@@ -3,6 +3,7 @@
 // ============================================================================
 
 module kkp_sbuf_intake #(
+    parameter integer LANES = 8,
     parameter integer SLOTS = 4
 ) (
     input wire clk,
@@ -11,9 +12,10 @@ module kkp_sbuf_intake #(
     // descriptors from control
     input  wire        ctl_fd_vld,
     output wire        ctl_fd_rdy,
-    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first and the rounded sectime are not needed here
     input  wire [63:0] ctl_fd_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [23:0] zone_step,
 
     // slot allocation
     input  wire [SLOTS-1:0] slot_busy,
@@ -21,7 +23,7 @@ module kkp_sbuf_intake #(
     output reg  [      1:0] al_slot,
     output reg  [     31:0] al_lba,
     output reg  [      3:0] al_budget,
-    output reg  [      7:0] al_sectime,
+    output reg  [     15:0] al_sectime,
     output reg              al_split,
     output reg  [     12:0] al_bytes,
     output reg              al_illegal,
@@ -61,11 +63,12 @@ module kkp_sbuf_intake #(
   localparam integer OQ_DEPTH = 16;
   localparam integer OQ_PW = 4;
   localparam [8:0] RUN_MAX = 9'd511;
+  localparam integer ST_SHIFT = 22 + $clog2(LANES);
 
   // ------------------------------------------------------------------------
   // Descriptor queue, two entries, so that the ready is a register
   // ------------------------------------------------------------------------
-  reg  [62:0] dq_mem                                                  [0:1];
+  reg  [54:0] dq_mem                                                  [0:1];
   reg  [ 1:0] dq_wp;
   reg  [ 1:0] dq_rp;
   reg         dq_rdy;
@@ -74,7 +77,7 @@ module kkp_sbuf_intake #(
   wire [ 1:0] dq_used = dq_wp - dq_rp;
   wire [ 1:0] dq_used_nx = dq_used + {1'b0, dq_push} - {1'b0, dq_pop};
   wire        hd_vld = (dq_used != 2'd0);
-  wire [62:0] hd_data = dq_mem[dq_rp[0]];
+  wire [54:0] hd_data = dq_mem[dq_rp[0]];
 
   assign ctl_fd_rdy = dq_rdy;
 
@@ -97,23 +100,45 @@ module kkp_sbuf_intake #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wp[0]] <= {ctl_fd_data[63:56], ctl_fd_data[54:0]};
+      dq_mem[dq_wp[0]] <= ctl_fd_data[54:0];
     end
   end
 
   // ------------------------------------------------------------------------
   // Descriptor fields
   // ------------------------------------------------------------------------
-  wire [    31:0] d_lba = hd_data[31:0];
-  wire [    12:0] d_sb = hd_data[44:32];
-  wire            d_split = hd_data[45];
-  wire            d_second = hd_data[46];
-  wire            d_discard = hd_data[47];
-  wire            d_nocap = hd_data[48];
-  wire            d_illegal = hd_data[49];
-  wire            d_aborted = hd_data[50];
-  wire [     3:0] d_budget = hd_data[54:51];
-  wire [     7:0] d_sectime = hd_data[62:55];
+  wire [31:0] d_lba = hd_data[31:0];
+  wire [12:0] d_sb = hd_data[44:32];
+  wire d_split = hd_data[45];
+  wire d_second = hd_data[46];
+  wire d_discard = hd_data[47];
+  wire d_nocap = hd_data[48];
+  wire d_illegal = hd_data[49];
+  wire d_aborted = hd_data[50];
+  wire [3:0] d_budget = hd_data[54:51];
+
+  // ------------------------------------------------------------------------
+  // Sector time in cycles
+  // ------------------------------------------------------------------------
+  // 37,072 bauds of an unsplit sector times the step, as five shifted copies
+  // (2^15 + 2^12 + 2^7 + 2^6 + 2^4). The step changes only at a command's
+  // dispatch, at least two cycles before its first allocation, so the
+  // registered value is always the command's own.
+  reg [15:0] st_cycles_q;
+  wire [    39:0] st_product = {1'b0, zone_step, 15'd0} + {4'd0, zone_step, 12'd0}
+                             + {9'd0, zone_step, 7'd0} + {10'd0, zone_step, 6'd0}
+                             + {12'd0, zone_step, 4'd0};
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction of a cycle is dropped
+  wire [39:0] st_cycles = st_product >> ST_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_cycles_q <= 16'd0;
+    end else begin
+      st_cycles_q <= st_cycles[15:0];
+    end
+  end
 
   // ------------------------------------------------------------------------
   // Fragment queue storage
@@ -272,7 +297,7 @@ module kkp_sbuf_intake #(
       al_slot    <= 2'd0;
       al_lba     <= 32'd0;
       al_budget  <= 4'd0;
-      al_sectime <= 8'd0;
+      al_sectime <= 16'd0;
       al_split   <= 1'b0;
       al_bytes   <= 13'd0;
       al_illegal <= 1'b0;
@@ -314,7 +339,7 @@ module kkp_sbuf_intake #(
         al_slot    <= free_slot;
         al_lba     <= d_lba;
         al_budget  <= d_budget;
-        al_sectime <= d_sectime;
+        al_sectime <= st_cycles_q;
         al_split   <= d_split;
         al_bytes   <= d_sb;
         al_illegal <= d_illegal;

@@ -3,24 +3,26 @@
 // ============================================================================
 
 module kkp_sbuf_intake_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       fq_push,
-    input logic       fq_full,
-    input logic [3:0] fq_used,
-    input logic       oq_pop,
-    input logic       oq_vld,
-    input logic [4:0] oq_used,
-    input logic       oq_lock,
-    input logic       accept,
-    input logic       need_oq,
-    input logic       take_slot,
-    input logic       can_merge,
-    input logic       oq_full,
-    input logic       dq_push,
-    input logic       dq_pop,
-    input logic [1:0] dq_used,
-    input logic       ctl_fd_rdy
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fq_push,
+    input logic        fq_full,
+    input logic [ 3:0] fq_used,
+    input logic        oq_pop,
+    input logic        oq_vld,
+    input logic [ 4:0] oq_used,
+    input logic        oq_lock,
+    input logic        accept,
+    input logic        need_oq,
+    input logic        take_slot,
+    input logic        can_merge,
+    input logic        oq_full,
+    input logic        dq_push,
+    input logic        dq_pop,
+    input logic [ 1:0] dq_used,
+    input logic        ctl_fd_rdy,
+    input logic [15:0] st_cycles_q,
+    input logic [15:0] st_cycles_now
 );
 
   a_dq_no_overflow :
@@ -56,25 +58,33 @@ module kkp_sbuf_intake_chk (
   assert property (@(posedge clk) disable iff (!rst_n) oq_pop |-> oq_vld && oq_lock)
   else $error("kkp_sbuf_intake: release queue popped while empty or unlocked");
 
+  // The zone's step must have settled before a command's first allocation
+  a_sectime_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && take_slot |-> st_cycles_q == st_cycles_now)
+  else $error("kkp_sbuf_intake: sector time of an allocation taken from a changing zone step");
+
 endmodule
 
 bind kkp_sbuf_intake kkp_sbuf_intake_chk u_kkp_sbuf_intake_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .fq_push   (fq_push),
-    .fq_full   (fq_full),
-    .fq_used   (fq_used),
-    .oq_pop    (oq_pop),
-    .oq_vld    (oq_vld),
-    .oq_used   (oq_used),
-    .oq_lock   (oq_lock),
-    .accept    (accept),
-    .need_oq   (need_oq),
-    .take_slot (take_slot),
-    .can_merge (can_merge),
-    .oq_full   (oq_full),
-    .dq_push   (dq_push),
-    .dq_pop    (dq_pop),
-    .dq_used   (dq_used),
-    .ctl_fd_rdy(ctl_fd_rdy)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fq_push      (fq_push),
+    .fq_full      (fq_full),
+    .fq_used      (fq_used),
+    .oq_pop       (oq_pop),
+    .oq_vld       (oq_vld),
+    .oq_used      (oq_used),
+    .oq_lock      (oq_lock),
+    .accept       (accept),
+    .need_oq      (need_oq),
+    .take_slot    (take_slot),
+    .can_merge    (can_merge),
+    .oq_full      (oq_full),
+    .dq_push      (dq_push),
+    .dq_pop       (dq_pop),
+    .dq_used      (dq_used),
+    .ctl_fd_rdy   (ctl_fd_rdy),
+    .st_cycles_q  (st_cycles_q),
+    .st_cycles_now(st_cycles[15:0])
 );

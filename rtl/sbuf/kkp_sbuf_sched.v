@@ -16,7 +16,7 @@ module kkp_sbuf_sched #(
     input wire [ 1:0] al_slot,
     input wire [31:0] al_lba,
     input wire [ 3:0] al_budget,
-    input wire [ 7:0] al_sectime,
+    input wire [15:0] al_sectime,
     input wire        al_split,
     input wire [12:0] al_bytes,
     input wire        al_illegal,
@@ -81,8 +81,10 @@ module kkp_sbuf_sched #(
     output reg  [SLOTS*64-1:0] slot_stat
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared header, only the status fields are used here
+  /* verilator lint_off UNUSEDPARAM */  // shared headers, only some fields are used here
+  `include "kkp_defs.vh"
   `include "kkp_regs.vh"
+  `include "kkp_sbuf_pass.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ------------------------------------------------------------------------
@@ -99,11 +101,11 @@ module kkp_sbuf_sched #(
   localparam integer SW = (SLOTS > 2) ? 2 : 1;
   localparam integer LW = 17;
   localparam [LW-1:0] LEFT_MAX = {LW{1'b1}};
-  localparam [LW-1:0] ITER_CYCLES = 17'd279;
-  localparam [LW-1:0] DEC_EXTRA = 17'd830;
-  localparam [LW-1:0] FIN_EXTRA = 17'd530;
-  localparam [LW-1:0] IT_LEN = (LANES == 8) ? 17'd4944 : 17'd9700;
-  localparam [LW-1:0] REL_TIME = 17'd520;
+  localparam [LW-1:0] ITER_CYCLES = PASS_ITER[LW-1:0];
+  localparam [LW-1:0] DEC_EXTRA = PASS_DEC_FIXED[LW-1:0];
+  localparam [LW-1:0] FIN_EXTRA = PASS_FIN_FIXED[LW-1:0];
+  localparam [LW-1:0] IT_LEN = PASS_IT[LW-1:0];
+  localparam [LW-1:0] REL_TIME = PASS_RELEASE[LW-1:0];
   // The fit flags are registered and used one cycle later for a start one
   // cycle after that, so every compare carries two cycles. dj_iters is taken
   // two cycles late for the same reason, so that a register write cannot
@@ -339,9 +341,10 @@ module kkp_sbuf_sched #(
   wire [SLOTS-1:0] busy_kept = ~is_free & ~fr_onehot;
   wire             fills = al_vld && ((busy_kept | al_onehot) == {SLOTS{1'b1}});
   assign pull = fills ? oldest_of(busy_kept, order_flat) : {SLOTS{1'b0}};
-  wire [LW-1:0] pull_raw = {2'd0, al_sectime, 7'd0};
+  // one and three sector times, less the release
+  wire [LW-1:0] pull_raw = {1'b0, al_sectime};
   wire [LW-1:0] pull_left = (pull_raw > REL_TIME) ? pull_raw - REL_TIME : {LW{1'b0}};
-  wire [LW-1:0] init_raw = {1'b0, al_sectime, 8'd0} + {2'd0, al_sectime, 7'd0};
+  wire [LW-1:0] init_raw = {al_sectime, 1'b0} + {1'b0, al_sectime};
   wire [LW-1:0] al_dl_init = (init_raw > REL_TIME) ? init_raw - REL_TIME : {LW{1'b0}};
 
   // ------------------------------------------------------------------------

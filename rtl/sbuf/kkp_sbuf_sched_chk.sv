@@ -12,6 +12,7 @@ module kkp_sbuf_sched_chk #(
     input logic [            1:0] al_slot,
     input logic                   dj_start,
     input logic [            1:0] dj_slot,
+    input logic [            3:0] dj_iters,
     input logic                   dj_final,
     input logic                   dj_abort,
     input logic                   dj_done,
@@ -146,6 +147,39 @@ module kkp_sbuf_sched_chk #(
     $error("kkp_sbuf_sched: iterative pass aborted before its deadline or the end of its sector");
 
   // ---------------------------------------------------------------------------
+  // Pass lengths against their budget
+  // ---------------------------------------------------------------------------
+  `include "kkp_defs.vh"
+  `include "kkp_sbuf_pass.vh"
+
+  int dec_age;
+  int it_age;
+  int dec_budget;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_age <= 0;
+      it_age  <= 0;
+    end else begin
+      dec_age <= dj_start ? 1 : dec_age + 1;
+      it_age  <= it_start ? 1 : it_age + 1;
+    end
+  end
+
+  always_comb begin
+    dec_budget = PASS_ITER * ((dj_iters == 4'd0) ? 1 : int'(dj_iters))
+               + (dj_final ? PASS_FIN_FIXED : PASS_DEC_FIXED);
+  end
+
+  a_dec_length :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_done && !dj_start |-> dec_age <= dec_budget)
+  else $error("kkp_sbuf_sched: decoder pass of %0d cycles, budget %0d", dec_age, dec_budget);
+
+  a_it_length :
+  assert property (@(posedge clk) disable iff (!rst_n) it_done && !it_start |-> it_age <= PASS_IT)
+  else $error("kkp_sbuf_sched: iterative pass of %0d cycles, budget %0d", it_age, PASS_IT);
+
+  // ---------------------------------------------------------------------------
   // Deadlines
   // ---------------------------------------------------------------------------
   // A sector is final within five cycles of its deadline, unless its decoder
@@ -173,6 +207,7 @@ bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
     .al_slot   (al_slot),
     .dj_start  (dj_start),
     .dj_slot   (dj_slot),
+    .dj_iters  (dj_iters),
     .dj_final  (dj_final),
     .dj_abort  (dj_abort),
     .dj_done   (dj_done),

@@ -441,8 +441,11 @@ order, with the wedge number from the command. The demodulator takes reader 0's
 samples at ``adc_smp``, and the wedge's sample 0 is lane 0 of the cycle in which
 ``servo_gate`` rose. The search window, the field offsets and the burst lengths
 are counted in samples from sample 0, as the Kokopu-RDC Numerics: Servo
-Demodulator gives them. A wedge whose mark is not found by the end of its search
-window yields a word with the mark-missing flag set and track, PES and
+Demodulator gives them. The mark is placed at the largest mark correlation among
+the first sample of the search window at which the correlation reaches the
+threshold and the seven samples after it, and the Gray field and the bursts are
+read at fixed offsets from there. A wedge whose mark is not found by the end of
+its search window yields a word with the mark-missing flag set and track, PES and
 confidence zero.
 
 The result word is on ``m_servo`` 33 ``clk`` cycles after the cycle in which the

@@ -312,3 +312,12 @@ prediction against the recorded position and track without the block: the PES
 within 0.02 track of the true position with the noise off, and the burst
 amplitudes of a synthetic wedge against the chapter's formula in real
 arithmetic.
+
+The unit tests servo_lowsnr_large and servo_lowsnr_small play 600 wedges at
+50 ADC LSB of noise rms with a readback amplitude of 65 to 80, and compare the
+mark position of every wedge with the largest correlation after the first
+crossing, which the unit testbench's wedge generator computes on its own. Each
+fails unless some wedge had its first local maximum at or above the threshold
+elsewhere, the case that a search for the first local maximum gets wrong. Run
+against the earlier first-local-maximum search, servo_lowsnr_large misplaced 3
+marks and servo_lowsnr_small 4, and both failed.

@@ -145,17 +145,20 @@ zero, the mark correlation at sample ``n`` is
 
 ``c[n] = sum over j = 0..15 of w_j * s[n - 8 (15 - j)]``
 
-an 18-bit signed value. Sample ``n`` is a candidate when all of the following
-hold:
+an 18-bit signed value. Sample ``n`` is a crossing when ``WS <= n <= WE``
+(SV_WIN.START and SV_WIN.END) and ``c[n] >= THR`` (SV_SAM.THRESHOLD, unsigned).
+The first crossing ``f`` is the smallest. The mark position ``p`` is the sample
+from ``f`` to ``f + 7`` with the largest ``c[n]``, the earliest of them when
+several are equal, and it is the sample index of the mark's last sample. The
+window runs past WE when ``f`` is near it. When no sample from WS to WE is a
+crossing, the mark is missing (see `Mark missing`_).
 
-* ``WS <= n <= WE`` (SV_WIN.START and SV_WIN.END),
-* ``c[n] >= THR`` (SV_SAM.THRESHOLD, unsigned),
-* ``c[n] >= c[n+1]``.
-
-The mark position ``p`` is the smallest candidate, and it is the sample index of
-the mark's last sample. When no sample from WS to WE is a candidate, the mark is
-missing (see `Mark missing`_). ``c[n+1]`` of ``n = WE`` is used, although
-``WE + 1`` itself is never a candidate.
+The window is one symbol long, so it holds the rising edge and the peak of the
+correlation's main lobe. Noise on the rising edge therefore cannot place the mark
+early, as a search for the first local maximum would. A first crossing on the
+whole-symbol sidelobe ahead of the mark, which needs noise well above the
+nominal channel, leaves the peak just outside the window, and the mark is then
+placed one sample early.
 
 Gray code and confidence
 ------------------------
@@ -298,7 +301,7 @@ word.
 Mark missing
 ------------
 
-When no candidate lies from WS to WE, the wedge ends with the mark-missing
+When no crossing lies from WS to WE, the wedge ends with the mark-missing
 result word. The demodulator is then ready for the next command.
 
 Reset
@@ -322,8 +325,8 @@ Register    Bits    Field       Reset        Meaning
 =========== ======= =========== ============ ==================================================
 SV_SAM      15:0    PATTERN     0x46F8       Mark pattern, bit 15 recorded first
 SV_SAM      31:16   THRESHOLD   2400         Correlation threshold ``THR``, unsigned
-SV_WIN      11:0    START       383          First candidate sample ``WS``, at least 223
-SV_WIN      27:16   END         511          Last candidate sample ``WE``
+SV_WIN      11:0    START       383          First crossing sample ``WS``, at least 223
+SV_WIN      27:16   END         511          Last crossing sample ``WE``
 SV_FMT      4:0     GRAY_BITS   16           Gray bits ``G``, above 16 taken as 16
 SV_FMT      9:8     PERIOD      1            Burst period, see `Burst DFTs`_
 SV_FMT      23:16   CONF_THR    4            Low-confidence threshold

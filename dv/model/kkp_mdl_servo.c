@@ -17,6 +17,7 @@
 #define SV_SYMBOL      8
 #define SV_MARK_LAST   (SV_LEAD + SV_SYMBOL * (SV_PRE_SYMBOLS + SV_SAM_SYMBOLS) - 1)
 #define SV_BURSTS      4
+#define SV_PEAK_SPAN   8
 
 /* Samples recorded after the last sample the demodulator may read, so that
  * pulse tails reach it, and cycles the gate stays up behind them */
@@ -112,11 +113,12 @@ void kkp_sv_fields(const kkp_sv_regs_t *regs, kkp_sv_fmt_t *fmt)
     fmt->spacing = (int)((regs->burst >> 20) & 0x1FFu);
 }
 
-/* The last candidate, then the bursts behind a mark found there */
+/* The last sample of a peak window opened at WE, then the bursts behind a
+ * mark found there */
 int kkp_sv_samples_needed(const kkp_sv_fmt_t *fmt)
 {
-    int mark = fmt->end + 1;
-    int bursts = fmt->end + fmt->offset + (SV_BURSTS - 1) * fmt->spacing + fmt->length;
+    int mark = fmt->end + SV_PEAK_SPAN - 1;
+    int bursts = mark + fmt->offset + (SV_BURSTS - 1) * fmt->spacing + fmt->length;
 
     return (mark > bursts ? mark : bursts) + 1;
 }
@@ -542,6 +544,21 @@ static long long signed_q(long long v, long long q)
     return v < 0 ? -q : q;
 }
 
+/* Mark correlation c[n], with symbols before sample 7 taken as zero */
+static long long mark_corr(const long long *s, int n, int pattern)
+{
+    long long c = 0;
+    int j;
+
+    for (j = 0; j < 16; j++) {
+        int weight = ((pattern >> (15 - j)) & 1) ? 1 : -1;
+        int at = n - 8 * (15 - j);
+
+        c += at >= 7 ? weight * s[at] : 0;
+    }
+    return c;
+}
+
 void kkp_sv_demod(const int *samples, int count, int lanes, const kkp_sv_fmt_t *fmt,
                   kkp_sv_demod_t *out)
 {
@@ -576,22 +593,22 @@ void kkp_sv_demod(const int *samples, int count, int lanes, const kkp_sv_fmt_t *
         s[n] = (long long)z[n - 7] + z[n - 6] - z[n - 5] - z[n - 4] - z[n - 3] - z[n - 2] +
                z[n - 1] + z[n];
 
-    /* mark search, with c[n + 1] of the window's last sample */
+    /* mark search: the largest correlation from the first crossing on */
     out->mark = -1;
-    for (n = fmt->start; n <= fmt->end && n + 1 < count; n++) {
-        long long c_here = 0;
-        long long c_next = 0;
-        int j;
+    for (n = fmt->start; n <= fmt->end && n < count; n++) {
+        if (mark_corr(s, n, fmt->pattern) >= fmt->threshold) {
+            long long best = mark_corr(s, n, fmt->pattern);
+            int first = n;
 
-        for (j = 0; j < 16; j++) {
-            int weight = ((fmt->pattern >> (15 - j)) & 1) ? 1 : -1;
-            int at = n - 8 * (15 - j);
-
-            c_here += at >= 7 ? weight * s[at] : 0;
-            c_next += at + 1 >= 7 ? weight * s[at + 1] : 0;
-        }
-        if (c_here >= fmt->threshold && c_here >= c_next) {
             out->mark = n;
+            for (n = first + 1; n < first + SV_PEAK_SPAN && n < count; n++) {
+                long long c = mark_corr(s, n, fmt->pattern);
+
+                if (c > best) {
+                    best = c;
+                    out->mark = n;
+                }
+            }
             break;
         }
     }

@@ -23,6 +23,7 @@ typedef struct {
     uint64_t rng;
     int      length;
     int      smp[GEN_MAX];
+    double   clean[GEN_MAX];
     double   dc;
     double   sigma;
 } sv_gen_t;
@@ -147,6 +148,7 @@ int sv_gen_wedge(void *h, int lead, int pre_symbols, int pattern, int mark, int 
                 v += wscale * step * amp / (1.0 + (2.0 * u / pw50) * (2.0 * u / pw50));
             }
         }
+        g->clean[i] = v;
         v += dc + sigma * gauss(g);
         v = floor(v + 0.5);
         g->smp[i] = v > 127 ? 127 : v < -128 ? -128 : (int)v;
@@ -162,6 +164,78 @@ int sv_gen_sample(void *h, int n)
     if (n >= 0 && n < g->length) return g->smp[n];
     v = floor(g->dc + g->sigma * gauss(g) + 0.5);
     return v > 127 ? 127 : v < -128 ? -128 : (int)v;
+}
+
+/* Mark correlation at sample n of the noisy (clean 0) or noiseless (clean 1)
+ * readback; the DC cancels in every symbol value */
+static double mark_corr(const sv_gen_t *g, int clean, int pattern, int n)
+{
+    double c = 0.0;
+    int j, k;
+    for (j = 0; j < 16; j++) {
+        int at = n - 8 * (15 - j);
+        double s = 0.0;
+        if (at < 7 || at >= g->length) continue;
+        for (k = 0; k < 8; k++) {
+            double x = clean ? g->clean[at - 7 + k] : g->smp[at - 7 + k];
+            s += (k == 0 || k == 1 || k == 6 || k == 7) ? x : -x;
+        }
+        c += ((pattern >> (15 - j)) & 1) ? s : -s;
+    }
+    return c;
+}
+
+/* Sample of the largest noiseless mark correlation from ws to we, the true
+ * mark position of the last wedge */
+int sv_gen_clean_peak(void *h, int pattern, int ws, int we)
+{
+    sv_gen_t *g = (sv_gen_t *)h;
+    double best = -1e300;
+    int n, at = -1;
+    for (n = ws; n <= we; n++) {
+        double c = mark_corr(g, 1, pattern, n);
+        if (c > best) {
+            best = c;
+            at = n;
+        }
+    }
+    return at;
+}
+
+/* Largest noisy mark correlation from the first sample from ws to we at or
+ * above thr to the seven samples after it, the earliest on a tie, or -1 */
+int sv_gen_window_peak(void *h, int pattern, int thr, int ws, int we)
+{
+    sv_gen_t *g = (sv_gen_t *)h;
+    int n, k, at;
+    double best;
+    for (n = ws; n <= we; n++) {
+        if (mark_corr(g, 0, pattern, n) < thr) continue;
+        best = mark_corr(g, 0, pattern, n);
+        at = n;
+        for (k = n + 1; k < n + 8; k++) {
+            double c = mark_corr(g, 0, pattern, k);
+            if (c > best) {
+                best = c;
+                at = k;
+            }
+        }
+        return at;
+    }
+    return -1;
+}
+
+/* First local maximum at or above thr from ws to we in the noisy readback,
+ * or -1: where a search for the first local maximum would place the mark */
+int sv_gen_first_peak(void *h, int pattern, int thr, int ws, int we)
+{
+    sv_gen_t *g = (sv_gen_t *)h;
+    int n;
+    for (n = ws; n <= we; n++) {
+        double c = mark_corr(g, 0, pattern, n);
+        if (c >= thr && c >= mark_corr(g, 0, pattern, n + 1)) return n;
+    }
+    return -1;
 }
 
 #ifdef __cplusplus

@@ -37,6 +37,15 @@ typedef struct {
     uint64_t word;
 } sv_ref_out_t;
 
+/* Mark correlation at sample n */
+static int64_t mark_corr(const int *s, int n, int pattern)
+{
+    int64_t c = 0;
+    int j;
+    for (j = 0; j < 16; j++) c += (((pattern >> (15 - j)) & 1) ? 1 : -1) * (int64_t)s[n - 8 * (15 - j)];
+    return c;
+}
+
 /* Demodulate the samples of a wedge from sample 0. Returns the sample count the
  * wedge needs, or -1 when count is too small. */
 static int sv_ref_run(const int *x, int count, int lanes, uint32_t sam, uint32_t win, uint32_t fmt,
@@ -54,7 +63,7 @@ static int sv_ref_run(const int *x, int count, int lanes, uint32_t sam, uint32_t
 
     memset(o, 0, sizeof *o);
     if (gbits > 16) gbits = 16;
-    if (count < we + 2) return -1;
+    if (count < we + 8) return -1;
     z = (int *)calloc((size_t)count, sizeof(int));
     s = (int *)calloc((size_t)count, sizeof(int));
 
@@ -68,19 +77,21 @@ static int sv_ref_run(const int *x, int count, int lanes, uint32_t sam, uint32_t
     for (n = 7; n < count; n++)
         s[n] = z[n - 7] + z[n - 6] - z[n - 5] - z[n - 4] - z[n - 3] - z[n - 2] + z[n - 1] + z[n];
 
-    /* mark search */
+    /* mark search: first crossing, then the largest of the next 8 samples */
     o->found = 0;
     for (n = ws; n <= we && !o->found; n++) {
-        int64_t c0 = 0, c1 = 0;
+        int64_t best;
+        int later;
         if (n < 127) continue;
-        for (j = 0; j < 16; j++) {
-            int w = ((pattern >> (15 - j)) & 1) ? 1 : -1;
-            c0 += w * s[n - 8 * (15 - j)];
-            c1 += w * s[n + 1 - 8 * (15 - j)];
-        }
-        if (c0 >= thr && c0 >= c1) {
-            o->found = 1;
-            o->pos = n;
+        best = mark_corr(s, n, pattern);
+        if (best < thr) continue;
+        o->found = 1;
+        o->pos = n;
+        for (later = n + 1; later < n + 8; later++) {
+            if (mark_corr(s, later, pattern) > best) {
+                best = mark_corr(s, later, pattern);
+                o->pos = later;
+            }
         }
     }
     if (!o->found) {
@@ -88,7 +99,7 @@ static int sv_ref_run(const int *x, int count, int lanes, uint32_t sam, uint32_t
         o->word = ((uint64_t)(wedge & 0xFFFF) << 48) | 1u;
         free(z);
         free(s);
-        return we + 2;
+        return we + 8;
     }
 
     /* samples needed */
@@ -171,7 +182,7 @@ static int sv_ref_run(const int *x, int count, int lanes, uint32_t sam, uint32_t
               (uint64_t)(o->low ? 2 : 0);
     free(z);
     free(s);
-    return o->named + 1 > we + 2 ? o->named + 1 : we + 2;
+    return o->named + 1 > we + 8 ? o->named + 1 : we + 8;
 }
 
 /* ---------------------------------------------------------------------------

@@ -54,6 +54,26 @@ module tb_kkp_servo_core #(
     input int burst,
     input int wedge
   );
+  import "DPI-C" function int sv_gen_clean_peak(
+    input chandle h,
+    input int pattern,
+    input int ws,
+    input int we
+  );
+  import "DPI-C" function int sv_gen_window_peak(
+    input chandle h,
+    input int pattern,
+    input int thr,
+    input int ws,
+    input int we
+  );
+  import "DPI-C" function int sv_gen_first_peak(
+    input chandle h,
+    input int pattern,
+    input int thr,
+    input int ws,
+    input int we
+  );
   import "DPI-C" function longint sv_ref_word(input chandle h);
   import "DPI-C" function int sv_ref_named(input chandle h);
 
@@ -114,6 +134,7 @@ module tb_kkp_servo_core #(
     SC_LATE,
     SC_RESET,
     SC_HELD,
+    SC_LOWSNR,
     SC_COUNT
   } scenario_e;
 
@@ -331,6 +352,11 @@ module tb_kkp_servo_core #(
     amp = 80.0 + sv_gen_rand(gen, 40);
     sigma = 1.0 + sv_gen_rand(gen, 40) / 10.0;
     dc = (scenario == SC_FORMAT) ? sv_gen_rand(gen, 61) - 30.0 : sv_gen_rand(gen, 9) - 4.0;
+    if (scenario == SC_LOWSNR) begin
+      amp   = 65.0 + sv_gen_rand(gen, 15);
+      sigma = 50.0;
+      dc    = 0.0;
+    end
     phase = sv_gen_rand(gen, 1000) / 1000.0;
     set_registers(f);
     @(negedge clk);
@@ -416,11 +442,59 @@ module tb_kkp_servo_core #(
     return f;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Mark position at low SNR
+  // ---------------------------------------------------------------------------
+  // Every mark must be the largest correlation of the window after the first
+  // crossing, as the generator finds it. The case is reached when the first
+  // local maximum at or above the threshold lies elsewhere. The command is
+  // taken two cycles after the cycle of generator sample 0, so wedge sample n
+  // is generator sample n + LANES.
+  int mark_seen = -1;
+  int low_found = 0;
+  int low_reached = 0;
+  int low_far = 0;
+  int low_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.mark_found && dut.state_q == 2'd1) mark_seen = int'(dut.mark_position) + LANES;
+  end
+
+  task automatic play_low_snr(input int wedges);
+    format_t f;
+    int want;
+    int first;
+    int clean;
+    f = nominal_format();
+    wait (expq.size() == 0);
+    wait_cycles(20);
+    for (int w = 0; w < wedges; w++) begin
+      mark_seen = -1;
+      play(SC_LOWSNR, f, 0);
+      want  = sv_gen_window_peak(gen, PATTERN, f.thr, f.ws + LANES, f.we + LANES);
+      first = sv_gen_first_peak(gen, PATTERN, f.thr, f.ws + LANES, f.we + LANES);
+      clean = sv_gen_clean_peak(gen, PATTERN, f.ws + LANES, f.we + LANES);
+      if (first != want) low_reached++;
+      if (mark_seen >= 0) low_found++;
+      if (want >= 0 && (want < clean - 1 || want > clean + 1)) low_far++;
+      if (mark_seen != want) begin
+        errors++;
+        low_errors++;
+        $error(
+            "low SNR wedge %0d: mark at sample %0d, largest correlation after the first crossing at %0d (noiseless peak %0d)",
+            wedge_no - 1, mark_seen, want, clean);
+      end
+      wait_cycles(10 + sv_gen_rand(gen, 20));
+    end
+  endtask
+
   initial begin
     int total;
     int seed;
+    int low_snr;
     if (!$value$plusargs("wedges=%d", total)) total = 60;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("lowsnr=%d", low_snr)) low_snr = 0;
     gen       = sv_gen_new(seed + LANES);
     ref_model = sv_ref_new(LANES);
     for (int s = 0; s < SC_COUNT; s++) for (int k = 0; k < 3; k++) outcome[s][k] = 0;
@@ -471,6 +545,31 @@ module tb_kkp_servo_core #(
     end
     cmd_vld <= 1'b0;
     wait_cycles(200);
+
+    // Low SNR only: mark positions
+    if (low_snr > 0) begin
+      play_low_snr(low_snr);
+      wait_cycles(400);
+      if (expq.size() != 0) begin
+        errors++;
+        $error("%0d commands without a result word", expq.size());
+      end
+      if (low_found < low_snr / 2) begin
+        errors++;
+        $error("only %0d of %0d low-SNR marks found", low_found, low_snr);
+      end
+      if (low_reached == 0) begin
+        errors++;
+        $error(
+            "no wedge had its first local maximum away from the window's largest value, case not reached");
+      end
+      $display(
+          "servo L%0d low SNR: %0d words checked, %0d marks found, %0d misplaced, %0d with the first local maximum elsewhere, %0d more than a sample from the noiseless peak",
+          LANES, checks, low_found, low_errors, low_reached, low_far);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     // Phase 1: no backpressure, latency checked
     for (int w = 0; w < total; w++) begin

@@ -24,3 +24,20 @@ servo_div_TOP  := tb_kkp_servo_div
 servo_div_DUT  := kkp_servo_div
 servo_div_ARGS := +ops=20000
 servo_div_SEED := 9
+
+# mark position at low SNR against the noiseless correlation peak
+TESTS += servo_lowsnr_large
+servo_lowsnr_large_F    := dv/servo/servo.f
+servo_lowsnr_large_TOP  := tb_kkp_servo_large
+servo_lowsnr_large_DUT  := kkp_servo
+servo_lowsnr_large_C    := dv/servo/servo_ref.c dv/servo/servo_gen.c
+servo_lowsnr_large_ARGS := +lowsnr=600 +seed=11
+servo_lowsnr_large_SEED := 11
+
+TESTS += servo_lowsnr_small
+servo_lowsnr_small_F    := dv/servo/servo.f
+servo_lowsnr_small_TOP  := tb_kkp_servo_small
+servo_lowsnr_small_DUT  := kkp_servo
+servo_lowsnr_small_C    := dv/servo/servo_ref.c dv/servo/servo_gen.c
+servo_lowsnr_small_ARGS := +lowsnr=600 +seed=12
+servo_lowsnr_small_SEED := 12

@@ -277,8 +277,8 @@ sector time is the number of whole ``clk`` cycles that an unsplit sector of
 37,072 bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2
 LANES))``, which is 4,942 cycles at ratio 0.9375 in the large build. The
 scheduler starts a global iteration only when its worst-case length fits before
-that bound less the release time, and ends the sector otherwise with its last
-result and the forced flag. While every buffer slot is busy, the oldest sector's
+that bound less the release time and an allowance for the read path's latency,
+and ends the sector otherwise with its last result and the forced flag. While every buffer slot is busy, the oldest sector's
 bound is pulled in to one sector time less the release time after the newest
 sector's capture starts. The worst-case lengths are given in the Kokopu-RDC
 Sector Buffer, section "Pass lengths".

@@ -519,21 +519,34 @@ each allocation takes the registered value. ``ctl_zone`` changes only when a
 command is dispatched, which is at least two cycles before the descriptor of its
 first fragment is taken, so every sector of a command gets its command's ``T``.
 The bound checker asserts that the registered value is current at every
-allocation. At ratio 0.9375 (step 4,473,924) ``T`` is 4,942 cycles in the large build
-and 9,885 in the small build. The descriptor's sectime field, which is rounded to
-units of 128 cycles, is not used. A sector's deadline is
+allocation. At ratio 0.9375 (step 4,473,924) ``T`` is 4,942 cycles in the large
+build and 9,885 in the small build. The descriptor's sectime field, which is
+rounded to units of 128 cycles, is not used.
 
-    ``deadline = e + 3 + 3 * T - 520``
+A sector's deadline is
+
+    ``deadline = e + 3 + 3 * T - 520 - P``
 
 where ``e`` is the cycle of the ``pk_eof`` group of the sector's last fragment
-(the second fragment of a split sector) and 520 is the release time (section
-"Pass lengths"). The slot keeps the cycles left to its deadline in a
-down-counter, loaded in cycle ``e + 3`` and decremented by one in every later
-cycle until it reaches zero. Before it is loaded the counter does not run. A
-sector whose capture ends without a ``pk_eof`` of its last fragment has its
-counter loaded in the cycle after its capture ends. In the following,
-``left(t)`` is the counter's value in cycle ``t``, which is the deadline less
-``t`` and never below zero.
+(the second fragment of a split sector), 520 is the release time (section
+"Pass lengths") and ``P`` is the path allowance. The slot keeps the cycles left
+to its deadline in a down-counter, loaded in cycle ``e + 3`` and decremented by
+one in every later cycle until it reaches zero. Before it is loaded the counter
+does not run. A sector whose capture ends without a ``pk_eof`` of its last
+fragment has its counter loaded in the cycle after its capture ends. In the
+following, ``left(t)`` is the counter's value in cycle ``t``, which is the
+deadline less ``t`` and never below zero.
+
+The last packed group trails the sector's last ADC sample by the front end's
+delay line and stages, timing recovery, the equalizer and the gearbox. ``P``
+covers that lag, so that a sector held to its deadline is still released within
+three sector times of its last sample. It is the delay line's
+``2*192/LANES + 24`` cycles plus 48, which is 120 in the large build and 168 in
+the small build. The lag from the read gate's fall to the last packed group is
+92 cycles in the large build and 140 in the small build
+(``make test-tb_sched_release_large``, ``make test-tb_sched_release_small``), and
+the top-level testbench fails a release test in which it comes within eight
+cycles of ``P``.
 
 Pass lengths
 ------------
@@ -741,9 +754,9 @@ Three sector times (``3 * 4,942``)               14,826
 ================================================ ============
 
 The third decoder pass starts 12,391 cycles after the last sample and needs
-``L_fin`` = 1,636 cycles, which ends 279 cycles before the deadline (14,306).
+``L_fin`` = 1,636 cycles, which ends 159 cycles before the deadline (14,186).
 With both iterative passes at their worst-case length ``L_it`` the third pass
-starts 70 cycles later and still fits, with 209 cycles to spare.
+starts 70 cycles later and still fits, with 89 cycles to spare.
 
 Iterative detector feed
 =======================

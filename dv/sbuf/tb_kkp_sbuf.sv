@@ -24,6 +24,8 @@ module tb_kkp_sbuf;
   localparam int Z = 384;
   localparam int INFO = 86;
   localparam int REL_TIME = 520;
+  // lag of the last packed group behind the last sample, allowed in the deadline
+  localparam int PATH_LAG = 2 * 192 / LANES + 24 + 48;
   // worst-case pass lengths of the scheduler, from the cycle counts of the
   // decoder and the feed
   localparam int L_DEC_FIXED = 102 + 35 + 11 + 95 * 4 + 3 + 290;
@@ -716,7 +718,7 @@ module tb_kkp_sbuf;
         end
         if (r.eof && !dropped && (f == 1 || !sect[s].split)) begin
           sect[s].eof_cyc = cyc;
-          set_deadline(s, longint'(cyc) + 3 + 3 * sect[s].sectime - REL_TIME);
+          set_deadline(s, longint'(cyc) + 3 + 3 * sect[s].sectime - REL_TIME - PATH_LAG);
         end
         cycle(1, 4'(cnt), smp, era, r.sof, r.eof, r, r.sof ? hash32(sect[s].lba, 77) : $urandom);
         idx += cnt;

@@ -519,6 +519,7 @@ module tb_kkp_top #(
   localparam longint L_IT      = 19 + (37504 + 384) / LANES + (LANES == 8 ? 128 : 148) + 9;
   localparam longint L_DEC_MAX = 279 * 15 + 821;
   localparam longint T_RELEASE = 520;
+  localparam longint T_PATH    = 2 * 192 / LANES + 24 + 48;
 
   // Whole cycles of a sector time, as the scheduler counts them
   function automatic longint sector_cycles_floor(input bit [23:0] step);
@@ -537,7 +538,29 @@ module tb_kkp_top #(
   int     rel_full_budget;
   int     rel_overrun;
 
+  // Lag of every fragment's last packed group behind the read gate's fall,
+  // which the deadline's path allowance must cover with eight cycles to spare
+  longint path_fall;
+  longint path_worst;
+  bit     path_gate;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      path_fall = -1;
+    end else begin
+      if (u_dut.rd_gate !== 1'b1 && path_gate) path_fall = cycle;
+      if (u_dut.pk_vld === 1'b1 && u_dut.pk_eof === 1'b1 && path_fall >= 0) begin
+        if (cycle - path_fall > path_worst) path_worst = cycle - path_fall;
+        if (release_check && cycle - path_fall + 8 > T_PATH)
+          tb_fail($sformatf("last packed group %0d cycles after the read gate fell, allowance %0d",
+                            cycle - path_fall, T_PATH));
+      end
+    end
+    path_gate <= u_dut.rd_gate === 1'b1;
+  end
+
   function automatic void occupancy_clear();
+    path_worst = 0;
     occupied = 0;
     fd_slotted.delete();
     fd_saw_full.delete();
@@ -611,7 +634,8 @@ module tb_kkp_top #(
       // The deadline is counted from the last packed group, which follows the
       // gate's fall, so this bound is on the safe side.
       if (forced && fd_sectime.exists(lba) && !fd_saw_full[lba]) begin
-        earliest = rd_end[rd_released] + 3 * fd_sectime[lba] - T_RELEASE - L_IT - L_DEC_MAX;
+        earliest = rd_end[rd_released] + 3 * fd_sectime[lba] - T_RELEASE - T_PATH - L_IT -
+                   L_DEC_MAX;
         if (cycle < earliest)
           tb_fail($sformatf("LBA %0d forced %0d cycles after its last sample with no full buffer, before its deadline less the longest pass (%0d cycles)",
                             lba, latency, earliest - rd_end[rd_released]));
@@ -1106,6 +1130,8 @@ module tb_kkp_top #(
                release_worst, release_worst_st, release_check ? "" : ", not held to the limit");
       $display("[tb] schedule: %0d read sectors, %0d at their full budget, %0d forced, %0d overrun",
                rd_released, rel_full_budget, rel_forced, rel_overrun);
+      $display("[tb] read path: last packed group at most %0d cycles after the gate fell (allowance %0d)",
+               path_worst, T_PATH);
     end
     if (cov_dec_passes != 0)
       $display("[tb] decoder: %0d passes started, %0d abandoned, %0d held to the end of a write-out for an older sector",

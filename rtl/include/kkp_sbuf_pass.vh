@@ -41,3 +41,9 @@ localparam integer PASS_IT        = PASS_IT_SETUP + (PASS_IT_BAUDS + KKP_Z) / LA
 // Release
 // ---------------------------------------------------------------------------
 localparam integer PASS_RELEASE   = 520;  // 512 beats, status word and the lead-in
+
+// The deadline counts from a sector's last packed group, which trails its last
+// ADC sample by the front end's delay line and stages and by timing recovery,
+// the equalizer and the gearbox (92 cycles large, 140 small, measured). The
+// allowance takes the delay line and 48 cycles for the rest.
+localparam integer PASS_PATH      = 2 * 192 / LANES + 24 + 48;

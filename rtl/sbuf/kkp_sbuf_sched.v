@@ -106,6 +106,7 @@ module kkp_sbuf_sched #(
   localparam [LW-1:0] FIN_EXTRA = PASS_FIN_FIXED[LW-1:0];
   localparam [LW-1:0] IT_LEN = PASS_IT[LW-1:0];
   localparam [LW-1:0] REL_TIME = PASS_RELEASE[LW-1:0];
+  localparam [LW-1:0] DEADLINE_LESS = PASS_RELEASE[LW-1:0] + PASS_PATH[LW-1:0];
   // The fit flags are registered and used one cycle later for a start one
   // cycle after that, so every compare carries two cycles. dj_iters is taken
   // two cycles late for the same reason, so that a register write cannot
@@ -341,11 +342,11 @@ module kkp_sbuf_sched #(
   wire [SLOTS-1:0] busy_kept = ~is_free & ~fr_onehot;
   wire             fills = al_vld && ((busy_kept | al_onehot) == {SLOTS{1'b1}});
   assign pull = fills ? oldest_of(busy_kept, order_flat) : {SLOTS{1'b0}};
-  // one and three sector times, less the release
+  // one sector time less the release, three less the release and the path
   wire [LW-1:0] pull_raw = {1'b0, al_sectime};
   wire [LW-1:0] pull_left = (pull_raw > REL_TIME) ? pull_raw - REL_TIME : {LW{1'b0}};
   wire [LW-1:0] init_raw = {al_sectime, 1'b0} + {1'b0, al_sectime};
-  wire [LW-1:0] al_dl_init = (init_raw > REL_TIME) ? init_raw - REL_TIME : {LW{1'b0}};
+  wire [LW-1:0] al_dl_init = (init_raw > DEADLINE_LESS) ? init_raw - DEADLINE_LESS : {LW{1'b0}};
 
   // ------------------------------------------------------------------------
   // Capture end and deadline start

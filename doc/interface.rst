@@ -272,16 +272,22 @@ Bit  Flag           Set when
 8    write_fault    The write gate fell early or write data arrived too late
 ==== ============== ================================================================
 
-A read sector is released within three sector times of its last sample. The
-sector time is the number of whole ``clk`` cycles that an unsplit sector of
-37,072 bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2
-LANES))``, which is 4,942 cycles at ratio 0.9375 in the large build. The
-scheduler starts a global iteration only when its worst-case length fits before
-that bound less the release time and an allowance for the read path's latency,
-and ends the sector otherwise with its last result and the forced flag. While every buffer slot is busy, the oldest sector's
-bound is pulled in to one sector time less the release time after the newest
-sector's capture starts. The worst-case lengths are given in the Kokopu-RDC
-Sector Buffer, section "Pass lengths".
+A read sector's status word is taken within three sector times of the cycle
+that carries the sector's last sample on ``adc_smp``, when ``m_rdata_tready``
+and ``m_stat_tready`` stay high and the zone's ratio is at most 0.9375 (2.5 Gb/s
+in the large build, 1.25 Gb/s in the small build). Above that ratio the
+scheduler's deadline still applies, but the bound is not promised. The sector
+time is the number of whole ``clk`` cycles that an unsplit sector of 37,072
+bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2
+LANES))``, which is 4,942 cycles at ratio 0.9375 in the large build.
+
+The scheduler starts a global iteration only when its worst-case length fits
+before that bound less the release time and an allowance for the read path's
+latency, and ends the sector otherwise with its last result and the forced flag.
+While every buffer slot is busy, the oldest sector's bound is pulled in to one
+sector time less the release time after the newest sector's capture starts. The
+worst-case lengths and the allowance are given in the Kokopu-RDC Sector Buffer,
+sections "Deadlines" and "Pass lengths".
 
 Servo result word
 -----------------

@@ -418,7 +418,7 @@ module tb_kkp_top #(
   // ==========================================================================
   int         rd_frags   [$];  // fragments of each read sector, command order
   int         rd_zone    [$];
-  longint     rd_end     [$];  // cycle its read gate last fell
+  longint     rd_end     [$];  // cycle that carried its last sample
   int         frags_left;
   int         rd_released;
   longint     release_worst;

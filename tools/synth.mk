@@ -81,6 +81,7 @@ define synth_run
 	@cd $(SYNTH_DIR)/$(1) && start=$$(date +%s) && \
 	  env TMPDIR=/tmp KKP_RAW_RESETS='$(5)' KKP_PORTS=$(or $(7),top) $(GATESYN) --top $(2) \
 	    $(foreach p,$(3),-G $(p)) $(foreach r,$(sort rst_n $(5)),--reset $(r)) $(SYNTH_FLAGS) $(6) \
+	    --stages $(abspath $(SYNTH_DIR)/$(1))/stages \
 	    --stat stat.txt -o $(2).v $(4) > synth.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -ne 0 ]; then tail -40 synth.log; echo "synthesis $(1): FAILED (exit $$rc)"; exit 1; fi
@@ -150,7 +151,7 @@ endef
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: synth synth-large synth-small synth-units synth-speed synth-loops
+.PHONY: synth synth-large synth-small synth-units synth-speed synth-loops pnr pnr-table
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
@@ -211,30 +212,57 @@ synth: synth-large synth-small
 # Layout of one unit: the stock flow on laypnr, from the unit's netlist
 # -----------------------------------------------------------------------------
 LAYPNR     ?= $(shell command -v laypnr)
-PNR_STAGE  ?= grt
+PNR_STAGE  ?= finish
+PNR_LIMIT  ?= 3600
+PNR_JOBS   ?= 2
 
-$(addprefix pnr-,$(SYNTH_UNITS)): pnr-%:
+# A unit that can't be laid out whole within PNR_LIMIT is laid out by one
+# module of its own RTL, as UNIT-PART, synthesized with the top and parameters
+# below. make pnr takes that part, and pnr-UNIT still tries the unit whole.
+sdet_PNR_PART        = engine
+sdet_PNR_PART_TOP    = kkp_sdet_engine
+sdet_PNR_PART_PARAMS = LANES=8 ENGINE=0
+sdet_PNR_PART_PORTS  = part
+
+PNR_PARTED     = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_PART),$(u)))
+PNR_PARTS      = $(foreach u,$(PNR_PARTED),$(u)-$($(u)_PNR_PART))
+PNR_UNITS      = $(filter-out $(PNR_PARTED),$(SYNTH_UNITS)) $(PNR_PARTS)
+$(foreach u,$(PNR_PARTED), \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_TOP    = $($(u)_PNR_PART_TOP)) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_PARAMS = $($(u)_PNR_PART_PARAMS)) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_DIR    = $(or $($(u)_SYN_DIR),$(u))) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)) \
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_PORTS  = $($(u)_PNR_PART_PORTS)))
+
+$(addprefix synth-,$(PNR_PARTS)): synth-%:
+	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),$($*_SYN_PORTS))
+
+# The layout stops at PNR_LIMIT seconds, and every process of the run with it.
+$(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
 	@test -x "$(LAYPNR)" || { echo "layout $*: laypnr not found: FAILED"; exit 1; }
 	@test -f $(SYNTH_DIR)/$*/$($*_SYN_TOP).v || \
 	  { echo "layout $*: no netlist (make synth-$*): FAILED"; exit 1; }
 	@rm -rf $(SYNTH_DIR)/pnr-$* && mkdir -p $(SYNTH_DIR)/pnr-$*
 	@echo "layout $*: $($*_SYN_TOP) to $(PNR_STAGE)"
 	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
-	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) \
+	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) KKP_PORTS=$(or $($*_SYN_PORTS),unit) \
 	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) \
-	    $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
 	      NUM_CORES=$(SYNTH_THREADS) $(PNR_STAGE) > flow.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
-	  if [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $*: FAILED (exit $$rc)"; exit 1; fi
-	@cd $(SYNTH_DIR)/pnr-$* && base=reports/asap7/$($*_SYN_TOP)/base && \
-	  rpt=$$base/6_finish.rpt && { [ -f $$rpt ] || rpt=$$base/5_global_route.rpt; } && \
-	  { echo "Layout report: $* ($($*_SYN_TOP)) to $(PNR_STAGE) in $$(cat seconds) s, from $$rpt"; \
-	    grep -E '^(tns|wns|worst slack) ' $$rpt; grep -E 'period_min' $$rpt; \
-	    awk '/^Corner: /{c=$$2} /slack \((MET|VIOLATED)\)/{print "  " c ": " $$0}' $$rpt | sort -u; \
-	    grep -h 'Number of violations' logs/asap7/$($*_SYN_TOP)/base/5_2_route.log 2>/dev/null | tail -1; \
-	    grep -h 'Design area' logs/asap7/$($*_SYN_TOP)/base/*.log | tail -1; \
-	  } > report.txt; cat report.txt
-	@cd $(SYNTH_DIR)/pnr-$* && \
-	  if grep -qE 'VIOLATED|^(tns|wns) max -|Number of violations = [1-9]' report.txt; then \
-	    echo "layout $*: timing or routing MISSED"; exit 1; else echo "layout $*: met"; fi
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then tail -5 flow.log; \
+	    echo "layout $*: stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \
+	  elif [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $*: FAILED (exit $$rc)"; exit 1; fi
+	@python3 $(CURDIR)/syn/pnr_table.py --check $(SYNTH_DIR) $*
+
+# Every unit: synthesis, layout through GDS, and the table of results
+pnr:
+	@rc=0; \
+	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix synth-,$(PNR_UNITS)) || rc=1; \
+	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
+	  python3 syn/pnr_table.py --check $(SYNTH_DIR) $(PNR_UNITS) > $(SYNTH_DIR)/pnr_table.txt || rc=1; \
+	  cat $(SYNTH_DIR)/pnr_table.txt; exit $$rc
+
+pnr-table:
+	@python3 syn/pnr_table.py $(SYNTH_DIR) $(PNR_UNITS)

@@ -519,7 +519,7 @@ module tb_kkp_top #(
   localparam longint L_IT      = 19 + (37504 + 384) / LANES + (LANES == 8 ? 128 : 148) + 9;
   localparam longint L_DEC_MAX = 279 * 15 + 821;
   localparam longint T_RELEASE = 520;
-  localparam longint T_PATH    = 2 * 192 / LANES + 24 + 48;
+  localparam longint T_PATH    = 2 * 192 / LANES + 48 + 48;
 
   // Whole cycles of a sector time, as the scheduler counts them
   function automatic longint sector_cycles_floor(input bit [23:0] step);

@@ -37,7 +37,9 @@ module kkp_fe #(
     output wire                fe_raw_gate
 );
 
-  localparam integer DLY = 2 * 192 / LANES + 24;
+  `include "kkp_defs.vh"
+
+  localparam integer DLY = KKP_DLY_SAMPLES / LANES + KKP_DLY_EXTRA;
 
   // --------------------------------------------------------------------------
   // R: input registers and fragment start

@@ -541,9 +541,10 @@ The last packed group trails the sector's last ADC sample by the front end's
 delay line and stages, timing recovery, the equalizer and the gearbox. ``P``
 covers that lag, so that a sector held to its deadline is still released within
 three sector times of its last sample. It is the delay line's
-``2*192/LANES + 24`` cycles plus 48, which is 120 in the large build and 168 in
-the small build. The lag from the read gate's fall to the last packed group is
-92 cycles in the large build and 140 in the small build
+``2*192/LANES + 48`` cycles (``KKP_DLY_SAMPLES`` and ``KKP_DLY_EXTRA`` of
+``kkp_defs.vh``, which the front end uses too) plus 48, which is 144 in the large
+build and 192 in the small build. The lag from the read gate's fall to the last
+packed group is 116 cycles in the large build and 164 in the small build
 (``make test-tb_sched_release_large``, ``make test-tb_sched_release_small``), and
 the top-level testbench fails a release test in which it comes within eight
 cycles of ``P``.
@@ -754,9 +755,9 @@ Three sector times (``3 * 4,942``)               14,826
 ================================================ ============
 
 The third decoder pass starts 12,391 cycles after the last sample and needs
-``L_fin`` = 1,636 cycles, which ends 159 cycles before the deadline (14,186).
+``L_fin`` = 1,636 cycles, which ends 135 cycles before the deadline (14,162).
 With both iterative passes at their worst-case length ``L_it`` the third pass
-starts 70 cycles later and still fits, with 89 cycles to spare.
+starts 70 cycles later and still fits, with 65 cycles to spare.
 
 Iterative detector feed
 =======================

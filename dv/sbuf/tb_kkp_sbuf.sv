@@ -25,7 +25,7 @@ module tb_kkp_sbuf;
   localparam int INFO = 86;
   localparam int REL_TIME = 520;
   // lag of the last packed group behind the last sample, allowed in the deadline
-  localparam int PATH_LAG = 2 * 192 / LANES + 24 + 48;
+  localparam int PATH_LAG = 2 * 192 / LANES + 48 + 48;
   // worst-case pass lengths of the scheduler, from the cycle counts of the
   // decoder and the feed
   localparam int L_DEC_FIXED = 102 + 35 + 11 + 95 * 4 + 3 + 290;

@@ -22,6 +22,12 @@ localparam integer KKP_PHASES     = 64;
 localparam integer KKP_BIDX_W     = 16;  // baud index within a fragment
 
 // ---------------------------------------------------------------------------
+// Front-end acquisition delay line, KKP_DLY_SAMPLES / LANES + KKP_DLY_EXTRA cycles
+// ---------------------------------------------------------------------------
+localparam integer KKP_DLY_SAMPLES = 384;  // estimator windows at ratio 0.5
+localparam integer KKP_DLY_EXTRA   = 48;   // flag guard and estimator computation
+
+// ---------------------------------------------------------------------------
 // Legal NCO step (ratio 0.99 down to 0.5)
 // ---------------------------------------------------------------------------
 localparam [23:0]  KKP_STEP_MIN   = 24'd4236686;

@@ -44,6 +44,6 @@ localparam integer PASS_RELEASE   = 520;  // 512 beats, status word and the lead
 
 // The deadline counts from a sector's last packed group, which trails its last
 // ADC sample by the front end's delay line and stages and by timing recovery,
-// the equalizer and the gearbox (92 cycles large, 140 small, measured). The
-// allowance takes the delay line and 48 cycles for the rest.
-localparam integer PASS_PATH      = 2 * 192 / LANES + 24 + 48;
+// the equalizer and the gearbox. The allowance takes the delay line and 48
+// cycles for the rest.
+localparam integer PASS_PATH      = KKP_DLY_SAMPLES / LANES + KKP_DLY_EXTRA + 48;

@@ -58,3 +58,70 @@ R2-4   medium   The small build's timing loop takes 15 cycles at   Precursor plu
                 ratio 0.5, because 4 lanes carry only 2 bauds a    (cursor at tap 3, decision delay 5), latency table
                 cycle.                                             per build.
 ====== ======== ================================================== =================================================== =====================================
+
+Timing-recovery redesign
+========================
+
+The acquisition and tracking redesign of the timing-recovery chapter was reviewed
+before its RTL was written by one reviewer who had only the requirements and that
+chapter. The reviewer's findings are listed in the following table, with the change
+made or the reason for none.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+TR-1   high     A warm start loads the position measured with the  The warm blend applies when the phase window's      itr_eq_warm, itr_eq_warm_small
+                preamble estimate, then runs at the warm           centre reaches the delayed stream, so the position
+                frequency, leaving 0.12 baud of phase error at     load runs with the step it was computed with.
+                ratio 0.9375.
+TR-2   high     The next fragment's start on the raw tap disarms   Loops armed to the fragment's last decision. NCO    itr_eq_warm, tb_b2b4_large,
+                the loops for the last 190 bauds of a back-to-back terms and gain and baseline errors of the old tail  tb_b2b4_small
+                fragment.                                          are held off once the next fragment is loaded.
+TR-3   high     The small build's loop takes 15 cycles at ratio    Not fixed. The stages are in the equalizer and loop not covered (itr_latency_small
+                0.5 with a -0.5% offset when a block holds a       detector. Listed as a known issue.                  measures 13 at ratio 0.5 without the
+                single baud.                                                                                           offset)
+TR-4   medium   The outlier rule drops a clean middle window when  Only the two end windows are candidates, each       model_acq, itr_eq_ta_leads
+                an end window is bad.                              ranked by its departure from the line fitted
+                                                                   without it.
+TR-5   medium   With a gate lead over 8 bits the MM detector takes Tried and reverted: no measurable gain, and the     model_timing
+                2T preamble bauds from index 136.                  model's timing test got worse. Kept at index 136.
+TR-6   medium   Skew offsets of the first block use the previous   Outside a fragment the step follows the loaded      itr_model_large
+                fragment's step.                                   step.
+TR-7   medium   The NCO update chains two 27-bit adds, a select    No change. The stage closes with 201 ps of slack in synth-loops
+                and a clamp, with little margin at 3.0 ns.         synthesis.
+TR-8   medium   Reader 0 flagged over the whole preamble with      Not fixed. The loads follow reader 0. Listed as a   not covered
+                reader 1 clean gives no phase, frequency, gain or  known issue.
+                DC load.
+TR-9   medium   The tracking gains were not given, so stability at Gain table added from slip runs at low SNR.         itr_slip_model, slip
+                low SNR could not be checked.
+TR-10  low      The DC load is biased by up to 4.65% of the        Not changed. The DC loop removes the residue in     not covered
+                preamble amplitude at ratio 0.9375.                tracking. Listed as a known issue.
+TR-11  low      The outlier threshold is above the third-harmonic  Text corrected, and the residual bias near ratio    itr_acq_pos_small (known issue)
+                ripple, so the rule never acts on it.              one is stated.
+TR-12  low      The legal ratio range is not stated, and the step  Range 0.5 to 0.99 stated with the margin to the     itr_acq_pos, ctrl_zone
+                floor limits tracking above ratio 0.991.           floor.
+TR-13  low      The bit-centre distance from the zero crossings is Text corrected.                                     text only
+                misstated.
+====== ======== ================================================== =================================================== =====================================
+
+Later findings
+==============
+
+The following findings were raised against the block as built, by the top-level
+tests and their verification, and are listed with the change made.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+R3-1   medium   With the sector time rounded down to 128 cycles    Sector time in whole cycles from the zone step. The tb_sched_release_large,
+                and counted from the last packed group, a sector   deadline allows for the read path's lag, and the    tb_sched_release_small,
+                held to its deadline could be released after three release tests measure that lag.                     sbuf_sched_large
+                sector times of its last sample.
+R3-2   low      The servo mark is taken at the first local maximum The mark is the largest correlation from the first  servo_lowsnr_large,
+                above the threshold, which a ripple on the rising  crossing to 7 samples after it.                     servo_lowsnr_small
+                correlation places early at low SNR.
+R3-3   low      The interface did not say, in port terms, when a   Status order section states the two-word status     tb_overrun_large,
+                held release frees a buffer slot, so an overrun    queue and the slot rule.                            tb_overrun_stat_large,
+                could not be predicted from the ports.                                                                 tb_overrun_small,
+                                                                                                                       tb_overrun_stat_small
+====== ======== ================================================== =================================================== =====================================

@@ -209,6 +209,12 @@ def wrap(turns):
     return (turns + 0.5) % 1.0 - 0.5
 
 
+# Preamble run acceptance: magnitude against the weaker guaranteed window,
+# angle against the prediction from windows 2 and 3, in turns
+RUN_MAGNITUDE = 0.75
+RUN_ANGLE = 1.0 / 16.0
+
+
 def acquire(readers, cfg):
     """Gain, DC, step and first baud instant from the preamble windows."""
     step = 1.0 / cfg.ratio
@@ -219,12 +225,12 @@ def acquire(readers, cfg):
 
     # Preamble run on reader 0
     reference = min(magnitude[2], magnitude[3])
-    threshold = reference * 15.0 / 16.0
+    threshold = reference * RUN_MAGNITUDE
     advance = wrap(angle[3] - angle[2])
 
     def accepted(k):
         predicted = angle[2] + (k - 2) * advance
-        return magnitude[k] >= threshold and abs(wrap(angle[k] - predicted)) <= 1.0 / 32.0
+        return magnitude[k] >= threshold and abs(wrap(angle[k] - predicted)) <= RUN_ANGLE
 
     first = 0 if accepted(1) and accepted(0) else (1 if accepted(1) else 2)
     last = 5 if accepted(4) and accepted(5) else (4 if accepted(4) else 3)
@@ -234,8 +240,15 @@ def acquire(readers, cfg):
     drift = np.mean([wrap(v[0][last] - v[0][first]) for v in vectors])
     frequency = f0 + drift / span
     step_load = 1.0 / (4.0 * frequency)
+    # Zero phase from the run's angles, each moved to the last window
+    theta = angle[last]
+    if last > first:
+        slot = wrap(angle[last] - angle[first]) / (last - first)
+        spread = [wrap(angle[k] + (last - k) * slot - angle[last])
+                  for k in range(first, last + 1)]
+        theta = angle[last] + np.mean(spread)
     centre = windows[last] + 16
-    psi = (angle[last] + f0 * centre) % 1.0
+    psi = (theta + f0 * centre) % 1.0
     fraction = (0.5 - 4.0 * psi) % 1.0
     whole = math.floor(centre / step_load + fraction)
     position = centre + (fraction - whole) * step_load

@@ -36,6 +36,10 @@ PACKED_LAG = 8
 # and the sync-mark detector
 TRACK_DELAY = 3
 
+# Cycles from a block to the loop update its decisions make
+LOOP_LATENCY = 10
+INTERP_OFFSETS = np.arange(-2, 4)
+
 
 @dataclass
 class Config:
@@ -83,9 +87,27 @@ def scrambler(count):
     return seq
 
 
+def crc_table():
+    table = []
+    for byte in range(256):
+        reg = byte << 24
+        for _ in range(8):
+            reg = ((reg << 1) ^ CRC_POLY if reg & 0x80000000 else reg << 1) & 0xFFFFFFFF
+        table.append(reg)
+    return table
+
+
+CRC_TABLE = crc_table()
+
+
 def crc_bits(bits, lba):
+    """CRC of a bit sequence, first bit first, a byte at a time."""
     reg = (~lba) & 0xFFFFFFFF
-    for bit in bits:
+    bits = np.asarray(bits, dtype=np.uint8)
+    whole = len(bits) // 8 * 8
+    for byte in np.packbits(bits[:whole]).tolist():
+        reg = ((reg << 8) & 0xFFFFFFFF) ^ CRC_TABLE[(reg >> 24) ^ byte]
+    for bit in bits[whole:]:
         feedback = ((reg >> 31) & 1) ^ int(bit)
         reg = (reg << 1) & 0xFFFFFFFF
         if feedback:
@@ -266,21 +288,22 @@ def acquire(readers, cfg):
 # -----------------------------------------------------------------------------
 LOOP_SYMBOLS = np.array([[a, b, c] for a in (1.0, -1.0) for b in (1.0, -1.0)
                          for c in (1.0, -1.0)])
+LOOP_FROM = np.arange(8) % 4
+LOOP_TO = np.arange(8) // 2
 
 
 def loop_decisions(window, target):
     """Decide the baud at position 6 of each row of a (count, 12) window."""
     ideal = LOOP_SYMBOLS @ np.asarray(target)
     # Branch (a, b, c) is index 4a + 2b + c with 0 for +1. States are (a, b).
+    metric = np.abs(window[:, :, None] - ideal[None, None, :])
     forward = np.zeros((window.shape[0], 4))
     for k in range(7):
-        metric = np.abs(window[:, k, None] - ideal[None, :])
-        candidates = forward[:, np.arange(8) % 4] + metric
+        candidates = forward[:, LOOP_FROM] + metric[:, k]
         forward = np.minimum(candidates[:, 0::2], candidates[:, 1::2])
     backward = np.zeros((window.shape[0], 4))
     for k in range(11, 6, -1):
-        metric = np.abs(window[:, k, None] - ideal[None, :])
-        candidates = metric + backward[:, np.arange(8) // 2]
+        candidates = metric[:, k] + backward[:, LOOP_TO]
         backward = np.minimum(candidates[:, :4], candidates[:, 4:])
     total = forward + backward
     one = total[:, :2].min(axis=1)
@@ -361,6 +384,14 @@ def equalize(bauds, taps, scale=32.0):
     return full[3:3 + len(bauds)] / scale
 
 
+def interpolate(padded, instants):
+    """Lanczos interpolation at the given sample instants, unit DC gain."""
+    base = np.floor(instants).astype(np.int64)
+    offsets = base[:, None] + INTERP_OFFSETS[None, :]
+    weights = lanczos(offsets - instants[:, None])
+    return np.sum(weights * padded[offsets + 8], axis=1) / weights.sum(axis=1)
+
+
 def read_fragment(adc, cfg):
     """Resample, equalize and decide one fragment of ADC samples."""
     # The block registers the read gate once before the front end, so its
@@ -371,8 +402,10 @@ def read_fragment(adc, cfg):
     fe = (readers[0] - acq["dc"]) * acq["gain"]
     g0, g1, g2 = cfg.target
     taps = np.asarray(cfg.taps)
-    latency = 10
-    batch = 8
+    prop_acq = 2.0 ** (-4 - cfg.kp_acq) if cfg.kp_acq else 0.0
+    integ_acq = 2.0 ** (-6 - cfg.ki_acq) if cfg.ki_acq else 0.0
+    prop_trk = 2.0 ** (-4 - cfg.kp_trk) if cfg.kp_trk else 0.0
+    integ_trk = 2.0 ** (-6 - cfg.ki_trk) if cfg.ki_trk else 0.0
 
     step_fragment = 1.0 / cfg.ratio
     integ = acq["step"] - step_fragment
@@ -384,58 +417,25 @@ def read_fragment(adc, cfg):
     instants_all = np.zeros(capacity)
     eq = np.zeros(capacity + 12)
     decisions = np.zeros(capacity + 3)
-    count = 0
-    decided = 0
-    errors = np.zeros(blocks + latency + batch + 2)
     decision_block = np.zeros(capacity, dtype=np.int64)
-    sync = SyncMarks(cfg)
-    track_block = None
+    errors = np.zeros(blocks + LOOP_LATENCY + 2)
     padded = np.concatenate([np.zeros(8), fe, np.zeros(8)])
-    taps_offsets = np.arange(-2, 4)
+    sync = SyncMarks(cfg)
+    state = dict(count=0, decided=0, track_block=None)
 
-    for block in range(blocks):
-        # Loop updates from the decision stream
-        if block >= latency:
-            tracking = track_block is not None and \
-                track_block + TRACK_DELAY <= block - latency
-            kp, ki = (cfg.kp_trk, cfg.ki_trk) if tracking else (cfg.kp_acq, cfg.ki_acq)
-            error = errors[block - latency]
-            if kp:
-                instant += error * 2.0 ** (-4 - kp)
-            if ki:
-                integ += error * 2.0 ** (-6 - ki)
-            step = step_fragment + integ
-
-        # Bauds of the block
-        limit = LANES * block + LANES - 3
-        if instant < limit:
-            number = int(math.ceil((limit - instant) / step))
-            instants = instant + step * np.arange(number)
-            instants = instants[instants < limit]
-            base = np.floor(instants).astype(np.int64)
-            offsets = base[:, None] + taps_offsets[None, :]
-            weights = lanczos(offsets - instants[:, None])
-            values = np.sum(weights * padded[offsets + 8], axis=1) / weights.sum(axis=1)
-            bauds[count:count + len(values)] = values
-            instants_all[count:count + len(values)] = instants
-            decision_block[count:count + len(values)] = block
-            count += len(values)
-            instant = instants[-1] + step
-
-        # Decisions, sync marks and timing errors, a few blocks at a time
-        if block % batch != batch - 1 and block != blocks - 1:
-            continue
-        decide_to = count - 8
+    def decide():
+        """Decisions, sync marks and timing errors of every baud that can be decided."""
+        decided = state["decided"]
+        decide_to = state["count"] - 8
         if decide_to <= decided:
-            continue
+            return
         lo = max(decided - 6 - 3, 0)
         hi = decide_to + 6
         if lo >= 8:
             segment = bauds[lo - 8:hi + 3]
         else:
             segment = np.concatenate([np.zeros(8 - lo), bauds[:hi + 3]])
-        y_seg = np.convolve(segment, taps)[11:11 + hi - lo] / 32.0
-        eq[lo + 6:hi + 6] = y_seg
+        eq[lo + 6:hi + 6] = np.convolve(segment, taps)[11:11 + hi - lo] / 32.0
         todo = np.arange(decided, decide_to)
         window = eq[todo[:, None] + np.arange(12)[None, :]]
         new = loop_decisions(window, cfg.target)
@@ -444,8 +444,8 @@ def read_fragment(adc, cfg):
             if sync.phase == SyncMarks.IDLE:
                 break
             sync.push(1 if a > 0 else 0)
-            if sync.track and track_block is None:
-                track_block = int(decision_block[m + 8])
+            if sync.track and state["track_block"] is None:
+                state["track_block"] = int(decision_block[m + 8])
         taken = todo[todo + PACKED_LAG >= cfg.mm_start]
         taken = taken[taken >= 3]
         if len(taken):
@@ -455,8 +455,44 @@ def read_fragment(adc, cfg):
             x_now = g0 * d[taken + 3] + g1 * d[taken + 2] + g2 * d[taken + 1]
             x_prev = g0 * d[taken + 2] + g1 * d[taken + 1] + g2 * d[taken]
             np.add.at(errors, decision_block[taken + 8], y_now * x_prev - y_prev * x_now)
-        decided = decide_to
+        state["decided"] = decide_to
 
+    # A block uses the errors of the block LOOP_LATENCY earlier, so every baud
+    # of a chunk of LOOP_LATENCY blocks is placed before any of them is decided.
+    for first in range(0, blocks, LOOP_LATENCY):
+        decide()
+        chunk = []
+        chunk_block = []
+        for block in range(first, min(first + LOOP_LATENCY, blocks)):
+            if block >= LOOP_LATENCY:
+                track_block = state["track_block"]
+                tracking = track_block is not None and \
+                    track_block + TRACK_DELAY <= block - LOOP_LATENCY
+                prop, gain = (prop_trk, integ_trk) if tracking else (prop_acq, integ_acq)
+                error = errors[block - LOOP_LATENCY]
+                instant += error * prop
+                integ += error * gain
+                step = step_fragment + integ
+
+            limit = LANES * block + LANES - 3
+            if instant < limit:
+                number = int(math.ceil((limit - instant) / step))
+                placed = [instant + step * k for k in range(number)]
+                placed = [v for v in placed if v < limit]
+                chunk.extend(placed)
+                chunk_block.extend([block] * len(placed))
+                instant = placed[-1] + step
+        if chunk:
+            count = state["count"]
+            placed = np.array(chunk)
+            bauds[count:count + len(chunk)] = interpolate(padded, placed)
+            instants_all[count:count + len(chunk)] = placed
+            decision_block[count:count + len(chunk)] = chunk_block
+            state["count"] = count + len(chunk)
+    decide()
+
+    count = state["count"]
+    decided = state["decided"]
     bauds = bauds[:count]
     y = equalize(bauds, taps)
     align = None if sync.align is None else sync.align - PACKED_LAG

@@ -15,7 +15,7 @@ LOSS_SEED     ?= 5001
 # -----------------------------------------------------------------------------
 .PHONY: loss loss-stages sdet-table
 loss: $(FLOAT_DRIVER) $(FLOAT_LIB)
-	python3 $(FLOAT_DIR)/loss.py --driver $(FLOAT_DRIVER) --work $(FLOAT_BIN)/loss \
+	python3 $(FLOAT_DIR)/loss.py --driver $(FLOAT_DRIVER) --work $(FLOAT_BIN)/loss_b$(LOSS_BUDGET)_$(LOSS_SEED) \
 	  --snr $(LOSS_SNRS) --sectors $(LOSS_SECTORS) --budget $(LOSS_BUDGET) \
 	  --jobs $(LOSS_JOBS) --table $(LOSS_TABLE) --seed $(LOSS_SEED)
 

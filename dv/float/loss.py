@@ -20,6 +20,8 @@ import runs  # noqa: E402
 SECTORS_PER_RUN = 32
 TARGET_RATE = 1e-2
 LOSS_LIMIT_DB = 0.3
+BOOTSTRAP_DRAWS = 2000
+BOOTSTRAP_SEED = 1
 TABLE_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "sdet_table.json")
 
 
@@ -45,20 +47,39 @@ def load_tables(choice):
 def run(task):
     driver, work, snr, seed, budget, np_table, float_table = task
     out = os.path.join(work, f"loss_{snr:.2f}_{seed}.bin")
+    children = os.times()
     sectors = runs.run_driver(driver, out, snr, seed, SECTORS_PER_RUN, budget=budget,
                               lba=seed * SECTORS_PER_RUN, np_table=np_table)
+    after = os.times()
+    fixed_time = (after.children_user + after.children_system
+                  - children.children_user - children.children_system)
     os.remove(out)
+
     cfg = kf.Config(budget=budget, predictor=float_table)
-    fixed_fail = float_fail = float_wrong = fixed_iterations = 0
-    for sector in sectors:
-        fixed_fail += not runs.status_ok(sector["word"])
-        fixed_iterations = max(fixed_iterations, (sector["word"] >> 44) & 0xF)
+    started = time.process_time()
+    records = []
+    for index, sector in enumerate(sectors):
+        word = sector["word"]
+        truth = runs.user_truth(sector["frame"])
+        fixed_ok = runs.status_ok(word)
+        fixed_class = ""
+        if not fixed_ok:
+            fixed_class = runs.failure_class(not runs.status_sync_failed(word),
+                                             runs.released_bits(sector["beats"]), truth)
+
         result = kf.read_sector(sector["adc"], sector["lba"], cfg)
-        float_fail += not result["ok"]
-        if result["ok"]:
-            truth = runs.codeword(sector["frame"])[:kf.INFO_BITS] ^ kf.code().scramble
-            float_wrong += bool(np.any(result["info"] != truth))
-    return snr, len(sectors), fixed_fail, float_fail, float_wrong, fixed_iterations
+        float_ok = bool(result["ok"])
+        float_wrong = float_ok and bool(np.any(result["info"][:kf.USER_BITS] != truth))
+        float_class = ""
+        if not float_ok:
+            float_class = runs.failure_class(result["sync"], result["info"], truth)
+        records.append(dict(snr=snr, seed=seed, index=index,
+                            fixed_fail=not fixed_ok, fixed_class=fixed_class,
+                            fixed_iterations=runs.status_iterations(word),
+                            float_fail=not float_ok, float_class=float_class,
+                            float_iterations=result["iterations"], float_wrong=float_wrong))
+    float_time = time.process_time() - started
+    return snr, records, fixed_time, float_time
 
 
 # -----------------------------------------------------------------------------
@@ -84,6 +105,41 @@ def snr_at_rate(points):
     return crossing, ""
 
 
+def loss_spread(snrs, fixed, floating):
+    """Standard deviation of the loss over paired resamples of the sectors.
+
+    fixed and floating hold one row of failure flags per SNR point, and column
+    j is the same written sector (seed and index) at every point, so a resample
+    keeps both models and all points of a sector together.
+    """
+    total = fixed.shape[1]
+    rng = np.random.default_rng(BOOTSTRAP_SEED)
+    weights = rng.multinomial(total, np.full(total, 1.0 / total), size=BOOTSTRAP_DRAWS)
+    fixed_counts = weights @ fixed.T.astype(np.int64)
+    float_counts = weights @ floating.T.astype(np.int64)
+    losses = []
+    for draw in range(BOOTSTRAP_DRAWS):
+        fixed_snr, _ = snr_at_rate([(snr, total, int(c))
+                                    for snr, c in zip(snrs, fixed_counts[draw])])
+        float_snr, _ = snr_at_rate([(snr, total, int(c))
+                                    for snr, c in zip(snrs, float_counts[draw])])
+        if fixed_snr is not None and float_snr is not None:
+            losses.append(fixed_snr - float_snr)
+    if len(losses) < BOOTSTRAP_DRAWS * 0.9:
+        return None, len(losses)
+    return float(np.std(losses)), len(losses)
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def split(rows, model):
+    failed = [r for r in rows if r[f"{model}_fail"]]
+    return (len(failed), sum(r[f"{model}_class"] == "slip" for r in failed),
+            sum(r[f"{model}_class"] == "sync" for r in failed),
+            sum(r[f"{model}_class"] == "decode" for r in failed))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--driver", required=True)
@@ -101,43 +157,62 @@ def main():
 
     count = max(1, math.ceil(args.sectors / SECTORS_PER_RUN))
     tasks = [(args.driver, args.work, snr, args.seed + i, args.budget, np_table,
-              float_table) for snr in args.snr for i in range(count)]
+              float_table) for i in range(count) for snr in args.snr]
     started = time.time()
-    results = []
+    records = []
+    fixed_time = float_time = 0.0
     with multiprocessing.Pool(jobs) as pool:
-        for result in pool.imap_unordered(run, tasks):
-            results.append(result)
-            print(f"run {len(results)} of {len(tasks)}: {result[0]:.2f} dB, "
-                  f"{result[2]} bit-true and {result[3]} floating-point failures", flush=True)
+        for done, (snr, rows, fixed_cpu, float_cpu) in \
+                enumerate(pool.imap_unordered(run, tasks), 1):
+            records.extend(rows)
+            fixed_time += fixed_cpu
+            float_time += float_cpu
+            print(f"run {done} of {len(tasks)}: {snr:.2f} dB, "
+                  f"{sum(r['fixed_fail'] for r in rows)} bit-true and "
+                  f"{sum(r['float_fail'] for r in rows)} floating-point failures",
+                  flush=True)
     elapsed = time.time() - started
+    with open(os.path.join(args.work, "sectors.json"), "w") as handle:
+        json.dump(records, handle)
 
-    # Sector counts per point
+    # Failures per point, split into slips, sync-mark failures and decoding
     print(f"Global-iteration budget {args.budget}, bit-true soft-detector table "
-          f"{args.table}, {jobs} processes, {elapsed:.0f} s")
-    print(f"{'SNR (dB)':>9} {'Sectors':>8} {'Fixed fail':>11} {'Float fail':>11} "
-          f"{'Float wrong':>12}")
+          f"{args.table}, seeds {args.seed} to {args.seed + count - 1}, {jobs} processes, "
+          f"{elapsed:.0f} s")
+    print(f"Processor time per sector: bit-true model {fixed_time / len(records):.2f} s, "
+          f"floating-point model {float_time / len(records):.2f} s")
+    print("Failures as total (slip / sync mark / detector or decoder), and sectors "
+          "using more than one global iteration")
+    print(f"{'SNR (dB)':>9} {'Sectors':>8} {'Bit-true':>20} {'Float':>20} {'Both':>5} "
+          f"{'Wrong':>6} {'Fixed >1':>9} {'Float >1':>9}")
     fixed_points, float_points = [], []
-    wrong_total = 0
+    fixed_rows, float_rows = [], []
+    key = lambda r: (r["seed"], r["index"])
     for snr in args.snr:
-        rows = [r for r in results if r[0] == snr]
-        total = sum(r[1] for r in rows)
-        fixed = sum(r[2] for r in rows)
-        floating = sum(r[3] for r in rows)
-        wrong = sum(r[4] for r in rows)
-        wrong_total += wrong
-        fixed_points.append((snr, total, fixed))
-        float_points.append((snr, total, floating))
-        print(f"{snr:9.2f} {total:8d} {fixed:11d} {floating:11d} {wrong:12d}")
+        rows = sorted((r for r in records if r["snr"] == snr), key=key)
+        fixed, floating = split(rows, "fixed"), split(rows, "float")
+        both = sum(r["fixed_fail"] and r["float_fail"] for r in rows)
+        wrong = sum(r["float_wrong"] for r in rows)
+        fixed_later = sum(r["fixed_iterations"] > 1 for r in rows)
+        float_later = sum(r["float_iterations"] > 1 for r in rows)
+        fixed_points.append((snr, len(rows), fixed[0]))
+        float_points.append((snr, len(rows), floating[0]))
+        fixed_rows.append([r["fixed_fail"] for r in rows])
+        float_rows.append([r["float_fail"] for r in rows])
+        text = [f"{f[0]} ({f[1]} / {f[2]} / {f[3]})" for f in (fixed, floating)]
+        print(f"{snr:9.2f} {len(rows):8d} {text[0]:>20} {text[1]:>20} {both:5d} "
+              f"{wrong:6d} {fixed_later:9d} {float_later:9d}")
+    wrong_total = sum(r["float_wrong"] for r in records)
 
     # A budget the bit-true model does not run would compare unequal chains
-    most = max(r[5] for r in results)
-    fixed_total = sum(r[2] for r in results)
+    most = max(r["fixed_iterations"] for r in records)
+    fixed_total = sum(r["fixed_fail"] for r in records)
     if args.budget > 1 and fixed_total and most < 2:
         print(f"LOSS NOT MEASURED: the bit-true model ran one global iteration at most "
               f"with a budget of {args.budget}")
         return 1
 
-    # Loss at the target rate
+    # Loss at the target rate and its spread
     fixed_snr, fixed_why = snr_at_rate(fixed_points)
     float_snr, float_why = snr_at_rate(float_points)
     if fixed_snr is None or float_snr is None:
@@ -146,15 +221,28 @@ def main():
     loss = fixed_snr - float_snr
     print(f"SNR at sector failure rate 1e-2: bit-true {fixed_snr:.2f} dB, "
           f"floating point {float_snr:.2f} dB")
-    print(f"Implementation loss {loss:.2f} dB against the limit of {LOSS_LIMIT_DB} dB")
+    spread, valid = loss_spread(args.snr, np.array(fixed_rows), np.array(float_rows))
+    if spread is None:
+        print(f"Implementation loss {loss:.2f} dB against the limit of {LOSS_LIMIT_DB} dB")
+        print(f"LOSS NOT RESOLVED: only {valid} of {BOOTSTRAP_DRAWS} resamples give both "
+              f"crossings")
+        return 1
+    low, high = loss - 2.0 * spread, loss + 2.0 * spread
+    print(f"Implementation loss {loss:.2f} dB, two-standard-deviation interval "
+          f"{low:.2f} to {high:.2f} dB ({valid} of {BOOTSTRAP_DRAWS} paired resamples), "
+          f"against the limit of {LOSS_LIMIT_DB} dB")
     if wrong_total:
         print(f"LOSS FAILED: {wrong_total} sectors passed the float CRC with wrong data")
         return 1
-    if loss > LOSS_LIMIT_DB:
-        print("LOSS FAILED")
-        return 1
     if loss < 0:
         print("Note: the floating-point model fails more sectors than the bit-true model")
+    if loss > LOSS_LIMIT_DB:
+        print("LOSS FAILED" + ("" if low > LOSS_LIMIT_DB else
+                               " (the interval reaches below the limit)"))
+        return 1
+    if high > LOSS_LIMIT_DB:
+        print("LOSS NOT RESOLVED: the interval reaches above the limit")
+        return 1
     print("LOSS PASSED")
     return 0
 

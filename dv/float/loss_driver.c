@@ -16,6 +16,7 @@
 #define MAX_SECTORS  256
 #define DRAIN_CYCLES 20000
 #define REC_WORDS    64
+#define BEATS        512
 
 /* ---------------------------------------------------------------------------
  * Options
@@ -273,6 +274,9 @@ int main(int argc, char **argv)
     /* Cycles */
     capture_t *caps = calloc((size_t)opt.count, sizeof(capture_t));
     long long *status = calloc((size_t)opt.count, sizeof(long long));
+    int64_t *beats = calloc((size_t)opt.count * BEATS, sizeof(int64_t));
+    int beat_sector = 0;
+    int beat_index = 0;
     unsigned int adc[4];
     unsigned int rec[REC_WORDS];
     int gates = 0;
@@ -327,8 +331,15 @@ int main(int argc, char **argv)
             status[known++] = word;
         long long beat;
         int last, beat_known;
-        while (kkp_model_exp_rdata(model, &beat, &last, &beat_known))
-            ;
+        while (kkp_model_exp_rdata(model, &beat, &last, &beat_known)) {
+            if (beat_sector < opt.count && beat_index < BEATS)
+                beats[(size_t)beat_sector * BEATS + beat_index] = beat;
+            beat_index++;
+            if (last) {
+                beat_sector++;
+                beat_index = 0;
+            }
+        }
 
         if (!running && ++idle > DRAIN_CYCLES)
             break;
@@ -373,6 +384,7 @@ int main(int argc, char **argv)
         fwrite(&npk, sizeof(npk), 1, f);
         fwrite(caps[s].pk_smp, 1, (size_t)npk, f);
         fwrite(caps[s].pk_dec, 1, (size_t)npk, f);
+        fwrite(&beats[(size_t)s * BEATS], sizeof(int64_t), BEATS, f);
     }
     fclose(f);
     if (trace)

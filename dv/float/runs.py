@@ -14,6 +14,14 @@ import kkp_float as kf
 DATA_START = kf.PRE_BITS + kf.MARK_BITS
 TARGET_CODES = (32, 40, 12)
 
+# Released sector and the status word's sync-failure flag
+RELEASED_BEATS = 512
+SYNC_FAIL_FLAG = 4
+
+# Failure split: bits per segment and the error rate that marks a slip
+SLIP_SEGMENT = 2048
+SLIP_ERROR_RATE = 0.25
+
 
 # -----------------------------------------------------------------------------
 # Driver runs
@@ -55,13 +63,47 @@ def read_sectors(path):
         packed = int(take(np.int32, 1)[0])
         pk_smp = take(np.int8, packed)
         pk_dec = take(np.uint8, packed)
+        beats = take(np.uint64, RELEASED_BEATS)
         sectors.append(dict(word=word, lba=lba, frame=frame, adc=adc, pk_smp=pk_smp,
-                            pk_dec=pk_dec))
+                            pk_dec=pk_dec, beats=beats))
     return sectors
 
 
 def status_ok(word):
     return bool((word >> 59) & 1)
+
+
+def status_iterations(word):
+    return (word >> 44) & 0xF
+
+
+def status_sync_failed(word):
+    return bool((word >> (48 + SYNC_FAIL_FLAG)) & 1)
+
+
+def released_bits(beats):
+    """User bits of a sector's released beats, bit 0 of beat 0 first."""
+    words = np.asarray(beats, dtype=np.uint64)
+    shifts = np.arange(64, dtype=np.uint64)
+    return ((words[:, None] >> shifts[None, :]) & np.uint64(1)).astype(np.uint8).reshape(-1)
+
+
+def user_truth(frame):
+    return (codeword(frame)[:kf.INFO_BITS] ^ kf.code().scramble)[:kf.USER_BITS]
+
+
+def failure_class(synced, user, truth):
+    """sync, slip or decode for a failed sector.
+
+    A timing slip or a wrong alignment leaves about half the bits of every later
+    segment wrong, while a detector or decoder failure leaves a few percent.
+    """
+    if not synced:
+        return "sync"
+    if user is None:
+        return "decode"
+    wrong = (np.asarray(user[:kf.USER_BITS]) != truth).reshape(-1, SLIP_SEGMENT)
+    return "slip" if wrong.mean(axis=1).max() > SLIP_ERROR_RATE else "decode"
 
 
 def codeword(frame):

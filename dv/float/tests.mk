@@ -1,5 +1,5 @@
 # =============================================================================
-# tests.mk : floating-point model self-test
+# tests.mk : floating-point model self-tests
 # =============================================================================
 
 FLOAT_DIR     := dv/float
@@ -12,9 +12,7 @@ FLOAT_CFLAGS  := -std=c99 -O2 -Wall -Wextra -Idv/model
 FLOAT_MODEL_SRC := $(filter-out dv/model/model_%.c,$(wildcard dv/model/*.c))
 FLOAT_MODEL_HDR := $(wildcard dv/model/*.h)
 
-FLOAT_RUN     := $(abspath $(BUILD))/test/float_selftest
-
-TESTS += float_selftest
+TESTS += float_selftest float_hard
 
 # -----------------------------------------------------------------------------
 # Bit-true driver and model library
@@ -28,22 +26,30 @@ $(FLOAT_LIB): $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 	gcc $(FLOAT_CFLAGS) -fPIC -shared -o $@ $(FLOAT_MODEL_SRC) -lm
 
 # -----------------------------------------------------------------------------
-# Self-test
+# Self-tests
 # -----------------------------------------------------------------------------
-.PHONY: test-float_selftest
-test-float_selftest:
-	@mkdir -p $(FLOAT_RUN)
-	@rm -f $(FLOAT_RUN)/result
-	@$(MAKE) --no-print-directory $(FLOAT_DRIVER) > $(FLOAT_RUN)/build.log 2>&1; \
-	  if [ $$? -ne 0 ]; then cat $(FLOAT_RUN)/build.log; \
-	    echo FAIL > $(FLOAT_RUN)/result; \
+# float_selftest checks the model's stages and four clean sectors. float_hard
+# checks sectors that the bit-true model recovers only in later global
+# iterations.
+define float_test
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(abspath $(BUILD))/test/$(1)
+	@rm -f $(abspath $(BUILD))/test/$(1)/result
+	@run=$(abspath $(BUILD))/test/$(1); \
+	  $$(MAKE) --no-print-directory $$(FLOAT_DRIVER) > $$$$run/build.log 2>&1; \
+	  if [ $$$$? -ne 0 ]; then cat $$$$run/build.log; \
+	    echo FAIL > $$$$run/result; \
 	  else \
-	    timeout 120 python3 $(FLOAT_DIR)/float_selftest.py --driver $(FLOAT_DRIVER) \
-	      --work $(FLOAT_RUN) > $(FLOAT_RUN)/sim.log 2>&1; \
-	    rc=$$?; \
-	    if [ $$rc -eq 0 ] && tail -n 1 $(FLOAT_RUN)/sim.log | grep -q '^TEST PASSED'; \
-	    then echo PASS > $(FLOAT_RUN)/result; \
-	    elif [ $$rc -eq 124 ]; then echo TIMEOUT > $(FLOAT_RUN)/result; \
-	    else echo FAIL > $(FLOAT_RUN)/result; fi; \
+	    timeout 120 python3 $$(FLOAT_DIR)/$(1).py --driver $$(FLOAT_DRIVER) \
+	      --work $$$$run > $$$$run/sim.log 2>&1; \
+	    rc=$$$$?; \
+	    if [ $$$$rc -eq 0 ] && tail -n 1 $$$$run/sim.log | grep -q '^TEST PASSED'; \
+	    then echo PASS > $$$$run/result; \
+	    elif [ $$$$rc -eq 124 ]; then echo TIMEOUT > $$$$run/result; \
+	    else echo FAIL > $$$$run/result; fi; \
 	  fi; \
-	  echo "float_selftest: $$(cat $(FLOAT_RUN)/result)"
+	  echo "$(1): $$$$(cat $$$$run/result)"
+endef
+
+$(foreach test,float_selftest float_hard,$(eval $(call float_test,$(test))))

@@ -284,7 +284,7 @@ int main(int argc, char **argv)
     int gate_fragment = -1;
     int pk_fragment = -1;
     int known = 0;
-    int acq_reported = -1;
+    int acq_done = 0;
     int trace_fragment = -1;
     FILE *trace = opt.trace ? fopen(opt.trace, "wb") : NULL;
     long long idle = 0;
@@ -315,12 +315,11 @@ int main(int argc, char **argv)
         if (opt.acq) {
             rd_acq_t acq;
             rd_acq(kkp_model_chain(model), &acq);
-            if (acq.done && acq_reported < gate_fragment) {
-                acq_reported = gate_fragment;
+            if (acq.done && !acq_done)
                 fprintf(stderr, "acq %d first %d last %d s_load %.6f pos %.4f\n",
                         gate_fragment, acq.first, acq.last, (double)acq.s_load / 4194304.0,
                         (double)acq.pos / 4194304.0);
-            }
+            acq_done = acq.done;
         }
 
         while (opt.packed && kkp_model_exp_stream(model, KKP_STREAM_PK, rec) == 1)

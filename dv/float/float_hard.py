@@ -21,16 +21,10 @@ SNR_DB = 21.0
 BUDGET = 3
 SECTORS_PER_RUN = 8
 HARD = {
-    302: (2, 5, 7),
-    307: (0, 1, 6, 7),
+    301: (1, 3, 5, 6, 7),
+    302: (1, 2, 5, 7),
 }
-failures = []
-
-
-def check(name, condition, detail=""):
-    print(f"{'ok  ' if condition else 'FAIL'} {name} {detail}".rstrip())
-    if not condition:
-        failures.append(name)
+check = runs.Checks()
 
 
 def main():
@@ -47,15 +41,17 @@ def main():
         out = os.path.join(args.work, f"hard_{seed}.bin")
         sectors = runs.run_driver(args.driver, out, SNR_DB, seed, SECTORS_PER_RUN,
                                   budget=BUDGET, lba=seed * 32, np_table=np_table)
+        # Later sectors of a command start warm from the one before
+        results = list(kf.read_command(sectors, cfg))
         for index in indices:
             sector = sectors[index]
+            result = results[index]
             word = sector["word"]
             name = f"run {seed} sector {index}"
             iterations = runs.status_iterations(word)
             check(f"{name} recovered by the bit-true model in iteration 2 or 3",
                   runs.status_ok(word) and iterations in (2, 3), f"(iterations {iterations})")
 
-            result = kf.read_sector(sector["adc"], sector["lba"], cfg)
             truth = runs.codeword(sector["frame"])[:kf.INFO_BITS] ^ kf.code().scramble
             good = result["ok"] and np.array_equal(result["info"], truth)
             check(f"{name} recovered by the floating-point model", good,
@@ -65,12 +61,7 @@ def main():
     # The set must also exercise the floating-point global iterations
     check("floating-point model needs a later global iteration on two sectors",
           later >= 2, f"({later} sectors)")
-
-    if failures:
-        print(f"TEST FAILED ({len(failures)} checks)")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

@@ -16,13 +16,7 @@ import runs  # noqa: E402
 HIGH_SNR_DB = 30.0
 HIGH_SNR_SECTORS = 4
 GLOBAL_SIGMA = 0.48
-failures = []
-
-
-def check(name, condition, detail=""):
-    print(f"{'ok  ' if condition else 'FAIL'} {name} {detail}".rstrip())
-    if not condition:
-        failures.append(name)
+check = runs.Checks()
 
 
 def ideal_samples(bits, target):
@@ -139,8 +133,7 @@ def test_acquisition():
 # -----------------------------------------------------------------------------
 def test_chain(sectors):
     cfg = kf.Config(budget=3)
-    for sector in sectors:
-        result = kf.read_sector(sector["adc"], sector["lba"], cfg)
+    for sector, result in zip(sectors, kf.read_command(sectors, cfg)):
         truth = runs.codeword(sector["frame"])[:kf.INFO_BITS] ^ kf.code().scramble
         good = result["ok"] and result["info"] is not None \
             and np.array_equal(result["info"], truth)
@@ -165,12 +158,7 @@ def main():
     test_global(sectors[0])
     test_acquisition()
     test_chain(sectors)
-
-    if failures:
-        print(f"TEST FAILED ({len(failures)} checks)")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

@@ -231,56 +231,137 @@ def wrap(turns):
     return (turns + 0.5) % 1.0 - 0.5
 
 
-# Preamble run acceptance: magnitude against the weaker guaranteed window,
-# angle against the prediction from windows 2 and 3, in turns
-RUN_MAGNITUDE = 0.75
-RUN_ANGLE = 1.0 / 16.0
+# Estimator windows on a grid of 16 bits, the guaranteed ones inside the preamble
+WINDOWS = 11
+GUARANTEED = (4, 5, 6)
+
+# Window magnitudes in the units of the block's estimator (basis tables scaled
+# by 127 and the CORDIC gain), for its absolute floor and weight scale
+CORDIC_GAIN = float(np.prod([math.sqrt(1.0 + 4.0 ** -i) for i in range(14)]))
+MAGNITUDE_SCALE = 127.0 * CORDIC_GAIN
+MAGNITUDE_FLOOR = 64.0
+WEIGHT_LIMIT = 255.0
+
+# Window set: magnitude against the reference and angle against the line
+# through the guaranteed windows, in turns
+SET_MAGNITUDE = 0.75
+SET_MAGNITUDE_ALONE = 15.0 / 16.0
+SET_ANGLE = 1.0 / 16.0
+OUTLIER_ANGLE = 1.0 / 64.0
+
+# Frequency load limit as a fraction of the step, the warm-start weight of a new
+# estimate, and the blocks from the phase window's centre to the warm start
+LOAD_LIMIT = 1.0 / 128.0
+WARM_WEIGHT = 0.25
+WARM_DELAY = 2
+
+
+def fit_moments(x, psi, w):
+    s0, s1, s2 = np.sum(w), np.sum(w * x), np.sum(w * x * x)
+    t0, t1 = np.sum(w * psi), np.sum(w * x * psi)
+    return s0, s1, s2, t0, t1
+
+
+def common_slope(moments):
+    """Least-squares slope shared by the readers' lines, turns per sample."""
+    numerator = sum(s0 * t1 - s1 * t0 for s0, s1, s2, t0, t1 in moments)
+    denominator = sum(s0 * s2 - s1 * s1 for s0, s1, s2, t0, t1 in moments)
+    return numerator / denominator if denominator > 0 else None
 
 
 def acquire(readers, cfg):
     """Gain, DC, step and first baud instant from the preamble windows."""
     step = 1.0 / cfg.ratio
     f0 = cfg.ratio / 4.0
-    windows = [math.ceil(32 * k * step) for k in range(6)]
+    windows = [math.ceil(16 * k * step) for k in range(WINDOWS)]
     vectors = [window_vectors(x, windows, f0) for x in readers]
     angle, magnitude, sums = vectors[0]
+    scaled = np.asarray(magnitude) * MAGNITUDE_SCALE
 
-    # Preamble run on reader 0
-    reference = min(magnitude[2], magnitude[3])
-    threshold = reference * RUN_MAGNITUDE
-    advance = wrap(angle[3] - angle[2])
+    # Gain and DC from windows 4 and 6
+    amplitude = 2.0 * (magnitude[4] + magnitude[6]) / 2.0 / 32.0
+    dc = (sums[4] + sums[6]) / 2.0
+    gain = cfg.pref / amplitude if amplitude > 0 else 1.0
 
-    def accepted(k):
-        predicted = angle[2] + (k - 2) * advance
-        return magnitude[k] >= threshold and abs(wrap(angle[k] - predicted)) <= RUN_ANGLE
+    # Reader 0's window set
+    base = [k for k in GUARANTEED if scaled[k] >= MAGNITUDE_FLOOR]
+    members = set(base)
+    if base:
+        reference = min(scaled[k] for k in base)
+    else:
+        reference = max(scaled)
+    for k in range(WINDOWS):
+        if k in members or scaled[k] < MAGNITUDE_FLOOR:
+            continue
+        if len(base) >= 2:
+            lo, hi = base[0], base[-1]
+            advance = wrap(angle[hi] - angle[lo]) / (hi - lo)
+            deviation = wrap(angle[k] - angle[lo] - (k - lo) * advance)
+            if scaled[k] >= SET_MAGNITUDE * reference and abs(deviation) <= SET_ANGLE:
+                members.add(k)
+        elif scaled[k] >= SET_MAGNITUDE_ALONE * reference:
+            members.add(k)
+    chosen = sorted(members)
 
-    first = 0 if accepted(1) and accepted(0) else (1 if accepted(1) else 2)
-    last = 5 if accepted(4) and accepted(5) else (4 if accepted(4) else 3)
+    # Phase-slope fit over every reader, on reader 0's anchor
+    shift = max(0, math.floor(math.log2(reference)) - 7) if reference > 0 else 0
+    lines = []
+    for theta, mags, _ in vectors:
+        if len(chosen) < 2:
+            continue
+        anchor = chosen[0]
+        x = np.array([windows[k] - windows[anchor] for k in chosen], dtype=np.float64)
+        psi = np.array([wrap(theta[k] - theta[anchor]) for k in chosen])
+        w = np.minimum(np.array([mags[k] for k in chosen]) * MAGNITUDE_SCALE / 2.0 ** shift,
+                       WEIGHT_LIMIT)
+        lines.append((x, psi, w, np.array(chosen)))
+    slope = common_slope([fit_moments(*line[:3]) for line in lines]) if lines else None
+    valid = slope is not None
 
-    # Frequency from the run of every reader, phase from reader 0
-    span = windows[last] - windows[first]
-    drift = np.mean([wrap(v[0][last] - v[0][first]) for v in vectors])
-    frequency = f0 + drift / span
-    step_load = 1.0 / (4.0 * frequency)
-    # Zero phase from the run's angles, each moved to the last window
-    theta = angle[last]
-    if last > first:
-        slot = wrap(angle[last] - angle[first]) / (last - first)
-        spread = [wrap(angle[k] + (last - k) * slot - angle[last])
-                  for k in range(first, last + 1)]
-        theta = angle[last] + np.mean(spread)
-    centre = windows[last] + 16
+    # Drop the end window that departs furthest from the line fitted without it
+    if valid and len(chosen) >= 3:
+        best = None
+        for end in (chosen[0], chosen[-1]):
+            reduced = [tuple(part[line[3] != end] for part in line) for line in lines]
+            refit = common_slope([fit_moments(*line[:3]) for line in reduced
+                                  if len(line[0]) >= 2]) or 0.0
+            s0, s1, _, t0, _ = fit_moments(*reduced[0][:3])
+            at = chosen.index(end)
+            x_end, psi_end = lines[0][0][at], lines[0][1][at]
+            departure = abs(s0 * psi_end - t0 - refit * (s0 * x_end - s1)) / s0
+            if departure > OUTLIER_ANGLE and (best is None or departure > best[0]):
+                best = (departure, reduced, refit)
+        if best is not None:
+            lines, slope = best[1], best[2]
+
+    # Frequency load, first order in the slope and held near the step
+    integ = 0.0
+    if valid:
+        integ = float(np.clip(-4.0 * slope * step * step, -LOAD_LIMIT * step,
+                              LOAD_LIMIT * step))
+    step_load = step + integ
+
+    # Zero phase from reader 0's fitted line at its highest window
+    if lines:
+        x, psi, w, index = lines[0]
+        s0, s1, _, t0, _ = fit_moments(x, psi, w)
+        phase_window = int(index[-1])
+        theta = angle[chosen[0]] + (t0 + (slope or 0.0) * (s0 * x[-1] - s1)) / s0
+    elif chosen:
+        phase_window = chosen[-1]
+        theta = angle[phase_window]
+    else:
+        return dict(dc=dc, gain=gain, step=step_load, integ=integ, valid=valid,
+                    position=0.0, first=-1, last=-1, centre=0)
+    centre = windows[phase_window] + 16
     psi = (theta + f0 * centre) % 1.0
     fraction = (0.5 - 4.0 * psi) % 1.0
-    whole = math.floor(centre / step_load + fraction)
+    whole = math.floor(centre * cfg.ratio + fraction)
     position = centre + (fraction - whole) * step_load
     if position < 0:
         position += step_load
-
-    amplitude = 2.0 * (magnitude[2] + magnitude[3]) / 2.0 / 32.0
-    dc = (sums[2] + sums[3]) / 2.0
-    gain = cfg.pref / amplitude if amplitude > 0 else 1.0
-    return dict(dc=dc, gain=gain, step=step_load, position=position, first=first, last=last)
+    return dict(dc=dc, gain=gain, step=step_load, integ=integ, valid=valid,
+                position=position, first=chosen[0], last=phase_window, centre=centre)
 
 
 # -----------------------------------------------------------------------------
@@ -392,8 +473,12 @@ def interpolate(padded, instants):
     return np.sum(weights * padded[offsets + 8], axis=1) / weights.sum(axis=1)
 
 
-def read_fragment(adc, cfg):
-    """Resample, equalize and decide one fragment of ADC samples."""
+def read_fragment(adc, cfg, warm=None):
+    """Resample, equalize and decide one fragment of ADC samples.
+
+    warm is the loop integrator at the end of the command's previous fragment
+    when that fragment found a sync mark, and None for a cold start.
+    """
     # The block registers the read gate once before the front end, so its
     # fragment starts with the ADC cycle after the gate rises.
     adc = adc[LANES:]
@@ -408,7 +493,7 @@ def read_fragment(adc, cfg):
     integ_trk = 2.0 ** (-6 - cfg.ki_trk) if cfg.ki_trk else 0.0
 
     step_fragment = 1.0 / cfg.ratio
-    integ = acq["step"] - step_fragment
+    integ = acq["integ"]
     step = acq["step"]
     instant = acq["position"]
     blocks = len(fe) // LANES
@@ -464,6 +549,10 @@ def read_fragment(adc, cfg):
         chunk = []
         chunk_block = []
         for block in range(first, min(first + LOOP_LATENCY, blocks)):
+            # A warm start replaces the integrator once the phase window has passed
+            if block == acq["centre"] // LANES + WARM_DELAY and warm is not None:
+                integ = warm + WARM_WEIGHT * (acq["integ"] - warm) if acq["valid"] else warm
+                step = step_fragment + integ
             if block >= LOOP_LATENCY:
                 track_block = state["track_block"]
                 tracking = track_block is not None and \
@@ -497,7 +586,8 @@ def read_fragment(adc, cfg):
     y = equalize(bauds, taps)
     align = None if sync.align is None else sync.align - PACKED_LAG
     return dict(bauds=bauds, y=y, decisions=decisions[3:3 + decided], align=align,
-                recovered=sync.recovered, acq=acq, instants=instants_all[:count])
+                recovered=sync.recovered, acq=acq, instants=instants_all[:count],
+                integ=integ)
 
 
 # -----------------------------------------------------------------------------
@@ -619,11 +709,21 @@ def decode_fragment(y, align, lba, cfg):
     return result
 
 
-def read_sector(adc, lba, cfg):
-    chain = read_fragment(adc, cfg)
+def read_sector(adc, lba, cfg, warm=None):
+    """Read one sector. Its warm value starts the command's next sector."""
+    chain = read_fragment(adc, cfg, warm)
     if chain["align"] is None:
         return dict(ok=False, sync=False, iterations=0, unsat=-1, info=None, llr=None,
-                    chain=chain)
+                    chain=chain, warm=None)
     result = decode_fragment(chain["y"], chain["align"], lba, cfg)
-    result.update(sync=True, chain=chain)
+    result.update(sync=True, chain=chain, warm=chain["integ"])
     return result
+
+
+def read_command(sectors, cfg):
+    """Read the sectors of one command in order, each warm from the one before."""
+    warm = None
+    for sector in sectors:
+        result = read_sector(sector["adc"], sector["lba"], cfg, warm)
+        warm = result["warm"]
+        yield result

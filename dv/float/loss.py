@@ -58,7 +58,7 @@ def run(task):
     cfg = kf.Config(budget=budget, predictor=float_table)
     started = time.process_time()
     records = []
-    for index, sector in enumerate(sectors):
+    for index, (sector, result) in enumerate(zip(sectors, kf.read_command(sectors, cfg))):
         word = sector["word"]
         truth = runs.user_truth(sector["frame"])
         fixed_ok = runs.status_ok(word)
@@ -67,7 +67,6 @@ def run(task):
             fixed_class = runs.failure_class(not runs.status_sync_failed(word),
                                              runs.released_bits(sector["beats"]), truth)
 
-        result = kf.read_sector(sector["adc"], sector["lba"], cfg)
         float_ok = bool(result["ok"])
         float_wrong = float_ok and bool(np.any(result["info"][:kf.USER_BITS] != truth))
         float_class = ""

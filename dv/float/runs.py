@@ -24,6 +24,26 @@ SLIP_ERROR_RATE = 0.25
 
 
 # -----------------------------------------------------------------------------
+# Self-test checks
+# -----------------------------------------------------------------------------
+class Checks:
+    def __init__(self):
+        self.failures = []
+
+    def __call__(self, name, condition, detail=""):
+        print(f"{'ok  ' if condition else 'FAIL'} {name} {detail}".rstrip())
+        if not condition:
+            self.failures.append(name)
+
+    def verdict(self):
+        if self.failures:
+            print(f"TEST FAILED ({len(self.failures)} checks)")
+            return 1
+        print("TEST PASSED")
+        return 0
+
+
+# -----------------------------------------------------------------------------
 # Driver runs
 # -----------------------------------------------------------------------------
 def run_driver(driver, out, snr, seed, count, budget=1, lba=None, np_table=None,
@@ -157,7 +177,8 @@ class ModelLib:
             raise RuntimeError(error.value.decode())
         self.result = DecResult()
 
-    def soft_detect(self, samples, table, target=TARGET_CODES):
+    def soft_detect(self, samples, table, target=TARGET_CODES, prior=None):
+        """Bit-true soft detector; prior holds the extrinsic codes per baud."""
         count = len(samples)
         y = np.ascontiguousarray(samples, dtype=np.int32)
         era = np.zeros(count, dtype=np.int32)
@@ -165,9 +186,16 @@ class ModelLib:
         entries = np.array(table, dtype=np.uint32)
         llr = np.zeros(count, dtype=np.int32)
         pointer = lambda a, t: a.ctypes.data_as(ctypes.POINTER(t))
-        self.lib.rd_sdet_fragment(pointer(y, ctypes.c_int), pointer(era, ctypes.c_int),
-                                  ctypes.c_int(count), pointer(tgt, ctypes.c_int),
-                                  pointer(entries, ctypes.c_uint32), pointer(llr, ctypes.c_int))
+        if prior is None:
+            prior_pointer = None
+        else:
+            prior = np.ascontiguousarray(prior, dtype=np.int32)
+            prior_pointer = pointer(prior, ctypes.c_int)
+        self.lib.rd_sdet_fragment_prior(pointer(y, ctypes.c_int), pointer(era, ctypes.c_int),
+                                        prior_pointer, ctypes.c_int(count),
+                                        pointer(tgt, ctypes.c_int),
+                                        pointer(entries, ctypes.c_uint32),
+                                        pointer(llr, ctypes.c_int))
         return llr
 
     def decode(self, llr, lba, iters):
@@ -178,7 +206,8 @@ class ModelLib:
                                  ctypes.byref(self.result))
         r = self.result
         return dict(ok=bool(r.ok), crc_ok=bool(r.crc_ok), unsat=r.unsat, iters=r.iters,
-                    info=np.frombuffer(bytes(r.info), dtype=np.uint8).copy())
+                    info=np.frombuffer(bytes(r.info), dtype=np.uint8).copy(),
+                    ext=np.frombuffer(bytes(r.ext), dtype=np.int8).astype(np.float64))
 
 
 RESET_TABLE = [0] * 8 + [0x30]

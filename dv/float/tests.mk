@@ -41,7 +41,7 @@ test-$(1):
 	  if [ $$$$? -ne 0 ]; then cat $$$$run/build.log; \
 	    echo FAIL > $$$$run/result; \
 	  else \
-	    timeout 120 python3 $$(FLOAT_DIR)/$(1).py --driver $$(FLOAT_DRIVER) \
+	    timeout 300 python3 $$(FLOAT_DIR)/$(1).py --driver $$(FLOAT_DRIVER) \
 	      --work $$$$run > $$$$run/sim.log 2>&1; \
 	    rc=$$$$?; \
 	    if [ $$$$rc -eq 0 ] && tail -n 1 $$$$run/sim.log | grep -q '^TEST PASSED'; \

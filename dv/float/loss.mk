@@ -10,6 +10,11 @@ LOSS_JOBS     ?= 0
 LOSS_TABLE    ?= trained
 LOSS_SEED     ?= 5001
 
+# Stage attribution at the crossing
+STAGES_SNRS    ?= 21.0
+STAGES_SECTORS ?= 256
+STAGES_SEED    ?= 7001
+
 # -----------------------------------------------------------------------------
 # Runs outside CI
 # -----------------------------------------------------------------------------
@@ -21,7 +26,8 @@ loss: $(FLOAT_DRIVER) $(FLOAT_LIB)
 
 loss-stages: $(FLOAT_DRIVER) $(FLOAT_LIB)
 	python3 $(FLOAT_DIR)/stages.py --driver $(FLOAT_DRIVER) --lib $(FLOAT_LIB) \
-	  --work $(FLOAT_BIN)/stages --jobs $(LOSS_JOBS)
+	  --work $(FLOAT_BIN)/stages --jobs $(LOSS_JOBS) --budget $(LOSS_BUDGET) \
+	  --snr $(STAGES_SNRS) --sectors $(STAGES_SECTORS) --seed $(STAGES_SEED)
 
 sdet-table: $(FLOAT_DRIVER) $(FLOAT_LIB)
 	python3 $(FLOAT_DIR)/train_sdet.py --driver $(FLOAT_DRIVER) --lib $(FLOAT_LIB) \

@@ -9,6 +9,7 @@ LOSS_BUDGET   ?= 1
 LOSS_JOBS     ?= 0
 LOSS_TABLE    ?= trained
 LOSS_SEED     ?= 5001
+LOSS_INCLUDE  ?=
 
 # Stage attribution at the crossing
 STAGES_SNRS    ?= 21.0
@@ -22,7 +23,8 @@ STAGES_SEED    ?= 7001
 loss: $(FLOAT_DRIVER) $(FLOAT_LIB)
 	python3 $(FLOAT_DIR)/loss.py --driver $(FLOAT_DRIVER) --work $(FLOAT_BIN)/loss_b$(LOSS_BUDGET)_$(LOSS_SEED) \
 	  --snr $(LOSS_SNRS) --sectors $(LOSS_SECTORS) --budget $(LOSS_BUDGET) \
-	  --jobs $(LOSS_JOBS) --table $(LOSS_TABLE) --seed $(LOSS_SEED)
+	  --jobs $(LOSS_JOBS) --table $(LOSS_TABLE) --seed $(LOSS_SEED) \
+	  $(if $(LOSS_INCLUDE),--include $(LOSS_INCLUDE))
 
 loss-stages: $(FLOAT_DRIVER) $(FLOAT_LIB)
 	python3 $(FLOAT_DIR)/stages.py --driver $(FLOAT_DRIVER) --lib $(FLOAT_LIB) \

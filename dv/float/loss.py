@@ -149,35 +149,54 @@ def main():
     parser.add_argument("--jobs", type=int, default=0)
     parser.add_argument("--table", default="trained")
     parser.add_argument("--seed", type=int, default=5001)
+    parser.add_argument("--include", nargs="*", default=[],
+                        help="work folders of earlier runs to report with this one")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     jobs = args.jobs or os.cpu_count()
     np_table, float_table = load_tables(args.table)
 
-    count = max(1, math.ceil(args.sectors / SECTORS_PER_RUN))
+    count = math.ceil(args.sectors / SECTORS_PER_RUN)
     tasks = [(args.driver, args.work, snr, args.seed + i, args.budget, np_table,
               float_table) for i in range(count) for snr in args.snr]
     started = time.time()
     records = []
     fixed_time = float_time = 0.0
+    seeds = [f"{args.seed} to {args.seed + count - 1}"] if count else []
+    for folder in args.include:
+        with open(os.path.join(folder, "sectors.json")) as handle:
+            earlier = json.load(handle)
+        if earlier["budget"] != args.budget or earlier["table"] != args.table:
+            raise SystemExit(f"loss: {folder} ran another budget or table")
+        records.extend(r for r in earlier["records"] if r["snr"] in args.snr)
+        fixed_time += earlier["fixed_time"]
+        float_time += earlier["float_time"]
+        seeds.append(earlier["seeds"])
+    if not records and not tasks:
+        raise SystemExit("loss: no sectors to report")
+    own, own_fixed, own_float = [], 0.0, 0.0
     with multiprocessing.Pool(jobs) as pool:
         for done, (snr, rows, fixed_cpu, float_cpu) in \
                 enumerate(pool.imap_unordered(run, tasks), 1):
-            records.extend(rows)
-            fixed_time += fixed_cpu
-            float_time += float_cpu
+            own.extend(rows)
+            own_fixed += fixed_cpu
+            own_float += float_cpu
             print(f"run {done} of {len(tasks)}: {snr:.2f} dB, "
                   f"{sum(r['fixed_fail'] for r in rows)} bit-true and "
                   f"{sum(r['float_fail'] for r in rows)} floating-point failures",
                   flush=True)
     elapsed = time.time() - started
-    with open(os.path.join(args.work, "sectors.json"), "w") as handle:
-        json.dump(records, handle)
+    if tasks:
+        with open(os.path.join(args.work, "sectors.json"), "w") as handle:
+            json.dump(dict(budget=args.budget, table=args.table, seeds=seeds[0],
+                           fixed_time=own_fixed, float_time=own_float, records=own), handle)
+    records.extend(own)
+    fixed_time += own_fixed
+    float_time += own_float
 
     # Failures per point, split into slips, sync-mark failures and decoding
     print(f"Global-iteration budget {args.budget}, bit-true soft-detector table "
-          f"{args.table}, seeds {args.seed} to {args.seed + count - 1}, {jobs} processes, "
-          f"{elapsed:.0f} s")
+          f"{args.table}, seeds {', '.join(seeds)}, {jobs} processes, {elapsed:.0f} s")
     print(f"Processor time per sector: bit-true model {fixed_time / len(records):.2f} s, "
           f"floating-point model {float_time / len(records):.2f} s")
     print("Failures as total (slip / sync mark / detector or decoder), and sectors "

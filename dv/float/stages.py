@@ -23,6 +23,7 @@ CHAINS = [
     ("bit-true front and detector, float decoder", "float_dec"),
     ("bit-true front and decoder, float detector", "float_det_only"),
     ("bit-true front, float detector and decoder", "float_det"),
+    ("same, LLRs and priors passed in bit-true codes", "float_codes"),
     ("float front and detector, bit-true decoder", "float_front"),
     ("floating-point model", "float"),
 ]
@@ -115,7 +116,6 @@ def run(task):
     os.remove(out)
     cfg = kf.Config(budget=budget, predictor=predictor)
     fails = {key: 0 for _, key in CHAINS}
-    chains = {key: 0 for _, key in CHAINS}
     for sector, result in zip(sectors, kf.read_command(sectors, cfg)):
         frame = sector["frame"]
         truth = runs.codeword(frame)[:kf.INFO_BITS] ^ kf.code().scramble
@@ -128,7 +128,7 @@ def run(task):
         # slipped has no alignment and fails every chain that uses it.
         start, agreement = runs.frame_offset(sector["pk_dec"], frame)
         where = positions(start)
-        fixed_chains = ("fixed", "float_dec", "float_det_only", "float_det")
+        fixed_chains = ("fixed", "float_dec", "float_det_only", "float_det", "float_codes")
         if agreement < ALIGNED or where[-1] >= len(sector["pk_smp"]):
             for key in fixed_chains:
                 fails[key] += 1
@@ -142,6 +142,10 @@ def run(task):
                                                    fixed_dec, budget, truth)
             fails["float_det"] += not iterate(float_detector(y, cfg, where, 1.0), float_dec,
                                               budget, truth)
+            in_codes = float_detector(y, cfg, where, llr_per_nat)
+            fails["float_codes"] += not iterate(
+                lambda prior: codes(in_codes(codes(prior))).astype(np.float64), float_dec,
+                budget, truth)
 
         # Floating-point front end
         fails["float"] += not (result["ok"] and np.array_equal(result["info"], truth))

@@ -2,10 +2,10 @@
 # loss.mk : implementation loss against the floating-point model
 # =============================================================================
 
-# Sweep of the loss run
-LOSS_SNRS     ?= 22.0 23.0 24.0 25.0 26.0
-LOSS_SECTORS  ?= 512
-LOSS_BUDGET   ?= 1
+# Sweep of the loss run, at the zone budget and around the 1e-2 crossing
+LOSS_SNRS     ?= 20.5 21.0
+LOSS_SECTORS  ?= 3520
+LOSS_BUDGET   ?= 3
 LOSS_JOBS     ?= 0
 LOSS_TABLE    ?= trained
 LOSS_SEED     ?= 5001

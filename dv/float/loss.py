@@ -174,6 +174,8 @@ def main():
         seeds.append(earlier["seeds"])
     if not records and not tasks:
         raise SystemExit("loss: no sectors to report")
+    # The outcomes so far are saved after every run, so a run that is stopped
+    # early can still be reported with LOSS_INCLUDE.
     own, own_fixed, own_float = [], 0.0, 0.0
     with multiprocessing.Pool(jobs) as pool:
         for done, (snr, rows, fixed_cpu, float_cpu) in \
@@ -185,27 +187,39 @@ def main():
                   f"{sum(r['fixed_fail'] for r in rows)} bit-true and "
                   f"{sum(r['float_fail'] for r in rows)} floating-point failures",
                   flush=True)
+            with open(os.path.join(args.work, "sectors.json"), "w") as handle:
+                json.dump(dict(budget=args.budget, table=args.table, seeds=seeds[0],
+                               fixed_time=own_fixed, float_time=own_float, records=own),
+                          handle)
     elapsed = time.time() - started
-    if tasks:
-        with open(os.path.join(args.work, "sectors.json"), "w") as handle:
-            json.dump(dict(budget=args.budget, table=args.table, seeds=seeds[0],
-                           fixed_time=own_fixed, float_time=own_float, records=own), handle)
     records.extend(own)
     fixed_time += own_fixed
     float_time += own_float
 
+    # Keep the written sectors that every point has, so the models stay paired
+    key = lambda r: (r["seed"], r["index"])
+    present = {}
+    for r in records:
+        present.setdefault(key(r), set()).add(r["snr"])
+    processed = len(records)
+    complete = [r for r in records if len(present[key(r)]) == len(args.snr)]
+    if len(complete) < len(records):
+        print(f"{len(records) - len(complete)} sectors left out that not every point has")
+    records = complete
+    if not records:
+        raise SystemExit("loss: no sector was run at every point")
+
     # Failures per point, split into slips, sync-mark failures and decoding
     print(f"Global-iteration budget {args.budget}, bit-true soft-detector table "
           f"{args.table}, seeds {', '.join(seeds)}, {jobs} processes, {elapsed:.0f} s")
-    print(f"Processor time per sector: bit-true model {fixed_time / len(records):.2f} s, "
-          f"floating-point model {float_time / len(records):.2f} s")
+    print(f"Processor time per sector: bit-true model {fixed_time / processed:.2f} s, "
+          f"floating-point model {float_time / processed:.2f} s")
     print("Failures as total (slip / sync mark / detector or decoder), and sectors "
           "using more than one global iteration")
     print(f"{'SNR (dB)':>9} {'Sectors':>8} {'Bit-true':>20} {'Float':>20} {'Both':>5} "
           f"{'Wrong':>6} {'Fixed >1':>9} {'Float >1':>9}")
     fixed_points, float_points = [], []
     fixed_rows, float_rows = [], []
-    key = lambda r: (r["seed"], r["index"])
     for snr in args.snr:
         rows = sorted((r for r in records if r["snr"] == snr), key=key)
         fixed, floating = split(rows, "fixed"), split(rows, "float")

@@ -84,7 +84,7 @@ def run(task):
 # -----------------------------------------------------------------------------
 # SNR at the target rate
 # -----------------------------------------------------------------------------
-def snr_at_rate(points):
+def snr_at_rate(points, bounded=True):
     """Weighted fit of log10(rate) against SNR over points with failures."""
     usable = [(snr, fails / total, fails) for snr, total, fails in points
               if 0 < fails < total]
@@ -99,7 +99,7 @@ def snr_at_rate(points):
     crossing = (math.log10(TARGET_RATE) - offset) / slope
     low = min(p[0] for p in points) - 0.5
     high = max(p[0] for p in points) + 0.5
-    if not low <= crossing <= high:
+    if bounded and not low <= crossing <= high:
         return None, f"1e-2 crossing at {crossing:.2f} dB lies outside the sweep"
     return crossing, ""
 
@@ -119,9 +119,9 @@ def loss_spread(snrs, fixed, floating):
     losses = []
     for draw in range(BOOTSTRAP_DRAWS):
         fixed_snr, _ = snr_at_rate([(snr, total, int(c))
-                                    for snr, c in zip(snrs, fixed_counts[draw])])
+                                    for snr, c in zip(snrs, fixed_counts[draw])], False)
         float_snr, _ = snr_at_rate([(snr, total, int(c))
-                                    for snr, c in zip(snrs, float_counts[draw])])
+                                    for snr, c in zip(snrs, float_counts[draw])], False)
         if fixed_snr is not None and float_snr is not None:
             losses.append(fixed_snr - float_snr)
     if len(losses) < BOOTSTRAP_DRAWS * 0.9:

@@ -11,10 +11,10 @@ The floating-point model is a NumPy model of the read chain from the ADC samples
 to the decoded sector. It follows the stages, windows, loop gains and iteration
 limits of the numerics chapters and replaces every fixed-point operation by its
 real-valued counterpart, so no value is rounded, saturated, clamped or kept
-modulo a power of two. It reads the same ADC samples as
-the bit-true model for the same seed, so the two differ only in arithmetic, and the
-fixed-point implementation loss is the difference of their SNRs at a sector
-failure rate of 1e-2.
+modulo a power of two. It reads the same ADC samples as the bit-true model for
+the same seed, so the two differ only in arithmetic, and the fixed-point
+implementation loss is the difference of their SNRs at a sector failure rate of
+1e-2.
 
 The model is in ``dv/float/kkp_float.py``. Its stages are listed in the following
 table.
@@ -25,11 +25,16 @@ Stage                   Floating-point model
 Front end               DC and gain loaded from the preamble estimate and held
                         for the fragment (the DC, gain and baseline loops are off
                         at the nominal settings)
-Acquisition             Six 32-sample DFT windows at the preamble frequency with
-                        the window mean removed, the same preamble-run rules,
-                        frequency from the run averaged over both readers and
-                        zero-phase start from reader 0's last window, with exact
-                        angles and magnitudes
+Acquisition             Eleven 32-sample DFT windows on a 16-bit grid at the
+                        preamble frequency with the window mean removed, gain
+                        and DC from windows 4 and 6, the window set grown from
+                        windows 4 to 6 by the same magnitude and angle rules, one
+                        phase slope fitted over both readers with magnitude
+                        weights, the end window dropped that departs by more than
+                        1/64 turn from the line fitted without it, the load
+                        first order in the slope and held within 1/128 of the
+                        step, zero phase from reader 0's fitted line, with exact
+                        angles, magnitudes and fit
 Timing recovery         NCO in samples, six-tap Lanczos interpolator
                         ``sinc(v) sinc(v/3)`` at the exact phase, normalized to
                         unit DC gain, Mueller-Muller detector and
@@ -58,6 +63,17 @@ deviation of its pattern, so its LLRs are in natural-log units. The decoder is
 invariant to the scale of its input, but the prior of a later global iteration is
 not, and this metric keeps the two in the same units.
 
+The timing loop places the bauds of ten blocks at a time. A block's loop update
+uses the errors of the block ten cycles earlier, so every baud of such a chunk is
+known before any of them is decided, and the result is the same as block by
+block.
+
+A later sector of a command starts from the loop integrator at the end of the
+sector before when that sector found a sync mark. The integrator moves a quarter
+of the way from that value to the sector's own estimate two blocks after the
+block that holds the centre of the phase window, and the blocks before it run at
+the estimate's step.
+
 Sample source
 =============
 
@@ -65,14 +81,19 @@ Both models take their samples from the C model's own write path and channel. Th
 driver ``dv/float/loss_driver.c`` builds a large-build model with the public
 functions of ``dv/model/kkp_model.h``, feeds it the read-chain registers of the
 top-level back-to-back tests, the nominal zone (ratio 0.9375, target gpr3, frozen
-seed taps) and one read command of 32 sectors, and steps it to the end. It writes
-each sector's status word, its written frame and the ADC samples of its read gate.
-With ``packed=1`` it also writes the packed equalized samples and decisions of the
-bit-true chain. The block registers the read gate once before the front end, so
-the floating-point model starts a fragment with the ADC cycle after the gate
-rises, which puts its preamble windows on the same samples as the bit-true
-estimator's. Its data path uses reader 0 alone, because the nominal zone gives
-reader 1 no taps, and reader 1 serves only the frequency estimate.
+seed taps, the global-iteration budget of the run) and one read command of 32
+sectors, and steps it to the end. It writes each sector's status word, its
+released data beats, its written frame and the ADC samples of its read gate, so
+the floating-point model reads exactly the channel output that the bit-true model
+read and no channel runs twice. With ``packed=1`` it also writes the packed
+equalized samples and decisions of the bit-true chain. The block registers the
+read gate once before the front end, so the floating-point model starts a
+fragment with the ADC cycle after the gate rises, which puts its preamble windows
+on the same samples as the bit-true estimator's. Its data path uses reader 0
+alone, because the nominal zone gives reader 1 no taps, and reader 1 serves only
+the frequency fit. The floating-point model reads the 32 sectors of a run in
+order, so every sector after the first starts warm from the one before, as in
+the block.
 
 The channel of every run is the nominal channel of the Kokopu-RDC Test Plan
 (density 2.0, jitter 2%, no frequency offset, no asperity), with the SNR of the
@@ -150,163 +171,214 @@ Loss measurement
 ``make loss`` runs ``dv/float/loss.py``. At each SNR point it runs the driver over
 runs of 32 sectors with the global-iteration budget ``LOSS_BUDGET`` in the zone
 entry, and passes every sector's samples through the floating-point model with the
-same budget. A sector fails in the bit-true model when its status word is not ok,
-and in the floating-point model when it is not aligned, does not converge or fails
-its CRC. A floating-point sector that passes with wrong data is counted and fails
-the run. The SNR at a failure rate of 1e-2 is found for each model by a
-least-squares fit of ``log10`` of the failure rate against SNR over the points with
-at least one failure, weighted by the failure count. The run fails when either
-model has fewer than two such points, when the crossing lies more than 0.5 dB
-outside the sweep, or when the loss exceeds 0.3 dB.
+same budget. Every point uses the same seeds, so a written sector (seed and
+index) is met at every point by both models. A sector fails in the bit-true
+model when its status word is not ok, and in the floating-point model when it is
+not aligned, does not converge or fails its CRC. A floating-point sector that
+passes with wrong data is counted and fails the run.
+
+A failed sector is counted in one of three classes, shown in the following
+table.
+
+=================== ===========================================================
+Class               Rule
+=================== ===========================================================
+Sync mark           Bit-true status word with the sync-failure flag, or no
+                    alignment in the floating-point model
+Slip                Released data (bit-true) or decoded data (floating point)
+                    with more than 25% wrong bits in a segment of 2,048 user
+                    bits, which a timing slip or a wrong alignment leaves
+Detector or decoder Every other failure
+=================== ===========================================================
+
+The SNR at a failure rate of 1e-2 is found for each model by a least-squares fit
+of ``log10`` of the failure rate against SNR over the points with at least one
+failure, weighted by the failure count. The loss is the bit-true SNR less the
+floating-point SNR. Its standard deviation comes from 2,000 resamples of the
+written sectors with replacement, each of which keeps a sector's outcomes in both
+models and at every point together, so the interval takes the pairing of the two
+models into account. The run passes when the upper end of the
+two-standard-deviation interval is at most 0.3 dB, fails when the loss itself
+exceeds 0.3 dB, and otherwise reports the limit as not resolved and returns an
+error. It also fails when either model has fewer than two points with failures,
+when a crossing lies more than 0.5 dB outside the sweep, or when fewer than 90%
+of the resamples give both crossings. The run prints the processor time per
+sector of each model. A run saves its sector outcomes in its work folder, and
+``LOSS_INCLUDE`` adds such earlier runs of the same budget and table to a new
+run's report, so that runs on other seeds add up to one measurement.
 
 The make variables of the run are listed in the following table.
 
 ============== ========================== ==========================================
 Variable       Default                    Meaning
 ============== ========================== ==========================================
-LOSS_SNRS      22.0 23.0 24.0 25.0 26.0   SNR points in dB
-LOSS_SECTORS   512                        Sectors per point, in runs of 32
-LOSS_BUDGET    1                          Global-iteration budget of both models
+LOSS_SNRS      20.5 21.0                  SNR points in dB
+LOSS_SECTORS   3520                       Sectors per point, in runs of 32
+LOSS_BUDGET    3                          Global-iteration budget of both models
 LOSS_TABLE     trained                    Bit-true table: ``trained`` or ``reset``
 LOSS_JOBS      0                          Processes, 0 for one per core
 LOSS_SEED      5001                       Seed of the first run of 32 sectors
+LOSS_INCLUDE   (none)                     Work folders of earlier runs to add
+STAGES_SNRS    21.0                       SNR points of ``make loss-stages``
+STAGES_SECTORS 256                        Sectors per point of ``make loss-stages``
+STAGES_SEED    7001                       First seed of ``make loss-stages``
 ============== ========================== ==========================================
 
-The measured run is listed in the following table. It used four SNR points of
-256 sectors each (``make loss LOSS_SNRS="22.0 23.0 24.0 25.0" LOSS_SECTORS=256``),
-a budget of 1 and the trained table, and took 17 minutes with three processes on
-a shared machine. Both models together take about 1.8 s of processor time per
-sector, so the default run of 2,560 sectors needs about 80 processor-minutes. No
-floating-point sector passed with wrong data.
+Runs
+====
 
-========== ========= ===================== ===========================
-SNR (dB)   Sectors   Bit-true failures     Floating-point failures
-========== ========= ===================== ===========================
-22.0       256       17                    17
-23.0       256       11                    9
-24.0       256       5                     4
-25.0       256       1                     1
-========== ========= ===================== ===========================
+The runs of the loss measurement are listed in the following table. Each
+processor time is per sector and per model, measured by ``loss.py`` (the driver
+process for the bit-true model), on a shared machine. The runs at the zone
+budget of 3 were made as separate runs on consecutive seed ranges and reported
+together with ``LOSS_INCLUDE``.
 
-The fitted SNR at a failure rate of 1e-2 is 24.88 dB for the bit-true model and
-24.47 dB for the floating-point model, so the measured loss is 0.41 dB and the
-run fails against the limit of 0.3 dB. The two models differ by three failed
-sectors of 1,024, which is well inside the counting error of these points.
+============================================== ====== ============== ======= ============ ============================
+Command                                        Budget Seeds          Sectors Processor    Loss and two-standard-
+                                                                     a point time (s)     deviation interval
+                                                                             bit-true /
+                                                                             float
+============================================== ====== ============== ======= ============ ============================
+make loss LOSS_SNRS="20.5 21.0"                3      11001-11020,   2,016   0.63 / 0.77  0.20 dB, 0.03 to 0.37 dB,
+LOSS_SECTORS=640 LOSS_SEED=11001, then                11101-11110,                        not resolved
+LOSS_SECTORS=320 LOSS_SEED=11101,                     11201-11218,
+LOSS_SECTORS=576 LOSS_SEED=11201 and                  11301-11315
+LOSS_SECTORS=480 LOSS_SEED=11301, reported
+with LOSS_SECTORS=0 LOSS_INCLUDE=(the four)
+make loss LOSS_BUDGET=1 LOSS_SNRS="21.5         1      12001-12020    640     0.34 / 0.72  0.52 dB, 0.13 to 0.91 dB,
+22.0" LOSS_SECTORS=640 LOSS_SEED=12001                                                    failed
+============================================== ====== ============== ======= ============ ============================
 
-A second run on other sectors (``make loss LOSS_SNRS="23.0 24.0 25.0"
-LOSS_SECTORS=256 LOSS_SEED=6001``) gave the results in the following table and
-a loss of 0.63 dB (bit-true 23.78 dB, floating point 23.14 dB), fitted from two
-points per model.
+The failures per point of the runs on the current model, split into slips,
+sync-mark failures and detector or decoder failures, are listed in the following
+table. The column "Both" counts sectors that failed in both models, and the last
+two columns count sectors that used more than one global iteration.
 
-========== ========= ===================== ===========================
-SNR (dB)   Sectors   Bit-true failures     Floating-point failures
-========== ========= ===================== ===========================
-23.0       256       6                     3
-24.0       256       2                     1
-25.0       256       0                     0
-========== ========= ===================== ===========================
+====== ======== ======= ======================= ======================= ====== ========== ==========
+Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   Bit-true   Float
+                        (slip / sync / decode)  (slip / sync / decode)         above 1    above 1
+====== ======== ======= ======================= ======================= ====== ========== ==========
+3      20.5     2,016   201 (13 / 42 / 146)     73 (9 / 40 / 24)        64     1,899      660
+3      21.0     2,016   44 (3 / 18 / 23)        23 (4 / 18 / 1)         18     745        102
+1      21.5     640     53 (2 / 3 / 48)         8 (2 / 2 / 4)           8      0          0
+1      22.0     640     10 (1 / 0 / 9)          3 (0 / 1 / 2)           2      0          0
+====== ======== ======= ======================= ======================= ====== ========== ==========
 
-Over both runs the bit-true model failed 42 sectors and the floating-point
-model 35, a difference of less than one standard deviation of the sum. The
-failure rate falls by only about 0.4 decades per decibel near the crossing, so a
-difference of 0.3 dB is a change of about 35% in the failure rate there. Telling
-it apart at two standard deviations needs about 35 failures per model at each of
-two points near the crossing, which is about 3,500 sectors per point. The run of
-this size has not been made.
+No floating-point sector passed with wrong data in any run.
 
-Nearly all failures of both models at these SNRs are timing-loop slips: at
-22.5 dB the bit-true detector and decoder failed none of the 244 sectors whose
-front end held lock (section 3), while 12 of 256 slipped. The slipping sectors
-that were examined had a frequency estimate from windows 2 and 3 alone
-(Kokopu-RDC Numerics: Timing Recovery, section on the preamble run) and slipped
-within the first 1,500 bauds. On the two traced sectors that held lock in both
-models, the floating-point baud instants stayed within 0.05 sample of the
-bit-true ones over the whole sector (``loss_driver`` with ``trace=FILE``). The
-tracking gains must switch three cycles after the SM1 decision, as the gearbox
-and the sync-mark detector delay ``sm_track``. Switching them at the decision
-itself made the floating-point model fail 26 sectors of 256 at 22 dB against
-the bit-true model's 17.
+At the zone budget of 3 the fitted SNR at a failure rate of 1e-2 is 21.26 dB for
+the bit-true model and 21.06 dB for the floating-point model, so the measured
+loss is 0.20 dB. Its two-standard-deviation interval of 0.03 to 0.37 dB reaches
+above the limit of 0.3 dB, so the run does not resolve the limit, and ``make
+loss`` reports it as not resolved. The floating-point model failed 23 sectors at
+21.0 dB, short of the 35 per point that the interval needs, because the run was
+cut to what the shared machine could finish. Both crossings lie above 21.0 dB, so
+they are extrapolated by up to 0.26 dB. Sync-mark failures and slips are nearly
+the same sectors in both models (18 sync-mark failures each at 21.0 dB), and they
+set a floor near 1% that both crossings approach. The difference between the
+models is in the detector and decoder failures, 146 against 24 at 20.5 dB, and in
+the second global iteration, which the bit-true model needs on 94% of the sectors
+at 20.5 dB against 33% for the floating-point model.
 
-The two runs above were made before the timing-recovery chapter's run-averaged
-zero phase and counted gain shift, which change the bit-true model's slips, and
-have not been repeated since.
+At a budget of 1 the loss is 0.52 dB with an interval of 0.13 to 0.91 dB, so the
+limit is missed there as measured. Nearly all of the extra bit-true failures are
+detector or decoder failures. Section 6 attributes them.
 
-With the zone budget of 3 both models run global iterations. ``loss.py`` refuses
-a run with ``LOSS_BUDGET`` above 1 in which no bit-true sector reports more than
-one global iteration. A short run (``make loss LOSS_BUDGET=3 LOSS_SNRS="20.5 21.5
-22.5" LOSS_SECTORS=128``, 4 minutes on six processes) gave the results in the
-following table.
+The runs made before the floating-point acquisition followed the block are listed
+in the following table. They used budget 1 unless stated, the floating-point
+model's earlier preamble-run thresholds and single-window zero phase, and the
+bit-true model before the timing-recovery redesign, and they were not split by
+failure class. The two models did not acquire alike, so these runs do not
+measure the fixed-point datapath.
 
-========== ========= ===================== ===========================
-SNR (dB)   Sectors   Bit-true failures     Floating-point failures
-========== ========= ===================== ===========================
-20.5       128       19                    20
-21.5       128       3                     10
-22.5       128       2                     6
-========== ========= ===================== ===========================
-
-The floating-point model fails more sectors than the bit-true model once global
-iterations run, and its crossing of 1e-2 lies outside the sweep, so the run
-reports the loss as not measured. Its global iterations are therefore not yet a
-valid reference, and the loss at the zone budget is not known.
+==================================================== =========== ===================== ==================
+Command                                              Sectors     Failures bit-true /   Loss
+                                                     a point     floating point
+==================================================== =========== ===================== ==================
+make loss LOSS_SNRS="22.0 23.0 24.0 25.0"            256         17/17, 11/9, 5/4,     0.41 dB
+LOSS_SECTORS=256 (seed 5001)                                     1/1
+make loss LOSS_SNRS="23.0 24.0 25.0"                 256         6/3, 2/1, 0/0         0.63 dB
+LOSS_SECTORS=256 LOSS_SEED=6001
+make loss LOSS_BUDGET=3 LOSS_SNRS="20.5 21.5         128         19/20, 3/10, 2/6      not measured
+22.5" LOSS_SECTORS=128
+==================================================== =========== ===================== ==================
 
 Stage attribution
 =================
 
 ``make loss-stages`` runs ``dv/float/stages.py``, which passes the same sectors
-through chains that mix the two models, one stage at a time. The bit-true front
-end's packed samples are aligned on the written frame for these chains, and the
-bit-true detector and decoder are the C model's own functions, called through a
-shared library built from ``dv/model``.
+through chains that mix the two models, one stage at a time, each with the
+global iterations of ``LOSS_BUDGET``. The bit-true front end's packed samples are
+aligned on the written frame for these chains, and the bit-true detector and
+decoder are the C model's own functions, called through a shared library built
+from ``dv/model``. LLRs and priors cross from one model to the other in
+bit-true codes, rounded and clamped to plus or minus 31, at the trained scale of
+3.8 codes per natural-log unit.
 
-The sector failures at 22 dB over 256 sectors (two runs of ``stages.py`` with
-128 sectors each, seeds from 7001 and from 7101, summed) are listed in the
-following table. Every chain used a budget of 1, four local iterations and the
-trained table.
+The sector failures are listed in the following table. The first column used the
+current model (``make loss-stages LOSS_BUDGET=1 STAGES_SNRS=21.0
+STAGES_SECTORS=32 STAGES_SEED=7201``). The other two used the bit-true model
+before the timing-recovery redesign, with seeds from 7101 and from 7001, so
+their bit-true front end slipped more often, and the chain of LLRs in bit-true
+codes did not exist yet.
 
-================================================ =================
-Chain                                            Failures of 256
-================================================ =================
-Bit-true model (status word)                     19
-Bit-true front end, detector and decoder         18
-Bit-true front end and detector, float decoder   17
-Bit-true front end, float detector and decoder   18
-Float front end and detector, bit-true decoder   19
-Floating-point model                             17
-================================================ =================
+================================================ ============ ============ ============
+Chain                                            Budget 1     Budget 1     Budget 3
+                                                 21.0 dB, 32  21.0 dB, 256 20.5 dB, 256
+================================================ ============ ============ ============
+Bit-true model (status word)                     16           107          43
+Bit-true front end, detector and decoder         16           104          40
+Bit-true front end and detector, float decoder   10           78           33
+Bit-true front end and decoder, float detector   12           94           37
+Bit-true front end, float detector and decoder   1            29           24
+Same, LLRs and priors in bit-true codes          8            not run      not run
+Float front end and detector, bit-true decoder   13           79           22
+Floating-point model                             1            18           14
+================================================ ============ ============ ============
 
-No stage changes the failure count by more than one sector of 256 when it is
-swapped into floating point, so none of them shows a loss that this number of
-sectors can resolve. The floating-point decoder saves one sector against the
-bit-true decoder on the bit-true detector's LLRs.
+Either the detector or the decoder alone in floating point recovers part of the
+loss, and both together recover nearly all of it. Passing the floating-point
+detector's LLRs and the floating-point decoder's extrinsics through the 6-bit
+format alone raises the failures from 1 to 8 of 32 on the same sectors, so the
+format between the two units is the largest single cause found. The 32-sector
+column is small, and its figures need a larger run before any width is changed.
 
-Self-test
-=========
+Self-tests
+==========
 
 ``float_selftest`` runs in ``make test``. It checks the parsed code and the
 scrambler and CRC on a written sector, the decoder on a noisy codeword and on an
 erased sector, the loop detector and soft detector on ideal and lightly noisy
 samples, the acquisition estimate on a synthetic preamble with a 0.3% frequency
 offset, and the global iterations on a synthetic fragment that one pass of one
-local iteration cannot decode. It then runs the whole model with a budget of 3
-on four sectors at 30 dB, which must all decode to the written data.
+local iteration cannot decode. It then reads four sectors at 30 dB as one command
+with a budget of 3, which must all decode to the written data.
+
+``float_hard`` also runs in ``make test``. It reads two commands of eight sectors
+at 21 dB with the zone budget of 3 (seeds 301 and 302). Nine of their sectors,
+listed in the test, are recovered by the bit-true model in its second or third
+global iteration, and the floating-point model must decode each of them to the
+written data. At least two of them must need a later global iteration of the
+floating-point model too, so that the set exercises its global iterations. The
+test takes about 25 s of processor time.
 
 Limits
 ======
 
 The model covers the configuration of the loss measurement and no more. It has no
 asperity detection, erasures, MR asymmetry correction, DC, gain or baseline
-loop, LMS adaptation, second reader in the data path or split sector. It applies
-both loop terms 10 cycles after the block whose decisions formed them, where the
-timing-recovery chapter applies the integral term to the step one or two cycles
-later than the proportional term. The alignment in the stage attribution uses
-the written frame, so sync-mark failures of the bit-true front end count only in
-the bit-true model's own status.
+loop, LMS adaptation, second reader in the data path, skew or split sector, and
+its estimator has no flagged windows. It applies both loop terms 10 cycles after
+the block whose decisions formed them, where the timing-recovery chapter applies
+the integral term to the step one or two cycles later than the proportional
+term. The alignment in the stage attribution uses the written frame, so
+sync-mark failures of the bit-true front end count only in the bit-true model's
+own status.
 
 The floating-point predictor in ``sdet_table.json`` was fitted before the model
-took its fragment start a cycle after the gate, its frequency from both readers
-and its tracking gains three cycles after the SM1 decision, and the loss and
-stage runs above used that predictor. Those changes move the equalized samples
-of a locked sector very little,
-and the register table is fitted on the bit-true samples alone, but a new
-``make sdet-table`` run will give slightly different floating-point values.
+took its fragment start a cycle after the gate, its frequency from both readers,
+its tracking gains three cycles after the SM1 decision and the redesigned
+acquisition, and every run above used that predictor. These changes move the
+equalized samples of a locked sector very little, and the register table is
+fitted on the bit-true samples alone, but a new ``make sdet-table`` run will give
+slightly different floating-point values.

@@ -16,6 +16,7 @@
 #define MAX_SECTORS  256
 #define DRAIN_CYCLES 20000
 #define REC_WORDS    64
+#define BEATS        512
 
 /* ---------------------------------------------------------------------------
  * Options
@@ -273,6 +274,9 @@ int main(int argc, char **argv)
     /* Cycles */
     capture_t *caps = calloc((size_t)opt.count, sizeof(capture_t));
     long long *status = calloc((size_t)opt.count, sizeof(long long));
+    int64_t *beats = calloc((size_t)opt.count * BEATS, sizeof(int64_t));
+    int beat_sector = 0;
+    int beat_index = 0;
     unsigned int adc[4];
     unsigned int rec[REC_WORDS];
     int gates = 0;
@@ -280,7 +284,7 @@ int main(int argc, char **argv)
     int gate_fragment = -1;
     int pk_fragment = -1;
     int known = 0;
-    int acq_reported = -1;
+    int acq_done = 0;
     int trace_fragment = -1;
     FILE *trace = opt.trace ? fopen(opt.trace, "wb") : NULL;
     long long idle = 0;
@@ -311,12 +315,11 @@ int main(int argc, char **argv)
         if (opt.acq) {
             rd_acq_t acq;
             rd_acq(kkp_model_chain(model), &acq);
-            if (acq.done && acq_reported < gate_fragment) {
-                acq_reported = gate_fragment;
+            if (acq.done && !acq_done)
                 fprintf(stderr, "acq %d first %d last %d s_load %.6f pos %.4f\n",
                         gate_fragment, acq.first, acq.last, (double)acq.s_load / 4194304.0,
                         (double)acq.pos / 4194304.0);
-            }
+            acq_done = acq.done;
         }
 
         while (opt.packed && kkp_model_exp_stream(model, KKP_STREAM_PK, rec) == 1)
@@ -327,8 +330,15 @@ int main(int argc, char **argv)
             status[known++] = word;
         long long beat;
         int last, beat_known;
-        while (kkp_model_exp_rdata(model, &beat, &last, &beat_known))
-            ;
+        while (kkp_model_exp_rdata(model, &beat, &last, &beat_known)) {
+            if (beat_sector < opt.count && beat_index < BEATS)
+                beats[(size_t)beat_sector * BEATS + beat_index] = beat;
+            beat_index++;
+            if (last) {
+                beat_sector++;
+                beat_index = 0;
+            }
+        }
 
         if (!running && ++idle > DRAIN_CYCLES)
             break;
@@ -373,6 +383,7 @@ int main(int argc, char **argv)
         fwrite(&npk, sizeof(npk), 1, f);
         fwrite(caps[s].pk_smp, 1, (size_t)npk, f);
         fwrite(caps[s].pk_dec, 1, (size_t)npk, f);
+        fwrite(&beats[(size_t)s * BEATS], sizeof(int64_t), BEATS, f);
     }
     fclose(f);
     if (trace)

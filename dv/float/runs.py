@@ -14,6 +14,34 @@ import kkp_float as kf
 DATA_START = kf.PRE_BITS + kf.MARK_BITS
 TARGET_CODES = (32, 40, 12)
 
+# Released sector and the status word's sync-failure flag
+RELEASED_BEATS = 512
+SYNC_FAIL_FLAG = 4
+
+# Failure split: bits per segment and the error rate that marks a slip
+SLIP_SEGMENT = 2048
+SLIP_ERROR_RATE = 0.25
+
+
+# -----------------------------------------------------------------------------
+# Self-test checks
+# -----------------------------------------------------------------------------
+class Checks:
+    def __init__(self):
+        self.failures = []
+
+    def __call__(self, name, condition, detail=""):
+        print(f"{'ok  ' if condition else 'FAIL'} {name} {detail}".rstrip())
+        if not condition:
+            self.failures.append(name)
+
+    def verdict(self):
+        if self.failures:
+            print(f"TEST FAILED ({len(self.failures)} checks)")
+            return 1
+        print("TEST PASSED")
+        return 0
+
 
 # -----------------------------------------------------------------------------
 # Driver runs
@@ -55,13 +83,47 @@ def read_sectors(path):
         packed = int(take(np.int32, 1)[0])
         pk_smp = take(np.int8, packed)
         pk_dec = take(np.uint8, packed)
+        beats = take(np.uint64, RELEASED_BEATS)
         sectors.append(dict(word=word, lba=lba, frame=frame, adc=adc, pk_smp=pk_smp,
-                            pk_dec=pk_dec))
+                            pk_dec=pk_dec, beats=beats))
     return sectors
 
 
 def status_ok(word):
     return bool((word >> 59) & 1)
+
+
+def status_iterations(word):
+    return (word >> 44) & 0xF
+
+
+def status_sync_failed(word):
+    return bool((word >> (48 + SYNC_FAIL_FLAG)) & 1)
+
+
+def released_bits(beats):
+    """User bits of a sector's released beats, bit 0 of beat 0 first."""
+    words = np.asarray(beats, dtype=np.uint64)
+    shifts = np.arange(64, dtype=np.uint64)
+    return ((words[:, None] >> shifts[None, :]) & np.uint64(1)).astype(np.uint8).reshape(-1)
+
+
+def user_truth(frame):
+    return (codeword(frame)[:kf.INFO_BITS] ^ kf.code().scramble)[:kf.USER_BITS]
+
+
+def failure_class(synced, user, truth):
+    """sync, slip or decode for a failed sector.
+
+    A timing slip or a wrong alignment leaves about half the bits of every later
+    segment wrong, while a detector or decoder failure leaves a few percent.
+    """
+    if not synced:
+        return "sync"
+    if user is None:
+        return "decode"
+    wrong = (np.asarray(user[:kf.USER_BITS]) != truth).reshape(-1, SLIP_SEGMENT)
+    return "slip" if wrong.mean(axis=1).max() > SLIP_ERROR_RATE else "decode"
 
 
 def codeword(frame):
@@ -115,7 +177,8 @@ class ModelLib:
             raise RuntimeError(error.value.decode())
         self.result = DecResult()
 
-    def soft_detect(self, samples, table, target=TARGET_CODES):
+    def soft_detect(self, samples, table, target=TARGET_CODES, prior=None):
+        """Bit-true soft detector; prior holds the extrinsic codes per baud."""
         count = len(samples)
         y = np.ascontiguousarray(samples, dtype=np.int32)
         era = np.zeros(count, dtype=np.int32)
@@ -123,9 +186,16 @@ class ModelLib:
         entries = np.array(table, dtype=np.uint32)
         llr = np.zeros(count, dtype=np.int32)
         pointer = lambda a, t: a.ctypes.data_as(ctypes.POINTER(t))
-        self.lib.rd_sdet_fragment(pointer(y, ctypes.c_int), pointer(era, ctypes.c_int),
-                                  ctypes.c_int(count), pointer(tgt, ctypes.c_int),
-                                  pointer(entries, ctypes.c_uint32), pointer(llr, ctypes.c_int))
+        if prior is None:
+            prior_pointer = None
+        else:
+            prior = np.ascontiguousarray(prior, dtype=np.int32)
+            prior_pointer = pointer(prior, ctypes.c_int)
+        self.lib.rd_sdet_fragment_prior(pointer(y, ctypes.c_int), pointer(era, ctypes.c_int),
+                                        prior_pointer, ctypes.c_int(count),
+                                        pointer(tgt, ctypes.c_int),
+                                        pointer(entries, ctypes.c_uint32),
+                                        pointer(llr, ctypes.c_int))
         return llr
 
     def decode(self, llr, lba, iters):
@@ -136,7 +206,8 @@ class ModelLib:
                                  ctypes.byref(self.result))
         r = self.result
         return dict(ok=bool(r.ok), crc_ok=bool(r.crc_ok), unsat=r.unsat, iters=r.iters,
-                    info=np.frombuffer(bytes(r.info), dtype=np.uint8).copy())
+                    info=np.frombuffer(bytes(r.info), dtype=np.uint8).copy(),
+                    ext=np.frombuffer(bytes(r.ext), dtype=np.int8).astype(np.float64))
 
 
 RESET_TABLE = [0] * 8 + [0x30]

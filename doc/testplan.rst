@@ -62,8 +62,9 @@ Sector release                      3 sector times, in order, no stall tb_sched_
                                     budget                             (32 sectors), tb_sched_release_large,
                                                                        tb_sched_release_small (8 sectors)
 Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss (outside CI), and
-                                                                       float_selftest for the
-                                                                       floating-point model itself
+                                                                       float_selftest and float_hard
+                                                                       for the floating-point model
+                                                                       itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
 

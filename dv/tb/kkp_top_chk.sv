@@ -379,10 +379,18 @@ module kkp_top_chk #(
 
 endmodule
 
+// A netlist takes no parameters, so its file list gives the build's values
+`ifdef KKP_TB_GATES
+bind kkp_top kkp_top_chk #(
+    .READERS(`KKP_TB_GATES_READERS),
+    .LANES  (`KKP_TB_GATES_LANES)
+) u_top_chk (
+`else
 bind kkp_top kkp_top_chk #(
     .READERS(READERS),
     .LANES  (LANES)
 ) u_top_chk (
+`endif
     .clk           (clk),
     .rst_n         (rst_n),
     .pclk          (pclk),

@@ -82,11 +82,16 @@ module tb_kkp_top #(
   wire [63:0]      m_servo_tdata;
   wire             irq;
 
+`ifdef KKP_TB_GATES
+  // A netlist is built for one parameter set and takes none
+  kkp_top u_dut (
+`else
   kkp_top #(
       .READERS(READERS),
       .LANES  (LANES),
       .SLOTS  (SLOTS)
   ) u_dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .pclk          (pclk),
@@ -542,6 +547,7 @@ module tb_kkp_top #(
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       occupancy_clear();
+`ifndef KKP_TB_GATES
     end else if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
                  u_dut.ctl_fd_data[46] === 1'b0) begin
       bit [31:0] lba;
@@ -554,6 +560,7 @@ module tb_kkp_top #(
         if (occupied == SLOTS)
           foreach (fd_slotted[other]) if (fd_slotted[other]) fd_saw_full[other] = 1'b1;
       end
+`endif
     end
   end
 
@@ -613,8 +620,11 @@ module tb_kkp_top #(
                             lba, latency, earliest - rd_end[rd_released]));
       end
     end
+`ifndef KKP_TB_GATES
+    // A netlist has no descriptor wire to watch
     if (forced && !fd_sectime.exists(lba))
       tb_fail($sformatf("LBA %0d forced, but no descriptor of it was seen", lba));
+`endif
     if (fd_slotted.exists(lba)) begin
       if (fd_slotted[lba]) occupied--;
       fd_slotted.delete(lba);

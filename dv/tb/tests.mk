@@ -244,3 +244,9 @@ tb-vl-test-%:
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log; then echo PASS > result; \
 	  elif [ $$rc -eq 124 ]; then echo TIMEOUT > result; else echo FAIL > result; fi; \
 	  echo "$* (Verilator): $$(cat result)"
+
+# -----------------------------------------------------------------------------
+# Case of the netlist simulation, on the RTL
+# -----------------------------------------------------------------------------
+$(eval $(call tb_test,tb_gl_short_large,large,gl_short,7))
+$(eval $(call tb_test,tb_gl_short_small,small,gl_short,7))

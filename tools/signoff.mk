@@ -1,0 +1,137 @@
+# =============================================================================
+# signoff.mk : eqcheck of unit netlists and gate-level Poppy runs
+# =============================================================================
+
+EQCHECK     ?= eqcheck
+# Folder whose synth/ holds the unit netlists, their stages and layouts
+PNR_BUILD   ?= $(BUILD)
+EQ_DIR       = $(BUILD)/eq
+EQ_UNITS    ?= $(SYNTH_UNITS)
+EQ_THREADS  ?= 3
+EQ_WALL     ?= 3600
+# routed: the layout's final netlist; synth: the netlist of synthesis
+EQ_NETLIST  ?= routed
+
+ctrl_EQ_CLOCKS = clk pclk
+
+eq_synth_dir   = $(PNR_BUILD)/synth/$(1)
+eq_routed      = $(PNR_BUILD)/synth/pnr-$(1)/results/asap7/$($(1)_SYN_TOP)/base/6_final.v
+eq_netlist     = $(if $(filter synth,$(EQ_NETLIST)),$(call eq_synth_dir,$(1))/$($(1)_SYN_TOP).v,$(call eq_routed,$(1)))
+eq_clocks      = $(or $($(1)_EQ_CLOCKS),clk)
+eq_quote_list  = [$(subst ' ','$(comma) ',$(foreach w,$(1),'$(w)'))]
+comma         := ,
+
+# -----------------------------------------------------------------------------
+# One unit
+# -----------------------------------------------------------------------------
+# The inputs are copied one folder below the run folder, because eqcheck
+# refuses links and inputs in its own folder. Where the reference holds x
+# (undriven nets, reads past an array end, full or parallel case), the job
+# takes golden_x: dont_care and the result line says so. Only exit 0 passes.
+.PHONY: eqcheck $(addprefix eq-,$(SYNTH_UNITS))
+
+$(addprefix eq-,$(SYNTH_UNITS)): eq-%:
+	@rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
+	@net=$(call eq_netlist,$*); stages=$(call eq_synth_dir,$*)/stages; \
+	  if [ ! -f $$net ]; then echo "NO-NETLIST $$net" > $(EQ_DIR)/$*/result; \
+	    echo "eqcheck $*: no netlist at $$net: FAILED"; exit 1; fi; \
+	  if [ ! -d $$stages ]; then echo "NO-STAGES $$stages" > $(EQ_DIR)/$*/result; \
+	    echo "eqcheck $*: no stages at $$stages: FAILED"; exit 1; fi; \
+	  cp $$net $(EQ_DIR)/$*/in/net.v && cp -rL $$stages $(EQ_DIR)/$*/in/stages && \
+	  cp $(call eq_synth_dir,$*)/$($*_SYN_TOP).v $(EQ_DIR)/$*/in/synth.v
+	@cd $(EQ_DIR)/$* && start=$$(date +%s) && \
+	  env TMPDIR=/tmp $(GATESYN) ref --top $($*_SYN_TOP) $(foreach p,$($*_SYN_PARAMS),-G $(p)) \
+	    $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings in/findings.txt -o in/ref.v \
+	    $(call synth_sources,$*) > ref.log 2>&1 || \
+	  { echo "REF-FAILED" > result; tail -20 ref.log; echo "eqcheck $*: reference not written: FAILED"; exit 1; }; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' in/findings.txt; then gx=dont_care; else gx=free; fi; \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	    echo "verilog_design1_top: '$($*_SYN_TOP)'"; \
+	    echo "verilog_design2_top: '$($*_SYN_TOP)'"; \
+	    echo "liberty_files: $(call eq_quote_list,$(SYNTH_LIBS))"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: $$gx"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: $(call eq_quote_list,$(call eq_clocks,$*))"; \
+	    $(if $(word 2,$(call eq_clocks,$*)),echo "control_rule: off";) \
+	    echo "hints: ['in/stages', 'in/synth.v']"; \
+	    echo "threads: $(EQ_THREADS)"; \
+	    echo "budget_wall_s: $(EQ_WALL)"; \
+	    echo "report_json: report.json"; \
+	    echo "log_file: eqcheck.log"; \
+	  } > job.yaml; \
+	  timeout $$(( $(EQ_WALL) + 300 )) $(EQCHECK) --config job.yaml > run.log 2>&1; rc=$$?; \
+	  echo $$(( $$(date +%s) - start )) > seconds; \
+	  case $$rc in 0) word=PASS;; 1) word=NOT-EQUIVALENT;; 2) word=NO-ANSWER;; 3) word=NETLIST-REFUSED;; \
+	    4) word=JOB-REFUSED;; 124) word=TIMEOUT;; *) word=ERROR;; esac; \
+	  cells=$$(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_[A-Z]+ ' in/net.v); \
+	  echo "$$word exit=$$rc seconds=$$(cat seconds) cells=$$cells golden_x=$$gx netlist=$(EQ_NETLIST)" > result; \
+	  grep -h 'Verdict' run.log | tail -1; \
+	  echo "eqcheck $*: $$(cat result)"; [ $$rc -eq 0 ]
+
+# All units, then one table; a unit without a result line fails
+eqcheck:
+	-@for unit in $(EQ_UNITS); do $(MAKE) --no-print-directory eq-$$unit; done
+	@$(MAKE) --no-print-directory eq-summary
+
+eq-summary:
+	@fail=0; { printf "%-7s %-16s %8s %9s  %s\n" Unit Result Seconds Cells "Reference x"; \
+	  for unit in $(EQ_UNITS); do r=$(EQ_DIR)/$$unit/result; \
+	    if [ -f $$r ]; then set -- $$(cat $$r); word=$$1; \
+	      secs=$$(sed -n 's/.*seconds=\([0-9]*\).*/\1/p' $$r); \
+	      cells=$$(sed -n 's/.*cells=\([0-9]*\).*/\1/p' $$r); \
+	      gx=$$(sed -n 's/.*golden_x=\([a-z_]*\).*/\1/p' $$r); \
+	    else word=NOT-RUN; secs=-; cells=-; gx=-; fi; \
+	    printf "%-7s %-16s %8s %9s  %s\n" $$unit $$word "$${secs:--}" "$${cells:--}" "$${gx:--}"; \
+	    [ "$$word" = PASS ] || fail=1; \
+	  done; } | tee $(EQ_DIR)/summary.txt; \
+	  ! grep -qvE '^(Unit|[a-z]+ +PASS )' $(EQ_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the block netlist
+# -----------------------------------------------------------------------------
+# The kit has Verilog models of its RVT cells only. The SLVT cells share
+# their function, so a renamed copy is made in the build folder for each run
+# and never kept in the project.
+GL_DIR        = $(BUILD)/gl
+GL_KIT_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GL_TIMEOUT   ?= 14400
+GL_NETLIST_large ?= $(SYNTH_DIR)/top-large/kkp_top.v
+GL_NETLIST_small ?= $(SYNTH_DIR)/top-small/kkp_top.v
+
+$(GL_DIR)/cells/slvt.v: $(GL_KIT_MODELS)
+	@mkdir -p $(dir $@)
+	@test -n "$(GL_KIT_MODELS)" || { echo "gate level: no cell models under $(FLOW_HOME): FAILED"; exit 1; }
+	sed 's/_ASAP7_75t_R\b/_ASAP7_75t_SL/g' $(GL_KIT_MODELS) > $@
+
+# gl_run NAME, BUILD, FILE LIST, TOP, PLUSARGS
+define gl_run
+	@test -f $(GL_NETLIST_$(2)) || { echo "gate level $(1): no netlist $(GL_NETLIST_$(2)) (make synth-$(2)): FAILED"; exit 1; }
+	@mkdir -p $(GL_DIR)/$(1)
+	@cd $(GL_DIR)/$(1) && rm -f result && start=$$(date +%s) && \
+	  timeout $(GL_TIMEOUT) $(SIM) sim -F $(CURDIR)/$(3) $(abspath $(GL_NETLIST_$(2))) \
+	    $(foreach m,$(GL_KIT_MODELS) $(abspath $(GL_DIR)/cells/slvt.v),-v $(m)) \
+	    -nospecify --top $(4) --seed $(SEED) $(if $(filter small,$(2)),$(TB_SMALL_G)) \
+	    +srcdir=$(CURDIR) $(5) > sim.log 2>&1; \
+	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log; then echo PASS > result; \
+	  elif [ $$rc -eq 124 ]; then echo TIMEOUT > result; else echo FAIL > result; fi; \
+	  echo "$(1): $$(cat result) in $$(cat seconds) s"; [ "$$(cat result)" = PASS ]
+endef
+
+GL_MODEL_C = $(foreach c,$(TB_MODEL_C),$(CURDIR)/$(c))
+
+# A short read of several sectors with a split, then a write, against the
+# model as in the RTL tests; the case is gl_short.cmd
+.PHONY: gl-test-large gl-test-small gl-reset-large gl-reset-small gl-large gl-small
+gl-test-large gl-test-small: gl-test-%: $(GL_DIR)/cells/slvt.v
+	$(call gl_run,test-$*,$*,dv/gl/gl_$*.f,tb_kkp_top,$(GL_MODEL_C) +setup=$(TB_CASES)/tb_setup.cmd +case=$(TB_CASES)/gl_short.cmd +tbseed=7)
+
+# Both resets from an unknown start, then every control output known
+gl-reset-large gl-reset-small: gl-reset-%: $(GL_DIR)/cells/slvt.v
+	$(call gl_run,reset-$*,$*,dv/gl/gl_reset_$*.f,tb_kkp_gl_reset,)
+
+gl-large: gl-reset-large gl-test-large
+gl-small: gl-reset-small gl-test-small

@@ -11,6 +11,7 @@ XFAIL   :=
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/signoff.mk
 include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 -include dv/known_issues.mk

@@ -6,7 +6,8 @@ EQCHECK     ?= eqcheck
 # Folder whose synth/ holds the unit netlists, their stages and layouts
 PNR_BUILD   ?= $(BUILD)
 EQ_DIR       = $(BUILD)/eq
-EQ_UNITS    ?= $(SYNTH_UNITS)
+# Units as laid out, some of them at a reduced size where the layout has one
+EQ_UNITS    ?= $(or $(PNR_UNITS),$(SYNTH_UNITS))
 EQ_THREADS  ?= 3
 EQ_WALL     ?= 3600
 # routed: the layout's final netlist; synth: the netlist of synthesis
@@ -28,9 +29,10 @@ comma         := ,
 # refuses links and inputs in its own folder. Where the reference holds x
 # (undriven nets, reads past an array end, full or parallel case), the job
 # takes golden_x: dont_care and the result line says so. Only exit 0 passes.
-.PHONY: eqcheck $(addprefix eq-,$(SYNTH_UNITS))
+EQ_TARGETS = $(addprefix eq-,$(sort $(SYNTH_UNITS) $(PNR_UNITS)))
+.PHONY: eqcheck eq-summary $(EQ_TARGETS)
 
-$(addprefix eq-,$(SYNTH_UNITS)): eq-%:
+$(EQ_TARGETS): eq-%:
 	@rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
 	@net=$(call eq_netlist,$*); stages=$(call eq_synth_dir,$*)/stages; \
 	  if [ ! -f $$net ]; then echo "NO-NETLIST $$net" > $(EQ_DIR)/$*/result; \

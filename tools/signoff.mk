@@ -26,9 +26,11 @@ comma         := ,
 # One unit
 # -----------------------------------------------------------------------------
 # The inputs are copied one folder below the run folder, because eqcheck
-# refuses links and inputs in its own folder. Where the reference holds x
-# (undriven nets, reads past an array end, full or parallel case), the job
-# takes golden_x: dont_care and the result line says so. Only exit 0 passes.
+# refuses links and inputs in its own folder. The netlist must agree with
+# every value that an x of the reference could take. Only where that fails
+# and the reference holds x (undriven nets, reads past an array end, full or
+# parallel case) is the job run again with golden_x: dont_care, and the
+# result line says so. Only exit 0 passes.
 EQ_TARGETS = $(addprefix eq-,$(sort $(SYNTH_UNITS) $(PNR_UNITS)))
 .PHONY: eqcheck eq-summary $(EQ_TARGETS)
 
@@ -46,7 +48,6 @@ $(EQ_TARGETS): eq-%:
 	    $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings in/findings.txt -o in/ref.v \
 	    $(call synth_sources,$*) > ref.log 2>&1 || \
 	  { echo "REF-FAILED" > result; tail -20 ref.log; echo "eqcheck $*: reference not written: FAILED"; exit 1; }; \
-	  if grep -qE '^(x|undriven|full_case|parallel_case) ' in/findings.txt; then gx=dont_care; else gx=free; fi; \
 	  { echo "input_paths:"; \
 	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -54,7 +55,7 @@ $(EQ_TARGETS): eq-%:
 	    echo "verilog_design2_top: '$($*_SYN_TOP)'"; \
 	    echo "liberty_files: $(call eq_quote_list,$(SYNTH_LIBS))"; \
 	    echo "mode: replace"; \
-	    echo "golden_x: $$gx"; \
+	    echo "golden_x: GOLDEN_X"; \
 	    echo "coarse_cells: true"; \
 	    echo "clock: $(call eq_quote_list,$(call eq_clocks,$*))"; \
 	    $(if $(word 2,$(call eq_clocks,$*)),echo "control_rule: off";) \
@@ -63,8 +64,13 @@ $(EQ_TARGETS): eq-%:
 	    echo "budget_wall_s: $(EQ_WALL)"; \
 	    echo "report_json: report.json"; \
 	    echo "log_file: eqcheck.log"; \
-	  } > job.yaml; \
+	  } > job.in; \
+	  gx=free; sed "s/GOLDEN_X/$$gx/" job.in > job.yaml; \
 	  timeout $$(( $(EQ_WALL) + 300 )) $(EQCHECK) --config job.yaml > run.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] && grep -qE '^(x|undriven|full_case|parallel_case) ' in/findings.txt; then \
+	    mv run.log run_free.log; gx=dont_care; sed "s/GOLDEN_X/$$gx/" job.in > job.yaml; \
+	    timeout $$(( $(EQ_WALL) + 300 )) $(EQCHECK) --config job.yaml > run.log 2>&1; rc=$$?; \
+	  fi; \
 	  echo $$(( $$(date +%s) - start )) > seconds; \
 	  case $$rc in 0) word=PASS;; 1) word=NOT-EQUIVALENT;; 2) word=NO-ANSWER;; 3) word=NETLIST-REFUSED;; \
 	    4) word=JOB-REFUSED;; 124) word=TIMEOUT;; *) word=ERROR;; esac; \

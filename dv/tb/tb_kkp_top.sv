@@ -470,6 +470,7 @@ module tb_kkp_top #(
       dec_after_wo   = 1'b0;
       it_last_group  = -1000;
       it_end_at      = -1000;
+`ifndef KKP_TB_GATES
     end else begin
 `ifdef KKP_TB_IT_WIRES
       if (u_dut.it_pk_vld === 1'b1 || u_dut.it_sd_vld === 1'b1) it_last_group = cycle;
@@ -511,6 +512,7 @@ module tb_kkp_top #(
         dec_after_wo   = dec_wo && dec_wo_it_end;
         dec_done_at    = cycle;
       end
+`endif
     end
   end
 

@@ -5,7 +5,7 @@
 EQCHECK     ?= eqcheck
 # Folder whose synth/ holds the unit netlists, their stages and layouts
 PNR_BUILD   ?= $(BUILD)
-EQ_DIR       = $(BUILD)/eq
+EQ_DIR      ?= $(BUILD)/eq
 # Units as laid out, some of them at a reduced size where the layout has one
 EQ_UNITS    ?= $(or $(PNR_UNITS),$(SYNTH_UNITS))
 EQ_THREADS  ?= 3

@@ -85,17 +85,16 @@ eqcheck:
 	@$(MAKE) --no-print-directory eq-summary
 
 eq-summary:
-	@fail=0; { printf "%-7s %-16s %8s %9s  %s\n" Unit Result Seconds Cells "Reference x"; \
+	@{ printf "%-12s %-16s %8s %9s  %s\n" Unit Result Seconds Cells golden_x; \
 	  for unit in $(EQ_UNITS); do r=$(EQ_DIR)/$$unit/result; \
 	    if [ -f $$r ]; then set -- $$(cat $$r); word=$$1; \
 	      secs=$$(sed -n 's/.*seconds=\([0-9]*\).*/\1/p' $$r); \
 	      cells=$$(sed -n 's/.*cells=\([0-9]*\).*/\1/p' $$r); \
 	      gx=$$(sed -n 's/.*golden_x=\([a-z_]*\).*/\1/p' $$r); \
 	    else word=NOT-RUN; secs=-; cells=-; gx=-; fi; \
-	    printf "%-7s %-16s %8s %9s  %s\n" $$unit $$word "$${secs:--}" "$${cells:--}" "$${gx:--}"; \
-	    [ "$$word" = PASS ] || fail=1; \
+	    printf "%-12s %-16s %8s %9s  %s\n" $$unit $$word "$${secs:--}" "$${cells:--}" "$${gx:--}"; \
 	  done; } | tee $(EQ_DIR)/summary.txt; \
-	  ! grep -qvE '^(Unit|[a-z]+ +PASS )' $(EQ_DIR)/summary.txt
+	  ! grep -qvE '^(Unit|[a-z-]+ +PASS )' $(EQ_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of the block netlist

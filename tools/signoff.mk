@@ -15,12 +15,19 @@ EQ_NETLIST  ?= routed
 
 ctrl_EQ_CLOCKS = clk pclk
 
+# UNIT_EQ_MODE=reset proves a unit equal from two cycles of reset on, a
+# weaker claim that the result line names
+
 eq_synth_dir   = $(PNR_BUILD)/synth/$(1)
 eq_routed      = $(PNR_BUILD)/synth/pnr-$(1)/results/asap7/$($(1)_SYN_TOP)/base/6_final.v
 eq_netlist     = $(if $(filter synth,$(EQ_NETLIST)),$(call eq_synth_dir,$(1))/$($(1)_SYN_TOP).v,$(call eq_routed,$(1)))
 eq_clocks      = $(or $($(1)_EQ_CLOCKS),clk)
+eq_mode        = $(or $($(1)_EQ_MODE),replace)
+eq_reset_map   = {$(subst @, ,$(subst $(space),$(comma)@,$(foreach r,rst_n $($(1)_SYN_RESETS),$(r):@0)))}
 eq_quote_list  = [$(subst ' ','$(comma) ',$(foreach w,$(1),'$(w)'))]
 comma         := ,
+empty         :=
+space         := $(empty) $(empty)
 
 # -----------------------------------------------------------------------------
 # One unit
@@ -54,7 +61,8 @@ $(EQ_TARGETS): eq-%:
 	    echo "verilog_design1_top: '$($*_SYN_TOP)'"; \
 	    echo "verilog_design2_top: '$($*_SYN_TOP)'"; \
 	    echo "liberty_files: $(call eq_quote_list,$(SYNTH_LIBS))"; \
-	    echo "mode: replace"; \
+	    echo "mode: $(call eq_mode,$*)"; \
+	    $(if $(filter reset,$(call eq_mode,$*)),echo "reset: $(call eq_reset_map,$*)"; echo "reset_cycles: 2";) \
 	    echo "golden_x: GOLDEN_X"; \
 	    echo "coarse_cells: true"; \
 	    echo "clock: $(call eq_quote_list,$(call eq_clocks,$*))"; \
@@ -75,7 +83,7 @@ $(EQ_TARGETS): eq-%:
 	  case $$rc in 0) word=PASS;; 1) word=NOT-EQUIVALENT;; 2) word=NO-ANSWER;; 3) word=NETLIST-REFUSED;; \
 	    4) word=JOB-REFUSED;; 124) word=TIMEOUT;; *) word=ERROR;; esac; \
 	  cells=$$(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_[A-Z]+ ' in/net.v); \
-	  echo "$$word exit=$$rc seconds=$$(cat seconds) cells=$$cells golden_x=$$gx netlist=$(EQ_NETLIST)" > result; \
+	  echo "$$word exit=$$rc seconds=$$(cat seconds) cells=$$cells golden_x=$$gx mode=$(call eq_mode,$*) netlist=$(EQ_NETLIST)" > result; \
 	  grep -h 'Verdict' run.log | tail -1; \
 	  echo "eqcheck $*: $$(cat result)"; [ $$rc -eq 0 ]
 

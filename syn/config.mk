@@ -13,8 +13,8 @@ export VERILOG_FILES       = $(KKP_NETLIST)
 export SYNTH_NETLIST_FILES = $(KKP_NETLIST)
 export SDC_FILE            = $(KKP_ROOT)/syn/kkp.sdc
 
-# Unit port budget of the constraints
-export KKP_PORTS           = unit
+# Port budget of the constraints, unit unless the make rule gives another
+export KKP_PORTS          ?= unit
 
 # -----------------------------------------------------------------------------
 # Libraries and corners
@@ -39,5 +39,25 @@ export CORE_UTILIZATION    = 50
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
-export MACRO_PLACE_HALO    = 2 2
+# With a halo of 2 um, the register-file macros of wr were placed in pairs with
+# their pin edges facing across a 4.9 um channel, and the router left 1,149 M4
+# spacing violations at the pins. The halo is 4 um on each side.
+export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
+
+# Pins on every track of the edge layers, because itd has 5,100 ports, more
+# than a core of its size offers on every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
+# Hold repair after the clock tree where the flow's own repair stops short
+export POST_CTS_TCL        = $(KKP_ROOT)/syn/kkp_hold.tcl
+
+# Asynchronous pins untimed during the floorplan repair only
+export PRE_FLOORPLAN_TCL   = $(KKP_ROOT)/syn/kkp_floorplan_pre.tcl
+export POST_FLOORPLAN_TCL  = $(KKP_ROOT)/syn/kkp_floorplan_post.tcl
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+# Worst slack per corner, cells, area and unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(KKP_ROOT)/syn/kkp_signoff.tcl

@@ -62,6 +62,7 @@
       ovr_rule.delete();
       ovr_done.delete();
     end else begin
+`ifndef KKP_TB_GATES
       if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
           u_dut.ctl_fd_data[46] === 1'b0 && u_dut.ctl_fd_data[47] === 1'b0 &&
           u_dut.ctl_fd_data[48] === 1'b0) begin
@@ -69,6 +70,7 @@
         ovr_rule[lba] = ovr_slots >= SLOTS;
         if (ovr_slots < SLOTS) ovr_slots++;
       end
+`endif
       if (m_stat_tvalid === 1'b1 && m_stat_tready === 1'b1) begin
         if (ovr_waiting > 0) ovr_waiting--;
         if (m_stat_tdata[63:60] == 4'h1) begin
@@ -100,10 +102,12 @@
   longint ld_bauds[16];
 
   always @(posedge clk) begin
+`ifndef KKP_TB_GATES
     if (rst_n === 1'b1) begin
       if (!$isunknown(u_dut.eq_cnt)) eq_bauds[u_dut.eq_cnt]++;
       if (!$isunknown(u_dut.ld_cnt)) ld_bauds[u_dut.ld_cnt]++;
     end
+`endif
   end
 
   // ==========================================================================

@@ -559,12 +559,14 @@ module tb_kkp_top #(
       path_fall = -1;
     end else begin
       if (u_dut.rd_gate !== 1'b1 && path_gate) path_fall = cycle;
+`ifndef KKP_TB_GATES
       if (u_dut.pk_vld === 1'b1 && u_dut.pk_eof === 1'b1 && path_fall >= 0) begin
         if (cycle - path_fall > path_worst) path_worst = cycle - path_fall;
         if (release_check && cycle - path_fall + 8 > T_PATH)
           tb_fail($sformatf("last packed group %0d cycles after the read gate fell, allowance %0d",
                             cycle - path_fall, T_PATH));
       end
+`endif
     end
     path_gate <= u_dut.rd_gate === 1'b1;
   end

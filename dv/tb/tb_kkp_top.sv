@@ -82,11 +82,16 @@ module tb_kkp_top #(
   wire [63:0]      m_servo_tdata;
   wire             irq;
 
+`ifdef KKP_TB_GATES
+  // A netlist is built for one parameter set and takes none
+  kkp_top u_dut (
+`else
   kkp_top #(
       .READERS(READERS),
       .LANES  (LANES),
       .SLOTS  (SLOTS)
   ) u_dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .pclk          (pclk),
@@ -468,6 +473,7 @@ module tb_kkp_top #(
       dec_after_wo   = 1'b0;
       it_last_group  = -1000;
       it_end_at      = -1000;
+`ifndef KKP_TB_GATES
     end else begin
 `ifdef KKP_TB_IT_WIRES
       if (u_dut.it_pk_vld === 1'b1 || u_dut.it_sd_vld === 1'b1) it_last_group = cycle;
@@ -509,6 +515,7 @@ module tb_kkp_top #(
         dec_after_wo   = dec_wo && dec_wo_it_end;
         dec_done_at    = cycle;
       end
+`endif
     end
   end
 
@@ -552,12 +559,14 @@ module tb_kkp_top #(
       path_fall = -1;
     end else begin
       if (u_dut.rd_gate !== 1'b1 && path_gate) path_fall = cycle;
+`ifndef KKP_TB_GATES
       if (u_dut.pk_vld === 1'b1 && u_dut.pk_eof === 1'b1 && path_fall >= 0) begin
         if (cycle - path_fall > path_worst) path_worst = cycle - path_fall;
         if (release_check && cycle - path_fall + 8 > T_PATH)
           tb_fail($sformatf("last packed group %0d cycles after the read gate fell, allowance %0d",
                             cycle - path_fall, T_PATH));
       end
+`endif
     end
     path_gate <= u_dut.rd_gate === 1'b1;
   end
@@ -573,6 +582,7 @@ module tb_kkp_top #(
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       occupancy_clear();
+`ifndef KKP_TB_GATES
     end else if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
                  u_dut.ctl_fd_data[46] === 1'b0) begin
       bit [31:0] lba;
@@ -585,6 +595,7 @@ module tb_kkp_top #(
         if (occupied == SLOTS)
           foreach (fd_slotted[other]) if (fd_slotted[other]) fd_saw_full[other] = 1'b1;
       end
+`endif
     end
   end
 
@@ -644,8 +655,11 @@ module tb_kkp_top #(
                             lba, latency, earliest - rd_end[rd_released]));
       end
     end
+`ifndef KKP_TB_GATES
+    // A netlist has no descriptor wire to watch
     if (forced && !fd_sectime.exists(lba))
       tb_fail($sformatf("LBA %0d forced, but no descriptor of it was seen", lba));
+`endif
     if (fd_slotted.exists(lba)) begin
       if (fd_slotted[lba]) occupied--;
       fd_slotted.delete(lba);

@@ -291,3 +291,9 @@ tb_read256_small_long_TIMEOUT := 5400
 # the queue
 $(eval $(call tb_test,tb_zone_busy_large,large,tb_zone_busy,85,+need_zone_busy=1 +need_zone_queued=1))
 $(eval $(call tb_test,tb_zone_busy_small,small,tb_zone_busy,86,+need_zone_busy=1 +need_zone_queued=1))
+
+# -----------------------------------------------------------------------------
+# Case of the netlist simulation, on the RTL
+# -----------------------------------------------------------------------------
+$(eval $(call tb_test,tb_gl_short_large,large,gl_short,7))
+$(eval $(call tb_test,tb_gl_short_small,small,gl_short,7))

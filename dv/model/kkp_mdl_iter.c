@@ -94,10 +94,12 @@ static void detector_pass(it_sector_t *s, int pass, const int8_t *ext, int8_t *c
         if (fr->len > 0)
             rd_sdet_fragment_prior(y, era, prior, fr->len, s->tgt, s->np, llr);
         s->it_llr[pass][f] = (int8_t *)malloc((size_t)fr->len + 1);
+        s->it_prior[pass][f] = (int8_t *)malloc((size_t)fr->len + 1);
         for (b = 0; b < fr->len; b++) {
             int q = it_place(fr, b);
 
             s->it_llr[pass][f][b] = (int8_t)llr[b];
+            s->it_prior[pass][f][b] = (int8_t)prior[b];
             if (q >= 0 && q < KKP_CW_BITS)
                 channel[q] = (int8_t)llr[b];
         }
@@ -156,7 +158,9 @@ void it_sector_free(it_sector_t *s)
     for (j = 0; j < IT_PASSES_MAX; j++)
         for (f = 0; f < 2; f++) {
             free(s->it_llr[j][f]);
+            free(s->it_prior[j][f]);
             s->it_llr[j][f] = NULL;
+            s->it_prior[j][f] = NULL;
         }
     free(s->res);
     s->res = NULL;

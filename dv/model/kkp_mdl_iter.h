@@ -44,6 +44,7 @@ typedef struct {
     it_result_t *res;     /* res[k], k = 0 .. passes                      */
     int8_t      *it_llr[IT_PASSES_MAX][2]; /* detector pass j output, j = 1 .. passes - 1,
                                             * and j = passes after a converged pass */
+    int8_t      *it_prior[IT_PASSES_MAX][2]; /* detector pass j priors, per baud       */
 } it_sector_t;
 
 /* Codeword position of baud b of a fragment, or -1 when it is not placed */

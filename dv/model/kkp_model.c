@@ -1681,25 +1681,34 @@ int kkp_model_it_info(void *model, long long sector, int *passes, int *frags)
     return 1;
 }
 
+/* Captured sector with detector pass p of fragment frag, or NULL */
+static const it_sector_t *it_pass_of(model_t *m, long long sector, int pass, int frag)
+{
+    const cap_sector_t *cs;
+
+    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+        return NULL;
+    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
+    if (!cs || !cs->it || pass < 1 || pass > cs->it->passes || frag < 0 ||
+        frag >= cs->it->frags || !cs->it->it_llr[pass][frag] || !cs->it->it_prior[pass][frag])
+        return NULL;
+    return cs->it;
+}
+
 int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
                      unsigned int *rec)
 {
-    model_t *m = (model_t *)model;
-    const cap_sector_t *cs;
+    const it_sector_t *it = it_pass_of((model_t *)model, sector, pass, frag);
     const it_frag_t *f;
     int k;
 
     rec[0] = 0;
     rec[1] = 0;
-    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+    if (!it)
         return -1;
-    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
-    if (!cs || !cs->it || pass < 1 || pass > cs->it->passes || frag < 0 ||
-        frag >= cs->it->frags || !cs->it->it_llr[pass][frag])
-        return -1;
-    f = &cs->it->frag[frag];
+    f = &it->frag[frag];
     for (k = 0; k < 8 && start + k < f->len; k++) {
-        unsigned int value = (unsigned int)cs->it->it_llr[pass][frag][start + k] & 0x3Fu;
+        unsigned int value = (unsigned int)it->it_llr[pass][frag][start + k] & 0x3Fu;
         int bit = 6 * k;
 
         rec[bit / 32] |= value << (bit % 32);
@@ -1707,6 +1716,41 @@ int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int star
             rec[bit / 32 + 1] |= value >> (32 - bit % 32);
     }
     return f->len;
+}
+
+int kkp_model_it_in(void *model, long long sector, int pass, int frag, int start,
+                    unsigned int *rec)
+{
+    const it_sector_t *it = it_pass_of((model_t *)model, sector, pass, frag);
+    const it_frag_t *f;
+    int k;
+
+    for (k = 0; k < 4; k++)
+        rec[k] = 0;
+    if (!it)
+        return -1;
+    f = &it->frag[frag];
+    for (k = 0; k < 8 && start + k < f->len; k++) {
+        unsigned int value = ((unsigned int)f->smp[start + k] & 0xFFu) |
+                             ((unsigned int)(f->era[start + k] != 0) << 8) |
+                             (((unsigned int)it->it_prior[pass][frag][start + k] & 0x3Fu) << 9);
+
+        rec[k / 2] |= value << (16 * (k % 2));
+    }
+    return f->len;
+}
+
+int kkp_model_it_tgt(void *model, long long sector)
+{
+    model_t *m = (model_t *)model;
+    const cap_sector_t *cs;
+
+    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+        return -1;
+    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
+    if (!cs || !cs->it)
+        return -1;
+    return (cs->it->tgt[0] & 0xFF) | ((cs->it->tgt[1] & 0xFF) << 8) | ((cs->it->tgt[2] & 0xFF) << 16);
 }
 
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp)

@@ -270,6 +270,18 @@ int kkp_model_it_info(void *model, long long sector, int *passes, int *frags);
 int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
                      unsigned int *rec);
 
+/* Input of detector pass p of a fragment, as the sector buffer presents it to
+ * the iterative instance: bauds start to start + 7, one 16-bit lane each
+ * from bit 0 of rec (4 words), with the sample in bits 7:0, the erasure flag
+ * in bit 8 and the prior in bits 14:9, zero past the end. Returns the
+ * fragment's stored length in bauds, or -1 as kkp_model_it_llr. */
+int kkp_model_it_in(void *model, long long sector, int pass, int frag, int start,
+                    unsigned int *rec);
+
+/* Target word of a captured sector's detector passes (g0 in bits 7:0), or -1
+ * while the sector is not captured. */
+int kkp_model_it_tgt(void *model, long long sector);
+
 /* Next expected m_nrz word: data (8 bits, bit 0 first on the medium) and
  * pcomp (16 bits, bit 0's code in [1:0]). Returns 1 or 0 as above. */
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp);

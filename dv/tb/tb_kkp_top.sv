@@ -733,6 +733,8 @@ module tb_kkp_top #(
     end
   endfunction
 
+`include "tb_kkp_top_need.svh"
+
   // ==========================================================================
   // ADC and gates
   // ==========================================================================
@@ -767,6 +769,7 @@ module tb_kkp_top #(
       servo_gate <= 1'b0;
       nrz_hint   <= 1'b0;
     end
+    if (stray_servo_on) servo_gate <= 1'b1;
     adc_vld <= 1'b1;
     wdata_edge();
   end
@@ -1317,6 +1320,7 @@ module tb_kkp_top #(
     end
     episode_close(1'b0);
     write_close();
+    gate_errors_check();
 
     // Closing line
     void'(u_servo.report());
@@ -1377,6 +1381,7 @@ module tb_kkp_top #(
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;
     end
+    errors += need_close();
     $display("[tb] %0d cycles, %0d errors", cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

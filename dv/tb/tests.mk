@@ -55,10 +55,10 @@ $(eval $(call tb_test,tb_illegal_read_small,small,tb_illegal_read,27))
 # -----------------------------------------------------------------------------
 # The clk reset falls in the second sector's capture, with the first still
 # being decoded or released; the pclk reset falls at the same point.
-$(eval $(call tb_test,tb_rst_clk_large,large,tb_rst_traffic,31,+rst_clk_at=7500 +case2=$(TB_CASES)/tb_rst_after.cmd))
-$(eval $(call tb_test,tb_rst_clk_small,small,tb_rst_traffic,32,+rst_clk_at=15000 +case2=$(TB_CASES)/tb_rst_after.cmd))
-$(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=7500))
-$(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=15000))
+$(eval $(call tb_test,tb_rst_clk_large,large,tb_rst_traffic,31,+rst_clk_at=6300 +case2=$(TB_CASES)/tb_rst_after.cmd +need_reset_gate=1))
+$(eval $(call tb_test,tb_rst_clk_small,small,tb_rst_traffic,32,+rst_clk_at=11500 +case2=$(TB_CASES)/tb_rst_after.cmd +need_reset_gate=1))
+$(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=6300 +need_reset_gate=1))
+$(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=11500 +need_reset_gate=1))
 
 # -----------------------------------------------------------------------------
 # Servo wedges
@@ -89,16 +89,24 @@ $(eval $(call tb_test,tb_servo_b2b32_small_long,small,tb_servo_b2b32,54,+servo_m
 $(eval $(call tb_test,tb_servo_latency_large,large,tb_servo_latency,55,+servo_min=7))
 $(eval $(call tb_test,tb_servo_latency_small,small,tb_servo_latency,56,+servo_min=7))
 
+# m_servo held until the third gate has found two results waiting, so that
+# its command is taken late, and servo gates with no command waiting, each
+# followed by a check of ERR_GATE and IRQ_STAT.GATE
+$(eval $(call tb_test,tb_servo_late_large,large,tb_servo_late,67,+servo_min=4 +servo_hold=3 +servo_late=1 +check_gate_errors))
+$(eval $(call tb_test,tb_servo_late_small,small,tb_servo_late,68,+servo_min=4 +servo_hold=3 +servo_late=1 +check_gate_errors))
+$(eval $(call tb_test,tb_servo_stray_large,large,tb_servo_stray,69,+servo_min=1 +stray_servo_at=100 +check_gate_errors))
+$(eval $(call tb_test,tb_servo_stray_small,small,tb_servo_stray,70,+servo_min=1 +stray_servo_at=100 +check_gate_errors))
+
 # The clk reset falls 40 cycles into the first wedge, in its preamble and
 # mark, and the next episode offers a servo command in the first cycle after
-$(eval $(call tb_test,tb_servo_rst_large,large,tb_servo_rst,57,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
-$(eval $(call tb_test,tb_servo_rst_small,small,tb_servo_rst,58,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
+$(eval $(call tb_test,tb_servo_rst_large,large,tb_servo_rst,57,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1))
+$(eval $(call tb_test,tb_servo_rst_small,small,tb_servo_rst,58,+rst_clk_at=1000000000 +rst_clk_wedge=40 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1))
 
 # The clk reset falls after burst D and before the word is due, in the PES
 # pipeline (burst D ends near cycle 128 of the wedge in the large build and
 # 256 in the small one)
-$(eval $(call tb_test,tb_servo_rst_pipe_large,large,tb_servo_rst,59,+rst_clk_at=1000000000 +rst_clk_wedge=145 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
-$(eval $(call tb_test,tb_servo_rst_pipe_small,small,tb_servo_rst,60,+rst_clk_at=1000000000 +rst_clk_wedge=275 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2))
+$(eval $(call tb_test,tb_servo_rst_pipe_large,large,tb_servo_rst,59,+rst_clk_at=1000000000 +rst_clk_wedge=145 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1))
+$(eval $(call tb_test,tb_servo_rst_pipe_small,small,tb_servo_rst,60,+rst_clk_at=1000000000 +rst_clk_wedge=275 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1))
 
 # -----------------------------------------------------------------------------
 # Write path at the top level
@@ -130,10 +138,10 @@ $(eval $(call tb_test,tb_wr_mixed_small,small,tb_wr_mixed,56,+loopback=1 +bp_wda
 
 # A reset of clk and a reset of pclk in the second sector of a write, each
 # followed by an access in the first cycle after it
-$(eval $(call tb_test,tb_wr_rst_clk_large,large,tb_wr_rst,58,+writeback +loopback=2 +rst_clk_at=7000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
-$(eval $(call tb_test,tb_wr_rst_clk_small,small,tb_wr_rst,59,+writeback +loopback=2 +rst_clk_at=14000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
-$(eval $(call tb_test,tb_wr_rst_pclk_large,large,tb_wr_rst,60,+writeback +loopback=4 +rst_pclk_at=7000))
-$(eval $(call tb_test,tb_wr_rst_pclk_small,small,tb_wr_rst,61,+writeback +loopback=4 +rst_pclk_at=14000))
+$(eval $(call tb_test,tb_wr_rst_clk_large,large,tb_wr_rst,58,+writeback +loopback=2 +rst_clk_at=7000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd +need_reset_gate=1))
+$(eval $(call tb_test,tb_wr_rst_clk_small,small,tb_wr_rst,59,+writeback +loopback=2 +rst_clk_at=14000 +case2=$(TB_CASES)/tb_wr_rst_after.cmd +need_reset_gate=1))
+$(eval $(call tb_test,tb_wr_rst_pclk_large,large,tb_wr_rst,60,+writeback +loopback=4 +rst_pclk_at=7000 +need_reset_gate=1))
+$(eval $(call tb_test,tb_wr_rst_pclk_small,small,tb_wr_rst,61,+writeback +loopback=4 +rst_pclk_at=14000 +need_reset_gate=1))
 
 # Loopback at high SNR: the block's NRZ words go through the channel model
 # and every user bit must come back
@@ -168,13 +176,13 @@ $(eval $(call tb_test,tb_sched_release32_large_long,large,tb_sched_release32,43,
 $(eval $(call tb_test,tb_sched_release32_small_long,small,tb_sched_release32,44,+stall=200000 +release_check +release_print))
 
 # A younger sector ready while an older one still iterates
-$(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check))
-$(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check))
+$(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check +need_beside=1))
+$(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check +need_beside=1))
 
 # A younger decoder pass abandoned for an older sector and restarted from its
 # slot (large build, see below for the small)
 $(eval $(call tb_test,tb_sched_abort_large,large,tb_sched_abort,59,+need_abort=1 +sched_trace))
-$(eval $(call tb_test,tb_sched_abort_small,small,tb_sched_abort,60,+sched_trace))
+$(eval $(call tb_test,tb_sched_abort_small,small,tb_sched_abort_small,60,+need_abort=1 +sched_trace))
 
 # A preemption due during a write-out is held off, and the younger sector's
 # next pass reads channel LLRs (bit-true compare of every later pass). In the
@@ -182,24 +190,30 @@ $(eval $(call tb_test,tb_sched_abort_small,small,tb_sched_abort,60,+sched_trace)
 # before a younger sector is captured, so the case cannot arise there and
 # the test only checks the passes that run.
 $(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1 +sched_trace))
-$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo,48,+sched_trace))
+$(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo_small,48,+need_preempt_wo=1 +sched_trace))
 
 # Split read with hard sectors ahead of the split
-$(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check))
-$(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split,50,+release_check))
+$(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check +need_wedge_busy=1))
+$(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split,50,+release_check +need_wedge_busy=1))
 
 # A run of failing sectors fills the buffer
-$(eval $(call tb_test,tb_sched_fill_large,large,tb_sched_fill,51,+release_check +release_print))
-$(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check +release_print))
+$(eval $(call tb_test,tb_sched_fill_large,large,tb_sched_fill,51,+release_check +release_print +need_fill=1))
+$(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check +release_print +need_fill=1))
 
 # Read gate drop while earlier sectors iterate, and a clk reset with a
 # decoder pass and an iterative pass running, then an access in the first
 # cycle after it. The two never run at once in the small build (see above),
 # so there the reset waits for either.
-$(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53))
-$(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate,54))
+$(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53,+need_drop_busy=1))
+$(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate,54,+need_drop_busy=1))
 $(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes=2 +case2=$(TB_CASES)/tb_rst_after.cmd))
-$(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_rst,56,+rst_clk_at=6000 +rst_need_passes=1 +case2=$(TB_CASES)/tb_rst_after.cmd))
+$(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_abort_small,56,+rst_clk_at=20700 +rst_need_passes=2 +sched_trace +case2=$(TB_CASES)/tb_rst_after.cmd))
+
+# A sector forced before its first decoder pass releases 512 zero beats and a
+# failed status with the forced flag, in order. The small build's pulled-in
+# deadline (at least 8,824 cycles) always fits a first pass, so the case is
+# large-build only.
+$(eval $(call tb_test,tb_sched_forced0_large,large,tb_sched_forced0,61,+need_forced0=1 +sched_trace +release_print))
 
 # Early stop: sectors that converge at the first pass report one iteration
 $(eval $(call tb_test,tb_sched_early_large,large,tb_sched_early,57))

@@ -123,6 +123,10 @@ package kkp_tb_pkg;
 
   bit     it_mon_present;
 
+  // Servo words, by their order in the episode, whose command the
+  // demodulator took late. Only their wedge field is predicted.
+  bit     servo_late_word [longint];
+
   // The iterative soft-detector instance, by its name in kkp_top
   function automatic bit is_iterative_path(input string path);
     for (int i = 0; i + 9 <= path.len(); i++)
@@ -607,6 +611,8 @@ package kkp_tb_pkg;
       while (pend_servo.size() != 0) begin
         if (kkp_model_exp_servo(model, exp_word, exp_mask) == 0) return;
         got = pend_servo.pop_front();
+        if (servo_late_word.exists(servo_seen - 1 - pend_servo.size()))
+          exp_mask = exp_mask & 64'hFFFF_0000_0000_0000;
         if ((got & exp_mask) !== (exp_word & exp_mask))
           fail($sformatf("m_servo: expected %h mask %h, seen %h", exp_word, exp_mask, got));
       end

@@ -39,6 +39,8 @@ module kkp_tb_servo (
   int  low_min;        // words with the low-confidence flag the case must give
   int  sure_min;       // words with the mark and a confident track ID
   int  missing_min;    // words with the mark missing
+  int  hold_gates;     // m_servo_tready low until this many servo gates have risen
+  int  late_min;       // servo gates that must find two results held
   int  seed;
 
   kkp_rand rnd_servo;
@@ -54,12 +56,13 @@ module kkp_tb_servo (
     if (!$value$plusargs("servo_low=%d", low_min)) low_min = 0;
     if (!$value$plusargs("servo_sure=%d", sure_min)) sure_min = 0;
     if (!$value$plusargs("servo_missing=%d", missing_min)) missing_min = 0;
+    if (!$value$plusargs("servo_hold=%d", hold_gates)) hold_gates = 0;
+    if (!$value$plusargs("servo_late=%d", late_min)) late_min = 0;
     if (!$value$plusargs("tbseed=%d", seed)) seed = 1;
     rnd_servo = new(seed * 11 + 4);
     m_servo_tready = 1'b1;
   end
 
-  always @(posedge clk) m_servo_tready <= rnd_servo.chance(bp_servo);
 
   // ==========================================================================
   // Wedges played by the model and words seen at the port
@@ -109,6 +112,18 @@ module kkp_tb_servo (
   int      take_worst;
   bit      frag_seen;
   bit      frag_before;
+  int      late;
+
+  // The formatter may hold every word until a given servo gate has passed,
+  // and a further 400 cycles, so that a command finds two results held and is
+  // taken after its wedge has passed
+  bit     holding;
+  longint hold_end;
+
+  always @(posedge clk) begin
+    holding = hold_gates != 0 && (gates < hold_gates || port_cycle < hold_end);
+    m_servo_tready <= rnd_servo.chance(bp_servo) && !holding;
+  end
 
   initial begin
     port_cycle    = 0;
@@ -167,11 +182,23 @@ module kkp_tb_servo (
     error    = pes - truth;
     words++;
     latency = int'(o.first - w.named);
+
+    // A command taken late starts its wedge when it is taken, so the model's
+    // timing and position do not apply. Its word carries the command's wedge,
+    // and a missing mark leaves track, PES and confidence zero.
+    if (servo_late_word.exists(words - 1)) begin
+      if (o.data[0] && o.data[47:8] != 40'h0)
+        servo_fail($sformatf("wedge %0d taken late: mark missing, but track, PES or confidence not zero (%h)",
+                             w.wedge, o.data));
+      $display("[servo] wedge %0d taken late: word %h, %0d cycles after its gate's named sample",
+               w.wedge, o.data, latency);
+      return;
+    end
     if (w.found) begin
       timed++;
-      if (latency > latency_worst) latency_worst = latency;
+      if (latency > latency_worst && o.free <= w.due) latency_worst = latency;
       timing = $sformatf("PES latency %0d cycles", latency);
-      if (latency > pes_limit)
+      if (latency > pes_limit && o.free <= w.due)
         servo_fail($sformatf("wedge %0d: word %0d cycles after the last burst sample (limit %0d)",
                              w.wedge, latency, pes_limit));
     end else begin
@@ -218,6 +245,7 @@ module kkp_tb_servo (
       episode_seen = episode;
       played.delete();
       offered.delete();
+      servo_late_word.delete();
       head_seen     = 1'b0;
       gate_before   = 1'b0;
       first_gate    = -1;
@@ -240,10 +268,17 @@ module kkp_tb_servo (
       // demodulator is ready there, so never with two results held
       if (servo_gate && !gate_before) begin
         if (first_gate < 0) first_gate = port_cycle;
-        if (gates - taken >= 2)
+        if (gates - taken >= 2 && late_min != 0) begin
+          late++;
+          servo_late_word[gates] = 1'b1;
+          $display("[servo] servo gate %0d rose with %0d results not taken, its command is taken late",
+                   gates, gates - taken);
+        end else if (gates - taken >= 2) begin
           servo_fail($sformatf("servo gate %0d rose with %0d results not taken, so the wedge start is open",
                                gates, gates - taken));
+        end
         gates++;
+        if (gates == hold_gates) hold_end = port_cycle + 400;
         outside++;
       end
       gate_before = servo_gate;
@@ -311,6 +346,10 @@ module kkp_tb_servo (
     if (between < between_min)
       servo_fail($sformatf("%0d servo gates between read or write fragments, the case needs %0d", between,
                            between_min));
+    if (late_min != 0)
+      $display("[servo] %0d servo gates found two results held (the case needs %0d)", late, late_min);
+    if (late < late_min)
+      servo_fail($sformatf("%0d servo gates found two results held, the case needs %0d", late, late_min));
     if (words < servo_min) servo_fail($sformatf("%0d servo words judged, the case needs %0d", words,
                                                 servo_min));
     return errors;

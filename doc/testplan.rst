@@ -154,8 +154,16 @@ Release bound                                        Last read-gate fall to stat
 The iterative instance's LLR stream (``it_sd_*``) is collected fragment by
 fragment and compared, LLR by LLR, with the next expected pass of every
 unreleased sector. Every fragment must match one, and the number of matched
-fragments must cover the passes that the status words report. A sector forced
-before its first pass is released with zero beats and the forced flag.
+fragments must cover the passes that the status words report. The instance's
+input (``it_pk_*``, ``it_tgt`` and ``it_prior``, seen at the detector's own
+ports) is compared in the same way, baud by baud: the stored sample, the
+erasure flag and the prior of every baud, the target word of every group, a
+count of ``LANES`` in every group but the last, and zero lanes above the count.
+The model gives each pass's input from the sector's stored fragments and the
+extrinsic LLRs of the decoder pass before it. A fragment cut by ``it_abort`` is
+a prefix of its pass followed by one closing baud of zero. A sector forced
+before its first pass is released with 512 data beats of zero, iterations zero
+and the forced flag, in its turn.
 
 The channel model makes chosen sectors hard with a local noise burst (``burst
 sector=K start=N len=N snr=DB``). A burst of 4,000 bits at 12 dB over the data of
@@ -163,7 +171,9 @@ a sector at the nominal channel makes it fail every pass, so it needs its full
 budget.
 
 The scheduler tests are listed in the following table. Each runs in both builds
-(``_large`` and ``_small``), and tests ending in ``_long`` are outside CI.
+(``_large`` and ``_small``) unless the table says otherwise, and tests ending in
+``_long`` are outside CI. Where the small build needs another stimulus, its case
+file carries the suffix ``_small``.
 
 ============================== ======================================================================
 Test                           Case
@@ -175,21 +185,30 @@ tb_sched_release32 (_long)     32 back-to-back sectors at 2.5 Gb/s (large) and 1
 tb_sched_younger               Sector 0 hard while sectors 1 to 3 are ready and converge at once
 tb_sched_abort                 Sectors 8,000 bits apart, so that hard sector 0 is ready again
                                before younger sector 1's first pass writes out. That pass must be
-                               abandoned at least once (``+need_abort=1``, large build) and its
-                               restart matches the model bit for bit
+                               abandoned at least once (``+need_abort=1``) and its restart
+                               matches the model bit for bit. Small build: sectors 16,000 bits
+                               apart and sector 1's gate dropped at bit 20,000
 tb_sched_preempt_wo            Sectors 2,500 bits apart, so that hard sector 0 is ready again as
                                younger sector 1's first pass starts its write-out (a milder burst
                                keeps that pass from stopping early). The preemption
-                               must be held off at least once (``+need_preempt_wo=1``, large
-                               build), and the bit-true compare of the later passes shows that
-                               the younger sector's next pass read channel LLRs
+                               must be held off at least once (``+need_preempt_wo=1``), and the
+                               bit-true compare of the later passes shows that the younger
+                               sector's next pass read channel LLRs. Small build: as
+                               tb_sched_abort, with the gate dropped at bit 18,500
+tb_sched_forced0               Large build only. Fifteen local iterations and budget 2: hard
+                               sector 1's first pass is abandoned for hard sector 0's final pass,
+                               which then holds the decoder until sector 1's first pass no longer
+                               fits. Sector 1 must be forced before its first pass
+                               (``+need_forced0=1``), with 512 zero beats, iterations zero and
+                               the forced flag
 tb_sched_split                 Sector 6 split by a servo wedge while hard sectors 4 and 5 iterate
 tb_sched_fill                  Eight failing sectors in a row fill the buffer: forced termination,
                                in-order release, no overrun and no hang
 tb_sched_rgate                 Read gate drop in sector 2 while hard sectors 0 and 1 iterate
 tb_sched_rst                   Reset of clk in a cycle with a decoder pass and an iterative pass both
-                               running (``+rst_need_passes=2``, large build) or either running
-                               (small build), then a command in the first cycle after it
+                               running (``+rst_need_passes=2``), then a command in the first cycle
+                               after it. Small build: the stimulus of tb_sched_abort, with the
+                               reset during sector 1's first pass and sector 0's iterative pass
 tb_sched_early                 High SNR: every sector reports exactly one global iteration
 ============================== ======================================================================
 
@@ -197,11 +216,16 @@ In the small build the two slots make every back-to-back sector but the last of
 a command take the last free slot, which pulls the older sector's deadline in to
 one sector time less the release time. That leaves less than ``L_it`` plus a
 decoder pass after the first pass, so a sector followed at the normal gap by
-another gets no second global iteration (the last sector of a read, or one cut
-short by the read gate, can get one), and a decoder pass of one sector never runs
-beside an iterative pass of another. The small-build variants of tb_sched_abort,
-tb_sched_preempt_wo and tb_sched_rst therefore cannot reach their case and check
-the passes that run.
+another gets no second global iteration. The small-build variants of
+tb_sched_abort, tb_sched_preempt_wo and tb_sched_rst therefore place sector 1
+about 16,000 bits behind sector 0, so that it is allocated after sector 0's
+iterative pass has started and the pulled-in deadline still fits sector 0's
+second decoder pass, and drop sector 1's read gate early, so that its capture
+ends just before sector 0's iterative pass does. A sector forced before its
+first pass cannot arise in the small build: a pulled-in deadline there is at
+least 8,824 cycles (sectime 73), which fits the longest first pass (5,015
+cycles), and with two slots a sector waits at most for one pass of the other
+sector, far less than its own deadline.
 
 The model's own self-test (``model_iter``) checks at a marginal SNR (20.5 dB) that
 the global iterations converge more sectors than one pass, that the per-count
@@ -301,14 +325,68 @@ tb_servo_rst_pipe         As tb_servo_rst, with the reset between the end   As t
                           of burst D and the word
 tb_servo_latency          Marks from 60 samples early to 60 samples late,   Worst PES latency printed against
                           and the disk 0.5% fast and slow                   the limit of 48 cycles
+tb_servo_late             Three wedges with ``m_servo_tready`` low until    The third gate finds two results held
+                          400 cycles after the third gate, then a fourth    (``+servo_late=1``), its word carries
+                          wedge                                             its wedge number, and a missing mark
+                                                                            leaves track, PES and confidence
+                                                                            zero. ERR_GATE and IRQ_STAT.GATE
+                                                                            stay clear, the fourth word as
+                                                                            predicted
+tb_servo_stray            Servo gates with no servo command waiting, one    ERR_GATE reads 0x00020000 and
+                          ahead of a 2-sector read and one at the end,      IRQ_STAT.GATE is set. Read sectors
+                          and a servo command after the read                and the servo word as predicted
 ========================= ================================================= =====================================
 
 The model assumes that the demodulator is ready at every servo gate, which holds
 while fewer than two results wait to be taken. The testbench fails a test whose
 backpressure breaks this, because the wedge would then start later than the
-model's. A command taken late, whose wedge normally ends with the mark missing,
-is therefore not tested. The model's own test (model_servo) checks the
+model's, except in tb_servo_late. There the command of a gate that finds two
+results held is taken late, when the first of them leaves, and its wedge is
+counted from then. The model cannot predict that word, so only its wedge
+field is compared, together with the rule that a missing mark leaves track,
+PES and confidence zero. The 48-cycle PES latency applies to a word that was
+not held behind an earlier one. The model's own test (model_servo) checks the
 prediction against the recorded position and track without the block: the PES
 within 0.02 track of the true position with the noise off, and the burst
 amplitudes of a synthetic wedge against the chapter's formula in real
 arithmetic.
+
+Cases that a test must reach
+============================
+
+A test aimed at a race or a corner case counts the times its case occurs and
+fails when the count is below the one it is given. The counts are plusargs of
+the testbench, and each is listed in the following table.
+
+========================== ==================================================== ==============================
+Plusarg                    Case counted                                         Tests
+========================== ==================================================== ==============================
+``need_abort``             A decoder pass abandoned for an older sector         tb_sched_abort
+``need_preempt_wo``        An iterative pass that ends during a younger         tb_sched_preempt_wo
+                           sector's write-out, followed by a pass of another
+                           slot
+``rst_need_passes``        The clk reset waits for a cycle with a decoder and   tb_sched_rst
+                           an iterative pass running, and fails without one
+``need_forced0``           A read status with the forced flag and iterations    tb_sched_forced0
+                           zero
+``need_fill``              A forced sector that shared the buffer with every    tb_sched_fill
+                           slot allocated
+``need_drop_busy``         A truncated sector whose read gate fell while a      tb_sched_rgate
+                           decoder or iterative pass ran
+``need_wedge_busy``        A servo gate inside a read while a decoder or        tb_sched_split
+                           iterative pass ran
+``need_beside``            A decoder pass started while an iterative pass ran   tb_sched_younger
+``need_reset_gate``        A reset of either clock with a read or write gate    tb_rst_clk, tb_rst_pclk,
+                           high, after an earlier fragment whose status word    tb_wr_rst_clk,
+                           has not been taken                                   tb_wr_rst_pclk
+``need_servo_cut``         A clk reset after a servo gate whose word has not    tb_servo_rst,
+                           been offered                                         tb_servo_rst_pipe
+``servo_late``             A servo gate that finds two results held             tb_servo_late
+========================== ==================================================== ==============================
+
+The occupancy behind ``need_fill`` counts a slot as free from its sector's last
+data beat, which is never later than the block frees it, so a sector is counted
+only when the buffer was surely full. The abort and timeout tests of the write
+path (tb_wr_abort, tb_wr_timeout) reach their case by construction: the model
+expects the aborted flag on the sectors whose gates never come, so a missed
+abort fails the status compare.

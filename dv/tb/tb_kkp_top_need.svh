@@ -10,9 +10,10 @@
   int need_forced0;     // read sectors forced before their first decoder pass
   int need_fill;        // sectors forced while every slot was busy
   int need_drop_busy;   // truncated sectors whose gate fell with a pass running
-  int need_wedge_busy;  // servo gates inside a read with a pass running
+  int need_split_busy;  // split sectors whose first part ended with a pass running
   int need_beside;      // decoder passes started while an iterative pass runs
-  int need_reset_gate;  // resets with a fragment gate high and a sector unreported
+  int need_reset_gate;  // resets with a fragment gate high after an earlier fragment
+  int need_reset_older; // such resets with no status word taken for that fragment
   int need_servo_cut;   // clk resets with a servo wedge started and its word not offered
 
   // Servo gates raised by the testbench with no servo command waiting, one at
@@ -27,9 +28,10 @@
     if (!$value$plusargs("need_forced0=%d", need_forced0)) need_forced0 = 0;
     if (!$value$plusargs("need_fill=%d", need_fill)) need_fill = 0;
     if (!$value$plusargs("need_drop_busy=%d", need_drop_busy)) need_drop_busy = 0;
-    if (!$value$plusargs("need_wedge_busy=%d", need_wedge_busy)) need_wedge_busy = 0;
+    if (!$value$plusargs("need_split_busy=%d", need_split_busy)) need_split_busy = 0;
     if (!$value$plusargs("need_beside=%d", need_beside)) need_beside = 0;
     if (!$value$plusargs("need_reset_gate=%d", need_reset_gate)) need_reset_gate = 0;
+    if (!$value$plusargs("need_reset_older=%d", need_reset_older)) need_reset_older = 0;
     if (!$value$plusargs("need_servo_cut=%d", need_servo_cut)) need_servo_cut = 0;
     if (!$value$plusargs("stray_servo_at=%d", stray_servo_at)) stray_servo_at = -1;
     check_gate_errors = $test$plusargs("check_gate_errors");
@@ -41,9 +43,10 @@
   int     seen_forced0;
   int     seen_fill;
   int     seen_drop_busy;
-  int     seen_wedge_busy;
+  int     seen_split_busy;
   int     seen_beside;
   int     seen_reset_gate;
+  int     seen_reset_older;
   int     seen_servo_cut;
 
   // Slot occupancy by LBA, from the accepted descriptors. A slot is counted
@@ -60,7 +63,6 @@
   int     fall_sector;
   int     stat_read_index;
   bit     gate_before;
-  bit     servo_before;
   bit     wr_before;
   int     frags_fallen;
 
@@ -75,7 +77,6 @@
       fall_sector     = 0;
       stat_read_index = 0;
       gate_before     = 1'b0;
-      servo_before    = 1'b0;
       frags_fallen    = 0;
     end else begin
       bit [31:0] lba;
@@ -105,6 +106,7 @@
       if (gate_before && !rd_gate) begin
         if (fall_frags == 0 && fall_sector < rd_frags.size()) fall_frags = rd_frags[fall_sector];
         if (fall_frags > 0) fall_frags--;
+        if (fall_frags > 0 && passes_running(1)) seen_split_busy++;
         if (fall_frags == 0) begin
           fall_busy.push_back(passes_running(1));
           fall_sector++;
@@ -113,11 +115,6 @@
       if ((gate_before && !rd_gate) || (wr_before && !wr_gate)) frags_fallen++;
       gate_before = rd_gate;
       wr_before   = wr_gate;
-
-      // Servo gates within a read, with a pass of an earlier sector running
-      if (!servo_before && servo_gate && fall_sector < rd_frags.size() && passes_running(1))
-        seen_wedge_busy++;
-      servo_before = servo_gate;
 
       // Decoder passes that start beside an iterative pass
       if (u_dut.dj_start === 1'b1 && sched_it_busy) seen_beside++;
@@ -151,13 +148,15 @@
     end
   end
 
-  // A reset of either clock in mid-traffic: a fragment gate is high, an
-  // earlier fragment has ended, and no status word has been taken for it yet
+  // A reset of either clock in mid-traffic: a fragment gate is high and an
+  // earlier fragment has ended, and for a read, no status word has been
+  // taken for that fragment yet
 
   function automatic void reset_seen(input string which);
-    bit hit;
-    hit = (rd_gate || wr_gate) && frags_fallen != 0 && stat_taken < frags_fallen;
-    if (hit) seen_reset_gate++;
+    if ((rd_gate || wr_gate) && frags_fallen != 0) begin
+      seen_reset_gate++;
+      if (stat_taken < frags_fallen) seen_reset_older++;
+    end
     $display("[tb] %s reset with a fragment gate %s, %0d fragments ended, %0d status words taken",
              which, rd_gate || wr_gate ? "high" : "low", frags_fallen, stat_taken);
     if (which == "clk" && u_servo.gates > u_servo.words + u_servo.offered.size()) begin
@@ -221,11 +220,13 @@
     errors += need_one("a sector forced before its first decoder pass", seen_forced0, need_forced0);
     errors += need_one("a sector forced with every slot busy", seen_fill, need_fill);
     errors += need_one("a read gate drop with a pass running", seen_drop_busy, need_drop_busy);
-    errors += need_one("a servo gate inside a read with a pass running", seen_wedge_busy,
-                       need_wedge_busy);
+    errors += need_one("a split sector's first part ending with a pass running", seen_split_busy,
+                       need_split_busy);
     errors += need_one("a decoder pass started beside an iterative pass", seen_beside, need_beside);
-    errors += need_one("a reset with a gate high and an earlier sector unreported",
-                       seen_reset_gate, need_reset_gate);
+    errors += need_one("a reset with a gate high after an earlier fragment", seen_reset_gate,
+                       need_reset_gate);
+    errors += need_one("such a reset with the earlier sector unreported", seen_reset_older,
+                       need_reset_older);
     errors += need_one("a clk reset inside a servo wedge, before its word", seen_servo_cut,
                        need_servo_cut);
     if (kkp_tb_it_in_pkg::in_present) begin

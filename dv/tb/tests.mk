@@ -55,10 +55,10 @@ $(eval $(call tb_test,tb_illegal_read_small,small,tb_illegal_read,27))
 # -----------------------------------------------------------------------------
 # The clk reset falls in the second sector's capture, with the first still
 # being decoded or released; the pclk reset falls at the same point.
-$(eval $(call tb_test,tb_rst_clk_large,large,tb_rst_traffic,31,+rst_clk_at=6300 +case2=$(TB_CASES)/tb_rst_after.cmd +need_reset_gate=1))
-$(eval $(call tb_test,tb_rst_clk_small,small,tb_rst_traffic,32,+rst_clk_at=11500 +case2=$(TB_CASES)/tb_rst_after.cmd +need_reset_gate=1))
-$(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=6300 +need_reset_gate=1))
-$(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=11500 +need_reset_gate=1))
+$(eval $(call tb_test,tb_rst_clk_large,large,tb_rst_traffic,31,+rst_clk_at=6300 +case2=$(TB_CASES)/tb_rst_after.cmd +need_reset_gate=1 +need_reset_older=1))
+$(eval $(call tb_test,tb_rst_clk_small,small,tb_rst_traffic,32,+rst_clk_at=11500 +case2=$(TB_CASES)/tb_rst_after.cmd +need_reset_gate=1 +need_reset_older=1))
+$(eval $(call tb_test,tb_rst_pclk_large,large,tb_rst_traffic,33,+rst_pclk_at=6300 +need_reset_gate=1 +need_reset_older=1))
+$(eval $(call tb_test,tb_rst_pclk_small,small,tb_rst_traffic,34,+rst_pclk_at=11500 +need_reset_gate=1 +need_reset_older=1))
 
 # -----------------------------------------------------------------------------
 # Servo wedges
@@ -177,7 +177,7 @@ $(eval $(call tb_test,tb_sched_release32_small_long,small,tb_sched_release32,44,
 
 # A younger sector ready while an older one still iterates
 $(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check +need_beside=1))
-$(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger,46,+release_check +need_beside=1))
+$(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger_small,46,+release_check +need_beside=1 +sched_trace))
 
 # A younger decoder pass abandoned for an older sector and restarted from its
 # slot (large build, see below for the small)
@@ -193,8 +193,8 @@ $(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+ne
 $(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo_small,48,+need_preempt_wo=1 +sched_trace))
 
 # Split read with hard sectors ahead of the split
-$(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check +need_wedge_busy=1))
-$(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split,50,+release_check +need_wedge_busy=1))
+$(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check +need_split_busy=1))
+$(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split_small,50,+release_check +need_split_busy=1))
 
 # A run of failing sectors fills the buffer
 $(eval $(call tb_test,tb_sched_fill_large,large,tb_sched_fill,51,+release_check +release_print +need_fill=1))
@@ -205,7 +205,7 @@ $(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check 
 # cycle after it. The two never run at once in the small build (see above),
 # so there the reset waits for either.
 $(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53,+need_drop_busy=1))
-$(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate,54,+need_drop_busy=1))
+$(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate_small,54,+need_drop_busy=1 +sched_trace))
 $(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes=2 +case2=$(TB_CASES)/tb_rst_after.cmd))
 $(eval $(call tb_test,tb_sched_rst_small,small,tb_sched_abort_small,56,+rst_clk_at=20700 +rst_need_passes=2 +sched_trace +case2=$(TB_CASES)/tb_rst_after.cmd))
 

@@ -1652,6 +1652,9 @@ module tb_kkp_sbuf;
           end
         join_any
         disable fork;
+        $display("reset with %0d fragments presented and %0d sectors released", nfrag, released);
+        if (nfrag < 3 || released >= 2)
+          fail("the reset did not fall with sector 2 presented and an earlier sector in flight");
         rst_n = 0;
         ctl_fd_vld = 0;
         pk_vld = 0;

@@ -182,7 +182,10 @@ tb_sched_release               8 back-to-back sectors, sectors 4 and 5 hard, rel
                                every release time printed
 tb_sched_release32 (_long)     32 back-to-back sectors at 2.5 Gb/s (large) and 1.25 Gb/s (small),
                                sectors 5, 15 and 25 hard
-tb_sched_younger               Sector 0 hard while sectors 1 to 3 are ready and converge at once
+tb_sched_younger               Sector 0 hard while sectors 1 to 3 are ready and converge at once.
+                               Small build: sector 1 16,000 bits behind and its gate dropped at
+                               bit 12,000, so that its first pass runs beside sector 0's
+                               iterative pass, and sectors 2 and 3 converge at once
 tb_sched_abort                 Sectors 8,000 bits apart, so that hard sector 0 is ready again
                                before younger sector 1's first pass writes out. That pass must be
                                abandoned at least once (``+need_abort=1``) and its restart
@@ -201,10 +204,13 @@ tb_sched_forced0               Large build only. Fifteen local iterations and bu
                                fits. Sector 1 must be forced before its first pass
                                (``+need_forced0=1``), with 512 zero beats, iterations zero and
                                the forced flag
-tb_sched_split                 Sector 6 split by a servo wedge while hard sectors 4 and 5 iterate
+tb_sched_split                 Sector 6 split by a servo wedge while hard sectors 4 and 5 iterate.
+                               Small build: the split after 500 bytes, while sector 5's first
+                               pass runs
 tb_sched_fill                  Eight failing sectors in a row fill the buffer: forced termination,
                                in-order release, no overrun and no hang
-tb_sched_rgate                 Read gate drop in sector 2 while hard sectors 0 and 1 iterate
+tb_sched_rgate                 Read gate drop in sector 2 while hard sectors 0 and 1 iterate. Small
+                               build: the drop at bit 4,000, while sector 1's first pass runs
 tb_sched_rst                   Reset of clk in a cycle with a decoder pass and an iterative pass both
                                running (``+rst_need_passes=2``), then a command in the first cycle
                                after it. Small build: the stimulus of tb_sched_abort, with the
@@ -373,12 +379,14 @@ Plusarg                    Case counted                                         
                            slot allocated
 ``need_drop_busy``         A truncated sector whose read gate fell while a      tb_sched_rgate
                            decoder or iterative pass ran
-``need_wedge_busy``        A servo gate inside a read while a decoder or        tb_sched_split
-                           iterative pass ran
+``need_split_busy``        A split sector whose first part's read gate fell     tb_sched_split
+                           while a decoder or iterative pass ran
 ``need_beside``            A decoder pass started while an iterative pass ran   tb_sched_younger
 ``need_reset_gate``        A reset of either clock with a read or write gate    tb_rst_clk, tb_rst_pclk,
-                           high, after an earlier fragment whose status word    tb_wr_rst_clk,
-                           has not been taken                                   tb_wr_rst_pclk
+                           high, after an earlier fragment                      tb_wr_rst_clk,
+                                                                                tb_wr_rst_pclk
+``need_reset_older``       Such a reset before the status word of that earlier  tb_rst_clk, tb_rst_pclk
+                           fragment's sector has been taken
 ``need_servo_cut``         A clk reset after a servo gate whose word has not    tb_servo_rst,
                            been offered                                         tb_servo_rst_pipe
 ``servo_late``             A servo gate that finds two results held             tb_servo_late

@@ -1666,33 +1666,43 @@ int kkp_model_exp_choose(void *model, int count, int forced)
     return 1;
 }
 
-int kkp_model_it_info(void *model, long long sector, int *passes, int *frags)
+/* Global iterations of capture sector n: 1 with it set, 0 while the sector is
+ * not captured, -1 for a sector that does not exist */
+static int it_sector_of(model_t *m, long long sector, const it_sector_t **it)
 {
-    model_t *m = (model_t *)model;
     const cap_sector_t *cs;
 
+    *it = NULL;
     if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
         return -1;
     cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
     if (!cs || !cs->it)
         return 0;
-    *passes = cs->it->passes > 0 ? cs->it->passes - 1 : 0;
-    *frags = cs->it->frags;
+    *it = cs->it;
+    return 1;
+}
+
+int kkp_model_it_info(void *model, long long sector, int *passes, int *frags)
+{
+    const it_sector_t *it;
+    int rc = it_sector_of((model_t *)model, sector, &it);
+
+    if (rc != 1)
+        return rc;
+    *passes = it->passes > 0 ? it->passes - 1 : 0;
+    *frags = it->frags;
     return 1;
 }
 
 /* Captured sector with detector pass p of fragment frag, or NULL */
 static const it_sector_t *it_pass_of(model_t *m, long long sector, int pass, int frag)
 {
-    const cap_sector_t *cs;
+    const it_sector_t *it;
 
-    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+    if (it_sector_of(m, sector, &it) != 1 || pass < 1 || pass > it->passes || frag < 0 ||
+        frag >= it->frags || !it->it_llr[pass][frag] || !it->it_prior[pass][frag])
         return NULL;
-    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
-    if (!cs || !cs->it || pass < 1 || pass > cs->it->passes || frag < 0 ||
-        frag >= cs->it->frags || !cs->it->it_llr[pass][frag] || !cs->it->it_prior[pass][frag])
-        return NULL;
-    return cs->it;
+    return it;
 }
 
 int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
@@ -1742,15 +1752,11 @@ int kkp_model_it_in(void *model, long long sector, int pass, int frag, int start
 
 int kkp_model_it_tgt(void *model, long long sector)
 {
-    model_t *m = (model_t *)model;
-    const cap_sector_t *cs;
+    const it_sector_t *it;
 
-    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+    if (it_sector_of((model_t *)model, sector, &it) != 1)
         return -1;
-    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
-    if (!cs || !cs->it)
-        return -1;
-    return (cs->it->tgt[0] & 0xFF) | ((cs->it->tgt[1] & 0xFF) << 8) | ((cs->it->tgt[2] & 0xFF) << 16);
+    return (it->tgt[0] & 0xFF) | ((it->tgt[1] & 0xFF) << 8) | ((it->tgt[2] & 0xFF) << 16);
 }
 
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp)

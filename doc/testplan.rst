@@ -390,6 +390,8 @@ Plusarg                    Case counted                                         
 ``need_servo_cut``         A clk reset after a servo gate whose word has not    tb_servo_rst,
                            been offered                                         tb_servo_rst_pipe
 ``servo_late``             A servo gate that finds two results held             tb_servo_late
+``need_servo_behind``      A servo command taken with that many reads and       tb_servo_dr7
+                           writes outstanding (8, the limit)
 ========================== ==================================================== ==============================
 
 The occupancy behind ``need_fill`` counts a slot as free from its sector's last

@@ -15,6 +15,7 @@
   int need_reset_gate;  // resets with a fragment gate high after an earlier fragment
   int need_reset_older; // such resets with no status word taken for that fragment
   int need_servo_cut;   // clk resets with a servo wedge started and its word not offered
+  int need_servo_behind; // reads and writes outstanding when a servo command is taken
 
   // Servo gates raised by the testbench with no servo command waiting, one at
   // a model cycle and one after the last episode, and the check of ERR_GATE
@@ -33,6 +34,7 @@
     if (!$value$plusargs("need_reset_gate=%d", need_reset_gate)) need_reset_gate = 0;
     if (!$value$plusargs("need_reset_older=%d", need_reset_older)) need_reset_older = 0;
     if (!$value$plusargs("need_servo_cut=%d", need_servo_cut)) need_servo_cut = 0;
+    if (!$value$plusargs("need_servo_behind=%d", need_servo_behind)) need_servo_behind = 0;
     if (!$value$plusargs("stray_servo_at=%d", stray_servo_at)) stray_servo_at = -1;
     check_gate_errors = $test$plusargs("check_gate_errors");
   end
@@ -48,6 +50,7 @@
   int     seen_reset_gate;
   int     seen_reset_older;
   int     seen_servo_cut;
+  int     seen_servo_behind;   // most reads and writes outstanding at a servo command
 
   // Slot occupancy by LBA, from the accepted descriptors. A slot is counted
   // free from the last data beat of its sector, which is no later than the
@@ -66,6 +69,11 @@
   bit     wr_before;
   int     frags_fallen;
 
+  // Reads and writes outstanding, as sectors left to report per command
+  int     rw_left [$];
+  bit     rw_second;
+  bit [63:0] rw_first;
+
   always @(posedge clk) begin
     if (rst_n !== 1'b1 || sb == null) begin
       need_occupied = 0;
@@ -76,6 +84,8 @@
       fall_frags      = 0;
       fall_sector     = 0;
       stat_read_index = 0;
+      rw_left.delete();
+      rw_second       = 1'b0;
       gate_before     = 1'b0;
       frags_fallen    = 0;
     end else begin
@@ -127,6 +137,23 @@
           need_occupied--;
           need_slotted[lba] = 1'b0;
         end
+      end
+
+      // Commands outstanding from their second word to their last status word
+      if (s_cmd_tvalid && s_cmd_tready === 1'b1) begin
+        if (rw_second) begin
+          rw_second = 1'b0;
+          if (cmd_count(rw_first) != 0) rw_left.push_back(cmd_count(rw_first));
+        end else if (cmd_words(s_cmd_tdata) == 2) begin
+          rw_second = 1'b1;
+          rw_first  = s_cmd_tdata;
+        end else if (cmd_op(s_cmd_tdata) == 3 && rw_left.size() > seen_servo_behind) begin
+          seen_servo_behind = rw_left.size();
+        end
+      end
+      if (m_stat_tvalid === 1'b1 && m_stat_tready && rw_left.size() != 0) begin
+        rw_left[0]--;
+        if (rw_left[0] == 0) void'(rw_left.pop_front());
       end
 
       // Read status words
@@ -229,6 +256,14 @@
                        need_reset_older);
     errors += need_one("a clk reset inside a servo wedge, before its word", seen_servo_cut,
                        need_servo_cut);
+    if (need_servo_behind != 0)
+      $display("[tb] case reached: a servo command taken with %0d reads and writes outstanding, the test needs %0d",
+               seen_servo_behind, need_servo_behind);
+    if (seen_servo_behind < need_servo_behind) begin
+      tb_fail($sformatf("a servo command was taken with at most %0d reads and writes outstanding, the test needs %0d",
+                        seen_servo_behind, need_servo_behind));
+      errors++;
+    end
     if (kkp_tb_it_in_pkg::in_present) begin
       $display("[tb] stream it_in: %0d fragments matched, %0d cut short, %0d mismatches, %0d expected from the status words",
                kkp_tb_it_in_pkg::in_frags_matched, kkp_tb_it_in_pkg::in_frags_cut,

@@ -338,6 +338,11 @@ tb_servo_late             Three wedges with ``m_servo_tready`` low until    The 
                                                                             zero. ERR_GATE and IRQ_STAT.GATE
                                                                             stay clear, the fourth word as
                                                                             predicted
+tb_servo_late2            Four wedges with ``m_servo_tready`` low until     Gates 3 and 4 find two results held
+                          400 cycles after the fourth gate. The fourth      (``+servo_late=2``), ERR_GATE reads
+                          gate comes while the third command still waits,   0x00010000, IRQ_STAT.GATE set, words
+                          and the testbench raises one more gate for the    3 and 4 carry their wedge numbers
+                          fourth command at the end
 tb_servo_stray            Servo gates with no servo command waiting, one    ERR_GATE reads 0x00020000 and
                           ahead of a 2-sector read and one at the end,      IRQ_STAT.GATE is set. Read sectors
                           and a servo command after the read                and the servo word as predicted
@@ -389,7 +394,8 @@ Plusarg                    Case counted                                         
                            fragment's sector has been taken
 ``need_servo_cut``         A clk reset after a servo gate whose word has not    tb_servo_rst,
                            been offered                                         tb_servo_rst_pipe
-``servo_late``             A servo gate that finds two results held             tb_servo_late
+``servo_late``             A servo gate that finds two results held             tb_servo_late,
+                                                                                tb_servo_late2
 ``need_servo_behind``      A servo command taken with that many reads and       tb_servo_dr7
                            writes outstanding (8, the limit)
 ========================== ==================================================== ==============================

@@ -271,7 +271,7 @@ module kkp_tb_servo (
         if (gates - taken >= 2 && late_min != 0) begin
           late++;
           servo_late_word[gates] = 1'b1;
-          $display("[servo] servo gate %0d rose with %0d results not taken, its command is taken late",
+          $display("[servo] servo gate %0d rose with %0d results not taken, its command cannot start there",
                    gates, gates - taken);
         end else if (gates - taken >= 2) begin
           servo_fail($sformatf("servo gate %0d rose with %0d results not taken, so the wedge start is open",

@@ -24,6 +24,8 @@
   bit     stray_servo_on;
   int     stray_servo;
   bit     check_gate_errors;
+  int     gate_ignored;      // servo gates the case expects to be ignored with a command waiting
+  bit     servo_extra_gate;  // one more servo gate for a command still queued at the end
 
   initial begin
     if (!$value$plusargs("need_forced0=%d", need_forced0)) need_forced0 = 0;
@@ -37,6 +39,8 @@
     if (!$value$plusargs("need_servo_behind=%d", need_servo_behind)) need_servo_behind = 0;
     if (!$value$plusargs("stray_servo_at=%d", stray_servo_at)) stray_servo_at = -1;
     check_gate_errors = $test$plusargs("check_gate_errors");
+    if (!$value$plusargs("gate_ignored=%d", gate_ignored)) gate_ignored = 0;
+    servo_extra_gate = $test$plusargs("servo_extra_gate");
   end
 
   // ==========================================================================
@@ -215,19 +219,38 @@
     stray_servo_gate();
   end
 
-  // ERR_GATE counts every stray servo gate in its upper half, and no read or
-  // write gate, and IRQ_STAT.GATE is set exactly when one was counted
+  // A servo command that stayed queued past an ignored gate waits for the
+  // next one, which the model does not play. Once the time line has ended
+  // and only its word is missing, the testbench raises that gate.
+  initial begin
+    int quiet;
+    wait (servo_extra_gate && model != null && adc_run);
+    quiet = 0;
+    while (quiet < 2000) begin
+      @(posedge clk);
+      quiet = timeline_done && servo_taken + 1 == servo_due ? quiet + 1 : 0;
+    end
+    $display("[tb] servo gate for the command still queued, at model cycle %0d",
+             kkp_model_cycle(model));
+    stray_servo_gate();
+    stray_servo--;
+  end
+
+  // ERR_GATE counts every stray servo gate and every gate ignored while a
+  // command waited in its upper half, and no read or write gate, and
+  // IRQ_STAT.GATE is set exactly when one was counted
   task automatic gate_errors_check();
     bit [31:0] data;
     if (!check_gate_errors) return;
     if (stray_servo_at >= 0) stray_servo_gate();
     reg_read(KKP_R_ERR_GATE, data);
-    $display("[tb] ERR_GATE 0x%08h after %0d servo gates with no command", data, stray_servo);
-    if (data !== {16'(stray_servo), 16'h0})
-      tb_fail($sformatf("ERR_GATE 0x%08h, expected 0x%04h0000", data, stray_servo));
+    $display("[tb] ERR_GATE 0x%08h after %0d servo gates with no command and %0d ignored", data,
+             stray_servo, gate_ignored);
+    if (data !== {16'(stray_servo + gate_ignored), 16'h0})
+      tb_fail($sformatf("ERR_GATE 0x%08h, expected 0x%04h0000", data, stray_servo + gate_ignored));
     reg_read(KKP_R_IRQ_STAT, data);
-    if (data[0] !== (stray_servo != 0))
-      tb_fail($sformatf("IRQ_STAT 0x%08h, GATE expected %0d", data, stray_servo != 0));
+    if (data[0] !== (stray_servo + gate_ignored != 0))
+      tb_fail($sformatf("IRQ_STAT 0x%08h, GATE expected %0d", data, stray_servo + gate_ignored != 0));
   endtask
 
   // ==========================================================================

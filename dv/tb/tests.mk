@@ -94,6 +94,8 @@ $(eval $(call tb_test,tb_servo_latency_small,small,tb_servo_latency,56,+servo_mi
 # followed by a check of ERR_GATE and IRQ_STAT.GATE
 $(eval $(call tb_test,tb_servo_late_large,large,tb_servo_late,67,+servo_min=4 +servo_hold=3 +servo_late=1 +check_gate_errors))
 $(eval $(call tb_test,tb_servo_late_small,small,tb_servo_late,68,+servo_min=4 +servo_hold=3 +servo_late=1 +check_gate_errors))
+$(eval $(call tb_test,tb_servo_late2_large,large,tb_servo_late2,71,+servo_min=4 +servo_hold=4 +servo_late=2 +check_gate_errors +gate_ignored=1 +servo_extra_gate))
+$(eval $(call tb_test,tb_servo_late2_small,small,tb_servo_late2,72,+servo_min=4 +servo_hold=4 +servo_late=2 +check_gate_errors +gate_ignored=1 +servo_extra_gate))
 $(eval $(call tb_test,tb_servo_stray_large,large,tb_servo_stray,69,+servo_min=1 +stray_servo_at=100 +check_gate_errors))
 $(eval $(call tb_test,tb_servo_stray_small,small,tb_servo_stray,70,+servo_min=1 +stray_servo_at=100 +check_gate_errors))
 

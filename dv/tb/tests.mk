@@ -177,24 +177,26 @@ $(eval $(call tb_test,tb_sched_release_small,small,tb_sched_release,42,+release_
 $(eval $(call tb_test,tb_sched_release32_large_long,large,tb_sched_release32,43,+stall=200000 +release_check +release_print))
 $(eval $(call tb_test,tb_sched_release32_small_long,small,tb_sched_release32,44,+stall=200000 +release_check +release_print))
 
+# Every test below fails unless its case was reached (the need_* counts). The
+# small build's two slots pull an older sector's deadline in whenever a
+# younger one is captured, so its variants place the younger sector 16,000
+# bits behind or drop its gate early, with case files of their own.
+
 # A younger sector ready while an older one still iterates
 $(eval $(call tb_test,tb_sched_younger_large,large,tb_sched_younger,45,+release_check +need_beside=1))
 $(eval $(call tb_test,tb_sched_younger_small,small,tb_sched_younger_small,46,+release_check +need_beside=1 +sched_trace))
 
 # A younger decoder pass abandoned for an older sector and restarted from its
-# slot (large build, see below for the small)
+# slot
 $(eval $(call tb_test,tb_sched_abort_large,large,tb_sched_abort,59,+need_abort=1 +sched_trace))
 $(eval $(call tb_test,tb_sched_abort_small,small,tb_sched_abort_small,60,+need_abort=1 +sched_trace))
 
 # A preemption due during a write-out is held off, and the younger sector's
-# next pass reads channel LLRs (bit-true compare of every later pass). In the
-# small build the buffer's two slots pull every older sector's deadline in
-# before a younger sector is captured, so the case cannot arise there and
-# the test only checks the passes that run.
+# next pass reads channel LLRs (bit-true compare of every later pass)
 $(eval $(call tb_test,tb_sched_preempt_wo_large,large,tb_sched_preempt_wo,47,+need_preempt_wo=1 +sched_trace))
 $(eval $(call tb_test,tb_sched_preempt_wo_small,small,tb_sched_preempt_wo_small,48,+need_preempt_wo=1 +sched_trace))
 
-# Split read with hard sectors ahead of the split
+# Split read with hard sectors iterating at the split
 $(eval $(call tb_test,tb_sched_split_large,large,tb_sched_split,49,+release_check +need_split_busy=1))
 $(eval $(call tb_test,tb_sched_split_small,small,tb_sched_split_small,50,+release_check +need_split_busy=1))
 
@@ -204,8 +206,7 @@ $(eval $(call tb_test,tb_sched_fill_small,small,tb_sched_fill,52,+release_check 
 
 # Read gate drop while earlier sectors iterate, and a clk reset with a
 # decoder pass and an iterative pass running, then an access in the first
-# cycle after it. The two never run at once in the small build (see above),
-# so there the reset waits for either.
+# cycle after it. The small build's reset test shares the abort stimulus.
 $(eval $(call tb_test,tb_sched_rgate_large,large,tb_sched_rgate,53,+need_drop_busy=1))
 $(eval $(call tb_test,tb_sched_rgate_small,small,tb_sched_rgate_small,54,+need_drop_busy=1 +sched_trace))
 $(eval $(call tb_test,tb_sched_rst_large,large,tb_sched_rst,55,+rst_clk_at=3000 +rst_need_passes=2 +case2=$(TB_CASES)/tb_rst_after.cmd))

@@ -406,3 +406,16 @@ only when the buffer was surely full. The abort and timeout tests of the write
 path (tb_wr_abort, tb_wr_timeout) reach their case by construction: the model
 expects the aborted flag on the sectors whose gates never come, so a missed
 abort fails the status compare.
+
+Two cases are held only in part. tb_servo_rst_pipe checks that the reset
+comes before the word, and that it comes after burst D rests on the reset
+cycle chosen from the chapter's field offsets. The sector-buffer unit tests
+of the small build (sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder
+pass and are not held to one, so tb_sched_abort_small covers that case. The
+unit test sbuf_reset fails unless its reset falls with sector 2 presented and
+an earlier sector not yet released.
+
+No test cuts a fragment at the iterative detector's input. A pass cut by its
+deadline has presented all its groups by then, because ``L_it`` covers the
+detector's latency, and no case ends a converged decoder pass during its
+write-out, so the monitors' rule for a cut fragment is not exercised.

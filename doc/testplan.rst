@@ -201,9 +201,9 @@ tb_sched_preempt_wo            Sectors 2,500 bits apart, so that hard sector 0 i
 tb_sched_forced0               Large build only. Fifteen local iterations and budget 2: hard
                                sector 1's first pass is abandoned for hard sector 0's final pass,
                                which then holds the decoder until sector 1's first pass no longer
-                               fits. Sector 1 must be forced before its first pass
-                               (``+need_forced0=1``), with 512 zero beats, iterations zero and
-                               the forced flag
+                               fits (its gate falls 470 bits early to widen the margin). Sector 1
+                               must be forced before its first pass (``+need_forced0=1``), with
+                               512 zero beats, iterations zero and the forced flag
 tb_sched_split                 Sector 6 split by a servo wedge while hard sectors 4 and 5 iterate.
                                Small build: the split after 500 bytes, while sector 5's first
                                pass runs

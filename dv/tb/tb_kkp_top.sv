@@ -318,14 +318,17 @@ module tb_kkp_top #(
   // One access from the next pclk edge. A pclk reset in the middle of it
   // drops the access, as a master in that domain would, unless hold is set:
   // then the master keeps the access on the bus through the reset, which the
-  // block must not complete until its APB side is out of reset.
+  // block must not complete until its APB side is out of reset. With now
+  // set, the setup phase is driven in the current instant, so that it is
+  // sampled at the next pclk edge.
   task automatic apb_access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                            output bit [31:0] rdata, output int result, input bit hold = 1'b0);
+                            output bit [31:0] rdata, output int result, input bit hold = 1'b0,
+                            input bit now = 1'b0);
     apb_lock();
     activity = $sformatf("APB %s 0x%03h", write ? "write" : "read", addr);
     rdata  = 32'h0;
     result = APB_ABORTED;
-    @(posedge pclk);
+    if (!now) @(posedge pclk);
     if (presetn) begin
       psel    <= 1'b1;
       penable <= 1'b0;
@@ -775,6 +778,8 @@ module tb_kkp_top #(
   end
 
 `include "tb_kkp_top_wr.svh"
+`include "tb_kkp_top_rst.svh"
+`include "tb_kkp_top_cov.svh"
 
   // ==========================================================================
   // Receivers
@@ -1179,7 +1184,9 @@ module tb_kkp_top #(
     int        result;
     $display("[tb] reset of pclk at model cycle %0d", kkp_model_cycle(model));
     cov_reset.sample(1);
+    if (pclk_first) kept_regs_save();
     reg_read(KKP_R_IRQ_EN, prior);
+    pclk_reset_traffic = pclk_first;
     fork
       apb_access(1'b1, KKP_R_IRQ_EN, 32'h0000_0015, data, result);
       begin
@@ -1193,11 +1200,13 @@ module tb_kkp_top #(
     join
     if (result != APB_ABORTED)
       tb_fail($sformatf("the write in flight at the pclk reset completed (result %0d)", result));
-    apb_access(1'b0, KKP_R_ID, 32'h0, data, result);
+    pclk_reset_traffic = 1'b0;
+    apb_access(1'b0, KKP_R_ID, 32'h0, data, result, 1'b0, pclk_first);
     cov_reset.sample(3);
     if (result != APB_OK || data !== id_value)
       tb_fail($sformatf("ID in the first access after the pclk reset: 0x%08h (result %0d), expected 0x%08h",
                         data, result, id_value));
+    if (pclk_first) kept_regs_check();
     reg_read(KKP_R_IRQ_EN, data);
     if (data !== prior && data !== 32'h0000_0015)
       tb_fail($sformatf("IRQ_EN after the dropped write: 0x%08h, expected 0x%08h or 0x00000015",
@@ -1309,6 +1318,7 @@ module tb_kkp_top #(
 
     if (clk_reset_hit) begin
       reset_clk_alone({srcdir, "/", case2_path != "" ? case2_path : case_path});
+      if (rst_ports) ports_first_cycle();
       cmd_nogap = 1'b1;
       fork
         first_access_after_clk_reset();
@@ -1377,6 +1387,8 @@ module tb_kkp_top #(
         errors++;
       end
     end
+    errors += reset_cases_missed();
+    errors += cover_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -272,6 +272,23 @@ Bit  Flag           Set when
 8    write_fault    The write gate fell early or write data arrived too late
 ==== ============== ================================================================
 
+A read sector's status word is taken within three sector times of the cycle
+that carries the sector's last sample on ``adc_smp``, when ``m_rdata_tready``
+and ``m_stat_tready`` stay high and the zone's ratio is at most 0.9375 (2.5 Gb/s
+in the large build, 1.25 Gb/s in the small build). Above that ratio the
+scheduler's deadline still applies, but the bound is not promised. The sector
+time is the number of whole ``clk`` cycles that an unsplit sector of 37,072
+bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2
+LANES))``, which is 4,942 cycles at ratio 0.9375 in the large build.
+
+The scheduler starts a global iteration only when its worst-case length fits
+before that bound less the release time and an allowance for the read path's
+latency, and ends the sector otherwise with its last result and the forced flag.
+While every buffer slot is busy, the oldest sector's bound is pulled in to one
+sector time less the release time after the newest sector's capture starts. The
+worst-case lengths and the allowance are given in the Kokopu-RDC Sector Buffer,
+sections "Deadlines" and "Pass lengths".
+
 Servo result word
 -----------------
 
@@ -439,8 +456,11 @@ order, with the wedge number from the command. The demodulator takes reader 0's
 samples at ``adc_smp``, and the wedge's sample 0 is lane 0 of the cycle in which
 ``servo_gate`` rose. The search window, the field offsets and the burst lengths
 are counted in samples from sample 0, as the Kokopu-RDC Numerics: Servo
-Demodulator gives them. A wedge whose mark is not found by the end of its search
-window yields a word with the mark-missing flag set and track, PES and
+Demodulator gives them. The mark is placed at the largest mark correlation among
+the first sample of the search window at which the correlation reaches the
+threshold and the seven samples after it, and the Gray field and the bursts are
+read at fixed offsets from there. A wedge whose mark is not found by the end of
+its search window yields a word with the mark-missing flag set and track, PES and
 confidence zero.
 
 The result word is on ``m_servo`` 33 ``clk`` cycles after the cycle in which the

@@ -1744,40 +1744,59 @@ int kkp_model_exp_choose(void *model, int count, int forced)
     return 1;
 }
 
-int kkp_model_it_info(void *model, long long sector, int *passes, int *frags)
+/* Global iterations of capture sector n: 1 with it set, 0 while the sector is
+ * not captured, -1 for a sector that does not exist */
+static int it_sector_of(model_t *m, long long sector, const it_sector_t **it)
 {
-    model_t *m = (model_t *)model;
     const cap_sector_t *cs;
 
+    *it = NULL;
     if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
         return -1;
     cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
     if (!cs || !cs->it)
         return 0;
-    *passes = cs->it->passes > 0 ? cs->it->passes - 1 : 0;
-    *frags = cs->it->frags;
+    *it = cs->it;
     return 1;
+}
+
+int kkp_model_it_info(void *model, long long sector, int *passes, int *frags)
+{
+    const it_sector_t *it;
+    int rc = it_sector_of((model_t *)model, sector, &it);
+
+    if (rc != 1)
+        return rc;
+    *passes = it->passes > 0 ? it->passes - 1 : 0;
+    *frags = it->frags;
+    return 1;
+}
+
+/* Captured sector with detector pass p of fragment frag, or NULL */
+static const it_sector_t *it_pass_of(model_t *m, long long sector, int pass, int frag)
+{
+    const it_sector_t *it;
+
+    if (it_sector_of(m, sector, &it) != 1 || pass < 1 || pass > it->passes || frag < 0 ||
+        frag >= it->frags || !it->it_llr[pass][frag] || !it->it_prior[pass][frag])
+        return NULL;
+    return it;
 }
 
 int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int start,
                      unsigned int *rec)
 {
-    model_t *m = (model_t *)model;
-    const cap_sector_t *cs;
+    const it_sector_t *it = it_pass_of((model_t *)model, sector, pass, frag);
     const it_frag_t *f;
     int k;
 
     rec[0] = 0;
     rec[1] = 0;
-    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+    if (!it)
         return -1;
-    cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
-    if (!cs || !cs->it || pass < 1 || pass > cs->it->passes || frag < 0 ||
-        frag >= cs->it->frags || !cs->it->it_llr[pass][frag])
-        return -1;
-    f = &cs->it->frag[frag];
+    f = &it->frag[frag];
     for (k = 0; k < 8 && start + k < f->len; k++) {
-        unsigned int value = (unsigned int)cs->it->it_llr[pass][frag][start + k] & 0x3Fu;
+        unsigned int value = (unsigned int)it->it_llr[pass][frag][start + k] & 0x3Fu;
         int bit = 6 * k;
 
         rec[bit / 32] |= value << (bit % 32);
@@ -1785,6 +1804,37 @@ int kkp_model_it_llr(void *model, long long sector, int pass, int frag, int star
             rec[bit / 32 + 1] |= value >> (32 - bit % 32);
     }
     return f->len;
+}
+
+int kkp_model_it_in(void *model, long long sector, int pass, int frag, int start,
+                    unsigned int *rec)
+{
+    const it_sector_t *it = it_pass_of((model_t *)model, sector, pass, frag);
+    const it_frag_t *f;
+    int k;
+
+    for (k = 0; k < 4; k++)
+        rec[k] = 0;
+    if (!it)
+        return -1;
+    f = &it->frag[frag];
+    for (k = 0; k < 8 && start + k < f->len; k++) {
+        unsigned int value = ((unsigned int)f->smp[start + k] & 0xFFu) |
+                             ((unsigned int)(f->era[start + k] != 0) << 8) |
+                             (((unsigned int)it->it_prior[pass][frag][start + k] & 0x3Fu) << 9);
+
+        rec[k / 2] |= value << (16 * (k % 2));
+    }
+    return f->len;
+}
+
+int kkp_model_it_tgt(void *model, long long sector)
+{
+    const it_sector_t *it;
+
+    if (it_sector_of((model_t *)model, sector, &it) != 1)
+        return -1;
+    return (it->tgt[0] & 0xFF) | ((it->tgt[1] & 0xFF) << 8) | ((it->tgt[2] & 0xFF) << 16);
 }
 
 int kkp_model_exp_nrz(void *model, int *data, int *pcomp)

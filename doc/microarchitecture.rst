@@ -188,7 +188,9 @@ in units of 2^-22) by a constant multiplication, ``sectime = floor(37,072 * s /
 division by ``LANES`` turns samples into cycles. The product is formed from the
 registered step in the cycle after the zone entry is read, and every descriptor
 of the command carries the same value. At ratio 0.9375 the large build gives 38
-(4,864 cycles) and the small build 77.
+(4,864 cycles) and the small build 77. The sector buffer no longer reads the
+field. It forms the sector time in whole cycles from the zone entry itself, as the
+Kokopu-RDC Numerics: Sector Buffer chapter gives it.
 
 Read status
 -----------

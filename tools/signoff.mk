@@ -39,7 +39,7 @@ space         := $(empty) $(empty)
 # parallel case) is the job run again with golden_x: dont_care, and the
 # result line says so. Only exit 0 passes.
 EQ_TARGETS = $(addprefix eq-,$(sort $(SYNTH_UNITS) $(PNR_UNITS)))
-.PHONY: eqcheck eq-summary $(EQ_TARGETS)
+.PHONY: equiv eqcheck eq-summary $(EQ_TARGETS)
 
 $(EQ_TARGETS): eq-%:
 	@rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
@@ -88,6 +88,8 @@ $(EQ_TARGETS): eq-%:
 	  echo "eqcheck $*: $$(cat result)"; [ $$rc -eq 0 ]
 
 # All units, then one table; a unit without a result line fails
+equiv: eqcheck
+
 eqcheck:
 	-@for unit in $(EQ_UNITS); do $(MAKE) --no-print-directory eq-$$unit; done
 	@$(MAKE) --no-print-directory eq-summary

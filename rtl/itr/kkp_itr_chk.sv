@@ -63,6 +63,19 @@ module kkp_itr_chk #(
   a_step_frag :
   assert property (in_block && !fe_sof_next |=> $stable(step_frag));
 
+  // --------------------------------------------------------------------------
+  // Reset: no estimate is ready in the first cycle after the reset ends
+  // --------------------------------------------------------------------------
+  logic rst_q;
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+    if (rst_n && !rst_q) begin
+      a_rdy_reset :
+      assert (!est_rdy)
+      else $error("estimate ready in the first cycle after reset");
+    end
+  end
+
 endmodule
 
 bind kkp_itr kkp_itr_chk #(

@@ -31,10 +31,12 @@ commands on an AXI4-Stream.
 
 - Per-reader front end with an acquisition delay line, DC, quadratic MR asymmetry,
   gain and baseline correction, and thermal-asperity flags with guard spans.
-- Feed-forward acquisition from single-bin DFTs over a run of preamble windows,
-  a 64-phase polyphase interpolator per reader with down-track skew, and a
-  Mueller-Muller second-order loop on partial groups with a counted end of the
-  acquisition gains. The gearbox sits behind the loop.
+- Feed-forward acquisition from single-bin DFTs over every clean window of the
+  preamble run, with a weighted least-squares frequency slope, an end-window
+  outlier rule and a clamped load, and a warm start from the previous fragment of
+  the same command. A 64-phase polyphase interpolator per reader with down-track
+  skew, and a Mueller-Muller second-order loop on partial groups. The gearbox sits
+  behind the loop.
 - 12-tap FIR per reader, summed, with LMS on the taps and on a three-tap target
   (accumulators with ten fraction bits), loaded from each command's own zone
   entry.
@@ -44,15 +46,16 @@ commands on an AXI4-Stream.
   engines, giving 6-bit LLRs, in a streaming and an iterative instance. The reset
   table is trained for the nominal channel.
 - Sector buffer with slots for two-fragment sectors and a scheduler that runs
-  global iterations up to the zone's budget, by deadline, with early stop,
+  global iterations up to the zone's budget, by deadlines kept in whole cycles,
+  with early stop,
   preemption of younger decoder passes, forced termination when the buffer fills,
   and in-order release of 512 beats and a status word per sector.
 - Layered normalized min-sum decoder for the 10 x 96 quasi-cyclic code with
   Z = 384, one circulant per cycle, syndrome stop, descrambling and CRC check.
 - Write path with CRC-32 seeded by the LBA, scrambler, LDPC encoder, framer with
   both sync marks and splits, and pattern-dependent precompensation.
-- Servo demodulator on reader 0 ahead of the delay line: address-mark search in a
-  window, soft Gray-coded track ID with a confidence, four bursts by single-bin
+- Servo demodulator on reader 0 ahead of the delay line: address mark at the
+  largest correlation within one symbol of the first threshold crossing, soft Gray-coded track ID with a confidence, four bursts by single-bin
   DFT and a PES in 1/4,096 track.
 - Control unit with the APB4 bridge, 64-entry zone table, command and servo
   queues, fragment counting with splits, illegal-command handling, abort and
@@ -70,56 +73,79 @@ the design review record is `doc/design_review.rst`. Firmware uses
 ## Running
 
 ```
-make lint       # Verilator -Wall and slang on both builds
-make test       # unit and top-level tests (CI set)
-make elab       # synthesis reads each build and refuses latches, loops, bad nets
-make mutants    # one-line RTL faults, each against the test that catches it
-make coverage   # line, branch and cover-point coverage of the top-level tests
-make formal     # scheduler and release: bounded proof (depth 24) and cover
-make test-long  # longer regressions, outside CI
+make lint          # Verilator -Wall and slang on both builds
+make test          # unit and top-level tests (CI set)
+make elab          # synthesis reads each build and refuses latches, loops, bad nets
+make mutants       # one-line RTL faults, each against the test that catches it
+make coverage      # line, branch and cover-point coverage of the top-level tests
+make formal        # scheduler and release: bounded proof (depth 24) and cover
+make test-long     # longer regressions, outside CI
 make formal-prove  # unbounded proof of the same properties, outside CI
-make loss       # implementation loss against the floating-point model, outside CI
-make synth      # synthesis and timing of both builds, outside CI
+make slip          # timing slips and cold-start rms error of the bit-true model, outside CI
+make loss          # implementation loss against the floating-point model, outside CI
+make loss-stages   # the loss attributed stage by stage, outside CI
+make synth         # synthesis and timing of both builds, outside CI
+make pnr           # synthesis and layout of every unit, then the layout table, outside CI
+make equiv         # each routed unit netlist against its RTL, outside CI
+make gl-large      # block netlist: short read and write, and reset from X, outside CI
 ```
 
 `.ci/run` runs `make ci`, which is lint, test, elab, mutants, coverage and
 formal. The tools behind these targets, their versions and the step each one
-runs are in `tools/README.rst`.
+runs are in `tools/README.rst`. Synthesis and layout are described in
+`syn/README.rst`, and equivalence and netlist simulation in `syn/signoff.rst`.
+
+## Release
+
+The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
+the register header gives the same number. The sign-off of the release is not
+complete: the layout, equivalence and netlist simulation of the block as it
+stands, the acquisition target in the small build and the implementation loss
+are open, as the known issues below list.
 
 ## Measured results
 
 The figures below were measured by the make target named with each one, on fixed
-seeds, at the test plan's nominal channel unless the row says otherwise. The limits
-are the requirements'.
+seeds, at the test plan's nominal channel (24 dB with 2% jitter) unless the row
+says otherwise. The limits are the requirements'. Figures were measured on the
+RTL as it stands unless the row names an earlier state.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
 | Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 12 / 10 / 10 | `test-itr_latency_large` |
-| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 14 / 11 / 12 | `test-itr_latency_small` |
-| Acquisition rms timing error, bit-true model, 24 dB with 2% jitter, offset 0 / +0.5% / -0.5%, ratio 0.9375 | 4% of a bit | 3.1% / 3.2% / 2.4% | `test-model_timing` |
-| Acquisition rms timing error, large build, 24 dB with 2% jitter, 0 and +-0.5%, ratios 0.5, 0.9375, 0.99 | 4% of a bit | 1.3% to 3.9% | `test-itr_acq_zero`, `test-itr_acq_pos`, `test-itr_acq_neg` |
-| Acquisition rms timing error, small build, same cases, ratios 0.5 and 0.9375 | 4% of a bit | 0.8% to 2.5%, and 6.5% at ratio 0.5 and -0.5% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
-| Acquisition rms timing error, small build, ratio 0.99 | 4% of a bit | 5.2% to 26.8% (missed) | same |
-| Lost or repeated bauds at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
-| Lost or repeated bauds at ratio 0.99, +0.5% and -0.5%, 1,190,000 bits each (a 32-sector read) | none | none | `test-itr_slip_long`, `test-itr_slip_small_long` |
+| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 11 / 12 and 14 / 11 / 12 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
+| Acquisition rms timing error, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
+| Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
+| Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
+| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.7% to 8.3%, and 6.6% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Acquisition rms timing error, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
+| Timing slips, bit-true model, ratio 0.9375, offset 0 and +-0.5%, 384 sectors a build | none | none | `slip` (`SLIP_SECTORS=128`) |
+| Timing slips, bit-true model, ratio 0.5, same run | none | 3 of 384 in the small build (missed), none in the large | same |
+| Timing slips, bit-true model, ratio 0.99, same run | none | every sector reported slipped in both builds (not resolved, see known issues) | same |
+| Cold-start rms error of the baud instants against the bit centres over the sector, bit-true model, ratio 0.9375 / 0.5, same run | 4% of a bit | large 3.4% to 4.0% / 7.4% to 10.8%, small 3.4% to 6.3% / 5.0% to 11.5% (missed) | same |
+| Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
 | Same, small build at 1.25 Gb/s | 3 sector times | 0.27 sector times worst | `test-tb_sched_release32_small_long` |
 | Same, 8 sectors with two hard ones, large / small | 3 sector times | 2.95 / 0.27 sector times | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
-| Fixed-point loss at sector failure rate 1e-2, global iteration 1 only | 0.3 dB | 0.41 dB and 0.63 dB in two runs of 1,024 and 768 sectors, made before the acquisition redesign (missed as measured, difference within the counting error) | `loss` |
+| Fixed-point loss at sector failure rate 1e-2, zone budget of 3 | 0.3 dB | 0.20 dB, two-sigma interval 0.03 to 0.37 dB, 2,016 sectors at each of 20.5 and 21.0 dB (not resolved) | `loss` |
+| Same, budget of 1 | 0.3 dB | 0.52 dB, interval 0.13 to 0.91 dB, 640 sectors at each of 21.5 and 22.0 dB (missed) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.5 22.0" LOSS_SECTORS=640 LOSS_SEED=12001`) |
 
 Other figures, without a limit of the requirements, are given in the following
 table.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| PES error against the true position, sweep over a full track, worst / rms, large and small build | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
+| Reads of 256 sectors back to back, large / small build | 256 of 256 / 254 of 256 ok, worst release 0.35 / 0.27 sector times, every stream compared (before the timing-recovery and scheduler changes) | `test-tb_read256_large_long`, `test-tb_read256_small_long` |
+| Read path lag from the last sample to the last packed group, large / small | 116 / 164 cycles (deadline allowance 144 / 192) | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
+| Servo marks placed off the window maximum at 50 ADC LSB rms noise, large / small | 0 of 579 / 0 of 591 | `test-servo_lowsnr_large`, `test-servo_lowsnr_small` |
+| PES error against the true position, sweep over a full track, worst / rms, large and small build (before the mark-window change; the test holds 0.1 track) | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
-| Longest iterative soft-detector pass, large / small build | 4,857 / 9,444 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 91.2% of 1,400 blocks, 95.0% of 1,658 branches (limit 90%), 43 of 49 cover points | `coverage` |
-| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded | `formal`, `formal-prove` |
-| Mutants, 30 one-line faults across the eleven units | 26 killed by their tests, 4 proved equivalent, none waived | `mutants` |
+| Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 91.3% of 1,400 blocks, 95.1% of 1,658 branches (limit 90%), 49 of 49 cover points, measured before the timing-recovery and scheduler changes | `coverage` |
+| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
+| Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 
 Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
 summarized in the following table. `syn/README.rst` gives the method, the
@@ -127,24 +153,62 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,207 | +105 to +326 ps | `synth-UNIT` |
-| Whole block, large build | 2,298,808 | 564,335 | +121 ps | `synth` |
-| Whole block, small build | 2,014,823 | 438,759 | +117 ps | `synth` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,253 | +133 to +326 ps | `synth-UNIT` |
+| Whole block, large build | 2,379,891 | 576,208 | +61 ps | `synth-large` |
+| Whole block, small build, before the timing-recovery and scheduler changes | 2,014,823 | 438,759 | +117 ps | `synth-small` |
 
-Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
-builds (`synth-loops`, which also needs the unit runs). Synthesis pads paths
-toward 85% of the clock, so these arrival times are not compared with the
-per-stage delay estimates of the timing-recovery chapter.
+Every stage of the timing, gain and LMS loops closes at 3.0 ns in the unit
+builds (`synth-loops`): the worst timing-recovery loop stage arrives at 2,663 ps.
+Synthesis pads paths toward 85% of the clock, so these arrival times are not
+compared with the per-stage delay estimates of the timing-recovery chapter.
 
-The sync-mark detector was taken through the stock layout flow to GDS with
-positive setup and hold slack at both corners and no DRC violation (`pnr-smd`).
+The block is far past 40,000 cells, so it is laid out unit by unit (`make pnr`,
+`pnr-UNIT`), each unit alone at the large build's parameters, by the stock flow
+for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. The units
+that were laid out are listed in the following table (`make pnr-table`, slacks
+in ps, run time on three threads of a shared machine).
+
+| Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
+|---|---|---|---|---|---|---|---|---|
+| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 217 |
+| itr (before the timing-recovery redesign) | 94,789 | 12,455 | 54% | +22 / +34 | +167 / +6 | 0 | 0 | 1,577 |
+| gbox | 1,252 | 174 | 57% | +156 / +30 | +284 / +20 | 0 | 0 | 333 |
+| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 1,262 |
+| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 534 |
+| smd | 3,405 | 414 | 53% | +172 / +42 | +290 / +26 | 0 | 0 | 208 |
+| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 767 |
+| ctrl | 20,950 | 4,626 | 54% | +9 / +14 | +166 / +7 | 0 | 0 | 737 |
+| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 750 |
+| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 451 |
+| sdet, one of its eight engines (`pnr-sdet-engine`) | 125,509 | 17,218 | 57% | +576 / +37 | +778 / +6 | 0 | 0 | 1,471 |
+| itr as redesigned | 192,040 | 25,359 | 55% | -41 / +22 | +132 / +6 | 0 | 0 | 1,490 |
+
+The redesigned itr misses setup by 41 ps at WC after layout, on a path from an
+interpolator lane register to the unit output `bd_smp` against the unit budget's
+output allowance (`pnr-itr`, one attempt). Every other unit above met setup and
+hold at both corners with every net routed and no DRC violation.
+
+The routed netlists were checked against their RTL by equivalence (`eq-UNIT`,
+`make equiv` for all). fe, gbox, smd, ctrl, servo, wr, ldet, itd and the
+soft-detector engine passed. ctrl has two clocks, so glitches and crossings
+between them are not checked there. itr (the layout before its redesign) ended
+without an answer at its 2,000 s budget, which counts as a failure, and eq was
+not checked.
+
+The synthesized netlist of the whole block, from the RTL before the
+timing-recovery and scheduler changes, passed the short read and write case
+(`gl_short`, several sectors, a split and a write, compared with the model) in
+22,743 cycles in the large build and 42,824 in the small one, the same counts as
+the RTL (`gl-test-large` 2,362 s, `gl-test-small` 2,702 s on a loaded machine).
+Started from X, both netlists left reset with every valid, ready, interrupt and
+gate output known (`gl-reset-large` 256 s, `gl-reset-small` 299 s).
 
 The top-level tests compare every unit-boundary stream of the read path (front
-end, baud, equalized, decision, packed, sync events, streaming LLRs and the
-iterative detector's LLRs of every pass) with the bit-true model, record by
-record, every status word and data beat in command order against the model's
-result for the global iterations reported, every NRZ word and precompensation
-code, and every servo word.
+end, baud, equalized, decision, packed, sync events, streaming LLRs, and the
+iterative detector's input samples, erasures, target and priors and its LLRs of
+every pass) with the bit-true model, record by record, every status word and data
+beat in command order against the model's result for the global iterations
+reported, every NRZ word and precompensation code, and every servo word.
 
 ## Known issues
 
@@ -152,54 +216,74 @@ Tests that fail today are listed in `dv/known_issues.mk` and in the `XFAIL` line
 the unit test fragments. `make test` runs them and reports them as known issues
 without failing.
 
-- **Acquisition target missed in the small build and in some cases with the
-  equalizer in the loop.** At 24 dB with 2% jitter the small build gives 5.2% to
-  26.8% rms timing error at ratio 0.99 and 6.5% at ratio 0.5 with -0.5% offset
-  (`itr_acq_*_small`). With the equalizer in the loop, the large build gives 4.01%
-  at ratio 0.9375 and +0.5%, and the small build 4.8% and 8.4% at ratio 0.99
-  (`itr_eq_acq_pos`, `itr_eq_acq_*_small`). Near ratio one the preamble's third
-  harmonic biases the frequency load by 10% to 20% of the offset. Two designs
-  were tried (the run-averaged estimator with a counted gain shift is the
-  second), and these are the best figures. The large build and the bit-true model
-  meet the target at ratio 0.9375 (`itr_acq_*`, `model_timing`).
-- **Reader 1 flagged over the preamble.** With reader 1's samples flagged, a
-  window lying partly outside the preamble joins the estimator's run, and the rms
-  error is 4.2% (`itr_ta`, `itr_eq_ta`).
-- **Open-loop zone switch in the small build.** The timing-recovery test with the
-  loop open slips one baud after a frequency load from a run with a partial last
-  window (`itr_zone_switch_small`).
-- **Frequency estimate after an asperity over the preamble start.** With the read
-  gate leading the preamble by 56 or 64 bits and an asperity over preamble bits 0
-  to 63, no window run is clean, the nominal step stands, and a 0.5% offset is
-  not pulled in. Leads of 16 to 48 bits are covered (`itr_ta_offset`).
-- **Implementation loss not resolved.** `make loss` gives 0.41 dB and 0.63 dB
-  against 0.3 dB with global iteration 1 only. The models differ by 7 failed
-  sectors of 1,792, inside the counting error, and swapping one stage at a time
-  into floating point moves the failures by at most one sector of 256. Most
-  failures near 1e-2 are timing slips. With the zone budget of 3 (`make loss
-  LOSS_BUDGET=3 LOSS_SNRS="20.5 21.5 22.5" LOSS_SECTORS=128`, 4 minutes on six
-  processes), the floating-point model fails more sectors than the bit-true one
-  (20, 10 and 6 of 128 against 19, 3 and 2), so its global iterations are not yet
-  a valid reference and the loss at the zone budget is not measured. A run large
-  enough to resolve 0.3 dB (about 3,500 sectors a point) has not been made. The
-  floating-point model has no asperities, DC, gain or baseline loops, LMS or
-  split sectors.
-- **Thin release margin at 2.5 Gb/s.** A sector that needs three global
-  iterations is released at 2.95 of 3 sector times. Its third pass fits only
-  because real iterative passes (4,857 cycles) are shorter than the scheduler's
-  worst case (4,944). The sector time is carried in units of 128 cycles and
-  rounded down, which costs 79 cycles a sector time.
+- **Acquisition target missed in the small build near ratio one.** At 24 dB with
+  2% jitter the small build gives 5.6% and 5.0% rms timing error at ratio 0.99
+  with +0.5% and -0.5% offset with the equalizer in the loop
+  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.7% to 8.3% at ratio
+  0.99 and 6.6% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
+  preamble's aliased third harmonic cannot be separated from the fundamental
+  within 128 bits at ratio 0.99. This is the third acquisition design (the
+  least-squares estimate over every clean window), and these are its best
+  figures.
+- **Reader 1 flagged over the preamble.** The rms error is 4.1% (`itr_ta`,
+  `itr_eq_ta`). With reader 0 flagged and reader 1 clean, no phase, frequency,
+  gain or DC is loaded at all, because the loads follow reader 0 (review
+  finding TR-8, not tested).
+- **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
+  (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
+- **Slip run.** `make slip` fails. At ratio 0.99 it reports every sector as
+  slipped in both builds, which the RTL's own slip tests at that ratio do not
+  see, and the cause (the run's bit mapping is suspected) is not found. At ratio
+  0.5 the small build slipped 3 of 384 sectors at 24 dB. Its cold-start rms,
+  measured over the whole sector against the bit centres, is 3.4% to 6.3% at
+  ratio 0.9375 and 5% to 11.5% at ratio 0.5, well above the RTL acquisition
+  tests' figures for the same cases, and the difference between the two
+  measures is not explained. The sweep below the nominal SNR was not completed,
+  so the SNR at which slips stay below one in ten of the failed sectors is not
+  known. The tracking-gain table of the timing-recovery chapter was measured on
+  an earlier state of the model.
+- **Statistics case of the small build.** Since the least-squares acquisition,
+  the warm sector with an asperity over preamble bits 96 to 159 fails sync where
+  the case expects recovery from SM2 (`tb_stats_small`). The model and the RTL
+  agree, and the cause is not found. The sector is reported failed, not passed
+  with wrong data.
+- **Timing loop latency at ratio 0.5 with -0.5% in the small build.** The review
+  of the timing-recovery redesign found a case of 15 cycles when a block holds a
+  single baud (finding TR-3). No test measures it.
+- **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
+  preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
+  tracking (finding TR-10).
+- **Implementation loss not resolved at the zone budget, missed at budget 1.**
+  With the floating-point acquisition matching the block, `make loss` at budget
+  3 gives 0.20 dB with a two-standard-deviation interval of 0.03 to 0.37 dB,
+  over 2,016 sectors at each of 20.5 and 21.0 dB, fewer than the 3,520 that
+  would resolve the limit. At budget 1 the loss is 0.52 dB (0.13 to 0.91 dB).
+  Slips and sync-mark failures are common to both models, and the excess is
+  detector and decoder failures. `make loss-stages` points at the 6-bit LLR and
+  extrinsic format between the soft detector and the decoder, and no width or
+  rounding has been changed yet. The floating-point model has no asperities, DC,
+  gain or baseline loops, LMS, skew or split sectors, and its noise predictor
+  was fitted before the acquisition redesign.
+- **Release margin at 2.5 Gb/s.** A sector that needs three global iterations is
+  released at 2.95 of 3 sector times. Its third pass ends 135 cycles before the
+  deadline, or 65 cycles if both iterative passes run at their worst-case
+  length.
 - **Small build: one global iteration in back-to-back reads.** With two slots,
   each new sector pulls the older sector's deadline in to one sector time less the
   release time, which is less than an iterative pass, so a hard sector followed at
-  the normal gap is released after one pass with the forced flag (Architecture
-  6.3 expects about one sector time of decoding). The small-build variants of
-  `tb_sched_abort`, `tb_sched_preempt_wo` and `tb_sched_rst` cannot reach their
-  case and check only the passes that run.
-- **Not tested.** A sector forced before its first pass. The iterative
-  detector's input streams (`it_pk_*`, `it_prior`) at the top level, where only
-  its LLR output is compared. A servo command the demodulator cannot take at its
-  gate (two results held on `m_servo`), and a servo gate with no command waiting.
+  the normal gap is released after one pass with the forced flag (Kokopu-RDC
+  Architecture, section 6.3, expects about one sector time of decoding). The
+  small-build abort, preemption, reset, split, gate-drop and younger-sector tests
+  therefore use a 16,000-bit gap or an early gate drop to reach their case. A
+  sector forced before its first pass cannot arise in the small build and is
+  tested in the large build only (`tb_sched_forced0_large`).
+- **Not tested.** A zone-table write that makes a queued command illegal, an
+  overrun of a split sector, a write of 256 sectors, and `pready` during the
+  power-up reset before the first `pclk` edge. The small build's scheduler
+  unit tests (`sbuf_sched_small`, `sbuf_sched_s4_small`) abandon no decoder
+  pass, which only `tb_sched_abort_small` covers. No test cuts an iterative pass
+  short at the detector's input. `tb_servo_rst_pipe` checks that its reset comes
+  before the servo word, not that it comes after burst D.
 - **Iterative detector feed bounds.** The feed needs a column read granted within
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
@@ -208,20 +292,41 @@ without failing.
   later than 17 cycles after its write gate, and after an abort of a write the
   next write gate must wait for the last aborted status. A write sent at once
   after an abort faults on its first sector (`tb_wr_abort_next_large`).
-- **Servo demodulator.** The mark decision takes the first local maximum at or
-  above the threshold, so at low SNR a ripple on the rising correlation can
-  place the mark a sample early, and the burst windows move with it. The PES is
-  linear in track units only for a reader one track wide.
-- **Cover points not reached.** Six cover points of the test plan are reached by
-  no CI test: a command of 256 sectors, six bauds in a cycle (a ratio near 0.75)
-  at the equalizer and the gearbox, an overrun, an APB access in the first pclk
-  cycle after its reset, and a zone-table write during a command
-  (`COV_KNOWN_MISS` in `dv/known_issues.mk`).
+- **Servo demodulator.** A threshold crossing more than a symbol ahead of the
+  correlation peak still places the mark there, because the window after the
+  crossing covers one symbol (69 of 579 marks at 50 LSB rms in
+  `servo_lowsnr_large`). The PES is linear in track units only for a reader one
+  track wide.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
-  sector. CI runs the bounded check (depth 24) and the cover task; the unbounded
-  proof runs outside CI (`formal-prove`, about 33 minutes).
-- **Layout and equivalence not run for the block.** Only the sync-mark detector
-  has been laid out, and no netlist has been checked for equivalence. The block's
-  timing is before layout.
+  sector. CI runs the bounded check (depth 24) and the cover task, and the
+  unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
+- **Layout not complete.** The soft detector was not laid out whole: the one
+  attempt was ended by the machine's out-of-memory killer after 2,131 s in
+  global placement, and no parameter shrinks it (its eight engines are fixed), so
+  only one engine (12% of its cells) is laid out. ldpc stopped at the one-hour
+  limit in the timing repair of global route, and sbuf was not laid out. No
+  reduced size of either exists. The redesigned timing-recovery unit misses setup
+  by 41 ps at WC after its one layout, on a register-to-output path to `bd_smp`
+  (`pnr-itr`). Units laid out earlier in
+  the work (smd, gbox, ctrl, sdet's engine, ldet) used some earlier layout
+  settings.
+- **Hold buffers at unit ports.** The unit budget's minimum input delay is
+  measured from the ideal clock, so ports that feed registers directly take hold
+  buffers (itd grows from 42,404 to 76,886 cells).
+- **Equivalence not complete.** itr ended without an answer at its 2,000 s
+  budget on its layout before the redesign, the redesigned itr has not been
+  checked, eq was not checked, sbuf and ldpc have no routed netlist, and the soft
+  detector was checked only as one engine. `make equiv` therefore fails.
+- **Netlist simulation on earlier RTL.** The gate-level runs used block netlists
+  synthesized before the timing-recovery and scheduler changes, and the block as
+  it stands has not been simulated at gate level.
+- **Undefined reads in the estimator.** Synthesis warns that two table reads in
+  `kkp_itr_est.v` (`set_a3`, `w_a3`) can pass the end of their arrays, where the
+  netlist may give any value. No test has shown such an index.
+- **Repeated logic in the estimator.** The estimator and its fit each carry their
+  own leading-one and reciprocal stage (`kkp_itr_est.v`, `kkp_itr_fit.v`), which
+  one shared module could serve.
+- **Unused descriptor field.** The command descriptor still carries the rounded
+  sector time (bits 63:56), which the sector buffer no longer reads.
 - **Soft-detector table.** The reset table suits the nominal channel of the test
   plan, and firmware loads another for another channel.

@@ -143,7 +143,7 @@ table.
 | PES error against the true position, sweep over a full track, worst / rms, large and small build (before the mark-window change; the test holds 0.1 track) | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 91.3% of 1,400 blocks, 95.1% of 1,658 branches (limit 90%), 49 of 49 cover points, measured before the timing-recovery and scheduler changes | `coverage` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 93.0% of 1,462 blocks, 95.6% of 1,676 branches (limit 90%), 49 of 49 cover points, over 114 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 

@@ -268,7 +268,7 @@ module kkp_itr #(
   // Interpolators
   // --------------------------------------------------------------------------
   wire [READERS*LANES-1:0] era_r;
-  wire [READERS*LANES*10-1:0] smp_r;
+  reg  [        LANES-1:0] lane_on;
 
   genvar gr;
   generate
@@ -276,13 +276,14 @@ module kkp_itr #(
       kkp_itr_interp #(
           .LANES(LANES)
       ) u_interp (
-          .clk   (clk),
-          .fe_smp(fe_smp[gr*LANES*10+:LANES*10]),
-          .fe_era(fe_era[gr*LANES+:LANES]),
-          .pos_n (nco_pos_n),
-          .off_n (gr == 0 ? off0_n : off1_n),
-          .bd_smp(smp_r[gr*LANES*10+:LANES*10]),
-          .bd_era(era_r[gr*LANES+:LANES])
+          .clk    (clk),
+          .fe_smp (fe_smp[gr*LANES*10+:LANES*10]),
+          .fe_era (fe_era[gr*LANES+:LANES]),
+          .pos_n  (nco_pos_n),
+          .off_n  (gr == 0 ? off0_n : off1_n),
+          .lane_on(lane_on),
+          .bd_smp (bd_smp[gr*LANES*10+:LANES*10]),
+          .bd_era (era_r[gr*LANES+:LANES])
       );
     end
   endgenerate
@@ -306,7 +307,6 @@ module kkp_itr #(
   reg              sof_s1;
   reg              cmd_s1;
   reg              eof_s1;
-  reg  [LANES-1:0] lane_on;
 
   wire [      3:0] cnt_blk = in_block ? nco_cnt : 4'd0;
   wire             sof_any = fe_sof | sof_wait;
@@ -348,20 +348,9 @@ module kkp_itr #(
     end
   end
 
-  reg [LANES-1:0] lane_on_s2;
-
-  always @(posedge clk) begin
-    lane_on_s2 <= lane_on;
-  end
-
-  assign bd_era = era_any & lane_on_s2;
-
-  genvar gm;
-  generate
-    for (gm = 0; gm < READERS * LANES; gm = gm + 1) begin : g_mask
-      assign bd_smp[gm*10+:10] = lane_on_s2[gm%LANES] ? smp_r[gm*10+:10] : 10'd0;
-    end
-  endgenerate
+  // The interpolators mask their own output registers, so that the baud
+  // outputs leave registers within the unit's output allowance.
+  assign bd_era = era_any;
 
   // --------------------------------------------------------------------------
   // Loop errors from the decision stream

@@ -10,6 +10,7 @@ module kkp_itr_interp #(
     input  wire [   LANES-1:0] fe_era,
     input  wire [LANES*27-1:0] pos_n,
     input  wire [        26:0] off_n,
+    input  wire [   LANES-1:0] lane_on,
     output reg  [LANES*10-1:0] bd_smp,
     output reg  [   LANES-1:0] bd_era
 );
@@ -135,7 +136,7 @@ module kkp_itr_interp #(
   end
 
   // --------------------------------------------------------------------------
-  // Sum and round
+  // Sum, round and lane mask
   // --------------------------------------------------------------------------
   reg signed [22:0] acc;
   reg signed [14:0] rounded;
@@ -156,9 +157,9 @@ module kkp_itr_interp #(
 
   always @(posedge clk) begin
     for (l = 0; l < LANES; l = l + 1) begin
-      bd_smp[l*10+:10] <= out[l];
+      bd_smp[l*10+:10] <= lane_on[l] ? out[l] : 10'd0;
     end
-    bd_era <= era_m;
+    bd_era <= era_m & lane_on;
   end
 
 endmodule

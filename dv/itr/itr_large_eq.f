@@ -16,6 +16,7 @@
 ../../rtl/itr/kkp_itr_mm.v
 ../../rtl/itr/kkp_itr_coef.v
 ../../rtl/itr/kkp_itr_trig.v
+../../rtl/itr/kkp_itr_lead_recip.v
 ../../rtl/itr/kkp_itr_recip.v
 ../../rtl/itr/kkp_gbox.v
 ../../rtl/fe/kkp_fe_chk.sv

@@ -10,5 +10,6 @@ kkp_itr_interp.v
 kkp_itr_mm.v
 kkp_itr_coef.v
 kkp_itr_trig.v
+kkp_itr_lead_recip.v
 kkp_itr_recip.v
 kkp_gbox.v

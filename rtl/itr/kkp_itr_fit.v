@@ -20,7 +20,6 @@ module kkp_itr_fit #(
   localparam signed [66:0] SLOPE_MIN = -67'sd2147483648;
 
   integer r;
-  integer b;
 
   // --------------------------------------------------------------------------
   // F1: cross products per reader
@@ -94,22 +93,15 @@ module kkp_itr_fit #(
   // --------------------------------------------------------------------------
   // F3: reciprocal of the denominator from its leading one
   // --------------------------------------------------------------------------
-  reg [5:0] lead;
-  /* verilator lint_off UNUSEDSIGNAL */  // six bits below the leading one index the table
-  reg [48:0] norm;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 5:0] lead;
   wire [15:0] recip;
 
-  always @(*) begin
-    lead = 6'd0;
-    for (b = 0; b < 43; b = b + 1) begin
-      if (den_f2[b]) lead = b[5:0];
-    end
-    norm = {den_f2[42:0], 6'd0} >> lead;
-  end
-
-  kkp_itr_recip u_recip (
-      .index(norm[5:0]),
+  kkp_itr_lead_recip #(
+      .WIDTH (43),
+      .LEAD_W(6)
+  ) u_recip (
+      .value(den_f2[42:0]),
+      .lead (lead),
       .recip(recip)
   );
 

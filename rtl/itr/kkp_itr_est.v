@@ -447,12 +447,16 @@ module kkp_itr_est #(
         e2_n[e*READERS+r] = 29'd0;
         f0_n[e*READERS+r] = 28'sd0;
         f1_n[e*READERS+r] = 36'sd0;
-        if (set_a3[r][end_win]) begin
-          e0_n[e*READERS+r] = {4'd0, w_a3[r*WINS+end_win]};
-          e1_n[e*READERS+r] = {{3{wx_a4[r*WINS+end_win][17]}}, wx_a4[r*WINS+end_win]};
-          e2_n[e*READERS+r] = {4'd0, wxx_a5[r*WINS+end_win]};
-          f0_n[e*READERS+r] = {{4{wp_a4[r*WINS+end_win][23]}}, wp_a4[r*WINS+end_win]};
-          f1_n[e*READERS+r] = {{2{wxp_a5[r*WINS+end_win][33]}}, wxp_a5[r*WINS+end_win]};
+        // Select by comparing against every window rather than indexing,
+        // so that the read stays inside the arrays for any 4-bit index.
+        for (k = 0; k < WINS; k = k + 1) begin
+          if (set_a3[r][k] && (end_win == k)) begin
+            e0_n[e*READERS+r] = {4'd0, w_a3[r*WINS+k]};
+            e1_n[e*READERS+r] = {{3{wx_a4[r*WINS+k][17]}}, wx_a4[r*WINS+k]};
+            e2_n[e*READERS+r] = {4'd0, wxx_a5[r*WINS+k]};
+            f0_n[e*READERS+r] = {{4{wp_a4[r*WINS+k][23]}}, wp_a4[r*WINS+k]};
+            f1_n[e*READERS+r] = {{2{wxp_a5[r*WINS+k][33]}}, wxp_a5[r*WINS+k]};
+          end
         end
       end
     end
@@ -503,8 +507,12 @@ module kkp_itr_est #(
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      held[0][r] = set_a3[r][anchor_a3[0]];
-      held[1][r] = set_a3[r][top_a3];
+      held[0][r] = 1'b0;
+      held[1][r] = 1'b0;
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (anchor_a3[0] == k) held[0][r] = set_a3[r][k];
+        if (top_a3 == k) held[1][r] = set_a3[r][k];
+      end
     end
   end
 
@@ -570,15 +578,25 @@ module kkp_itr_est #(
   /* verilator lint_off UNUSEDSIGNAL */  // an index of reader 0's windows
   integer end_e;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [9:0] x_e;
+  reg signed [15:0] psi_e;
 
   always @(*) begin
     for (e = 0; e < 2; e = e + 1) begin
-      end_e      = (e == 0) ? {28'd0, anchor_a3[0]} : {28'd0, top_a3};
+      end_e = (e == 0) ? {28'd0, anchor_a3[0]} : {28'd0, top_a3};
+      x_e   = 10'sd0;
+      psi_e = 16'sd0;
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (end_e == k) begin
+          x_e   = x_a3[k];
+          psi_e = psi_a3[k];
+        end
+      end
       s0_e       = $signed({1'b0, fs0_a7[(e+1)*READERS*12+:12]});
       s1_e       = $signed(fs1_a7[(e+1)*READERS*21+:21]);
       t0_e       = $signed(ft0_a7[(e+1)*READERS*28+:28]);
-      dep_a_n[e] = s0_e * x_a3[end_e] - $signed({{2{s1_e[20]}}, s1_e});
-      dep_c_n[e] = s0_e * psi_a3[end_e] - $signed({t0_e[27], t0_e});
+      dep_a_n[e] = s0_e * x_e - $signed({{2{s1_e[20]}}, s1_e});
+      dep_c_n[e] = s0_e * psi_e - $signed({t0_e[27], t0_e});
     end
   end
 
@@ -670,21 +688,14 @@ module kkp_itr_est #(
   // A17 to A20: frequency load, fitted angle at the phase window
   // --------------------------------------------------------------------------
   wire [15:0] recip_s0;
-  reg [3:0] s0_lead;
-  /* verilator lint_off UNUSEDSIGNAL */  // six bits below the leading one index the table
-  reg [17:0] s0_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 3:0] s0_lead;
 
-  always @(*) begin
-    s0_lead = 4'd0;
-    for (b = 0; b < 12; b = b + 1) begin
-      if (s0_a16[b]) s0_lead = b[3:0];
-    end
-    s0_norm = {s0_a16, 6'd0} >> s0_lead;
-  end
-
-  kkp_itr_recip u_recip_s0 (
-      .index(s0_norm[5:0]),
+  kkp_itr_lead_recip #(
+      .WIDTH (12),
+      .LEAD_W(4)
+  ) u_recip_s0 (
+      .value(s0_a16),
+      .lead (s0_lead),
       .recip(recip_s0)
   );
 

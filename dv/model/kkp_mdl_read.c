@@ -101,6 +101,7 @@ typedef struct {
     int     set;
     int     dropped;
     int     integ_ok;
+    int     lead;          /* reader whose windows set the set and phase */
     int64_t centre;        /* phase window centre, samples from sof */
     /* results, nominal from the raw tap's sof */
     int     dc[RD_READERS];
@@ -475,7 +476,64 @@ static int fit_slope(const moments_t *m, int readers, const int *used, int64_t *
     return 1;
 }
 
+/* Exchange the two readers' window sums and flags, or their loads. */
+static void swap64(int64_t *a, int64_t *b, int n)
+{
+    int k;
+
+    for (k = 0; k < n; k++) {
+        int64_t t = a[k];
+
+        a[k] = b[k];
+        b[k] = t;
+    }
+}
+
+static void swap_int(int *a, int *b, int n)
+{
+    int k;
+
+    for (k = 0; k < n; k++) {
+        int t = a[k];
+
+        a[k] = b[k];
+        b[k] = t;
+    }
+}
+
+static void acq_swap_sums(acq_t *a)
+{
+    swap64(a->i_sum[0], a->i_sum[1], ACQ_WIN);
+    swap64(a->q_sum[0], a->q_sum[1], ACQ_WIN);
+    swap64(a->x_sum[0], a->x_sum[1], ACQ_WIN);
+    swap_int(a->flag[0], a->flag[1], ACQ_WIN);
+}
+
+static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg);
+
+/* Reader 1 leads when every guaranteed window of reader 0 is flagged and one
+ * of its own is clean. The estimate then runs on the exchanged readers, and
+ * the per-reader loads are exchanged back. */
 static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
+{
+    acq_t *a = &rd->acq;
+    int lead = rd->readers > 1 && a->flag[0][4] && a->flag[0][5] && a->flag[0][6] &&
+               !(a->flag[1][4] && a->flag[1][5] && a->flag[1][6]);
+
+    if (lead)
+        acq_swap_sums(a);
+    acq_finish_lead(rd, cfg);
+    a->lead = lead;
+    if (lead) {
+        acq_swap_sums(a);
+        swap_int(&a->dc[0], &a->dc[1], 1);
+        swap_int(&a->dc_ok[0], &a->dc_ok[1], 1);
+        swap_int(&a->gain[0], &a->gain[1], 1);
+        swap_int(&a->gain_ok[0], &a->gain_ok[1], 1);
+    }
+}
+
+static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     acq_t *a = &rd->acq;
     int64_t mag[RD_READERS][ACQ_WIN];
@@ -742,6 +800,7 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->set = 0;
         a->dropped = -1;
         a->integ_ok = 0;
+        a->lead = 0;
         a->centre = 0;
         a->start = block_cycle * rd->lanes;
         /* no estimate while the ratio is not valid */
@@ -798,6 +857,7 @@ void rd_acq(const rd_chain_t *rd, rd_acq_t *out)
     out->set = a->set;
     out->dropped = a->dropped;
     out->integ_ok = a->integ_ok;
+    out->lead = a->lead;
     memcpy(out->dc, a->dc, sizeof out->dc);
     memcpy(out->dc_ok, a->dc_ok, sizeof out->dc_ok);
     memcpy(out->gain, a->gain, sizeof out->gain);
@@ -1123,7 +1183,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         /* NCO and loop registers */
         integ_before = rd->integ;
         rd->P = clamp(pu + mu[n] - lanes * ONE22 + prop, 0, (1ll << 27) - 1);
-        rd->L = (rd->acq.pos + rd->b[0]) & ((1ll << 27) - 1);
+        rd->L = (rd->acq.pos + rd->b[rd->acq.lead]) & ((1ll << 27) - 1);
         skew_next(rd, cfg, rd->b);
         if (fe->sof_next) {
             rd->S = rd->acq.s_load;

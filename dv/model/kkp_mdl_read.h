@@ -110,11 +110,12 @@ typedef struct {
 /* Acquisition estimate of the latest fragment, for diagnostics */
 typedef struct {
     int     done;        /* estimate complete */
-    int     first;       /* anchor, lowest window of reader 0's set, -1 none */
+    int     first;       /* anchor, lowest window of the lead reader's set, -1 none */
     int     last;        /* phase window, highest of the set */
-    int     set;         /* reader 0's window set after the outlier rule */
-    int     dropped;     /* reader 0's outlier, -1 none */
+    int     set;         /* lead reader's window set after the outlier rule */
+    int     dropped;     /* lead reader's outlier, -1 none */
     int     integ_ok;    /* frequency estimate valid */
+    int     lead;        /* reader whose windows set the set and phase */
     int     dc[RD_READERS];
     int     dc_ok[RD_READERS];
     int     gain[RD_READERS];

@@ -74,6 +74,7 @@ module kkp_itr #(
   /* verilator lint_off UNUSEDSIGNAL */  // the warm start counts whole blocks
   wire [        10:0] acq_centre;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                acq_lead;
 
   kkp_itr_est #(
       .READERS(READERS),
@@ -99,7 +100,8 @@ module kkp_itr #(
       .acq_integ_ok(acq_integ_ok),
       .acq_step    (acq_step),
       .acq_mul     (acq_mul),
-      .acq_centre  (acq_centre)
+      .acq_centre  (acq_centre),
+      .acq_lead    (acq_lead)
   );
 
   // --------------------------------------------------------------------------
@@ -127,9 +129,7 @@ module kkp_itr #(
   // --------------------------------------------------------------------------
   wire        [24:0] nco_step;
   reg         [25:0] back0;
-  /* verilator lint_off UNUSEDSIGNAL */  // the testbench reads reader 1's offset
   reg         [25:0] back1;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg         [26:0] load_pos;
   wire signed [34:0] skew = (READERS > 1) ? $signed({{26{cfg_skew[8]}}, cfg_skew[8:0]}) : 35'sd0;
   /* verilator lint_off UNUSEDSIGNAL */  // the lag is at most 8 samples and drops the bits below 2^-22
@@ -150,7 +150,8 @@ module kkp_itr #(
     end else begin
       back0    <= back0_n;
       back1    <= back1_n;
-      load_pos <= acq_pos + {1'b0, back0};
+      // The phase was measured on the lead reader's raw samples
+      load_pos <= acq_pos + {1'b0, acq_lead ? back1 : back0};
     end
   end
 

@@ -26,7 +26,8 @@ module kkp_itr_est #(
     output reg                        acq_integ_ok,
     output reg  [               24:0] acq_step,
     output reg  [       LANES*28-1:0] acq_mul,
-    output reg  [               10:0] acq_centre
+    output reg  [               10:0] acq_centre,
+    output reg                        acq_lead
 );
 
   localparam integer IDX_W = 11;
@@ -168,6 +169,39 @@ module kkp_itr_est #(
   end
 
   // --------------------------------------------------------------------------
+  // Lead reader
+  // --------------------------------------------------------------------------
+  // Reader 1 leads when every guaranteed window of reader 0 is flagged and one
+  // of its own is clean. The stages below see the lead reader as reader 0, and
+  // the per-reader loads are swapped back at the output.
+  wire lead_reader = (READERS > 1) && bad[4][0] && bad[5][0] && bad[6][0] &&
+      !(bad[4][READERS-1] && bad[5][READERS-1] && bad[6][READERS-1]);
+
+  reg [22:0] magv[0:31];
+  reg [15:0] angv[0:31];
+  reg [12:0] sx4v[0:READERS-1];
+  reg [12:0] sx6v[0:READERS-1];
+  reg [READERS-1:0] badv[0:WINS-1];
+  integer src[0:READERS-1];
+
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      src[r] = lead_reader ? READERS - 1 - r : r;
+    end
+    for (k = 0; k < 32; k = k + 1) begin
+      magv[k] = mag[{k[4] ^ lead_reader, k[3:0]}];
+      angv[k] = ang[{k[4] ^ lead_reader, k[3:0]}];
+    end
+    for (r = 0; r < READERS; r = r + 1) begin
+      sx4v[r] = sx4[src[r]];
+      sx6v[r] = sx6[src[r]];
+      for (k = 0; k < WINS; k = k + 1) begin
+        badv[k][r] = bad[k][src[r]];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // A1: gain and DC inputs, guaranteed windows, reference magnitude
   // --------------------------------------------------------------------------
   // Windows 4, 5 and 6 lie in the preamble for every gate lead. Windows 4 and
@@ -190,18 +224,18 @@ module kkp_itr_est #(
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      g4[r] = ~bad[4][r] & ~bad[4][0];
-      g6[r] = ~bad[6][r] & ~bad[6][0];
-      msum  = {1'b0, mag[{r[0], 4'd4}]} + {1'b0, mag[{r[0], 4'd6}]};
+      g4[r] = ~badv[4][r] & ~badv[4][0];
+      g6[r] = ~badv[6][r] & ~badv[6][0];
+      msum  = {1'b0, magv[{r[0], 4'd4}]} + {1'b0, magv[{r[0], 4'd6}]};
       if (g4[r] && g6[r]) begin
         mr[r]  = msum[23:1];
-        xs2[r] = $unsigned($signed({sx4[r][12], sx4[r]}) + $signed({sx6[r][12], sx6[r]}));
+        xs2[r] = $unsigned($signed({sx4v[r][12], sx4v[r]}) + $signed({sx6v[r][12], sx6v[r]}));
       end else if (g6[r]) begin
-        mr[r]  = mag[{r[0], 4'd6}];
-        xs2[r] = {sx6[r], 1'b0};
+        mr[r]  = magv[{r[0], 4'd6}];
+        xs2[r] = {sx6v[r], 1'b0};
       end else begin
-        mr[r]  = mag[{r[0], 4'd4}];
-        xs2[r] = {sx4[r], 1'b0};
+        mr[r]  = magv[{r[0], 4'd4}];
+        xs2[r] = {sx4v[r], 1'b0};
       end
       lead[r] = 5'd0;
       for (b = 0; b < 23; b = b + 1) begin
@@ -214,7 +248,7 @@ module kkp_itr_est #(
     nb   = 2'd0;
     mref = 23'd0;
     for (k = 4; k <= 6; k = k + 1) begin
-      in_b[k-4] = ~bad[k][0] && (mag[k] >= 23'd64);
+      in_b[k-4] = ~badv[k][0] && (magv[k] >= 23'd64);
     end
     for (k = 6; k >= 4; k = k - 1) begin
       if (in_b[k-4]) lo = k[3:0];
@@ -222,16 +256,16 @@ module kkp_itr_est #(
     for (k = 4; k <= 6; k = k + 1) begin
       if (in_b[k-4]) begin
         hi = k[3:0];
-        if (nb == 2'd0 || mag[k] < mref) mref = mag[k];
+        if (nb == 2'd0 || magv[k] < mref) mref = magv[k];
         nb = nb + 2'd1;
       end
     end
     if (nb == 2'd0) begin
       for (k = 0; k < WINS; k = k + 1) begin
-        if (!bad[k][0] && mag[k] > mref) mref = mag[k];
+        if (!badv[k][0] && magv[k] > mref) mref = magv[k];
       end
     end
-    dspan = ang[{1'b0, hi}] - ang[{1'b0, lo}];
+    dspan = angv[{1'b0, hi}] - angv[{1'b0, lo}];
     dstep = (hi - lo == 4'd2) ? {dspan[15], dspan[15:1]} : dspan;
   end
 
@@ -278,15 +312,15 @@ module kkp_itr_est #(
     mstr = mref_a1 - {4'd0, mref_a1[22:4]};
     for (k = 0; k < WINS; k = k + 1) begin
       dk      = $signed({1'b0, k[3:0]}) - $signed({1'b0, lo_a1});
-      pred    = ang[{1'b0, lo_a1}] + dstep_a1 * $unsigned({{11{dk[4]}}, dk});
-      pdev    = ang[k] - pred;
-      clean   = ~bad[k][0] && (mag[k] >= 23'd64);
+      pred    = angv[{1'b0, lo_a1}] + dstep_a1 * $unsigned({{11{dk[4]}}, dk});
+      pdev    = angv[k] - pred;
+      clean   = ~badv[k][0] && (magv[k] >= 23'd64);
       if (k >= 4 && k <= 6) set0[k] = clean;
       else if (nb_a1 >= 2'd2)
-        set0[k] = clean && (mag[k] >= mthr) && ($signed(pdev) <= PHASE_TOL) &&
+        set0[k] = clean && (magv[k] >= mthr) && ($signed(pdev) <= PHASE_TOL) &&
             ($signed(pdev) >= -PHASE_TOL);
-      else set0[k] = clean && (mag[k] >= mstr);
-      set1[k] = set0[k] && ~bad[k][READERS-1];
+      else set0[k] = clean && (magv[k] >= mstr);
+      set1[k] = set0[k] && ~badv[k][READERS-1];
     end
     mlead = 5'd0;
     for (b = 0; b < 23; b = b + 1) begin
@@ -333,8 +367,8 @@ module kkp_itr_est #(
       for (k = 0; k < WINS; k = k + 1) begin
         xdiff              = wstart[k] - wstart[anchor[r]];
         x_n[r*WINS+k]      = $signed(xdiff[9:0]);
-        psi_n[r*WINS+k]    = $signed(ang[{r[0], k[3:0]}] - ang[{r[0], anchor[r]}]);
-        wfull              = mag[{r[0], k[3:0]}] >> shift_a2;
+        psi_n[r*WINS+k]    = $signed(angv[{r[0], k[3:0]}] - angv[{r[0], anchor[r]}]);
+        wfull              = magv[{r[0], k[3:0]}] >> shift_a2;
         w_n[r*WINS+k]      = (wfull > 23'd255) ? 8'd255 : wfull[7:0];
       end
     end
@@ -510,8 +544,8 @@ module kkp_itr_est #(
       held[0][r] = 1'b0;
       held[1][r] = 1'b0;
       for (k = 0; k < WINS; k = k + 1) begin
-        if (anchor_a3[0] == k) held[0][r] = set_a3[r][k];
-        if (top_a3 == k) held[1][r] = set_a3[r][k];
+        if (anchor_a3[0] == k[3:0]) held[0][r] = set_a3[r][k];
+        if (top_a3 == k[3:0]) held[1][r] = set_a3[r][k];
       end
     end
   end
@@ -675,10 +709,27 @@ module kkp_itr_est #(
   reg valid_a16;
 
   always @(posedge clk) begin
-    bq_a16       <= $signed(slope[pick_a15*32+:32]);
-    s0_a16       <= fs0_a7[pick_a15*READERS*12+:12];
-    s1_a16       <= $signed(fs1_a7[pick_a15*READERS*21+:21]);
-    t0_a16       <= $signed(ft0_a7[pick_a15*READERS*28+:28]);
+    // pick_a15 never reaches 3, and the case keeps every read in range
+    case (pick_a15)
+      2'd1: begin
+        bq_a16 <= $signed(slope[32+:32]);
+        s0_a16 <= fs0_a7[READERS*12+:12];
+        s1_a16 <= $signed(fs1_a7[READERS*21+:21]);
+        t0_a16 <= $signed(ft0_a7[READERS*28+:28]);
+      end
+      2'd2: begin
+        bq_a16 <= $signed(slope[64+:32]);
+        s0_a16 <= fs0_a7[2*READERS*12+:12];
+        s1_a16 <= $signed(fs1_a7[2*READERS*21+:21]);
+        t0_a16 <= $signed(ft0_a7[2*READERS*28+:28]);
+      end
+      default: begin
+        bq_a16 <= $signed(slope[31:0]);
+        s0_a16 <= fs0_a7[11:0];
+        s1_a16 <= $signed(fs1_a7[20:0]);
+        t0_a16 <= $signed(ft0_a7[27:0]);
+      end
+    endcase
     phase_a16    <= (pick_a15 == 2'd2) ? next_a3 : top_a3;
     phase_ok_a16 <= (count_a3[0] != 4'd0);
     valid_a16    <= slope_ok[0];
@@ -787,7 +838,7 @@ module kkp_itr_est #(
   end
 
   always @(posedge clk) begin
-    psi_a21 <= ang[{1'b0, anchor_a3[0]}] + gr_sh[15:0] + phc[23:8];
+    psi_a21 <= angv[{1'b0, anchor_a3[0]}] + gr_sh[15:0] + phc[23:8];
     kc_a21  <= {24'd0, sc_a17} * {11'd0, ratio};
   end
 
@@ -907,6 +958,7 @@ module kkp_itr_est #(
       acq_step     <= STEP_MIN[24:0];
       acq_mul      <= {LANES * 28{1'b0}};
       acq_centre   <= 11'd0;
+      acq_lead     <= 1'b0;
     end else begin
       post <= {post[POST-2:0], start};
       if (raw_sof) begin
@@ -919,6 +971,7 @@ module kkp_itr_est #(
         acq_step     <= {1'b0, step};
         acq_mul      <= mul_nominal;
         acq_centre   <= 11'd0;
+        acq_lead     <= 1'b0;
       end else if (post[POST-1] && est_ok) begin
         acq_rdy      <= 1'b1;
         acq_pos      <= pos_a24;
@@ -927,11 +980,12 @@ module kkp_itr_est #(
         acq_step     <= step_a20;
         acq_mul      <= mul_a24;
         acq_centre   <= phase_ok_a16 ? sc_a17 : 11'd0;
+        acq_lead     <= lead_reader;
         for (r = 0; r < READERS; r = r + 1) begin
-          acq_dc_ok[r]       <= good4_a1[r] | good6_a1[r];
-          acq_dc[r*14+:14]   <= dc_a1[r];
-          acq_gain_ok[r]     <= gain_ok_a3[r];
-          acq_gain[r*16+:16] <= gain_a3[r];
+          acq_dc_ok[r]       <= good4_a1[src[r]] | good6_a1[src[r]];
+          acq_dc[r*14+:14]   <= dc_a1[src[r]];
+          acq_gain_ok[r]     <= gain_ok_a3[src[r]];
+          acq_gain[r*16+:16] <= gain_a3[src[r]];
         end
       end
     end

@@ -319,6 +319,7 @@ module tb_kkp_itr #(
     int     set;
     int     dropped;
     int     centre;
+    bit     lead;
   } est_t;
 
   localparam int CORDIC_T[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -412,6 +413,21 @@ module tb_kkp_itr #(
         mag[r][k] = x;
         ang[r][k] = a & 64'hFFFF;
         sx[r][k]  = ssx;
+      end
+    end
+
+    // lead reader: reader 1 when every guaranteed window of reader 0 is
+    // flagged and one of its own is clean; the readers are exchanged below
+    e.lead = READERS > 1 && bad[0][4] && bad[0][5] && bad[0][6] &&
+             !(bad[1][4] && bad[1][5] && bad[1][6]);
+    if (e.lead) begin
+      for (int k = 0; k < 11; k++) begin
+        longint t;
+        bit tb;
+        t = mag[0][k]; mag[0][k] = mag[1][k]; mag[1][k] = t;
+        t = ang[0][k]; ang[0][k] = ang[1][k]; ang[1][k] = t;
+        t = sx[0][k];  sx[0][k]  = sx[1][k];  sx[1][k]  = t;
+        tb = bad[0][k]; bad[0][k] = bad[1][k]; bad[1][k] = tb;
       end
     end
 
@@ -598,6 +614,12 @@ module tb_kkp_itr #(
       e.pos = (p + 3 * 4194304) & ((longint'(1) << 27) - 1);
       e.centre = int'(sc);
     end
+    if (e.lead) begin
+      e.gain    = '{e.gain[1], e.gain[0]};
+      e.dc      = '{e.dc[1], e.dc[0]};
+      e.gain_ok = '{e.gain_ok[1], e.gain_ok[0]};
+      e.dc_ok   = '{e.dc_ok[1], e.dc_ok[0]};
+    end
     return e;
   endfunction
 
@@ -618,6 +640,7 @@ module tb_kkp_itr #(
       if (longint'(chain_a.u_itr.u_est.acq_pos) != e.pos) bad = 1;
       if (chain_a.u_itr.u_est.acq_integ_ok != e.integ_ok) bad = 1;
       if (int'(chain_a.u_itr.u_est.acq_centre) != e.centre) bad = 1;
+      if (chain_a.u_itr.u_est.acq_lead != e.lead) bad = 1;
       for (int l = 0; l < LANES; l++)
         if (longint'(chain_a.u_itr.u_est.acq_mul[l*28+:28]) != (l + 1) * e.step) bad = 1;
       for (int r = 0; r < READERS; r++) begin
@@ -990,6 +1013,86 @@ module tb_kkp_itr #(
     end
   endtask
 
+  // Loop latency through blocks that hold a single baud, which occur at ratio
+  // 0.5 with a negative offset. A probe run finds those blocks, and the sample
+  // step is then placed on and ahead of each one.
+  longint single_base[$];
+  int single_cyc[$];
+  bit single_probe;
+
+  always @(posedge clk) begin
+    if (single_probe && running && rst_n && cyc > start_cyc + FE_LAT + 2 &&
+        chain_a.u_itr.in_block && chain_a.u_itr.nco_cnt == 4'd1) begin
+      single_cyc.push_back(cyc);
+      single_base.push_back(adc_start[cyc-FE_LAT]);
+    end
+  end
+
+  task automatic latency_single_case(real ratio, real offset);
+    int f;
+    int lat;
+    int lat_max;
+    int reached;
+    int runs;
+    longint blocks[$];
+    longint from;
+    src_init(seed, READERS, LANES, ratio, offset, 1.0, 0.25);
+    src_gap(400);
+    f = src_frag(20, 700, 1.0, 0.0, -1, 0, 0.0);
+    src_gap(400);
+    from = longint'(src_bit_centre(src_preamble_bit(f) + 200));
+    src_sample_step(-1, 0.0);
+    src_eq_design(PREF);
+    configure(ratio, 2, 0, 2, 0);
+    meas_lo = 0;
+    meas_hi = 0;
+    skip_check = 1;
+    single_cyc.delete();
+    single_base.delete();
+    single_probe = 1;
+    run(cycles_for_source(0));
+    foreach (single_base[i]) if (single_base[i] >= from && blocks.size() < 3) blocks.push_back(single_base[i]);
+    $display("MEASURED itr_latency_single_blocks %0d 1", blocks.size());
+    lat_max = 0;
+    reached = 0;
+    runs = 0;
+    foreach (blocks[b]) begin
+      for (int d = -24; d <= 8; d += 2) begin
+        bit hit;
+        src_init(seed, READERS, LANES, ratio, offset, 1.0, 0.25);
+        src_gap(400);
+        f = src_frag(20, 700, 1.0, 0.0, -1, 0, 0.0);
+        src_gap(400);
+        src_sample_step(int'(blocks[b] + d), 0.2);
+        src_eq_design(PREF);
+        single_cyc.delete();
+        single_base.delete();
+        run(cycles_for_source(0));
+        runs++;
+        if (lat_smp_cyc < 0 || lat_nco_cyc < 0) continue;
+        lat = lat_nco_cyc - lat_smp_cyc;
+        hit = 0;
+        foreach (single_cyc[i]) if (single_cyc[i] >= lat_smp_cyc && single_cyc[i] <= lat_nco_cyc) hit = 1;
+        if (debug) $display("DBGL block %0d step %0d latency %0d single %0d", blocks[b], d, lat, hit);
+        if (hit) begin
+          reached++;
+          if (lat > lat_max) lat_max = lat;
+        end
+      end
+    end
+    single_probe = 0;
+    $display("MEASURED itr_latency_single_runs %0d %0d", reached, runs);
+    $display("MEASURED itr_latency_single_r%0d_%0s %0d 14", $rtoi(ratio * 10000),
+             READERS > 1 ? "large" : "small", lat_max);
+    if (reached == 0) begin
+      $error("no run had a single-baud block inside its latency span; the case was not reached");
+      failures++;
+    end else if (lat_max > 14) begin
+      $error("loop latency %0d cycles through a single-baud block", lat_max);
+      failures++;
+    end
+  endtask
+
   task automatic slip_case(real ratio, real offset, int bits);
     int f;
     src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
@@ -1087,7 +1190,7 @@ module tb_kkp_itr #(
         if (!est_expected.set[k]) continue;
         wk = (longint'(step_i) * 16 * k + 4194303) / 4194304;
         for (longint n = 0; n < 32; n++) begin
-          if (flagged(0, sof_sample + wk + n)) begin
+          if (flagged(est_expected.lead, sof_sample + wk + n)) begin
             $error("frequency loaded from window %0d, which holds flagged samples", k);
             failures++;
             break;
@@ -1102,6 +1205,24 @@ module tb_kkp_itr #(
     ta_thr = 0;
   endtask
 
+  // Source with an asperity on the readers of mask, after a fragment at
+  // another gain and DC
+  task automatic ta_one_reader(real ratio, real offset, int mask, int ta_bit, int ta_len,
+                               output int f);
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(200);
+    src_ta_readers(mask);
+    f = src_frag(40, 1500, 1.0, -6.0, ta_bit, ta_len, 400.0);
+    src_gap(200);
+    src_eq_design(PREF);
+    ta_thr = 300;
+    ta_ga = 16;
+    ta_gb = 8;
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+  endtask
+
   // Asperity on reader 1 alone, inside the last window of the preamble run:
   // reader 1 gives no phase advance, so the frequency load is reader 0's.
   task automatic ta_reader1_case(real ratio, real offset);
@@ -1111,18 +1232,7 @@ module tb_kkp_itr #(
     longint w4;
     bit bad0, bad1;
     int checked0;
-    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
-    src_gap(400);
-    void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
-    src_gap(200);
-    src_ta_readers(2);
-    f = src_frag(40, 1500, 1.0, -6.0, 100, 16, 400.0);
-    src_gap(200);
-    src_eq_design(PREF);
-    ta_thr = 300;
-    ta_ga = 16;
-    ta_gb = 8;
-    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    ta_one_reader(ratio, offset, 2, 100, 16, f);
     meas_lo = src_preamble_bit(f) + 128;
     meas_hi = meas_lo + 512;
     skip_check = 1;
@@ -1153,6 +1263,71 @@ module tb_kkp_itr #(
     end
     if (!(rms < 0.04)) begin
       $error("rms timing error %0.4f with reader 1 flagged", rms);
+      failures++;
+    end
+    ta_thr = 0;
+  endtask
+
+  // Asperity on reader 0 alone over the whole preamble: reader 1 must lead,
+  // so that the phase, frequency, gain and DC loads are still made.
+  task automatic ta_reader0_case(real ratio, real offset);
+    int f;
+    real rms;
+    int step_i;
+    int checked0;
+    bit bad0, bad1;
+    ta_one_reader(ratio, offset, 1, 0, 128, f);
+    meas_lo = src_preamble_bit(f) + 160;
+    meas_hi = meas_lo + 512;
+    skip_check = 1;
+    checked0 = est_checked;
+    run(cycles_for_source(0));
+    step_i = $rtoi(4194304.0 / ratio + 0.5);
+    bad0 = 1;
+    bad1 = 0;
+    for (int k = 4; k <= 6; k++) begin
+      longint wk;
+      bit b0, b1;
+      wk = (longint'(step_i) * 16 * k + 4194303) / 4194304;
+      b0 = 0;
+      b1 = 0;
+      for (longint n = 0; n < 32; n++) begin
+        b0 |= flagged(0, sof_sample + wk + n);
+        b1 |= flagged(1, sof_sample + wk + n);
+      end
+      bad0 &= b0;
+      bad1 |= b1;
+    end
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED itr_ta_reader0_lead %0d 1", chain_a.u_itr.u_est.acq_lead);
+    $display("MEASURED itr_ta_reader0_loads %0d%0d%0d%0d 1111", chain_a.u_itr.u_est.acq_integ_ok,
+             est_expected.last >= 0, chain_a.u_itr.u_est.acq_gain_ok[1], chain_a.u_itr.u_est.acq_dc_ok[1]);
+    $display("MEASURED itr_ta_reader0_rms_off%0d %0.4f 0.04", $rtoi(offset * 1000), rms);
+    if (!bad0 || bad1) begin
+      $error("guaranteed windows flagged on reader 0 %0d, on reader 1 %0d; the case needs reader 0 alone",
+             bad0, bad1);
+      failures++;
+    end
+    if (est_checked - checked0 < 2) begin
+      $error("%0d fragments' loads checked", est_checked - checked0);
+      failures++;
+    end
+    if (chain_a.u_itr.u_est.acq_lead !== 1'b1) begin
+      $error("reader 1 does not lead");
+      failures++;
+    end
+    if (chain_a.u_itr.u_est.acq_integ_ok !== 1'b1 || est_expected.last < 0) begin
+      $error("no frequency (%b) or phase (window %0d) load", chain_a.u_itr.u_est.acq_integ_ok,
+             est_expected.last);
+      failures++;
+    end
+    if (chain_a.u_itr.u_est.acq_gain_ok[1] !== 1'b1 || chain_a.u_itr.u_est.acq_dc_ok[1] !== 1'b1) begin
+      $error("reader 1 gain and DC loads valid %b %b", chain_a.u_itr.u_est.acq_gain_ok[1],
+             chain_a.u_itr.u_est.acq_dc_ok[1]);
+      failures++;
+    end
+    if (!(rms < 0.04)) begin
+      $error("rms timing error %0.4f with reader 0 flagged", rms);
       failures++;
     end
     ta_thr = 0;
@@ -1309,12 +1484,25 @@ module tb_kkp_itr #(
         latency_case(0.9375);
         latency_case(0.99);
       end
+      "latency_single": begin
+        latency_single_case(0.5, -0.005);
+      end
       "ta": begin
         est_check = 1;
         if (READERS > 1) ta_reader1_case(0.9375, 0.004);
         ta_case(0.9375, 0.0, 30);
         ta_case(0.9375, 0.005, 0);
         ta_case(0.9375, -0.005, 0);
+      end
+      "ta_reader0": begin
+        est_check = 1;
+        if (READERS < 2) begin
+          $error("reader 0 flagged alone needs the large build");
+          failures++;
+        end else begin
+          ta_reader0_case(0.9375, 0.005);
+          ta_reader0_case(0.9375, -0.005);
+        end
       end
       "warm": begin
         warm_case(0.9375, 0.005);

@@ -39,6 +39,8 @@ $(eval $(call itr_test,itr_ta,large,ta))
 $(eval $(call itr_test,itr_reset,large,reset))
 $(eval $(call itr_test,itr_reset_small,small,reset))
 $(eval $(call itr_test,itr_ta_offset,large,ta_offset))
+# Reader 0 flagged over the whole preamble, reader 1 clean
+$(eval $(call itr_test,itr_ta_reader0,large,ta_reader0))
 # A full 32-sector read at ratio 0.99, +0.5% and -0.5%
 $(eval $(call itr_long,itr_slip_long,large,slip_long))
 $(eval $(call itr_long,itr_slip_small_long,small,slip_long))
@@ -56,6 +58,8 @@ endef
 
 $(eval $(call itr_eq_test,itr_eq_latency_large,large,latency))
 $(eval $(call itr_eq_test,itr_eq_latency_small,small,latency))
+# Ratio 0.5 at -0.5%, the loop's path through blocks of a single baud
+$(eval $(call itr_eq_test,itr_eq_latency_single_small,small,latency_single))
 $(eval $(call itr_eq_test,itr_eq_acq_pos,large,acq_pos))
 $(eval $(call itr_eq_test,itr_eq_acq_neg,large,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
@@ -63,6 +67,7 @@ $(eval $(call itr_eq_test,itr_eq_acq_neg_small,small,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_slip,large,slip))
 $(eval $(call itr_eq_test,itr_eq_ta,large,ta))
 $(eval $(call itr_eq_test,itr_eq_ta_small,small,ta))
+$(eval $(call itr_eq_test,itr_eq_ta_reader0,large,ta_reader0))
 $(eval $(call itr_eq_test,itr_eq_acq_zero,large,acq_zero))
 $(eval $(call itr_eq_test,itr_eq_acq_zero_small,small,acq_zero))
 # Asperity over the first 64 preamble bits, gate leads of 16 to 64 bits
@@ -108,11 +113,17 @@ $(eval $(call itr_zone,itr_zone_switch_small,small))
 #   not pull the rest in within the measured 512 bits at the test's gains;
 # - reader 1 flagged over the preamble: 0.0413 (0.0415 with the equalizer);
 # - small build, asperity over the first 64 preamble bits at a gate lead of
-#   56 bits and -0.5%: 0.056.
+#   56 bits and -0.5%: 0.056;
+# - reader 0 flagged over the whole preamble with reader 1 leading: 0.0455 at
+#   +0.5% (0.0426 with the equalizer); every load is made, and -0.5% passes;
+# - small build at ratio 0.5 and -0.5%, a block of a single baud inside the
+#   loop's path: 16 cycles against the limit of 14.
 XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
 XFAIL += itr_eq_acq_pos_small itr_eq_acq_neg_small
 XFAIL += itr_ta itr_eq_ta
 XFAIL += itr_eq_ta_leads_small
+XFAIL += itr_ta_reader0 itr_eq_ta_reader0
+XFAIL += itr_eq_latency_single_small
 
 # -----------------------------------------------------------------------------
 # Slips of the bit-true model over many sectors

@@ -59,7 +59,8 @@ Baud stream
 
 ``kkp_itr`` drives one partial group per cycle to the equalizer and loop detector.
 Bauds are packed from lane 0. Both readers' samples of one baud are in the same lane
-and cycle.
+and cycle. ``bd_smp`` and the markers leave registers, and lanes at and above
+``bd_cnt`` carry zero.
 
 ============ ======================= ==========================================
 Signal       Width                   Content

@@ -124,6 +124,22 @@ with ``A`` taken modulo 2^16 and ``T = 8192, 4836, 2555, 1297, 651, 326, 163, 81
 41, 20, 10, 5, 3, 1``. The magnitude of window ``k`` of reader ``r`` is
 ``M_r,k = X`` and its angle ``theta_r,k = A``.
 
+Lead reader
+-----------
+
+One reader leads the estimate: its windows form the window set, and its fitted
+line gives the phase. Reader 0 leads unless all three of its guaranteed windows
+(4, 5 and 6) are flagged while at least one of reader 1's is clean, and then
+reader 1 leads. The small build has reader 0 alone. The rule keeps the loads
+when an asperity covers reader 0's preamble and reader 1 reads it cleanly.
+
+In the rest of this chapter the lead reader is written as reader 0 and the other
+reader as reader 1, and every per-reader load still goes to the reader whose
+windows produced it. ``lead`` is 1 when reader 1 leads. It is registered with
+the other loads, cleared by the raw tap's ``sof`` and held until the next one.
+The position load ``acq_pos`` is then a position on reader 1's samples, so the
+NCO adds that reader's skew offset to it (section on the NCO).
+
 Gain and DC loads
 -----------------
 
@@ -384,7 +400,7 @@ Sr        24          2^-22        Zone step at the raw tap's latest ``sof``
 Sf        24          2^-22        Zone step of the fragment on ``fe_smp``
 mul_k     28          2^-22        ``k * S`` for ``k`` from 1 to LANES
 e_mm      24 signed   ld_yg LSB    Timing error of the previous decision cycle
-L         27          2^-22        Position load, ``acq_pos + b0``
+L         27          2^-22        Position load, ``acq_pos + b_lead``
 ========= =========== ============ ==============================================
 
 Position ``p`` in a block stands for the instant ``p - 3`` samples after the
@@ -414,7 +430,8 @@ and at the edge:
 * ``S <= S_load`` with ``fe_sof_next`` and in every cycle outside a fragment on
   ``fe_smp``, else ``max(Sf + (integ >>> 10), 2^22 + 2^14)``,
 * ``mul_k <= k * S_load`` with ``fe_sof_next``, else ``k * S``,
-* ``L <= acq_pos + b0``,
+* ``L <= acq_pos + b_lead``, with ``b_lead`` equal to ``b1`` when reader 1 leads
+  the estimate and to ``b0`` otherwise,
 * ``Sr <= step`` with the raw tap's ``sof``, else held,
 * ``Sf <= Sr`` with ``fe_sof_next`` and in every cycle outside a fragment on
   ``fe_smp``, else held (held from the cycle with ``fe_sof`` to the one with
@@ -504,7 +521,10 @@ packed from lane 0 with ``bd_cnt = n`` while the block is inside a fragment, and
 with ``bd_cnt = 0`` outside. ``bd_sof`` marks the first cycle of a fragment with
 ``bd_cnt`` above zero. ``bd_eof`` goes with the block that carried ``fe_eof``,
 even when that block yields no baud, and then the fragment's last baud was the
-last one before it. Lanes at and above ``bd_cnt`` carry zero.
+last one before it. Lanes at and above ``bd_cnt`` carry zero and no erasure. The
+lane mask is applied at the interpolators' output registers, so ``bd_smp`` and
+``bd_era`` leave registers (``bd_era`` through the OR of the two readers' flags
+in the large build).
 
 Loop errors
 ===========
@@ -577,9 +597,20 @@ met the 3.0 ns clock (worst slack 153 ps, 165,967 cells, ``make synth-itr`` and
 their inputs. The measured figures are from the loop-latency tests
 (``make test-itr_latency_small``, ``make test-itr_latency_large``), which step the
 sampling phase of one of two otherwise identical channels and compare the two
-NCOs. They were measured without an offset, and a single block of one baud at
-ratio 0.5 and -0.5% can add a cycle in the small build, which these tests do
-not reach.
+NCOs. They were measured at an offset of +0.2%, and the small build's figures at
+ratio 0.5 with the equalizer and loop detector in the loop are from
+``make test-itr_eq_latency_small`` (14 cycles).
+
+A block that holds a single baud occurs only in the small build, at ratio 0.5
+with a negative offset. ``make test-itr_eq_latency_single_small`` finds three
+such blocks at -0.5% in a probe run and then places the sampling step at 17
+points on and ahead of each. In 42 of its 51 runs a single-baud block lies
+inside the measured span, and those runs take 12 to 16 cycles (15 in three runs,
+16 in one), which misses the limit of 14. The unit's own stages have the fixed
+latencies of the table below in every run, so the added cycles come from the
+later first use of the sample and from the slower arrival of the bauds that the
+equalizer and loop detector wait for. The test is registered as a known
+issue.
 
 The small build (LANES 4) is shown in the following table.
 

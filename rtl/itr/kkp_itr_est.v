@@ -182,21 +182,23 @@ module kkp_itr_est #(
   reg [12:0] sx4v[0:READERS-1];
   reg [12:0] sx6v[0:READERS-1];
   reg [READERS-1:0] badv[0:WINS-1];
-  integer src[0:READERS-1];
 
+  // READERS - 1 - r is the other reader, a constant index in each iteration
   always @(*) begin
-    for (r = 0; r < READERS; r = r + 1) begin
-      src[r] = lead_reader ? READERS - 1 - r : r;
-    end
     for (k = 0; k < 32; k = k + 1) begin
-      magv[k] = mag[{k[4] ^ lead_reader, k[3:0]}];
-      angv[k] = ang[{k[4] ^ lead_reader, k[3:0]}];
+      if (k < READERS * 16) begin
+        magv[k] = mag[{k[4] ^ lead_reader, k[3:0]}];
+        angv[k] = ang[{k[4] ^ lead_reader, k[3:0]}];
+      end else begin
+        magv[k] = 23'd0;
+        angv[k] = 16'd0;
+      end
     end
     for (r = 0; r < READERS; r = r + 1) begin
-      sx4v[r] = sx4[src[r]];
-      sx6v[r] = sx6[src[r]];
+      sx4v[r] = lead_reader ? sx4[READERS-1-r] : sx4[r];
+      sx6v[r] = lead_reader ? sx6[READERS-1-r] : sx6[r];
       for (k = 0; k < WINS; k = k + 1) begin
-        badv[k][r] = bad[k][src[r]];
+        badv[k][r] = lead_reader ? bad[k][READERS-1-r] : bad[k][r];
       end
     end
   end
@@ -982,10 +984,17 @@ module kkp_itr_est #(
         acq_centre   <= phase_ok_a16 ? sc_a17 : 11'd0;
         acq_lead     <= lead_reader;
         for (r = 0; r < READERS; r = r + 1) begin
-          acq_dc_ok[r]       <= good4_a1[src[r]] | good6_a1[src[r]];
-          acq_dc[r*14+:14]   <= dc_a1[src[r]];
-          acq_gain_ok[r]     <= gain_ok_a3[src[r]];
-          acq_gain[r*16+:16] <= gain_a3[src[r]];
+          if (lead_reader) begin
+            acq_dc_ok[r]       <= good4_a1[READERS-1-r] | good6_a1[READERS-1-r];
+            acq_dc[r*14+:14]   <= dc_a1[READERS-1-r];
+            acq_gain_ok[r]     <= gain_ok_a3[READERS-1-r];
+            acq_gain[r*16+:16] <= gain_a3[READERS-1-r];
+          end else begin
+            acq_dc_ok[r]       <= good4_a1[r] | good6_a1[r];
+            acq_dc[r*14+:14]   <= dc_a1[r];
+            acq_gain_ok[r]     <= gain_ok_a3[r];
+            acq_gain[r*16+:16] <= gain_a3[r];
+          end
         end
       end
     end

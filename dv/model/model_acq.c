@@ -24,6 +24,8 @@ typedef struct {
     int    last;
     int    dropped;    /* expected outlier, -1 none */
     int    loads;      /* gain and DC loads expected */
+    int    spike_both; /* the asperities also reach reader 1 */
+    int    lead_reader; /* expected lead reader */
 } acq_case_t;
 
 static const double AMP = 40.0;
@@ -77,7 +79,8 @@ static void run_case(const acq_case_t *c)
                 else if (n >= 0 && t >= 0.0 && c->shift != 0.0)
                     v += AMP * cos(2.0 * PI * (t / (4.0 * t_true) + PHASE + c->shift));
                 for (s = 0; s < 2; s++)
-                    if (r == 0 && spike[s] >= 0 && n >= spike[s] && n < spike[s] + 8)
+                    if ((r == 0 || c->spike_both) && spike[s] >= 0 && n >= spike[s] &&
+                        n < spike[s] + 8)
                         v = 120.0;
                 adc[r][l] = (int)floor(v + 0.5);
             }
@@ -96,6 +99,11 @@ static void run_case(const acq_case_t *c)
     CHECK(acq.done, "%s: estimate not complete", c->name);
     CHECK(acq.first == c->first && acq.last == c->last, "%s: set %d..%d (0x%03x), expected %d..%d",
           c->name, acq.first, acq.last, acq.set, c->first, c->last);
+    CHECK(acq.lead == c->lead_reader, "%s: reader %d leads, expected %d", c->name, acq.lead,
+          c->lead_reader);
+    if (c->lead_reader)
+        CHECK(!acq.dc_ok[0] && !acq.gain_ok[0], "%s: loads valid for the flagged reader 0",
+              c->name);
     CHECK(acq.dropped == c->dropped, "%s: window %d dropped, expected %d", c->name, acq.dropped,
           c->dropped);
     if (!c->loads)
@@ -112,7 +120,7 @@ static void run_case(const acq_case_t *c)
         double centre = frac - floor(frac);         /* bit centres at half a baud */
         int r;
 
-        for (r = 0; r < 2 && c->loads; r++) {
+        for (r = c->lead_reader; r < 2 && c->loads; r++) {
             double gain = acq.gain[r] / 4096.0 * 4.0 * AMP;
 
             CHECK(acq.dc_ok[r] && fabs(acq.dc[r] / 64.0 - DC) <= 2.0,
@@ -145,20 +153,21 @@ static void run_case(const acq_case_t *c)
 int main(void)
 {
     static const acq_case_t cases[] = {
-        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
-        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
-        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
-        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
-        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1},
-        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1},
-        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1},
-        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1},
-        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1},
-        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1},
-        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0},
-        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0},
-        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 0},
-        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1},
+        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1, 0, 0},
+        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1, 0, 0},
+        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1, 0, 0},
+        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 0},
+        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0, 1, 0},
+        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0, 1, 0},
+        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 0, 1, 0},
+        {"asperity windows 4 and 6, reader 0 alone", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 1, 0, 1},
+        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1, 0, 0},
     };
     size_t k;
 

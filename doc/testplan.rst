@@ -44,6 +44,7 @@ README come from these lines.
 Target                              Limit                              Measured by
 =================================== ================================== ====================================
 Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_latency_large, itr_latency_small
+                                                                       itr_eq_latency_single_small
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
                                                                        tb_servo_latency_small, and every
                                                                        servo word of the other tests
@@ -52,6 +53,7 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
                                                                        itr_acq_neg_small, itr_eq_acq_*,
                                                                        itr_eq_ta_leads(_small),
                                                                        itr_eq_warm(_small), model_timing
+                                                                       itr_ta_reader0, itr_eq_ta_reader0
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
                                                                        itr_slip_long,
                                                                        itr_slip_small_long

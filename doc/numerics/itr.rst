@@ -140,6 +140,15 @@ the other loads, cleared by the raw tap's ``sof`` and held until the next one.
 The position load ``acq_pos`` is then a position on reader 1's samples, so the
 NCO adds that reader's skew offset to it (section on the NCO).
 
+With an asperity over the whole of reader 0's preamble and reader 1 clean,
+reader 1 leads and every load is made (``make test-itr_ta_reader0`` and
+``make test-itr_eq_ta_reader0``, ratio 0.9375, which fail when reader 1 does not
+lead or a load is missing). The rms timing error over 512 bits from the 160th
+bit after the preamble start is 4.55% of a bit at +0.5% and 2.65% at -0.5%, and
+4.26% and 1.81% with the equalizer in the loop, so the +0.5% case misses the 4%
+target. Reader 0's gain and DC are not loaded in that case, and the previous
+fragment's values stand for it.
+
 Gain and DC loads
 -----------------
 

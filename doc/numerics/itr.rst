@@ -601,7 +601,7 @@ both arrive at the partial-group rate. A sample in the last lanes of a block can
 be first used by a baud of the next block, which costs one more cycle. The delays
 of the unit's own stages are from the netlist timing of the large build after
 synthesis at the slow ASAP7 corner, before layout, where every path of the unit
-met the 3.0 ns clock (worst slack 153 ps, 165,967 cells, ``make synth-itr`` and
+met the 3.0 ns clock (worst slack 185 ps, 167,088 cells, ``make synth-itr`` and
 ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
 their inputs. The measured figures are from the loop-latency tests
 (``make test-itr_latency_small``, ``make test-itr_latency_large``), which step the
@@ -626,8 +626,8 @@ The small build (LANES 4) is shown in the following table.
 =============================================== ======= ====== ====== ======
 Stage                                           Delay   0.5    0.9375 0.99
 =============================================== ======= ====== ====== ======
-Interpolator sample select and multiply         2.2 ns  1      1      1
-Interpolator sum and rounding                   1.5 ns  1      1      1
+Interpolator sample select and multiply         2.1 ns  1      1      1
+Interpolator sum and rounding                   1.6 ns  1      1      1
 First use in the next block                             1      1      1
 Equalizer history insert, FIR and reader sum    (eq)    2      2      2
 Arrival of 8 bauds (2, 3.75, 3.96 per cycle)            4      3      3
@@ -643,8 +643,8 @@ The large build (LANES 8) is shown in the following table.
 =============================================== ======= ====== ====== ======
 Stage                                           Delay   0.5    0.9375 0.99
 =============================================== ======= ====== ====== ======
-Interpolator sample select and multiply         2.2 ns  1      1      1
-Interpolator sum and rounding                   1.5 ns  1      1      1
+Interpolator sample select and multiply         2.1 ns  1      1      1
+Interpolator sum and rounding                   1.6 ns  1      1      1
 First use in the next block                             1      1      1
 Equalizer history insert, FIR and reader sum    (eq)    2      2      2
 Arrival of 8 bauds (4, 7.5, 7.92 per cycle)             2      2      2

@@ -18,8 +18,8 @@
 
 /* soft-detector table after reset (Numerics: Soft Detector, section Table) */
 static const uint32_t np_reset[9] = {
-    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FFu, 0x0BE7FFu,
-    0x00ECFFu, 0x00EA00u, 0x15EF08u, 0x000060u,
+    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FEu, 0x0BE7FFu,
+    0x00ECFFu, 0x00EA01u, 0x15EF08u, 0x000070u,
 };
 /* ---------------------------------------------------------------------------
  * Register map

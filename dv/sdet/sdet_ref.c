@@ -144,8 +144,8 @@ static unsigned tab_word[PAT + 1];
 void sdet_ref_write(int idx, int data);
 
 static const unsigned tab_reset[PAT + 1] = {
-    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FFu, 0x0BE7FFu,
-    0x00ECFFu, 0x00EA00u, 0x15EF08u, 0x000060u,
+    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FEu, 0x0BE7FFu,
+    0x00ECFFu, 0x00EA01u, 0x15EF08u, 0x000070u,
 };
 
 void sdet_ref_reset(void)

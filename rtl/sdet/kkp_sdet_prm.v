@@ -30,12 +30,14 @@ module kkp_sdet_prm #(
 );
 
   // Reset table: noise predictors and biases trained on the nominal channel
-  // (density 2.0, 2% jitter, 24 dB, target gpr3), entry 0 in the low byte
-  localparam [63:0] P1_RESET = 64'h08_00_ff_ff_ff_00_02_0a;
+  // (density 2.0, 2% jitter, 24 dB, target gpr3), entry 0 in the low byte.
+  // R is 7 because a shift of 6 saturates the LLRs near the 1e-2 failure
+  // rate of that channel (about 21 dB) and costs most of the fixed-point loss.
+  localparam [63:0] P1_RESET = 64'h08_01_ff_ff_fe_00_02_0a;
   localparam [63:0] P2_RESET = 64'hef_ea_ec_e7_e7_ed_ea_f0;
   localparam [63:0] BIAS_RESET = 64'h15_00_00_0b_07_01_01_19;
   localparam [2:0] K_RESET = 3'd0;
-  localparam [2:0] R_RESET = 3'd6;
+  localparam [2:0] R_RESET = 3'd7;
 
   // ---------------------------------------------------------------------------
   // Table

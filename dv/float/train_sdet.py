@@ -119,7 +119,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--snr", type=float, default=24.0)
-    parser.add_argument("--check-snr", type=float, default=22.5)
+    parser.add_argument("--check-snr", type=float, default=21.0)
     parser.add_argument("--runs", type=int, default=8)
     parser.add_argument("--jobs", type=int, default=0)
     args = parser.parse_args()

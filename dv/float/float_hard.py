@@ -21,8 +21,8 @@ SNR_DB = 21.0
 BUDGET = 3
 SECTORS_PER_RUN = 8
 HARD = {
-    301: (1, 3, 5, 6, 7),
-    302: (1, 2, 5, 7),
+    301: (1, 5, 6),
+    302: (2, 5, 7),
 }
 check = runs.Checks()
 

@@ -75,6 +75,7 @@ def run(task):
         records.append(dict(snr=snr, seed=seed, index=index,
                             fixed_fail=not fixed_ok, fixed_class=fixed_class,
                             fixed_iterations=runs.status_iterations(word),
+                            fixed_forced=runs.status_forced(word),
                             float_fail=not float_ok, float_class=float_class,
                             float_iterations=result["iterations"], float_wrong=float_wrong))
     float_time = time.process_time() - started
@@ -235,6 +236,10 @@ def main():
         print(f"{snr:9.2f} {len(rows):8d} {text[0]:>20} {text[1]:>20} {both:5d} "
               f"{wrong:6d} {fixed_later:9d} {float_later:9d}")
     wrong_total = sum(r["float_wrong"] for r in records)
+    flagged = [r for r in records if "fixed_forced" in r]
+    print(f"Bit-true failures with the scheduler's forced flag: "
+          f"{sum(r['fixed_fail'] and r['fixed_forced'] for r in flagged)} "
+          f"(of {len(flagged)} sectors whose runs recorded the flag)")
 
     # A budget the bit-true model does not run would compare unequal chains
     most = max(r["fixed_iterations"] for r in records)

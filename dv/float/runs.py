@@ -17,6 +17,7 @@ TARGET_CODES = (32, 40, 12)
 # Released sector and the status word's sync-failure flag
 RELEASED_BEATS = 512
 SYNC_FAIL_FLAG = 4
+FORCED_FLAG = 2
 
 # Failure split: bits per segment and the error rate that marks a slip
 SLIP_SEGMENT = 2048
@@ -99,6 +100,10 @@ def status_iterations(word):
 
 def status_sync_failed(word):
     return bool((word >> (48 + SYNC_FAIL_FLAG)) & 1)
+
+
+def status_forced(word):
+    return bool((word >> (48 + FORCED_FLAG)) & 1)
 
 
 def released_bits(beats):

@@ -98,11 +98,12 @@ Bits not listed are ignored. After reset the table holds the values in the
 following table, which were trained on the nominal channel of the test plan
 (density 2.0, 2% jitter, 24 dB, target gpr3) by ``make sdet-table``. Each
 pattern's predictor is a least-squares fit of its noise on the noise of the two
-bauds before, and its bias grows with the log of its residual deviation. With
-these values the detector gives about 7% more bit errors than a floating-point
-detector with the same predictors on the same samples, against 66% more for a
-table without predictors at R = 3. Firmware loads another table for another
-channel.
+bauds before, and its bias grows with the log of its residual deviation. R is the
+shift that fails the fewest sectors at 21 dB, near the sector failure rate of
+1e-2, with the decoder's four local iterations. With these values the detector
+gives about 5% more bit errors at 21 dB than a floating-point detector with the
+same predictors on the same samples, against 50% more for a table without
+predictors at R = 3. Firmware loads another table for another channel.
 
 ======= ============ ====== ====== ======
 Entry   NP_DATA      P1     P2     B
@@ -110,13 +111,21 @@ Entry   NP_DATA      P1     P2     B
 0       0x19F00A     10     -16    25
 1       0x01EA02     2      -22    1
 2       0x01ED00     0      -19    1
-3       0x07E7FF     -1     -25    7
+3       0x07E7FE     -2     -25    7
 4       0x0BE7FF     -1     -25    11
 5       0x00ECFF     -1     -20    0
-6       0x00EA00     0      -22    0
+6       0x00EA01     1      -22    0
 7       0x15EF08     8      -17    21
-8       0x000060     K = 0, R = 6
+8       0x000070     K = 0, R = 7
 ======= ============ ====== ====== ======
+
+One natural-log unit is ``2 s^2`` metric units for a residual deviation ``s``
+in sample codes, and an LLR code is ``2^R`` metric units. With the trained
+deviations of about 11 codes at 24 dB, R = 7 gives 1.9 LLR codes per
+natural-log unit there and about 3.8 at 21 dB, where the noise power is about twice as
+large. R = 6 gives twice these scales, and near the 1e-2 failure rate the clamp
+at 31 then cuts so many channel LLRs and priors that 91 of 255 sectors at 21 dB
+fail after one decoder pass, against 18 at R = 7 (``make sdet-table``).
 
 Where the noise deviation exceeds about 16 sample codes, K should be at least 1,
 because the error clamp at 63 units otherwise cuts into the noise, and R should

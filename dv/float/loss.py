@@ -85,7 +85,7 @@ def run(task):
 # -----------------------------------------------------------------------------
 # SNR at the target rate
 # -----------------------------------------------------------------------------
-def snr_at_rate(points, bounded=True):
+def snr_at_rate(points):
     """Weighted fit of log10(rate) against SNR over points with failures."""
     usable = [(snr, fails / total, fails) for snr, total, fails in points
               if 0 < fails < total]
@@ -100,7 +100,7 @@ def snr_at_rate(points, bounded=True):
     crossing = (math.log10(TARGET_RATE) - offset) / slope
     low = min(p[0] for p in points) - 0.5
     high = max(p[0] for p in points) + 0.5
-    if bounded and not low <= crossing <= high:
+    if not low <= crossing <= high:
         return None, f"1e-2 crossing at {crossing:.2f} dB lies outside the sweep"
     return crossing, ""
 
@@ -119,10 +119,13 @@ def loss_spread(snrs, fixed, floating):
     float_counts = weights @ floating.T.astype(np.int64)
     losses = []
     for draw in range(BOOTSTRAP_DRAWS):
+        # A resample whose fit is nearly flat puts its crossing far outside the
+        # sweep and alone would swamp the deviation, so it counts as giving no
+        # crossing, as it would in a run of its own.
         fixed_snr, _ = snr_at_rate([(snr, total, int(c))
-                                    for snr, c in zip(snrs, fixed_counts[draw])], False)
+                                    for snr, c in zip(snrs, fixed_counts[draw])])
         float_snr, _ = snr_at_rate([(snr, total, int(c))
-                                    for snr, c in zip(snrs, float_counts[draw])], False)
+                                    for snr, c in zip(snrs, float_counts[draw])])
         if fixed_snr is not None and float_snr is not None:
             losses.append(fixed_snr - float_snr)
     if len(losses) < BOOTSTRAP_DRAWS * 0.9:

@@ -20,7 +20,7 @@ module kkp_ctrl_apb (
     input  wire [ 2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output reg  [31:0] prdata,
-    output reg         pready,
+    output wire        pready,
     output reg         pslverr,
     // Channel side
     input  wire        clk,
@@ -37,6 +37,7 @@ module kkp_ctrl_apb (
 
   wire        prst_n;
   reg  [ 1:0] state_q;
+  reg         pready_q;
   wire        hs_vld;
   wire        hs_rdy;
   wire        hs_done;
@@ -76,13 +77,13 @@ module kkp_ctrl_apb (
 
   always @(posedge pclk or negedge prst_n) begin
     if (!prst_n) begin
-      state_q <= APB_IDLE;
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
-      prdata  <= 32'd0;
+      state_q  <= APB_IDLE;
+      pready_q <= 1'b0;
+      pslverr  <= 1'b0;
+      prdata   <= 32'd0;
     end else begin
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
+      pready_q <= 1'b0;
+      pslverr  <= 1'b0;
       case (state_q)
         APB_IDLE: begin
           if (hs_vld && hs_rdy) begin
@@ -91,10 +92,10 @@ module kkp_ctrl_apb (
         end
         APB_WAIT: begin
           if (hs_done) begin
-            state_q <= APB_DONE;
-            pready  <= 1'b1;
-            pslverr <= hs_err || hs_rsp[32];
-            prdata  <= (hs_err || hs_rsp[32]) ? 32'd0 : hs_rsp[31:0];
+            state_q  <= APB_DONE;
+            pready_q <= 1'b1;
+            pslverr  <= hs_err || hs_rsp[32];
+            prdata   <= (hs_err || hs_rsp[32]) ? 32'd0 : hs_rsp[31:0];
           end
         end
         default: begin
@@ -103,5 +104,9 @@ module kkp_ctrl_apb (
       endcase
     end
   end
+
+  // Ready is masked by the reset level, not only cleared at its edge, so it is
+  // low during a reset that began with the synchronizer output already low.
+  assign pready = pready_q && prst_n;
 
 endmodule

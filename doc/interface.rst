@@ -527,9 +527,9 @@ Bits      Field         Meaning
 255:160   seed1         Reader 1 equalizer seed, tap k at [160+8k +: 8]
 ========= ============= ===========================================================
 
-An entry is valid only if its valid bit is set, its step lies between 4,236,686
-(ratio 0.99) and 8,388,608 (ratio 0.5) inclusive, and its budget is not zero. A
-command naming an entry that is not valid is illegal.
+An entry is valid only if its valid bit is set, its step lies between 4,236,671
+(ratio 0.99, 2^22 / 0.99 rounded up) and 8,388,608 (ratio 0.5) inclusive, and its
+budget is not zero. A command naming an entry that is not valid is illegal.
 
 Registers
 =========

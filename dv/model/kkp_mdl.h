@@ -34,7 +34,7 @@ extern "C" {
 #define KKP_CRC_POLY   0x04C11DB7u
 #define KKP_SCR_LEN    23
 #define KKP_SCR_TAP    18
-#define KKP_STEP_MIN   4236686
+#define KKP_STEP_MIN   4236671
 #define KKP_STEP_MAX   8388608
 #define KKP_FRAG_MAX   (KKP_PRE_BITS + 2 * KKP_MARK_BITS + KKP_CW_BITS + KKP_POST_BITS)
 

@@ -406,7 +406,7 @@ module tb_kkp_top #(
   task automatic zone_check(input bit [5:0] entry);
     bit [31:0] valid_bits;
     bit        legal;
-    legal = zone_table[entry][31] && zone_table[entry][23:0] >= 24'd4236686 &&
+    legal = zone_table[entry][31] && zone_table[entry][23:0] >= 24'd4236671 &&
             zone_table[entry][23:0] <= 24'd8388608 && zone_table[entry][27:24] != 4'd0;
     reg_read(entry < 32 ? KKP_R_ZONE_VLD0 : KKP_R_ZONE_VLD1, valid_bits);
     if (valid_bits[entry[4:0]] !== legal)
@@ -730,7 +730,7 @@ module tb_kkp_top #(
     int         count;
     entry = zone_table[first[59:54]];
     count = cmd_count(first);
-    if (!entry[31] || entry[23:0] < 24'd4236686 || entry[23:0] > 24'd8388608 || entry[27:24] == 0)
+    if (!entry[31] || entry[23:0] < 24'd4236671 || entry[23:0] > 24'd8388608 || entry[27:24] == 0)
       return 1'b0;
     if (count == 0 || count > 256) return 1'b0;
     if (first[44] && (int'(first[43:36]) >= count || first[35:23] < 13'd256 || first[35:23] > 13'd4352))

@@ -30,7 +30,7 @@ localparam integer KKP_DLY_EXTRA   = 48;   // flag guard and estimator computati
 // ---------------------------------------------------------------------------
 // Legal NCO step (ratio 0.99 down to 0.5)
 // ---------------------------------------------------------------------------
-localparam [23:0]  KKP_STEP_MIN   = 24'd4236686;
+localparam [23:0]  KKP_STEP_MIN   = 24'd4236671;
 localparam [23:0]  KKP_STEP_MAX   = 24'd8388608;
 
 // ---------------------------------------------------------------------------

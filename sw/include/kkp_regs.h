@@ -113,7 +113,7 @@
 #define KKP_Z_G_SHIFT(k)      (8u * (uint32_t)(k))   /* W1: target tap k, signed, LSB 1/32 */
 #define KKP_Z_SEED0_WORD      2u            /* W2 to W4: reader 0 taps, tap k at bit 8k */
 #define KKP_Z_SEED1_WORD      5u            /* W5 to W7: reader 1 taps */
-#define KKP_STEP_MIN          4236686u      /* ratio 0.99 */
+#define KKP_STEP_MIN          4236671u      /* ratio 0.99 */
 #define KKP_STEP_MAX          8388608u      /* ratio 0.5 */
 
 /* ---------------------------------------------------------------------------

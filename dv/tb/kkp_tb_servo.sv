@@ -321,6 +321,42 @@ module kkp_tb_servo (
   end
 
   // ==========================================================================
+  // Reset between burst D and the word
+  // ==========================================================================
+  // The model gives a wedge only at the end of its play, which in the small
+  // build comes after the word is due. At a clk reset the model is therefore
+  // stepped on alone, its samples going nowhere, until it gives the wedge that
+  // the reset cut. The model has stepped once since the last port count, so
+  // its cycles map to port cycles one lower. burst_cut() then tells whether
+  // the reset fell after that wedge's burst D and before its word was due.
+  int burst_cuts;
+
+  function automatic bit burst_cut(input int accepted);
+    bit [127:0] adc;
+    int         gate_word;
+    longint     model_now;
+    bit         cut;
+    model_now = kkp_model_cycle(model) - 1;
+    for (int step = 0; step < 1000 && gates > words + offered.size() + played.size(); step++) begin
+      void'(kkp_model_step(model, accepted, adc, gate_word));
+      take_wedges(model_now);
+      model_now++;
+    end
+    cut = 1'b0;
+    foreach (played[k]) begin
+      $display("[servo] clk reset %0d cycles after the first gate: wedge %0d with burst D at %0d and its word due at %0d",
+               int'(port_cycle - first_gate), played[k].wedge, int'(played[k].named - first_gate),
+               int'(played[k].due - first_gate));
+      if (played[k].found && played[k].named < port_cycle && port_cycle < played[k].due &&
+          !cut) begin
+        burst_cuts++;
+        cut = 1'b1;
+      end
+    end
+    return cut;
+  endfunction
+
+  // ==========================================================================
   // Summary, called before the closing line
   // ==========================================================================
   function automatic int report();

@@ -822,6 +822,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_wr.svh"
 `include "tb_kkp_top_rst.svh"
 `include "tb_kkp_top_cov.svh"
+`include "tb_kkp_top_corner.svh"
 
   // ==========================================================================
   // Receivers
@@ -1375,6 +1376,7 @@ module tb_kkp_top #(
     episode_close(1'b0);
     write_close();
     gate_errors_check();
+    corner_regs_check();
 
     // Closing line
     void'(u_servo.report());
@@ -1433,6 +1435,7 @@ module tb_kkp_top #(
     end
     errors += reset_cases_missed();
     errors += cover_cases_missed();
+    errors += corner_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

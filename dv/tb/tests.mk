@@ -107,8 +107,8 @@ $(eval $(call tb_test,tb_servo_rst_small,small,tb_servo_rst,58,+rst_clk_at=10000
 # The clk reset falls after burst D and before the word is due, in the PES
 # pipeline (burst D ends near cycle 128 of the wedge in the large build and
 # 256 in the small one)
-$(eval $(call tb_test,tb_servo_rst_pipe_large,large,tb_servo_rst,59,+rst_clk_at=1000000000 +rst_clk_wedge=145 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1))
-$(eval $(call tb_test,tb_servo_rst_pipe_small,small,tb_servo_rst,60,+rst_clk_at=1000000000 +rst_clk_wedge=275 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1))
+$(eval $(call tb_test,tb_servo_rst_pipe_large,large,tb_servo_rst,59,+rst_clk_at=1000000000 +rst_clk_wedge=145 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1 +need_servo_after_d=1))
+$(eval $(call tb_test,tb_servo_rst_pipe_small,small,tb_servo_rst,60,+rst_clk_at=1000000000 +rst_clk_wedge=275 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1 +need_servo_after_d=1))
 
 # -----------------------------------------------------------------------------
 # Write path at the top level
@@ -314,3 +314,28 @@ $(eval $(call tb_test,tb_zone_busy_small,small,tb_zone_busy,86,+need_zone_busy=1
 # -----------------------------------------------------------------------------
 $(eval $(call tb_test,tb_gl_short_large,large,gl_short,7))
 $(eval $(call tb_test,tb_gl_short_small,small,gl_short,7))
+
+# -----------------------------------------------------------------------------
+# Corner cases at the ports: zone, overrun, long write, power-up, cut passes
+# -----------------------------------------------------------------------------
+# A write of 256 sectors with its last sector split at 4,352 bytes, every NRZ
+# word and precompensation code compared (outside CI)
+$(eval $(call tb_test,tb_wr256_large_long,large,tb_wr256,91,+bp_wdata=70 +bp_nrz=50 +need_count=256 +max_cycles=2000000))
+$(eval $(call tb_test,tb_wr256_small_long,small,tb_wr256,92,+bp_wdata=70 +bp_nrz=50 +need_count=256 +max_cycles=3200000))
+tb_wr256_large_long_TIMEOUT := 3600
+tb_wr256_small_long_TIMEOUT := 5400
+
+# The clk reset falls one cycle after burst D of the first wedge, as the
+# model places it, and before its word is due
+$(eval $(call tb_test,tb_servo_rst_burst_large,large,tb_servo_rst,93,+rst_clk_at=1000000000 +rst_clk_wedge=130 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1 +need_servo_after_d=1))
+$(eval $(call tb_test,tb_servo_rst_burst_small,small,tb_servo_rst,94,+rst_clk_at=1000000000 +rst_clk_wedge=245 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1 +need_servo_after_d=1))
+
+# pready low from the fall of the power-up reset to the first pclk edge,
+# from a random initial state of the block
+$(eval $(call tb_test,tb_pready_powerup_large,large,tb_pready_powerup,95,+pready_powerup))
+$(eval $(call tb_test,tb_pready_powerup_small,small,tb_pready_powerup,96,+pready_powerup))
+
+# The next write command taken at once after an abort of a write, its first
+# gate after the last aborted status, and read-back of every written sector
+$(eval $(call tb_test,tb_wr_abort_cmd_large,large,tb_wr_abort_cmd,97,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50 +need_abort_rule))
+$(eval $(call tb_test,tb_wr_abort_cmd_small,small,tb_wr_abort_cmd,98,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50 +need_abort_rule))

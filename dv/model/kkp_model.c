@@ -60,6 +60,10 @@ static const uint32_t np_reset[9] = {
 #define IMPAIR_BURST  3
 #define IMPAIR_OVERRUN 4
 
+#define MASK_ALL    (-1ll)
+#define MASK_ID     ((0xFll << 60) | 0xFFFFFFFFll)
+#define MASK_FLAG(f) (1ll << (48 + (f)))
+
 #define CMD_READ      1
 #define CMD_WRITE     2
 #define CMD_SERVO     3
@@ -249,6 +253,8 @@ typedef struct {
     rd_cfg_t       regs;
     int            stop;      /* fragments that get a gate, -1 for all */
     size_t         cap_base;  /* first capture sector of a legal read */
+    size_t         frag_base; /* first capture fragment of a read */
+    size_t         frag_count;
 } command_t;
 
 /* One fragment on the time line, positions in bits from the session origin */
@@ -677,9 +683,83 @@ static int zone_valid(const zone_t *z)
            step <= KKP_STEP_MAX && budget != 0;
 }
 
+/* Queued reads that the write of an invalid entry makes illegal. They keep
+ * their fragments, whose samples are discarded, on the zone port that the
+ * command before the first of them left. Their sectors report failed with the
+ * illegal flag and zero data beats, and are never captured. */
+static int requeue_illegal(model_t *m, int index, int n)
+{
+    uint32_t port[8];
+    long long first = -1;
+    long long k;
+    size_t s;
+    int b;
+
+    for (k = m->commands - 1; k >= 0 && n > 0; k--) {
+        const command_t *c = &m->command[k];
+
+        if (c->kind == CMD_SERVO)
+            continue;
+        if (c->zone != index || c->illegal || c->kind != CMD_READ)
+            return fail(m, "a command queued behind an invalid entry must be a legal read of zone %d",
+                        index);
+        first = k;
+        n--;
+    }
+    if (n > 0)
+        return fail(m, "fewer queued commands than the zone line names");
+
+    memset(port, 0, sizeof port);
+    port[0] = 8388608u | (1u << 24);
+    if (first > 0)
+        memcpy(port, m->command[first - 1].regs.zone, sizeof port);
+
+    for (k = first; k < m->commands; k++) {
+        command_t *c = &m->command[k];
+
+        memcpy(c->regs.zone, port, sizeof c->regs.zone);
+        if (c->kind != CMD_READ)
+            continue;
+        c->illegal = 1;
+        for (s = c->frag_base; s < c->frag_base + c->frag_count; s++) {
+            cap_frag_t *f = (cap_frag_t *)queue_at(&m->cap_frag, s);
+
+            if (f)
+                f->sector = -1;
+        }
+        for (s = c->cap_base; s < c->cap_base + (size_t)c->count; s++) {
+            cap_sector_t *cs = (cap_sector_t *)queue_at(&m->cap_sector, s);
+            expect_t *e;
+
+            if (!cs)
+                continue;
+            e = (expect_t *)queue_at(&m->stat, cs->stat_seq);
+            if (e) {
+                e->word = ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_ILLEGAL)) |
+                          (long long)cs->lba;
+                e->mask = MASK_ALL;
+                e->ready = 1;
+            }
+            for (b = 0; b < KKP_BEATS; b++) {
+                beat_t *beat = (beat_t *)queue_at(&m->rdata, cs->beat_seq + (size_t)b);
+
+                if (!beat)
+                    continue;
+                beat->beat = 0;
+                beat->last = b == KKP_BEATS - 1;
+                beat->known = 1;
+                beat->ready = 1;
+            }
+        }
+    }
+    memcpy(m->zone_port, port, sizeof m->zone_port);
+    return 0;
+}
+
 /* The last n reads or writes fed were still queued when the write of zone
  * entry index completed, so they take the new entry at their dispatch. Each
- * must name that entry and be legal with either entry. */
+ * must name that entry and be legal with the old entry. A new entry that is
+ * not valid makes them illegal. */
 static int requeue(model_t *m, int index, int n)
 {
     const zone_t *z = &m->zone[index];
@@ -687,7 +767,7 @@ static int requeue(model_t *m, int index, int n)
     size_t s;
 
     if (!zone_valid(z))
-        return fail(m, "a queued command needs a valid new entry");
+        return requeue_illegal(m, index, n);
     for (k = m->commands - 1; k >= 0 && n > 0; k--) {
         command_t *c = &m->command[k];
 
@@ -969,10 +1049,6 @@ static void push_status(model_t *m, int kind, int ok, int flags, int iterations,
     e.sector = -1;
     queue_push(&m->stat, &e);
 }
-
-#define MASK_ALL    (-1ll)
-#define MASK_ID     ((0xFll << 60) | 0xFFFFFFFFll)
-#define MASK_FLAG(f) (1ll << (48 + (f)))
 
 static const impair_t *impair_of(const command_t *c, int sector, int frag, int is_drop)
 {
@@ -1309,6 +1385,11 @@ static int do_command(model_t *m, tokens_t *t, int kind)
     }
 
     c.cap_base = queue_seq(&m->cap_sector);
+    c.frag_base = queue_seq(&m->cap_frag);
+    if (kind == CMD_READ) {
+        expect_read(m, &c);
+        c.frag_count = queue_seq(&m->cap_frag) - c.frag_base;
+    }
     m->command = (command_t *)realloc(m->command, (size_t)(m->commands + 1) * sizeof *m->command);
     m->command[m->commands++] = c;
 
@@ -1321,11 +1402,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
         queue_push(&m->actions, &act);
     }
 
-    if (kind == CMD_READ) {
-        expect_read(m, &c);
-    } else if (kind == CMD_WRITE) {
+    if (kind == CMD_WRITE)
         expect_write(m, &c);
-    }
     return 0;
 }
 

@@ -216,6 +216,43 @@ static void errors(void)
     kkp_model_free(m);
 }
 
+/* ---------------------------------------------------------------------------
+ * A zone write that leaves a queued read's entry not valid
+ * ------------------------------------------------------------------------- */
+static void requeued(void)
+{
+    void *m = kkp_model_new(1, 4, 2);
+    long long word;
+    long long mask;
+    int last;
+    int known;
+    int count;
+
+    CHECK(kkp_model_line(m, "zone 15 ratio=0.9375 target=gpr2 budget=2") == 0, "zone 15");
+    CHECK(kkp_model_line(m, "read zone=15 count=2 lba=200") == 0, "read of zone 15");
+    CHECK(kkp_model_line(m, "zone 15 ratio=0.9375 budget=0 queued=1") == 0, "invalid entry: %s",
+          kkp_model_error(m));
+
+    /* the read is illegal at its dispatch, so nothing waits for the chain */
+    for (count = 0; kkp_model_exp_stat(m, &word, &mask); count++)
+        CHECK(word == ((1ll << 60) | (1ll << (48 + 6)) | (200 + count)) && mask == -1ll,
+              "status %d is %016llx", count, word);
+    CHECK(count == 2, "%d status words", count);
+    for (count = 0; kkp_model_exp_rdata(m, &word, &last, &known); count++)
+        CHECK(word == 0 && known && last == (count % 512 == 511), "read beat %d", count);
+    CHECK(count == 2 * 512, "%d read beats", count);
+
+    /* only legal reads of the entry can be made illegal */
+    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=2") == 0, "zone 16");
+    CHECK(kkp_model_line(m, "write zone=16 count=1") == 0, "write of zone 16");
+    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=0 queued=1") == -1,
+          "a queued write made illegal was taken");
+    CHECK(kkp_model_line(m, "read zone=15 count=1") == 0, "illegal read of zone 15");
+    CHECK(kkp_model_line(m, "zone 15 ratio=0.9375 valid=0 queued=1") == -1,
+          "an illegal queued read was taken");
+    kkp_model_free(m);
+}
+
 int main(int argc, char **argv)
 {
     const char *root = argc > 1 ? argv[1] : ".";
@@ -223,5 +260,6 @@ int main(int argc, char **argv)
     customer(root);
     hold();
     errors();
+    requeued();
     return test_finish("model_cmd");
 }

@@ -990,6 +990,7 @@ module tb_kkp_top #(
         else if (line.len() > 8 && line.substr(0, 8) == "asperity ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "gate ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "late ") continue;
+        else if (line.len() > 4 && line.substr(0, 4) == "zone ") line = without_queued(line);
       end
       if (kkp_model_line(target, line) != 0)
         tb_fail($sformatf("%s:%0d: model rejected '%s': %s", path, number, line,

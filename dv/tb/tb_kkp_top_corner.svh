@@ -22,6 +22,24 @@
   end
 
   // ==========================================================================
+  // Zone lines of the writer copy
+  // ==========================================================================
+  // The writer copy turns reads into writes and needs only their data beats,
+  // which a write takes whether legal or not. A zone line's queued field is
+  // dropped there, because a queued write cannot be made illegal in the model.
+  function automatic string without_queued(input string line);
+    for (int i = 0; i + 7 < line.len(); i++) begin
+      if (line.substr(i, i + 7) == " queued=") begin
+        int j;
+        j = i + 8;
+        while (j < line.len() && line[j] != " ") j++;
+        return {line.substr(0, i - 1), j < line.len() ? line.substr(j, line.len() - 1) : ""};
+      end
+    end
+    return line;
+  endfunction
+
+  // ==========================================================================
   // Write after an abort
   // ==========================================================================
   // The formatter rule lets the next write gate rise only after the last

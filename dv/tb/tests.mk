@@ -339,3 +339,13 @@ $(eval $(call tb_test,tb_pready_powerup_small,small,tb_pready_powerup,96,+pready
 # gate after the last aborted status, and read-back of every written sector
 $(eval $(call tb_test,tb_wr_abort_cmd_large,large,tb_wr_abort_cmd,97,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50 +need_abort_rule))
 $(eval $(call tb_test,tb_wr_abort_cmd_small,small,tb_wr_abort_cmd,98,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50 +need_abort_rule))
+
+# Releases held until the first part of a split sector found no free slot,
+# then resumed, so that a slot is free again at its second part
+$(eval $(call tb_test,tb_overrun_split_large,large,tb_overrun_split_large,99,+hold_until=21000 +need_overrun=1 +need_split_overrun=1))
+$(eval $(call tb_test,tb_overrun_split_small,small,tb_overrun_split_small,100,+hold_until=22000 +need_overrun=1 +need_split_overrun=1))
+
+# A zone-table write that makes a queued read illegal at its dispatch,
+# with ERR_CMD and IRQ_STAT.CMD read at the end
+$(eval $(call tb_test,tb_zone_illegal_large,large,tb_zone_illegal,101,+need_zone_queued=1 +expect_err_cmd=1))
+$(eval $(call tb_test,tb_zone_illegal_small,small,tb_zone_illegal,102,+need_zone_queued=1 +expect_err_cmd=1))

@@ -147,16 +147,22 @@
   // pready in the power-up reset
   // ==========================================================================
   // Both resets fall at 100 ps and the first pclk edge comes near 6.2 ns.
-  // pready must be low from the fall of presetn on, before any pclk edge.
+  // pready must be low from the fall of presetn on, before any pclk edge. The
+  // case aimed at is a random initial state with pready high, seen at 50 ps
+  // while presetn is still high, so a seed whose state starts low fails.
   int  pready_checks;
   int  pready_high;
+  bit  pready_start;
   bit  pclk_edge_seen;
 
   always @(posedge pclk) pclk_edge_seen = 1'b1;
 
   initial begin
     if (pready_powerup) begin
-      #101;
+      #50;
+      pready_start = pready === 1'b1;
+      $display("[tb] pready in the initial state: %b", pready);
+      #51;
       while (!pclk_edge_seen && presetn === 1'b0) begin
         pready_checks++;
         if (pready !== 1'b0) begin
@@ -231,8 +237,9 @@
         missed++;
       end
     end
-    if (pready_powerup && pready_checks == 0) begin
-      tb_fail("pready was never checked between the power-up reset and the first pclk edge");
+    if (pready_powerup && (pready_checks == 0 || !pready_start)) begin
+      tb_fail($sformatf("pready %s between the power-up reset and the first pclk edge",
+                        pready_checks == 0 ? "was never checked" : "started low, so it was not checked high"));
       missed++;
     end
     if (pready_high != 0) missed++;

@@ -332,8 +332,8 @@ $(eval $(call tb_test,tb_servo_rst_burst_small,small,tb_servo_rst,94,+rst_clk_at
 
 # pready low from the fall of the power-up reset to the first pclk edge,
 # from a random initial state of the block
-$(eval $(call tb_test,tb_pready_powerup_large,large,tb_pready_powerup,95,+pready_powerup))
-$(eval $(call tb_test,tb_pready_powerup_small,small,tb_pready_powerup,96,+pready_powerup))
+$(eval $(call tb_test,tb_pready_powerup_large,large,tb_pready_powerup,1,+pready_powerup))
+$(eval $(call tb_test,tb_pready_powerup_small,small,tb_pready_powerup,3,+pready_powerup))
 
 # The next write command taken at once after an abort of a write, its first
 # gate after the last aborted status, and read-back of every written sector
@@ -349,3 +349,9 @@ $(eval $(call tb_test,tb_overrun_split_small,small,tb_overrun_split_small,100,+h
 # with ERR_CMD and IRQ_STAT.CMD read at the end
 $(eval $(call tb_test,tb_zone_illegal_large,large,tb_zone_illegal,101,+need_zone_queued=1 +expect_err_cmd=1))
 $(eval $(call tb_test,tb_zone_illegal_small,small,tb_zone_illegal,102,+need_zone_queued=1 +expect_err_cmd=1))
+
+# An iterative pass cut at the detector's input by a deadline pulled in when
+# a younger sector takes the last free slot, and the cut sector released
+# with the result of its last decoder pass and the forced flag
+$(eval $(call tb_test,tb_it_cut_large,large,tb_it_cut_large,104,+need_it_cut=1 +sched_trace))
+$(eval $(call tb_test,tb_it_cut_small,small,tb_it_cut_small,103,+need_it_cut=1 +sched_trace))

@@ -683,6 +683,9 @@ static int zone_valid(const zone_t *z)
            step <= KKP_STEP_MAX && budget != 0;
 }
 
+static void fill_result(model_t *m, const cap_sector_t *cs, long long word,
+                        const uint64_t *beats);
+
 /* Queued reads that the write of an invalid entry makes illegal. They keep
  * their fragments, whose samples are discarded, on the zone port that the
  * command before the first of them left. Their sectors report failed with the
@@ -693,7 +696,6 @@ static int requeue_illegal(model_t *m, int index, int n)
     long long first = -1;
     long long k;
     size_t s;
-    int b;
 
     for (k = m->commands - 1; k >= 0 && n > 0; k--) {
         const command_t *c = &m->command[k];
@@ -729,27 +731,11 @@ static int requeue_illegal(model_t *m, int index, int n)
         }
         for (s = c->cap_base; s < c->cap_base + (size_t)c->count; s++) {
             cap_sector_t *cs = (cap_sector_t *)queue_at(&m->cap_sector, s);
-            expect_t *e;
 
-            if (!cs)
-                continue;
-            e = (expect_t *)queue_at(&m->stat, cs->stat_seq);
-            if (e) {
-                e->word = ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_ILLEGAL)) |
-                          (long long)cs->lba;
-                e->mask = MASK_ALL;
-                e->ready = 1;
-            }
-            for (b = 0; b < KKP_BEATS; b++) {
-                beat_t *beat = (beat_t *)queue_at(&m->rdata, cs->beat_seq + (size_t)b);
-
-                if (!beat)
-                    continue;
-                beat->beat = 0;
-                beat->last = b == KKP_BEATS - 1;
-                beat->known = 1;
-                beat->ready = 1;
-            }
+            if (cs)
+                fill_result(m, cs, ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_ILLEGAL)) |
+                                       (long long)cs->lba,
+                            NULL);
         }
     }
     memcpy(m->zone_port, port, sizeof m->zone_port);
@@ -2348,14 +2334,15 @@ static int current_frag(const session_t *s, double pos)
 /* ---------------------------------------------------------------------------
  * Sector outcome
  * ------------------------------------------------------------------------- */
-/* Result k of a sector goes to its status word and its 512 beats */
-static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
+/* A sector's status word and its 512 beats, zero beats when there are none */
+static void fill_result(model_t *m, const cap_sector_t *cs, long long word,
+                        const uint64_t *beats)
 {
     expect_t *e = (expect_t *)queue_at(&m->stat, cs->stat_seq);
     int b;
 
     if (e) {
-        e->word = it_word(cs->it, k, forced);
+        e->word = word;
         e->mask = MASK_ALL;
         e->ready = 1;
     }
@@ -2364,11 +2351,17 @@ static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
 
         if (!beat)
             continue;
-        beat->beat = (long long)cs->it->res[k].beat[b];
+        beat->beat = beats ? (long long)beats[b] : 0;
         beat->last = b == KKP_BEATS - 1;
         beat->known = 1;
         beat->ready = 1;
     }
+}
+
+/* Result k of a sector goes to its status word and its 512 beats */
+static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
+{
+    fill_result(m, cs, it_word(cs->it, k, forced), cs->it->res[k].beat);
 }
 
 /* The sector's global-iteration loop runs once its capture is complete, and

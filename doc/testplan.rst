@@ -298,10 +298,9 @@ new entry when its case line says so (``queued=1``), and the testbench checks
 that the command was queued when the write completed. Run with the old entry
 predicted for the queued read, the test fails on the equalizer stream.
 
-In the pclk tests ``pready`` is checked during the reset under traffic only.
-At power-up an internal reset that starts low in a random initial state sees
-no falling edge in simulation, so ``pready`` can keep its random value until
-the first pclk edge.
+In the pclk tests ``pready`` is checked during the reset under traffic.
+The power-up reset before the first pclk edge is checked by pready_powerup
+(section "Corner cases at the ports").
 
 Cover points
 ============
@@ -479,15 +478,120 @@ path (tb_wr_abort, tb_wr_timeout) reach their case by construction: the model
 expects the aborted flag on the sectors whose gates never come, so a missed
 abort fails the status compare.
 
-Two cases are held only in part. tb_servo_rst_pipe checks that the reset
-comes before the word, and that it comes after burst D rests on the reset
-cycle chosen from the chapter's field offsets. The sector-buffer unit tests
-of the small build (sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder
-pass and are not held to one, so tb_sched_abort_small covers that case. The
-unit test sbuf_reset fails unless its reset falls with sector 2 presented and
-an earlier sector not yet released.
+tb_servo_rst_pipe and tb_servo_rst_burst also check, from the model, that
+the reset falls after burst D (``need_servo_after_d``, section "Corner cases
+at the ports"). The sector-buffer unit tests of the small build
+(sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder pass and are not
+held to one, so tb_sched_abort_small covers that case. The unit test
+sbuf_reset fails unless its reset falls with sector 2 presented and an
+earlier sector not yet released.
 
-No test cuts a fragment at the iterative detector's input. A pass cut by its
-deadline has presented all its groups by then, because ``L_it`` covers the
-detector's latency, and no case ends a converged decoder pass during its
-write-out, so the monitors' rule for a cut fragment is not exercised.
+A pass whose deadline stays where it was at its start has presented all its
+groups by that deadline, because ``L_it`` covers the detector's latency. A
+fragment is cut at the iterative detector's input only when a younger
+sector's allocation pulls the deadline in during the pass, which tb_it_cut
+reaches. No case ends a converged decoder pass during its write-out.
+
+Corner cases at the ports
+=========================
+
+The tests below reach cases that the tests above leave out. Each compares
+every stream, status word, data beat, NRZ word and servo word with the
+reference model, as the other top-level tests do, runs in both builds
+(suffixes ``_large`` and ``_small``) and fails when its case was not reached.
+The tests are listed in the following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks beyond the model
+========================= ====================================================== ====================================
+tb_zone_illegal           A read of zone 15 waits behind an active read of       The write met the queued command
+                          zone 14 when zone 15 is written with a budget of       (``+need_zone_queued=1``). Both
+                          zero, which leaves the entry not valid, then a read    sectors failed with the illegal
+                          of zone 14                                             flag, iterations 0 and zero beats,
+                                                                                 their discarded fragments' streams
+                                                                                 on zone 14's entry, ERR_CMD 1 and
+                                                                                 IRQ_STAT.CMD set
+                                                                                 (``+expect_err_cmd=1``)
+tb_overrun_split          Releases held from the start until the first part of   The split sector reports the
+                          the split sector (sector 4, or 2 in the small build)   overrun flag alone, a slot is free
+                          found no free slot, then resumed, with a wedge of      when its second part's descriptor
+                          8,000 bits before the second part                      is accepted
+                                                                                 (``+need_split_overrun=1``), the
+                                                                                 next sector takes a slot, and the
+                                                                                 slot rule of tb_overrun holds
+tb_wr256 (``_long``)      A write of 256 sectors, the last one split at 4,352    Every NRZ word and code of the 257
+                          bytes, with a precompensation table using every code   fragments (1,186,330 words), a
+                                                                                 command of 256 taken
+tb_wr_abort_cmd           As tb_wr_abort, with the next write command sent at    The command is taken before the
+                          once after the abort and its first gate 12,000 bits    last aborted status leaves and its
+                          later                                                  first gate rises after it
+                                                                                 (``+need_abort_rule``), read-back
+tb_servo_rst_burst        A reset of ``clk`` 130 cycles (245 in the small        The reset falls after burst D and
+                          build) after the first servo gate, then a servo        before the word is due
+                          command in the first cycle after it                    (``+need_servo_after_d=1``)
+pready_powerup            Power-up from a random initial state in which          ``pready`` low at every 250 ps from
+                          ``pready`` is high, with no traffic                    the fall of ``presetn`` to the
+                                                                                 first pclk edge
+tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget     A fragment cut at the detector's
+                          15, and sector 3 of the next read, at the step of      input (``+need_it_cut=1``), which
+                          ratio 0.99, takes the last free slot 143 cycles into   the input and LLR monitors match as
+                          sector 0's third iterative pass. Small build: hard     a prefix of its pass. Sector 0
+                          sector 0, and a read at that step takes the other      released with the forced flag and
+                          slot 64 cycles into its first iterative pass           the model's result of its last
+                                                                                 decoder pass
+========================= ====================================================== ====================================
+
+In tb_zone_illegal the model makes the queued read illegal when the zone line
+with ``queued=1`` leaves the entry not valid. Its fragments then keep the zone
+port at the entry of the command before it, and its sectors are expected
+failed with the illegal flag. The model's own test (model_cmd) checks these
+expectations and that a queued write, or a command already illegal, is
+refused on such a line. Predicted with the old entry, the queued read would
+be decoded and would fail the status compare.
+
+In tb_overrun_split the second part's descriptor arrives with every slot free,
+so a sector buffer that allocated a slot to it, or decoded the sector, would
+fail the status and data compare.
+
+tb_wr_abort_cmd keeps the formatter rule of the interface specification
+(section "Dispatch and fragments") that the next write gate rises only after
+the last aborted write status has left on ``m_stat``. tb_wr_abort_next breaks
+that rule, with its first gate 31 cycles after its command and about 900
+cycles before the last aborted status. Every test prints the cycles of the
+abort, of the next write command, of the last aborted write status and of the
+next write gate.
+
+The model gives a servo wedge only when its play ends, which in the small
+build comes after the word is due. At the reset the testbench therefore steps
+the cut episode's model on alone until it gives the wedge, and compares the
+reset cycle with the cycle of burst D's last sample and the word's due cycle.
+Burst D ends 114 cycles (229 in the small build) after the first gate, and the
+word is due 33 cycles later.
+
+pready_powerup fails as not reached when ``pready`` starts low, so it runs on
+seeds whose random state starts high (1 in the large build, 3 in the small
+build). The coverage build starts from a zero state, so these tests carry no
+``tb_`` prefix and stay out of the coverage runs.
+
+In tb_it_cut the allocation of the last free slot pulls the iterating
+sector's deadline in to the capturing sector's time less the release time,
+4,160 cycles in the large build and 8,841 in the small build at the step of
+ratio 0.99, shorter than the pass's groups after its start.
+
+The counts of these tests are plusargs, listed in the following table.
+
+========================= ==================================================== ==============================
+Plusarg                   Case counted                                         Tests
+========================= ==================================================== ==============================
+``need_split_overrun``    An overrun split sector whose second part's          tb_overrun_split
+                          descriptor is accepted with a slot free
+``need_abort_rule``       A write command taken after an abort of a write      tb_wr_abort_cmd
+                          before the last aborted status, its first gate
+                          after it (a flag)
+``need_servo_after_d``    A clk reset after a wedge's burst D and before its   tb_servo_rst_burst,
+                          word is due                                          tb_servo_rst_pipe
+``need_it_cut``           An iterative-pass fragment cut at the detector's     tb_it_cut
+                          input
+``pready_powerup``        ``pready`` high in the initial state, then checked   pready_powerup
+                          until the first pclk edge (a flag)
+========================= ==================================================== ==============================

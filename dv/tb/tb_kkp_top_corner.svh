@@ -5,12 +5,12 @@
   // ==========================================================================
   // Settings
   // ==========================================================================
-  bit need_abort_rule;   // next write taken at once after an abort, its gate after the statuses
-  int need_split_overrun; // overrun split sectors whose second part found a slot free
-  int need_it_cut;       // iterative-pass fragments cut at the detector's input
-  bit pready_powerup;    // pready checked from the reset's fall to the first pclk edge
-  int expect_err_cmd;    // ERR_CMD[15:0] at the end, -1 for no check
-  int need_servo_after_d; // clk resets after a wedge's burst D and before its word
+  bit need_abort_rule;     // next write taken at once after an abort, its gate after the statuses
+  int need_split_overrun;  // overrun split sectors whose second part found a slot free
+  int need_it_cut;         // iterative-pass fragments cut at the detector's input
+  int need_servo_after_d;  // clk resets after a wedge's burst D and before its word
+  bit pready_powerup;      // pready checked from the reset's fall to the first pclk edge
+  int expect_err_cmd;      // ERR_CMD[15:0] at the end, -1 for no check
 
   initial begin
     need_abort_rule = $test$plusargs("need_abort_rule");

@@ -330,10 +330,12 @@ tb_wr256_small_long_TIMEOUT := 5400
 $(eval $(call tb_test,tb_servo_rst_burst_large,large,tb_servo_rst,93,+rst_clk_at=1000000000 +rst_clk_wedge=130 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1 +need_servo_after_d=1))
 $(eval $(call tb_test,tb_servo_rst_burst_small,small,tb_servo_rst,94,+rst_clk_at=1000000000 +rst_clk_wedge=245 +case2=$(TB_CASES)/tb_servo_rst_after.cmd +servo_min=2 +need_servo_cut=1 +need_servo_after_d=1))
 
-# pready low from the fall of the power-up reset to the first pclk edge,
-# from a random initial state of the block
-$(eval $(call tb_test,tb_pready_powerup_large,large,tb_pready_powerup,1,+pready_powerup))
-$(eval $(call tb_test,tb_pready_powerup_small,small,tb_pready_powerup,3,+pready_powerup))
+# pready low from the fall of the power-up reset to the first pclk edge, from
+# a random initial state with pready high. The coverage build starts from a
+# zero state, which never reaches the case, so these names leave out the tb_
+# prefix that selects the coverage runs.
+$(eval $(call tb_test,pready_powerup_large,large,tb_pready_powerup,1,+pready_powerup))
+$(eval $(call tb_test,pready_powerup_small,small,tb_pready_powerup,3,+pready_powerup))
 
 # The next write command taken at once after an abort of a write, its first
 # gate after the last aborted status, and read-back of every written sector

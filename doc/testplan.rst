@@ -533,8 +533,8 @@ pready_powerup            Power-up from a random initial state in which         
                           ``pready`` is high, with no traffic                    the fall of ``presetn`` to the
                                                                                  first pclk edge
 tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget     A fragment cut at the detector's
-                          15, and sector 3 of the next read, at the step of      input (``+need_it_cut=1``), which
-                          ratio 0.99, takes the last free slot 143 cycles into   the input and LLR monitors match as
+                          15, and sector 3 of the next read, at step             input (``+need_it_cut=1``), which
+                          4,236,686, takes the last free slot 143 cycles into    the input and LLR monitors match as
                           sector 0's third iterative pass. Small build: hard     a prefix of its pass. Sector 0
                           sector 0, and a read at that step takes the other      released with the forced flag and
                           slot 64 cycles into its first iterative pass           the model's result of its last
@@ -575,8 +575,8 @@ build). The coverage build starts from a zero state, so these tests carry no
 
 In tb_it_cut the allocation of the last free slot pulls the iterating
 sector's deadline in to the capturing sector's time less the release time,
-4,160 cycles in the large build and 8,841 in the small build at the step of
-ratio 0.99, shorter than the pass's groups after its start.
+4,160 cycles in the large build and 8,841 in the small build at step
+4,236,686, shorter than the pass's groups after its start.
 
 The counts of these tests are plusargs, listed in the following table.
 

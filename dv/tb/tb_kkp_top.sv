@@ -822,6 +822,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_wr.svh"
 `include "tb_kkp_top_rst.svh"
 `include "tb_kkp_top_cov.svh"
+`include "tb_kkp_top_corner.svh"
 
   // ==========================================================================
   // Receivers
@@ -989,6 +990,7 @@ module tb_kkp_top #(
         else if (line.len() > 8 && line.substr(0, 8) == "asperity ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "gate ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "late ") continue;
+        else if (line.len() > 4 && line.substr(0, 4) == "zone ") line = without_queued(line);
       end
       if (kkp_model_line(target, line) != 0)
         tb_fail($sformatf("%s:%0d: model rejected '%s': %s", path, number, line,
@@ -1375,6 +1377,7 @@ module tb_kkp_top #(
     episode_close(1'b0);
     write_close();
     gate_errors_check();
+    corner_regs_check();
 
     // Closing line
     void'(u_servo.report());
@@ -1433,6 +1436,7 @@ module tb_kkp_top #(
     end
     errors += reset_cases_missed();
     errors += cover_cases_missed();
+    errors += corner_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -5,6 +5,7 @@
 """Runs model_slip over the nominal cases and an SNR sweep below them."""
 import argparse
 import concurrent.futures
+import math
 import re
 import subprocess
 import sys
@@ -12,13 +13,22 @@ import sys
 NOMINAL_SNR = 24.0
 RATIOS = (0.5, 0.9375, 0.99)
 OFFSETS = (0.0, 0.005, -0.005)
+CI_CASES = ((0.9375, 0.005), (0.99, 0.005))
+SWEEP_CASE = (0.9375, 0.005)
+ACQ_LIMIT = 0.04
+CHUNK = 256
+SHIFT_SECTOR = 5
 FIELDS = re.compile(r"(\w+)=([-+\w.%]+)")
+COUNTS = ("sectors", "slipped", "failed", "failed_slipped", "cold_sectors", "cold_bauds",
+          "warm_bauds", "track_bauds")
 
 
-def run(binary, build, ratio, offset, snr, sectors, decode, loop_gain, seed):
-    args = [binary, f"build={build}", f"ratio={ratio}", f"offset={offset}", f"snr={snr}",
-            f"sectors={sectors}", f"decode={1 if decode else 0}", f"loop_gain={loop_gain}",
-            f"seed={seed}"]
+def run(opt, build, ratio, offset, snr, sectors, decode, seed, count=32, shift=None):
+    args = [opt.binary, f"build={build}", f"ratio={ratio}", f"offset={offset}", f"snr={snr}",
+            f"sectors={sectors}", f"count={count}", f"decode={1 if decode else 0}",
+            f"loop_gain={opt.loop_gain}", f"seed={seed}"]
+    if shift is not None:
+        args.append(f"shift={shift}")
     done = subprocess.run(args, capture_output=True, text=True)
     lines = [line for line in done.stdout.splitlines() if line.startswith("SLIP ")]
     if done.returncode != 0 or len(lines) != 1:
@@ -26,49 +36,131 @@ def run(binary, build, ratio, offset, snr, sectors, decode, loop_gain, seed):
     return dict(FIELDS.findall(lines[0]))
 
 
+def chunks(sectors, count):
+    """Splits a case into runs of at most CHUNK sectors, whole commands each."""
+    size = max(count, CHUNK - CHUNK % count)
+    parts = []
+    while sectors > 0:
+        parts.append(min(size, sectors))
+        sectors -= parts[-1]
+    return parts
+
+
+def submit(pool, opt, build, ratio, offset, snr, sectors, decode, count=32):
+    return [pool.submit(run, opt, build, ratio, offset, snr, part, decode, opt.seed + k, count)
+            for k, part in enumerate(chunks(sectors, count))]
+
+
+def merge(results):
+    total = {key: sum(int(res[key]) for res in results) for key in COUNTS}
+    for name in ("cold", "warm", "track"):
+        bauds = total[f"{name}_bauds"]
+        sum2 = sum(float(res[f"{name}_rms"]) ** 2 * int(res[f"{name}_bauds"]) for res in results)
+        total[f"{name}_rms"] = math.sqrt(sum2 / bauds) if bauds else None
+        if name != "track":
+            total[f"{name}_worst"] = (max(float(res[f"{name}_worst"]) for res in results)
+                                      if bauds else None)
+    total["ratio"] = float(results[0]["ratio"])
+    return total
+
+
+def figure(value):
+    return f"{value:.4f}" if value is not None else "-"
+
+
+def acquisition_row(build, ratio, offset, res):
+    over = res["cold_rms"] is not None and res["cold_rms"] >= ACQ_LIMIT
+    return (f"{build:6} {ratio:7.4f} {offset * 100:+7.1f}% {res['sectors']:8d} "
+            f"{res['slipped']:8d} {figure(res['cold_rms']):>9} {res['cold_sectors']:6d} "
+            f"{figure(res['cold_worst']):>9} {figure(res['warm_rms']):>9} "
+            f"{figure(res['warm_worst']):>9} {figure(res['track_rms']):>9}"
+            f"{'  over limit' if over else ''}")
+
+
+def acquisition_table(title, cases, jobs):
+    print(title)
+    print(f"{'build':6} {'ratio':>7} {'offset':>8} {'sectors':>8} {'slipped':>8} "
+          f"{'cold rms':>9} {'cold':>6} {'worst':>9} {'warm rms':>9} {'worst':>9} "
+          f"{'track rms':>9}")
+    slipped = 0
+    for (build, ratio, offset), parts in zip(cases, jobs):
+        res = merge([job.result() for job in parts])
+        slipped += res["slipped"]
+        print(acquisition_row(build, ratio, offset, res))
+    return slipped
+
+
+def shift_check(pool, opt):
+    """The detector must see the one-bit shift put into one sector's mapping."""
+    job = pool.submit(run, opt, opt.builds[0], 0.9375, 0.005, NOMINAL_SNR, 32, False, opt.seed,
+                      32, SHIFT_SECTOR)
+    res = job.result()
+    seen = int(res["slipped"])
+    print(f"Self-check: sector {SHIFT_SECTOR} mapped one bit late from bit 20000, "
+          f"{seen} sector(s) reported slipped (expected 1)")
+    return seen == 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True)
     parser.add_argument("--builds", nargs="+", default=["large", "small"])
     parser.add_argument("--sectors", type=int, default=128)
-    parser.add_argument("--cases", choices=["all", "one"], default="all")
-    parser.add_argument("--sweep", type=float, nargs="*", default=[])
+    parser.add_argument("--cold-sectors", type=int, default=0)
+    parser.add_argument("--cases", choices=["all", "ci"], default="all")
+    parser.add_argument("--sweep", nargs="*", default=[])
     parser.add_argument("--sweep-sectors", type=int, default=256)
     parser.add_argument("--loop-gain", default="0x61544")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--no-shift-check", action="store_true")
     opt = parser.parse_args()
 
-    if opt.cases == "all":
-        cases = [(b, r, o) for b in opt.builds for r in RATIOS for o in OFFSETS]
-    else:
-        cases = [(b, 0.9375, 0.005) for b in opt.builds]
-    failures = 0
-    with concurrent.futures.ThreadPoolExecutor(opt.jobs) as pool:
-        jobs = [pool.submit(run, opt.binary, b, r, o, NOMINAL_SNR, opt.sectors, False,
-                            opt.loop_gain, opt.seed) for b, r, o in cases]
-        print(f"Nominal channel, {NOMINAL_SNR} dB with 2% jitter, {opt.sectors} sectors a case")
-        print(f"{'build':6} {'ratio':>7} {'offset':>8} {'slipped':>8} {'cold rms':>9} "
-              f"{'warm rms':>9}")
-        for (build, ratio, offset), job in zip(cases, jobs):
-            res = job.result()
-            slipped = int(res["slipped"])
-            failures += slipped
-            print(f"{build:6} {ratio:7.4f} {offset * 100:+7.1f}% {slipped:8d} "
-                  f"{float(res['cold_rms']):9.4f} {float(res['warm_rms']):9.4f}")
+    pairs = CI_CASES if opt.cases == "ci" else [(r, o) for r in RATIOS for o in OFFSETS]
+    cases = [(b, r, o) for b in opt.builds for r, o in pairs]
+    points = []
+    for item in opt.sweep:
+        snr, _, sectors = item.partition(":")
+        points += [(b, float(snr), int(sectors) if sectors else opt.sweep_sectors)
+                   for b in opt.builds]
 
-        if opt.sweep:
-            points = [(b, snr) for b in opt.builds for snr in opt.sweep]
-            jobs = [pool.submit(run, opt.binary, b, 0.9375, 0.005, snr, opt.sweep_sectors, True,
-                                opt.loop_gain, opt.seed) for b, snr in points]
-            print(f"Sweep at ratio 0.9375 and +0.5%, {opt.sweep_sectors} sectors a point")
-            print(f"{'build':6} {'snr':>5} {'failed':>7} {'slipped':>8} {'slipped and failed':>19}")
-            for (build, snr), job in zip(points, jobs):
-                res = job.result()
-                print(f"{build:6} {snr:5.1f} {int(res['failed']):7d} {int(res['slipped']):8d} "
-                      f"{int(res['failed_slipped']):19d}")
-    if failures:
-        print(f"FAIL: {failures} sectors slipped at the nominal SNR")
+    ok = True
+    with concurrent.futures.ThreadPoolExecutor(opt.jobs) as pool:
+        if not opt.no_shift_check:
+            ok = shift_check(pool, opt)
+        nominal = [submit(pool, opt, b, r, o, NOMINAL_SNR, opt.sectors, False)
+                   for b, r, o in cases]
+        cold = [submit(pool, opt, b, r, o, NOMINAL_SNR, opt.cold_sectors, False, 1)
+                for b, r, o in cases] if opt.cold_sectors else []
+        sweep = [submit(pool, opt, b, SWEEP_CASE[0], SWEEP_CASE[1], snr, sectors, True)
+                 for b, snr, sectors in points]
+
+        slipped = acquisition_table(
+            f"Nominal channel, {NOMINAL_SNR} dB with 2% jitter, reads of 32 sectors, "
+            f"{opt.sectors} sectors a case, rms in bits over the 512 bits after the preamble "
+            f"(cold and warm starts) and over the rest of the sector (tracking), "
+            f"limit {ACQ_LIMIT} on cold starts", cases, nominal)
+        if cold:
+            slipped += acquisition_table(
+                f"Single-sector reads, every one a cold start, {opt.cold_sectors} a case",
+                cases, cold)
+
+        if sweep:
+            print(f"Sweep at ratio {SWEEP_CASE[0]} and {SWEEP_CASE[1] * 100:+.1f}%, "
+                  f"reads of 32 sectors")
+            print(f"{'build':6} {'snr':>5} {'sectors':>8} {'failed':>7} {'slipped':>8} "
+                  f"{'slipped and failed':>19} {'slipped per failure':>20}")
+            for (build, snr, sectors), parts in zip(points, sweep):
+                res = merge([job.result() for job in parts])
+                share = (f"{res['slipped'] / res['failed']:.3f}" if res["failed"] else "-")
+                print(f"{build:6} {snr:5.1f} {res['sectors']:8d} {res['failed']:7d} "
+                      f"{res['slipped']:8d} {res['failed_slipped']:19d} {share:>20}")
+
+    if not ok:
+        print("FAIL: the slip detector missed the shifted sector")
+        return 1
+    if slipped:
+        print(f"FAIL: {slipped} sectors slipped at the nominal SNR")
         return 1
     print("PASS: no sector slipped at the nominal SNR")
     return 0

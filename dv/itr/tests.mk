@@ -119,22 +119,26 @@ XFAIL += itr_eq_ta_leads_small
 # -----------------------------------------------------------------------------
 SLIP_BIN           := $(abspath $(BUILD))/slip/model_slip
 SLIP_SECTORS       ?= 128
-SLIP_SWEEP         ?= 22 20 18
+SLIP_COLD          ?= 128
+SLIP_SWEEP         ?= 22:768 20:128 18:64 16:64 14:64
 SLIP_SWEEP_SECTORS ?= 256
-SLIP_JOBS          ?= 2
+SLIP_JOBS          ?= 3
 
 $(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 	@mkdir -p $(dir $@)
 	gcc -std=c99 -O2 -Wall -Wextra -Idv/model -o $@ $< $(FLOAT_MODEL_SRC) -lm
 
 # Every ratio and offset of both builds at the nominal SNR (9 cases of 128
-# sectors, 1,152 a build), then the sweep
+# sectors in reads of 32, 1,152 a build, and as many single-sector reads),
+# then the sweep, each point given as SNR:SECTORS
 .PHONY: slip
 slip: $(SLIP_BIN)
 	python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors $(SLIP_SECTORS) \
-	  --sweep $(SLIP_SWEEP) --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS)
+	  --cold-sectors $(SLIP_COLD) --sweep $(SLIP_SWEEP) \
+	  --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS)
 
-# 64 sectors of each build at ratio 0.9375 and +0.5%, in CI
+# 64 sectors of each build at ratios 0.9375 and 0.99 with +0.5%, after a
+# self-check in which one sector is mapped one bit late, in CI
 TESTS += itr_slip_model
 
 .PHONY: test-itr_slip_model
@@ -145,8 +149,8 @@ test-itr_slip_model:
 	  if [ $$? -ne 0 ]; then cat $(BUILD)/test/itr_slip_model/build.log; \
 	    echo FAIL > $(BUILD)/test/itr_slip_model/result; \
 	  else \
-	    timeout 300 python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors 64 --cases one \
-	      --jobs 1 > $(BUILD)/test/itr_slip_model/sim.log 2>&1; \
+	    timeout 300 python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors 64 --cases ci \
+	      --jobs 2 > $(BUILD)/test/itr_slip_model/sim.log 2>&1; \
 	    rc=$$?; \
 	    if [ $$rc -eq 0 ] && tail -n 1 $(BUILD)/test/itr_slip_model/sim.log | grep -q '^PASS'; \
 	    then echo PASS > $(BUILD)/test/itr_slip_model/result; \

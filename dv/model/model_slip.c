@@ -10,12 +10,17 @@
 #include "kkp_mdl_read.h"
 #include "kkp_model.h"
 
-#define CMD_SECTORS  32
 #define MAX_SECTORS  4096
 #define RING         (1 << 16)
 #define DRAIN_CYCLES 40000
-#define RMS_FIRST    128.0
-#define RMS_LAST     2176.0
+/* Acquisition error over the 512 bits after the preamble, as the acquisition
+ * tests take it, and tracking error over the rest of the sector */
+#define ACQ_FIRST    128.0
+#define ACQ_LAST     640.0
+#define ACQ_BAUDS    500
+#define TRACK_BAUDS  30000
+#define SHIFT_BIT    20000.0
+#define FLAG_ILLEGAL 54
 
 /* ---------------------------------------------------------------------------
  * Options
@@ -27,16 +32,20 @@ typedef struct {
     double   snr;
     double   jitter;
     int      sectors;
+    int      count;
     unsigned seed;
     unsigned loop_gain;
     int      decode;
+    int      shift;
     int      verbose;
+    long     step;
 } options_t;
 
 static void usage(void)
 {
     fprintf(stderr, "usage: model_slip build=large|small ratio=R offset=O snr=DB sectors=N "
-                    "[jitter=J] [seed=S] [loop_gain=X] [decode=0] [verbose=1]\n");
+                    "[count=N] [jitter=J] [seed=S] [loop_gain=X] [decode=0] [shift=SECTOR] "
+                    "[verbose=1]\n");
     exit(2);
 }
 
@@ -50,9 +59,11 @@ static void parse(int argc, char **argv, options_t *opt)
     opt->snr = 24.0;
     opt->jitter = 0.02;
     opt->sectors = 64;
+    opt->count = 32;
     opt->seed = 1;
     opt->loop_gain = 0x69523;
     opt->decode = 1;
+    opt->shift = -1;
     for (i = 1; i < argc; i++) {
         char *eq = strchr(argv[i], '=');
         const char *val;
@@ -73,19 +84,33 @@ static void parse(int argc, char **argv, options_t *opt)
             opt->jitter = atof(val);
         else if (!strcmp(argv[i], "sectors"))
             opt->sectors = atoi(val);
+        else if (!strcmp(argv[i], "count"))
+            opt->count = atoi(val);
         else if (!strcmp(argv[i], "seed"))
             opt->seed = (unsigned)strtoul(val, NULL, 0);
         else if (!strcmp(argv[i], "loop_gain"))
             opt->loop_gain = (unsigned)strtoul(val, NULL, 0);
         else if (!strcmp(argv[i], "decode"))
             opt->decode = atoi(val);
+        else if (!strcmp(argv[i], "shift"))
+            opt->shift = atoi(val);
         else if (!strcmp(argv[i], "verbose"))
             opt->verbose = atoi(val);
         else
             usage();
     }
-    if (opt->sectors < CMD_SECTORS || opt->sectors > MAX_SECTORS || opt->sectors % CMD_SECTORS)
+    if (opt->count < 1 || opt->count > 256 || opt->sectors < opt->count ||
+        opt->sectors > MAX_SECTORS || opt->sectors % opt->count)
         usage();
+
+    /* The lowest legal step lies 15 LSB above 2^22 / 0.99, so a zone written
+     * as ratio=0.99 is invalid and its read illegal. The top ratio is run at
+     * that step instead. */
+    if (opt->ratio < 0.5 || opt->ratio > 0.99)
+        usage();
+    opt->step = (long)floor(4194304.0 / opt->ratio + 0.5);
+    if (opt->step < KKP_STEP_MIN)
+        opt->step = KKP_STEP_MIN;
 }
 
 static void feed(void *model, const char *line)
@@ -121,14 +146,14 @@ static void script(void *model, const options_t *opt)
              opt->snr, opt->jitter, 100.0 * opt->offset, opt->seed, opt->seed);
     feed(model, line);
     snprintf(line, sizeof line,
-             "zone 14 ratio=%.6f target=gpr3 budget=3 freeze=1 "
+             "zone 14 step=%ld target=gpr3 budget=3 freeze=1 "
              "seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,"
              "-0.0128,-0.0057,-0.0003,-0.0091",
-             opt->ratio);
+             opt->step);
     feed(model, line);
-    for (i = 0; i < opt->sectors / CMD_SECTORS; i++) {
-        snprintf(line, sizeof line, "read zone=14 count=%d lba=%d", CMD_SECTORS,
-                 100000 + i * CMD_SECTORS);
+    for (i = 0; i < opt->sectors / opt->count; i++) {
+        snprintf(line, sizeof line, "read zone=14 count=%d lba=%d", opt->count,
+                 100000 + i * opt->count);
         feed(model, line);
     }
 }
@@ -138,11 +163,34 @@ static void script(void *model, const options_t *opt)
  * ------------------------------------------------------------------------- */
 typedef struct {
     int    slips;
-    double sum2;
-    int    count;
+    double acq_sum2;
+    int    acq_count;
+    double track_sum2;
+    int    track_count;
     long   last_bit;
     int    ok;
 } sector_t;
+
+typedef struct {
+    double sum2;
+    long   count;
+    int    sectors;
+    double worst;
+} rms_t;
+
+static void rms_add(rms_t *r, double sum2, long count)
+{
+    r->sum2 += sum2;
+    r->count += count;
+    r->sectors++;
+    if (count && sqrt(sum2 / count) > r->worst)
+        r->worst = sqrt(sum2 / count);
+}
+
+static double rms_of(const rms_t *r)
+{
+    return r->count ? sqrt(r->sum2 / r->count) : -1.0;
+}
 
 int main(int argc, char **argv)
 {
@@ -165,13 +213,15 @@ int main(int argc, char **argv)
     int slipped = 0;
     int failed = 0;
     int failed_slipped = 0;
-    double cold_sum2 = 0.0;
-    int cold_count = 0;
-    double warm_sum2 = 0.0;
-    int warm_count = 0;
+    rms_t cold;
+    rms_t warm;
+    rms_t track;
     int s;
 
     parse(argc, argv, &opt);
+    memset(&cold, 0, sizeof cold);
+    memset(&warm, 0, sizeof warm);
+    memset(&track, 0, sizeof track);
     lanes = opt.large ? 8 : 4;
     model = kkp_model_new(opt.large ? 2 : 1, lanes, opt.large ? 4 : 2);
     if (!model) {
@@ -219,6 +269,8 @@ int main(int argc, char **argv)
             }
             pos = start_pos[adc_cycle & (RING - 1)] +
                   (double)(at - adc_cycle * 64 * lanes) / 64.0 * advance[adc_cycle & (RING - 1)];
+            if (frag == opt.shift && pos >= SHIFT_BIT)
+                pos += 1.0;
             bit = (long)floor(pos);
             error = pos - 0.5 - (double)bit;
             if (pos >= 16.0 && t->last_bit >= 16 && bit != t->last_bit + 1) {
@@ -228,14 +280,22 @@ int main(int argc, char **argv)
                             t->last_bit);
             }
             t->last_bit = bit;
-            if (pos >= RMS_FIRST && pos < RMS_LAST) {
-                t->sum2 += error * error;
-                t->count++;
+            if (pos >= ACQ_FIRST && pos < ACQ_LAST) {
+                t->acq_sum2 += error * error;
+                t->acq_count++;
+            } else if (pos >= ACQ_LAST) {
+                t->track_sum2 += error * error;
+                t->track_count++;
             }
         }
 
-        while (opt.decode && known < opt.sectors && kkp_model_exp_stat(model, &word, &mask))
+        while (known < opt.sectors && kkp_model_exp_stat(model, &word, &mask)) {
+            if ((word >> FLAG_ILLEGAL) & 1) {
+                fprintf(stderr, "model_slip: sector %d reported illegal\n", known);
+                return 1;
+            }
             sec[known++].ok = (int)((word >> 59) & 1);
+        }
         while (kkp_model_exp_rdata(model, &beat, &last, &beat_known))
             ;
         cycle++;
@@ -253,30 +313,29 @@ int main(int argc, char **argv)
 
         slipped += slip;
         if (opt.verbose > 1)
-            fprintf(stderr, "sector %d: rms %.4f slips %d ok %d\n", s,
-                    sec[s].count ? sqrt(sec[s].sum2 / sec[s].count) : -1.0, sec[s].slips, sec[s].ok);
+            fprintf(stderr, "sector %d: acquisition rms %.4f tracking rms %.4f slips %d ok %d\n", s,
+                    sec[s].acq_count ? sqrt(sec[s].acq_sum2 / sec[s].acq_count) : -1.0,
+                    sec[s].track_count ? sqrt(sec[s].track_sum2 / sec[s].track_count) : -1.0,
+                    sec[s].slips, sec[s].ok);
         failed += opt.decode && !sec[s].ok;
         failed_slipped += opt.decode && slip && !sec[s].ok;
-        if (sec[s].count < 1900 && !slip) {
-            fprintf(stderr, "model_slip: sector %d has %d measured bauds\n", s, sec[s].count);
-            return 1;
-        }
         if (slip)
             continue;
-        if (s % CMD_SECTORS == 0) {
-            cold_sum2 += sec[s].sum2;
-            cold_count += sec[s].count;
-        } else {
-            warm_sum2 += sec[s].sum2;
-            warm_count += sec[s].count;
+        if (sec[s].acq_count < ACQ_BAUDS || sec[s].track_count < TRACK_BAUDS) {
+            fprintf(stderr, "model_slip: sector %d has %d and %d measured bauds\n", s,
+                    sec[s].acq_count, sec[s].track_count);
+            return 1;
         }
+        rms_add(s % opt.count == 0 ? &cold : &warm, sec[s].acq_sum2, sec[s].acq_count);
+        rms_add(&track, sec[s].track_sum2, sec[s].track_count);
     }
-    printf("SLIP build=%s ratio=%.4f offset=%+.3f%% snr=%.1f sectors=%d slipped=%d failed=%d "
-           "failed_slipped=%d cold_rms=%.4f warm_rms=%.4f\n",
-           opt.large ? "large" : "small", opt.ratio, 100.0 * opt.offset, opt.snr, opt.sectors,
-           slipped, failed, failed_slipped,
-           cold_count ? sqrt(cold_sum2 / cold_count) : -1.0,
-           warm_count ? sqrt(warm_sum2 / warm_count) : -1.0);
+    printf("SLIP build=%s ratio=%.6f offset=%+.3f%% snr=%.1f sectors=%d slipped=%d failed=%d "
+           "failed_slipped=%d cold_rms=%.6f cold_worst=%.4f cold_sectors=%d cold_bauds=%ld "
+           "warm_rms=%.6f warm_worst=%.4f warm_bauds=%ld track_rms=%.6f track_bauds=%ld\n",
+           opt.large ? "large" : "small", 4194304.0 / (double)opt.step, 100.0 * opt.offset,
+           opt.snr, opt.sectors, slipped, failed, failed_slipped, rms_of(&cold), cold.worst,
+           cold.sectors, cold.count, rms_of(&warm), warm.worst, warm.count, rms_of(&track),
+           track.count);
     kkp_model_free(model);
     return 0;
 }

@@ -55,8 +55,9 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
                                                                        itr_slip_long,
                                                                        itr_slip_small_long
-No timing slip at the nominal SNR   none in 1,152 sectors a build      make slip (outside CI),
-                                                                       itr_slip_model (64 sectors)
+No timing slip at the nominal SNR   none in 1,152 sectors a build,     make slip (outside CI),
+                                    read 32 at a time and singly       itr_slip_model (64 sectors)
+Slips at sector failure 1e-2        fewer than one in ten failures     make slip (sweep)
 Sector release                      3 sector times, in order, no stall tb_sched_release32_large_long,
                                     with one sector in ten at its full tb_sched_release32_small_long
                                     budget                             (32 sectors), tb_sched_release_large,
@@ -67,6 +68,34 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss
                                                                        itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
+
+Timing slips of the bit-true model
+==================================
+
+``make slip`` runs the bit-true model alone (``dv/model/model_slip.c``, driven
+by ``dv/itr/slip.py``) at the nominal channel in both builds, at ratios 0.5,
+0.9375 and 0.99 with offsets of 0, +0.5% and -0.5%. Each case reads 128 sectors
+in commands of 32, and 128 more as single-sector reads, each of which starts
+cold. Ratio 0.99 is run at the lowest legal step (4,236,686), because a zone
+written as ``ratio=0.99`` gets step 4,236,671 and is invalid. A sector reported
+illegal stops the run.
+
+Each baud instant of reader 0 is placed on the written frame through the
+channel's true position of its ADC samples. A sector has slipped when, from bit
+16 on, a baud falls in any bit other than the one after the previous baud's bit,
+that is when a baud was lost or repeated. The rms error against the bit centres
+is taken over the 512 bits after the preamble, as in the acquisition tests,
+separately for cold and warm starts, and over the rest of the sector as the
+tracking error. Slipped sectors are left out of the rms figures. The acquisition
+target applies to the cold-start figure.
+
+The run fails on any slipped sector at the nominal SNR. It first maps one
+sector one bit late from bit 20,000 on and fails unless exactly that sector is
+reported slipped. A sweep at ratio 0.9375 and +0.5% then decodes every sector at
+22, 20, 18, 16 and 14 dB and prints the failed and slipped sectors of each
+point (``SLIP_SWEEP`` gives each point as SNR:SECTORS). The CI test
+``itr_slip_model`` runs the same self-check and 64 sectors of each build at
+ratios 0.9375 and 0.99 with +0.5%.
 
 Write path, loopback, statistics and zone load
 ==============================================

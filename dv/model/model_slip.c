@@ -269,6 +269,7 @@ int main(int argc, char **argv)
             }
             pos = start_pos[adc_cycle & (RING - 1)] +
                   (double)(at - adc_cycle * 64 * lanes) / 64.0 * advance[adc_cycle & (RING - 1)];
+            /* self-check of the detector: one sector mapped one bit late */
             if (frag == opt.shift && pos >= SHIFT_BIT)
                 pos += 1.0;
             bit = (long)floor(pos);

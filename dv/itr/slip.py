@@ -107,7 +107,7 @@ def main():
     parser.add_argument("--builds", nargs="+", default=["large", "small"])
     parser.add_argument("--sectors", type=int, default=128)
     parser.add_argument("--cold-sectors", type=int, default=0)
-    parser.add_argument("--cases", choices=["all", "ci"], default="all")
+    parser.add_argument("--cases", choices=["all", "ci", "none"], default="all")
     parser.add_argument("--sweep", nargs="*", default=[])
     parser.add_argument("--sweep-sectors", type=int, default=256)
     parser.add_argument("--loop-gain", default="0x61544")
@@ -116,7 +116,8 @@ def main():
     parser.add_argument("--no-shift-check", action="store_true")
     opt = parser.parse_args()
 
-    pairs = CI_CASES if opt.cases == "ci" else [(r, o) for r in RATIOS for o in OFFSETS]
+    pairs = {"ci": CI_CASES, "none": [],
+             "all": [(r, o) for r in RATIOS for o in OFFSETS]}[opt.cases]
     cases = [(b, r, o) for b in opt.builds for r, o in pairs]
     points = []
     for item in opt.sweep:
@@ -135,11 +136,13 @@ def main():
         sweep = [submit(pool, opt, b, SWEEP_CASE[0], SWEEP_CASE[1], snr, sectors, True)
                  for b, snr, sectors in points]
 
-        slipped = acquisition_table(
-            f"Nominal channel, {NOMINAL_SNR} dB with 2% jitter, reads of 32 sectors, "
-            f"{opt.sectors} sectors a case, rms in bits over the 512 bits after the preamble "
-            f"(cold and warm starts) and over the rest of the sector (tracking), "
-            f"limit {ACQ_LIMIT} on cold starts", cases, nominal)
+        slipped = 0
+        if cases:
+            slipped = acquisition_table(
+                f"Nominal channel, {NOMINAL_SNR} dB with 2% jitter, reads of 32 sectors, "
+                f"{opt.sectors} sectors a case, rms in bits over the 512 bits after the "
+                f"preamble (cold and warm starts) and over the rest of the sector (tracking), "
+                f"limit {ACQ_LIMIT} on cold starts", cases, nominal)
         if cold:
             slipped += acquisition_table(
                 f"Single-sector reads, every one a cold start, {opt.cold_sectors} a case",
@@ -148,17 +151,21 @@ def main():
         if sweep:
             print(f"Sweep at ratio {SWEEP_CASE[0]} and {SWEEP_CASE[1] * 100:+.1f}%, "
                   f"reads of 32 sectors")
-            print(f"{'build':6} {'snr':>5} {'sectors':>8} {'failed':>7} {'slipped':>8} "
-                  f"{'slipped and failed':>19} {'slipped per failure':>20}")
+            print(f"{'build':6} {'snr':>5} {'sectors':>8} {'failed':>7} {'rate':>7} "
+                  f"{'slipped':>8} {'slipped and failed':>19} {'slipped per failure':>20}")
             for (build, snr, sectors), parts in zip(points, sweep):
                 res = merge([job.result() for job in parts])
                 share = (f"{res['slipped'] / res['failed']:.3f}" if res["failed"] else "-")
-                print(f"{build:6} {snr:5.1f} {res['sectors']:8d} {res['failed']:7d} "
+                rate = res["failed"] / res["sectors"]
+                print(f"{build:6} {snr:5.1f} {res['sectors']:8d} {res['failed']:7d} {rate:7.4f} "
                       f"{res['slipped']:8d} {res['failed_slipped']:19d} {share:>20}")
 
     if not ok:
         print("FAIL: the slip detector missed the shifted sector")
         return 1
+    if not cases:
+        print("Sweep only: no case at the nominal SNR was run")
+        return 0
     if slipped:
         print(f"FAIL: {slipped} sectors slipped at the nominal SNR")
         return 1

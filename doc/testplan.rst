@@ -92,7 +92,7 @@ target applies to the cold-start figure.
 The run fails on any slipped sector at the nominal SNR. It first maps one
 sector one bit late from bit 20,000 on and fails unless exactly that sector is
 reported slipped. A sweep at ratio 0.9375 and +0.5% then decodes every sector at
-22, 20, 18, 16 and 14 dB and prints the failed and slipped sectors of each
+22, 21, 20, 18, 16 and 14 dB and prints the failed and slipped sectors of each
 point (``SLIP_SWEEP`` gives each point as SNR:SECTORS). The CI test
 ``itr_slip_model`` runs the same self-check and 64 sectors of each build at
 ratios 0.9375 and 0.99 with +0.5%.

@@ -120,7 +120,7 @@ XFAIL += itr_eq_ta_leads_small
 SLIP_BIN           := $(abspath $(BUILD))/slip/model_slip
 SLIP_SECTORS       ?= 128
 SLIP_COLD          ?= 128
-SLIP_SWEEP         ?= 22:768 20:128 18:64 16:64 14:64
+SLIP_SWEEP         ?= 22:768 21:768 20:128 18:64 16:64 14:64
 SLIP_SWEEP_SECTORS ?= 256
 SLIP_JOBS          ?= 3
 

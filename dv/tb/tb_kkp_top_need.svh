@@ -95,6 +95,7 @@
     end else begin
       bit [31:0] lba;
 
+`ifndef KKP_TB_GATES
       // Slots
       if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
           u_dut.ctl_fd_data[46] === 1'b0) begin
@@ -112,6 +113,7 @@
             foreach (need_slotted[other]) if (need_slotted[other]) need_full[other] = 1'b1;
         end
       end
+`endif
 
       if (sched_trace && rd_gate !== gate_before)
         $display("[tb] %0d: read gate %s", cycle, rd_gate ? "rises" : "falls");
@@ -130,8 +132,10 @@
       gate_before = rd_gate;
       wr_before   = wr_gate;
 
+`ifndef KKP_TB_GATES
       // Decoder passes that start beside an iterative pass
       if (u_dut.dj_start === 1'b1 && sched_it_busy) seen_beside++;
+`endif
 
       // Last data beats, in command order
       if (m_rdata_tvalid === 1'b1 && m_rdata_tready && m_rdata_tlast === 1'b1 &&

@@ -113,8 +113,8 @@ module tb_kkp_gl_reset #(
   // ==========================================================================
   // Control outputs
   // ==========================================================================
-  // Ports held low while rst_n is low, then irq, which is known once both
-  // resets have ended
+  // Ports held low while rst_n is low, then irq, which is known only once
+  // both resets have ended
   wire [CLK_CONTROLS-1:0] clk_controls = {
     irq, m_servo_tvalid, m_nrz_valid, s_wdata_tready, m_rdata_tvalid, m_stat_tvalid, s_cmd_tready
   };
@@ -135,6 +135,7 @@ module tb_kkp_gl_reset #(
   integer clk_checks;
   integer pclk_checks;
   bit     in_reset;
+  bit     clk_watch;
   bit     watch;
 
   // In reset: known and low, from the second edge on
@@ -165,13 +166,15 @@ module tb_kkp_gl_reset #(
     end
   end
 
-  // After reset: known at every edge, from the first
+  // After reset: known at every edge, from the first after rst_n rises, and
+  // irq from the first after both resets
   integer clk_after;
   always @(posedge clk) begin
-    if (watch) begin
+    if (clk_watch) begin
       clk_after = clk_after + 1;
       clk_checks++;
       for (int index = 0; index < CLK_CONTROLS; index++) begin
+        if (index == CLK_CONTROLS - 1 && !watch) continue;
         if (clk_controls[index] !== 1'b0 && clk_controls[index] !== 1'b1) begin
           errors++;
           $error("%s is %b in cycle %0d after reset", clk_control_name(index), clk_controls[index],
@@ -214,6 +217,7 @@ module tb_kkp_gl_reset #(
     pclk_reset_edges = 0;
     clk_after        = 0;
     pclk_after       = 0;
+    clk_watch        = 1'b0;
     watch            = 1'b0;
     in_reset         = 1'b1;
     rst_n            = 1'b0;
@@ -224,7 +228,8 @@ module tb_kkp_gl_reset #(
 
     repeat (RESET_CLKS) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n     = 1'b1;
+    clk_watch = 1'b1;
     while (pclk_reset_edges < RESET_PCLKS) @(posedge pclk);
     @(negedge pclk);
     presetn  = 1'b1;

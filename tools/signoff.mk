@@ -135,7 +135,8 @@ define gl_run
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' sim.log; then echo PASS > result; \
 	  elif [ $$rc -eq 124 ]; then echo TIMEOUT > result; else echo FAIL > result; fi; \
-	  echo "$(1): $$(cat result) in $$(cat seconds) s"; [ "$$(cat result)" = PASS ]
+	  tally=$$(grep -E '^\[tb\] ([0-9]+ cycles|reset from unknown state)' sim.log | tail -1 | sed 's/^\[tb\] //'); \
+	  echo "$(1): $$(cat result) in $$(cat seconds) s$${tally:+ ($$tally)}"; [ "$$(cat result)" = PASS ]
 endef
 
 GL_MODEL_C = $(foreach c,$(TB_MODEL_C),$(CURDIR)/$(c))

@@ -2,6 +2,8 @@
 // kkp_gl_macros.v : memory macros named as in the netlist
 // ============================================================================
 
+`timescale 1ps / 1ps
+
 // Each macro is a shell of the ASAP7 port names around one of the models
 
 `define KKP_GL_RAM_SP(NAME, WORDS, BITS) \

@@ -2,6 +2,8 @@
 // kkp_gl_ram_rf.v : 1R1W register-file macro model for netlist simulation
 // ============================================================================
 
+`timescale 1ps / 1ps
+
 module kkp_gl_ram_rf #(
     parameter integer WIDTH = 64,
     parameter integer DEPTH = 64

@@ -2,6 +2,8 @@
 // kkp_gl_ram_sp.v : one-port macro model for netlist simulation
 // ============================================================================
 
+`timescale 1ps / 1ps
+
 module kkp_gl_ram_sp #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 64

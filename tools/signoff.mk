@@ -21,6 +21,7 @@ ctrl_EQ_CLOCKS = clk pclk
 eq_synth_dir   = $(PNR_BUILD)/synth/$(1)
 eq_routed      = $(PNR_BUILD)/synth/pnr-$(1)/results/asap7/$($(1)_SYN_TOP)/base/6_final.v
 eq_netlist     = $(if $(filter synth,$(EQ_NETLIST)),$(call eq_synth_dir,$(1))/$($(1)_SYN_TOP).v,$(call eq_routed,$(1)))
+eq_rtl_dirs    = rtl/include rtl/common rtl/$(or $($(1)_SYN_DIR),$(1))
 eq_clocks      = $(or $($(1)_EQ_CLOCKS),clk)
 eq_mode        = $(or $($(1)_EQ_MODE),replace)
 eq_reset_map   = {$(subst @, ,$(subst $(space),$(comma)@,$(foreach r,rst_n $($(1)_SYN_RESETS),$(r):@0)))}
@@ -50,7 +51,9 @@ $(EQ_TARGETS): eq-%:
 	    echo "eqcheck $*: no stages at $$stages: FAILED"; exit 1; fi; \
 	  cp $$net $(EQ_DIR)/$*/in/net.v && cp -rL $$stages $(EQ_DIR)/$*/in/stages && \
 	  cp $(call eq_synth_dir,$*)/$($*_SYN_TOP).v $(EQ_DIR)/$*/in/synth.v
-	@cd $(EQ_DIR)/$* && start=$$(date +%s) && \
+	@rtl=$$(git -C $(CURDIR) log -1 --format=%h -- $(call eq_rtl_dirs,$*))$$(git -C $(CURDIR) status --porcelain \
+	    -- $(call eq_rtl_dirs,$*) | grep -q . && echo -modified); head=$$(git -C $(CURDIR) log -1 --format=%h); \
+	  cd $(EQ_DIR)/$* && start=$$(date +%s) && \
 	  env TMPDIR=/tmp $(GATESYN) ref --top $($*_SYN_TOP) $(foreach p,$($*_SYN_PARAMS),-G $(p)) \
 	    $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings in/findings.txt -o in/ref.v \
 	    $(call synth_sources,$*) > ref.log 2>&1 || \
@@ -83,7 +86,7 @@ $(EQ_TARGETS): eq-%:
 	  case $$rc in 0) word=PASS;; 1) word=NOT-EQUIVALENT;; 2) word=NO-ANSWER;; 3) word=NETLIST-REFUSED;; \
 	    4) word=JOB-REFUSED;; 124) word=TIMEOUT;; *) word=ERROR;; esac; \
 	  cells=$$(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_[A-Z]+ ' in/net.v); \
-	  echo "$$word exit=$$rc seconds=$$(cat seconds) cells=$$cells golden_x=$$gx mode=$(call eq_mode,$*) netlist=$(EQ_NETLIST)" > result; \
+	  echo "$$word exit=$$rc seconds=$$(cat seconds) cells=$$cells golden_x=$$gx mode=$(call eq_mode,$*) netlist=$(EQ_NETLIST) rtl=$$rtl head=$$head" > result; \
 	  grep -h 'Verdict' run.log | tail -1; \
 	  echo "eqcheck $*: $$(cat result)"; [ $$rc -eq 0 ]
 
@@ -95,14 +98,15 @@ eqcheck:
 	@$(MAKE) --no-print-directory eq-summary
 
 eq-summary:
-	@{ printf "%-12s %-16s %8s %9s  %s\n" Unit Result Seconds Cells golden_x; \
+	@{ printf "%-12s %-16s %8s %9s  %-10s %s\n" Unit Result Seconds Cells golden_x RTL; \
 	  for unit in $(EQ_UNITS); do r=$(EQ_DIR)/$$unit/result; \
 	    if [ -f $$r ]; then set -- $$(cat $$r); word=$$1; \
 	      secs=$$(sed -n 's/.*seconds=\([0-9]*\).*/\1/p' $$r); \
 	      cells=$$(sed -n 's/.*cells=\([0-9]*\).*/\1/p' $$r); \
 	      gx=$$(sed -n 's/.*golden_x=\([a-z_]*\).*/\1/p' $$r); \
-	    else word=NOT-RUN; secs=-; cells=-; gx=-; fi; \
-	    printf "%-12s %-16s %8s %9s  %s\n" $$unit $$word "$${secs:--}" "$${cells:--}" "$${gx:--}"; \
+	      rtl=$$(sed -n 's/.* rtl=\([0-9a-z-]*\).*/\1/p' $$r); \
+	    else word=NOT-RUN; secs=-; cells=-; gx=-; rtl=-; fi; \
+	    printf "%-12s %-16s %8s %9s  %-10s %s\n" $$unit $$word "$${secs:--}" "$${cells:--}" "$${gx:--}" "$${rtl:--}"; \
 	  done; } | tee $(EQ_DIR)/summary.txt; \
 	  ! grep -qvE '^(Unit|[a-z-]+ +PASS )' $(EQ_DIR)/summary.txt
 

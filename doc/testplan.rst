@@ -8,10 +8,19 @@ Channel and SNR
 ===============
 
 Every top-level test runs sectors written by the C reference model's write path
-through the team's channel model. The channel sums Lorentzian transition responses
-at the zone's user density, with transition jitter, additive white electronic
-noise, a frequency offset, a down-track skew for the second reader (with its own
-noise), asperity bursts, DC and MR asymmetry, and ADC quantization to 8 bits.
+through the team's channel model. The channel sums transition responses at the
+zone's user density, with transition jitter, additive white electronic noise, a
+frequency offset, a down-track skew for the second reader (with its own noise),
+asperity bursts, DC and MR asymmetry, and ADC quantization to 8 bits. The nominal
+medium is perpendicular: each transition is an arctangent step whose slope is a
+Lorentzian with PW50 equal to the user density (``media=perp``). The longitudinal
+medium, a Lorentzian pulse per transition, is selected with ``media=long`` and is
+the read-back of the servo wedges and of the timing-recovery unit testbench.
+
+Note that at the same SNR the 2T preamble of the perpendicular medium carries 0.265
+of the isolated peak against 0.653 for Lorentzian pulses, about 7.8 dB less, so
+the timing-recovery unit tests see an easier preamble than the top-level tests and
+the slip run.
 
 The SNR is defined as ``20 log10(Vpk / sigma)``, where ``Vpk`` is the peak of an
 isolated transition response and ``sigma`` is the rms of the electronic noise in a

@@ -529,7 +529,9 @@ Bits      Field         Meaning
 
 An entry is valid only if its valid bit is set, its step lies between 4,236,671
 (ratio 0.99, 2^22 / 0.99 rounded up) and 8,388,608 (ratio 0.5) inclusive, and its
-budget is not zero. A command naming an entry that is not valid is illegal.
+budget is not zero. A command naming an entry that is not valid is illegal. The
+step of a ratio must be rounded to nearest or up, because a step truncated from
+ratio 0.99 (4,236,670) is not valid.
 
 Registers
 =========

@@ -87,9 +87,8 @@ Timing slips of the bit-true model
 by ``dv/itr/slip.py``) at the nominal channel in both builds, at ratios 0.5,
 0.9375 and 0.99 with offsets of 0, +0.5% and -0.5%. Each case reads 128 sectors
 in commands of 32, and 128 more as single-sector reads, each of which starts
-cold. Ratio 0.99 is run at the lowest legal step (4,236,686), because a zone
-written as ``ratio=0.99`` gets step 4,236,671 and is invalid. A sector reported
-illegal stops the run.
+cold. Ratio 0.99 is run at step 4,236,686 (ratio 0.989996), 15 LSB above the
+lowest legal step. A sector reported illegal stops the run.
 
 Each baud instant of reader 0 is placed on the written frame through the
 channel's true position of its ADC samples. A sector has slipped when, from bit

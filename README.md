@@ -119,10 +119,12 @@ RTL as it stands unless the row names an earlier state.
 | Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
 | Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.7% to 8.3%, and 6.6% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
 | Acquisition rms timing error, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
-| Timing slips, bit-true model, ratio 0.9375, offset 0 and +-0.5%, 384 sectors a build | none | none | `slip` (`SLIP_SECTORS=128`) |
-| Timing slips, bit-true model, ratio 0.5, same run | none | 3 of 384 in the small build (missed), none in the large | same |
-| Timing slips, bit-true model, ratio 0.99, same run | none | every sector reported slipped in both builds (not resolved, see known issues) | same |
-| Cold-start rms error of the baud instants against the bit centres over the sector, bit-true model, ratio 0.9375 / 0.5, same run | 4% of a bit | large 3.4% to 4.0% / 7.4% to 10.8%, small 3.4% to 6.3% / 5.0% to 11.5% (missed) | same |
+| Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.55% / 2.65% and 4.26% / 1.81% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
+| Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
+| Timing slips, bit-true model on the block's channel, reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 3 of 384 at ratio 0.5 (missed) | `slip` |
+| Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 17 of 384 at ratio 0.5 and 2 of 384 at 0.99, small 39 of 384 at 0.5 and 3 of 384 at 0.9375 (missed) | same |
+| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 11.0% to 11.4% / 6.7% to 7.7% / 7.2% to 7.9%, small 11.8% to 13.8% / 8.5% to 9.7% / 8.0% to 8.7% (missed) | same |
+| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.4% to 6.4% (missed in part) | same |
 | Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
@@ -146,6 +148,23 @@ table.
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 93.0% of 1,462 blocks, 95.6% of 1,676 branches (limit 90%), 49 of 49 cover points, over 114 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
+
+The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
+32 sectors) counts the sectors that slipped against every failed sector, as the
+following table gives. Every slipped sector also failed. In the large build slips
+stay below one in ten of the failures from 22 dB down to 18 dB. In the small build
+they do at 20 and 18 dB, but not at 21 dB, near a sector failure rate of 1e-2,
+where 7 of 35 failures were slips. At 22 dB too few sectors failed to count (1 and
+2 of 768).
+
+| SNR | Large: failed of run / slipped | Small: failed of run / slipped |
+|---|---|---|
+| 22 dB | 1 of 768 / 0 | 2 of 768 / 0 |
+| 21 dB | 38 of 1,536 / 3 | 35 of 1,536 / 7 |
+| 20 dB | 60 of 128 / 0 | 52 of 128 / 4 |
+| 18 dB | 64 of 64 / 1 | 64 of 64 / 6 |
+| 16 dB | 64 of 64 / 23 | 64 of 64 / 31 |
+| 14 dB | 64 of 64 / 63 | 64 of 64 / 63 |
 
 Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
 summarized in the following table. `syn/README.rst` gives the method, the

@@ -77,9 +77,9 @@ TR-1   high     A warm start loads the position measured with the  The warm blen
 TR-2   high     The next fragment's start on the raw tap disarms   Loops armed to the fragment's last decision. NCO    itr_eq_warm, tb_b2b4_large,
                 the loops for the last 190 bauds of a back-to-back terms and gain and baseline errors of the old tail  tb_b2b4_small
                 fragment.                                          are held off once the next fragment is loaded.
-TR-3   high     The small build's loop takes 15 cycles at ratio    Not fixed. The stages are in the equalizer and loop not covered (itr_latency_small
-                0.5 with a -0.5% offset when a block holds a       detector. Listed as a known issue.                  measures 13 at ratio 0.5 without the
-                single baud.                                                                                           offset)
+TR-3   high     The small build's loop takes 15 cycles at ratio    Not fixed. Measured at up to 16 cycles, outside     itr_eq_latency_single_small
+                0.5 with a -0.5% offset when a block holds a       the timing-recovery unit's fixed stages. Listed as  (known issue)
+                single baud.                                       a known issue.
 TR-4   medium   The outlier rule drops a clean middle window when  Only the two end windows are candidates, each       model_acq, itr_eq_ta_leads
                 an end window is bad.                              ranked by its departure from the line fitted
                                                                    without it.
@@ -89,9 +89,10 @@ TR-6   medium   Skew offsets of the first block use the previous   Outside a fra
                 fragment's step.                                   step.
 TR-7   medium   The NCO update chains two 27-bit adds, a select    No change. The stage closes with 201 ps of slack in synth-loops
                 and a clamp, with little margin at 3.0 ns.         synthesis.
-TR-8   medium   Reader 0 flagged over the whole preamble with      Not fixed. The loads follow reader 0. Listed as a   not covered
-                reader 1 clean gives no phase, frequency, gain or  known issue.
-                DC load.
+TR-8   medium   Reader 0 flagged over the whole preamble with      Reader 1 leads when reader 0's guaranteed windows   itr_ta_reader0, itr_eq_ta_reader0
+                reader 1 clean gives no phase, frequency, gain or  are all flagged and one of its own is clean. Every  (known issue at +0.5%), model_acq
+                DC load.                                           load is made. The rms at +0.5% is listed as a
+                                                                   known issue.
 TR-9   medium   The tracking gains were not given, so stability at Gain table added from slip runs at low SNR.         itr_slip_model, slip
                 low SNR could not be checked.
 TR-10  low      The DC load is biased by up to 4.65% of the        Not changed. The DC loop removes the residue in     not covered
@@ -124,4 +125,47 @@ R3-3   low      The interface did not say, in port terms, when a   Status order 
                 held release frees a buffer slot, so an overrun    queue and the slot rule.                            tb_overrun_stat_large,
                 could not be predicted from the ports.                                                                 tb_overrun_small,
                                                                                                                        tb_overrun_stat_small
+====== ======== ================================================== =================================================== =====================================
+
+Review of the lead-reader change
+================================
+
+The lead-reader rule, the in-range rewrite of the estimator's table reads and the
+lowest legal step of 4,236,671 were reviewed after they were written, by a reviewer
+who had only the requirements and the timing-recovery chapter with its changes. The
+review was worked by hand from the chapter's rules, and nothing was simulated. Its
+findings are listed in the following table. None of them changes the RTL of the
+release.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+TR-14  medium   Reader 0 with only window 6 of its guaranteed      Not fixed. The lead should go to the reader with    not covered
+                windows clean still leads with a one-window set,   more clean guaranteed windows. Listed as a known
+                so no frequency is loaded although reader 1 is     issue.
+                clean.
+TR-15  low      Both readers flagged over windows 4 to 6 with      Not fixed. Listed as a known issue.                 not covered
+                reader 1 clean at windows 9 and 10 gives no load,
+                although reader 1 could give a pair load.
+TR-16  medium   Reader 1's guaranteed windows are placed for       Not fixed. The windows should move by the skew in   not covered
+                reader 0. At a skew of +4 bauds and a gate lead    whole samples. Listed as a known issue.
+                of 64 bits, its window 4 holds bits from before
+                the preamble, which bias its gain and DC loads.
+TR-17  medium   With reader 1 leading, reader 0 gets no gain or DC Not fixed. Each reader's gain and DC should come    not covered
+                load and keeps another zone's or the reset values  from its own clean windows. Listed as a known
+                while it feeds the two-dimensional sum.            issue.
+TR-18  low      The chapter writes the lead reader as reader 0,    Not fixed. Text to be reworded.                     text only
+                which conflicts with the physical numbering of
+                SKEW and the ports.
+TR-19  medium   The latency table assumes zero offset. At ratio    Not fixed. The small-build case is measured and     itr_eq_latency_single_small
+                0.5 and -0.5% the small build reaches 16 cycles    listed (TR-3). The large build's 13-cycle case is   (known issue)
+                and the large build 13.                            within the limit but not tested.
+TR-20  low      The conversion of a ratio to a step is not stated, The interface now states that a step is rounded    ctrl_zone
+                and a truncated step at ratio 0.99 is not valid.   to nearest or up.
+TR-21  low      The reciprocal's 0.78% error on the fitted angle   Not fixed. Listed as a known issue.                 not covered
+                can add up to 0.6% of a bit to the start phase at
+                ratio 0.99 and +-0.5%.
+TR-22  low      The 4.55% rms with reader 1 leading at +0.5% is    Listed as a known issue. The loop takes no baud     itr_ta_reader0 (known issue)
+                not listed, and the loop coasts while either       while either reader is flagged.
+                reader is flagged.
 ====== ======== ================================================== =================================================== =====================================

@@ -148,8 +148,10 @@
   // ==========================================================================
   // Both resets fall at 100 ps and the first pclk edge comes near 6.2 ns.
   // pready must be low from the fall of presetn on, before any pclk edge. The
-  // case aimed at is a random initial state with pready high, seen at 50 ps
-  // while presetn is still high, so a seed whose state starts low fails.
+  // case aimed at is a random initial state with the bridge's ready register
+  // high, seen at 50 ps while presetn is still high, so a seed whose register
+  // starts low fails. The register is read rather than the port, because the
+  // port is masked by the synchronized reset, which may already start low.
   int  pready_checks;
   int  pready_high;
   bit  pready_start;
@@ -160,8 +162,11 @@
   initial begin
     if (pready_powerup) begin
       #50;
-      pready_start = pready === 1'b1;
-      $display("[tb] pready in the initial state: %b", pready);
+`ifndef KKP_TB_GATES
+      pready_start = u_dut.u_ctrl.u_apb.pready_q === 1'b1;
+      $display("[tb] pready in the initial state: port %b, register %b, pclk reset %b", pready,
+               u_dut.u_ctrl.u_apb.pready_q, u_dut.u_ctrl.u_apb.prst_n);
+`endif
       #51;
       while (!pclk_edge_seen && presetn === 1'b0) begin
         pready_checks++;

@@ -560,8 +560,8 @@ tb_wr_abort_cmd           As tb_wr_abort, with the next write command sent at   
 tb_servo_rst_burst        A reset of ``clk`` 130 cycles (245 in the small        The reset falls after burst D and
                           build) after the first servo gate, then a servo        before the word is due
                           command in the first cycle after it                    (``+need_servo_after_d=1``)
-pready_powerup            Power-up from a random initial state in which          ``pready`` low at every 250 ps from
-                          ``pready`` is high, with no traffic                    the fall of ``presetn`` to the
+pready_powerup            Power-up from a random initial state in which the      ``pready`` low at every 250 ps from
+                          bridge's ready register is high, with no traffic       the fall of ``presetn`` to the
                                                                                  first pclk edge
 tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget     A fragment cut at the detector's
                           15, and sector 3 of the next read, at step             input (``+need_it_cut=1``), which
@@ -599,10 +599,12 @@ reset cycle with the cycle of burst D's last sample and the word's due cycle.
 Burst D ends 114 cycles (229 in the small build) after the first gate, and the
 word is due 33 cycles later.
 
-pready_powerup fails as not reached when ``pready`` starts low, so it runs on
-seeds whose random state starts high (1 in the large build, 3 in the small
-build). The coverage build starts from a zero state, so these tests carry no
-``tb_`` prefix and stay out of the coverage runs.
+pready_powerup fails as not reached when the bridge's ready register starts
+low, so it runs on seeds whose random state starts with it high (1 in the
+large build, 3 in the small build). The port itself is masked by the
+synchronized reset, which may start low, so the register is read. The
+coverage build starts from a zero state, so these tests carry no ``tb_``
+prefix and stay out of the coverage runs.
 
 In tb_it_cut the allocation of the last free slot pulls the iterating
 sector's deadline in to the capturing sector's time less the release time,
@@ -623,6 +625,7 @@ Plusarg                   Case counted                                         T
                           word is due                                          tb_servo_rst_pipe
 ``need_it_cut``           An iterative-pass fragment cut at the detector's     tb_it_cut
                           input
-``pready_powerup``        ``pready`` high in the initial state, then checked   pready_powerup
-                          until the first pclk edge (a flag)
+``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
+                          state, then ``pready`` checked until the first pclk
+                          edge (a flag)
 ========================= ==================================================== ==============================

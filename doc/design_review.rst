@@ -125,6 +125,19 @@ R3-3   low      The interface did not say, in port terms, when a   Status order 
                 held release frees a buffer slot, so an overrun    queue and the slot rule.                            tb_overrun_stat_large,
                 could not be predicted from the ports.                                                                 tb_overrun_small,
                                                                                                                        tb_overrun_stat_small
+R4-1   medium   The lowest legal step, 4,236,686, lies above       Lowest legal step 2^22 / 0.99 rounded up,           tb_servo_zone_large,
+                2^22 / 0.99, so a zone written at ratio 0.99 is    4,236,671, in the RTL, the register header, the     tb_servo_zone_small, ctrl_zone
+                not valid and every read of it is illegal.         model and the interface.
+R4-2   medium   A power-up reset whose synchronizer starts low     pready is the ready register gated by the           pready_powerup_large,
+                gives no reset edge, so pready stays high until    synchronized reset.                                 pready_powerup_small
+                the first pclk edge.
+R4-3   medium   LLR shift 6 saturates the 6-bit LLRs and priors    LLR shift 7 in the trained and reset tables.        loss, sdet_model_l8
+                near a sector failure rate of 1e-2, so the bit-    The loss at the zone budget falls from 0.20 to
+                true detector fails three to four times as many    0.11 dB and at budget 1 from 0.52 to 0.19 dB.
+                sectors as the floating-point one at budget 1.
+R4-4   low      The slip run wrote ratio 0.99 as a step the zone   The run stops on an illegal sector, and a one-bit   itr_slip_model, slip
+                rule refused, and read every sector illegal, so it shift self-check shows that a slip is reported.
+                reported every sector slipped.
 ====== ======== ================================================== =================================================== =====================================
 
 Review of the lead-reader change

@@ -2,14 +2,17 @@
 # known_issues.mk : tests that fail today, each with its reason
 # =============================================================================
 
-# A write sent at once after an abort of a write, against the formatter rule,
-# faults on its first sector: its gate rises while the aborted sectors' beats
-# are still being consumed.
+# A write whose gate rises at once after an abort of a write, 864 cycles before
+# the last aborted status leaves, against the rule of the interface
+# specification (Dispatch and fragments). Its outcome is not specified, and the
+# first sector faults. tb_wr_abort_cmd keeps the rule and passes.
 XFAIL += tb_wr_abort_next_large
 
-# Since the least-squares acquisition, the warm sector of the small build with
-# an asperity over preamble bits 96 to 159 fails sync where SM2 should recover
-# it. The model and the RTL agree, and the cause is not yet found.
+# The warm sector of the small build with an asperity over preamble bits 96 to
+# 159 expects recovery from SM2, but in this noise realization SM2 is decided
+# with four errors, over the threshold of two, so the sector fails sync as the
+# specification says. The timing loop stays locked. The case's stimulus must
+# be changed to one that reaches SM2 within the threshold.
 XFAIL += tb_stats_small
 
 # Test-plan cover points that no CI test reaches

@@ -189,30 +189,32 @@ in ps, run time on three threads of a shared machine).
 
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
-| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 217 |
-| itr (before the timing-recovery redesign) | 94,789 | 12,455 | 54% | +22 / +34 | +167 / +6 | 0 | 0 | 1,577 |
-| gbox | 1,252 | 174 | 57% | +156 / +30 | +284 / +20 | 0 | 0 | 333 |
-| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 1,262 |
-| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 534 |
-| smd | 3,405 | 414 | 53% | +172 / +42 | +290 / +26 | 0 | 0 | 208 |
-| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 767 |
-| ctrl | 20,950 | 4,626 | 54% | +9 / +14 | +166 / +7 | 0 | 0 | 737 |
-| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 750 |
-| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 451 |
-| sdet, one of its eight engines (`pnr-sdet-engine`) | 125,509 | 17,218 | 57% | +576 / +37 | +778 / +6 | 0 | 0 | 1,471 |
-| itr as redesigned | 192,040 | 25,359 | 55% | -41 / +22 | +132 / +6 | 0 | 0 | 1,490 |
+| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 229 |
+| itr | 194,231 | 25,496 | 55% | +34 / +34 | +182 / +5 | 0 | 0 | 2,248 |
+| gbox | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 84 |
+| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 745 |
+| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 800 |
+| smd | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 109 |
+| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 907 |
+| ctrl | 20,855 | 4,616 | 54% | +9 / +21 | +168 / +11 | 0 | 0 | 671 |
+| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 854 |
+| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 289 |
+@@LARGE_UNITS@@
 
-The redesigned itr misses setup by 41 ps at WC after layout, on a path from an
-interpolator lane register to the unit output `bd_smp` against the unit budget's
-output allowance (`pnr-itr`, one attempt). Every other unit above met setup and
-hold at both corners with every net routed and no DRC violation.
+Every row above is of the released RTL. itr, ctrl and wr were laid out on it, and
+the other units were laid out just before the RTL was frozen, with their synthesis
+on the released RTL giving the same netlists byte for byte. Every unit above met
+setup and hold at both corners with every net routed and no DRC violation.
+@@LARGE_TEXT@@
 
-The routed netlists were checked against their RTL by equivalence (`eq-UNIT`,
-`make equiv` for all). fe, gbox, smd, ctrl, servo, wr, ldet, itd and the
-soft-detector engine passed. ctrl has two clocks, so glitches and crossings
-between them are not checked there. itr (the layout before its redesign) ended
-without an answer at its 2,000 s budget, which counts as a failure, and eq was
-not checked.
+The routed netlists were checked against the released RTL by equivalence
+(`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
+servo passed, each with the netlist bound to every value that an unknown of the
+RTL could take, which shows that every power-up of the netlist behaves as some
+power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
+are not checked there. itr ended without an answer twice (2,400 s each, once with
+unknowns free and once as don't-care, 16,144 compare points left open), which
+counts as a failure. @@LARGE_EQ@@
 
 The synthesized netlist of the whole block, from the RTL before the
 timing-recovery and scheduler changes, passed the short read and write case
@@ -244,31 +246,45 @@ without failing.
   within 128 bits at ratio 0.99. This is the third acquisition design (the
   least-squares estimate over every clean window), and these are its best
   figures.
-- **Reader 1 flagged over the preamble.** The rms error is 4.1% (`itr_ta`,
-  `itr_eq_ta`). With reader 0 flagged and reader 1 clean, no phase, frequency,
-  gain or DC is loaded at all, because the loads follow reader 0 (review
-  finding TR-8, not tested).
+- **Flagged reader over the preamble.** With reader 1 flagged over the preamble
+  the rms error is 4.1% (`itr_ta`, `itr_eq_ta`). With reader 0 flagged, reader 1
+  now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%
+  with the equalizer) against 2.65% at -0.5% (`itr_ta_reader0`,
+  `itr_eq_ta_reader0`), and the cause is not found. The loop takes no baud while
+  either reader is flagged. The review of the lead-reader rule found cases that
+  it still gets wrong and that are not tested (findings TR-14 to TR-17 and TR-21
+  of the design review record): reader 0 leading with a single clean window,
+  both readers flagged over the guaranteed windows, reader 1's windows placed
+  for reader 0 at large skew, no gain or DC load for reader 0 when reader 1
+  leads, and a start-phase error of up to 0.6% of a bit from the reciprocal.
 - **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
   (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
-- **Slip run.** `make slip` fails. At ratio 0.99 it reports every sector as
-  slipped in both builds, which the RTL's own slip tests at that ratio do not
-  see, and the cause (the run's bit mapping is suspected) is not found. At ratio
-  0.5 the small build slipped 3 of 384 sectors at 24 dB. Its cold-start rms,
-  measured over the whole sector against the bit centres, is 3.4% to 6.3% at
-  ratio 0.9375 and 5% to 11.5% at ratio 0.5, well above the RTL acquisition
-  tests' figures for the same cases, and the difference between the two
-  measures is not explained. The sweep below the nominal SNR was not completed,
-  so the SNR at which slips stay below one in ten of the failed sectors is not
-  known. The tracking-gain table of the timing-recovery chapter was measured on
-  an earlier state of the model.
-- **Statistics case of the small build.** Since the least-squares acquisition,
-  the warm sector with an asperity over preamble bits 96 to 159 fails sync where
-  the case expects recovery from SM2 (`tb_stats_small`). The model and the RTL
-  agree, and the cause is not found. The sector is reported failed, not passed
-  with wrong data.
-- **Timing loop latency at ratio 0.5 with -0.5% in the small build.** The review
-  of the timing-recovery redesign found a case of 15 cycles when a block holds a
-  single baud (finding TR-3). No test measures it.
+- **Cold-start acquisition on the block's channel.** The acquisition tests of
+  the timing-recovery unit meet 4% with their own read-back source, Lorentzian
+  pulses whose 2T preamble is about 7.8 dB stronger than that of the block's
+  nominal perpendicular medium at the same SNR. Through the bit-true model on
+  that medium (`make slip`), single-sector reads give 6.7% to 13.8% rms over the
+  512 bits after the preamble, and slip up to 39 of 384 sectors (small build,
+  ratio 0.5), so `make slip` fails. The frequency load leaves up to 0.28% of the
+  step, and the recommended tracking gains (LOOP_GAIN 0x00061544) pull the phase
+  back only over about 1,000 bits. Lower gains measured in the same run are
+  better but still miss (0x00050D23: 5.7% and no slip in the large build, 6.8%
+  and 1 slip of 128 in the small build at ratio 0.5 and +0.5%). They are not yet
+  the recommended setting, because they have not been run over every ratio and
+  through the RTL. At 21 dB, near a sector failure rate of 1e-2, 7 of the small
+  build's 35 failures were slips. The acquisition design is the third one, and
+  these are its best figures.
+- **Statistics case of the small build.** The warm sector with an asperity
+  over preamble bits 96 to 159 fails sync where the case expects recovery from
+  SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with
+  four errors in this noise realization, over the threshold of two, so the
+  failure is the specified result. The case's stimulus must be changed.
+- **Timing loop latency through single-baud blocks.** In the small build at
+  ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
+  up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
+  16 cycles in 4 of 51 runs, findings TR-3 and TR-19). The added cycles lie
+  outside the timing-recovery unit's fixed stages. The large build's case at
+  that offset (13 cycles) is within the limit but not tested.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
@@ -296,21 +312,22 @@ without failing.
   therefore use a 16,000-bit gap or an early gate drop to reach their case. A
   sector forced before its first pass cannot arise in the small build and is
   tested in the large build only (`tb_sched_forced0_large`).
-- **Not tested.** A zone-table write that makes a queued command illegal, an
-  overrun of a split sector, a write of 256 sectors, and `pready` during the
-  power-up reset before the first `pclk` edge. The small build's scheduler
-  unit tests (`sbuf_sched_small`, `sbuf_sched_s4_small`) abandon no decoder
-  pass, which only `tb_sched_abort_small` covers. No test cuts an iterative pass
-  short at the detector's input. `tb_servo_rst_pipe` checks that its reset comes
-  before the servo word, not that it comes after burst D.
+- **Not tested.** A queued write made illegal by a zone write, because the
+  model does not support it, and a converged decoder pass that ends during its
+  write-out. The small build's scheduler unit tests (`sbuf_sched_small`,
+  `sbuf_sched_s4_small`) abandon no decoder pass, which only
+  `tb_sched_abort_small` covers. The power-up test of `pready` is reached only
+  from a random initial state, so it runs outside the coverage runs.
 - **Iterative detector feed bounds.** The feed needs a column read granted within
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
   keeps within both, and the feed's checkers report a violation.
 - **Write formatter rules.** A sector's first write-data beat must be taken no
-  later than 17 cycles after its write gate, and after an abort of a write the
-  next write gate must wait for the last aborted status. A write sent at once
-  after an abort faults on its first sector (`tb_wr_abort_next_large`).
+  later than 17 cycles after its write gate. After an abort of a write the next
+  write gate may rise only after the last aborted status has left (Kokopu-RDC
+  Interface Specification, Dispatch and fragments), which `tb_wr_abort_cmd`
+  keeps and passes. A gate raised earlier, against that rule, faults its first
+  sector (`tb_wr_abort_next_large`).
 - **Servo demodulator.** A threshold crossing more than a symbol ahead of the
   correlation peak still places the mark there, because the window after the
   crossing covers one symbol (69 of 579 marks at 50 LSB rms in
@@ -339,13 +356,12 @@ without failing.
 - **Netlist simulation on earlier RTL.** The gate-level runs used block netlists
   synthesized before the timing-recovery and scheduler changes, and the block as
   it stands has not been simulated at gate level.
-- **Undefined reads in the estimator.** Synthesis warns that two table reads in
-  `kkp_itr_est.v` (`set_a3`, `w_a3`) can pass the end of their arrays, where the
-  netlist may give any value. No test has shown such an index.
-- **Repeated logic in the estimator.** The estimator and its fit each carry their
-  own leading-one and reciprocal stage (`kkp_itr_est.v`, `kkp_itr_fit.v`), which
-  one shared module could serve.
 - **Unused descriptor field.** The command descriptor still carries the rounded
   sector time (bits 63:56), which the sector buffer no longer reads.
-- **Soft-detector table.** The reset table suits the nominal channel of the test
-  plan, and firmware loads another for another channel.
+- **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
+  channel of the test plan, and firmware loads another for another channel.
+- **Nominal medium.** The requirements name Lorentzian transitions. The block's
+  top-level tests, the slip run and the loss run use the perpendicular medium, an
+  arctangent step whose slope is a Lorentzian with PW50 equal to the user density
+  (`media=perp`). The longitudinal medium (`media=long`, a Lorentzian pulse per
+  transition) is in the model but no target was measured on it at the top level.

@@ -216,13 +216,21 @@ PNR_STAGE  ?= finish
 PNR_LIMIT  ?= 3600
 PNR_JOBS   ?= 2
 
-# A unit that can't be laid out whole within PNR_LIMIT is laid out by one
-# module of its own RTL, as UNIT-PART, synthesized with the top and parameters
-# below. make pnr takes that part, and pnr-UNIT still tries the unit whole.
+# A unit that can't be laid out whole within PNR_LIMIT is laid out reduced,
+# as UNIT-PART, synthesized with the top and parameters below: its own top at
+# a smaller parameter, or one module of its RTL where no parameter of the top
+# shrinks it. make pnr takes that form, and pnr-UNIT still tries the unit whole.
 sdet_PNR_PART        = engine
 sdet_PNR_PART_TOP    = kkp_sdet_engine
 sdet_PNR_PART_PARAMS = LANES=8 ENGINE=0
 sdet_PNR_PART_PORTS  = part
+sbuf_PNR_PART        = slots2
+sbuf_PNR_PART_TOP    = kkp_sbuf
+sbuf_PNR_PART_PARAMS = LANES=8 SLOTS=2
+ldpc_PNR_PART        = core
+ldpc_PNR_PART_TOP    = kkp_ldpc_core
+ldpc_PNR_PART_PARAMS = Z=96
+ldpc_PNR_PART_PORTS  = part
 
 PNR_PARTED     = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_PART),$(u)))
 PNR_PARTS      = $(foreach u,$(PNR_PARTED),$(u)-$($(u)_PNR_PART))
@@ -232,7 +240,7 @@ $(foreach u,$(PNR_PARTED), \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_PARAMS = $($(u)_PNR_PART_PARAMS)) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_DIR    = $(or $($(u)_SYN_DIR),$(u))) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)) \
-  $(eval $(u)-$($(u)_PNR_PART)_SYN_PORTS  = $($(u)_PNR_PART_PORTS)))
+  $(eval $(u)-$($(u)_PNR_PART)_SYN_PORTS  = $(or $($(u)_PNR_PART_PORTS),unit)))
 
 $(addprefix synth-,$(PNR_PARTS)): synth-%:
 	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),$($*_SYN_PORTS))

@@ -75,6 +75,7 @@ def run(task):
         records.append(dict(snr=snr, seed=seed, index=index,
                             fixed_fail=not fixed_ok, fixed_class=fixed_class,
                             fixed_iterations=runs.status_iterations(word),
+                            fixed_forced=runs.status_forced(word),
                             float_fail=not float_ok, float_class=float_class,
                             float_iterations=result["iterations"], float_wrong=float_wrong))
     float_time = time.process_time() - started
@@ -84,7 +85,7 @@ def run(task):
 # -----------------------------------------------------------------------------
 # SNR at the target rate
 # -----------------------------------------------------------------------------
-def snr_at_rate(points, bounded=True):
+def snr_at_rate(points):
     """Weighted fit of log10(rate) against SNR over points with failures."""
     usable = [(snr, fails / total, fails) for snr, total, fails in points
               if 0 < fails < total]
@@ -99,7 +100,7 @@ def snr_at_rate(points, bounded=True):
     crossing = (math.log10(TARGET_RATE) - offset) / slope
     low = min(p[0] for p in points) - 0.5
     high = max(p[0] for p in points) + 0.5
-    if bounded and not low <= crossing <= high:
+    if not low <= crossing <= high:
         return None, f"1e-2 crossing at {crossing:.2f} dB lies outside the sweep"
     return crossing, ""
 
@@ -118,10 +119,13 @@ def loss_spread(snrs, fixed, floating):
     float_counts = weights @ floating.T.astype(np.int64)
     losses = []
     for draw in range(BOOTSTRAP_DRAWS):
+        # A resample whose fit is nearly flat puts its crossing far outside the
+        # sweep and alone would swamp the deviation, so it counts as giving no
+        # crossing, as it would in a run of its own.
         fixed_snr, _ = snr_at_rate([(snr, total, int(c))
-                                    for snr, c in zip(snrs, fixed_counts[draw])], False)
+                                    for snr, c in zip(snrs, fixed_counts[draw])])
         float_snr, _ = snr_at_rate([(snr, total, int(c))
-                                    for snr, c in zip(snrs, float_counts[draw])], False)
+                                    for snr, c in zip(snrs, float_counts[draw])])
         if fixed_snr is not None and float_snr is not None:
             losses.append(fixed_snr - float_snr)
     if len(losses) < BOOTSTRAP_DRAWS * 0.9:
@@ -235,6 +239,10 @@ def main():
         print(f"{snr:9.2f} {len(rows):8d} {text[0]:>20} {text[1]:>20} {both:5d} "
               f"{wrong:6d} {fixed_later:9d} {float_later:9d}")
     wrong_total = sum(r["float_wrong"] for r in records)
+    flagged = [r for r in records if "fixed_forced" in r]
+    print(f"Bit-true failures with the scheduler's forced flag: "
+          f"{sum(r['fixed_fail'] and r['fixed_forced'] for r in flagged)} "
+          f"(of {len(flagged)} sectors whose runs recorded the flag)")
 
     # A budget the bit-true model does not run would compare unequal chains
     most = max(r["fixed_iterations"] for r in records)

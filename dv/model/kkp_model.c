@@ -18,8 +18,8 @@
 
 /* soft-detector table after reset (Numerics: Soft Detector, section Table) */
 static const uint32_t np_reset[9] = {
-    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FFu, 0x0BE7FFu,
-    0x00ECFFu, 0x00EA00u, 0x15EF08u, 0x000060u,
+    0x19F00Au, 0x01EA02u, 0x01ED00u, 0x07E7FEu, 0x0BE7FFu,
+    0x00ECFFu, 0x00EA01u, 0x15EF08u, 0x000070u,
 };
 /* ---------------------------------------------------------------------------
  * Register map
@@ -59,6 +59,10 @@ static const uint32_t np_reset[9] = {
 
 #define IMPAIR_BURST  3
 #define IMPAIR_OVERRUN 4
+
+#define MASK_ALL    (-1ll)
+#define MASK_ID     ((0xFll << 60) | 0xFFFFFFFFll)
+#define MASK_FLAG(f) (1ll << (48 + (f)))
 
 #define CMD_READ      1
 #define CMD_WRITE     2
@@ -249,6 +253,8 @@ typedef struct {
     rd_cfg_t       regs;
     int            stop;      /* fragments that get a gate, -1 for all */
     size_t         cap_base;  /* first capture sector of a legal read */
+    size_t         frag_base; /* first capture fragment of a read */
+    size_t         frag_count;
 } command_t;
 
 /* One fragment on the time line, positions in bits from the session origin */
@@ -677,9 +683,69 @@ static int zone_valid(const zone_t *z)
            step <= KKP_STEP_MAX && budget != 0;
 }
 
+static void fill_result(model_t *m, const cap_sector_t *cs, long long word,
+                        const uint64_t *beats);
+
+/* Queued reads that the write of an invalid entry makes illegal. They keep
+ * their fragments, whose samples are discarded, on the zone port that the
+ * command before the first of them left. Their sectors report failed with the
+ * illegal flag and zero data beats, and are never captured. */
+static int requeue_illegal(model_t *m, int index, int n)
+{
+    uint32_t port[8];
+    long long first = -1;
+    long long k;
+    size_t s;
+
+    for (k = m->commands - 1; k >= 0 && n > 0; k--) {
+        const command_t *c = &m->command[k];
+
+        if (c->kind == CMD_SERVO)
+            continue;
+        if (c->zone != index || c->illegal || c->kind != CMD_READ)
+            return fail(m, "a command queued behind an invalid entry must be a legal read of zone %d",
+                        index);
+        first = k;
+        n--;
+    }
+    if (n > 0)
+        return fail(m, "fewer queued commands than the zone line names");
+
+    memset(port, 0, sizeof port);
+    port[0] = 8388608u | (1u << 24);
+    if (first > 0)
+        memcpy(port, m->command[first - 1].regs.zone, sizeof port);
+
+    for (k = first; k < m->commands; k++) {
+        command_t *c = &m->command[k];
+
+        memcpy(c->regs.zone, port, sizeof c->regs.zone);
+        if (c->kind != CMD_READ)
+            continue;
+        c->illegal = 1;
+        for (s = c->frag_base; s < c->frag_base + c->frag_count; s++) {
+            cap_frag_t *f = (cap_frag_t *)queue_at(&m->cap_frag, s);
+
+            if (f)
+                f->sector = -1;
+        }
+        for (s = c->cap_base; s < c->cap_base + (size_t)c->count; s++) {
+            cap_sector_t *cs = (cap_sector_t *)queue_at(&m->cap_sector, s);
+
+            if (cs)
+                fill_result(m, cs, ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_ILLEGAL)) |
+                                       (long long)cs->lba,
+                            NULL);
+        }
+    }
+    memcpy(m->zone_port, port, sizeof m->zone_port);
+    return 0;
+}
+
 /* The last n reads or writes fed were still queued when the write of zone
  * entry index completed, so they take the new entry at their dispatch. Each
- * must name that entry and be legal with either entry. */
+ * must name that entry and be legal with the old entry. A new entry that is
+ * not valid makes them illegal. */
 static int requeue(model_t *m, int index, int n)
 {
     const zone_t *z = &m->zone[index];
@@ -687,7 +753,7 @@ static int requeue(model_t *m, int index, int n)
     size_t s;
 
     if (!zone_valid(z))
-        return fail(m, "a queued command needs a valid new entry");
+        return requeue_illegal(m, index, n);
     for (k = m->commands - 1; k >= 0 && n > 0; k--) {
         command_t *c = &m->command[k];
 
@@ -969,10 +1035,6 @@ static void push_status(model_t *m, int kind, int ok, int flags, int iterations,
     e.sector = -1;
     queue_push(&m->stat, &e);
 }
-
-#define MASK_ALL    (-1ll)
-#define MASK_ID     ((0xFll << 60) | 0xFFFFFFFFll)
-#define MASK_FLAG(f) (1ll << (48 + (f)))
 
 static const impair_t *impair_of(const command_t *c, int sector, int frag, int is_drop)
 {
@@ -1309,6 +1371,11 @@ static int do_command(model_t *m, tokens_t *t, int kind)
     }
 
     c.cap_base = queue_seq(&m->cap_sector);
+    c.frag_base = queue_seq(&m->cap_frag);
+    if (kind == CMD_READ) {
+        expect_read(m, &c);
+        c.frag_count = queue_seq(&m->cap_frag) - c.frag_base;
+    }
     m->command = (command_t *)realloc(m->command, (size_t)(m->commands + 1) * sizeof *m->command);
     m->command[m->commands++] = c;
 
@@ -1321,11 +1388,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
         queue_push(&m->actions, &act);
     }
 
-    if (kind == CMD_READ) {
-        expect_read(m, &c);
-    } else if (kind == CMD_WRITE) {
+    if (kind == CMD_WRITE)
         expect_write(m, &c);
-    }
     return 0;
 }
 
@@ -2270,14 +2334,15 @@ static int current_frag(const session_t *s, double pos)
 /* ---------------------------------------------------------------------------
  * Sector outcome
  * ------------------------------------------------------------------------- */
-/* Result k of a sector goes to its status word and its 512 beats */
-static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
+/* A sector's status word and its 512 beats, zero beats when there are none */
+static void fill_result(model_t *m, const cap_sector_t *cs, long long word,
+                        const uint64_t *beats)
 {
     expect_t *e = (expect_t *)queue_at(&m->stat, cs->stat_seq);
     int b;
 
     if (e) {
-        e->word = it_word(cs->it, k, forced);
+        e->word = word;
         e->mask = MASK_ALL;
         e->ready = 1;
     }
@@ -2286,11 +2351,17 @@ static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
 
         if (!beat)
             continue;
-        beat->beat = (long long)cs->it->res[k].beat[b];
+        beat->beat = beats ? (long long)beats[b] : 0;
         beat->last = b == KKP_BEATS - 1;
         beat->known = 1;
         beat->ready = 1;
     }
+}
+
+/* Result k of a sector goes to its status word and its 512 beats */
+static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
+{
+    fill_result(m, cs, it_word(cs->it, k, forced), cs->it->res[k].beat);
 }
 
 /* The sector's global-iteration loop runs once its capture is complete, and

@@ -199,22 +199,40 @@ in ps, run time on three threads of a shared machine).
 | ctrl | 20,855 | 4,616 | 54% | +9 / +21 | +168 / +11 | 0 | 0 | 671 |
 | wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 854 |
 | servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 289 |
-@@LARGE_UNITS@@
+| sdet, one of its eight engines (`pnr-sdet-engine`) | 121,283 | 16,815 | 56% | +518 / +29 | +751 / +2 | 0 | 0 | 652 |
+| ldpc, its core at a quarter of the lift, Z=96 (`pnr-ldpc-core`) | 90,176 | 25,784 | 55% | +721 / +39 | +1,034 / +6 | 0 | 0 | 553 |
+| sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
 
-Every row above is of the released RTL. itr, ctrl and wr were laid out on it, and
+Every row above is of the RTL as it stands. itr, ctrl and wr were laid out on it, and
 the other units were laid out just before the RTL was frozen, with their synthesis
-on the released RTL giving the same netlists byte for byte. Every unit above met
+on the RTL as it stands giving the same netlists byte for byte. Every unit above met
 setup and hold at both corners with every net routed and no DRC violation.
-@@LARGE_TEXT@@
 
-The routed netlists were checked against the released RTL by equivalence
+Three units could not be laid out whole within about an hour on this machine, so
+each is laid out at a reduced size of its own RTL, set by a parameter
+(`syn/README.rst` gives the details). sdet (824,331 cells) was ended by the
+out-of-memory killer in global placement after 2,131 s, and its reduced form is
+one of its eight engines (`kkp_sdet_engine`, ENGINE=0), because the engines stay
+eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
+limit in global route's timing repair, and its reduced form is its core
+(`kkp_ldpc_core`) at Z=96, because its top's only parameter sets an unused port
+width. sbuf (138,343 cells, 1,132 macros) was stopped after 2,364 s in the hold
+repair after the clock tree, and its reduced form is SLOTS=2. The reduced sdet
+and ldpc met every goal. sbuf at SLOTS=2 routes with no DRC violation but misses
+setup by 489 ps at WC and hold by 2 ps at BC, at outputs whose registers see
+381 to 678 ps of clock-tree latency against a port budget measured from the ideal
+clock.
+
+The routed netlists were checked against the RTL as it stands by equivalence
 (`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
 servo passed, each with the netlist bound to every value that an unknown of the
 RTL could take, which shows that every power-up of the netlist behaves as some
 power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
 are not checked there. itr ended without an answer twice (2,400 s each, once with
 unknowns free and once as don't-care, 16,144 compare points left open), which
-counts as a failure. @@LARGE_EQ@@
+counts as a failure. The reduced forms of sdet (its engine) and ldpc (its core)
+passed (`eq-sdet-engine`, `eq-ldpc-core`). sbuf at SLOTS=2 was not checked.
+`make equiv` therefore fails.
 
 The synthesized netlist of the whole block, from the RTL before the
 timing-recovery and scheduler changes, passed the short read and write case
@@ -336,23 +354,22 @@ without failing.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
   sector. CI runs the bounded check (depth 24) and the cover task, and the
   unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
-- **Layout not complete.** The soft detector was not laid out whole: the one
-  attempt was ended by the machine's out-of-memory killer after 2,131 s in
-  global placement, and no parameter shrinks it (its eight engines are fixed), so
-  only one engine (12% of its cells) is laid out. ldpc stopped at the one-hour
-  limit in the timing repair of global route, and sbuf was not laid out. No
-  reduced size of either exists. The redesigned timing-recovery unit misses setup
-  by 41 ps at WC after its one layout, on a register-to-output path to `bd_smp`
-  (`pnr-itr`). Units laid out earlier in
-  the work (smd, gbox, ctrl, sdet's engine, ldet) used some earlier layout
-  settings.
+- **Layout not complete.** sdet and ldpc are laid out only in their reduced
+  forms (one engine, and the core at a quarter of the lift), so the column output
+  stage and FIFOs of ldpc and seven of sdet's engines have no layout. The sector
+  buffer has no layout that meets timing, whole or at SLOTS=2 (setup -489 ps at
+  WC, hold -2 ps at BC, `pnr-sbuf-slots2`): the unit port budget measures port
+  delays from the ideal clock, while its registers see 381 to 822 ps of
+  clock-tree latency. Referring port delays to the clock at the unit's registers
+  would change the constraints of every unit and needs every unit laid out again,
+  which was not done.
 - **Hold buffers at unit ports.** The unit budget's minimum input delay is
   measured from the ideal clock, so ports that feed registers directly take hold
   buffers (itd grows from 42,404 to 76,886 cells).
-- **Equivalence not complete.** itr ended without an answer at its 2,000 s
-  budget on its layout before the redesign, the redesigned itr has not been
-  checked, eq was not checked, sbuf and ldpc have no routed netlist, and the soft
-  detector was checked only as one engine. `make equiv` therefore fails.
+- **Equivalence not complete.** The routed itr ended without an answer twice
+  (2,400 s each), which counts as a failure, and sbuf at SLOTS=2 was not checked.
+  sdet and ldpc were checked only in their reduced forms. `make equiv` therefore
+  fails. ctrl's two clocks are not checked for glitches or crossings.
 - **Netlist simulation on earlier RTL.** The gate-level runs used block netlists
   synthesized before the timing-recovery and scheduler changes, and the block as
   it stands has not been simulated at gate level.

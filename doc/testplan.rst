@@ -8,10 +8,19 @@ Channel and SNR
 ===============
 
 Every top-level test runs sectors written by the C reference model's write path
-through the team's channel model. The channel sums Lorentzian transition responses
-at the zone's user density, with transition jitter, additive white electronic
-noise, a frequency offset, a down-track skew for the second reader (with its own
-noise), asperity bursts, DC and MR asymmetry, and ADC quantization to 8 bits.
+through the team's channel model. The channel sums transition responses at the
+zone's user density, with transition jitter, additive white electronic noise, a
+frequency offset, a down-track skew for the second reader (with its own noise),
+asperity bursts, DC and MR asymmetry, and ADC quantization to 8 bits. The nominal
+medium is perpendicular: each transition is an arctangent step whose slope is a
+Lorentzian with PW50 equal to the user density (``media=perp``). The longitudinal
+medium, a Lorentzian pulse per transition, is selected with ``media=long`` and is
+the read-back of the servo wedges and of the timing-recovery unit testbench.
+
+Note that at the same SNR the 2T preamble of the perpendicular medium carries 0.265
+of the isolated peak against 0.653 for Lorentzian pulses, about 7.8 dB less, so
+the timing-recovery unit tests see an easier preamble than the top-level tests and
+the slip run.
 
 The SNR is defined as ``20 log10(Vpk / sigma)``, where ``Vpk`` is the peak of an
 isolated transition response and ``sigma`` is the rms of the electronic noise in a
@@ -78,9 +87,8 @@ Timing slips of the bit-true model
 by ``dv/itr/slip.py``) at the nominal channel in both builds, at ratios 0.5,
 0.9375 and 0.99 with offsets of 0, +0.5% and -0.5%. Each case reads 128 sectors
 in commands of 32, and 128 more as single-sector reads, each of which starts
-cold. Ratio 0.99 is run at the lowest legal step (4,236,686), because a zone
-written as ``ratio=0.99`` gets step 4,236,671 and is invalid. A sector reported
-illegal stops the run.
+cold. Ratio 0.99 is run at step 4,236,686 (ratio 0.989996), 15 LSB above the
+lowest legal step. A sector reported illegal stops the run.
 
 Each baud instant of reader 0 is placed on the written frame through the
 channel's true position of its ADC samples. A sector has slipped when, from bit
@@ -560,8 +568,8 @@ tb_wr_abort_cmd           As tb_wr_abort, with the next write command sent at   
 tb_servo_rst_burst        A reset of ``clk`` 130 cycles (245 in the small        The reset falls after burst D and
                           build) after the first servo gate, then a servo        before the word is due
                           command in the first cycle after it                    (``+need_servo_after_d=1``)
-pready_powerup            Power-up from a random initial state in which          ``pready`` low at every 250 ps from
-                          ``pready`` is high, with no traffic                    the fall of ``presetn`` to the
+pready_powerup            Power-up from a random initial state in which the      ``pready`` low at every 250 ps from
+                          bridge's ready register is high, with no traffic       the fall of ``presetn`` to the
                                                                                  first pclk edge
 tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget     A fragment cut at the detector's
                           15, and sector 3 of the next read, at step             input (``+need_it_cut=1``), which
@@ -599,10 +607,12 @@ reset cycle with the cycle of burst D's last sample and the word's due cycle.
 Burst D ends 114 cycles (229 in the small build) after the first gate, and the
 word is due 33 cycles later.
 
-pready_powerup fails as not reached when ``pready`` starts low, so it runs on
-seeds whose random state starts high (1 in the large build, 3 in the small
-build). The coverage build starts from a zero state, so these tests carry no
-``tb_`` prefix and stay out of the coverage runs.
+pready_powerup fails as not reached when the bridge's ready register starts
+low, so it runs on seeds whose random state starts with it high (1 in the
+large build, 3 in the small build). The port itself is masked by the
+synchronized reset, which may start low, so the register is read. The
+coverage build starts from a zero state, so these tests carry no ``tb_``
+prefix and stay out of the coverage runs.
 
 In tb_it_cut the allocation of the last free slot pulls the iterating
 sector's deadline in to the capturing sector's time less the release time,
@@ -623,6 +633,7 @@ Plusarg                   Case counted                                         T
                           word is due                                          tb_servo_rst_pipe
 ``need_it_cut``           An iterative-pass fragment cut at the detector's     tb_it_cut
                           input
-``pready_powerup``        ``pready`` high in the initial state, then checked   pready_powerup
-                          until the first pclk edge (a flag)
+``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
+                          state, then ``pready`` checked until the first pclk
+                          edge (a flag)
 ========================= ==================================================== ==============================

@@ -119,10 +119,12 @@ RTL as it stands unless the row names an earlier state.
 | Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
 | Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.7% to 8.3%, and 6.6% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
 | Acquisition rms timing error, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
-| Timing slips, bit-true model, ratio 0.9375, offset 0 and +-0.5%, 384 sectors a build | none | none | `slip` (`SLIP_SECTORS=128`) |
-| Timing slips, bit-true model, ratio 0.5, same run | none | 3 of 384 in the small build (missed), none in the large | same |
-| Timing slips, bit-true model, ratio 0.99, same run | none | every sector reported slipped in both builds (not resolved, see known issues) | same |
-| Cold-start rms error of the baud instants against the bit centres over the sector, bit-true model, ratio 0.9375 / 0.5, same run | 4% of a bit | large 3.4% to 4.0% / 7.4% to 10.8%, small 3.4% to 6.3% / 5.0% to 11.5% (missed) | same |
+| Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.55% / 2.65% and 4.26% / 1.81% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
+| Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
+| Timing slips, bit-true model on the block's channel, reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 3 of 384 at ratio 0.5 (missed) | `slip` |
+| Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 17 of 384 at ratio 0.5 and 2 of 384 at 0.99, small 39 of 384 at 0.5 and 3 of 384 at 0.9375 (missed) | same |
+| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 11.0% to 11.4% / 6.7% to 7.7% / 7.2% to 7.9%, small 11.8% to 13.8% / 8.5% to 9.7% / 8.0% to 8.7% (missed) | same |
+| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.4% to 6.4% (missed in part) | same |
 | Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
@@ -141,11 +143,29 @@ table.
 | Read path lag from the last sample to the last packed group, large / small | 116 / 164 cycles (deadline allowance 144 / 192) | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | Servo marks placed off the window maximum at 50 ADC LSB rms noise, large / small | 0 of 579 / 0 of 591 | `test-servo_lowsnr_large`, `test-servo_lowsnr_small` |
 | PES error against the true position, sweep over a full track, worst / rms, large and small build (before the mark-window change; the test holds 0.1 track) | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
+| Write of 256 sectors, every NRZ word and precompensation code compared with the model, large / small | 1,186,330 words each, no mismatch, in 1,271,576 / 2,540,463 cycles | `test-tb_wr256_large_long`, `test-tb_wr256_small_long` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 93.0% of 1,462 blocks, 95.6% of 1,676 branches (limit 90%), 49 of 49 cover points, over 114 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
+
+The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
+32 sectors) counts the sectors that slipped against every failed sector, as the
+following table gives. Every slipped sector also failed. In the large build slips
+stay below one in ten of the failures from 22 dB down to 18 dB. In the small build
+they do at 20 and 18 dB, but not at 21 dB, near a sector failure rate of 1e-2,
+where 7 of 35 failures were slips. At 22 dB too few sectors failed to count (1 and
+2 of 768).
+
+| SNR | Large: failed of run / slipped | Small: failed of run / slipped |
+|---|---|---|
+| 22 dB | 1 of 768 / 0 | 2 of 768 / 0 |
+| 21 dB | 38 of 1,536 / 3 | 35 of 1,536 / 7 |
+| 20 dB | 60 of 128 / 0 | 52 of 128 / 4 |
+| 18 dB | 64 of 64 / 1 | 64 of 64 / 6 |
+| 16 dB | 64 of 64 / 23 | 64 of 64 / 31 |
+| 14 dB | 64 of 64 / 63 | 64 of 64 / 63 |
 
 Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
 summarized in the following table. `syn/README.rst` gives the method, the
@@ -170,30 +190,50 @@ in ps, run time on three threads of a shared machine).
 
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
-| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 217 |
-| itr (before the timing-recovery redesign) | 94,789 | 12,455 | 54% | +22 / +34 | +167 / +6 | 0 | 0 | 1,577 |
-| gbox | 1,252 | 174 | 57% | +156 / +30 | +284 / +20 | 0 | 0 | 333 |
-| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 1,262 |
-| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 534 |
-| smd | 3,405 | 414 | 53% | +172 / +42 | +290 / +26 | 0 | 0 | 208 |
-| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 767 |
-| ctrl | 20,950 | 4,626 | 54% | +9 / +14 | +166 / +7 | 0 | 0 | 737 |
-| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 750 |
-| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 451 |
-| sdet, one of its eight engines (`pnr-sdet-engine`) | 125,509 | 17,218 | 57% | +576 / +37 | +778 / +6 | 0 | 0 | 1,471 |
-| itr as redesigned | 192,040 | 25,359 | 55% | -41 / +22 | +132 / +6 | 0 | 0 | 1,490 |
+| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 229 |
+| itr | 194,231 | 25,496 | 55% | +34 / +34 | +182 / +5 | 0 | 0 | 2,248 |
+| gbox | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 84 |
+| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 745 |
+| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 800 |
+| smd | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 109 |
+| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 907 |
+| ctrl | 20,855 | 4,616 | 54% | +9 / +21 | +168 / +11 | 0 | 0 | 671 |
+| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 854 |
+| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 289 |
+| sdet, one of its eight engines (`pnr-sdet-engine`) | 121,283 | 16,815 | 56% | +518 / +29 | +751 / +2 | 0 | 0 | 652 |
+| ldpc, its core at a quarter of the lift, Z=96 (`pnr-ldpc-core`) | 90,176 | 25,784 | 55% | +721 / +39 | +1,034 / +6 | 0 | 0 | 553 |
+| sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
 
-The redesigned itr misses setup by 41 ps at WC after layout, on a path from an
-interpolator lane register to the unit output `bd_smp` against the unit budget's
-output allowance (`pnr-itr`, one attempt). Every other unit above met setup and
-hold at both corners with every net routed and no DRC violation.
+Every row above is of the RTL as it stands. itr, ctrl and wr were laid out on it, and
+the other units were laid out just before the RTL was frozen, with their synthesis
+on the RTL as it stands giving the same netlists byte for byte. Every unit above met
+setup and hold at both corners with every net routed and no DRC violation.
 
-The routed netlists were checked against their RTL by equivalence (`eq-UNIT`,
-`make equiv` for all). fe, gbox, smd, ctrl, servo, wr, ldet, itd and the
-soft-detector engine passed. ctrl has two clocks, so glitches and crossings
-between them are not checked there. itr (the layout before its redesign) ended
-without an answer at its 2,000 s budget, which counts as a failure, and eq was
-not checked.
+Three units could not be laid out whole within about an hour on this machine, so
+each is laid out at a reduced size of its own RTL, set by a parameter
+(`syn/README.rst` gives the details). sdet (824,331 cells) was ended by the
+out-of-memory killer in global placement after 2,131 s, and its reduced form is
+one of its eight engines (`kkp_sdet_engine`, ENGINE=0), because the engines stay
+eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
+limit in global route's timing repair, and its reduced form is its core
+(`kkp_ldpc_core`) at Z=96, because its top's only parameter sets an unused port
+width. sbuf (138,343 cells, 1,132 macros) was stopped after 2,364 s in the hold
+repair after the clock tree, and its reduced form is SLOTS=2. The reduced sdet
+and ldpc met every goal. sbuf at SLOTS=2 routes with no DRC violation but misses
+setup by 489 ps at WC and hold by 2 ps at BC, at outputs whose registers see
+381 to 678 ps of clock-tree latency against a port budget measured from the ideal
+clock.
+
+The routed netlists were checked against the RTL as it stands by equivalence
+(`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
+servo passed, each with the netlist bound to every value that an unknown of the
+RTL could take, which shows that every power-up of the netlist behaves as some
+power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
+are not checked there. itr ended without an answer twice (2,400 s each, once with
+unknowns free and once as don't-care, 16,144 compare points left open), which
+counts as a failure. The reduced forms of sdet (its engine) and ldpc (its core)
+passed (`eq-sdet-engine`, `eq-ldpc-core`). sbuf at SLOTS=2 was not checked.
+`make equiv` therefore fails.
 
 The synthesized netlist of the whole block, from the RTL before the
 timing-recovery and scheduler changes, passed the short read and write case
@@ -225,31 +265,45 @@ without failing.
   within 128 bits at ratio 0.99. This is the third acquisition design (the
   least-squares estimate over every clean window), and these are its best
   figures.
-- **Reader 1 flagged over the preamble.** The rms error is 4.1% (`itr_ta`,
-  `itr_eq_ta`). With reader 0 flagged and reader 1 clean, no phase, frequency,
-  gain or DC is loaded at all, because the loads follow reader 0 (review
-  finding TR-8, not tested).
+- **Flagged reader over the preamble.** With reader 1 flagged over the preamble
+  the rms error is 4.1% (`itr_ta`, `itr_eq_ta`). With reader 0 flagged, reader 1
+  now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%
+  with the equalizer) against 2.65% at -0.5% (`itr_ta_reader0`,
+  `itr_eq_ta_reader0`), and the cause is not found. The loop takes no baud while
+  either reader is flagged. The review of the lead-reader rule found cases that
+  it still gets wrong and that are not tested (findings TR-14 to TR-17 and TR-21
+  of the design review record): reader 0 leading with a single clean window,
+  both readers flagged over the guaranteed windows, reader 1's windows placed
+  for reader 0 at large skew, no gain or DC load for reader 0 when reader 1
+  leads, and a start-phase error of up to 0.6% of a bit from the reciprocal.
 - **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
   (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
-- **Slip run.** `make slip` fails. At ratio 0.99 it reports every sector as
-  slipped in both builds, which the RTL's own slip tests at that ratio do not
-  see, and the cause (the run's bit mapping is suspected) is not found. At ratio
-  0.5 the small build slipped 3 of 384 sectors at 24 dB. Its cold-start rms,
-  measured over the whole sector against the bit centres, is 3.4% to 6.3% at
-  ratio 0.9375 and 5% to 11.5% at ratio 0.5, well above the RTL acquisition
-  tests' figures for the same cases, and the difference between the two
-  measures is not explained. The sweep below the nominal SNR was not completed,
-  so the SNR at which slips stay below one in ten of the failed sectors is not
-  known. The tracking-gain table of the timing-recovery chapter was measured on
-  an earlier state of the model.
-- **Statistics case of the small build.** Since the least-squares acquisition,
-  the warm sector with an asperity over preamble bits 96 to 159 fails sync where
-  the case expects recovery from SM2 (`tb_stats_small`). The model and the RTL
-  agree, and the cause is not found. The sector is reported failed, not passed
-  with wrong data.
-- **Timing loop latency at ratio 0.5 with -0.5% in the small build.** The review
-  of the timing-recovery redesign found a case of 15 cycles when a block holds a
-  single baud (finding TR-3). No test measures it.
+- **Cold-start acquisition on the block's channel.** The acquisition tests of
+  the timing-recovery unit meet 4% with their own read-back source, Lorentzian
+  pulses whose 2T preamble is about 7.8 dB stronger than that of the block's
+  nominal perpendicular medium at the same SNR. Through the bit-true model on
+  that medium (`make slip`), single-sector reads give 6.7% to 13.8% rms over the
+  512 bits after the preamble, and slip up to 39 of 384 sectors (small build,
+  ratio 0.5), so `make slip` fails. The frequency load leaves up to 0.28% of the
+  step, and the recommended tracking gains (LOOP_GAIN 0x00061544) pull the phase
+  back only over about 1,000 bits. Lower gains measured in the same run are
+  better but still miss (0x00050D23: 5.7% and no slip in the large build, 6.8%
+  and 1 slip of 128 in the small build at ratio 0.5 and +0.5%). They are not yet
+  the recommended setting, because they have not been run over every ratio and
+  through the RTL. At 21 dB, near a sector failure rate of 1e-2, 7 of the small
+  build's 35 failures were slips. The acquisition design is the third one, and
+  these are its best figures.
+- **Statistics case of the small build.** The warm sector with an asperity
+  over preamble bits 96 to 159 fails sync where the case expects recovery from
+  SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with
+  four errors in this noise realization, over the threshold of two, so the
+  failure is the specified result. The case's stimulus must be changed.
+- **Timing loop latency through single-baud blocks.** In the small build at
+  ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
+  up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
+  16 cycles in 4 of 51 runs, findings TR-3 and TR-19). The added cycles lie
+  outside the timing-recovery unit's fixed stages. The large build's case at
+  that offset (13 cycles) is within the limit but not tested.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
@@ -277,21 +331,22 @@ without failing.
   therefore use a 16,000-bit gap or an early gate drop to reach their case. A
   sector forced before its first pass cannot arise in the small build and is
   tested in the large build only (`tb_sched_forced0_large`).
-- **Not tested.** A zone-table write that makes a queued command illegal, an
-  overrun of a split sector, a write of 256 sectors, and `pready` during the
-  power-up reset before the first `pclk` edge. The small build's scheduler
-  unit tests (`sbuf_sched_small`, `sbuf_sched_s4_small`) abandon no decoder
-  pass, which only `tb_sched_abort_small` covers. No test cuts an iterative pass
-  short at the detector's input. `tb_servo_rst_pipe` checks that its reset comes
-  before the servo word, not that it comes after burst D.
+- **Not tested.** A queued write made illegal by a zone write, because the
+  model does not support it, and a converged decoder pass that ends during its
+  write-out. The small build's scheduler unit tests (`sbuf_sched_small`,
+  `sbuf_sched_s4_small`) abandon no decoder pass, which only
+  `tb_sched_abort_small` covers. The power-up test of `pready` is reached only
+  from a random initial state, so it runs outside the coverage runs.
 - **Iterative detector feed bounds.** The feed needs a column read granted within
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
   keeps within both, and the feed's checkers report a violation.
 - **Write formatter rules.** A sector's first write-data beat must be taken no
-  later than 17 cycles after its write gate, and after an abort of a write the
-  next write gate must wait for the last aborted status. A write sent at once
-  after an abort faults on its first sector (`tb_wr_abort_next_large`).
+  later than 17 cycles after its write gate. After an abort of a write the next
+  write gate may rise only after the last aborted status has left (Kokopu-RDC
+  Interface Specification, Dispatch and fragments), which `tb_wr_abort_cmd`
+  keeps and passes. A gate raised earlier, against that rule, faults its first
+  sector (`tb_wr_abort_next_large`).
 - **Servo demodulator.** A threshold crossing more than a symbol ahead of the
   correlation peak still places the mark there, because the window after the
   crossing covers one symbol (69 of 579 marks at 50 LSB rms in
@@ -300,33 +355,31 @@ without failing.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
   sector. CI runs the bounded check (depth 24) and the cover task, and the
   unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
-- **Layout not complete.** The soft detector was not laid out whole: the one
-  attempt was ended by the machine's out-of-memory killer after 2,131 s in
-  global placement, and no parameter shrinks it (its eight engines are fixed), so
-  only one engine (12% of its cells) is laid out. ldpc stopped at the one-hour
-  limit in the timing repair of global route, and sbuf was not laid out. No
-  reduced size of either exists. The redesigned timing-recovery unit misses setup
-  by 41 ps at WC after its one layout, on a register-to-output path to `bd_smp`
-  (`pnr-itr`). Units laid out earlier in
-  the work (smd, gbox, ctrl, sdet's engine, ldet) used some earlier layout
-  settings.
+- **Layout not complete.** sdet and ldpc are laid out only in their reduced
+  forms (one engine, and the core at a quarter of the lift), so the column output
+  stage and FIFOs of ldpc and seven of sdet's engines have no layout. The sector
+  buffer has no layout that meets timing, whole or at SLOTS=2 (setup -489 ps at
+  WC, hold -2 ps at BC, `pnr-sbuf-slots2`): the unit port budget measures port
+  delays from the ideal clock, while its registers see 381 to 822 ps of
+  clock-tree latency. Referring port delays to the clock at the unit's registers
+  would change the constraints of every unit and needs every unit laid out again,
+  which was not done.
 - **Hold buffers at unit ports.** The unit budget's minimum input delay is
   measured from the ideal clock, so ports that feed registers directly take hold
   buffers (itd grows from 42,404 to 76,886 cells).
-- **Equivalence not complete.** itr ended without an answer at its 2,000 s
-  budget on its layout before the redesign, the redesigned itr has not been
-  checked, eq was not checked, sbuf and ldpc have no routed netlist, and the soft
-  detector was checked only as one engine. `make equiv` therefore fails.
+- **Equivalence not complete.** The routed itr ended without an answer twice
+  (2,400 s each), which counts as a failure, and sbuf at SLOTS=2 was not checked.
+  sdet and ldpc were checked only in their reduced forms. `make equiv` therefore
+  fails. ctrl's two clocks are not checked for glitches or crossings.
 - **Netlist simulation on earlier RTL.** The gate-level runs used block netlists
   synthesized before the timing-recovery and scheduler changes, and the block as
   it stands has not been simulated at gate level.
-- **Undefined reads in the estimator.** Synthesis warns that two table reads in
-  `kkp_itr_est.v` (`set_a3`, `w_a3`) can pass the end of their arrays, where the
-  netlist may give any value. No test has shown such an index.
-- **Repeated logic in the estimator.** The estimator and its fit each carry their
-  own leading-one and reciprocal stage (`kkp_itr_est.v`, `kkp_itr_fit.v`), which
-  one shared module could serve.
 - **Unused descriptor field.** The command descriptor still carries the rounded
   sector time (bits 63:56), which the sector buffer no longer reads.
-- **Soft-detector table.** The reset table suits the nominal channel of the test
-  plan, and firmware loads another for another channel.
+- **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
+  channel of the test plan, and firmware loads another for another channel.
+- **Nominal medium.** The requirements name Lorentzian transitions. The block's
+  top-level tests, the slip run and the loss run use the perpendicular medium, an
+  arctangent step whose slope is a Lorentzian with PW50 equal to the user density
+  (`media=perp`). The longitudinal medium (`media=long`, a Lorentzian pulse per
+  transition) is in the model but no target was measured on it at the top level.

@@ -174,8 +174,8 @@ constraints and every path.
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,253 | +133 to +326 ps | `synth-UNIT` |
-| Whole block, large build | 2,379,891 | 576,208 | +61 ps | `synth-large` |
-| Whole block, small build, before the timing-recovery and scheduler changes | 2,014,823 | 438,759 | +117 ps | `synth-small` |
+| Whole block, large build | 2,378,642 | 577,333 | +84 ps | `synth-large` |
+| Whole block, small build | 2,055,687 | 444,308 | +24 ps | `synth-small` |
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in the unit
 builds (`synth-loops`): the worst timing-recovery loop stage arrives at 2,663 ps.
@@ -235,13 +235,13 @@ counts as a failure. The reduced forms of sdet (its engine) and ldpc (its core)
 passed (`eq-sdet-engine`, `eq-ldpc-core`). sbuf at SLOTS=2 was not checked.
 `make equiv` therefore fails.
 
-The synthesized netlist of the whole block, from the RTL before the
-timing-recovery and scheduler changes, passed the short read and write case
+The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,743 cycles in the large build and 42,824 in the small one, the same counts as
-the RTL (`gl-test-large` 2,362 s, `gl-test-small` 2,702 s on a loaded machine).
-Started from X, both netlists left reset with every valid, ready, interrupt and
-gate output known (`gl-reset-large` 256 s, `gl-reset-small` 299 s).
+the RTL (`gl-test-large` 566 s, `gl-test-small` 653 s). Started from X, both
+netlists left reset with every valid, ready, interrupt and gate output known from
+the first cycle after the clk reset (`gl-reset-large` 106 s, `gl-reset-small`
+65 s). The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front
 end, baud, equalized, decision, packed, sync events, streaming LLRs, and the
@@ -371,9 +371,13 @@ without failing.
   (2,400 s each), which counts as a failure, and sbuf at SLOTS=2 was not checked.
   sdet and ldpc were checked only in their reduced forms. `make equiv` therefore
   fails. ctrl's two clocks are not checked for glitches or crossings.
-- **Netlist simulation on earlier RTL.** The gate-level runs used block netlists
-  synthesized before the timing-recovery and scheduler changes, and the block as
-  it stands has not been simulated at gate level.
+- **Memory of the block synthesis.** `synth-large` takes about 15 GB, and the
+  out-of-memory killer ended three attempts on a shared machine of 23 GB.
+- **Reads past an array end in the sector buffer.** Synthesis warns that two
+  reads can pass the end of their arrays: `sl_colv` in `kkp_sbuf.v`, whose
+  column comes from the `dl_col` port unbounded inside the unit, and `cb_data`
+  in `kkp_sbuf_rel.v`, whose index wraps at 5 in the RTL. No test has shown
+  such an index.
 - **Unused descriptor field.** The command descriptor still carries the rounded
   sector time (bits 63:56), which the sector buffer no longer reads.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal

@@ -177,8 +177,10 @@ constraints and every path.
 | Whole block, large build | 2,378,642 | 577,333 | +84 ps | `synth-large` |
 | Whole block, small build | 2,055,687 | 444,308 | +24 ps | `synth-small` |
 
-Every stage of the timing, gain and LMS loops closes at 3.0 ns in the unit
-builds (`synth-loops`): the worst timing-recovery loop stage arrives at 2,663 ps.
+Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
+netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
+timing-recovery stage (the NCO position) arrives at 2,676 ps, and the worst stage
+of any loop (the loop detector's decision) at 2,749 ps.
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 

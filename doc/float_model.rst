@@ -120,13 +120,14 @@ The register table is formed from the bit-true fit as follows:
   ``B = round(c ln(s_p / s_min))``, which makes the metric ``c`` times the
   floating-point one,
 * ``R`` is chosen from 3 to 7 by the sector failures of the bit-true detector
-  and decoder on a separate set of sectors, then by their unsatisfied checks and
+  and decoder (one pass of four local iterations) on a separate set of sectors
+  at 21 dB, near the failure rate of 1e-2, then by their unsatisfied checks and
   bit errors. The LLR scale is then ``c / 2^R`` per natural-log unit.
 
 The trained pattern entries are listed in the following table. The residual
-deviations lie between 10.7 and 11.8 sample codes, so ``K`` is 0, and entry 8
-holds 0x60 (``K = 0``, ``R = 6``), which gives 3.8 LLR codes per natural-log
-unit.
+deviations lie between 10.6 and 11.8 sample codes, so ``K`` is 0, and entry 8
+holds 0x70 (``K = 0``, ``R = 7``), which gives 1.9 LLR codes per natural-log
+unit at the training noise.
 
 ======= ========== ===== ===== =====
 Entry   NP_DATA    P1    P2    B
@@ -134,15 +135,15 @@ Entry   NP_DATA    P1    P2    B
 0       0x19F00A   10    -16   25
 1       0x01EA02   2     -22   1
 2       0x01ED00   0     -19   1
-3       0x07E7FF   -1    -25   7
+3       0x07E7FE   -2    -25   7
 4       0x0BE7FF   -1    -25   11
 5       0x00ECFF   -1    -20   0
-6       0x00EA00   0     -22   0
+6       0x00EA01   1     -22   0
 7       0x15EF08   8     -17   21
 ======= ========== ===== ===== =====
 
-The fit used 254 sectors at 24 dB and the choice of ``R`` 244 other sectors at
-22.5 dB (the 12 sectors of that set whose bit-true front end slipped were left
+The fit used 256 sectors at 24 dB and the choice of ``R`` 255 other sectors at
+21 dB (the one sector of that set whose bit-true front end slipped was left
 out). The detectors on that set's bit-true packed samples, each followed by the
 bit-true decoder with four local iterations where a decoder is named, gave the
 results in the following table (``make sdet-table``).
@@ -150,20 +151,25 @@ results in the following table (``make sdet-table``).
 ================================================ =========== ================ =============
 Detector                                         Bit errors  Sectors failed   Unsat checks
 ================================================ =========== ================ =============
-Bit-true, reset table (``K = 0``, ``R = 3``)     37,939      116              1,956
-Bit-true, trained table with ``R = 3``           24,389      27               444
-Bit-true, trained table with ``R = 5``           24,391      6                29
-Bit-true, trained table (``R = 6``)              24,426      0                0
-Floating-point, trained predictor                22,829
-Floating-point, no predictor                     37,921
+Bit-true, no predictors (``K = 0``, ``R = 3``)   139,715     255              109,464
+Bit-true, trained table with ``R = 3``           97,810      255              60,937
+Bit-true, trained table with ``R = 4``           97,879      255              45,088
+Bit-true, trained table with ``R = 5``           97,876      239              19,375
+Bit-true, trained table with ``R = 6``           97,961      91               3,699
+Bit-true, trained table (``R = 7``)              98,244      18               1,375
+Floating-point, trained predictor                93,136
+Floating-point, no predictor                     139,428
 ================================================ =========== ================ =============
 
-The reset table's ``R = 3`` gives about 30 LLR codes per natural-log unit at this
-noise, so nearly every LLR saturates. With the trained table the bit-true detector
-makes 7% more bit errors than the floating-point detector, against 66% more with
-the reset table. The loss is measured with the trained table, loaded through
-NP_IDX and NP_DATA by the driver, and ``LOSS_TABLE=reset`` measures it with the
-reset table instead.
+The bit errors hardly depend on ``R``, but the sector failures do, because a
+smaller shift saturates more LLRs at plus or minus 31. An earlier table chose
+``R = 6`` at 22.5 dB, where ``R = 6`` and ``R = 7`` both decoded every sector,
+and that choice cost most of the fixed-point loss measured with it. With the
+trained table the bit-true detector makes 5% more bit errors than the
+floating-point detector, against 50% more without predictors. The loss is
+measured with the trained table, loaded through NP_IDX and NP_DATA by the
+driver. ``LOSS_TABLE=reset`` loads nothing and runs the block's reset table,
+which holds the same values.
 
 Loss measurement
 ================
@@ -197,8 +203,10 @@ failure, weighted by the failure count. The loss is the bit-true SNR less the
 floating-point SNR. Its standard deviation comes from 2,000 resamples of the
 written sectors with replacement, each of which keeps a sector's outcomes in both
 models and at every point together, so the interval takes the pairing of the two
-models into account. The run passes when the upper end of the
-two-standard-deviation interval is at most 0.3 dB, fails when the loss itself
+models into account. A resample gives a crossing only as a run of its own would,
+within 0.5 dB of the sweep, because a nearly flat fit of a resample with few
+failures would otherwise swamp the deviation. The run passes when the upper end
+of the two-standard-deviation interval is at most 0.3 dB, fails when the loss itself
 exceeds 0.3 dB, and otherwise reports the limit as not resolved and returns an
 error. It also fails when either model has fewer than two points with failures,
 when a crossing lies more than 0.5 dB outside the sweep, or when fewer than 90%
@@ -227,11 +235,67 @@ STAGES_SEED    7001                       First seed of ``make loss-stages``
 Runs
 ====
 
-The runs of the loss measurement are listed in the following table. Each
-processor time is per sector and per model, measured by ``loss.py`` (the driver
-process for the bit-true model), on a shared machine. The runs at the zone
-budget of 3 were made as separate runs on consecutive seed ranges and reported
-together with ``LOSS_INCLUDE``.
+The runs of the loss measurement on the current models and the trained table
+(``R = 7``) are listed in the following table. Each processor time is per sector
+and per model, measured by ``loss.py`` (the driver process for the bit-true
+model), on a shared machine. Each budget was run as separate runs of 320 sectors
+a point on consecutive seed ranges, reported together with ``LOSS_SECTORS=0`` and
+``LOSS_INCLUDE`` naming their work folders.
+
+============================================== ====== ============== ======= ============ ============================
+Command                                        Budget Seeds          Sectors Processor    Loss and two-standard-
+                                                                     a point time (s)     deviation interval
+                                                                             bit-true /
+                                                                             float
+============================================== ====== ============== ======= ============ ============================
+make loss LOSS_SNRS="20.5 21.0"                3      21001-21060    1,920   0.53 / 0.76  0.11 dB, -0.09 to 0.31 dB,
+LOSS_SECTORS=320 with LOSS_SEED=21001,                                                    not resolved
+21011, 21021, 21031, 21041 and 21051
+make loss LOSS_BUDGET=1 LOSS_SNRS="21.0         1      22001-22020    640     0.34 / 0.72  0.19 dB, interval not
+21.5" LOSS_SECTORS=320 with LOSS_SEED=22001                                               resolved (1,560 of 2,000
+and 22011                                                                                 resamples)
+============================================== ====== ============== ======= ============ ============================
+
+The failures per point of these runs, split into slips, sync-mark failures and
+detector or decoder failures, are listed in the following table. The column
+"Both" counts sectors that failed in both models, and the last two columns count
+sectors that used more than one global iteration.
+
+====== ======== ======= ======================= ======================= ====== ========== ==========
+Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   Bit-true   Float
+                        (slip / sync / decode)  (slip / sync / decode)         above 1    above 1
+====== ======== ======= ======================= ======================= ====== ========== ==========
+3      20.5     1,920   107 (11 / 23 / 73)      60 (13 / 24 / 23)       52     956        589
+3      21.0     1,920   33 (8 / 14 / 11)        24 (7 / 14 / 3)         20     182        93
+1      21.0     640     76 (3 / 10 / 63)        43 (3 / 9 / 31)         41     0          0
+1      21.5     640     19 (1 / 6 / 12)         11 (0 / 6 / 5)          10     0          0
+====== ======== ======= ======================= ======================= ====== ========== ==========
+
+No floating-point sector passed with wrong data, and no bit-true sector carried
+the scheduler's forced flag.
+
+At the zone budget of 3 the fitted SNR at a failure rate of 1e-2 is 21.23 dB for
+the bit-true model and 21.12 dB for the floating-point model, so the measured
+loss is 0.11 dB, within the limit of 0.3 dB. Its two-standard-deviation interval
+of -0.09 to 0.31 dB reaches 0.01 dB above the limit, so ``make loss`` reports the
+limit as not resolved. The floating-point model failed 24 sectors at 21.0 dB,
+short of the 35 a point that the interval needs, because the runs were cut to
+what the shared machine could run. Slips and sync-mark
+failures are nearly the same in both models and set a floor near 1% (22 and 21
+sectors of 1,920 at 21.0 dB). The remaining difference is in the detector and
+decoder failures, 73 against 23 at 20.5 dB, where the earlier table gave 146
+against 24 on other seeds, and the bit-true model needs a second global
+iteration on 50% of the sectors at 20.5 dB against 31%, where it needed 94%
+against 33%.
+
+At a budget of 1 the loss is 0.19 dB (bit-true 21.89 dB, floating point
+21.70 dB), against 0.52 dB with the earlier table. Both crossings lie above
+21.5 dB, and only 1,560 of the 2,000 resamples give both within 0.5 dB of the
+sweep, so the run gives no interval and does not resolve the limit.
+
+With the earlier table (``R = 6``) the runs in the following table were made on
+the same models. Their intervals came from resamples without the 0.5 dB rule of
+section 4.
 
 ============================================== ====== ============== ======= ============ ============================
 Command                                        Budget Seeds          Sectors Processor    Loss and two-standard-
@@ -249,10 +313,8 @@ make loss LOSS_BUDGET=1 LOSS_SNRS="21.5         1      12001-12020    640     0.
 22.0" LOSS_SECTORS=640 LOSS_SEED=12001                                                    failed
 ============================================== ====== ============== ======= ============ ============================
 
-The failures per point of the runs on the current model, split into slips,
-sync-mark failures and detector or decoder failures, are listed in the following
-table. The column "Both" counts sectors that failed in both models, and the last
-two columns count sectors that used more than one global iteration.
+Their failures per point are listed in the following table, in the columns of
+the table above.
 
 ====== ======== ======= ======================= ======================= ====== ========== ==========
 Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   Bit-true   Float
@@ -264,25 +326,9 @@ Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   B
 1      22.0     640     10 (1 / 0 / 9)          3 (0 / 1 / 2)           2      0          0
 ====== ======== ======= ======================= ======================= ====== ========== ==========
 
-No floating-point sector passed with wrong data in any run.
-
-At the zone budget of 3 the fitted SNR at a failure rate of 1e-2 is 21.26 dB for
-the bit-true model and 21.06 dB for the floating-point model, so the measured
-loss is 0.20 dB. Its two-standard-deviation interval of 0.03 to 0.37 dB reaches
-above the limit of 0.3 dB, so the run does not resolve the limit, and ``make
-loss`` reports it as not resolved. The floating-point model failed 23 sectors at
-21.0 dB, short of the 35 per point that the interval needs, because the run was
-cut to what the shared machine could finish. Both crossings lie above 21.0 dB, so
-they are extrapolated by up to 0.26 dB. Sync-mark failures and slips are nearly
-the same sectors in both models (18 sync-mark failures each at 21.0 dB), and they
-set a floor near 1% that both crossings approach. The difference between the
-models is in the detector and decoder failures, 146 against 24 at 20.5 dB, and in
-the second global iteration, which the bit-true model needs on 94% of the sectors
-at 20.5 dB against 33% for the floating-point model.
-
-At a budget of 1 the loss is 0.52 dB with an interval of 0.13 to 0.91 dB, so the
-limit is missed there as measured. Nearly all of the extra bit-true failures are
-detector or decoder failures. Section 6 attributes them.
+With that table nearly all of the extra bit-true failures were detector or
+decoder failures, which section 6 attributes to the LLR format between the
+detector and the decoder.
 
 The runs made before the floating-point acquisition followed the block are listed
 in the following table. They used budget 1 unless stated, the floating-point
@@ -312,11 +358,12 @@ global iterations of ``LOSS_BUDGET``. The bit-true front end's packed samples ar
 aligned on the written frame for these chains, and the bit-true detector and
 decoder are the C model's own functions, called through a shared library built
 from ``dv/model``. LLRs and priors cross from one model to the other in
-bit-true codes, rounded and clamped to plus or minus 31, at the trained scale of
-3.8 codes per natural-log unit.
+bit-true codes, rounded and clamped to plus or minus 31, at the scale of the
+trained table's ``R``.
 
-The sector failures are listed in the following table. The first column used the
-current model (``make loss-stages LOSS_BUDGET=1 STAGES_SNRS=21.0
+The sector failures are listed in the following table. Every column used the
+earlier table with ``R = 6`` (3.8 codes per natural-log unit). The first column
+used the current model (``make loss-stages LOSS_BUDGET=1 STAGES_SNRS=21.0
 STAGES_SECTORS=32 STAGES_SEED=7201``). The other two used the bit-true model
 before the timing-recovery redesign, with seeds from 7101 and from 7001, so
 their bit-true front end slipped more often, and the chain of LLRs in bit-true
@@ -340,8 +387,10 @@ Either the detector or the decoder alone in floating point recovers part of the
 loss, and both together recover nearly all of it. Passing the floating-point
 detector's LLRs and the floating-point decoder's extrinsics through the 6-bit
 format alone raises the failures from 1 to 8 of 32 on the same sectors, so the
-format between the two units is the largest single cause found. The 32-sector
-column is small, and its figures need a larger run before any width is changed.
+format between the two units is the largest single cause found. The format's
+width is fixed at 6 bits, so the loss is reduced through its scale: ``R = 7``
+halves the LLR codes per natural-log unit, and the clamp at 31 then cuts far
+fewer LLRs and priors near the 1e-2 failure rate (section 3).
 
 Self-tests
 ==========
@@ -355,7 +404,7 @@ local iteration cannot decode. It then reads four sectors at 30 dB as one comman
 with a budget of 3, which must all decode to the written data.
 
 ``float_hard`` also runs in ``make test``. It reads two commands of eight sectors
-at 21 dB with the zone budget of 3 (seeds 301 and 302). Nine of their sectors,
+at 21 dB with the zone budget of 3 (seeds 301 and 302). Six of their sectors,
 listed in the test, are recovered by the bit-true model in its second or third
 global iteration, and the floating-point model must decode each of them to the
 written data. At least two of them must need a later global iteration of the
@@ -368,17 +417,20 @@ Limits
 The model covers the configuration of the loss measurement and no more. It has no
 asperity detection, erasures, MR asymmetry correction, DC, gain or baseline
 loop, LMS adaptation, second reader in the data path, skew or split sector, and
-its estimator has no flagged windows. It applies both loop terms 10 cycles after
+its estimator has no flagged windows. It has no sector buffer or scheduler, so
+every sector gets its full budget of global iterations and none is forced,
+while the bit-true model's scheduler may end a sector early by its deadline.
+``make loss`` counts the bit-true failures that carry the forced flag. The
+servo, write and host paths are left out, and the written data and channel
+output come from the C model. It applies both loop terms 10 cycles after
 the block whose decisions formed them, where the timing-recovery chapter applies
 the integral term to the step one or two cycles later than the proportional
 term. The alignment in the stage attribution uses the written frame, so
 sync-mark failures of the bit-true front end count only in the bit-true model's
 own status.
 
-The floating-point predictor in ``sdet_table.json`` was fitted before the model
+The runs with ``R = 6`` used a floating-point predictor fitted before the model
 took its fragment start a cycle after the gate, its frequency from both readers,
 its tracking gains three cycles after the SM1 decision and the redesigned
-acquisition, and every run above used that predictor. These changes move the
-equalized samples of a locked sector very little, and the register table is
-fitted on the bit-true samples alone, but a new ``make sdet-table`` run will give
-slightly different floating-point values.
+acquisition. The current ``sdet_table.json`` was fitted on the current models, and
+its predictor values differ from the earlier ones by less than 0.01.

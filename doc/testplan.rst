@@ -8,10 +8,19 @@ Channel and SNR
 ===============
 
 Every top-level test runs sectors written by the C reference model's write path
-through the team's channel model. The channel sums Lorentzian transition responses
-at the zone's user density, with transition jitter, additive white electronic
-noise, a frequency offset, a down-track skew for the second reader (with its own
-noise), asperity bursts, DC and MR asymmetry, and ADC quantization to 8 bits.
+through the team's channel model. The channel sums transition responses at the
+zone's user density, with transition jitter, additive white electronic noise, a
+frequency offset, a down-track skew for the second reader (with its own noise),
+asperity bursts, DC and MR asymmetry, and ADC quantization to 8 bits. The nominal
+medium is perpendicular: each transition is an arctangent step whose slope is a
+Lorentzian with PW50 equal to the user density (``media=perp``). The longitudinal
+medium, a Lorentzian pulse per transition, is selected with ``media=long`` and is
+the read-back of the servo wedges and of the timing-recovery unit testbench.
+
+Note that at the same SNR the 2T preamble of the perpendicular medium carries 0.265
+of the isolated peak against 0.653 for Lorentzian pulses, about 7.8 dB less, so
+the timing-recovery unit tests see an easier preamble than the top-level tests and
+the slip run.
 
 The SNR is defined as ``20 log10(Vpk / sigma)``, where ``Vpk`` is the peak of an
 isolated transition response and ``sigma`` is the rms of the electronic noise in a
@@ -44,6 +53,7 @@ README come from these lines.
 Target                              Limit                              Measured by
 =================================== ================================== ====================================
 Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_latency_large, itr_latency_small
+                                                                       itr_eq_latency_single_small
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
                                                                        tb_servo_latency_small, and every
                                                                        servo word of the other tests
@@ -52,11 +62,13 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
                                                                        itr_acq_neg_small, itr_eq_acq_*,
                                                                        itr_eq_ta_leads(_small),
                                                                        itr_eq_warm(_small), model_timing
+                                                                       itr_ta_reader0, itr_eq_ta_reader0
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
                                                                        itr_slip_long,
                                                                        itr_slip_small_long
-No timing slip at the nominal SNR   none in 1,152 sectors a build      make slip (outside CI),
-                                                                       itr_slip_model (64 sectors)
+No timing slip at the nominal SNR   none in 1,152 sectors a build,     make slip (outside CI),
+                                    read 32 at a time and singly       itr_slip_model (64 sectors)
+Slips at sector failure 1e-2        fewer than one in ten failures     make slip (sweep)
 Sector release                      3 sector times, in order, no stall tb_sched_release32_large_long,
                                     with one sector in ten at its full tb_sched_release32_small_long
                                     budget                             (32 sectors), tb_sched_release_large,
@@ -67,6 +79,33 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss
                                                                        itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
+
+Timing slips of the bit-true model
+==================================
+
+``make slip`` runs the bit-true model alone (``dv/model/model_slip.c``, driven
+by ``dv/itr/slip.py``) at the nominal channel in both builds, at ratios 0.5,
+0.9375 and 0.99 with offsets of 0, +0.5% and -0.5%. Each case reads 128 sectors
+in commands of 32, and 128 more as single-sector reads, each of which starts
+cold. Ratio 0.99 is run at step 4,236,686 (ratio 0.989996), 15 LSB above the
+lowest legal step. A sector reported illegal stops the run.
+
+Each baud instant of reader 0 is placed on the written frame through the
+channel's true position of its ADC samples. A sector has slipped when, from bit
+16 on, a baud falls in any bit other than the one after the previous baud's bit,
+that is when a baud was lost or repeated. The rms error against the bit centres
+is taken over the 512 bits after the preamble, as in the acquisition tests,
+separately for cold and warm starts, and over the rest of the sector as the
+tracking error. Slipped sectors are left out of the rms figures. The acquisition
+target applies to the cold-start figure.
+
+The run fails on any slipped sector at the nominal SNR. It first maps one
+sector one bit late from bit 20,000 on and fails unless exactly that sector is
+reported slipped. A sweep at ratio 0.9375 and +0.5% then decodes every sector at
+22, 21, 20, 18, 16 and 14 dB and prints the failed and slipped sectors of each
+point (``SLIP_SWEEP`` gives each point as SNR:SECTORS). The CI test
+``itr_slip_model`` runs the same self-check and 64 sectors of each build at
+ratios 0.9375 and 0.99 with +0.5%.
 
 Write path, loopback, statistics and zone load
 ==============================================
@@ -298,10 +337,9 @@ new entry when its case line says so (``queued=1``), and the testbench checks
 that the command was queued when the write completed. Run with the old entry
 predicted for the queued read, the test fails on the equalizer stream.
 
-In the pclk tests ``pready`` is checked during the reset under traffic only.
-At power-up an internal reset that starts low in a random initial state sees
-no falling edge in simulation, so ``pready`` can keep its random value until
-the first pclk edge.
+In the pclk tests ``pready`` is checked during the reset under traffic.
+The power-up reset before the first pclk edge is checked by pready_powerup
+(section "Corner cases at the ports").
 
 Cover points
 ============
@@ -479,15 +517,123 @@ path (tb_wr_abort, tb_wr_timeout) reach their case by construction: the model
 expects the aborted flag on the sectors whose gates never come, so a missed
 abort fails the status compare.
 
-Two cases are held only in part. tb_servo_rst_pipe checks that the reset
-comes before the word, and that it comes after burst D rests on the reset
-cycle chosen from the chapter's field offsets. The sector-buffer unit tests
-of the small build (sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder
-pass and are not held to one, so tb_sched_abort_small covers that case. The
-unit test sbuf_reset fails unless its reset falls with sector 2 presented and
-an earlier sector not yet released.
+tb_servo_rst_pipe and tb_servo_rst_burst also check, from the model, that
+the reset falls after burst D (``need_servo_after_d``, section "Corner cases
+at the ports"). The sector-buffer unit tests of the small build
+(sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder pass and are not
+held to one, so tb_sched_abort_small covers that case. The unit test
+sbuf_reset fails unless its reset falls with sector 2 presented and an
+earlier sector not yet released.
 
-No test cuts a fragment at the iterative detector's input. A pass cut by its
-deadline has presented all its groups by then, because ``L_it`` covers the
-detector's latency, and no case ends a converged decoder pass during its
-write-out, so the monitors' rule for a cut fragment is not exercised.
+A pass whose deadline stays where it was at its start has presented all its
+groups by that deadline, because ``L_it`` covers the detector's latency. A
+fragment is cut at the iterative detector's input only when a younger
+sector's allocation pulls the deadline in during the pass, which tb_it_cut
+reaches. No case ends a converged decoder pass during its write-out.
+
+Corner cases at the ports
+=========================
+
+The tests below reach cases that the tests above leave out. Each compares
+every stream, status word, data beat, NRZ word and servo word with the
+reference model, as the other top-level tests do, runs in both builds
+(suffixes ``_large`` and ``_small``) and fails when its case was not reached.
+The tests are listed in the following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks beyond the model
+========================= ====================================================== ====================================
+tb_zone_illegal           A read of zone 15 waits behind an active read of       The write met the queued command
+                          zone 14 when zone 15 is written with a budget of       (``+need_zone_queued=1``). Both
+                          zero, which leaves the entry not valid, then a read    sectors failed with the illegal
+                          of zone 14                                             flag, iterations 0 and zero beats,
+                                                                                 their discarded fragments' streams
+                                                                                 on zone 14's entry, ERR_CMD 1 and
+                                                                                 IRQ_STAT.CMD set
+                                                                                 (``+expect_err_cmd=1``)
+tb_overrun_split          Releases held from the start until the first part of   The split sector reports the
+                          the split sector (sector 4, or 2 in the small build)   overrun flag alone, a slot is free
+                          found no free slot, then resumed, with a wedge of      when its second part's descriptor
+                          8,000 bits before the second part                      is accepted
+                                                                                 (``+need_split_overrun=1``), the
+                                                                                 next sector takes a slot, and the
+                                                                                 slot rule of tb_overrun holds
+tb_wr256 (``_long``)      A write of 256 sectors, the last one split at 4,352    Every NRZ word and code of the 257
+                          bytes, with a precompensation table using every code   fragments (1,186,330 words), a
+                                                                                 command of 256 taken
+tb_wr_abort_cmd           As tb_wr_abort, with the next write command sent at    The command is taken before the
+                          once after the abort and its first gate 12,000 bits    last aborted status leaves and its
+                          later                                                  first gate rises after it
+                                                                                 (``+need_abort_rule``), read-back
+tb_servo_rst_burst        A reset of ``clk`` 130 cycles (245 in the small        The reset falls after burst D and
+                          build) after the first servo gate, then a servo        before the word is due
+                          command in the first cycle after it                    (``+need_servo_after_d=1``)
+pready_powerup            Power-up from a random initial state in which the      ``pready`` low at every 250 ps from
+                          bridge's ready register is high, with no traffic       the fall of ``presetn`` to the
+                                                                                 first pclk edge
+tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget     A fragment cut at the detector's
+                          15, and sector 3 of the next read, at step             input (``+need_it_cut=1``), which
+                          4,236,686, takes the last free slot 143 cycles into    the input and LLR monitors match as
+                          sector 0's third iterative pass. Small build: hard     a prefix of its pass. Sector 0
+                          sector 0, and a read at that step takes the other      released with the forced flag and
+                          slot 64 cycles into its first iterative pass           the model's result of its last
+                                                                                 decoder pass
+========================= ====================================================== ====================================
+
+In tb_zone_illegal the model makes the queued read illegal when the zone line
+with ``queued=1`` leaves the entry not valid. Its fragments then keep the zone
+port at the entry of the command before it, and its sectors are expected
+failed with the illegal flag. The model's own test (model_cmd) checks these
+expectations and that a queued write, or a command already illegal, is
+refused on such a line. Predicted with the old entry, the queued read would
+be decoded and would fail the status compare.
+
+In tb_overrun_split the second part's descriptor arrives with every slot free,
+so a sector buffer that allocated a slot to it, or decoded the sector, would
+fail the status and data compare.
+
+tb_wr_abort_cmd keeps the formatter rule of the interface specification
+(section "Dispatch and fragments") that the next write gate rises only after
+the last aborted write status has left on ``m_stat``. tb_wr_abort_next breaks
+that rule, with its first gate 31 cycles after its command and about 900
+cycles before the last aborted status. Every test prints the cycles of the
+abort, of the next write command, of the last aborted write status and of the
+next write gate.
+
+The model gives a servo wedge only when its play ends, which in the small
+build comes after the word is due. At the reset the testbench therefore steps
+the cut episode's model on alone until it gives the wedge, and compares the
+reset cycle with the cycle of burst D's last sample and the word's due cycle.
+Burst D ends 114 cycles (229 in the small build) after the first gate, and the
+word is due 33 cycles later.
+
+pready_powerup fails as not reached when the bridge's ready register starts
+low, so it runs on seeds whose random state starts with it high (1 in the
+large build, 3 in the small build). The port itself is masked by the
+synchronized reset, which may start low, so the register is read. The
+coverage build starts from a zero state, so these tests carry no ``tb_``
+prefix and stay out of the coverage runs.
+
+In tb_it_cut the allocation of the last free slot pulls the iterating
+sector's deadline in to the capturing sector's time less the release time,
+4,160 cycles in the large build and 8,841 in the small build at step
+4,236,686, shorter than the pass's groups after its start.
+
+The counts of these tests are plusargs, listed in the following table.
+
+========================= ==================================================== ==============================
+Plusarg                   Case counted                                         Tests
+========================= ==================================================== ==============================
+``need_split_overrun``    An overrun split sector whose second part's          tb_overrun_split
+                          descriptor is accepted with a slot free
+``need_abort_rule``       A write command taken after an abort of a write      tb_wr_abort_cmd
+                          before the last aborted status, its first gate
+                          after it (a flag)
+``need_servo_after_d``    A clk reset after a wedge's burst D and before its   tb_servo_rst_burst,
+                          word is due                                          tb_servo_rst_pipe
+``need_it_cut``           An iterative-pass fragment cut at the detector's     tb_it_cut
+                          input
+``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
+                          state, then ``pready`` checked until the first pclk
+                          edge (a flag)
+========================= ==================================================== ==============================

@@ -406,7 +406,7 @@ module tb_kkp_top #(
   task automatic zone_check(input bit [5:0] entry);
     bit [31:0] valid_bits;
     bit        legal;
-    legal = zone_table[entry][31] && zone_table[entry][23:0] >= 24'd4236686 &&
+    legal = zone_table[entry][31] && zone_table[entry][23:0] >= 24'd4236671 &&
             zone_table[entry][23:0] <= 24'd8388608 && zone_table[entry][27:24] != 4'd0;
     reg_read(entry < 32 ? KKP_R_ZONE_VLD0 : KKP_R_ZONE_VLD1, valid_bits);
     if (valid_bits[entry[4:0]] !== legal)
@@ -730,7 +730,7 @@ module tb_kkp_top #(
     int         count;
     entry = zone_table[first[59:54]];
     count = cmd_count(first);
-    if (!entry[31] || entry[23:0] < 24'd4236686 || entry[23:0] > 24'd8388608 || entry[27:24] == 0)
+    if (!entry[31] || entry[23:0] < 24'd4236671 || entry[23:0] > 24'd8388608 || entry[27:24] == 0)
       return 1'b0;
     if (count == 0 || count > 256) return 1'b0;
     if (first[44] && (int'(first[43:36]) >= count || first[35:23] < 13'd256 || first[35:23] > 13'd4352))
@@ -822,6 +822,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_wr.svh"
 `include "tb_kkp_top_rst.svh"
 `include "tb_kkp_top_cov.svh"
+`include "tb_kkp_top_corner.svh"
 
   // ==========================================================================
   // Receivers
@@ -989,6 +990,7 @@ module tb_kkp_top #(
         else if (line.len() > 8 && line.substr(0, 8) == "asperity ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "gate ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "late ") continue;
+        else if (line.len() > 4 && line.substr(0, 4) == "zone ") line = without_queued(line);
       end
       if (kkp_model_line(target, line) != 0)
         tb_fail($sformatf("%s:%0d: model rejected '%s': %s", path, number, line,
@@ -1375,6 +1377,7 @@ module tb_kkp_top #(
     episode_close(1'b0);
     write_close();
     gate_errors_check();
+    corner_regs_check();
 
     // Closing line
     void'(u_servo.report());
@@ -1433,6 +1436,7 @@ module tb_kkp_top #(
     end
     errors += reset_cases_missed();
     errors += cover_cases_missed();
+    errors += corner_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

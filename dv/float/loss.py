@@ -200,6 +200,15 @@ def main():
     fixed_time += own_fixed
     float_time += own_float
 
+    # Runs on overlapping seed ranges repeat sectors, which would count twice
+    seen = set()
+    for r in records:
+        sector = (r["seed"], r["index"], r["snr"])
+        if sector in seen:
+            raise SystemExit(f"loss: sector {sector[1]} of seed {sector[0]} at {sector[2]} dB "
+                             "appears in more than one run")
+        seen.add(sector)
+
     # Keep the written sectors that every point has, so the models stay paired
     key = lambda r: (r["seed"], r["index"])
     present = {}

@@ -238,9 +238,9 @@ Runs
 The runs of the loss measurement on the current models and the trained table
 (``R = 7``) are listed in the following table. Each processor time is per sector
 and per model, measured by ``loss.py`` (the driver process for the bit-true
-model), on a shared machine. Each budget was run as separate runs of 320 sectors
-a point on consecutive seed ranges, reported together with ``LOSS_SECTORS=0`` and
-``LOSS_INCLUDE`` naming their work folders.
+model), on a shared machine. Each budget was run as separate runs on disjoint
+seed ranges, reported together with ``LOSS_SECTORS=0`` and ``LOSS_INCLUDE``
+naming their work folders. ``loss.py`` refuses runs that share a sector.
 
 ============================================== ====== ============== ======= ============ ============================
 Command                                        Budget Seeds          Sectors Processor    Loss and two-standard-
@@ -251,6 +251,8 @@ Command                                        Budget Seeds          Sectors Pro
 make loss LOSS_SNRS="20.5 21.0"                3      21001-21060    1,920   0.53 / 0.76  0.11 dB, -0.09 to 0.31 dB,
 LOSS_SECTORS=320 with LOSS_SEED=21001,                                                    not resolved
 21011, 21021, 21031, 21041 and 21051
+The runs above, with LOSS_SECTORS=480 and      3      21001-21075,   2,880   0.56 / 0.78  0.19 dB, 0.06 to 0.33 dB,
+LOSS_SEED=21061 and 21081 added                       21081-21095                         not resolved
 make loss LOSS_BUDGET=1 LOSS_SNRS="21.0         1      22001-22020    640     0.34 / 0.72  0.19 dB, interval not
 21.5" LOSS_SECTORS=320 with LOSS_SEED=22001                                               resolved (1,560 of 2,000
 and 22011                                                                                 resamples)
@@ -267,6 +269,8 @@ Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   B
 ====== ======== ======= ======================= ======================= ====== ========== ==========
 3      20.5     1,920   107 (11 / 23 / 73)      60 (13 / 24 / 23)       52     956        589
 3      21.0     1,920   33 (8 / 14 / 11)        24 (7 / 14 / 3)         20     182        93
+3      20.5     2,880   158 (16 / 33 / 109)     86 (18 / 35 / 33)       72     1,479      930
+3      21.0     2,880   44 (9 / 19 / 16)        27 (9 / 15 / 3)         22     281        137
 1      21.0     640     76 (3 / 10 / 63)        43 (3 / 9 / 31)         41     0          0
 1      21.5     640     19 (1 / 6 / 12)         11 (0 / 6 / 5)          10     0          0
 ====== ======== ======= ======================= ======================= ====== ========== ==========
@@ -274,9 +278,16 @@ Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   B
 No floating-point sector passed with wrong data, and no bit-true sector carried
 the scheduler's forced flag.
 
-At the zone budget of 3 the fitted SNR at a failure rate of 1e-2 is 21.23 dB for
-the bit-true model and 21.12 dB for the floating-point model, so the measured
-loss is 0.11 dB, within the limit of 0.3 dB. Its two-standard-deviation interval
+With 2,880 sectors a point at the zone budget of 3, the fitted SNR at a failure
+rate of 1e-2 is 21.17 dB for the bit-true model and 20.97 dB for the
+floating-point model, so the measured loss is 0.19 dB, with a two-standard-deviation
+interval of 0.06 to 0.33 dB. The interval reaches above the limit of 0.3 dB, so
+the limit is not resolved, and the floating-point model failed 27 sectors at
+21.0 dB, short of 35. Two further runs of 480 sectors (seeds 21071 and 21091)
+were made with seed ranges overlapping those of 21061 and 21081, and are left
+out because they repeat sectors. The first 1,920 sectors of the run gave the
+figures below. The fitted SNR was 21.23 dB for the bit-true model and 21.12 dB for
+the floating-point model, so the measured loss was 0.11 dB. Its two-standard-deviation interval
 of -0.09 to 0.31 dB reaches 0.01 dB above the limit, so ``make loss`` reports the
 limit as not resolved. The floating-point model failed 24 sectors at 21.0 dB,
 short of the 35 a point that the interval needs, because the runs were cut to

@@ -131,8 +131,8 @@ RTL as it stands unless the row names an earlier state.
 | Same, small build at 1.25 Gb/s | 3 sector times | 0.27 sector times worst | `test-tb_sched_release32_small_long` |
 | Same, 8 sectors with two hard ones, large / small | 3 sector times | 2.95 / 0.27 sector times | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
-| Fixed-point loss at sector failure rate 1e-2, zone budget of 3 | 0.3 dB | 0.20 dB, two-sigma interval 0.03 to 0.37 dB, 2,016 sectors at each of 20.5 and 21.0 dB (not resolved) | `loss` |
-| Same, budget of 1 | 0.3 dB | 0.52 dB, interval 0.13 to 0.91 dB, 640 sectors at each of 21.5 and 22.0 dB (missed) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.5 22.0" LOSS_SECTORS=640 LOSS_SEED=12001`) |
+| Fixed-point loss at sector failure rate 1e-2, zone budget of 3 | 0.3 dB | 0.19 dB, two-sigma interval 0.06 to 0.33 dB, 2,880 sectors at each of 20.5 and 21.0 dB (not resolved) | `loss` (`LOSS_SECTORS=320`, seeds 21001 to 21051, and `LOSS_SECTORS=480`, seeds 21061 and 21081, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`) |
+| Same, budget of 1 | 0.3 dB | 0.19 dB, no interval (1,560 of 2,000 resamples give both crossings), 640 sectors at each of 21.0 and 21.5 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.0 21.5" LOSS_SECTORS=320`, seeds 22001 and 22011) |
 
 Other figures, without a limit of the requirements, are given in the following
 table.
@@ -309,17 +309,17 @@ without failing.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
-- **Implementation loss not resolved at the zone budget, missed at budget 1.**
-  With the floating-point acquisition matching the block, `make loss` at budget
-  3 gives 0.20 dB with a two-standard-deviation interval of 0.03 to 0.37 dB,
-  over 2,016 sectors at each of 20.5 and 21.0 dB, fewer than the 3,520 that
-  would resolve the limit. At budget 1 the loss is 0.52 dB (0.13 to 0.91 dB).
-  Slips and sync-mark failures are common to both models, and the excess is
-  detector and decoder failures. `make loss-stages` points at the 6-bit LLR and
-  extrinsic format between the soft detector and the decoder, and no width or
-  rounding has been changed yet. The floating-point model has no asperities, DC,
-  gain or baseline loops, LMS, skew or split sectors, and its noise predictor
-  was fitted before the acquisition redesign.
+- **Implementation loss not resolved.** The soft detector's trained and reset
+  tables now use an LLR shift of 7, because a shift of 6 saturated the 6-bit LLRs
+  and priors near a failure rate of 1e-2. `make loss` at the zone budget of 3
+  gives 0.19 dB with a two-standard-deviation interval of 0.06 to 0.33 dB over
+  2,880 sectors a point, where the floating-point model failed 27 sectors at
+  21.0 dB, short of the 35 that the run asks for. At budget 1 the loss is 0.19 dB
+  (0.52 dB with the earlier shift), with too few failures for an interval. The
+  remaining excess is in detector and decoder failures (109 against 33 at
+  20.5 dB). `make loss-stages` was not run again with the new table. The
+  floating-point model has no asperities, DC, gain or baseline loops, LMS, skew,
+  split sectors, scheduler, servo or write path.
 - **Release margin at 2.5 Gb/s.** A sector that needs three global iterations is
   released at 2.95 of 3 sector times. Its third pass ends 135 cycles before the
   deadline, or 65 cycles if both iterative passes run at their worst-case

@@ -98,10 +98,16 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 ## Release
 
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
-the register header gives the same number. The sign-off of the release is not
-complete: the layout, equivalence and netlist simulation of the block as it
-stands, the acquisition target in the small build and the implementation loss
-are open, as the known issues below list.
+the register header gives the same number. The sign-off runs were made on the RTL
+as it stands: CI (`make ci`), both block syntheses, the gate-level test and
+reset runs of both block netlists, every unit's layout (three at a reduced
+size), the equivalence of every routed netlist but itr's and sbuf's, and the loss
+run. The release is not signed off clean. The sector buffer has no layout that
+meets timing, the routed itr has no equivalence answer, sdet and ldpc are laid
+out only in reduced forms, the cold-start acquisition misses its target and slips
+on the block's channel, and the loss limit is not resolved. These misses are
+listed below with their best figures. None of the known issues is a data
+corruption or a hang.
 
 ## Measured results
 

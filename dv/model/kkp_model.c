@@ -131,6 +131,13 @@ static void *queue_at(queue_t *q, size_t seq)
     return (char *)q->data + (q->head + seq - q->popped) * q->size;
 }
 
+/* Drops every item from sequence number seq on. */
+static void queue_truncate(queue_t *q, size_t seq)
+{
+    if (seq >= q->popped && seq < queue_seq(q))
+        q->tail = q->head + (seq - q->popped);
+}
+
 static const void *queue_head(const queue_t *q)
 {
     return q->head == q->tail ? NULL : (const char *)q->data + q->head * q->size;
@@ -255,6 +262,8 @@ typedef struct {
     size_t         cap_base;  /* first capture sector of a legal read */
     size_t         frag_base; /* first capture fragment of a read */
     size_t         frag_count;
+    size_t         stat_base; /* first expected status word */
+    size_t         nrz_base;  /* first expected NRZ word of a write */
 } command_t;
 
 /* One fragment on the time line, positions in bits from the session origin */
@@ -686,10 +695,31 @@ static int zone_valid(const zone_t *z)
 static void fill_result(model_t *m, const cap_sector_t *cs, long long word,
                         const uint64_t *beats);
 
-/* Queued reads that the write of an invalid entry makes illegal. They keep
- * their fragments, whose samples are discarded, on the zone port that the
- * command before the first of them left. Their sectors report failed with the
- * illegal flag and zero data beats, and are never captured. */
+/* A queued write made illegal still takes its fragments and its 512 beats a
+ * sector, drives no NRZ, and reports each sector failed with the illegal
+ * flag, keeping the aborted flag of a sector whose gates never come. */
+static void write_illegal(model_t *m, const command_t *c)
+{
+    const long long keep = (0xFFFFFFFFll) | (1ll << (48 + KKP_F_ABORTED));
+    size_t s;
+
+    queue_truncate(&m->nrz, c->nrz_base);
+    for (s = c->stat_base; s < c->stat_base + (size_t)c->count; s++) {
+        expect_t *e = (expect_t *)queue_at(&m->stat, s);
+
+        if (!e)
+            continue;
+        e->word = ((long long)KKP_ST_WRITE << 60) | (1ll << (48 + KKP_F_ILLEGAL)) |
+                  (e->word & keep);
+        e->mask = MASK_ALL;
+    }
+}
+
+/* Queued reads and writes that the write of an invalid entry makes illegal.
+ * They keep their fragments, whose samples or write data are discarded, on
+ * the zone port that the command before the first of them left. Their read
+ * sectors report failed with the illegal flag and zero data beats, and are
+ * never captured. */
 static int requeue_illegal(model_t *m, int index, int n)
 {
     uint32_t port[8];
@@ -702,8 +732,8 @@ static int requeue_illegal(model_t *m, int index, int n)
 
         if (c->kind == CMD_SERVO)
             continue;
-        if (c->zone != index || c->illegal || c->kind != CMD_READ)
-            return fail(m, "a command queued behind an invalid entry must be a legal read of zone %d",
+        if (c->zone != index || c->illegal)
+            return fail(m, "a command queued behind an invalid entry must be a legal command of zone %d",
                         index);
         first = k;
         n--;
@@ -720,9 +750,13 @@ static int requeue_illegal(model_t *m, int index, int n)
         command_t *c = &m->command[k];
 
         memcpy(c->regs.zone, port, sizeof c->regs.zone);
-        if (c->kind != CMD_READ)
+        if (c->kind == CMD_SERVO)
             continue;
         c->illegal = 1;
+        if (c->kind == CMD_WRITE) {
+            write_illegal(m, c);
+            continue;
+        }
         for (s = c->frag_base; s < c->frag_base + c->frag_count; s++) {
             cap_frag_t *f = (cap_frag_t *)queue_at(&m->cap_frag, s);
 
@@ -1372,6 +1406,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
 
     c.cap_base = queue_seq(&m->cap_sector);
     c.frag_base = queue_seq(&m->cap_frag);
+    c.stat_base = queue_seq(&m->stat);
+    c.nrz_base = queue_seq(&m->nrz);
     if (kind == CMD_READ) {
         expect_read(m, &c);
         c.frag_count = queue_seq(&m->cap_frag) - c.frag_base;

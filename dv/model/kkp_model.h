@@ -32,7 +32,10 @@
  *   zone N ... queued=K
  *       As above, for a write that completes while the last K reads or
  *       writes fed (each of entry N and legal) wait in the queue, so that
- *       they take the new entry at their dispatch.
+ *       they take the new entry at their dispatch. An entry that is not
+ *       valid makes them illegal: they keep the zone port of the command
+ *       before them, a write still takes its beats and drives no NRZ, and
+ *       every sector reports failed with the illegal flag.
  *   read zone=N count=C [split=S@B] [lba=L]
  *   write zone=N count=C [split=S@B] [lba=L]
  *       The default LBA is N * 65536. User data is a fixed function of the

@@ -242,14 +242,67 @@ static void requeued(void)
         CHECK(word == 0 && known && last == (count % 512 == 511), "read beat %d", count);
     CHECK(count == 2 * 512, "%d read beats", count);
 
-    /* only legal reads of the entry can be made illegal */
-    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=2") == 0, "zone 16");
-    CHECK(kkp_model_line(m, "write zone=16 count=1") == 0, "write of zone 16");
-    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=0 queued=1") == -1,
-          "a queued write made illegal was taken");
+    /* only legal commands of the entry can be made illegal */
     CHECK(kkp_model_line(m, "read zone=15 count=1") == 0, "illegal read of zone 15");
     CHECK(kkp_model_line(m, "zone 15 ratio=0.9375 valid=0 queued=1") == -1,
           "an illegal queued read was taken");
+    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=2") == 0, "zone 16");
+    CHECK(kkp_model_line(m, "read zone=16 count=1") == 0, "read of zone 16");
+    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=2 queued=2") == -1,
+          "a queued command of another entry was taken");
+    kkp_model_free(m);
+}
+
+/* ---------------------------------------------------------------------------
+ * A zone write that leaves a queued write's entry not valid
+ * ------------------------------------------------------------------------- */
+static void requeued_write(void)
+{
+    void *m = kkp_model_new(1, 4, 2);
+    const long long illegal = 1ll << (48 + 6);
+    unsigned int adc[1];
+    long long word;
+    long long mask;
+    int last;
+    int data;
+    int pcomp;
+    int gates;
+    int before = 0;
+    int rises = 0;
+    int count;
+    int k;
+
+    CHECK(kkp_model_line(m, "zone 14 ratio=0.9375 budget=2") == 0, "zone 14");
+    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=2") == 0, "zone 16");
+    CHECK(kkp_model_line(m, "write zone=14 count=1 lba=300") == 0, "write of zone 14");
+    CHECK(kkp_model_line(m, "write zone=16 count=2 split=1@1000 lba=400") == 0,
+          "write of zone 16");
+    CHECK(kkp_model_line(m, "zone 16 ratio=0.9375 budget=0 queued=1") == 0, "invalid entry: %s",
+          kkp_model_error(m));
+
+    /* the legal write keeps its result, the queued one is illegal */
+    for (count = 0; kkp_model_exp_stat(m, &word, &mask); count++) {
+        long long expected = count == 0 ? (2ll << 60) | (1ll << 59) | 300
+                                        : (2ll << 60) | illegal | (399 + count);
+
+        CHECK(word == expected && mask == -1ll, "write status %d is %016llx", count, word);
+    }
+    CHECK(count == 3, "%d status words", count);
+
+    /* its data is still taken, and only the legal write drives NRZ */
+    for (count = 0; kkp_model_wdata(m, &word, &last); count++)
+        CHECK(last == (count % 512 == 511), "write beat %d", count);
+    CHECK(count == 3 * 512, "%d write beats", count);
+    for (count = 0; kkp_model_exp_nrz(m, &data, &pcomp); count++)
+        ;
+    CHECK(count == 4634, "%d NRZ words", count);
+
+    /* and it takes its three fragments */
+    for (k = 0; k < 400000 && kkp_model_step(m, 2, adc, &gates); k++) {
+        rises += (gates & KKP_GATE_WR) && !(before & KKP_GATE_WR);
+        before = gates;
+    }
+    CHECK(rises == 4, "%d write gates", rises);
     kkp_model_free(m);
 }
 
@@ -261,5 +314,6 @@ int main(int argc, char **argv)
     hold();
     errors();
     requeued();
+    requeued_write();
     return test_finish("model_cmd");
 }

@@ -914,7 +914,8 @@ module tb_kkp_top #(
   // Outcomes the specification fixes
   // --------------------------------------------------------------------------
   // A case line "expect lba=N ok=B flags=0xF [mask=0xM [iter=K]]" gives the
-  // status a read sector must report, from the rules of the specification.
+  // status a read or write sector must report, from the rules of the
+  // specification.
   // It is checked on top of the model's prediction and never goes to the
   // model. ok=2 leaves the ok bit open, mask selects the flags that are
   // fixed, and iter fixes the global iterations.

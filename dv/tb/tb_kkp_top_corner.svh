@@ -25,8 +25,8 @@
   // Zone lines of the writer copy
   // ==========================================================================
   // The writer copy turns reads into writes and needs only their data beats,
-  // which a write takes whether legal or not. A zone line's queued field is
-  // dropped there, because a queued write cannot be made illegal in the model.
+  // which a write takes whether legal or not, so a zone line's queued field
+  // is dropped there.
   function automatic string without_queued(input string line);
     for (int i = 0; i + 7 < line.len(); i++) begin
       if (line.substr(i, i + 7) == " queued=") begin

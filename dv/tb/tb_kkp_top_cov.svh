@@ -11,6 +11,7 @@
   int     need_bauds;       // bauds per cycle that eq and ld must each reach
   int     need_zone_busy;   // zone writes that must meet an outstanding read
   int     need_zone_queued; // zone writes that must meet a queued command of the zone
+  int     need_zone_queued_write; // zone writes that must meet a queued write of the zone
   int     need_count;       // read or write commands of this count that must be taken
 
   initial begin
@@ -20,6 +21,8 @@
     if (!$value$plusargs("need_bauds=%d", need_bauds)) need_bauds = 0;
     if (!$value$plusargs("need_zone_busy=%d", need_zone_busy)) need_zone_busy = 0;
     if (!$value$plusargs("need_zone_queued=%d", need_zone_queued)) need_zone_queued = 0;
+    if (!$value$plusargs("need_zone_queued_write=%d", need_zone_queued_write))
+      need_zone_queued_write = 0;
     if (!$value$plusargs("need_count=%d", need_count)) need_count = 0;
   end
 
@@ -115,14 +118,23 @@
   // ==========================================================================
   // A command is queued while the one ahead of it has not been played to
   // its end, that is, before its own dispatch. Zones of accepted commands
-  // are kept in command order, -1 for a servo or dropped word.
+  // are kept in command order, -1 for a servo or dropped word. A write is
+  // counted as queued only when the ports show it too: the commands ahead
+  // of it have fragments whose gates have not yet risen.
   int zone_busy_hits;
   int zone_queued_hits;
+  int zone_queued_write_hits;
   int cmd_zone[$];
+  bit cmd_write[$];
+  int cmd_frags[$];
+  int gate_rises;
+  bit frag_gate_was;
 
   always @(posedge pclk) begin
     bit busy;
     int queued;
+    int writes;
+    int ahead;
     if (presetn === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
         pwrite === 1'b1 && paddr == KKP_R_ZONE_CMD && pslverr === 1'b0) begin
       busy = 1'b0;
@@ -134,12 +146,29 @@
                  rd_zone.size() - rd_released);
       end
       queued = 0;
-      for (longint k = kkp_model_played(model) + 1; k < cmd_zone.size(); k++)
-        if (cmd_zone[k] == int'(pwdata[5:0])) queued++;
+      writes = 0;
+      ahead  = 0;
+      for (longint k = 0; k < cmd_zone.size(); k++) begin
+        if (k > kkp_model_played(model) && cmd_zone[k] == int'(pwdata[5:0])) begin
+          queued++;
+          if (cmd_write[k] && ahead > gate_rises) writes++;
+        end
+        ahead += cmd_frags[k];
+      end
       if (queued != 0) begin
         zone_queued_hits++;
-        $display("[tb] zone %0d written with %0d of its commands queued", pwdata[5:0], queued);
+        $display("[tb] zone %0d written with %0d of its commands queued, %0d of them writes",
+                 pwdata[5:0], queued, writes);
       end
+      if (writes != 0) zone_queued_write_hits++;
+    end
+  end
+
+  // Fragments started, from the rises of the read and write gates
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if ((rd_gate === 1'b1 || wr_gate === 1'b1) && !frag_gate_was) gate_rises++;
+      frag_gate_was = rd_gate === 1'b1 || wr_gate === 1'b1;
     end
   end
 
@@ -150,27 +179,39 @@
   int count_hits;
   int cnt_zone;
   bit cnt_read;
+  bit cnt_write;
+  int cnt_frags;
   int cnt_sectors;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       cnt_second = 1'b0;
       cmd_zone.delete();
+      cmd_write.delete();
+      cmd_frags.delete();
+      gate_rises  = 0;
+      frag_gate_was = 1'b0;
       ovr_lbas.delete();
     end else if (s_cmd_tvalid === 1'b1 && s_cmd_tready === 1'b1) begin
       if (cnt_second) begin
         cnt_second = 1'b0;
         cmd_zone.push_back(cnt_zone);
+        cmd_write.push_back(cnt_write);
+        cmd_frags.push_back(cnt_frags);
         if (cnt_read)
           for (int k = 0; k < cnt_sectors; k++) ovr_lbas.push_back(s_cmd_tdata[31:0] + k);
       end else if (cmd_words(s_cmd_tdata) == 2) begin
         cnt_second  = 1'b1;
         cnt_zone    = int'(s_cmd_tdata[59:54]);
         cnt_read    = cmd_op(s_cmd_tdata) == 1;
+        cnt_write   = cmd_op(s_cmd_tdata) == 2;
+        cnt_frags   = read_frags(s_cmd_tdata);
         cnt_sectors = cmd_count(s_cmd_tdata);
         if (need_count != 0 && cmd_count(s_cmd_tdata) == need_count) count_hits++;
       end else begin
         cmd_zone.push_back(-1);
+        cmd_write.push_back(1'b0);
+        cmd_frags.push_back(0);
       end
     end
   end
@@ -205,6 +246,11 @@
     if (zone_queued_hits < need_zone_queued) begin
       tb_fail($sformatf("%0d zone writes met a queued command of their zone, the test needs %0d",
                         zone_queued_hits, need_zone_queued));
+      missed++;
+    end
+    if (zone_queued_write_hits < need_zone_queued_write) begin
+      tb_fail($sformatf("%0d zone writes met a queued write of their zone, the test needs %0d",
+                        zone_queued_write_hits, need_zone_queued_write));
       missed++;
     end
     if (need_count != 0) begin

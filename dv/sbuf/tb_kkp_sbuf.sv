@@ -43,6 +43,9 @@ module tb_kkp_sbuf;
   localparam int K_CAP = 0;
   localparam int K_NOCAP = 1;
   localparam int K_DISC = 2;
+  // arrivals that wait for an event rather than a number of cycles
+  localparam int WAIT_IN_IT = -3;
+  localparam int WAIT_EMPTY = -4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -219,6 +222,7 @@ module tb_kkp_sbuf;
     int        gap[2];
     int        tail[2];
     int        pre_wait;
+    int        it_lag;
     int        late;
     bit        ahead;
     int        budget;
@@ -449,6 +453,30 @@ module tb_kkp_sbuf;
         sect[s].split = 1;
         sect[s].sb = $urandom_range(256, 4352);
       end
+    end
+
+    // The small build's two slots pull the older sector's deadline in at
+    // every allocation, so back-to-back sectors never leave it a second
+    // global iteration beside a younger first pass. This pair does: the
+    // younger sector arrives 2,500 cycles into the older one's iterative
+    // pass, which leaves the pulled-in deadline room for its final pass, and
+    // is cut short so that its own first pass starts about 300 cycles before
+    // that iterative pass ends. The older sector is then ready again while
+    // the younger pass still loads, and that pass is abandoned.
+    if (SLOTS == 2) begin
+      s = new_sector(K_CAP);
+      sect[s].budget    = 2;
+      sect[s].conv_pass = 0;
+      sect[s].lead[0]   = 0;
+      sect[s].gap[0]    = 40;
+      sect[s].pre_wait  = WAIT_EMPTY;
+      s = new_sector(K_CAP);
+      sect[s].budget    = 2;
+      sect[s].conv_pass = 0;
+      sect[s].lead[0]   = 0;
+      sect[s].cut[0]    = 23100;
+      sect[s].pre_wait  = WAIT_IN_IT;
+      sect[s].it_lag    = 2500;
     end
   endfunction
 
@@ -774,6 +802,13 @@ module tb_kkp_sbuf;
         while (!(sb_stat_vld && rel_order.size() > 0 && rel_order[0] == s - 1)) idle_cycle();
         force_stat_rdy = 1;
         sb_stat_rdy = 1;
+      end else if (sect[s].pre_wait == WAIT_EMPTY) begin
+        // arrive with every earlier sector released
+        while (released < s) idle_cycle();
+      end else if (sect[s].pre_wait == WAIT_IN_IT) begin
+        // arrive a set time into the iterative pass of the sector before
+        while (!sect[s-1].in_it) idle_cycle();
+        repeat (sect[s].it_lag) idle_cycle();
       end else if (sect[s].pre_wait < 0) begin
         // arrive while the sector before is in the middle of its release
         while (!(rel_order.size() > 0 && rel_order[0] == s - 1 && rel_beat > 100)) idle_cycle();
@@ -940,6 +975,7 @@ module tb_kkp_sbuf;
           sect[job_sid].in_dec = 0;
           if (left_of(job_sid) <= 2) sect[job_sid].done = 1;
           aborts++;
+          $display("%0d: decoder pass %0d of sector %0d abandoned", cyc, job_pass, job_sid);
         end
         job_on = 0;
         drop   = owed;
@@ -1651,7 +1687,7 @@ module tb_kkp_sbuf;
             it_passes, it_longest, overlaps, aborts, pulls, forced);
         if (overlaps == 0) fail("no iterative pass started on a write-out");
         if (it_passes == 0) fail("no iterative pass ran");
-        if (aborts == 0 && SLOTS > 2) fail("no decoder pass was abandoned");
+        if (aborts == 0) fail("no decoder pass was abandoned");
         if (pulls == 0) fail("no deadline was pulled in");
         if (forced == 0) fail("no sector was forced");
       end

@@ -171,6 +171,7 @@ module tb_kkp_top #(
   int      rst_need_passes; // clk reset waits for 2: a decoder and an iterative pass, 1: either
   int      need_preempt_wo; // passes that must see a preemption during their write-out
   int      need_abort;      // decoder passes that must be abandoned for an older sector
+  int      need_conv_wo;    // converged passes whose iterative pass is cut at their end
   bit      sched_trace;     // print the decoder and iterative-detector events
   bit      writeback;     // every legal sector must come back with every bit
 
@@ -203,6 +204,7 @@ module tb_kkp_top #(
     if (!$value$plusargs("rst_need_passes=%d", rst_need_passes)) rst_need_passes = 0;
     if (!$value$plusargs("need_preempt_wo=%d", need_preempt_wo)) need_preempt_wo = 0;
     if (!$value$plusargs("need_abort=%d", need_abort)) need_abort = 0;
+    if (!$value$plusargs("need_conv_wo=%d", need_conv_wo)) need_conv_wo = 0;
     sched_trace = $test$plusargs("sched_trace");
     writeback     = $test$plusargs("writeback");
     tb_readers = READERS;
@@ -457,6 +459,18 @@ module tb_kkp_top #(
   int     cov_preempt_wo;
   int     cov_dec_passes;
 
+  // A pass that is neither final nor stopped writes its extrinsics before
+  // its syndrome is known, and the iterative pass may start beside it from
+  // the first dx handshake. When the pass then converges, that iterative
+  // pass is cut. The case counts when the iterative input closes within
+  // CONV_CUT_WINDOW cycles of such a dj_done, far sooner than a whole pass.
+  localparam longint CONV_CUT_WINDOW = 16;
+  bit     dec_dx;
+  bit     dec_it_beside;
+  longint conv_wo_done;
+  int     cov_conv_wo;
+  int     cov_conv_wo_cut;
+
   function automatic bit passes_running(input int need);
     case (need)
       0:       return 1'b1;
@@ -473,6 +487,9 @@ module tb_kkp_top #(
       dec_after_wo   = 1'b0;
       it_last_group  = -1000;
       it_end_at      = -1000;
+      dec_dx         = 1'b0;
+      dec_it_beside  = 1'b0;
+      conv_wo_done   = -1;
 `ifndef KKP_TB_GATES
     end else begin
 `ifdef KKP_TB_IT_WIRES
@@ -482,6 +499,16 @@ module tb_kkp_top #(
         $display("[tb] %0d: iterative pass fragment starts", cycle);
       if (sched_trace && u_dut.it_sd_vld === 1'b1 && u_dut.it_sd_eof === 1'b1)
         $display("[tb] %0d: iterative pass fragment ends", cycle);
+      if (sched_dec_busy && dec_dx && u_dut.it_pk_vld === 1'b1 && u_dut.it_pk_sof === 1'b1)
+        dec_it_beside = 1'b1;
+      if (conv_wo_done >= 0 && u_dut.it_pk_vld === 1'b1 && u_dut.it_pk_eof === 1'b1) begin
+        if (cycle - conv_wo_done <= CONV_CUT_WINDOW) begin
+          cov_conv_wo_cut++;
+          $display("[tb] %0d: iterative pass cut %0d cycles after a converged pass wrote out",
+                   cycle, cycle - conv_wo_done);
+        end
+        conv_wo_done = -1;
+      end
 `endif
       if (sched_trace && u_dut.dj_start === 1'b1)
         $display("[tb] %0d: decoder pass starts, slot %0d", cycle, u_dut.dj_slot);
@@ -499,8 +526,11 @@ module tb_kkp_top #(
         dec_slot       = u_dut.dj_slot;
         dec_wo         = 1'b0;
         dec_wo_it_end  = 1'b0;
+        dec_dx         = 1'b0;
+        dec_it_beside  = 1'b0;
         cov_dec_passes++;
       end
+      if (sched_dec_busy && u_dut.dx_vld === 1'b1 && u_dut.dx_rdy === 1'b1) dec_dx = 1'b1;
       if (sched_dec_busy && !dec_wo && (u_dut.dw_vld === 1'b1 || u_dut.dx_vld === 1'b1)) begin
         dec_wo       = 1'b1;
         dec_wo_start = cycle;
@@ -514,6 +544,10 @@ module tb_kkp_top #(
         sched_dec_busy = 1'b0;
         dec_after_wo   = dec_wo && dec_wo_it_end;
         dec_done_at    = cycle;
+        if (dec_dx && u_dut.dj_ok === 1'b1) begin
+          cov_conv_wo++;
+          if (dec_it_beside && sched_it_busy) conv_wo_done = cycle;
+        end
       end
 `endif
     end
@@ -1408,6 +1442,14 @@ module tb_kkp_top #(
     if (cov_preempt < need_abort) begin
       tb_fail($sformatf("%0d decoder passes abandoned for an older sector, the test needs %0d",
                         cov_preempt, need_abort));
+      errors++;
+    end
+    if (need_conv_wo != 0)
+      $display("[tb] case reached: %0d converged passes with an extrinsic write-out, %0d of them cut an iterative pass beside them, the test needs %0d",
+               cov_conv_wo, cov_conv_wo_cut, need_conv_wo);
+    if (cov_conv_wo_cut < need_conv_wo) begin
+      tb_fail($sformatf("%0d converged passes cut an iterative pass beside their write-out, the test needs %0d",
+                        cov_conv_wo_cut, need_conv_wo));
       errors++;
     end
     if (cov_preempt_wo < need_preempt_wo) begin

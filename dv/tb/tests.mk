@@ -362,3 +362,8 @@ $(eval $(call tb_test,tb_zone_illegal_wr_small,small,tb_zone_illegal_wr,106,+nee
 # with the result of its last decoder pass and the forced flag
 $(eval $(call tb_test,tb_it_cut_large,large,tb_it_cut_large,104,+need_it_cut=1 +sched_trace))
 $(eval $(call tb_test,tb_it_cut_small,small,tb_it_cut_small,103,+need_it_cut=1 +sched_trace))
+
+# A decoder pass that converges after its extrinsic write-out, which cuts the
+# iterative pass begun beside it
+$(eval $(call tb_test,tb_conv_wo_large,large,tb_conv_wo,107,+need_conv_wo=1 +sched_trace))
+$(eval $(call tb_test,tb_conv_wo_small,small,tb_conv_wo,108,+need_conv_wo=1 +sched_trace))

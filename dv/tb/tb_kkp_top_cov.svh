@@ -11,7 +11,7 @@
   int     need_bauds;       // bauds per cycle that eq and ld must each reach
   int     need_zone_busy;   // zone writes that must meet an outstanding read
   int     need_zone_queued; // zone writes that must meet a queued command of the zone
-  int     need_zone_queued_write; // zone writes that must meet a queued write of the zone
+  int     need_queued_write; // zone writes that must meet a queued write of the zone
   int     need_count;       // read or write commands of this count that must be taken
 
   initial begin
@@ -21,8 +21,8 @@
     if (!$value$plusargs("need_bauds=%d", need_bauds)) need_bauds = 0;
     if (!$value$plusargs("need_zone_busy=%d", need_zone_busy)) need_zone_busy = 0;
     if (!$value$plusargs("need_zone_queued=%d", need_zone_queued)) need_zone_queued = 0;
-    if (!$value$plusargs("need_zone_queued_write=%d", need_zone_queued_write))
-      need_zone_queued_write = 0;
+    if (!$value$plusargs("need_queued_write=%d", need_queued_write))
+      need_queued_write = 0;
     if (!$value$plusargs("need_count=%d", need_count)) need_count = 0;
   end
 
@@ -248,9 +248,9 @@
                         zone_queued_hits, need_zone_queued));
       missed++;
     end
-    if (zone_queued_write_hits < need_zone_queued_write) begin
+    if (zone_queued_write_hits < need_queued_write) begin
       tb_fail($sformatf("%0d zone writes met a queued write of their zone, the test needs %0d",
-                        zone_queued_write_hits, need_zone_queued_write));
+                        zone_queued_write_hits, need_queued_write));
       missed++;
     end
     if (need_count != 0) begin

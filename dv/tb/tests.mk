@@ -354,8 +354,8 @@ $(eval $(call tb_test,tb_zone_illegal_small,small,tb_zone_illegal,102,+need_zone
 
 # The same for a queued write, which still takes its fragments and beats,
 # with read-back of the legal sectors
-$(eval $(call tb_test,tb_zone_illegal_wr_large,large,tb_zone_illegal_wr,105,+need_zone_queued_write=1 +expect_err_cmd=1 +writeback +loopback=3 +bp_wdata=80))
-$(eval $(call tb_test,tb_zone_illegal_wr_small,small,tb_zone_illegal_wr,106,+need_zone_queued_write=1 +expect_err_cmd=1 +writeback +loopback=3 +bp_wdata=80))
+$(eval $(call tb_test,tb_zone_illegal_wr_large,large,tb_zone_illegal_wr,105,+need_queued_write=1 +expect_err_cmd=1 +writeback +loopback=3 +bp_wdata=80))
+$(eval $(call tb_test,tb_zone_illegal_wr_small,small,tb_zone_illegal_wr,106,+need_queued_write=1 +expect_err_cmd=1 +writeback +loopback=3 +bp_wdata=80))
 
 # An iterative pass cut at the detector's input by a deadline pulled in when
 # a younger sector takes the last free slot, and the cut sector released

@@ -519,17 +519,23 @@ abort fails the status compare.
 
 tb_servo_rst_pipe and tb_servo_rst_burst also check, from the model, that
 the reset falls after burst D (``need_servo_after_d``, section "Corner cases
-at the ports"). The sector-buffer unit tests of the small build
-(sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder pass and are not
-held to one, so tb_sched_abort_small covers that case. The unit test
+at the ports"). The scheduler unit tests of both builds (sbuf_sched and
+sbuf_sched_s4) fail unless a decoder pass was abandoned. The small build's
+random sectors never reach that case, because every allocation pulls the
+older sector's deadline in, so its scenario ends with a pair of sectors
+timed for it. The younger sector arrives 2,500 cycles into the older one's
+iterative pass, which leaves the pulled-in deadline room for the older
+sector's final pass, and is cut short at 23,100 bits so that its first pass
+starts about 300 cycles before that iterative pass ends. The unit test
 sbuf_reset fails unless its reset falls with sector 2 presented and an
 earlier sector not yet released.
 
 A pass whose deadline stays where it was at its start has presented all its
 groups by that deadline, because ``L_it`` covers the detector's latency. A
-fragment is cut at the iterative detector's input only when a younger
-sector's allocation pulls the deadline in during the pass, which tb_it_cut
-reaches. No case ends a converged decoder pass during its write-out.
+fragment is therefore cut at the iterative detector's input in two cases. A
+younger sector's allocation pulls the deadline in during the pass, which
+tb_it_cut reaches, or the decoder pass beside whose write-out the iterative
+pass began converges, which tb_conv_wo reaches.
 
 Corner cases at the ports
 =========================
@@ -551,6 +557,14 @@ tb_zone_illegal           A read of zone 15 waits behind an active read of      
                                                                                  on zone 14's entry, ERR_CMD 1 and
                                                                                  IRQ_STAT.CMD set
                                                                                  (``+expect_err_cmd=1``)
+tb_zone_illegal_wr        A write of zone 15, split at 1,874 bytes, waits        The write met the queued write at
+                          behind an active write of zone 14 when zone 15 is      the ports
+                          written with a budget of zero, then a write of zone    (``+need_queued_write=1``).
+                          14 and a read-back of the legal sectors                Both sectors failed with the
+                                                                                 illegal flag, its three gates and
+                                                                                 1,024 beats taken, no NRZ word,
+                                                                                 ERR_CMD 1 and IRQ_STAT.CMD set,
+                                                                                 read-back of every legal sector
 tb_overrun_split          Releases held from the start until the first part of   The split sector reports the
                           the split sector (sector 4, or 2 in the small build)   overrun flag alone, a slot is free
                           found no free slot, then resumed, with a wedge of      when its second part's descriptor
@@ -578,15 +592,29 @@ tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget    
                           sector 0, and a read at that step takes the other      released with the forced flag and
                           slot 64 cycles into its first iterative pass           the model's result of its last
                                                                                  decoder pass
+tb_conv_wo                Four sectors 16,000 bits apart with one local          An iterative pass cut within 16
+                          iteration per decoder pass and a budget of 3, so that  cycles of a converged pass's
+                          a sector whose errors its first pass corrects          ``dj_done`` (``+need_conv_wo=1``),
+                          converges without a stop after its extrinsic           which the input and LLR monitors
+                          write-out                                              match as a prefix of the model's
+                                                                                 pass after convergence
 ========================= ====================================================== ====================================
 
-In tb_zone_illegal the model makes the queued read illegal when the zone line
-with ``queued=1`` leaves the entry not valid. Its fragments then keep the zone
-port at the entry of the command before it, and its sectors are expected
-failed with the illegal flag. The model's own test (model_cmd) checks these
-expectations and that a queued write, or a command already illegal, is
-refused on such a line. Predicted with the old entry, the queued read would
-be decoded and would fail the status compare.
+In tb_zone_illegal and tb_zone_illegal_wr the model makes the queued command
+illegal when the zone line with ``queued=1`` leaves the entry not valid. Its
+fragments then keep the zone port at the entry of the command before it, and
+its sectors are expected failed with the illegal flag. A queued write still
+expects its data beats and no NRZ word. The model's own test (model_cmd)
+checks these expectations for a read and for a write, and that a command
+already illegal, or one of another entry, is refused on such a line.
+Predicted with the old entry, the queued read would be decoded and the queued
+write would drive NRZ, and each would fail the compare. The queued write is
+counted from the gate rises at the ports: the commands ahead of it still had
+fragments to start when the zone write completed.
+
+In tb_conv_wo every sector is read alone, so the iterative pass that begins
+beside a write-out is on the sector of that pass. All four sectors of each
+build reach the case.
 
 In tb_overrun_split the second part's descriptor arrives with every slot free,
 so a sector buffer that allocated a slot to it, or decoded the sector, would
@@ -633,6 +661,13 @@ Plusarg                   Case counted                                         T
                           word is due                                          tb_servo_rst_pipe
 ``need_it_cut``           An iterative-pass fragment cut at the detector's     tb_it_cut
                           input
+``need_zone_queued``      A zone write that meets a queued command of its      tb_zone_illegal, tb_zone_busy
+                          zone
+``need_queued_write``     A zone write that meets a queued write of its zone,  tb_zone_illegal_wr
+                          seen from the gate rises at the ports
+``need_conv_wo``          An iterative pass cut within 16 cycles of the        tb_conv_wo
+                          ``dj_done`` of a converged pass that wrote out its
+                          extrinsics
 ``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
                           state, then ``pready`` checked until the first pclk
                           edge (a flag)

@@ -339,12 +339,9 @@ without failing.
   therefore use a 16,000-bit gap or an early gate drop to reach their case. A
   sector forced before its first pass cannot arise in the small build and is
   tested in the large build only (`tb_sched_forced0_large`).
-- **Not tested.** A queued write made illegal by a zone write, because the
-  model does not support it, and a converged decoder pass that ends during its
-  write-out. The small build's scheduler unit tests (`sbuf_sched_small`,
-  `sbuf_sched_s4_small`) abandon no decoder pass, which only
-  `tb_sched_abort_small` covers. The power-up test of `pready` is reached only
-  from a random initial state, so it runs outside the coverage runs.
+- **Power-up test outside the coverage runs.** The power-up test of `pready`
+  is reached only from a random initial state, so it runs outside the coverage
+  runs.
 - **Iterative detector feed bounds.** The feed needs a column read granted within
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round

@@ -465,19 +465,21 @@ module tb_kkp_sbuf;
     // the younger pass still loads, and that pass is abandoned.
     if (SLOTS == 2) begin
       s = new_sector(K_CAP);
-      sect[s].budget    = 2;
-      sect[s].conv_pass = 0;
-      sect[s].lead[0]   = 0;
-      sect[s].gap[0]    = 40;
-      sect[s].pre_wait  = WAIT_EMPTY;
+      hard_sector(s, WAIT_EMPTY);
+      sect[s].gap[0] = 40;
       s = new_sector(K_CAP);
-      sect[s].budget    = 2;
-      sect[s].conv_pass = 0;
-      sect[s].lead[0]   = 0;
-      sect[s].cut[0]    = 23100;
-      sect[s].pre_wait  = WAIT_IN_IT;
-      sect[s].it_lag    = 2500;
+      hard_sector(s, WAIT_IN_IT);
+      sect[s].cut[0] = 23100;
+      sect[s].it_lag = 2500;
     end
+  endfunction
+
+  // a sector that never converges, using its budget of two
+  function automatic void hard_sector(input int s, input int pre_wait);
+    sect[s].budget    = 2;
+    sect[s].conv_pass = 0;
+    sect[s].lead[0]   = 0;
+    sect[s].pre_wait  = pre_wait;
   endfunction
 
   function automatic void plan_reset(input int part);

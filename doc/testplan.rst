@@ -519,11 +519,13 @@ abort fails the status compare.
 
 tb_servo_rst_pipe and tb_servo_rst_burst also check, from the model, that
 the reset falls after burst D (``need_servo_after_d``, section "Corner cases
-at the ports"). The scheduler unit tests of both builds (sbuf_sched and
-sbuf_sched_s4) fail unless a decoder pass was abandoned. The small build's
-random sectors never reach that case, because every allocation pulls the
-older sector's deadline in, so its scenario ends with a pair of sectors
-timed for it. The younger sector arrives 2,500 cycles into the older one's
+at the ports"). The scheduler unit tests of both builds (sbuf_sched_large,
+sbuf_sched_small and their second seeds, sbuf_sched_s4_large and
+sbuf_sched_s4_small) fail unless a decoder pass was abandoned. The small
+build's random sectors abandoned no pass on either seed, because an
+allocation beside a busy slot pulls the older sector's deadline in, so its
+scenario ends with a pair of sectors timed for the case. The younger sector
+arrives 2,500 cycles into the older one's
 iterative pass, which leaves the pulled-in deadline room for the older
 sector's final pass, and is cut short at 23,100 bits so that its first pass
 starts about 300 cycles before that iterative pass ends. The unit test

@@ -178,20 +178,12 @@ Bits      Field        Meaning
 50        aborted      Report the sector with the aborted flag
 54:51     budget       Global-iteration budget of the zone
 55        cmd_first    First fragment of a command
-63:56     sectime      Sector time of the command in units of 128 cycles, rounded
-                       down
+63:56     reserved     Written as zero and ignored
 ========= ============ ============================================================
 
-The sector time is formed at dispatch from the zone's step ``s`` (samples per baud
-in units of 2^-22) by a constant multiplication, ``sectime = floor(37,072 * s /
-2^(29 + log2 LANES))``. Here 37,072 is the number of bauds of an unsplit sector
-(36,864 codeword bits and 208 bits of preamble, marks and postamble), and the
-division by ``LANES`` turns samples into cycles. The product is formed from the
-registered step in the cycle after the zone entry is read, and every descriptor
-of the command carries the same value. At ratio 0.9375 the large build gives 38
-(4,864 cycles) and the small build 77. The sector buffer no longer reads the
-field. It forms the sector time in whole cycles from the zone entry itself, as the
-Kokopu-RDC Numerics: Sector Buffer chapter gives it.
+The descriptor carries no sector time. The sector buffer forms it in whole cycles
+from the zone entry on ``ctl_zone``, as the Kokopu-RDC Numerics: Sector Buffer
+chapter gives it.
 
 Read status
 -----------

@@ -273,7 +273,7 @@ iterative pass has started and the pulled-in deadline still fits sector 0's
 second decoder pass, and drop sector 1's read gate early, so that its capture
 ends just before sector 0's iterative pass does. A sector forced before its
 first pass cannot arise in the small build: a pulled-in deadline there is at
-least 8,824 cycles (sectime 73), which fits the longest first pass (5,015
+least 8,841 cycles (at ratio 0.99), which fits the longest first pass (5,015
 cycles), and with two slots a sector waits at most for one pass of the other
 sector, far less than its own deadline.
 

@@ -520,8 +520,7 @@ command is dispatched, which is at least two cycles before the descriptor of its
 first fragment is taken, so every sector of a command gets its command's ``T``.
 The bound checker asserts that the registered value is current at every
 allocation. At ratio 0.9375 (step 4,473,924) ``T`` is 4,942 cycles in the large
-build and 9,885 in the small build. The descriptor's sectime field, which is
-rounded to units of 128 cycles, is not used.
+build and 9,885 in the small build.
 
 A sector's deadline is
 

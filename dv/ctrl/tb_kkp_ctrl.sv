@@ -308,8 +308,6 @@ module tb_kkp_ctrl;
     d[50] = nocap;
     d[54:51] = c.entry[27:24];
     d[55] = c.first;
-    // sector time in units of 128 cycles at eight samples per cycle
-    d[63:56] = 8'((longint'(37072) * longint'(c.entry[23:0])) >> 32);
     return d;
   endfunction
 

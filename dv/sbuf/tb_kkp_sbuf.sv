@@ -747,7 +747,6 @@ module tb_kkp_sbuf;
     d[49]    = sect[s].illegal;
     d[50]    = sect[s].aborted;
     d[54:51] = sect[s].budget;
-    d[63:56] = 8'(sect[s].sectime / 128);
     return d;
   endfunction
 

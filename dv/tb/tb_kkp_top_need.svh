@@ -101,8 +101,8 @@
           u_dut.ctl_fd_data[46] === 1'b0) begin
         lba = u_dut.ctl_fd_data[31:0];
         if (sched_trace)
-          $display("[tb] %0d: descriptor of LBA %0d accepted, flags 0x%02h, sectime %0d", cycle, lba,
-                   u_dut.ctl_fd_data[55:45], u_dut.ctl_fd_data[63:56]);
+          $display("[tb] %0d: descriptor of LBA %0d accepted, flags 0x%02h", cycle, lba,
+                   u_dut.ctl_fd_data[55:45]);
         need_slotted[lba] = !u_dut.ctl_fd_data[47] && !u_dut.ctl_fd_data[48] &&
                             need_occupied < SLOTS;
         need_full[lba] = 1'b0;

@@ -245,7 +245,6 @@ module kkp_ctrl #(
   // Commands, dispatch and gates
   // ===========================================================================
   kkp_ctrl_cmd #(
-      .LANES  (LANES),
       .QDEPTH (QDEPTH),
       .SQDEPTH(SQDEPTH)
   ) u_cmd (

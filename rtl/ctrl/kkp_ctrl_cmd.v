@@ -3,7 +3,6 @@
 // ============================================================================
 
 module kkp_ctrl_cmd #(
-    parameter integer LANES   = 8,
     parameter integer QDEPTH  = 8,
     parameter integer SQDEPTH = 4
 ) (
@@ -90,6 +89,7 @@ module kkp_ctrl_cmd #(
   localparam integer D_ABORTED = 50;
   localparam integer D_BUDGET_LSB = 51;
   localparam integer D_CMD_FIRST = 55;
+  localparam integer D_RSVD_LSB = 56;
 
   // ===========================================================================
   // Command parser
@@ -250,8 +250,6 @@ module kkp_ctrl_cmd #(
   reg  [        12:0] cur_sbytes_q;
   reg  [        31:0] cur_lba_q;
   reg  [         3:0] cur_budget_q;
-  reg  [        27:0] cur_st_big_q;
-  reg  [        30:0] cur_st_small_q;
   reg  [         8:0] cur_sector_q;
   reg                 cur_second_q;
   reg                 cur_first_q;
@@ -279,27 +277,6 @@ module kkp_ctrl_cmd #(
       (disp_split && (({1'b0, disp_ssect} >= disp_count) ||
                       (disp_sbytes < KKP_SPLIT_MIN[12:0]) ||
                       (disp_sbytes > KKP_SPLIT_MAX[12:0])));
-
-  // ===========================================================================
-  // Sector time
-  // ===========================================================================
-  // 37,072 bauds x step is formed as 36,864 x step (9 x step, shifted by 12)
-  // plus 208 x step, the two partial products registered at dispatch.
-  localparam integer ST_SHIFT = 29 + $clog2(LANES);
-
-  wire [23:0] zone_step;
-  wire [27:0] zone_step_x9;
-  wire [30:0] zone_step_x208;
-  /* verilator lint_off UNUSEDSIGNAL */  // only whole units of 128 cycles are sent
-  wire [39:0] cur_st_cycles;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 7:0] cur_sectime;
-
-  assign zone_step = zone_rdata[KKP_Z_STEP_LSB+:24];
-  assign zone_step_x9 = {1'b0, zone_step, 3'd0} + {4'd0, zone_step};
-  assign zone_step_x208 = {zone_step, 7'd0} + {1'b0, zone_step, 6'd0} + {3'd0, zone_step, 4'd0};
-  assign cur_st_cycles = {cur_st_big_q, 12'd0} + {9'd0, cur_st_small_q};
-  assign cur_sectime = cur_st_cycles[ST_SHIFT+:8];
 
   // ===========================================================================
   // Active command and fragments
@@ -361,7 +338,7 @@ module kkp_ctrl_cmd #(
   assign desc[D_ABORTED] = cur_abort_q;
   assign desc[D_BUDGET_LSB+:4] = cur_budget_q;
   assign desc[D_CMD_FIRST] = cur_first_q;
-  assign desc[63:56] = cur_sectime;
+  assign desc[63:D_RSVD_LSB] = {(64 - D_RSVD_LSB) {1'b0}};
 
   assign cur_end = cur_valid_q && !frags_left && !in_frag;
 
@@ -400,8 +377,6 @@ module kkp_ctrl_cmd #(
       cur_sbytes_q      <= 13'd0;
       cur_lba_q         <= 32'd0;
       cur_budget_q      <= 4'd0;
-      cur_st_big_q      <= 28'd0;
-      cur_st_small_q    <= 31'd0;
       cur_sector_q      <= 9'd0;
       cur_second_q      <= 1'b0;
       cur_first_q       <= 1'b0;
@@ -435,8 +410,6 @@ module kkp_ctrl_cmd #(
         cur_sbytes_q   <= disp_sbytes;
         cur_lba_q      <= disp_q[31:0];
         cur_budget_q   <= zone_rdata[KKP_Z_BUDGET_LSB+:4];
-        cur_st_big_q   <= zone_step_x9;
-        cur_st_small_q <= zone_step_x208;
         cur_sector_q   <= 9'd0;
         cur_second_q   <= 1'b0;
         cur_first_q    <= 1'b1;

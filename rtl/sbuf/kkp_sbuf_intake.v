@@ -12,7 +12,7 @@ module kkp_sbuf_intake #(
     // descriptors from control
     input  wire        ctl_fd_vld,
     output wire        ctl_fd_rdy,
-    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first and the rounded sectime are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // cmd_first and the reserved bits are not needed here
     input  wire [63:0] ctl_fd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [23:0] zone_step,

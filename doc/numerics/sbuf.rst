@@ -272,7 +272,10 @@ Each slot keeps one flag per LLR column, cleared when the slot is allocated and 
 when the column is written by the capture or by an extrinsic write (section 8.3).
 A decoder read of a column whose flag is clear returns all zeros. In this way the
 columns never reached by the capture, for example after a truncation or a late
-alignment, hold zero LLRs without being written.
+alignment, hold zero LLRs without being written. The flags are read with the
+7-bit column index of the request and are padded with clear flags to 128, so a
+column past 95 would also return zeros. The bound checker asserts that every read
+index is below 96 (a_col_flag_index).
 
 Fragment outcomes
 -----------------
@@ -1145,10 +1148,20 @@ cover       Reachability, depth 40          All three reached by step 9
                                             (``make formal-sbuf-cover``)
 prove       Unbounded, IC3 (PDR)            Pass, every property
                                             (``make formal-sbuf-prove``)
+bound       Unbounded, IC3 (PDR), release   Pass, both properties, in about a
+            alone at full size              second (``make formal-sbuf-bound``)
 =========== =============================== ======================================
 
-``make formal``, which CI runs, is the bounded task and the cover task. The
-bounded task finds a counterexample of up to 24 cycles in a few minutes. The
-unbounded task (``make formal-prove``) proves the properties in every reachable
+The bound task has a harness of its own, in which ``kkp_sbuf_rel`` runs at four
+slots and 512 beats a sector with every input free after one cycle of reset. It
+proves that the beat select of a column stays within the column's six 64-bit beats
+(``sub`` at most 5, checker assertion a_sub_range) and that a fetch never passes
+column 85, the last of the decoded data (a_fetch_col_range). The select also
+reads a column padded with zeros to eight beats, so it can't leave the column
+even where the property fails.
+
+``make formal``, which CI runs, is the bounded task, the cover task and the bound
+task. The bounded task finds a counterexample of up to 24 cycles in a few minutes.
+The unbounded task (``make formal-prove``) proves the properties in every reachable
 state of the harness, at two slots and 4 beats a sector, and runs for about half
 an hour, so it runs outside CI.

@@ -1,14 +1,15 @@
 # =============================================================================
-# formal.mk : scheduler and release proofs at two slots
+# formal.mk : scheduler and release proofs
 # =============================================================================
 
 SBY          ?= sby
 FORMAL_DIR    = $(abspath $(BUILD))/formal
 
-# CI runs the bounded check (depth 24) and the cover task. The unbounded
-# proof takes about half an hour, so it runs outside CI with formal-prove.
+# CI runs the bounded check (depth 24), the cover task and the release's
+# index bounds. The unbounded proof takes about half an hour, so it runs
+# outside CI with formal-prove.
 .PHONY: formal formal-prove
-formal: formal-sbuf-bmc formal-sbuf-cover
+formal: formal-sbuf-bmc formal-sbuf-cover formal-sbuf-bound
 
 formal-prove: formal-sbuf-prove
 

@@ -2,6 +2,7 @@
 bmc
 cover
 prove
+bound
 
 [options]
 bmc: mode bmc
@@ -9,16 +10,20 @@ bmc: depth 24
 cover: mode cover
 cover: depth 40
 prove: mode prove
+bound: mode prove
 multiclock off
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 prove: abc pdr
+bound: abc pdr
 
 [script]
-read_slang -I . kkp_sbuf_sched.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
-prep -top kkp_sbuf_fv
+~bound: read_slang -I . kkp_sbuf_sched.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+~bound: prep -top kkp_sbuf_fv
+bound: read_slang -I . kkp_sbuf_rel.v kkp_sbuf_rel_fv.sv --top kkp_sbuf_rel_fv
+bound: prep -top kkp_sbuf_rel_fv
 
 [files]
 ../../rtl/include/kkp_defs.vh
@@ -27,3 +32,4 @@ prep -top kkp_sbuf_fv
 ../../rtl/sbuf/kkp_sbuf_sched.v
 ../../rtl/sbuf/kkp_sbuf_rel.v
 kkp_sbuf_fv.sv
+kkp_sbuf_rel_fv.sv

@@ -3,5 +3,6 @@ kkp_sbuf_intake_chk.sv
 kkp_sbuf_smpcap_chk.sv
 kkp_sbuf_llrcap_chk.sv
 kkp_sbuf_sched_chk.sv
+kkp_sbuf_rel_chk.sv
 kkp_sbuf_itd_chk.sv
 kkp_sbuf_itd_wb_chk.sv

@@ -106,6 +106,7 @@ module kkp_sbuf #(
   localparam integer SMP_AW = $clog2(SMP_WORDS);
   localparam integer SMP_W = LANES * 18;
   localparam integer LLR_COLS = 96;
+  localparam integer COL_SPAN = 128;
   localparam integer DEC_COLS = 87;
   localparam [6:0] DESC_COL = 7'd86;
   localparam integer COL_W = 2304;
@@ -562,12 +563,17 @@ module kkp_sbuf #(
     end
   end
 
+  // The flags are widened with clear entries to the span of a column index,
+  // so that an index past the last column reads zero and stays in the array.
+  wire [COL_SPAN-1:0] dl_flags = {{(COL_SPAN - LLR_COLS) {1'b0}}, sl_colv[dlr_slot]};
+  wire [COL_SPAN-1:0] ir_flags = {{(COL_SPAN - LLR_COLS) {1'b0}}, sl_colv[irr_slot]};
+
   always @(posedge clk) begin
     if (dlr_pend) begin
-      dl_data <= sl_colv[dlr_slot][dlr_col] ? llr_rdata[dlr_slot] : {COL_W{1'b0}};
+      dl_data <= dl_flags[dlr_col] ? llr_rdata[dlr_slot] : {COL_W{1'b0}};
     end
     if (irr_pend) begin
-      ir_data <= sl_colv[irr_slot][irr_col] ? llr_rdata[irr_slot] : {COL_W{1'b0}};
+      ir_data <= ir_flags[irr_col] ? llr_rdata[irr_slot] : {COL_W{1'b0}};
     end
   end
 

@@ -57,7 +57,13 @@ module kkp_sbuf_chk #(
     input logic             ir_req,
     input logic             ir_gnt,
     input logic [      6:0] ir_col,
-    input logic [      6:0] ext_mark
+    input logic [      6:0] ext_mark,
+    input logic             iw_vld,
+    input logic [      6:0] iw_col,
+    input logic             dlr_pend,
+    input logic [      6:0] dlr_col,
+    input logic             irr_pend,
+    input logic [      6:0] irr_col
 );
 
   localparam int SMP_WORDS = 37504 / (2 * LANES);
@@ -207,6 +213,15 @@ module kkp_sbuf_chk #(
       (dw_vld |-> dw_col < 86) and (dx_vld |-> dx_col < 96))
   else $error("kkp_sbuf: decoder column out of range");
 
+  a_iw_col :
+  assert property (@(posedge clk) disable iff (!rst_n) iw_vld |-> iw_col < 96)
+  else $error("kkp_sbuf: iterative detector column out of range");
+
+  a_col_flag_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dlr_pend |-> dlr_col < 96) and (irr_pend |-> irr_col < 96))
+  else $error("kkp_sbuf: column read past the LLR region");
+
   // ---------------------------------------------------------------------------
   // Release time of a final sector
   // ---------------------------------------------------------------------------
@@ -336,5 +351,11 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .ir_req        (ir_req),
     .ir_gnt        (ir_gnt),
     .ir_col        (ir_col),
-    .ext_mark      (ext_mark)
+    .ext_mark      (ext_mark),
+    .iw_vld        (iw_vld),
+    .iw_col        (iw_col),
+    .dlr_pend      (dlr_pend),
+    .dlr_col       (dlr_col),
+    .irr_pend      (irr_pend),
+    .irr_col       (irr_col)
 );

@@ -103,8 +103,12 @@ module kkp_sbuf_rel #(
     rr_col = fetch_col;
   end
 
+  // The column is widened with zero beats to the eight that sub can name,
+  // so that the select stays in the word although sub stops at 5.
+  wire [511:0] cb_beats = {128'd0, cb_data[cb_rp]};
+
   assign m_rdata_tvalid = (state == ST_DATA) && (cur_zero || cb_vld[cb_rp]);
-  assign m_rdata_tdata  = cur_zero ? 64'd0 : cb_data[cb_rp][{sub, 6'd0}+:64];
+  assign m_rdata_tdata  = cur_zero ? 64'd0 : cb_beats[{sub, 6'd0}+:64];
   assign m_rdata_tlast  = (beat == LAST_BEAT);
 
   // ------------------------------------------------------------------------

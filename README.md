@@ -78,7 +78,7 @@ make test          # unit and top-level tests (CI set)
 make elab          # synthesis reads each build and refuses latches, loops, bad nets
 make mutants       # one-line RTL faults, each against the test that catches it
 make coverage      # line, branch and cover-point coverage of the top-level tests
-make formal        # scheduler and release: bounded proof (depth 24) and cover
+make formal        # scheduler and release: bounded proof (depth 24), cover, release index bounds
 make test-long     # longer regressions, outside CI
 make formal-prove  # unbounded proof of the same properties, outside CI
 make slip          # timing slips and cold-start rms error of the bit-true model, outside CI
@@ -154,6 +154,7 @@ table.
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 93.4% of 1,469 blocks, 95.8% of 1,690 branches (limit 90%), 49 of 49 cover points, over 124 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
+| Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
@@ -179,7 +180,7 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,253 | +133 to +326 ps | `synth-UNIT` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +148 to +326 ps | `synth-UNIT` |
 | Whole block, large build | 2,378,642 | 577,333 | +84 ps | `synth-large` |
 | Whole block, small build | 2,055,687 | 444,308 | +24 ps | `synth-small` |
 
@@ -381,13 +382,6 @@ without failing.
   fails. ctrl's two clocks are not checked for glitches or crossings.
 - **Memory of the block synthesis.** `synth-large` takes about 15 GB, and the
   out-of-memory killer ended three attempts on a shared machine of 23 GB.
-- **Reads past an array end in the sector buffer.** Synthesis warns that two
-  reads can pass the end of their arrays: `sl_colv` in `kkp_sbuf.v`, whose
-  column comes from the `dl_col` port unbounded inside the unit, and `cb_data`
-  in `kkp_sbuf_rel.v`, whose index wraps at 5 in the RTL. No test has shown
-  such an index.
-- **Unused descriptor field.** The command descriptor still carries the rounded
-  sector time (bits 63:56), which the sector buffer no longer reads.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
 - **Nominal medium.** The requirements name Lorentzian transitions. The block's

@@ -23,6 +23,7 @@ module itr_chain #(
 );
 
   import "DPI-C" function real src_eq_tap(input int k);
+  import "DPI-C" function int src_eq_target_code(input int k);
 
   localparam int EQ_TAPS = 12;
   localparam int LD_CYCLES = 5;  // 2 equalizer + 3 detector cycles
@@ -172,7 +173,7 @@ module itr_chain #(
   logic [23:0] eq_tgt;
   logic [15:0] eq_mse;
 
-  // Seeds from the least-squares design, target 1 - D^2, adaptation frozen,
+  // Seeds from the least-squares design and its target, adaptation frozen,
   // so the real units stand where the stand-in did
   function automatic logic [7:0] seed_code(int k);
     int q;
@@ -185,7 +186,7 @@ module itr_chain #(
   always_comb begin
     eq_zone = zone;
     eq_zone[28] = 1'b1;
-    eq_zone[32+:24] = {8'(-32), 8'(0), 8'(32)};
+    eq_zone[32+:24] = {8'(src_eq_target_code(2)), 8'(src_eq_target_code(1)), 8'(src_eq_target_code(0))};
     for (int r = 0; r < READERS; r++)
       for (int k = 0; k < EQ_TAPS; k++) eq_zone[(r!=0?160 : 64)+8*k+:8] = seed_code(k);
   end

@@ -1,4 +1,5 @@
 +incdir+../../rtl/include
++incdir+.
 ../../rtl/common/kkp_ram_1r1w.v
 ../../rtl/common/kkp_ram_rf_tile.v
 ../../rtl/fe/kkp_fe.v

@@ -1,5 +1,5 @@
 /* ============================================================================
- * itr_src.c : Lorentzian read-back source for the timing-recovery testbench
+ * itr_src.c : read-back source for the timing-recovery testbench
  * ============================================================================ */
 #include <math.h>
 #include <stdlib.h>
@@ -13,6 +13,7 @@ extern "C" {
 #define MAX_FRAGS  64
 #define MAX_LANES  8
 #define REACH      24
+#define PERP_REACH 64
 #define EQ_TAPS    12
 #define EQ_CURSOR  3
 
@@ -29,6 +30,10 @@ typedef struct {
     int    ta_len;
     double ta_amp;
     int    ta_readers;    /* readers the asperity reaches       */
+    int    ta2_bit;       /* second asperity, -1 for none       */
+    int    ta2_len;
+    double ta2_amp;
+    int    ta2_readers;
 } frag_t;
 
 static struct {
@@ -48,7 +53,12 @@ static struct {
 } src;
 
 static int    use_shift = 1;
+static int    perp = 0;
 static int    ta_readers = 3;
+static int    ta2_bit = -1;
+static int    ta2_len = 0;
+static double ta2_amp = 0.0;
+static int    ta2_readers = 0;
 static long   step_sample = -1;
 static double step_amount = 0.0;
 
@@ -69,9 +79,37 @@ static double lorentz(double t_bits)
     return 1.0 / (1.0 + x * x);
 }
 
+/* Perpendicular transition, an arctangent step from -1 to +1 whose slope is a
+ * Lorentzian of the same PW50 */
+static double arctan_step(double t_bits)
+{
+    return 2.0 / M_PI * atan(2.0 * t_bits / src.pw50);
+}
+
+/* Bit-centre sample d bits after the bit's own centre, NRZ symbol */
+static double pulse(int d)
+{
+    if (perp)
+        return 0.5 * (arctan_step(d + 0.5) - arctan_step(d - 0.5));
+    return 0.5 * (lorentz(d + 0.5) - lorentz(d - 0.5));
+}
+
 /* ---------------------------------------------------------------------------
  * Set-up
  * ------------------------------------------------------------------------- */
+/* Medium of the sources set up from now on: 1 perpendicular, 0 Lorentzian
+ * pulses. The perpendicular medium's isolated transition peaks at 64 LSB, as
+ * in the reference model's channel, and the Lorentzian pulse at 48. */
+void src_medium(int perpendicular)
+{
+    perp = perpendicular;
+}
+
+double src_peak(void)
+{
+    return perp ? 64.0 : 48.0;
+}
+
 void src_init(int seed, int readers, int lanes, double ratio, double offset,
               double sigma, double skew)
 {
@@ -82,7 +120,7 @@ void src_init(int seed, int readers, int lanes, double ratio, double offset,
     src.ratio   = ratio;
     src.offset  = offset;
     src.pw50    = 2.0;
-    src.amp     = 48.0;
+    src.amp     = src_peak();
     src.sigma   = sigma;
     src.skew    = skew;
     /* data faster by offset means fewer samples per bit */
@@ -90,6 +128,7 @@ void src_init(int seed, int readers, int lanes, double ratio, double offset,
     step_sample = -1;
     step_amount = 0.0;
     ta_readers  = 3;
+    ta2_bit     = -1;
 }
 
 /* Rms transition jitter in bits for the transitions appended from now on */
@@ -102,6 +141,16 @@ void src_jitter(double rms)
 void src_ta_readers(int mask)
 {
     ta_readers = mask;
+}
+
+/* A second asperity in the next fragment, on the readers of mask, from
+ * preamble bit ta_bit */
+void src_ta_second(int mask, int ta_bit, int ta_len, double ta_amp)
+{
+    ta2_readers = mask;
+    ta2_bit = ta_bit;
+    ta2_len = ta_len;
+    ta2_amp = ta_amp;
 }
 
 static void append(int bit, int frag)
@@ -134,6 +183,11 @@ int src_frag(int lead, int data, double gain, double dc,
     fr->ta_readers = ta_readers;
     fr->ta_len = ta_len;
     fr->ta_amp = ta_amp;
+    fr->ta2_bit = ta2_bit < 0 ? -1 : fr->preamble_bit + ta2_bit;
+    fr->ta2_len = ta2_len;
+    fr->ta2_amp = ta2_amp;
+    fr->ta2_readers = ta2_readers;
+    ta2_bit = -1;
     for (int i = 0; i < lead; i++) append(uniform() < 0.5 ? 1 : -1, f);
     for (int i = 0; i < 128; i++) append((i & 2) ? -1 : 1, f);
     for (int i = 0; i < data; i++) append(uniform() < 0.5 ? 1 : -1, f);
@@ -173,6 +227,18 @@ static int frag_at(double pos_bits)
     return src.frag_of[n];
 }
 
+/* Asperity t bits into its span. The perpendicular medium takes the reference
+ * model's shape, a rise over two bits and a linear fall to half at the end of
+ * the span, where it stops. */
+static double asperity(double amp, int len, double t)
+{
+    if (!perp)
+        return amp * (1.0 - exp(-t / 2.0)) * exp(-t / (len / 3.0));
+    if (t < 2.0)
+        return amp * 0.5 * t;
+    return amp * (1.0 - 0.5 * t / len);
+}
+
 static double readback(double s, double lag, int reader)
 {
     /* position in bits of sample s, transitions at whole bits */
@@ -180,22 +246,39 @@ static double readback(double s, double lag, int reader)
     if (use_shift && step_sample >= 0 && s >= step_sample) pos -= step_amount;
     int centre = (int)floor(pos);
     double v = 0.0;
-    for (int n = centre - REACH; n <= centre + REACH; n++) {
-        if (n < 1 || n >= src.nbits) continue;
-        int step = src.bits[n] - src.bits[n - 1];
-        if (step == 0) continue;
-        int f = src.frag_of[n];
-        double g = f < 0 ? 1.0 : src.frags[f].gain;
-        v += 0.5 * step * g * lorentz(pos - n - src.shift[n]);
-    }
     int f = frag_at(pos);
+    if (perp) {
+        /* settled level before the reach, then the steps within it */
+        int first = centre - PERP_REACH;
+        if (first < 1) first = 1;
+        v = src.nbits > 0 ? src.bits[first - 1 < src.nbits ? first - 1 : src.nbits - 1] : 0.0;
+        for (int n = first; n <= centre + PERP_REACH && n < src.nbits; n++) {
+            int step = src.bits[n] - src.bits[n - 1];
+            if (step == 0) continue;
+            v += 0.5 * step * (1.0 + arctan_step(pos - n - src.shift[n]));
+        }
+        v *= f < 0 ? 1.0 : src.frags[f].gain;
+    } else {
+        for (int n = centre - REACH; n <= centre + REACH; n++) {
+            if (n < 1 || n >= src.nbits) continue;
+            int step = src.bits[n] - src.bits[n - 1];
+            if (step == 0) continue;
+            int fn = src.frag_of[n];
+            double g = fn < 0 ? 1.0 : src.frags[fn].gain;
+            v += 0.5 * step * g * lorentz(pos - n - src.shift[n]);
+        }
+    }
     double out = src.amp * v;
     if (f >= 0) {
         frag_t *fr = &src.frags[f];
         out += fr->dc;
         if (fr->ta_bit >= 0 && (fr->ta_readers >> reader & 1)) {
             double t = pos - fr->ta_bit;
-            if (t >= 0 && t < fr->ta_len) out += fr->ta_amp * (1.0 - exp(-t / 2.0)) * exp(-t / (fr->ta_len / 3.0));
+            if (t >= 0 && t < fr->ta_len) out += asperity(fr->ta_amp, fr->ta_len, t);
+        }
+        if (fr->ta2_bit >= 0 && (fr->ta2_readers >> reader & 1)) {
+            double t = pos - fr->ta2_bit;
+            if (t >= 0 && t < fr->ta2_len) out += asperity(fr->ta2_amp, fr->ta2_len, t);
         }
     }
     return out;
@@ -232,13 +315,22 @@ void src_cycle(int *adc, int *twin, int *gate)
 }
 
 /* ---------------------------------------------------------------------------
- * Stand-in equalizer: least squares from the channel at bit centres to the
- * target 1 - D^2, cursor at tap 3
+ * Stand-in equalizer: least squares from the channel at bit centres to a
+ * three-tap target, 1 - D^2 unless set, cursor at tap 3
  * ------------------------------------------------------------------------- */
-static double pulse(int d)
+/* Three-tap target of the stand-in design, in target units (32 codes) */
+static double eq_target[3] = {1.0, 0.0, -1.0};
+
+void src_eq_target(double g0, double g1, double g2)
 {
-    /* bit-centre sample d bits after the bit's own centre, NRZ symbol */
-    return 0.5 * (lorentz(d + 0.5) - lorentz(d - 0.5));
+    eq_target[0] = g0;
+    eq_target[1] = g1;
+    eq_target[2] = g2;
+}
+
+int src_eq_target_code(int k)
+{
+    return (int)lround(32.0 * eq_target[k]);
 }
 
 void src_eq_design(double fe_preamble)
@@ -266,13 +358,11 @@ void src_eq_design(double fe_preamble)
             for (int m = -40; m <= 40; m++) s += pulse(m - i) * pulse(m - j);
             a[i][j] = s + (i == j ? 1e-4 : 0.0);
         }
-        /* target response to a symbol at m: +1 at m = cursor - 1... */
+        /* target response to a symbol at m, g0 at m = cursor - 1 */
         double s = 0.0;
         for (int m = -40; m <= 40; m++) {
             double t = 0.0;
-            /* output k = EQ_CURSOR: y = d(k+1) - d(k-1) with d the NRZ */
-            if (m == EQ_CURSOR - 1) t = 1.0;
-            if (m == EQ_CURSOR + 1) t = -1.0;
+            if (m >= EQ_CURSOR - 1 && m <= EQ_CURSOR + 1) t = eq_target[m - EQ_CURSOR + 1];
             s += pulse(m - i) * t;
         }
         a[i][EQ_TAPS] = s;

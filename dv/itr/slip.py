@@ -139,7 +139,7 @@ def main():
         slipped = 0
         if cases:
             slipped = acquisition_table(
-                f"Nominal channel, {NOMINAL_SNR} dB with 2% jitter, reads of 32 sectors, "
+                f"Nominal perpendicular medium, {NOMINAL_SNR} dB with 2% jitter, reads of 32 sectors, "
                 f"{opt.sectors} sectors a case, rms in bits over the 512 bits after the "
                 f"preamble (cold and warm starts) and over the rest of the sector (tracking), "
                 f"limit {ACQ_LIMIT} on cold starts", cases, nominal)

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_kkp_itr.sv : timing-recovery testbench on a Lorentzian source
+// tb_kkp_itr.sv : timing-recovery testbench on a synthetic read-back
 // ============================================================================
 
 module tb_kkp_itr #(
@@ -17,7 +17,12 @@ module tb_kkp_itr #(
                                        input real ta_amp);
   import "DPI-C" function void src_sample_step(input int s, input real amount);
   import "DPI-C" function void src_ta_readers(input int mask);
+  import "DPI-C" function void src_ta_second(input int mask, input int ta_bit, input int ta_len,
+                                             input real ta_amp);
   import "DPI-C" function void src_jitter(input real rms);
+  import "DPI-C" function void src_medium(input int perpendicular);
+  import "DPI-C" function real src_peak();
+  import "DPI-C" function void src_eq_target(input real g0, input real g1, input real g2);
   import "DPI-C" function int src_preamble_bit(input int f);
   import "DPI-C" function int src_last_bit(input int f);
   import "DPI-C" function int src_nbits();
@@ -33,7 +38,6 @@ module tb_kkp_itr #(
 
   localparam int DLY = 2 * 192 / LANES + 48;
   localparam int FE_LAT = 11 + DLY;
-  localparam int PREF = 128;
   localparam int MAXC = 640000;
 
   // --------------------------------------------------------------------------
@@ -320,6 +324,8 @@ module tb_kkp_itr #(
     int     dropped;
     int     centre;
     bit     lead;
+    bit     flag[2][11];
+    longint skew_smp;
   } est_t;
 
   localparam int CORDIC_T[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -371,29 +377,40 @@ module tb_kkp_itr #(
     return 1;
   endfunction
 
+  // Rules of the estimator: 0 those of the first lead-reader design, 1 those
+  // with the lead by clean guaranteed windows, reader 1's windows moved by the
+  // skew, each reader's gain and DC from its own windows and the refined
+  // reciprocal of the phase fit
+  bit est_rules;
+
   function automatic est_t est_expect(longint sof_n, longint step, int pref);
     est_t   e;
     longint ratio, inc, wst[11], mag[2][11], ang[2][11], sx[2][11];
     bit     bad[2][11];
-    bit     g4[2], g6[2], in_set[2][11], used[2];
-    longint mref, dstep, bq, wgt;
+    bit     g4[2], g5[2], g6[2], in_set[2][11], used[2];
+    longint mref, dstep, bq, wgt, wd[2];
     int     lo, hi, nb, sh, anchor[2], count[2], phase, valid;
+    int     clean_g[2], clean_all[2];
     mom_t   mom[2];
     ratio = (longint'(1) << 46) / step;
     inc   = ratio >> 2;
     for (int k = 0; k < 11; k++) wst[k] = (16 * k * step + 4194303) >> 22;
+    // reader 1's windows moved by the skew in whole samples
+    wd[0] = 0;
+    wd[1] = 0;
+    if (est_rules && READERS > 1) wd[1] = asr(longint'($signed(cfg_skew[8:0])) * step + (longint'(1) << 27), 28);
     for (int r = 0; r < READERS; r++) begin
       for (int k = 0; k < 11; k++) begin
         longint si, sq, ssx, scs, sss, ip, qp, x, y, a, xo;
         si = 0; sq = 0; ssx = 0; scs = 0; sss = 0;
-        bad[r][k] = 0;
-        for (longint n = wst[k]; n < wst[k] + 32; n++) begin
+        bad[r][k] = (wst[k] + wd[r] < 0);
+        for (longint n = wst[k] + wd[r]; n < wst[k] + wd[r] + 32; n++) begin
           longint ph, idx, c, s, v;
           ph  = (n * inc) & 64'hFF_FFFF;
           idx = ((ph + (1 << 17)) >> 18) & 63;
           c   = longint'($floor(127.0 * $cos(2.0 * 3.14159265358979 * idx / 64.0) + 0.5));
           s   = longint'($floor(127.0 * $sin(2.0 * 3.14159265358979 * idx / 64.0) + 0.5));
-          v   = raw_smp[r][sof_n+n];
+          v   = (sof_n + n >= 0) ? raw_smp[r][sof_n+n] : 0;
           si += v * c;
           sq -= v * s;
           ssx += v;
@@ -416,10 +433,27 @@ module tb_kkp_itr #(
       end
     end
 
-    // lead reader: reader 1 when every guaranteed window of reader 0 is
-    // flagged and one of its own is clean; the readers are exchanged below
-    e.lead = READERS > 1 && bad[0][4] && bad[0][5] && bad[0][6] &&
-             !(bad[1][4] && bad[1][5] && bad[1][6]);
+    e.flag = bad;
+    e.skew_smp = wd[1];
+
+    // lead reader, from the clean windows of each; the readers are exchanged
+    // below
+    for (int r = 0; r < 2; r++) begin
+      clean_g[r] = 0;
+      clean_all[r] = 0;
+      for (int k = 0; k < 11; k++) begin
+        if (r < READERS && !bad[r][k]) begin
+          clean_all[r]++;
+          if (k >= 4 && k <= 6) clean_g[r]++;
+        end
+      end
+    end
+    if (est_rules)
+      e.lead = READERS > 1 && (clean_g[1] > clean_g[0] ||
+                               (clean_g[1] == 0 && clean_g[0] == 0 && clean_all[1] > clean_all[0]));
+    else
+      e.lead = READERS > 1 && bad[0][4] && bad[0][5] && bad[0][6] &&
+               !(bad[1][4] && bad[1][5] && bad[1][6]);
     if (e.lead) begin
       for (int k = 0; k < 11; k++) begin
         longint t;
@@ -429,22 +463,27 @@ module tb_kkp_itr #(
         t = sx[0][k];  sx[0][k]  = sx[1][k];  sx[1][k]  = t;
         tb = bad[0][k]; bad[0][k] = bad[1][k]; bad[1][k] = tb;
       end
+      wd = '{wd[1], wd[0]};
     end
 
     // gain and DC from windows 4 and 6
     for (int r = 0; r < READERS; r++) begin
       longint mr, lead, j, rj, gain;
-      g4[r] = !bad[r][4] && !bad[0][4];
-      g6[r] = !bad[r][6] && !bad[0][6];
+      g4[r] = !bad[r][4] && (est_rules || !bad[0][4]);
+      g5[r] = est_rules && !bad[r][5];
+      g6[r] = !bad[r][6] && (est_rules || !bad[0][6]);
       if (g4[r] && g6[r]) begin
         mr = (mag[r][4] + mag[r][6]) >> 1;
         e.dc[r] = int'(sx[r][4] + sx[r][6]);
       end else if (g6[r]) begin
         mr = mag[r][6];
         e.dc[r] = int'(2 * sx[r][6]);
-      end else begin
+      end else if (g4[r] || !g5[r]) begin
         mr = mag[r][4];
         e.dc[r] = int'(2 * sx[r][4]);
+      end else begin
+        mr = mag[r][5];
+        e.dc[r] = int'(2 * sx[r][5]);
       end
       lead = 0;
       for (int bit_i = 0; bit_i < 23; bit_i++) if (mr >> bit_i & 1) lead = bit_i;
@@ -452,8 +491,8 @@ module tb_kkp_itr #(
       rj = longint'($floor(32768.0 / (1.0 + (real'(j) + 0.5) / 64.0) + 0.5));
       gain = (longint'(pref) * rj * 13385) >> (lead + 7);
       e.gain[r] = int'(gain > 65535 ? 65535 : gain);
-      e.dc_ok[r] = g4[r] || g6[r];
-      e.gain_ok[r] = (g4[r] || g6[r]) && pref != 0 && mr >= 64;
+      e.dc_ok[r] = g4[r] || g5[r] || g6[r];
+      e.gain_ok[r] = (g4[r] || g5[r] || g6[r]) && pref != 0 && mr >= 64;
     end
 
     // reader 0's window set
@@ -601,10 +640,12 @@ module tb_kkp_itr #(
     if (phase >= 0) begin
       longint sc, psi, u, kk, p, xp, g, rs, th;
       int es;
-      sc  = wst[phase] + 16;
+      sc  = wst[phase] + wd[0] + 16;
       xp  = wst[phase] - wst[anchor[0]];
       g   = mom[0].t0 + asr(bq * (mom[0].s0 * xp - mom[0].s1), 15);
       rs  = rcp_tab(mom[0].s0, es);
+      // one Newton step on the table's reciprocal
+      if (est_rules) rs = (rs * (65536 - ((mom[0].s0 * rs) >> es))) >> 15;
       th  = (ang[0][anchor[0]] + asr(g * rs, es + 15)) & 64'hFFFF;
       psi = (th + (((sc * inc) & 64'hFF_FFFF) >> 8)) & 64'hFFFF;
       u   = (32768 - 4 * psi) & 64'hFFFF;
@@ -632,7 +673,7 @@ module tb_kkp_itr #(
     if (est_check && running && rst_n && chain_a.u_itr.u_est.acq_rdy && !rdy_q) begin
       est_t e;
       bit bad;
-      e = est_expect(sof_sample, longint'(zone[23:0]), PREF);
+      e = est_expect(sof_sample, longint'(zone[23:0]), pref);
       est_expected = e;
       bad = 0;
       if ($signed(chain_a.u_itr.u_est.acq_integ) != e.integ) bad = 1;
@@ -679,7 +720,8 @@ module tb_kkp_itr #(
 
   always @(posedge clk) begin
     if (running && rst_n) begin
-      if (lat_smp_cyc < 0 && chain_a.fe_smp !== chain_b.fe_smp) lat_smp_cyc = cyc;
+      // samples outside a fragment never reach the loop
+      if (lat_smp_cyc < 0 && chain_a.u_itr.in_block && chain_a.fe_smp !== chain_b.fe_smp) lat_smp_cyc = cyc;
       if (lat_nco_cyc < 0 && chain_a.u_itr.u_nco.nco_p !== chain_b.u_itr.u_nco.nco_p) lat_nco_cyc = cyc;
     end
   end
@@ -765,10 +807,10 @@ module tb_kkp_itr #(
     src_gap(400);
     void'(src_frag(20, 900, 1.5, 14.0, -1, 0, 0.0));
     src_gap(200);
-    void'(src_frag(40, 900, 1.0, -6.0, 100, 40, 150.0));
+    void'(src_frag(40, 900, 1.0, -6.0, 100, 40, ta_amp(150.0)));
     src_gap(200);
-    src_eq_design(PREF);
-    ta_thr = 300;
+    src_eq_design(pref);
+    ta_thr = ta_threshold();
     configure(ratio, 0, 0, 0, 0);
     cfg_loop_gain[27:20] = 8'd0;
     cfg_fe_cfg[7:0] = 8'd40;
@@ -827,7 +869,7 @@ module tb_kkp_itr #(
     src_gap(gap);
     void'(src_frag(20, 600, 1.0, 2.0, -1, 0, 0.0));
     src_gap(200);
-    src_eq_design(PREF);
+    src_eq_design(pref);
     configure(ratio, 0, 0, 0, 0);
     cfg_loop_gain[27:20] = 8'd0;
     cfg_fe_cfg[7:0] = 8'd40;
@@ -886,7 +928,7 @@ module tb_kkp_itr #(
   real snr_db;
 
   function automatic real noise_sigma(real ratio);
-    return 48.0 / $pow(10.0, snr_db / 20.0) / $sqrt(ratio);
+    return src_peak() / $pow(10.0, snr_db / 20.0) / $sqrt(ratio);
   endfunction
 
   int kp_a, ki_a, kp_t, ki_t;
@@ -901,7 +943,7 @@ module tb_kkp_itr #(
     zone[31] = 1'b1;
     cfg_ta_thr = ta_thr;
     cfg_ta_guard = {19'd0, 5'(ta_gb), 8'(ta_ga)};
-    cfg_fe_cfg = {7'd0, 9'(PREF), 4'd0, 4'd10, 8'd0};
+    cfg_fe_cfg = {7'd0, 9'(pref), 4'd0, 4'd10, 8'd0};
     cfg_loop_gain = {4'(acq_len), 4'd9, 4'd7, 5'(ki_trk), 5'(kp_trk), 5'(ki_acq), 5'(kp_acq)};
     cfg_skew = 32'd16;
   endtask
@@ -935,6 +977,23 @@ module tb_kkp_itr #(
     repeat (2) @(posedge clk);
   endtask
 
+  // Asperity detection on the perpendicular medium: the register's reset
+  // threshold, because a run of one polarity sums to 8 * 64 without an
+  // asperity, and bursts of the test plan's nominal 6 Vpk
+  bit perp_mode;
+
+  // Preamble target at the front end: the FE_CFG reset value on the
+  // perpendicular medium, whose data swing is 3.8 times its preamble
+  int pref;
+
+  function automatic int ta_threshold();
+    return perp_mode ? 700 : 300;
+  endfunction
+
+  function automatic real ta_amp(real amp);
+    return perp_mode ? 6.0 * 64.0 : amp;
+  endfunction
+
   function automatic int cycles_for_source(int extra);
     return int'(real'(src_nbits()) * src_bit_len() / LANES) + FE_LAT + 40 + extra;
   endfunction
@@ -955,7 +1014,7 @@ module tb_kkp_itr #(
     src_gap(200);
     f = src_frag(40, 1200, 1.0, -6.0, -1, 0, 0.0);
     src_gap(200);
-    src_eq_design(PREF);
+    src_eq_design(pref);
     // Loop gains per zone, as firmware sets them: the loop latency in bauds
     // halves at ratio 0.5, which leaves room for one step more gain.
     if (gains_given || ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
@@ -996,7 +1055,7 @@ module tb_kkp_itr #(
     f = src_frag(20, 700, 1.0, 0.0, -1, 0, 0.0);
     src_gap(400);
     src_sample_step($rtoi(src_bit_centre(src_preamble_bit(f) + 400)), 0.2);
-    src_eq_design(PREF);
+    src_eq_design(pref);
     configure(ratio, 2, 0, 2, 0);
     meas_lo = 0;
     meas_hi = 0;
@@ -1013,16 +1072,17 @@ module tb_kkp_itr #(
     end
   endtask
 
-  // Loop latency through blocks that hold a single baud, which occur at ratio
-  // 0.5 with a negative offset. A probe run finds those blocks, and the sample
-  // step is then placed on and ahead of each one.
+  // Loop latency through the blocks that hold the fewest bauds, a single baud
+  // in the small build at ratio 0.5 with a negative offset. A probe run finds
+  // those blocks, and the sample step is then placed on and ahead of each one.
   longint single_base[$];
   int single_cyc[$];
   bit single_probe;
+  int sparse_cnt;
 
   always @(posedge clk) begin
     if (single_probe && running && rst_n && cyc > start_cyc + FE_LAT + 2 &&
-        chain_a.u_itr.in_block && chain_a.u_itr.nco_cnt == 4'd1) begin
+        chain_a.u_itr.in_block && chain_a.u_itr.nco_cnt == 4'(sparse_cnt)) begin
       single_cyc.push_back(cyc);
       single_base.push_back(adc_start[cyc-FE_LAT]);
     end
@@ -1032,17 +1092,21 @@ module tb_kkp_itr #(
     int f;
     int lat;
     int lat_max;
+    int lat_all;
     int reached;
     int runs;
     longint blocks[$];
     longint from;
+    string name;
+    sparse_cnt = $rtoi($floor(LANES * ratio * (1.0 + offset)));
+    name = $sformatf("r%0d_%0s_%0s", $rtoi(ratio * 10000), off_name(offset), READERS > 1 ? "large" : "small");
     src_init(seed, READERS, LANES, ratio, offset, 1.0, 0.25);
     src_gap(400);
     f = src_frag(20, 700, 1.0, 0.0, -1, 0, 0.0);
     src_gap(400);
     from = longint'(src_bit_centre(src_preamble_bit(f) + 200));
     src_sample_step(-1, 0.0);
-    src_eq_design(PREF);
+    src_eq_design(pref);
     configure(ratio, 2, 0, 2, 0);
     meas_lo = 0;
     meas_hi = 0;
@@ -1052,8 +1116,10 @@ module tb_kkp_itr #(
     single_probe = 1;
     run(cycles_for_source(0));
     foreach (single_base[i]) if (single_base[i] >= from && blocks.size() < 3) blocks.push_back(single_base[i]);
+    $display("MEASURED itr_latency_sparse_bauds_%0s %0d -", name, sparse_cnt);
     $display("MEASURED itr_latency_single_blocks %0d 1", blocks.size());
     lat_max = 0;
+    lat_all = 0;
     reached = 0;
     runs = 0;
     foreach (blocks[b]) begin
@@ -1064,16 +1130,17 @@ module tb_kkp_itr #(
         f = src_frag(20, 700, 1.0, 0.0, -1, 0, 0.0);
         src_gap(400);
         src_sample_step(int'(blocks[b] + d), 0.2);
-        src_eq_design(PREF);
+        src_eq_design(pref);
         single_cyc.delete();
         single_base.delete();
         run(cycles_for_source(0));
         runs++;
         if (lat_smp_cyc < 0 || lat_nco_cyc < 0) continue;
         lat = lat_nco_cyc - lat_smp_cyc;
+        if (lat > lat_all) lat_all = lat;
         hit = 0;
         foreach (single_cyc[i]) if (single_cyc[i] >= lat_smp_cyc && single_cyc[i] <= lat_nco_cyc) hit = 1;
-        if (debug) $display("DBGL block %0d step %0d latency %0d single %0d", blocks[b], d, lat, hit);
+        if (debug) $display("DBGL block %0d step %0d latency %0d sparse %0d", blocks[b], d, lat, hit);
         if (hit) begin
           reached++;
           if (lat > lat_max) lat_max = lat;
@@ -1082,13 +1149,15 @@ module tb_kkp_itr #(
     end
     single_probe = 0;
     $display("MEASURED itr_latency_single_runs %0d %0d", reached, runs);
-    $display("MEASURED itr_latency_single_r%0d_%0s %0d 14", $rtoi(ratio * 10000),
-             READERS > 1 ? "large" : "small", lat_max);
-    if (reached == 0) begin
-      $error("no run had a single-baud block inside its latency span; the case was not reached");
+    $display("MEASURED itr_latency_single_%0s %0d 14", name, lat_max);
+    $display("MEASURED itr_latency_any_%0s %0d 14", name, lat_all);
+    // every block of a single baud must be reached where the build and offset
+    // give them, and the sparsest blocks otherwise
+    if (reached == 0 || (LANES * ratio * (1.0 + offset) < 2.0 && sparse_cnt != 1)) begin
+      $error("no run had a block of %0d bauds inside its latency span; the case was not reached", sparse_cnt);
       failures++;
-    end else if (lat_max > 14) begin
-      $error("loop latency %0d cycles through a single-baud block", lat_max);
+    end else if (lat_max > 14 || lat_all > 14) begin
+      $error("loop latency %0d cycles through a block of %0d bauds, %0d in any run", lat_max, sparse_cnt, lat_all);
       failures++;
     end
   endtask
@@ -1099,7 +1168,7 @@ module tb_kkp_itr #(
     src_gap(400);
     f = src_frag(30, bits, 1.0, 3.0, -1, 0, 0.0);
     src_gap(200);
-    src_eq_design(PREF);
+    src_eq_design(pref);
     configure(ratio, kp_a, ki_a, kp_t, ki_t);
     meas_lo = src_preamble_bit(f);
     meas_hi = src_last_bit(f) - 30;
@@ -1136,10 +1205,10 @@ module tb_kkp_itr #(
     src_gap(400);
     void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
     src_gap(200);
-    f = src_frag(lead, 1500, 1.0, -6.0, 0, 64, 150.0);
+    f = src_frag(lead, 1500, 1.0, -6.0, 0, 64, ta_amp(150.0));
     src_gap(200);
-    src_eq_design(PREF);
-    ta_thr = 300;
+    src_eq_design(pref);
+    ta_thr = ta_threshold();
     ta_ga = 16;
     ta_gb = 8;
     configure(ratio, kp_a, ki_a, kp_t, ki_t);
@@ -1162,7 +1231,7 @@ module tb_kkp_itr #(
     end
     want_ok = !(bad1 && bad2);
     rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
-    $display("MEASURED itr_ta_windows_flagged_lead%0d_off%0d %0d -", lead, $rtoi(offset * 1000), bad1 + bad2);
+    $display("MEASURED itr_ta_windows_flagged_lead%0d_off%0d %0d -", lead, $rtoi(offset * 1000), int'(bad1) + int'(bad2));
     $display("MEASURED itr_ta_rms_lead%0d_off%0d %0.4f 0.04", lead, $rtoi(offset * 1000), rms);
     if (offset != 0.0)
       $display("MEASURED itr_ta_freq_err_lead%0d_off%0d %0.3f -", lead, $rtoi(offset * 1000),
@@ -1214,10 +1283,10 @@ module tb_kkp_itr #(
     void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
     src_gap(200);
     src_ta_readers(mask);
-    f = src_frag(40, 1500, 1.0, -6.0, ta_bit, ta_len, 400.0);
+    f = src_frag(40, 1500, 1.0, -6.0, ta_bit, ta_len, ta_amp(400.0));
     src_gap(200);
-    src_eq_design(PREF);
-    ta_thr = 300;
+    src_eq_design(pref);
+    ta_thr = ta_threshold();
     ta_ga = 16;
     ta_gb = 8;
     configure(ratio, kp_a, ki_a, kp_t, ki_t);
@@ -1355,7 +1424,7 @@ module tb_kkp_itr #(
       f[i] = src_frag(40, 1200, 1.0, -6.0, -1, 0, 0.0);
       src_gap(200);
     end
-    src_eq_design(PREF);
+    src_eq_design(pref);
     configure(ratio, kp_a, ki_a, kp_t, ki_t);
     meas_lo = src_preamble_bit(f[0]) + 128;
     meas_hi = meas_lo + 512;
@@ -1411,7 +1480,7 @@ module tb_kkp_itr #(
     src_gap(400);
     f = src_frag(40, 1500, 1.0, -6.0, -1, 0, 0.0);
     src_gap(200);
-    src_eq_design(PREF);
+    src_eq_design(pref);
     configure(ratio, kp_a, ki_a, kp_t, ki_t);
     meas_lo = src_preamble_bit(f) + 128;
     meas_hi = meas_lo + 512;
@@ -1435,6 +1504,8 @@ module tb_kkp_itr #(
     end
   endtask
 
+  `include "tb_kkp_itr_find.svh"
+
   initial begin
     failures = 0;
     raw_sof_cyc = -1;
@@ -1443,6 +1514,8 @@ module tb_kkp_itr #(
     ta_ga = 16;
     ta_gb = 8;
     model_on = 0;
+    find_on = 0;
+    if (!$value$plusargs("find_len=%d", find_len)) find_len = 100;
     est_check = 0;
     est_checked = 0;
     est_bad = 0;
@@ -1458,6 +1531,17 @@ module tb_kkp_itr #(
     if (!$value$plusargs("mode=%s", mode)) mode = "acq";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
+    perp_mode = $test$plusargs("perp");
+    est_rules = $test$plusargs("est_rules_fixed");
+    pref = perp_mode ? 48 : 128;
+    src_medium(int'(perp_mode));
+    // the nominal target on the perpendicular medium, which the stand-in's
+    // slicer cannot take
+    if (perp_mode && REAL_EQ) src_eq_target(1.0, 1.25, 0.375);
+    else if (perp_mode) begin
+      $error("the perpendicular medium needs the equalizer and loop detector in the loop");
+      failures++;
+    end
     if (!$value$plusargs("ratio=%f", one_ratio)) one_ratio = 0.0;
     if (!$value$plusargs("snr=%f", snr_db)) snr_db = 24.0;
     gains_given = $test$plusargs("kp_acq=");
@@ -1485,7 +1569,9 @@ module tb_kkp_itr #(
         latency_case(0.99);
       end
       "latency_single": begin
-        latency_single_case(0.5, -0.005);
+        real off;
+        if (!$value$plusargs("offset=%f", off)) off = -0.005;
+        latency_single_case(0.5, off);
       end
       "ta": begin
         est_check = 1;
@@ -1493,6 +1579,26 @@ module tb_kkp_itr #(
         ta_case(0.9375, 0.0, 30);
         ta_case(0.9375, 0.005, 0);
         ta_case(0.9375, -0.005, 0);
+      end
+      "find_tr14": begin
+        find_tr14(0.005);
+        find_tr14(-0.005);
+      end
+      "find_tr15": begin
+        find_tr15(0.005);
+        find_tr15(-0.005);
+      end
+      "find_tr16": begin
+        find_tr16(0.5);
+        find_tr16(0.9375);
+      end
+      "find_tr17": begin
+        find_tr17(0.005);
+        find_tr17(-0.005);
+      end
+      "find_tr21": begin
+        find_tr21(0.005);
+        find_tr21(-0.005);
       end
       "ta_reader0": begin
         est_check = 1;
@@ -1508,6 +1614,11 @@ module tb_kkp_itr #(
         warm_case(0.9375, 0.005);
         warm_case(0.5, -0.005);
         warm_case(0.99, -0.005);
+        if ($test$plusargs("warm_all")) begin
+          warm_case(0.9375, -0.005);
+          warm_case(0.5, 0.005);
+          warm_case(0.99, 0.005);
+        end
       end
       "ta_leads": begin
         est_check = 1;

@@ -4,13 +4,20 @@
 
 ITR_SRC := dv/itr/itr_src.c
 
+# Rules that the load checker follows: the estimator's first lead-reader rules
+# unless +est_rules_fixed is given, which selects the lead by clean guaranteed
+# windows, reader 1's windows moved by the skew, each reader's gain and DC from
+# its own windows and the refined reciprocal of the phase fit. The finding
+# cases check the latter whatever is set here.
+ITR_EST_ARGS ?=
+
 define itr_test
 TESTS += $(1)
 $(1)_F    := dv/itr/itr_$(2).f
 $(1)_TOP  := tb_itr_$(2)
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3)
+$(1)_ARGS := +mode=$(3) $$(ITR_EST_ARGS)
 $(1)_SEED := 1
 endef
 
@@ -20,7 +27,7 @@ $(1)_F    := dv/itr/itr_$(2).f
 $(1)_TOP  := tb_itr_$(2)
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3)
+$(1)_ARGS := +mode=$(3) $$(ITR_EST_ARGS)
 $(1)_SEED := 1
 $(1)_TIMEOUT := 3600
 endef
@@ -52,14 +59,18 @@ $(1)_F    := dv/itr/itr_$(2)_eq.f
 $(1)_TOP  := tb_itr_$(2)_eq
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3)
+$(1)_ARGS := +mode=$(3) $$(ITR_EST_ARGS)
 $(1)_SEED := 1
 endef
 
 $(eval $(call itr_eq_test,itr_eq_latency_large,large,latency))
 $(eval $(call itr_eq_test,itr_eq_latency_small,small,latency))
-# Ratio 0.5 at -0.5%, the loop's path through blocks of a single baud
+# Ratio 0.5 at -0.5%, the loop's path through blocks of a single baud, and the
+# sparsest blocks at +0.5% and in the large build
 $(eval $(call itr_eq_test,itr_eq_latency_single_small,small,latency_single))
+$(eval $(call itr_eq_test,itr_eq_latency_single_pos_small,small,latency_single +offset=0.005))
+$(eval $(call itr_eq_test,itr_eq_latency_single_large,large,latency_single))
+$(eval $(call itr_eq_test,itr_eq_latency_single_pos_large,large,latency_single +offset=0.005))
 $(eval $(call itr_eq_test,itr_eq_acq_pos,large,acq_pos))
 $(eval $(call itr_eq_test,itr_eq_acq_neg,large,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
@@ -76,6 +87,40 @@ $(eval $(call itr_eq_test,itr_eq_ta_leads_small,small,ta_leads))
 # 32 fragments of one command, every one after the first warm
 $(eval $(call itr_eq_test,itr_eq_warm,large,warm))
 $(eval $(call itr_eq_test,itr_eq_warm_small,small,warm))
+
+# The nominal perpendicular medium at 24 dB with the nominal target, every
+# ratio and offset, cold and warm, a flagged reader and asperity leads
+define itr_perp_test
+TESTS += $(1)
+$(1)_F    := dv/itr/itr_$(2)_eq.f
+$(1)_TOP  := tb_itr_$(2)_eq
+$(1)_DUT  := kkp_itr
+$(1)_C    := $(ITR_SRC)
+$(1)_ARGS := +mode=$(3) +perp $$(ITR_EST_ARGS)
+$(1)_SEED := 1
+endef
+
+$(eval $(call itr_perp_test,itr_perp_acq_pos,large,acq_pos))
+$(eval $(call itr_perp_test,itr_perp_acq_neg,large,acq_neg))
+$(eval $(call itr_perp_test,itr_perp_acq_zero,large,acq_zero))
+$(eval $(call itr_perp_test,itr_perp_acq_pos_small,small,acq_pos))
+$(eval $(call itr_perp_test,itr_perp_acq_neg_small,small,acq_neg))
+$(eval $(call itr_perp_test,itr_perp_acq_zero_small,small,acq_zero))
+$(eval $(call itr_perp_test,itr_perp_warm,large,warm +warm_all))
+$(eval $(call itr_perp_test,itr_perp_warm_small,small,warm +warm_all))
+$(eval $(call itr_perp_test,itr_perp_ta,large,ta))
+$(eval $(call itr_perp_test,itr_perp_ta_small,small,ta))
+$(eval $(call itr_perp_test,itr_perp_ta_reader0,large,ta_reader0))
+$(eval $(call itr_perp_test,itr_perp_ta_leads,large,ta_leads))
+$(eval $(call itr_perp_test,itr_perp_ta_leads_small,small,ta_leads))
+
+# Cases of the review findings TR-14 to TR-17 and TR-21
+$(eval $(call itr_test,itr_find_tr14,large,find_tr14))
+$(eval $(call itr_test,itr_find_tr15,large,find_tr15))
+$(eval $(call itr_test,itr_find_tr16,large,find_tr16))
+$(eval $(call itr_test,itr_find_tr17,large,find_tr17))
+$(eval $(call itr_test,itr_find_tr21,large,find_tr21))
+$(eval $(call itr_test,itr_find_tr21_small,small,find_tr21))
 
 # Streams against the bit-true model
 define itr_model
@@ -124,6 +169,43 @@ XFAIL += itr_ta itr_eq_ta
 XFAIL += itr_eq_ta_leads_small
 XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 XFAIL += itr_eq_latency_single_small
+
+# Review findings of the lead-reader change, each failing until its fix lands:
+# - itr_find_tr14 fails until the fix of finding TR-14 lands: reader 0 with
+#   window 6 alone clean still leads, so no frequency is loaded (0.310 and
+#   0.309 rms at +0.5% and -0.5%);
+# - itr_find_tr15 fails until the fix of finding TR-15 lands: no pair load
+#   from reader 1's windows 9 and 10 (0.279 and 0.302 rms);
+# - itr_find_tr16 fails until the fix of finding TR-16 lands: reader 1's gain
+#   load at a skew of 255/64 baud and a gate lead of 64 bits is 4,348 against
+#   4,304 at ratio 0.5 and 4,178 against 4,098 at ratio 0.9375;
+# - itr_find_tr17 fails until the fix of finding TR-17 lands: with reader 0
+#   flagged over windows 4 and 5, reader 1's gain load is 4,059 against 4,178
+#   from its own windows 4 and 6;
+# - itr_find_tr21 and itr_find_tr21_small fail until the fix of finding TR-21
+#   lands: 14 to 16 of 16 position loads at ratio 0.99 differ from the refined
+#   reciprocal, by up to 0.30% of a sample.
+XFAIL += itr_find_tr14 itr_find_tr15 itr_find_tr16 itr_find_tr17
+XFAIL += itr_find_tr21 itr_find_tr21_small
+
+# The nominal perpendicular medium at 24 dB, rms of a bit against the
+# specification's 4% (ratios 0.9375, 0.5 and 0.99 in that order):
+# - itr_perp_acq_pos: 0.0443, 0.0194, 0.0912; itr_perp_acq_neg: 0.0585,
+#   0.0495, 0.0619; itr_perp_acq_zero: 0.0365, 0.0453, 0.1941;
+# - itr_perp_acq_pos_small: 0.0437, 0.0331, 0.0112; itr_perp_acq_neg_small:
+#   0.0426, 0.0291, 0.0838; itr_perp_acq_zero_small: 0.0391, 0.0805, 0.0330;
+# - itr_perp_warm, every warm fragment of 32-fragment reads: 0.0381 to 0.0459,
+#   no slip; itr_perp_warm_small: 0.0403 to 0.0869, one slip at ratio 0.5 and
+#   -0.5%;
+# - itr_perp_ta, itr_perp_ta_small, itr_perp_ta_reader0, itr_perp_ta_leads and
+#   itr_perp_ta_leads_small, with the test plan's 6 Vpk asperity: the
+#   frequency load from the windows left after the asperity is off by up to
+#   the clamp, and the loop does not pull in (0.065 to 0.36 rms).
+XFAIL += itr_perp_acq_pos itr_perp_acq_neg itr_perp_acq_zero
+XFAIL += itr_perp_acq_pos_small itr_perp_acq_neg_small itr_perp_acq_zero_small
+XFAIL += itr_perp_warm itr_perp_warm_small
+XFAIL += itr_perp_ta itr_perp_ta_small itr_perp_ta_reader0
+XFAIL += itr_perp_ta_leads itr_perp_ta_leads_small
 
 # -----------------------------------------------------------------------------
 # Slips of the bit-true model over many sectors

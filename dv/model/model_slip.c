@@ -142,7 +142,7 @@ static void script(void *model, const options_t *opt)
         feed(model, setup[i]);
     snprintf(line, sizeof line, "reg 0x050=0x%x", opt->loop_gain);
     feed(model, line);
-    snprintf(line, sizeof line, "channel snr=%.4f jitter=%.6f offset=%.4f%% seed=%u data=%u",
+    snprintf(line, sizeof line, "channel media=perp snr=%.4f jitter=%.6f offset=%.4f%% seed=%u data=%u",
              opt->snr, opt->jitter, 100.0 * opt->offset, opt->seed, opt->seed);
     feed(model, line);
     snprintf(line, sizeof line,

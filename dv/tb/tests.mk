@@ -159,6 +159,8 @@ tb_loop_32_small_long_TIMEOUT := 3600
 # -----------------------------------------------------------------------------
 $(eval $(call tb_test,tb_stats_large,large,tb_stats,62,+bp_stat=60))
 $(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
+# The warm small-build sector recovered from SM2 within its threshold
+$(eval $(call tb_test,tb_stats_sm2_small,small,tb_stats_sm2,63,+bp_stat=60))
 
 # -----------------------------------------------------------------------------
 # Zone load

@@ -153,18 +153,18 @@ release.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-TR-14  medium   Reader 0 with only window 6 of its guaranteed      Not fixed. The lead should go to the reader with    not covered
+TR-14  medium   Reader 0 with only window 6 of its guaranteed      Not fixed. The lead should go to the reader with    itr_find_tr14
                 windows clean still leads with a one-window set,   more clean guaranteed windows. Listed as a known
                 so no frequency is loaded although reader 1 is     issue.
                 clean.
-TR-15  low      Both readers flagged over windows 4 to 6 with      Not fixed. Listed as a known issue.                 not covered
+TR-15  low      Both readers flagged over windows 4 to 6 with      Not fixed. Listed as a known issue.                 itr_find_tr15
                 reader 1 clean at windows 9 and 10 gives no load,
                 although reader 1 could give a pair load.
-TR-16  medium   Reader 1's guaranteed windows are placed for       Not fixed. The windows should move by the skew in   not covered
+TR-16  medium   Reader 1's guaranteed windows are placed for       Not fixed. The windows should move by the skew in   itr_find_tr16
                 reader 0. At a skew of +4 bauds and a gate lead    whole samples. Listed as a known issue.
                 of 64 bits, its window 4 holds bits from before
                 the preamble, which bias its gain and DC loads.
-TR-17  medium   With reader 1 leading, reader 0 gets no gain or DC Not fixed. Each reader's gain and DC should come    not covered
+TR-17  medium   With reader 1 leading, reader 0 gets no gain or DC Not fixed. Each reader's gain and DC should come    itr_find_tr17
                 load and keeps another zone's or the reset values  from its own clean windows. Listed as a known
                 while it feeds the two-dimensional sum.            issue.
 TR-18  low      The chapter writes the lead reader as reader 0,    Not fixed. Text to be reworded.                     text only
@@ -175,8 +175,8 @@ TR-19  medium   The latency table assumes zero offset. At ratio    Not fixed. Th
                 and the large build 13.                            within the limit but not tested.
 TR-20  low      The conversion of a ratio to a step is not stated, The interface now states that a step is rounded    ctrl_zone
                 and a truncated step at ratio 0.99 is not valid.   to nearest or up.
-TR-21  low      The reciprocal's 0.78% error on the fitted angle   Not fixed. Listed as a known issue.                 not covered
-                can add up to 0.6% of a bit to the start phase at
+TR-21  low      The reciprocal's 0.78% error on the fitted angle   Not fixed. Listed as a known issue.                 itr_find_tr21,
+                can add up to 0.6% of a bit to the start phase at                                                      itr_find_tr21_small
                 ratio 0.99 and +-0.5%.
 TR-22  low      The 4.55% rms with reader 1 leading at +0.5% is    Listed as a known issue. The loop takes no baud     itr_ta_reader0 (known issue)
                 not listed, and the loop coasts while either       while either reader is flagged.

@@ -53,7 +53,10 @@ README come from these lines.
 Target                              Limit                              Measured by
 =================================== ================================== ====================================
 Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_latency_large, itr_latency_small
-                                                                       itr_eq_latency_single_small
+                                                                       itr_eq_latency_single_small,
+                                                                       itr_eq_latency_single_pos_small,
+                                                                       itr_eq_latency_single_large,
+                                                                       itr_eq_latency_single_pos_large
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
                                                                        tb_servo_latency_small, and every
                                                                        servo word of the other tests
@@ -62,7 +65,8 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
                                                                        itr_acq_neg_small, itr_eq_acq_*,
                                                                        itr_eq_ta_leads(_small),
                                                                        itr_eq_warm(_small), model_timing
-                                                                       itr_ta_reader0, itr_eq_ta_reader0
+                                                                       itr_ta_reader0, itr_eq_ta_reader0,
+                                                                       itr_perp_* (nominal medium)
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
                                                                        itr_slip_long,
                                                                        itr_slip_small_long
@@ -79,6 +83,67 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss
                                                                        itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
+
+Timing recovery on the nominal medium
+=====================================
+
+The timing-recovery unit testbench reads back either Lorentzian pulses or, with
+``+perp``, the test plan's nominal perpendicular medium: arctangent transitions
+at a user density of 2.0 whose isolated transition peaks at 64 ADC LSB, noise
+for 24 dB, 2% jitter, a preamble target of 48 at the front end (the FE_CFG
+reset value) and the equalizer seeded by least squares for the nominal target
+gpr3 (1, 1.25, 0.375) with the loop detector in the loop. Asperities on that
+medium have the reference model's shape at the nominal 6 Vpk, and the
+asperity threshold is the TA_THR reset value. The rms timing error of every
+test is taken over 512 bits after the preamble against the specification's
+4% of a bit. The tests are listed in the following table.
+
+======================================== ========================================================
+Test                                     Cases
+======================================== ========================================================
+itr_perp_acq_pos, _neg, _zero (_small)   Cold start at ratios 0.9375, 0.5 and 0.99 at +0.5%,
+                                         -0.5% and 0
+itr_perp_warm (_small)                   32-fragment reads, every fragment after the first warm,
+                                         every ratio at +0.5% and -0.5%, no slip
+itr_perp_ta (_small)                     Reader 1 flagged (large build), asperity over the first
+                                         64 preamble bits at gate leads of 30 and 0 bits
+itr_perp_ta_reader0                      Reader 0 flagged over the whole preamble, +-0.5%
+itr_perp_ta_leads (_small)               Asperity over the first 64 preamble bits at gate leads of
+                                         16 to 64 bits, +0.5% and -0.5%
+======================================== ========================================================
+
+The latency tests ``itr_eq_latency_single_*`` place a sample step on and
+ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
+ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.
+Each fails when no run has such a block inside its latency span.
+
+Review findings of the lead-reader change
+=========================================
+
+Each finding has a test on the Lorentzian source, which fails when its case is
+not reached. The expected loads are computed by the testbench from the
+driven samples and its own asperity flags, by the estimator rules that fix the
+finding. The tests are listed in the following table.
+
+============== ======== ===============================================================
+Test           Finding  Case and outcome checked
+============== ======== ===============================================================
+itr_find_tr14  TR-14    Reader 0 flagged over windows 0 to 5, reader 1 clean, gate lead
+                        0, +-0.5%: reader 1 leads, a frequency is loaded, rms below 4%
+itr_find_tr15  TR-15    Both readers flagged over windows 2 to 7, reader 0 also over 8
+                        to 10, gate lead 64 bits: reader 1 leads with a pair load from
+                        windows 9 and 10, expected frequency and position, rms below 4%
+itr_find_tr16  TR-16    Skew of 255/64 baud, gate lead 64 bits, ratios 0.5 and 0.9375:
+                        reader 1's gain and DC loads from its windows moved by the skew
+itr_find_tr17  TR-17    Reader 0 flagged over windows 1 to 5, reader 1 clean: reader 1
+                        leads, and each reader's gain and DC come from its own windows
+itr_find_tr21  TR-21    16 cold fragments at ratio 0.99 and +-0.5% in each build: every
+(_small)                position load is that of the reciprocal after one Newton step,
+                        and at least one moves by more than 0.1% of a sample
+============== ======== ===============================================================
+
+The load checker of the other timing-recovery tests follows the estimator's
+rules selected by ``ITR_EST_ARGS`` in ``dv/itr/tests.mk``.
 
 Timing slips of the bit-true model
 ==================================
@@ -153,6 +218,9 @@ tb_loop_32        32 sectors with split=9@1874 written and read back as        E
 tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
                   reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
                   being read, a full statistics read at the end
+tb_stats_sm2      As tb_stats with the noise seed 221, where the warm sector   Model, and the recovered
+                  whose first sync mark the asperity wipes out must be         flag of that sector
+                  recovered from SM2 (small build)
 tb_zone_short     A one-fragment read whose gate falls 72 bits after it        Model, every stream
                   rises, with a read of another zone queued behind it
 ================= ============================================================ ===========================

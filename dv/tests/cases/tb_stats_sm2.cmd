@@ -1,6 +1,5 @@
-# As tb_stats, with a noise realization in which the warm sector whose first
-# sync mark the asperity wipes out finds its second one within the threshold
-# in the small build, so that the sector is recovered from SM2.
+# As tb_stats with another noise seed, for the recovery from SM2 of the warm
+# sector whose first sync mark the asperity wipes out in the small build.
 reg 0x028=0x180
 channel density=2.0 snr=24 jitter=2% seed=221
 zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091

@@ -120,13 +120,19 @@ RTL as it stands unless the row names an earlier state.
 |---|---|---|---|
 | Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 12 / 10 / 10 | `test-itr_latency_large` |
 | Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 11 / 12 and 14 / 11 / 12 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
-| Acquisition rms timing error, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
+| Acquisition rms timing error on the nominal perpendicular medium, unit testbench, cold start, large build with the equalizer, ratio 0.9375 / 0.5 / 0.99 at +0.5%, -0.5% and 0 | 4% of a bit | 4.4%, 5.9%, 3.7% / 1.9%, 5.0%, 4.5% / 9.1%, 6.2%, 19.4% (missed) | `test-itr_perp_acq_pos`, `test-itr_perp_acq_neg`, `test-itr_perp_acq_zero` |
+| Same, small build | 4% of a bit | 4.4%, 4.3%, 3.9% / 3.3%, 2.9%, 8.1% / 1.1%, 8.4%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
+| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.8% to 4.6%, no slip / 4.0% to 8.7%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
+| Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.5%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
+| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 27.9% to 31.3% / 27.5% to 31.7% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
+| Acquisition rms timing error, Lorentzian source, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
 | Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
 | Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
 | Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.7% to 8.3%, and 6.6% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
-| Acquisition rms timing error, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
+| Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
 | Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.55% / 2.65% and 4.26% / 1.81% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
 | Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
+| Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
 | Timing slips, bit-true model on the block's channel, reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 3 of 384 at ratio 0.5 (missed) | `slip` |
 | Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 17 of 384 at ratio 0.5 and 2 of 384 at 0.99, small 39 of 384 at 0.5 and 3 of 384 at 0.9375 (missed) | same |
 | Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 11.0% to 11.4% / 6.7% to 7.7% / 7.2% to 7.9%, small 11.8% to 13.8% / 8.5% to 9.7% / 8.0% to 8.7% (missed) | same |
@@ -278,18 +284,31 @@ without failing.
   now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%
   with the equalizer) against 2.65% at -0.5% (`itr_ta_reader0`,
   `itr_eq_ta_reader0`), and the cause is not found. The loop takes no baud while
-  either reader is flagged. The review of the lead-reader rule found cases that
-  it still gets wrong and that are not tested (findings TR-14 to TR-17 and TR-21
-  of the design review record): reader 0 leading with a single clean window,
-  both readers flagged over the guaranteed windows, reader 1's windows placed
-  for reader 0 at large skew, no gain or DC load for reader 0 when reader 1
-  leads, and a start-phase error of up to 0.6% of a bit from the reciprocal.
+  either reader is flagged.
+- **Lead-reader review findings.** Each of findings TR-14 to TR-17 and TR-21 of
+  the design review record has a test that reaches its case and fails on the
+  RTL as it stands. Reader 0 with window 6 alone clean still leads and loads no
+  frequency, 31% rms (`itr_find_tr14`). Both readers flagged over windows 4 to
+  6 give no pair load from reader 1's windows 9 and 10, 28% to 30% rms
+  (`itr_find_tr15`). At a skew of 255/64 baud and a gate lead of 64 bits,
+  reader 1's gain load is 1% to 2% above the value from its own preamble
+  windows (`itr_find_tr16`). With reader 0 flagged over windows 4 and 5, reader
+  1 does not lead and its gain and DC do not come from its own windows 4 and 6
+  (`itr_find_tr17`). At ratio 0.99 the table's reciprocal moves the start
+  phase by up to 0.30% of a sample, and 14 to 16 of 16 position loads differ
+  from the refined reciprocal (`itr_find_tr21`, `itr_find_tr21_small`).
+- **Acquisition on the nominal perpendicular medium in the RTL.** The unit
+  testbench's perpendicular source (the test plan's nominal medium at 24 dB
+  with 2% jitter, the nominal target and preamble amplitude) misses 4% rms in
+  most cold and warm cases of both builds, and a 6 Vpk asperity over the
+  preamble leaves the frequency load so far off that the loop does not lock
+  (`itr_perp_*`, figures in the table above and in `dv/itr/tests.mk`).
 - **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
   (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
-- **Cold-start acquisition on the block's channel.** The acquisition tests of
-  the timing-recovery unit meet 4% with their own read-back source, Lorentzian
-  pulses whose 2T preamble is about 7.8 dB stronger than that of the block's
-  nominal perpendicular medium at the same SNR. Through the bit-true model on
+- **Cold-start acquisition on the block's channel.** The Lorentzian acquisition
+  tests of the timing-recovery unit meet 4% with a 2T preamble about 7.8 dB
+  stronger than that of the block's nominal perpendicular medium at the same
+  SNR, and the unit tests on the nominal medium miss it (above). Through the bit-true model on
   that medium (`make slip`), single-sector reads give 6.7% to 13.8% rms over the
   512 bits after the preamble, and slip up to 39 of 384 sectors (small build,
   ratio 0.5), so `make slip` fails. The frequency load leaves up to 0.28% of the
@@ -304,14 +323,17 @@ without failing.
 - **Statistics case of the small build.** The warm sector with an asperity
   over preamble bits 96 to 159 fails sync where the case expects recovery from
   SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with
-  four errors in this noise realization, over the threshold of two, so the
-  failure is the specified result. The case's stimulus must be changed.
+  four errors in this noise realization, over the threshold of two. A second
+  case with another noise seed (`tb_stats_sm2_small`) fails sync too, and so
+  does the model, with every one of eight seeds and three shorter asperity
+  placements tried, so recovery from SM2 in a warm small-build sector is not
+  yet tested.
 - **Timing loop latency through single-baud blocks.** In the small build at
   ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
   up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
   16 cycles in 4 of 51 runs, findings TR-3 and TR-19). The added cycles lie
-  outside the timing-recovery unit's fixed stages. The large build's case at
-  that offset (13 cycles) is within the limit but not tested.
+  outside the timing-recovery unit's fixed stages. The large build at -0.5%
+  takes 12 cycles through its sparsest blocks (`itr_eq_latency_single_large`).
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).

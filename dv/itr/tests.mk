@@ -90,29 +90,19 @@ $(eval $(call itr_eq_test,itr_eq_warm_small,small,warm))
 
 # The nominal perpendicular medium at 24 dB with the nominal target, every
 # ratio and offset, cold and warm, a flagged reader and asperity leads
-define itr_perp_test
-TESTS += $(1)
-$(1)_F    := dv/itr/itr_$(2)_eq.f
-$(1)_TOP  := tb_itr_$(2)_eq
-$(1)_DUT  := kkp_itr
-$(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3) +perp $$(ITR_EST_ARGS)
-$(1)_SEED := 1
-endef
-
-$(eval $(call itr_perp_test,itr_perp_acq_pos,large,acq_pos))
-$(eval $(call itr_perp_test,itr_perp_acq_neg,large,acq_neg))
-$(eval $(call itr_perp_test,itr_perp_acq_zero,large,acq_zero))
-$(eval $(call itr_perp_test,itr_perp_acq_pos_small,small,acq_pos))
-$(eval $(call itr_perp_test,itr_perp_acq_neg_small,small,acq_neg))
-$(eval $(call itr_perp_test,itr_perp_acq_zero_small,small,acq_zero))
-$(eval $(call itr_perp_test,itr_perp_warm,large,warm +warm_all))
-$(eval $(call itr_perp_test,itr_perp_warm_small,small,warm +warm_all))
-$(eval $(call itr_perp_test,itr_perp_ta,large,ta))
-$(eval $(call itr_perp_test,itr_perp_ta_small,small,ta))
-$(eval $(call itr_perp_test,itr_perp_ta_reader0,large,ta_reader0))
-$(eval $(call itr_perp_test,itr_perp_ta_leads,large,ta_leads))
-$(eval $(call itr_perp_test,itr_perp_ta_leads_small,small,ta_leads))
+$(eval $(call itr_eq_test,itr_perp_acq_pos,large,acq_pos +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_neg,large,acq_neg +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_zero,large,acq_zero +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_pos_small,small,acq_pos +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_neg_small,small,acq_neg +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_zero_small,small,acq_zero +perp))
+$(eval $(call itr_eq_test,itr_perp_warm,large,warm +perp +warm_all))
+$(eval $(call itr_eq_test,itr_perp_warm_small,small,warm +perp +warm_all))
+$(eval $(call itr_eq_test,itr_perp_ta,large,ta +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_small,small,ta +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_reader0,large,ta_reader0 +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_leads,large,ta_leads +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_leads_small,small,ta_leads +perp))
 
 # Cases of the review findings TR-14 to TR-17 and TR-21
 $(eval $(call itr_test,itr_find_tr14,large,find_tr14))

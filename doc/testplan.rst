@@ -218,9 +218,9 @@ tb_loop_32        32 sectors with split=9@1874 written and read back as        E
 tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
                   reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
                   being read, a full statistics read at the end
-tb_stats_sm2      As tb_stats with the noise seed 221, where the warm sector   Model, and the recovered
-                  whose first sync mark the asperity wipes out must be         flag of that sector
-                  recovered from SM2 (small build)
+tb_stats_sm2      As tb_stats at 26 dB, where the warm sector whose first      Model, and the recovered
+                  sync mark the asperity wipes out must be recovered from SM2  flag of that sector
+                  (small build)
 tb_zone_short     A one-fragment read whose gate falls 72 bits after it        Model, every stream
                   rises, with a read of another zone queued behind it
 ================= ============================================================ ===========================

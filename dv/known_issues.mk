@@ -12,16 +12,12 @@ XFAIL += tb_wr_abort_next_large
 # 159 expects recovery from SM2, but in this noise realization SM2 is decided
 # with four errors, over the threshold of two, so the sector fails sync as the
 # specification says. The timing loop stays locked. The case's stimulus must
-# be changed to one that reaches SM2 within the threshold.
+# be changed to one that reaches SM2 within the threshold. The sector failed
+# sync with the seeds 211, 221, 223, 227, 229, 233, 239 and 241 at 24 dB, with
+# the asperity at preamble bits 112 to 159 and 124 to 159, and at 128 to 159
+# with 4 Vpk, and is recovered at 25, 26, 27 and 30 dB. tb_stats_sm2_small
+# takes the case at 26 dB.
 XFAIL += tb_stats_small
-
-# The same case with the noise seed 221 in place of 211. The small build's warm
-# sector still fails sync where the specification gives recovery from SM2, and
-# so does the model. It failed sync with the seeds 211, 221, 223, 227, 229,
-# 233, 239 and 241, and with the asperity at preamble bits 112 to 159, 124 to
-# 159 and 128 to 159 (4 Vpk), so no stimulus that reaches SM2 within its
-# threshold has been found for the small build.
-XFAIL += tb_stats_sm2_small
 
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

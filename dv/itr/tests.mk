@@ -188,9 +188,9 @@ XFAIL += itr_find_tr21 itr_find_tr21_small
 #   no slip; itr_perp_warm_small: 0.0403 to 0.0869, one slip at ratio 0.5 and
 #   -0.5%;
 # - itr_perp_ta, itr_perp_ta_small, itr_perp_ta_reader0, itr_perp_ta_leads and
-#   itr_perp_ta_leads_small, with the test plan's 6 Vpk asperity: the
-#   frequency load from the windows left after the asperity is off by up to
-#   the clamp, and the loop does not pull in (0.065 to 0.36 rms).
+#   itr_perp_ta_leads_small, with the test plan's 6 Vpk asperity: in most
+#   cases no frequency is loaded from the windows left after the asperity (or a
+#   wrong one), and the loop does not pull in (0.065 to 0.36 rms).
 XFAIL += itr_perp_acq_pos itr_perp_acq_neg itr_perp_acq_zero
 XFAIL += itr_perp_acq_pos_small itr_perp_acq_neg_small itr_perp_acq_zero_small
 XFAIL += itr_perp_warm itr_perp_warm_small

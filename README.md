@@ -300,9 +300,11 @@ without failing.
 - **Acquisition on the nominal perpendicular medium in the RTL.** The unit
   testbench's perpendicular source (the test plan's nominal medium at 24 dB
   with 2% jitter, the nominal target and preamble amplitude) misses 4% rms in
-  most cold and warm cases of both builds, and a 6 Vpk asperity over the
-  preamble leaves the frequency load so far off that the loop does not lock
-  (`itr_perp_*`, figures in the table above and in `dv/itr/tests.mk`).
+  most cold and warm cases of both builds. With a 6 Vpk asperity over the
+  first 64 preamble bits the estimator makes no frequency load in most cases
+  (or a wrong one), because the clean windows left are not taken as preamble,
+  and the loop does not lock (`itr_perp_*`, figures in the table above and in
+  `dv/itr/tests.mk`).
 - **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
   (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
 - **Cold-start acquisition on the block's channel.** The Lorentzian acquisition
@@ -323,11 +325,11 @@ without failing.
 - **Statistics case of the small build.** The warm sector with an asperity
   over preamble bits 96 to 159 fails sync where the case expects recovery from
   SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with
-  four errors in this noise realization, over the threshold of two. A second
-  case with another noise seed (`tb_stats_sm2_small`) fails sync too, and so
-  does the model, with every one of eight seeds and three shorter asperity
-  placements tried, so recovery from SM2 in a warm small-build sector is not
-  yet tested.
+  four errors in this noise realization, over the threshold of two. The model
+  and the RTL fail sync with every one of eight noise seeds at 24 dB and with
+  three shorter asperity placements, and recover the sector from 25 dB on. The
+  recovery from SM2 in a warm small-build sector is tested at 26 dB
+  (`tb_stats_sm2_small`).
 - **Timing loop latency through single-baud blocks.** In the small build at
   ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
   up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or

@@ -131,15 +131,17 @@ Test           Finding  Case and outcome checked
 itr_find_tr14  TR-14    Reader 0 flagged over windows 0 to 5, reader 1 clean, gate lead
                         0, +-0.5%: reader 1 leads, a frequency is loaded, rms below 4%
 itr_find_tr15  TR-15    Both readers flagged over windows 2 to 7, reader 0 also over 8
-                        to 10, gate lead 64 bits: reader 1 leads with a pair load from
-                        windows 9 and 10, expected frequency and position, rms below 4%
+                        to 10, gate lead 64 bits: reader 1, whose set by magnitude is
+                        the larger, leads with a pair load from windows 9 and 10, with
+                        the expected frequency and position, rms below 4%
 itr_find_tr16  TR-16    Skew of 255/64 baud, gate lead 64 bits, ratios 0.5 and 0.9375:
                         reader 1's gain and DC loads from its windows moved by the skew
 itr_find_tr17  TR-17    Reader 0 flagged over windows 1 to 5, reader 1 clean: reader 1
                         leads, and each reader's gain and DC come from its own windows
 itr_find_tr21  TR-21    16 cold fragments at ratio 0.99 and +-0.5% in each build: every
 (_small)                position load is that of the reciprocal after one Newton step,
-                        and at least one moves by more than 0.1% of a sample
+                        and in at least one the table's reciprocal alone would move it
+                        by more than 0.1% of a sample
 ============== ======== ===============================================================
 
 The load checker of the other timing-recovery tests follows the estimator's

@@ -382,6 +382,7 @@ module tb_kkp_itr #(
   // skew, each reader's gain and DC from its own windows and the refined
   // reciprocal of the phase fit
   bit est_rules;
+  bit est_table_only;
 
   function automatic est_t est_expect(longint sof_n, longint step, int pref);
     est_t   e;
@@ -390,7 +391,7 @@ module tb_kkp_itr #(
     bit     g4[2], g5[2], g6[2], in_set[2][11], used[2];
     longint mref, dstep, bq, wgt, wd[2];
     int     lo, hi, nb, sh, anchor[2], count[2], phase, valid;
-    int     clean_g[2], clean_all[2];
+    int     clean_g[2], set_size[2];
     mom_t   mom[2];
     ratio = (longint'(1) << 46) / step;
     inc   = ratio >> 2;
@@ -438,19 +439,34 @@ module tb_kkp_itr #(
 
     // lead reader, from the clean windows of each; the readers are exchanged
     // below
+    // each reader's clean guaranteed windows, and the size of the set it
+    // would form by magnitude with one guaranteed window or none
     for (int r = 0; r < 2; r++) begin
+      longint mr;
+      int base;
       clean_g[r] = 0;
-      clean_all[r] = 0;
-      for (int k = 0; k < 11; k++) begin
-        if (r < READERS && !bad[r][k]) begin
-          clean_all[r]++;
-          if (k >= 4 && k <= 6) clean_g[r]++;
+      set_size[r] = 0;
+      base = 0;
+      mr = 0;
+      if (r >= READERS) continue;
+      for (int k = 4; k <= 6; k++) begin
+        if (!bad[r][k]) begin
+          clean_g[r]++;
+          if (mag[r][k] >= 64) begin
+            base++;
+            mr = mag[r][k];
+          end
         end
       end
+      if (base != 1) begin
+        mr = 0;
+        for (int k = 0; k < 11; k++) if (!bad[r][k] && mag[r][k] > mr) mr = mag[r][k];
+      end
+      for (int k = 0; k < 11; k++) if (!bad[r][k] && mag[r][k] >= 64 && mag[r][k] >= mr - (mr >> 4)) set_size[r]++;
     end
     if (est_rules)
       e.lead = READERS > 1 && (clean_g[1] > clean_g[0] ||
-                               (clean_g[1] == 0 && clean_g[0] == 0 && clean_all[1] > clean_all[0]));
+                               (clean_g[1] == clean_g[0] && clean_g[0] <= 1 && set_size[1] > set_size[0]));
     else
       e.lead = READERS > 1 && bad[0][4] && bad[0][5] && bad[0][6] &&
                !(bad[1][4] && bad[1][5] && bad[1][6]);
@@ -626,7 +642,8 @@ module tb_kkp_itr #(
     e.step = step + asr(e.integ, 10);
     if (e.step < 4194304 + 16384) e.step = 4194304 + 16384;
 
-    // zero-phase load from reader 0's fitted line at its last window
+    // zero-phase load from the lead's fitted line at its last window, or at
+    // its last guaranteed window under the fixed rules
     phase = -1;
     e.set = 0;
     for (int k = 0; k < 11; k++) if (in_set[0][k]) begin
@@ -635,6 +652,7 @@ module tb_kkp_itr #(
     end
     e.first = anchor[0];
     e.last = phase;
+    if (est_rules) for (int k = 4; k <= 6; k++) if (in_set[0][k]) phase = k;
     e.pos = 3 * 4194304;
     e.centre = 0;
     if (phase >= 0) begin
@@ -645,7 +663,7 @@ module tb_kkp_itr #(
       g   = mom[0].t0 + asr(bq * (mom[0].s0 * xp - mom[0].s1), 15);
       rs  = rcp_tab(mom[0].s0, es);
       // one Newton step on the table's reciprocal
-      if (est_rules) rs = (rs * (65536 - ((mom[0].s0 * rs) >> es))) >> 15;
+      if (est_rules && !est_table_only) rs = (rs * (65536 - ((mom[0].s0 * rs) >> es))) >> 15;
       th  = (ang[0][anchor[0]] + asr(g * rs, es + 15)) & 64'hFFFF;
       psi = (th + (((sc * inc) & 64'hFF_FFFF) >> 8)) & 64'hFFFF;
       u   = (32768 - 4 * psi) & 64'hFFFF;
@@ -1515,6 +1533,7 @@ module tb_kkp_itr #(
     ta_gb = 8;
     model_on = 0;
     find_on = 0;
+    est_table_only = 0;
     if (!$value$plusargs("find_len=%d", find_len)) find_len = 100;
     est_check = 0;
     est_checked = 0;

@@ -20,6 +20,7 @@
   int        find_len;
   est_t      find_new[$];
   est_t      find_old[$];
+  est_t      find_tab[$];
   rtl_load_t find_rtl[$];
 
   always @(posedge clk) begin
@@ -29,6 +30,9 @@
       keep = est_rules;
       est_rules = 1'b1;
       find_new.push_back(est_expect(sof_sample, longint'(zone[23:0]), pref));
+      est_table_only = 1'b1;
+      find_tab.push_back(est_expect(sof_sample, longint'(zone[23:0]), pref));
+      est_table_only = 1'b0;
       est_rules = 1'b0;
       find_old.push_back(est_expect(sof_sample, longint'(zone[23:0]), pref));
       est_rules = keep;
@@ -68,6 +72,7 @@
     cfg_skew = 32'($rtoi(skew * 64.0));
     find_new.delete();
     find_old.delete();
+    find_tab.delete();
     find_rtl.delete();
     find_on = 1'b1;
   endtask
@@ -141,7 +146,7 @@
     if (!find_last(name, reached, x, o, got)) return;
     // the first rules leave reader 0 leading with no frequency load
     reached = x.flag[0][4] && x.flag[0][5] && !x.flag[0][6] &&
-              !x.flag[1][4] && !x.flag[1][5] && !x.flag[1][6] && !o.integ_ok;
+              !x.flag[1][4] && !x.flag[1][5] && !x.flag[1][6] && !o.integ_ok && x.lead;
     find_reached(name, reached);
     find_expect(name, "lead", got.lead, 1);
     find_expect(name, "integ_ok", got.integ_ok, 1);
@@ -171,7 +176,7 @@
     if (!find_last(name, reached, x, o, got)) return;
     reached = x.flag[0][4] && x.flag[0][5] && x.flag[0][6] && x.flag[1][4] && x.flag[1][5] &&
               x.flag[1][6] && x.flag[0][9] && x.flag[0][10] && !x.flag[1][9] && !x.flag[1][10] &&
-              !o.integ_ok;
+              !o.integ_ok && x.lead;
     find_reached(name, reached);
     find_expect(name, "lead", got.lead, 1);
     find_expect(name, "integ_ok", got.integ_ok, 1);
@@ -254,8 +259,8 @@
   // --------------------------------------------------------------------------
   // TR-21: the start phase at ratio 0.99 over many cold fragments. Every
   // position load must be the one of the refined reciprocal, and some
-  // fragment must be one where the table's reciprocal moves it by more than
-  // 0.1% of a bit.
+  // fragment must be one where the table's reciprocal alone would move it by
+  // more than 0.1% of a sample.
   // --------------------------------------------------------------------------
   task automatic find_tr21(real offset);
     int f[16];
@@ -279,6 +284,7 @@
     skip_check = 1;
     find_new.delete();
     find_old.delete();
+    find_tab.delete();
     find_rtl.delete();
     find_on = 1'b1;
     run(cycles_for_source(0));
@@ -289,7 +295,7 @@
     worst = 0;
     foreach (find_rtl[i]) begin
       longint moved;
-      moved = find_old[i].pos - find_new[i].pos;
+      moved = find_tab[i].pos - find_new[i].pos;
       if (moved < 0) moved = -moved;
       if (moved > worst) worst = moved;
       if (real'(moved) > 0.001 * real'(zone[23:0])) far++;

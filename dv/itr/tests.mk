@@ -173,8 +173,9 @@ XFAIL += itr_eq_latency_single_small
 #   flagged over windows 4 and 5, reader 1's gain load is 4,059 against 4,178
 #   from its own windows 4 and 6;
 # - itr_find_tr21 and itr_find_tr21_small fail until the fix of finding TR-21
-#   lands: 14 to 16 of 16 position loads at ratio 0.99 differ from the refined
-#   reciprocal, by up to 0.30% of a sample.
+#   lands: every position load of 16 fragments at ratio 0.99 differs from the
+#   expected one, and the table's reciprocal alone moves it by up to 0.22% of
+#   a sample.
 XFAIL += itr_find_tr14 itr_find_tr15 itr_find_tr16 itr_find_tr17
 XFAIL += itr_find_tr21 itr_find_tr21_small
 

@@ -294,9 +294,10 @@ without failing.
   reader 1's gain load is 1% to 2% above the value from its own preamble
   windows (`itr_find_tr16`). With reader 0 flagged over windows 4 and 5, reader
   1 does not lead and its gain and DC do not come from its own windows 4 and 6
-  (`itr_find_tr17`). At ratio 0.99 the table's reciprocal moves the start
-  phase by up to 0.30% of a sample, and 14 to 16 of 16 position loads differ
-  from the refined reciprocal (`itr_find_tr21`, `itr_find_tr21_small`).
+  (`itr_find_tr17`). At ratio 0.99 the table's reciprocal alone moves the
+  start phase by up to 0.22% of a sample, and every position load of 16
+  fragments differs from the expected one (`itr_find_tr21`,
+  `itr_find_tr21_small`).
 - **Acquisition on the nominal perpendicular medium in the RTL.** The unit
   testbench's perpendicular source (the test plan's nominal medium at 24 dB
   with 2% jitter, the nominal target and preamble amplitude) misses 4% rms in

@@ -51,14 +51,16 @@
   end
 
   // Source of one measured fragment after a fragment at another gain and DC,
-  // with an asperity on the readers of mask, a second one on the readers of
-  // mask2 (none when 0) and the skew given in bauds
+  // or at the same ones with same_gain, with an asperity on the readers of
+  // mask, a second one on the readers of mask2 (none when 0) and the skew
+  // given in bauds
   task automatic find_source(real ratio, real offset, int lead, int mask, int ta_bit, int ta_len,
-                             int mask2, int ta2_bit, int ta2_len, real skew, output int f);
+                             int mask2, int ta2_bit, int ta2_len, real skew, output int f,
+                             input bit same_gain = 1'b0);
     src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), skew);
     src_jitter(jitter_rms);
     src_gap(400);
-    void'(src_frag(20, 1500, 1.5, 14.0, -1, 0, 0.0));
+    void'(src_frag(20, 1500, same_gain ? 1.0 : 1.5, same_gain ? -6.0 : 14.0, -1, 0, 0.0));
     src_gap(200);
     src_ta_readers(mask);
     if (mask2 != 0) src_ta_second(mask2, ta2_bit, ta2_len, 400.0);
@@ -158,7 +160,8 @@
   // --------------------------------------------------------------------------
   // TR-15: both readers flagged over windows 4 to 6, reader 0 also over the
   // end of the preamble, reader 1 clean at windows 9 and 10. Reader 1 must
-  // lead and give a pair load.
+  // lead and give a pair load. Neither reader has a clean guaranteed window
+  // for its gain and DC, so the fragment before has the same gain and DC.
   // --------------------------------------------------------------------------
   task automatic find_tr15(real offset);
     int f;
@@ -167,7 +170,7 @@
     string name;
     bit reached;
     name = $sformatf("itr_tr15_%0s", off_name(offset));
-    find_source(0.9375, offset, 64, 3, 0, 64, 1, 64, 64, 0.25, f);
+    find_source(0.9375, offset, 64, 3, 0, 64, 1, 64, 64, 0.25, f, 1'b1);
     meas_lo = src_preamble_bit(f) + 160;
     meas_hi = meas_lo + 512;
     skip_check = 1;

@@ -165,7 +165,7 @@ XFAIL += itr_eq_latency_single_small
 #   window 6 alone clean still leads, so no frequency is loaded (0.310 and
 #   0.309 rms at +0.5% and -0.5%);
 # - itr_find_tr15 fails until the fix of finding TR-15 lands: no pair load
-#   from reader 1's windows 9 and 10 (0.279 and 0.302 rms);
+#   from reader 1's windows 9 and 10 (0.286 and 0.303 rms);
 # - itr_find_tr16 fails until the fix of finding TR-16 lands: reader 1's gain
 #   load at a skew of 255/64 baud and a gate lead of 64 bits is 4,348 against
 #   4,304 at ratio 0.5 and 4,178 against 4,098 at ratio 0.9375;

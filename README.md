@@ -289,7 +289,7 @@ without failing.
   the design review record has a test that reaches its case and fails on the
   RTL as it stands. Reader 0 with window 6 alone clean still leads and loads no
   frequency, 31% rms (`itr_find_tr14`). Both readers flagged over windows 4 to
-  6 give no pair load from reader 1's windows 9 and 10, 28% to 30% rms
+  6 give no pair load from reader 1's windows 9 and 10, 29% to 30% rms
   (`itr_find_tr15`). At a skew of 255/64 baud and a gate lead of 64 bits,
   reader 1's gain load is 1% to 2% above the value from its own preamble
   windows (`itr_find_tr16`). With reader 0 flagged over windows 4 and 5, reader

@@ -340,10 +340,6 @@ module tb_kkp_itr #(
     return longint'($floor(127.0 * (sine ? $sin(angle) : $cos(angle)) + 0.5));
   endfunction
 
-  function automatic longint sat21(longint v);
-    return (v > 1048575) ? 1048575 : (v < -1048576) ? -1048576 : v;
-  endfunction
-
   // 16-bit signed view of a value taken modulo 2^16
   function automatic longint s16(longint v);
     longint w = v & 64'hFFFF;
@@ -388,9 +384,9 @@ module tb_kkp_itr #(
   endfunction
 
   // Rules of the estimator: 0 those of the first lead-reader design, 1 those
-  // with the lead by clean guaranteed windows, reader 1's windows moved by the
-  // skew, each reader's gain and DC from its own windows and the refined
-  // reciprocal of the phase fit
+  // with the 8-bit basis index, the lead by clean guaranteed windows, reader
+  // 1's windows moved by the skew, each reader's gain and DC from its own
+  // windows and the refined reciprocal of the phase fit
   bit est_rules;
   bit est_table_only;
 
@@ -412,19 +408,16 @@ module tb_kkp_itr #(
     if (est_rules && READERS > 1) wd[1] = asr(longint'($signed(cfg_skew[8:0])) * step + (longint'(1) << 27), 28);
     for (int r = 0; r < READERS; r++) begin
       for (int k = 0; k < 11; k++) begin
-        longint si, sq, ssx, scs, sss, gc, gs, ip, qp, x, y, a, xo;
-        si = 0; sq = 0; ssx = 0; scs = 0; sss = 0; gc = 0; gs = 0;
+        longint si, sq, ssx, scs, sss, ip, qp, x, y, a, xo;
+        si = 0; sq = 0; ssx = 0; scs = 0; sss = 0;
         bad[r][k] = (wst[k] + wd[r] < 0);
         for (longint n = wst[k] + wd[r]; n < wst[k] + wd[r] + 32; n++) begin
           longint ph, idx, c, s, v;
           ph  = (n * inc) & 64'hFF_FFFF;
           if (est_rules) begin
-            // 8-bit basis index, and the double-angle basis for the image
             idx = ((ph + (1 << 15)) >> 16) & 255;
             c   = basis(idx, 256, 0);
             s   = basis(idx, 256, 1);
-            gc += basis((2 * idx) & 255, 256, 0);
-            gs += basis((2 * idx) & 255, 256, 1);
           end else begin
             idx = ((ph + (1 << 17)) >> 18) & 63;
             c   = basis(idx, 64, 0);
@@ -440,13 +433,6 @@ module tb_kkp_itr #(
         end
         ip = si - asr(ssx * scs, 5);
         qp = sq + asr(ssx * sss, 5);
-        if (est_rules) begin
-          longint ic, qc;
-          ic = sat21(ip - asr(gc * ip - gs * qp, 12));
-          qc = sat21(qp + asr(gc * qp + gs * ip, 12));
-          ip = ic;
-          qp = qc;
-        end
         if (ip >= 0) begin x = ip; y = qp; a = 0; end
         else begin x = -ip; y = -qp; a = 32768; end
         for (int i = 0; i < 14; i++) begin

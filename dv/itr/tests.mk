@@ -5,10 +5,10 @@
 ITR_SRC := dv/itr/itr_src.c
 
 # Rules that the load checker follows: the estimator's first lead-reader rules
-# unless +est_rules_fixed is given, which selects the lead by clean guaranteed
-# windows, reader 1's windows moved by the skew, each reader's gain and DC from
-# its own windows and the refined reciprocal of the phase fit. The finding
-# cases check the latter whatever is set here.
+# unless +est_rules_fixed is given, which selects the 8-bit basis index, the
+# lead by clean guaranteed windows, reader 1's windows moved by the skew, each
+# reader's gain and DC from its own windows and the refined reciprocal of the
+# phase fit. The finding cases check the latter whatever is set here.
 ITR_EST_ARGS ?=
 
 define itr_test

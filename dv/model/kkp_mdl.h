@@ -126,6 +126,7 @@ typedef struct {
     int    wedge_every; /* sectors between wedges of a read or write, 0 none */
     int    noise;     /* 0 turns every noise and jitter source off    */
     int    perp;      /* 1 arctangent transitions, 0 Lorentzian pulses */
+    int    pre_fund;  /* 1 plays the preamble's fundamental alone     */
     uint64_t seed;
 } kkp_chan_cfg_t;
 
@@ -151,6 +152,16 @@ double kkp_chan_signal(const kkp_chan_cfg_t *cfg, const kkp_trans_t *trans, int 
 double kkp_chan_sigma(const kkp_chan_cfg_t *cfg, double ratio, int reader);
 int kkp_chan_adc(double volts);
 double kkp_chan_asperity(const kkp_asperity_t *asp, double pos);
+
+/* Readback of a 2T preamble alone at a position into it (bits from its
+ * first transition, which rises), with every harmonic above the fundamental
+ * taken out. kkp_chan_pre_pattern gives the pattern itself as the channel
+ * plays it, from level 0. */
+double kkp_chan_pre_fundamental(const kkp_chan_cfg_t *cfg, double into);
+double kkp_chan_pre_pattern(const kkp_chan_cfg_t *cfg, double into);
+
+/* Fundamental less pattern where the preamble reaches, else 0 */
+double kkp_chan_pre_change(const kkp_chan_cfg_t *cfg, double into);
 
 #ifdef __cplusplus
 }

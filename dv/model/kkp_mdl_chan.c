@@ -35,6 +35,7 @@ void kkp_chan_defaults(kkp_chan_cfg_t *cfg)
     cfg->wedge_every  = 0;
     cfg->noise        = 1;
     cfg->perp         = 1;
+    cfg->pre_fund     = 0;
     cfg->seed         = 1;
 }
 
@@ -83,6 +84,75 @@ double kkp_chan_sigma(const kkp_chan_cfg_t *cfg, double ratio, int reader)
     if (!cfg->noise)
         return 0.0;
     return sigma_bit / sqrt(ratio);
+}
+
+/* ---------------------------------------------------------------------------
+ * Preamble without its harmonics
+ * ------------------------------------------------------------------------- */
+/* The 2T pattern is a square wave of period 4 bits, switched on over the
+ * preamble. The fundamental's amplitude is taken from the pattern as the
+ * channel plays it, over 32 bits in the middle of the preamble, because the
+ * medium's reach adds to it. The switched mean and the fundamental's envelope
+ * are the preamble's span seen through a Lorentzian of unit area. The
+ * arctangent medium reads the square wave, with a sine fundamental from the
+ * first transition, and the Lorentzian medium reads its derivative, with a
+ * cosine. */
+#define KKP_PRE_MIDDLE 48
+
+static double pre_amplitude(const kkp_chan_cfg_t *cfg)
+{
+    static kkp_chan_cfg_t done;
+    static double amplitude = -1.0;
+    const double pi = 3.14159265358979323846;
+    double sum = 0.0;
+    int n;
+
+    if (amplitude >= 0.0 && done.density == cfg->density && done.perp == cfg->perp &&
+        done.amp == cfg->amp)
+        return amplitude;
+    for (n = 0; n < 128; n++) {
+        double into = KKP_PRE_MIDDLE + 0.25 * n;
+        double basis = cfg->perp ? sin(0.5 * pi * into) : cos(0.5 * pi * into);
+
+        sum += kkp_chan_pre_pattern(cfg, into) * basis;
+    }
+    done = *cfg;
+    amplitude = sum / 64.0;
+    return amplitude;
+}
+
+double kkp_chan_pre_fundamental(const kkp_chan_cfg_t *cfg, double into)
+{
+    const double pi = 3.14159265358979323846;
+    double half = 0.5 * cfg->density;
+    double span = (atan(into / half) - atan((into - KKP_PRE_BITS) / half)) / pi;
+
+    if (cfg->perp)
+        return span * (cfg->amp + pre_amplitude(cfg) * sin(0.5 * pi * into));
+    return span * pre_amplitude(cfg) * cos(0.5 * pi * into);
+}
+
+double kkp_chan_pre_pattern(const kkp_chan_cfg_t *cfg, double into)
+{
+    kkp_trans_t trans[KKP_PRE_BITS / 2];
+    double level = 0.0;
+    int first = 0;
+    int k;
+
+    for (k = 0; k < KKP_PRE_BITS / 2; k++) {
+        trans[k].pos = 2.0 * k;
+        trans[k].amp = k % 2 ? -1.0 : 1.0;
+    }
+    return kkp_chan_signal(cfg, trans, KKP_PRE_BITS / 2, &first, &level, into);
+}
+
+double kkp_chan_pre_change(const kkp_chan_cfg_t *cfg, double into)
+{
+    double reach = cfg->perp ? KKP_PERP_REACH : KKP_CHAN_REACH;
+
+    if (into < -reach || into >= KKP_PRE_BITS + reach)
+        return 0.0;
+    return kkp_chan_pre_fundamental(cfg, into) - kkp_chan_pre_pattern(cfg, into);
 }
 
 /* ---------------------------------------------------------------------------

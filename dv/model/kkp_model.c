@@ -941,6 +941,14 @@ static int do_channel(model_t *m, tokens_t *t)
         else
             return fail(m, "media is perp or long");
     }
+    if ((text = find(t, "preamble"))) {
+        if (strcmp(text, "pattern") == 0)
+            cfg.pre_fund = 0;
+        else if (strcmp(text, "fundamental") == 0)
+            cfg.pre_fund = 1;
+        else
+            return fail(m, "preamble is pattern or fundamental");
+    }
     if ((text = find(t, "noise"))) {
         if (strcmp(text, "on") == 0)
             cfg.noise = 1;
@@ -2331,6 +2339,18 @@ static int current_frag(const session_t *s, double pos)
     return found;
 }
 
+/* Change to the readback when every preamble plays its fundamental alone.
+ * The jitter of the preamble's own transitions stays in the readback. */
+static double pre_fundamental(const session_t *s, const kkp_chan_cfg_t *cfg, double pos)
+{
+    double change = 0.0;
+    int k;
+
+    for (k = 0; k < s->frags; k++)
+        change += kkp_chan_pre_change(cfg, pos - s->frag[k].start);
+    return change;
+}
+
 /* ---------------------------------------------------------------------------
  * Sector outcome
  * ------------------------------------------------------------------------- */
@@ -2600,6 +2620,8 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
                                                 &s->first[reader], &s->level[reader], pos);
                 int k;
 
+                if (cfg->pre_fund)
+                    signal += pre_fundamental(s, cfg, pos);
                 volts += signal + cfg->asym * signal * signal / cfg->amp;
                 for (k = 0; k < s->asps; k++)
                     volts += kkp_chan_asperity(&s->asp[k], pos);

@@ -88,7 +88,7 @@
  *   channel [snr=DB] [snr2=DB] [density=D] [jitter=J] [offset=F] [skew=K]
  *        [amp=V] [dc=V] [asym=A] [precomp=P] [lead=N] [lag=N] [gap=N]
  *        [wedge=N] [wedges=K] [idle=N] [seed=S] [data=S]
- *        [media=perp|long] [noise=on|off]
+ *        [media=perp|long] [preamble=pattern|fundamental] [noise=on|off]
  *       Channel of the commands that follow. SNR is 20 log10 of the isolated
  *       transition's peak over the rms noise in half the bit rate (each
  *       sample gets that variance divided by the ratio). jitter and offset
@@ -98,11 +98,14 @@
  *       after every K-th sector; a window is stretched to hold a servo
  *       wedge while the script has one to play. perp gives arctangent
  *       transitions whose slope is a Lorentzian of PW50 = density, long gives
- *       Lorentzian pulses. Defaults: density 2.0, snr 24, jitter 2%, offset
- *       0, skew 0.25, amp 1.0 V on an 8-bit ADC of +-2.0 V, lead 32, lag 8,
- *       gap 96, wedge 1200, idle 256, media perp. The noise generator is
- *       seeded when the line is fed, so where every line is fed before the
- *       run, the last seed given holds for the whole run.
+ *       Lorentzian pulses. preamble=fundamental plays every preamble as its
+ *       fundamental alone, at the amplitude of the pattern, with the jitter
+ *       of its transitions kept. Defaults: density 2.0, snr 24, jitter 2%,
+ *       offset 0, skew 0.25, amp 1.0 V on an 8-bit ADC of +-2.0 V, lead 32,
+ *       lag 8, gap 96, wedge 1200, idle 256, media perp, preamble pattern.
+ *       The noise generator is seeded when the line is fed, so where every
+ *       line is fed before the run, the last seed given holds for the whole
+ *       run.
  *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
  *   gate drop sector=K at=N [frag=0|1]
  *       Impairments of the next read or write command's sector K, in bits

@@ -20,13 +20,17 @@ CHUNK = 256
 SHIFT_SECTOR = 5
 FIELDS = re.compile(r"(\w+)=([-+\w.%]+)")
 COUNTS = ("sectors", "slipped", "failed", "failed_slipped", "cold_sectors", "cold_bauds",
-          "warm_bauds", "track_bauds")
+          "warm_bauds", "track_bauds", "load_sectors")
+LOAD_SUMS = ("load_centre", "load_centre2", "load_end", "load_end2", "load_slope", "load_slope2",
+             "load_cross")
+GAIN_FIELDS = (("kp_acq", 0), ("ki_acq", 5), ("kp_trk", 10), ("ki_trk", 15), ("kg_acq", 20),
+               ("kg_trk", 24), ("acq_len", 28))
 
 
 def run(opt, build, ratio, offset, snr, sectors, decode, seed, count=32, shift=None):
     args = [opt.binary, f"build={build}", f"ratio={ratio}", f"offset={offset}", f"snr={snr}",
             f"sectors={sectors}", f"count={count}", f"decode={1 if decode else 0}",
-            f"loop_gain={opt.loop_gain}", f"seed={seed}"]
+            f"loop_gain={opt.loop_gain}", f"seed={seed}", f"preamble={opt.preamble}"]
     if shift is not None:
         args.append(f"shift={shift}")
     done = subprocess.run(args, capture_output=True, text=True)
@@ -60,6 +64,8 @@ def merge(results):
         if name != "track":
             total[f"{name}_worst"] = (max(float(res[f"{name}_worst"]) for res in results)
                                       if bauds else None)
+    for key in LOAD_SUMS:
+        total[key] = sum(float(res[key]) for res in results)
     total["ratio"] = float(results[0]["ratio"])
     return total
 
@@ -90,6 +96,45 @@ def acquisition_table(title, cases, jobs):
     return slipped
 
 
+def load_table(cases, jobs):
+    """Cold starts' load error, from the bauds the loop has not yet moved."""
+    print("Load error of cold starts, in bits at the preamble's centre and end, and the "
+          "frequency error as a fraction of the bit rate (mean and rms)")
+    print(f"{'build':6} {'ratio':>7} {'offset':>8} {'loads':>6} {'centre':>8} {'rms':>8} "
+          f"{'end':>8} {'rms':>8} {'freq':>10} {'rms':>10}")
+    for (build, ratio, offset), parts in zip(cases, jobs):
+        res = merge([job.result() for job in parts])
+        count = res["load_sectors"]
+        if not count:
+            print(f"{build:6} {ratio:7.4f} {offset * 100:+7.1f}%      0")
+            continue
+        row = []
+        for name in ("centre", "end", "slope"):
+            mean = res[f"load_{name}"] / count
+            row += [mean, math.sqrt(res[f"load_{name}2"] / count)]
+        print(f"{build:6} {ratio:7.4f} {offset * 100:+7.1f}% {count:6d} {row[0]:+8.4f} "
+              f"{row[1]:8.4f} {row[2]:+8.4f} {row[3]:8.4f} {row[4]:+10.6f} {row[5]:10.6f}")
+
+
+def loop_gain(text):
+    """LOOP_GAIN as a number, or as fields such as kp_acq=4,ki_acq=10 over 0."""
+    if "=" not in text:
+        return int(text, 0)
+    value = 0
+    shifts = dict(GAIN_FIELDS)
+    for item in text.split(","):
+        name, _, field = item.partition("=")
+        if name not in shifts:
+            raise argparse.ArgumentTypeError(f"unknown LOOP_GAIN field {name}")
+        value |= int(field, 0) << shifts[name]
+    return value
+
+
+def case(text):
+    build, ratio, offset = text.split(":")
+    return build, float(ratio), float(offset)
+
+
 def shift_check(pool, opt):
     """The detector must see the one-bit shift put into one sector's mapping."""
     job = pool.submit(run, opt, opt.builds[0], 0.9375, 0.005, NOMINAL_SNR, 32, False, opt.seed,
@@ -110,7 +155,14 @@ def main():
     parser.add_argument("--cases", choices=["all", "ci", "none"], default="all")
     parser.add_argument("--sweep", nargs="*", default=[])
     parser.add_argument("--sweep-sectors", type=int, default=256)
-    parser.add_argument("--loop-gain", default="0x61544")
+    parser.add_argument("--loop-gain", type=loop_gain, default="0x61544",
+                        help="a number, or fields such as kp_trk=5,ki_trk=12,acq_len=4")
+    parser.add_argument("--preamble", choices=["pattern", "fundamental"], default="pattern",
+                        help="fundamental plays every preamble without its harmonics")
+    parser.add_argument("--only", type=case, nargs="+", default=[],
+                        help="cases as BUILD:RATIO:OFFSET in place of --cases")
+    parser.add_argument("--load", action="store_true",
+                        help="also tabulate the load error of the cold starts")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--no-shift-check", action="store_true")
@@ -119,6 +171,13 @@ def main():
     pairs = {"ci": CI_CASES, "none": [],
              "all": [(r, o) for r in RATIOS for o in OFFSETS]}[opt.cases]
     cases = [(b, r, o) for b in opt.builds for r, o in pairs]
+    if opt.only:
+        cases = opt.only
+    opt.loop_gain = f"0x{opt.loop_gain:x}"
+    print(f"LOOP_GAIN {opt.loop_gain} ("
+          + ", ".join(f"{name} {(int(opt.loop_gain, 16) >> shift) & (15 if shift >= 20 else 31)}"
+                      for name, shift in GAIN_FIELDS)
+          + f"), preamble {opt.preamble}")
     points = []
     for item in opt.sweep:
         snr, _, sectors = item.partition(":")
@@ -147,6 +206,8 @@ def main():
             slipped += acquisition_table(
                 f"Single-sector reads, every one a cold start, {opt.cold_sectors} a case",
                 cases, cold)
+            if opt.load:
+                load_table(cases, cold)
 
         if sweep:
             print(f"Sweep at ratio {SWEEP_CASE[0]} and {SWEEP_CASE[1] * 100:+.1f}%, "

@@ -134,6 +134,8 @@ SLIP_COLD          ?= 128
 SLIP_SWEEP         ?= 22:768 21:768 20:128 18:64 16:64 14:64
 SLIP_SWEEP_SECTORS ?= 256
 SLIP_JOBS          ?= 3
+SLIP_LOOP_GAIN     ?= 0x61544
+SLIP_ARGS          ?=
 
 $(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 	@mkdir -p $(dir $@)
@@ -146,7 +148,14 @@ $(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 slip: $(SLIP_BIN)
 	python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors $(SLIP_SECTORS) \
 	  --cold-sectors $(SLIP_COLD) --sweep $(SLIP_SWEEP) \
-	  --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS)
+	  --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS) \
+	  --loop-gain $(SLIP_LOOP_GAIN) $(SLIP_ARGS)
+
+# Bounds, load errors and the loop model's terms of the cold start
+.PHONY: itr-budget
+itr-budget: $(SLIP_BIN)
+	python3 dv/itr/itr_budget.py --binary $(SLIP_BIN) --sectors $(SLIP_COLD) \
+	  --loop-gain $(SLIP_LOOP_GAIN) --jobs $(SLIP_JOBS)
 
 # 64 sectors of each build at ratios 0.9375 and 0.99 with +0.5%, after a
 # self-check in which one sector is mapped one bit late, in CI

@@ -20,6 +20,18 @@
 #define ACQ_BAUDS    500
 #define TRACK_BAUDS  30000
 #define SHIFT_BIT    20000.0
+/* Load error of a cold start, from a line through the bauds that the loop
+ * has not yet moved, given at the preamble's centre and end */
+#define LOAD_FIRST   8.0
+#define LOAD_LAST_INDEX 128
+#define LOAD_MIN     48
+#define PRE_CENTRE   64.0
+#define PRE_END      128.0
+/* Detector gain: Mueller-Muller terms of the decision stream against the
+ * true timing error of the same baud, over tracked bauds near lock */
+#define MAX_BAUDS    40000
+#define MM_FIRST     200
+#define MM_NEAR      0.15
 #define FLAG_ILLEGAL 54
 
 /* ---------------------------------------------------------------------------
@@ -37,6 +49,8 @@ typedef struct {
     unsigned loop_gain;
     int      decode;
     int      shift;
+    int      fundamental;
+    int      detector;
     int      verbose;
     long     step;
 } options_t;
@@ -45,7 +59,7 @@ static void usage(void)
 {
     fprintf(stderr, "usage: model_slip build=large|small ratio=R offset=O snr=DB sectors=N "
                     "[count=N] [jitter=J] [seed=S] [loop_gain=X] [decode=0] [shift=SECTOR] "
-                    "[verbose=1]\n");
+                    "[preamble=pattern|fundamental] [detector=1] [verbose=1]\n");
     exit(2);
 }
 
@@ -94,6 +108,11 @@ static void parse(int argc, char **argv, options_t *opt)
             opt->decode = atoi(val);
         else if (!strcmp(argv[i], "shift"))
             opt->shift = atoi(val);
+        else if (!strcmp(argv[i], "preamble") &&
+                 (!strcmp(val, "pattern") || !strcmp(val, "fundamental")))
+            opt->fundamental = !strcmp(val, "fundamental");
+        else if (!strcmp(argv[i], "detector"))
+            opt->detector = atoi(val);
         else if (!strcmp(argv[i], "verbose"))
             opt->verbose = atoi(val);
         else
@@ -142,8 +161,10 @@ static void script(void *model, const options_t *opt)
         feed(model, setup[i]);
     snprintf(line, sizeof line, "reg 0x050=0x%x", opt->loop_gain);
     feed(model, line);
-    snprintf(line, sizeof line, "channel snr=%.4f jitter=%.6f offset=%.4f%% seed=%u data=%u",
-             opt->snr, opt->jitter, 100.0 * opt->offset, opt->seed, opt->seed);
+    snprintf(line, sizeof line,
+             "channel snr=%.4f jitter=%.6f offset=%.4f%% seed=%u data=%u preamble=%s", opt->snr,
+             opt->jitter, 100.0 * opt->offset, opt->seed, opt->seed,
+             opt->fundamental ? "fundamental" : "pattern");
     feed(model, line);
     snprintf(line, sizeof line,
              "zone 14 step=%ld target=gpr3 budget=3 freeze=1 "
@@ -169,7 +190,93 @@ typedef struct {
     int    track_count;
     long   last_bit;
     int    ok;
+    int    bauds;
+    double last_error;
+    double fit[5];
 } sector_t;
+
+/* Line through the load's bauds: count, sum x, sum x^2, sum e, sum x e */
+static void fit_add(sector_t *t, double x, double error)
+{
+    if (t->fit[0] > 0.0) {
+        while (error - t->last_error > 0.5)
+            error -= 1.0;
+        while (error - t->last_error < -0.5)
+            error += 1.0;
+    }
+    t->last_error = error;
+    t->fit[0] += 1.0;
+    t->fit[1] += x;
+    t->fit[2] += x * x;
+    t->fit[3] += error;
+    t->fit[4] += x * error;
+}
+
+typedef struct {
+    int    sectors;
+    double centre[2];
+    double end[2];
+    double slope[2];
+    double cross;
+} load_t;
+
+/* Regression of the detector's term on the error of the same baud: count,
+ * sum e, sum e^2, sum z, sum e z, sum z^2 */
+typedef struct {
+    float  tau[2][MAX_BAUDS];
+    int    dec[MAX_BAUDS];
+    int    yg[MAX_BAUDS][3];
+    int    era[MAX_BAUDS];
+    int    count;
+    double sum[6];
+} detector_t;
+
+static void detector_fragment(detector_t *d, int parity)
+{
+    int m;
+
+    for (m = MM_FIRST; m < d->count; m++) {
+        double tau = d->tau[parity][m];
+        double z = 0.0;
+        int j;
+
+        if (d->era[m] || d->era[m - 1] || !(fabs(tau) < MM_NEAR))
+            continue;
+        for (j = 0; j < 3; j++)
+            z += (2 * d->dec[m - 1 - j] - 1) * d->yg[m][j] -
+                 (2 * d->dec[m - j] - 1) * d->yg[m - 1][j];
+        d->sum[0] += 1.0;
+        d->sum[1] += tau;
+        d->sum[2] += tau * tau;
+        d->sum[3] += z;
+        d->sum[4] += tau * z;
+        d->sum[5] += z * z;
+    }
+}
+
+static void load_add(load_t *l, const sector_t *t)
+{
+    double det = t->fit[0] * t->fit[2] - t->fit[1] * t->fit[1];
+    double slope;
+    double mean;
+    double centre;
+    double end;
+
+    if (t->fit[0] < LOAD_MIN || det <= 0.0)
+        return;
+    slope = (t->fit[0] * t->fit[4] - t->fit[1] * t->fit[3]) / det;
+    mean = t->fit[3] / t->fit[0];
+    centre = mean + slope * (PRE_CENTRE - t->fit[1] / t->fit[0]);
+    end = mean + slope * (PRE_END - t->fit[1] / t->fit[0]);
+    l->sectors++;
+    l->centre[0] += centre;
+    l->centre[1] += centre * centre;
+    l->end[0] += end;
+    l->end[1] += end * end;
+    l->slope[0] += slope;
+    l->slope[1] += slope * slope;
+    l->cross += end * slope;
+}
 
 typedef struct {
     double sum2;
@@ -216,12 +323,17 @@ int main(int argc, char **argv)
     rms_t cold;
     rms_t warm;
     rms_t track;
+    load_t load;
+    static detector_t det;
+    int ld_frag = -1;
     int s;
 
     parse(argc, argv, &opt);
     memset(&cold, 0, sizeof cold);
     memset(&warm, 0, sizeof warm);
     memset(&track, 0, sizeof track);
+    memset(&load, 0, sizeof load);
+    memset(&det, 0, sizeof det);
     lanes = opt.large ? 8 : 4;
     model = kkp_model_new(opt.large ? 2 : 1, lanes, opt.large ? 4 : 2);
     if (!model) {
@@ -252,6 +364,9 @@ int main(int argc, char **argv)
         advance[cycle & (RING - 1)] = kkp_model_true_pos(model, 0, 1) -
                                       start_pos[cycle & (RING - 1)];
         frag += bd->sof;
+        if (opt.detector && bd->sof && frag >= 0)
+            for (k = 0; k < MAX_BAUDS; k++)
+                det.tau[frag & 1][k] = NAN;
 
         /* baud instants of reader 0 against the written bit centres */
         for (k = 0; k < bd->cnt && frag >= 0 && frag < opt.sectors; k++) {
@@ -281,6 +396,10 @@ int main(int argc, char **argv)
                             t->last_bit);
             }
             t->last_bit = bit;
+            if (opt.detector && t->bauds < MAX_BAUDS)
+                det.tau[frag & 1][t->bauds] = (float)error;
+            if (t->bauds++ < LOAD_LAST_INDEX && pos >= LOAD_FIRST)
+                fit_add(t, pos, error);
             if (pos >= ACQ_FIRST && pos < ACQ_LAST) {
                 t->acq_sum2 += error * error;
                 t->acq_count++;
@@ -288,6 +407,24 @@ int main(int argc, char **argv)
                 t->track_sum2 += error * error;
                 t->track_count++;
             }
+        }
+
+        if (opt.detector) {
+            const rd_ld_t *ld = rd_ld(kkp_model_chain(model));
+
+            if (ld->sof) {
+                ld_frag++;
+                det.count = 0;
+            }
+            for (k = 0; k < ld->cnt && det.count < MAX_BAUDS; k++, det.count++) {
+                det.dec[det.count] = ld->dec[k];
+                det.era[det.count] = ld->era[k];
+                det.yg[det.count][0] = ld->yg[k][0];
+                det.yg[det.count][1] = ld->yg[k][1];
+                det.yg[det.count][2] = ld->yg[k][2];
+            }
+            if (ld->eof && ld_frag >= 0)
+                detector_fragment(&det, ld_frag & 1);
         }
 
         while (known < opt.sectors && kkp_model_exp_stat(model, &word, &mask)) {
@@ -328,15 +465,30 @@ int main(int argc, char **argv)
             return 1;
         }
         rms_add(s % opt.count == 0 ? &cold : &warm, sec[s].acq_sum2, sec[s].acq_count);
+        if (s % opt.count == 0)
+            load_add(&load, &sec[s]);
         rms_add(&track, sec[s].track_sum2, sec[s].track_count);
     }
     printf("SLIP build=%s ratio=%.6f offset=%+.3f%% snr=%.1f sectors=%d slipped=%d failed=%d "
            "failed_slipped=%d cold_rms=%.6f cold_worst=%.4f cold_sectors=%d cold_bauds=%ld "
-           "warm_rms=%.6f warm_worst=%.4f warm_bauds=%ld track_rms=%.6f track_bauds=%ld\n",
+           "warm_rms=%.6f warm_worst=%.4f warm_bauds=%ld track_rms=%.6f track_bauds=%ld "
+           "load_sectors=%d load_centre=%.6f load_centre2=%.8f load_end=%.6f load_end2=%.8f "
+           "load_slope=%.8f load_slope2=%.10f load_cross=%.10f\n",
            opt.large ? "large" : "small", 4194304.0 / (double)opt.step, 100.0 * opt.offset,
            opt.snr, opt.sectors, slipped, failed, failed_slipped, rms_of(&cold), cold.worst,
            cold.sectors, cold.count, rms_of(&warm), warm.worst, warm.count, rms_of(&track),
-           track.count);
+           track.count, load.sectors, load.centre[0], load.centre[1], load.end[0], load.end[1],
+           load.slope[0], load.slope[1], load.cross);
+    if (opt.detector) {
+        double *v = det.sum;
+        double var_tau = v[0] * v[2] - v[1] * v[1];
+        double slope = var_tau > 0.0 ? (v[0] * v[4] - v[1] * v[3]) / var_tau : 0.0;
+        double mean = v[0] > 0.0 ? v[3] / v[0] : 0.0;
+        double spread = v[0] > 0.0 ? v[5] / v[0] - mean * mean : 0.0;
+
+        printf("DETECTOR terms=%.0f gain=%.3f mean=%.4f sigma=%.3f\n", v[0], slope, mean,
+               sqrt(spread > 0.0 ? spread : 0.0));
+    }
     kkp_model_free(model);
     return 0;
 }

@@ -348,33 +348,172 @@ to 0.
 Tracking gains
 --------------
 
-The loop gains are LOOP_GAIN fields. They were chosen in the bit-true model by
-counting sectors that lost or repeated a baud below the nominal SNR, at ratio
-0.9375 and +0.5% in the large build with 512 sectors a point, and not from a
-jitter-free source. The sets compared are listed in the following table
-(``kp`` and ``ki`` for acquisition, then tracking, and ``acq_len``).
+The loop gains are LOOP_GAIN fields. The error ``e_mm`` sums the terms of every
+baud taken in a decision cycle, and the NCO moves in samples, so the loop's gain
+per cycle grows with ``LANES * ratio^2``. It is 7.8 times higher in the large
+build at ratio 0.99 than in the small build at ratio 0.5, while the loop latency
+of 10 to 13 cycles spans 26 to 79 bauds. The large build at the top ratio
+therefore sets the stability limit, and the small build at ratio 0.5 sets the
+pull-in time.
 
-=================== ============ ============ ============ =====================
-Gains               Slips 19 dB  Slips 20 dB  Slips 24 dB  Cold / warm rms 24 dB
-=================== ============ ============ ============ =====================
-4, 10, 5, 12, 0     5            0            0            0.034 / 0.028
-4, 11, 5, 12, 0     18           2            0            0.038 / 0.028
-4, 10, 5, 13, 6     (18 dB: 12)  1            0            0.035 / 0.033
-3, 9, 5, 13, 0      (18 dB: 34)  (not run)    0            0.036 / 0.032
-=================== ============ ============ ============ =====================
+The gains were chosen in the bit-true model on the nominal perpendicular medium
+at 24 dB with 2% jitter, over every legal ratio and offset of both builds, in
+reads of 32 sectors (one cold start and 31 warm starts each) and in single-sector
+reads (cold starts). Each set was run with ``make slip SLIP_LOOP_GAIN=<value>
+SLIP_SWEEP= SLIP_ARGS=--load``, with the sector counts given below the table.
+The sets compared are listed in the following table (``kp`` and ``ki`` for
+acquisition, then tracking, and ``acq_len``). The rms figures are in bits, over
+the 512 bits after the preamble for cold and warm starts and over the rest of
+the sector for tracking, and give the lowest and highest of the 18 cases.
 
-The first set (LOOP_GAIN 0x00061544) is the recommended value and the default
-of the slip run. The 19 dB and 20 dB columns use 512 sectors, the 24 dB column
-256, and the figures in parentheses are from 256 sectors at 18 dB. These runs
-were made with the model as it stood while the gains were chosen, in which the
-loops took their first baud at the end of the preamble that the window set had
-found and the gain and baseline errors of a fragment's tail were not yet held
-off. With the fixed start of 136, the first set gave 0.0354 and 0.0280 (cold and
-warm rms at 24 dB, 512 sectors) and one slip in 512 sectors at 20 dB. The table
-has not been repeated on the final model. The
-decision delay of the loop detector is fixed by its look-ahead of 5 bauds and
-was not varied. The unit tests keep their own gains (5 and 11 in both states)
-where a case says so.
+============ ================= ============= ============ ============= ===========
+LOOP_GAIN    Gains             Cold rms      Warm rms     Tracking rms  Slips
+============ ================= ============= ============ ============= ===========
+0x00061544   4, 10, 5, 12, 0   0.064-0.140   0.031-0.062  0.020-0.024   30 of 2,304
+0x00050D23   3, 9, 3, 10, 0    (not run)     0.041-0.071  0.036-0.068   384 of 1,152
+0x80069544   4, 10, 5, 13, 8   0.051-0.110   0.032-0.060  0.018-0.022   6 of 1,440
+0xF0069544   4, 10, 5, 13, 15  0.051-0.094   0.034-0.056  0.018-0.023   3 of 1,440
+0xF0069944   4, 10, 6, 13, 15  0.051-0.094   0.034-0.056  0.016-0.020   3 of 1,440
+============ ================= ============= ============ ============= ===========
+
+The first set was run with 64 sectors a case in each kind of read, the second
+with 64 sectors a case in reads of 32 only, and the others with 32 sectors a
+case in reads of 32 and 48 in single-sector reads. With the second set every
+sector of the large build at ratios 0.9375 and 0.99 slipped, because a
+proportional shift of 3 is unstable there. The warm and tracking ranges of that
+set leave those cases out.
+
+No single pair gives both the pull-in after the load and a low jitter. The
+recommended value is therefore a gain schedule, LOOP_GAIN 0xF0069944:
+acquisition gains of 4 and 10 for ``32 * 15 = 480`` bauds after baud 136, then
+tracking gains of 6 and 13. The acquisition pair is the highest that is stable
+at the top ratio of the large build, and the tracking pair has a third to a half
+of its jitter. The schedule applies to warm starts as well, and it costs them up
+to 0.013 bit rms in the large build at ratio 0.99. The gain
+loop's shifts (bits 27:20) stay 0, as in the earlier recommended value. The
+unit tests keep their own gains (5 and 11 in both states) where a case says so.
+
+With the detector gain measured at 24 dB (section on the error budget), the
+linear loop model is stable in every build and ratio for a proportional shift
+``kp`` of 4 with ``ki`` of at least 10, ``kp`` of 5 with ``ki`` of at least 10,
+``kp`` of 6 with ``ki`` of at least 11 and ``kp`` of 7 with ``ki`` of at least
+12. A ``kp`` of 3 or less is unstable in the large build at ratios 0.9375 and
+0.99. These pairs stay stable when the detector gain falls to a tenth, as it
+does at low SNR, so the loop loses lock below the nominal SNR by slips on noise
+and not by instability. At the lowest SNR of the sweep, 14 dB, none of the three sets
+run holds lock. At ratio 0.9375 and +0.5% in reads of 32 (64 sectors a build), the slips
+in the large and small builds are listed in the following table. They were run as ``model_slip
+build=<build> ratio=0.9375 offset=0.005 snr=<snr> sectors=64 decode=0
+loop_gain=<value>``, with the program that ``make slip`` builds.
+
+============ =========== =========== =========== ===========
+LOOP_GAIN    14 dB       16 dB       18 dB       20 dB
+============ =========== =========== =========== ===========
+0x00061544   63, 63      23, 31      1, 6        0, 0
+0x00069944   58, 61      33, 34      10, 11      0, 0
+0xF0069944   59, 60      21, 25      8, 6        0, 0
+============ =========== =========== =========== ===========
+
+The third set has the recommended tracking pair without the schedule, which
+shows that the acquisition gains also lower the slips at 16 and 18 dB.
+
+Error budget
+------------
+
+The acquisition target is measured on cold starts as the rms timing error over
+the 512 bits after the preamble. That error is the sum of the residual of the
+estimator's phase and frequency loads, as the loop pulls them in, and the loop's
+own jitter. The figures below are from ``make itr-budget SLIP_LOOP_GAIN=0xF0069944
+SLIP_COLD=64`` (64 cold starts a case) on the nominal medium at 24 dB.
+
+The Cramer-Rao bounds of a 128-bit 2T preamble are those of a sinusoid in white
+noise. The preamble's fundamental has an amplitude of ``(4/pi) exp(-pi D / 4)``
+of the isolated transition (0.265 at the density ``D`` of 2.0), and the noise
+per bit is 24 dB under the transition. Quantization adds a twelfth of an ADC LSB
+squared, and the 2% transition jitter adds ``0.02 / sqrt(64)`` bit to the phase.
+The phase bound is given at the preamble's centre and extrapolated to its end,
+where the data begins, and the frequency bound as a fraction of the bit rate.
+The two readers of the large build have independent noise and common jitter.
+The bounds are listed in the following table.
+
+======== ============ ============ ============
+Readers  Centre (bit) End (bit)    Frequency
+======== ============ ============ ============
+1        0.0192       0.0381       0.000515
+2        0.0137       0.0270       0.000364
+======== ============ ============ ============
+
+The channel model plays the fundamental 2.4% higher than this amplitude (0.271),
+because it truncates the arctangent tails 64 bits from each sample, which adds
+a small square wave at the preamble's period.
+
+The load error is measured through the model on every cold start, from a line
+fitted to the bauds that the loop has not yet moved (baud index below 128). The
+loop model is a per-cycle linear model of the NCO (``prop``, ``iupd`` and the
+measured latency of the section on latency) with the detector gain and noise
+measured per ratio as the slope and spread of the Mueller-Muller term against
+the true timing error of the same baud. The loop starts at bit 104 of the
+preamble (baud 136 after a gate lead of 32 bits), uses the acquisition gains up
+to bit 170, about where the sync mark is found, or for ``32 * acq_len`` bauds,
+and the tracking gains after. The tracking jitter and the loop's noise bandwidth ``BnT`` per baud,
+with the tracking gains 6 and 13, are listed in the following table. The
+measured tracking rms is from the 0xF0069944 row of the table of gains.
+
+====== ======= ============== ============ ========== ======= ==============
+Build  Ratio   Detector gain  Term sigma   Jitter     BnT     Measured
+====== ======= ============== ============ ========== ======= ==============
+small  0.5     2898           1153         0.0168     0.00090 0.017-0.020
+small  0.9375  2786           840          0.0153     0.00129 0.016
+small  0.99    2772           820          0.0155     0.00137 0.016-0.017
+large  0.5     2765           1138         0.0178     0.00093 0.019
+large  0.9375  2767           844          0.0166     0.00148 0.017-0.018
+large  0.99    2755           829          0.0168     0.00157 0.018-0.020
+====== ======= ============== ============ ========== ======= ==============
+
+The detector's noise is 3 dB higher at ratio 0.5 because the channel model's
+noise is white up to half the sample rate and the interpolator passes what lies
+above half the baud rate.
+
+The cold-start error is decomposed into the loop model's phase, frequency and
+noise terms in the following table, for the worst offset of each build and
+ratio. The load errors are given as multiples of the bound.
+
+====== ======= ======= =========== ============= ======= ======= ======= ======= ========
+Build  Ratio   Offset  Phase load  Frequency     Phase   Freq.   Noise   Model   Measured
+====== ======= ======= =========== ============= ======= ======= ======= ======= ========
+small  0.5     0.0%    1.54        1.54          0.024   0.075   0.027   0.082   0.091
+small  0.9375  0.0%    1.88        1.98          0.027   0.059   0.030   0.067   0.068
+small  0.99    +0.5%   1.38        1.36          0.021   0.040   0.032   0.052   0.056
+large  0.5     -0.5%   1.99        1.88          0.026   0.073   0.029   0.081   0.082
+large  0.9375  +0.5%   1.88        1.78          0.030   0.048   0.038   0.063   0.062
+large  0.99    0.0%    1.91        2.37          0.033   0.065   0.040   0.077   0.078
+====== ======= ======= =========== ============= ======= ======= ======= ======= ========
+
+Over all 18 cases the estimator's phase load lies at 1.2 to 2.0 times its bound
+and its frequency load at 1.3 to 2.4 times, above twice the bound only for the
+frequency of the large build at ratio 0.99 without an offset. The frequency
+load's residual is the largest term in every case. The loop model follows the
+measured rms within 10% in every case.
+
+The same model, with the acquisition gains chosen per case and the loads and
+latency changed by hand, gives 5.6% to 7.6%
+at the worst offset with the present estimator and latency, 4.3% to 4.8% with
+loads at the bound, 4.7% to 5.6% with half the latency, and 3.7% to 4.4% with
+both. The 4% target is therefore out of reach of the gains alone. It needs loads
+near the bound and a shorter loop, and at ratio 0.5 in the small build it is
+marginal even then.
+
+Removing the preamble's harmonics from the source (``channel preamble=
+fundamental``, which plays every preamble as its fundamental) leaves the small
+build at ratio 0.99 where it was. With the recommended gains of the time
+(0x00061544) and 256 single-sector reads a case, the cold rms is 0.087, 0.086
+and 0.087 at +0.5%, 0 and -0.5% with the pattern, and 0.096, 0.078 and 0.086
+without its harmonics, and the frequency load's rms is 0.071%, 0.079% and 0.081%
+against 0.080%, 0.070% and 0.080%. The run is ``make slip SLIP_SWEEP=
+SLIP_ARGS="--only small:0.99:0.005 small:0.99:0.0 small:0.99:-0.005 --load
+--preamble fundamental"`` with ``SLIP_COLD=256``, and the same without the last
+option. The miss at ratio 0.99 is the frequency load's residual seen at every
+ratio, and not the folded third harmonic.
 
 
 Timing of the loads

@@ -13,15 +13,15 @@ interpolator per reader forms the baud samples. At each fragment start an
 acquisition estimator measures the undelayed preamble on the front end's raw tap
 and loads the NCO's phase and frequency and the front end's gain and DC, all of
 which take effect on the fragment's first sample. The loop then tracks with a
-Mueller-Muller detector on the decision stream and a proportional-integral filter
-that updates the NCO once per cycle. ``kkp_gbox`` packs the decision stream into
-full groups behind the equalizer and loop detector.
+Mueller-Muller detector on the decision stream and a proportional-integral
+filter that updates the NCO once per cycle. ``kkp_gbox`` packs the decision
+stream into full groups behind the equalizer and loop detector.
 
 The notation is that of the Kokopu-RDC Numerics: Front End chapter (``>>>``,
 ``sat_N``, ``clamp``, register transfers at one edge). Positions are in samples
 with LSB 2^-22 unless a section says otherwise. Sample ``n`` of a fragment is
-counted from 0 at lane 0 of the cycle that carries ``sof``, on the raw tap and on
-the delayed stream alike, because the delay line moves whole cycles.
+counted from 0 at lane 0 of the cycle that carries ``sof``, on the raw tap and
+on the delayed stream alike, because the delay line moves whole cycles.
 
 Registers used
 ==============
@@ -58,9 +58,9 @@ The estimator needs the ratio ``1/step``. A sequential divider computes
 ``ratio = floor(2^46 / step)``   (24 bits, LSB 2^-24)
 
 and restarts whenever the step changes, and after a reset. Its result is valid
-26 cycles after the change. A fragment whose raw tap ``sof`` comes while the ratio is not valid gets
-no acquisition loads, so the step must settle at least 26 cycles before the read
-gate rises. A checker asserts it.
+26 cycles after the change. A fragment whose raw tap ``sof`` comes while the
+ratio is not valid gets no acquisition loads, so the step must settle at least
+26 cycles before the read gate rises. A checker asserts it.
 
 Acquisition estimator
 =====================
@@ -83,20 +83,33 @@ Windows
 -------
 
 The estimator measures eleven overlapping windows of 32 samples on a grid of
-16 bits. Window ``k`` (0 to 10) holds samples ``W_k`` to ``W_k + 31``, with
+16 bits. Window ``k`` (0 to 10) of reader ``r`` holds samples ``W_r,k`` to
+``W_r,k + 31``, with
 
-``W_k = ceil(16 * k * step) = (16 * k * step + 2^22 - 1) >> 22``.
+* ``W_k = ceil(16 * k * step) = (16 * k * step + 2^22 - 1) >> 22``,
+* ``Wd = (skew * step + 2^27) >>> 28``, the skew in whole samples (-8 to 8),
+* ``W_0,k = W_k`` and ``W_1,k = W_k + Wd``.
 
-Windows 4, 5 and 6 lie inside bits 64 to 127, which are preamble bits wherever
-the preamble starts within the 64 bits the read gate may lead it by. They are
-the guaranteed windows. The others join the fit when they turn out to hold
-preamble (section on the window set). Window 10 ends last.
+Reader 1's windows are moved by the skew so that both readers' copies of a
+window hold the same bits. Without the move, a skew of +4 bauds at a gate lead
+of 64 bits puts 4 bits from before the preamble into reader 1's window 4. The
+small build has ``Wd = 0``. When ``W_1,0`` is negative, reader 1's window 0 is
+flagged, because samples before the fragment start are not summed. Windows 4, 5
+and 6 lie inside bits 64 to 127 of their reader, which are preamble bits
+wherever the preamble starts within the 64 bits the read gate may lead it by.
+They are the guaranteed windows. The others join the fit when they turn out to
+hold preamble (section on the window set).
 
 Per reader and window the estimator sums
 
 * ``I = sum of x[n] * C[idx[n]]`` and ``Q = - sum of x[n] * S[idx[n]]``,
 * ``Sx = sum of x[n]``,
-* ``Cs = sum of C[idx[n]]`` and ``Ss = sum of S[idx[n]]``.
+* ``Cs = sum of C[idx[n]]`` and ``Ss = sum of S[idx[n]]``,
+
+with ``n`` running over the reader's own window, so ``Cs`` and ``Ss`` are kept
+per reader. The basis phase ``phi[n]`` is that of the sample index from the
+fragment start for both readers, so reader 1's angles carry its skew in their
+intercept and not in the common slope.
 
 It then takes the window mean out of the bin, because a DC offset leaks into a
 32-sample DFT at up to a tenth of the preamble's magnitude:
@@ -105,91 +118,109 @@ It then takes the window mean out of the bin, because a DC offset leaks into a
   signed.
 
 Window ``k`` is flagged for reader ``r`` when any of its samples carries an
-erasure flag, that is when reader ``r``'s extended flag ``ext[m]`` on the raw tap
-is 1 for some ``m`` from ``W_k + Gb`` to ``W_k + 31 + Gb``. A flagged window is
-not used.
+erasure flag, that is when reader ``r``'s extended flag ``ext[m]`` on the raw
+tap is 1 for some ``m`` from ``W_r,k + Gb`` to ``W_r,k + 31 + Gb``. A flagged
+window is not used. A window's sums of both readers are read out together, in
+the cycle after the later reader's copy ends, and the estimate starts once every
+window's vector and every flag window of both readers is in.
 
 Vector magnitude and angle
 --------------------------
 
 Each window's ``(I', Q')`` goes through a vectoring CORDIC with 23-bit signed
-``(X, Y)`` and a 16-bit angle ``A`` in turns. It starts with ``X = I', Y = Q',
-A = 0`` when ``I' >= 0``, and with ``X = -I', Y = -Q', A = 2^15`` otherwise. Then
+``(X, Y)`` and a 16-bit angle ``A`` in turns. It starts with ``X = I', Y = Q', A
+= 0`` when ``I' >= 0``, and with ``X = -I', Y = -Q', A = 2^15`` otherwise. Then
 for ``i`` from 0 to 13, with ``X`` and ``Y`` read before the step,
 
 * when ``Y >= 0``: ``X += Y >>> i``, ``Y -= X >>> i``, ``A += T[i]``,
 * when ``Y < 0``: ``X -= Y >>> i``, ``Y += X >>> i``, ``A -= T[i]``,
 
-with ``A`` taken modulo 2^16 and ``T = 8192, 4836, 2555, 1297, 651, 326, 163, 81,
-41, 20, 10, 5, 3, 1``. The magnitude of window ``k`` of reader ``r`` is
+with ``A`` taken modulo 2^16 and ``T = 8192, 4836, 2555, 1297, 651, 326, 163,
+81, 41, 20, 10, 5, 3, 1``. The magnitude of window ``k`` of reader ``r`` is
 ``M_r,k = X`` and its angle ``theta_r,k = A``.
 
 Lead reader
 -----------
 
 One reader leads the estimate: its windows form the window set, and its fitted
-line gives the phase. Reader 0 leads unless all three of its guaranteed windows
-(4, 5 and 6) are flagged while at least one of reader 1's is clean, and then
-reader 1 leads. The small build has reader 0 alone. The rule keeps the loads
-when an asperity covers reader 0's preamble and reader 1 reads it cleanly.
+line gives the phase. For reader ``r``, ``G_r`` is the number of its guaranteed
+windows (4, 5 and 6) that are not flagged for it, and ``C_r`` the number of its
+eleven windows that are not flagged for it. Reader 1 leads when
 
-In the rest of this chapter the lead reader is written as reader 0 and the other
-reader as reader 1, and every per-reader load still goes to the reader whose
-windows produced it. ``lead`` is 1 when reader 1 leads. It is registered with
-the other loads, cleared by the raw tap's ``sof`` and held until the next one.
-The position load ``acq_pos`` is then a position on reader 1's samples, so the
-NCO adds that reader's skew offset to it (section on the NCO).
+* ``G_1 > G_0``, or
+* ``G_1 = G_0 = 0`` and ``C_1 > C_0``,
+
+and reader 0 leads otherwise, ties included. The small build has reader 0
+alone. The first condition gives the lead to the reader whose set has a
+guaranteed base, so a reader with one clean guaranteed window never leads over
+one with two or three, which would leave a one-window set and no frequency
+load. The second covers an asperity over both readers' guaranteed windows, where
+the set is formed from the lead's other windows by magnitude and a reader with
+more clean windows can still give a pair load (section on the frequency load).
+The counts use the flags alone, because they are final before the magnitudes
+are, and the rule is registered once every flag window has ended.
+
+Below, the subscript ``lead`` names the lead reader and ``other`` the other
+reader. In the small build reader 0 leads and there is no other reader. Every
+per-reader load goes to the reader whose windows produced it. ``lead`` is 1 when
+reader 1 leads. It is registered with the other loads, cleared by the raw tap's
+``sof`` and held until the next one. When reader 1 leads, the position load
+``acq_pos`` is a position on reader 1's samples, so the NCO adds that reader's
+skew offset to it (section on the NCO).
 
 With an asperity over the whole of reader 0's preamble and reader 1 clean,
 reader 1 leads and every load is made (``make test-itr_ta_reader0`` and
 ``make test-itr_eq_ta_reader0``, ratio 0.9375, which fail when reader 1 does not
 lead or a load is missing). The rms timing error over 512 bits from the 160th
-bit after the preamble start is 4.55% of a bit at +0.5% and 2.65% at -0.5%, and
-4.26% and 1.81% with the equalizer in the loop, so the +0.5% case misses the 4%
-target. Reader 0's gain and DC are not loaded in that case, and the previous
-fragment's values stand for it.
+bit after the preamble start was 4.55% of a bit at +0.5% and 2.65% at -0.5%
+before the gain and window changes of this revision, and 4.26% and 1.81% with
+the equalizer in the loop, so the +0.5% case missed the 4% target.
 
 Gain and DC loads
 -----------------
 
-Windows 4 and 6 give the gain and DC. For reader ``r``, window 4 or 6 is clean
-when neither reader 0's nor reader ``r``'s copy of it is flagged, and ``Mr`` is
-the mean of the clean ones' magnitudes (``(M4 + M6) >> 1``, or the one that is
-clean). Then
+Each reader's gain and DC come from its own guaranteed windows, whichever
+reader leads. For reader ``r`` a window is clean when reader ``r``'s copy of it
+is not flagged. ``Mr`` is ``(M_r,4 + M_r,6) >> 1`` when windows 4 and 6 are
+both clean, the clean one's magnitude when one of them is, and ``M_r,5`` when
+only window 5 is clean. Then
 
 * ``e`` is the position of ``Mr``'s leading one and ``j`` the six bits below it
   (``j = (Mr >> (e - 6)) & 63``),
 * ``R[j] = round(2^15 / (1 + (j + 0.5) / 64))``,
 * ``acq_gain = min(65535, (pref * R[j] * 13385) >> (e + 7))``, LSB 2^-12.
 
-The gain load is valid when window 4 or 6 is clean, ``pref`` is not zero and
-``Mr >= 64``. With ``Sx4`` and ``Sx6`` the window sums, ``acq_dc`` is
-``Sx4 + Sx6`` when both are clean and twice the clean one's sum otherwise, with
-LSB 2^-6. It is valid when window 4 or 6 is clean. The gain maps a preamble of
-amplitude ``Mr / 3346`` ADC LSB to ``pref`` at ``fe_smp``.
+The gain load is valid when one of windows 4, 5 and 6 is clean, ``pref`` is
+not zero and ``Mr >= 64``. With ``Sx4``, ``Sx5`` and ``Sx6`` the reader's window
+sums, ``acq_dc`` is ``Sx4 + Sx6`` when windows 4 and 6 are both clean and twice
+the sum of the window that gave ``Mr`` otherwise, with LSB 2^-6. It is valid
+when one of windows 4, 5 and 6 is clean. A reader with all three flagged gets
+no gain or DC load, and its previous values stand until its own loops pull them
+in. The gain maps a preamble of amplitude ``Mr / 3346`` ADC LSB to ``pref`` at
+``fe_smp``.
 
 Window set
 ----------
 
-Reader 0's set ``S_0`` holds the windows that measure preamble. ``B`` is the set
-of guaranteed windows (4, 5 and 6) that are unflagged for reader 0 and have
-``M_0,k >= 64``, and
-``lo`` and ``hi`` are its lowest and highest members. The reference magnitude
-``Mref`` is the smallest ``M_0,k`` over ``B``, or the largest ``M_0,k`` over
-all unflagged windows when ``B`` is empty. Every member of ``B`` is in ``S_0``.
-Another window ``k`` that is unflagged for reader 0 joins ``S_0`` as follows.
+The lead reader's set ``S_lead`` holds the windows that measure preamble. ``B``
+is the set of guaranteed windows (4, 5 and 6) that are unflagged for the lead
+reader and have ``M_lead,k >= 64``, and ``lo`` and ``hi`` are its lowest and
+highest members. The reference magnitude ``Mref`` is the smallest ``M_lead,k``
+over ``B``, or the largest ``M_lead,k`` over all unflagged windows when ``B`` is
+empty. Every member of ``B`` is in ``S_lead``. Another window ``k`` that is
+unflagged for the lead reader joins ``S_lead`` as follows.
 
-* ``B`` has two or more members: ``M_0,k >= Mref - (Mref >> 2)`` and the 16-bit
-  signed value of ``theta_0,k - theta_0,lo - (k - lo) * d`` lies from -4096 to
-  4096, with the advance per grid step
-  ``d = wrap16(theta_0,hi - theta_0,lo) >>> (hi - lo - 1)``.
-* ``B`` has one member or none: ``M_0,k >= Mref - (Mref >> 4)``, because the
+* ``B`` has two or more members: ``M_lead,k >= Mref - (Mref >> 2)`` and the
+  16-bit signed value of ``theta_lead,k - theta_lead,lo - (k - lo) * d`` lies
+  from -4096 to 4096, with the advance per grid step ``d = wrap16(theta_lead,hi
+  - theta_lead,lo) >>> (hi - lo - 1)``.
+* ``B`` has one member or none: ``M_lead,k >= Mref - (Mref >> 4)``, because the
   angle cannot be checked and a window lying partly outside the preamble can
   pass the lower threshold.
 
-Windows with ``M_0,k < 64`` never join. ``wrap16`` is the 16-bit signed value of
-its argument taken modulo 2^16. Reader 1's set ``S_1`` (large build) is ``S_0``
-less the windows flagged for reader 1.
+Windows with ``M_lead,k < 64`` never join. ``wrap16`` is the 16-bit signed value
+of its argument taken modulo 2^16. The other reader's set ``S_other`` (large
+build) is ``S_lead`` less the windows flagged for the other reader.
 
 Phase-slope fit
 ---------------
@@ -210,12 +241,12 @@ The reader's moments are
 * ``T0 = sum of w * psi``, ``T1 = sum of w * x * psi``,
 * ``N_r = S0 * T1 - S1 * T0`` and ``D_r = S0 * S2 - S1^2``,
 
-and the fit takes ``N = N_0 + N_1`` and ``D = D_0 + D_1`` over the contributing
-readers. The fit has a slope when ``D > 0``. The slope is formed without a
-divider through the reciprocal table of the gain load: for ``v > 0``,
-``rcp(v)`` is ``R[j]`` with ``e`` the position of ``v``'s leading one and
-``j = ((v << 6) >> e) & 63``, so that ``1 / v`` is ``R[j] * 2^-(e + 15)`` within
-0.8%. Then
+and the fit takes ``N = N_lead + N_other`` and ``D = D_lead + D_other`` over the
+contributing readers. The fit has a slope when ``D > 0``. The slope is formed
+without a divider through the reciprocal table of the gain load: for ``v > 0``,
+``rcp(v)`` is ``R[j]`` with ``e`` the position of ``v``'s leading one and ``j =
+((v << 6) >> e) & 63``, so that ``1 / v`` is ``R[j] * 2^-(e + 15)`` within 0.8%.
+Then
 
 * ``bq = sat_32((N * rcp(D)) >>> e_D)``, the slope in turns per sample with LSB
   2^-31.
@@ -224,15 +255,15 @@ Outlier rule
 ------------
 
 A window that lies partly outside the preamble, or next to an asperity, sits at
-an end of the set, because a window inside the set cannot be partial and
-flagged windows have left it. When reader 0's set holds three or more windows,
-the fit is therefore also made without its lowest window and without its
-highest window. Each of the three fits removes the window's terms from the
-moments of every reader whose set holds it, and a reader keeps contributing
-only while two of its windows remain. For the end window ``e`` and reader 0's
-moments without it, the window's departure from the line fitted without it is
+an end of the set, because a window inside the set cannot be partial and flagged
+windows have left it. When the lead reader's set holds three or more windows,
+the fit is therefore also made without its lowest window and without its highest
+window. Each of the three fits removes the window's terms from the moments of
+every reader whose set holds it, and a reader keeps contributing only while two
+of its windows remain. For the end window ``e`` and the lead reader's moments
+without it, the window's departure from the line fitted without it is
 
-``dep_e = S0 * psi_0,e - T0 - ((bq_e * (S0 * x_e - S1)) >>> 15)``
+``dep_e = S0 * psi_lead,e - T0 - ((bq_e * (S0 * x_e - S1)) >>> 15)``
 
 which is ``S0`` times the departure in 2^-16 turn, with ``bq_e`` the slope of
 that fit. The end window is an outlier when ``|dep_e| > S0 << 10``, that is when
@@ -291,25 +322,33 @@ acquisition tests measure the result at ratio 0.99 and both offsets.
 Zero-phase load
 ---------------
 
-The phase window ``p`` is the highest window of ``S_0`` after the outlier rule,
-and there is none when ``S_0`` is empty. Its angle is taken from reader 0's fitted
-line rather than from the window alone, because the angle of a single 32-sample
-window is noisy at the nominal SNR:
+The phase window ``p`` is the highest window of ``S_lead`` after the outlier
+rule, and there is none when ``S_lead`` is empty. Its angle is taken from the
+lead reader's fitted line rather than from the window alone, because the angle
+of a single 32-sample window is noisy at the nominal SNR:
 
-* ``g = T0 + ((bq2 * (S0 * x_p - S1)) >>> 15)`` with reader 0's moments after the
-  outlier rule,
-* ``theta = (theta_0,a + ((g * rcp(S0)) >>> (e_S + 15))) mod 2^16``, with ``e_S``
-  the position of ``S0``'s leading one.
+* ``g = T0 + ((bq2 * (S0 * x_p - S1)) >>> 15)`` with the lead reader's moments
+  after the outlier rule,
+* ``R0 = rcp(S0)``, with ``e_S`` the position of ``S0``'s leading one,
+* ``m = (S0 * R0) >> e_S`` and ``R1 = (R0 * (2^16 - m)) >> 15``,
+* ``theta = (theta_lead,a + ((g * R1) >>> (e_S + 15))) mod 2^16``.
 
-For the phase window with first sample ``W = W_p`` and the angle ``theta``, with
-``Sc = W + 16``:
+``R1`` is ``R0`` after one Newton step, and it gives ``1 / S0`` as
+``R1 * 2^-(e_S + 15)`` within 0.008% for every ``S0`` below 2^12, against 0.78%
+for ``R0``. The table's error would otherwise scale the angle that the fitted
+line adds to the anchor's, which at ratio 0.99 and an offset of 0.5% moves the
+start phase by up to 0.6% of a bit. The slope keeps ``rcp(D)``, because an error
+of 0.78% in the frequency load is 0.004% of the step, which the loop removes.
+
+For the phase window with first sample ``W = W_lead,p`` and the angle ``theta``,
+with ``Sc = W + 16``:
 
 * ``psi = (theta + (phi[Sc] >> 8)) mod 2^16``, the preamble phase at the centre,
 * ``u = (2^15 - 4 * psi) mod 2^16``, the baud fraction (LSB 2^-16) at which the
   preamble's bit centres fall after the centre,
 * ``K = (Sc * ratio + u * 2^8) >> 24``,
-* ``p = Sc * 2^22 + (((u - K * 2^16) * S_load) >>> 16)``, and ``p0 = p + S_load``
-  when ``p < 0``, else ``p0 = p``,
+* ``p = Sc * 2^22 + (((u - K * 2^16) * S_load) >>> 16)``, and ``p0 = p +
+  S_load`` when ``p < 0``, else ``p0 = p``,
 * ``acq_pos = (p0 + 3 * 2^22) mod 2^27``,
 
 with ``S_load = max(step + (integ_est >>> 10), 2^22 + 2^14)``. With no phase
@@ -383,13 +422,14 @@ Timing of the loads
 The raw tap's ``sof`` resets the loads to their nominal values: both valid bits
 clear, ``acq_pos = 3 * 2^22``, ``integ_est = 0``, ``S_load = step`` and the
 multiples ``k * step``. When the estimate is complete, the computed values
-replace them, and they are held until the next ``sof``. The estimate takes 25
-cycles after the last window's vector (stages A1 to A25: the window set, the
-moments, the three fits of five stages each side by side, the outlier test, the
-frequency and the position), which the front end's delay line covers (Kokopu-RDC
-Numerics: Front End, table of the delay line). The front end applies gain and DC to the
-fragment's first sample, and the NCO applies the position, integrator and step
-to the block that carries ``fe_sof``.
+replace them, and they are held until the next ``sof``. The estimate starts in
+the cycle after the last window's vector is in and the lead has been registered
+from the final flags, and it takes 25 cycles (stages A1 to A25: the window set,
+the moments, the three fits of five stages each side by side, the outlier test,
+the frequency and the position), which the front end's delay line covers
+(Kokopu-RDC Numerics: Front End, table of the delay line). The front end applies
+gain and DC to the fragment's first sample, and the NCO applies the position,
+integrator and step to the block that carries ``fe_sof``.
 
 NCO
 ===
@@ -424,11 +464,11 @@ cycle with ``fe_sof_next`` high and to ``P`` and ``mul_k`` otherwise
 (``mu_0 = 0``):
 
 * ``pos_k = Pu + mu_k`` for ``k`` from 0 to LANES - 1,
-* ``n`` is the number of ``k`` with ``pos_k < LANES * 2^22`` (a prefix, since the
-  positions rise),
-* ``prop = (e_mm * 2^8) >>> kp`` when ``kp`` is not 0, else 0; and
-  ``iupd = (e_mm * 2^16) >>> ki`` when ``ki`` is not 0, else 0, both 0 while
-  ``new`` is set,
+* ``n`` is the number of ``k`` with ``pos_k < LANES * 2^22`` (a prefix, since
+  the positions rise),
+* ``prop = (e_mm * 2^8) >>> kp`` when ``kp`` is not 0, else 0; and ``iupd =
+  (e_mm * 2^16) >>> ki`` when ``ki`` is not 0, else 0, both 0 while ``new`` is
+  set,
 
 and at the edge:
 
@@ -449,33 +489,33 @@ and at the edge:
 ``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``new`` is set
 at the edge that ends a cycle with ``fe_sof_next`` and cleared at the edge that
 ends a cycle with ``ld_sof``, so that the last fragment's decisions, which reach
-the loops after the NCO has been loaded for the next one, do not move it. Outside
-a fragment ``S`` follows ``S_load``, so that the skew offsets and the position
-load of a fragment's first block use the loaded step. ``kp`` and
-``ki`` are the tracking fields when ``trk`` is set and the acquisition fields
-otherwise. ``trk`` is cleared by ``ld_sof``. When ``acq_len`` is 0 it
-is set by ``sm_track``. Otherwise ``sm_track`` is ignored, and ``trk`` is set at
-the edge that ends a decision cycle in which the loops are armed and the baud
-index after the cycle's last valid lane (the index the next baud would get) is
-at least ``136 + 32 * acq_len``. The clear takes precedence. The gain loop's
-shifts follow the same ``trk`` (``itr_trk``).
-The integrator's range of plus or minus 2^27 is 1/32 sample per baud, 1.6% to
-3.1% of the step over the legal ratios (0.5 to 0.99), which leaves room for the
-legal offset and the loop's overshoot, while the load is held to 1/128 of the
-step. The floor on ``S`` keeps it above one sample per baud, so a block never
-needs more than LANES bauds. At ratio 0.99 and +0.5% the step is 1.0051, above
-the floor of 1.0039. A zone entry with a ratio outside the legal range is marked
-invalid by the control unit. ``P``, ``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``,
-``Sr``, ``Sf`` and ``trk`` reset to ``3 * 2^22``, 0, ``2^22 + 2^14``,
-``k * 2^22``, 0, ``3 * 2^22``, ``2^23``, ``2^23`` and 0.
+the loops after the NCO has been loaded for the next one, do not move it.
+Outside a fragment ``S`` follows ``S_load``, so that the skew offsets and the
+position load of a fragment's first block use the loaded step. ``kp`` and ``ki``
+are the tracking fields when ``trk`` is set and the acquisition fields
+otherwise. ``trk`` is cleared by ``ld_sof``. When ``acq_len`` is 0 it is set by
+``sm_track``. Otherwise ``sm_track`` is ignored, and ``trk`` is set at the edge
+that ends a decision cycle in which the loops are armed and the baud index after
+the cycle's last valid lane (the index the next baud would get) is at least
+``136 + 32 * acq_len``. The clear takes precedence. The gain loop's shifts
+follow the same ``trk`` (``itr_trk``). The integrator's range of plus or minus
+2^27 is 1/32 sample per baud, 1.6% to 3.1% of the step over the legal ratios
+(0.5 to 0.99), which leaves room for the legal offset and the loop's overshoot,
+while the load is held to 1/128 of the step. The floor on ``S`` keeps it above
+one sample per baud, so a block never needs more than LANES bauds. At ratio 0.99
+and +0.5% the step is 1.0051, above the floor of 1.0039. A zone entry with a
+ratio outside the legal range is marked invalid by the control unit. ``P``,
+``integ``, ``S``, ``mul_k``, ``e_mm``, ``L``, ``Sr``, ``Sf`` and ``trk`` reset
+to ``3 * 2^22``, 0, ``2^22 + 2^14``, ``k * 2^22``, 0, ``3 * 2^22``, ``2^23``,
+``2^23`` and 0.
 
 ``step`` is the zone step as it stands, which the control unit changes when it
 dispatches the next command, as early as the cycle after the gate of the active
 command's last fragment falls. The fragment's last samples are then still in the
 delay line. ``Sr`` keeps the step the fragment's acquisition loads were computed
-with, like the loads themselves until the next ``sof``, and ``Sf`` takes it on at
-the fragment's first block, so every block of a fragment, its tail included, is
-resampled at that fragment's step, and so are the skew offsets, which follow
+with, like the loads themselves until the next ``sof``, and ``Sf`` takes it on
+at the fragment's first block, so every block of a fragment, its tail included,
+is resampled at that fragment's step, and so are the skew offsets, which follow
 ``S``. Between fragments ``Sf`` follows ``Sr``, so the skew offsets of a
 fragment's first block and of its position load already use its step. Only the
 ratio divider and the estimator read ``step`` directly.
@@ -487,11 +527,11 @@ Coefficients
 ------------
 
 Each reader has a 6-tap, 64-phase polyphase interpolator. The coefficient of tap
-``t`` (0 to 5) in phase ``f`` (0 to 63) is the Lanczos kernel
-``h(v) = sinc(v) sinc(v / 3)`` at ``v = t - 2 - f / 64``, scaled by 256 and
-rounded to a 10-bit signed integer (LSB 2^-8). The rounding residue of each phase
-is added to its largest tap, so that every phase sums to exactly 256. The table is
-a generated constant table, and its generator is committed beside it.
+``t`` (0 to 5) in phase ``f`` (0 to 63) is the Lanczos kernel ``h(v) = sinc(v)
+sinc(v / 3)`` at ``v = t - 2 - f / 64``, scaled by 256 and rounded to a 10-bit
+signed integer (LSB 2^-8). The rounding residue of each phase is added to its
+largest tap, so that every phase sums to exactly 256. The table is a generated
+constant table, and its generator is committed beside it.
 
 Sample select and filter
 ------------------------
@@ -507,8 +547,8 @@ with ``q = pos + 2^15 - b``:
   zero coefficient, counts as zero),
 * ``bd = sat_10((acc + 128) >>> 8)``.
 
-The baud's erasure flag is the OR over the readers of ``fe_era`` of samples ``i``
-and ``i + 1``.
+The baud's erasure flag is the OR over the readers of ``fe_era`` of samples
+``i`` and ``i + 1``.
 
 Skew
 ----
@@ -516,11 +556,12 @@ Skew
 The large build offsets reader 1's instants by ``d = (skew * S) >>> 6`` samples,
 with ``S`` the NCO's step register, which follows ``Sf`` (section on the NCO).
 The later reader takes the NCO position and the earlier reader is moved back by
-``d`` samples, so both readers form a baud in the same cycle and lane. The offsets are registers: at every edge ``b0 <= d`` and
-``b1 <= 0`` when ``d >= 0``, and ``b0 <= 0`` and ``b1 <= -d`` otherwise, with
-``d`` from the value of ``S`` before the edge. The interpolator keeps 16 samples
-of history per reader, which covers the widest skew (4 bauds at ratio 0.5) with
-the filter's reach. In the small build ``b0 = 0``.
+``d`` samples, so both readers form a baud in the same cycle and lane. The
+offsets are registers: at every edge ``b0 <= d`` and ``b1 <= 0`` when ``d >=
+0``, and ``b0 <= 0`` and ``b1 <= -d`` otherwise, with ``d`` from the value of
+``S`` before the edge. The interpolator keeps 16 samples of history per reader,
+which covers the widest skew (4 bauds at ratio 0.5) with the filter's reach. In
+the small build ``b0 = 0``.
 
 Baud stream
 -----------
@@ -565,18 +606,18 @@ Mueller-Muller error
 --------------------
 
 With ``a_m = +1`` when ``ld_dec`` is 1 and -1 otherwise, and ``yg_m,j`` the
-``ld_yg`` product of baud ``m`` with tap ``j``, the detector's term of baud ``m``
-is
+``ld_yg`` product of baud ``m`` with tap ``j``, the detector's term of baud
+``m`` is
 
 ``z_m = sum over j of ( a_(m-1-j) * yg_m,j  -  a_(m-j) * yg_(m-1),j )``
 
-which is ``y_m x_(m-1) - y_(m-1) x_m`` with ``x`` the target-filtered decisions. A
-term is used when baud ``m`` is taken and baud ``m - 1`` carries no erasure flag.
-The history of the previous cycles' last bauds carries over between cycles. It
-holds the last three decisions, the last baud's products and its erasure flag,
-and resets to decisions of -1, zero products and a set flag. The error is
-``e_mm <= sum of the cycle's used terms`` (24-bit signed, which cannot overflow)
-at the edge that follows the decision cycle.
+which is ``y_m x_(m-1) - y_(m-1) x_m`` with ``x`` the target-filtered decisions.
+A term is used when baud ``m`` is taken and baud ``m - 1`` carries no erasure
+flag. The history of the previous cycles' last bauds carries over between
+cycles. It holds the last three decisions, the last baud's products and its
+erasure flag, and resets to decisions of -1, zero products and a set flag. The
+error is ``e_mm <= sum of the cycle's used terms`` (24-bit signed, which cannot
+overflow) at the edge that follows the decision cycle.
 
 Gain and baseline errors
 ------------------------
@@ -586,9 +627,10 @@ With ``y_m = ld_smp`` and ``x_m = ld_ideal``,
 * ``itr_gerr <= sat_12(sum over taken bauds of (y_m - x_m) * sgn(x_m))``,
 * ``itr_berr <= sat_12(sum over taken bauds of (y_m - x_m))``,
 
-where ``sgn`` is -1, 0 or +1, and both are 0 while ``new`` is set (section on the
-NCO), so that the last fragment's tail does not move the next fragment's gain
-and baseline after their loads. The front end applies them at the next edge.
+where ``sgn`` is -1, 0 or +1, and both are 0 while ``new`` is set (section on
+the NCO), so that the last fragment's tail does not move the next fragment's
+gain and baseline after their loads. The front end applies them at the next
+edge.
 
 Latency
 =======
@@ -598,28 +640,43 @@ cycle. The loop latency is counted from the cycle in which a sample is on
 ``fe_smp`` to the cycle in which ``P`` shows the change. The equalizer's FIR has
 its cursor at tap 3 and the loop detector looks 5 bauds ahead, and the bauds for
 both arrive at the partial-group rate. A sample in the last lanes of a block can
-be first used by a baud of the next block, which costs one more cycle. The delays
-of the unit's own stages are from the netlist timing of the large build after
-synthesis at the slow ASAP7 corner, before layout, where every path of the unit
-met the 3.0 ns clock (worst slack 185 ps, 167,088 cells, ``make synth-itr`` and
-``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
-their inputs. The measured figures are from the loop-latency tests
-(``make test-itr_latency_small``, ``make test-itr_latency_large``), which step the
+be first used by a baud of the next block, which costs one more cycle. The
+delays of the unit's own stages are from the netlist timing of the large build
+after synthesis at the slow ASAP7 corner, before layout, where every path of the
+unit met the 3.0 ns clock (worst slack 185 ps, 167,088 cells, ``make synth-itr``
+and ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
+their inputs. The measured figures are from the loop-latency tests (``make
+test-itr_latency_small``, ``make test-itr_latency_large``), which step the
 sampling phase of one of two otherwise identical channels and compare the two
 NCOs. They were measured at an offset of +0.2%, and the small build's figures at
-ratio 0.5 with the equalizer and loop detector in the loop are from
-``make test-itr_eq_latency_small`` (14 cycles).
+ratio 0.5 with the equalizer and loop detector in the loop are from ``make
+test-itr_eq_latency_small`` (14 cycles).
 
 A block that holds a single baud occurs only in the small build, at ratio 0.5
-with a negative offset. ``make test-itr_eq_latency_single_small`` finds three
-such blocks at -0.5% in a probe run and then places the sampling step at 17
-points on and ahead of each. In 42 of its 51 runs a single-baud block lies
-inside the measured span, and those runs take 12 to 16 cycles (15 in three runs,
-16 in one), which misses the limit of 14. The unit's own stages have the fixed
-latencies of the table below in every run, so the added cycles come from the
-later first use of the sample and from the slower arrival of the bauds that the
-equalizer and loop detector wait for. The test is registered as a known
-issue.
+with a negative offset, where four samples hold 1.99 bauds on average and such
+blocks lie about 100 cycles apart at -0.5%. The 8 bauds that the equalizer and
+loop detector wait for then take 5 cycles when the changed baud is the last of
+its block and 4 when it is the first. A sample that is first used by a baud of
+the next block reaches that block's first baud, so the later first use and the
+slower arrival never fall on the same sample, and the path stays within 14
+cycles. The large build at ratio 0.5 and -0.5% has blocks of three bauds, which
+make the arrival take up to 3 cycles, and its path stays within 13.
+
+The Mueller-Muller term of baud ``m`` is ``y_m x_(m-1) - y_(m-1) x_m``, so a
+change of ``y_m`` enters the error with the weights ``x_(m-1)`` and ``x_(m+1)``.
+On the 1 - D^2 target ``x_m`` is zero whenever ``a_m = a_(m-2)``, and a sample
+whose bauds meet only zero weights moves ``P`` only through the later bauds that
+the equalizer spreads it to. The latency is therefore the delay of the path, and
+a test measures it where every weight is nonzero (a run of the 2T pattern), or
+counts to the first cycle in which the changed sample reaches a used term of
+nonzero weight and adds the two cycles from ``ld_*`` to ``P``. ``make
+test-itr_eq_latency_single_small`` counts to the first change of ``P`` on random
+data, and in 42 of its 51 runs a single-baud block lies inside the measured
+span. With a probe of the decision stream added to those runs, the change
+reached a valid lane of ``ld_*`` 10 to 12 cycles after ``fe_smp``, a path of 12
+to 14 cycles, while ``P`` first moved after 12 to 16 cycles. In the run of 16
+cycles the changed bauds met only zero weights for three cycles. The test counts
+such runs as misses and stays a known issue.
 
 The small build (LANES 4) is shown in the following table.
 
@@ -669,19 +726,19 @@ Path                                             Cycles
 Gearbox
 =======
 
-``kkp_gbox`` holds fewer than LANES bauds between cycles. In each cycle it appends
-the decision stream's ``ld_cnt`` bauds (sample, decision, erasure flag) to the
-held ones. When LANES or more are held it sends the oldest LANES as one group
-with ``pk_cnt = LANES``. At ``ld_eof`` the rest of the fragment is flushed as a
-last group with ``pk_cnt`` below LANES and ``pk_eof``, in the same cycle when no
-full group leaves in it and in the next cycle otherwise. When the full group of
-the ``ld_eof`` cycle holds the fragment's last baud, that group carries
+``kkp_gbox`` holds fewer than LANES bauds between cycles. In each cycle it
+appends the decision stream's ``ld_cnt`` bauds (sample, decision, erasure flag)
+to the held ones. When LANES or more are held it sends the oldest LANES as one
+group with ``pk_cnt = LANES``. At ``ld_eof`` the rest of the fragment is flushed
+as a last group with ``pk_cnt`` below LANES and ``pk_eof``, in the same cycle
+when no full group leaves in it and in the next cycle otherwise. When the full
+group of the ``ld_eof`` cycle holds the fragment's last baud, that group carries
 ``pk_eof`` and no further group follows. A fragment whose bauds ended exactly on
-a full group sent before the ``ld_eof`` cycle gets an empty last group
-(``pk_cnt = 0``) with ``pk_eof``. ``pk_sof`` and ``pk_sof_cmd`` mark the
-group whose lane 0 is the baud of lane 0 of the ``ld_sof`` cycle, and any bauds
-held at ``ld_sof`` are dropped. The next ``ld_sof`` must come at least two cycles
-after ``ld_eof``. Lanes at and above ``pk_cnt`` carry zero.
+a full group sent before the ``ld_eof`` cycle gets an empty last group (``pk_cnt
+= 0``) with ``pk_eof``. ``pk_sof`` and ``pk_sof_cmd`` mark the group whose lane
+0 is the baud of lane 0 of the ``ld_sof`` cycle, and any bauds held at
+``ld_sof`` are dropped. The next ``ld_sof`` must come at least two cycles after
+``ld_eof``. Lanes at and above ``pk_cnt`` carry zero.
 
 Ports
 =====

@@ -89,10 +89,13 @@ typedef struct {
     int64_t i_sum[RD_READERS][ACQ_WIN];
     int64_t q_sum[RD_READERS][ACQ_WIN];
     int64_t x_sum[RD_READERS][ACQ_WIN];
-    int64_t c_sum[ACQ_WIN];
-    int64_t s_sum[ACQ_WIN];
+    int64_t c_sum[RD_READERS][ACQ_WIN];
+    int64_t s_sum[RD_READERS][ACQ_WIN];
     int     flag[RD_READERS][ACQ_WIN];
-    int64_t w[ACQ_WIN];
+    int64_t w[ACQ_WIN];                /* grid starts, reader 0's windows */
+    int64_t wr[RD_READERS][ACQ_WIN];   /* each reader's own window starts */
+    int64_t wd;                        /* reader 1's move in whole samples */
+    int64_t finish_at;
     int64_t ratio;
     int64_t step;
     int     done;
@@ -506,19 +509,36 @@ static void acq_swap_sums(acq_t *a)
     swap64(a->i_sum[0], a->i_sum[1], ACQ_WIN);
     swap64(a->q_sum[0], a->q_sum[1], ACQ_WIN);
     swap64(a->x_sum[0], a->x_sum[1], ACQ_WIN);
+    swap64(a->c_sum[0], a->c_sum[1], ACQ_WIN);
+    swap64(a->s_sum[0], a->s_sum[1], ACQ_WIN);
+    swap64(a->wr[0], a->wr[1], ACQ_WIN);
     swap_int(a->flag[0], a->flag[1], ACQ_WIN);
 }
 
 static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg);
 
-/* Reader 1 leads when every guaranteed window of reader 0 is flagged and one
- * of its own is clean. The estimate then runs on the exchanged readers, and
- * the per-reader loads are exchanged back. */
+/* Reader 1 leads with more clean guaranteed windows, or, when neither has
+ * one, with more clean windows. The estimate then runs on the exchanged
+ * readers, and the per-reader loads are exchanged back. */
 static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     acq_t *a = &rd->acq;
-    int lead = rd->readers > 1 && a->flag[0][4] && a->flag[0][5] && a->flag[0][6] &&
-               !(a->flag[1][4] && a->flag[1][5] && a->flag[1][6]);
+    int guaranteed[RD_READERS] = {0};
+    int clean[RD_READERS] = {0};
+    int lead = 0;
+    int r;
+    int k;
+
+    for (r = 0; r < rd->readers; r++)
+        for (k = 0; k < ACQ_WIN; k++)
+            if (!a->flag[r][k]) {
+                clean[r]++;
+                if (k >= 4 && k <= 6)
+                    guaranteed[r]++;
+            }
+    if (rd->readers > 1)
+        lead = guaranteed[1] > guaranteed[0] ||
+               (guaranteed[0] == 0 && guaranteed[1] == 0 && clean[1] > clean[0]);
 
     if (lead)
         acq_swap_sums(a);
@@ -558,27 +578,28 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
 
     for (r = 0; r < rd->readers; r++)
         for (k = 0; k < ACQ_WIN; k++) {
-            int64_t i1 = a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[k], 5);
-            int64_t q1 = a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[k], 5);
+            int64_t i1 = a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[r][k], 5);
+            int64_t q1 = a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[r][k], 5);
 
             cordic(sat(i1, 21), sat(q1, 21), &mag[r][k], &theta[r][k]);
         }
 
-    /* gain and DC from windows 4 and 6 */
+    /* gain and DC from the reader's own guaranteed windows */
     for (r = 0; r < rd->readers; r++) {
-        int c4 = !a->flag[0][4] && !a->flag[r][4];
-        int c6 = !a->flag[0][6] && !a->flag[r][6];
+        int c4 = !a->flag[r][4];
+        int c5 = !a->flag[r][5];
+        int c6 = !a->flag[r][6];
         int64_t mr;
 
-        a->dc_ok[r] = c4 || c6;
+        a->dc_ok[r] = c4 || c5 || c6;
         a->gain_ok[r] = 0;
-        if (!c4 && !c6)
+        if (!a->dc_ok[r])
             continue;
         if (c4 && c6) {
             mr = (mag[r][4] + mag[r][6]) >> 1;
             a->dc[r] = (int)sat(a->x_sum[r][4] + a->x_sum[r][6], 14);
         } else {
-            k = c4 ? 4 : 6;
+            k = c6 ? 6 : (c4 ? 4 : 5);
             mr = mag[r][k];
             a->dc[r] = (int)sat(2 * a->x_sum[r][k], 14);
         }
@@ -740,14 +761,16 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
         a->set |= in_set[0][k] << k;
     a->done = 1;
     if (phase_win >= 0) {
-        int64_t centre = a->w[phase_win] + 16;
+        int64_t centre = a->wr[0][phase_win] + 16;
         int64_t inc = a->ratio >> 2;
         int64_t phi = (centre * inc) & 0xFFFFFF;
         int64_t xp = a->w[phase_win] - a->w[anchor[0]];
         int64_t g = mom[0].t0 + asr(bq * (mom[0].s0 * xp - mom[0].s1), 15);
         int e_s;
         int64_t r_s = rcp(mom[0].s0, &e_s);
-        int64_t angle = (theta[0][anchor[0]] + asr(g * r_s, e_s + 15)) & 0xFFFF;
+        int64_t m_s = (mom[0].s0 * r_s) >> e_s;
+        int64_t r_n = (r_s * (65536 - m_s)) >> 15;
+        int64_t angle = (theta[0][anchor[0]] + asr(g * r_n, e_s + 15)) & 0xFFFF;
         int64_t psi = (angle + (phi >> 8)) & 0xFFFF;
         int64_t u = ((1 << 15) - 4 * psi) & 0xFFFF;
         int64_t kk = (centre * a->ratio + u * 256) >> 24;
@@ -768,6 +791,7 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
     acq_t *a = &rd->acq;
     int64_t step = zone_field(cfg->zone, 0, 24);
     int gb = (int)field(cfg->ta_guard, 8, 5);
+    int skew = sext(field(cfg->skew, 0, 9), 9);
     int lane;
     int r;
     int k;
@@ -807,8 +831,21 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->active = step != 0 && rd->div_age >= 26;
         if (a->active) {
             a->ratio = ((1ll << 46) / step) & 0xFFFFFF;
-            for (k = 0; k < ACQ_WIN; k++)
+            a->wd = rd->readers > 1 ? asr((int64_t)skew * step + (1ll << 27), 28) : 0;
+            for (k = 0; k < ACQ_WIN; k++) {
                 a->w[k] = (16 * k * step + ONE22 - 1) >> 22;
+                for (r = 0; r < rd->readers; r++) {
+                    a->wr[r][k] = a->w[k] + (r ? a->wd : 0);
+                    /* no samples before the fragment start */
+                    if (a->wr[r][k] < 0)
+                        a->flag[r][k] = 1;
+                }
+            }
+            a->finish_at = a->wr[0][ACQ_WIN - 1];
+            for (r = 1; r < rd->readers; r++)
+                if (a->wr[r][ACQ_WIN - 1] > a->finish_at)
+                    a->finish_at = a->wr[r][ACQ_WIN - 1];
+            a->finish_at += 31 + gb;
         }
     }
     if (!a->active)
@@ -820,26 +857,23 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         int64_t phi = (n * inc) & 0xFFFFFF;
         int idx = (int)(((phi + (1 << 17)) >> 18) & 63);
 
-        for (k = 0; k < ACQ_WIN; k++) {
-            int64_t w = a->w[k];
+        for (k = 0; k < ACQ_WIN; k++)
+            for (r = 0; r < rd->readers; r++) {
+                int64_t w = a->wr[r][k];
 
-            if (n >= w && n < w + 32) {
-                a->c_sum[k] += cos_tab[idx];
-                a->s_sum[k] += sin_tab[idx];
-                for (r = 0; r < rd->readers; r++) {
+                if (n >= w && n < w + 32) {
+                    a->c_sum[r][k] += cos_tab[idx];
+                    a->s_sum[r][k] += sin_tab[idx];
                     a->i_sum[r][k] += (int64_t)blk->x[r][lane] * cos_tab[idx];
                     a->q_sum[r][k] -= (int64_t)blk->x[r][lane] * sin_tab[idx];
                     a->x_sum[r][k] += blk->x[r][lane];
                 }
+                /* flags of samples W+Gb to W+31+Gb */
+                if (n >= w + gb && n < w + 32 + gb && rd->ext[r][(a->start + n) & EXT_MASK])
+                    a->flag[r][k] = 1;
             }
-            /* flags of samples W+Gb to W+31+Gb */
-            if (n >= w + gb && n < w + 32 + gb)
-                for (r = 0; r < rd->readers; r++)
-                    if (rd->ext[r][(a->start + n) & EXT_MASK])
-                        a->flag[r][k] = 1;
-        }
-        /* window 10 ends last */
-        if (n == a->w[ACQ_WIN - 1] + 31 + gb) {
+        /* both readers' window 10 and its flags are in */
+        if (n == a->finish_at) {
             acq_finish(rd, cfg);
             a->active = 0;
         }

@@ -26,6 +26,8 @@ typedef struct {
     int    loads;      /* gain and DC loads expected */
     int    spike_both; /* the asperities also reach reader 1 */
     int    lead_reader; /* expected lead reader */
+    int    own_loads;   /* the other reader loads from its own clean windows */
+    int    skew;        /* reader 1's lag in 1/64 baud, also written to SKEW */
 } acq_case_t;
 
 static const double AMP = 40.0;
@@ -55,6 +57,7 @@ static void run_case(const acq_case_t *c)
     cfg.ta_guard = 0;
     cfg.fe_cfg = (uint32_t)PREF << 16;
     cfg.zone[0] = (uint32_t)step;
+    cfg.skew = (uint32_t)c->skew & 0x1FFu;
     if (c->spike_win >= 0)
         spike[0] = window_start(step, c->spike_win) + 8;
     if (c->spike_win2 >= 0)
@@ -70,7 +73,7 @@ static void run_case(const acq_case_t *c)
         for (r = 0; r < 2; r++) {
             for (l = 0; l < 8; l++) {
                 int64_t n = (int64_t)cycle * 8 + l - start;
-                double t = (double)n - c->lead * t_true;
+                double t = (double)n - (c->lead + (r ? c->skew / 64.0 : 0.0)) * t_true;
                 double v = DC;
                 int s;
 
@@ -101,7 +104,7 @@ static void run_case(const acq_case_t *c)
           c->name, acq.first, acq.last, acq.set, c->first, c->last);
     CHECK(acq.lead == c->lead_reader, "%s: reader %d leads, expected %d", c->name, acq.lead,
           c->lead_reader);
-    if (c->lead_reader)
+    if (c->lead_reader && !c->own_loads)
         CHECK(!acq.dc_ok[0] && !acq.gain_ok[0], "%s: loads valid for the flagged reader 0",
               c->name);
     CHECK(acq.dropped == c->dropped, "%s: window %d dropped, expected %d", c->name, acq.dropped,
@@ -120,7 +123,7 @@ static void run_case(const acq_case_t *c)
         double centre = frac - floor(frac);         /* bit centres at half a baud */
         int r;
 
-        for (r = c->lead_reader; r < 2 && c->loads; r++) {
+        for (r = c->own_loads ? 0 : c->lead_reader; r < 2 && c->loads; r++) {
             double gain = acq.gain[r] / 4096.0 * 4.0 * AMP;
 
             CHECK(acq.dc_ok[r] && fabs(acq.dc[r] / 64.0 - DC) <= 2.0,
@@ -153,21 +156,26 @@ static void run_case(const acq_case_t *c)
 int main(void)
 {
     static const acq_case_t cases[] = {
-        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1, 0, 0},
-        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1, 0, 0},
-        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1, 0, 0},
-        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 0},
-        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0, 1, 0},
-        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0, 1, 0},
-        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 0, 1, 0},
-        {"asperity windows 4 and 6, reader 0 alone", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 1, 0, 1},
-        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1, 0, 0},
+        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
+        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
+        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
+        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
+        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
+        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1, 0, 0, 0, 0},
+        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1, 0, 0, 0, 0},
+        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1, 0, 0, 0, 0},
+        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0},
+        {"asperity window 7, both readers", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 1, 0, 0, 0},
+        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0},
+        {"asperity window 4, both readers", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 1, 0, 0, 0},
+        {"reader 0 clean at window 6 alone", 0.9375, 0.002, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0},
+        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0, 1, 0, 0, 0},
+        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0, 1, 0, 0, 0},
+        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 1, 1, 0, 0, 0},
+        {"asperity windows 4 and 6, reader 0 alone", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 1, 0, 1, 0, 0},
+        {"skew +4 bauds lead 64", 0.5, 0.004, 64, 128, 0.0, -1, -1, 0, 4, 10, -1, 1, 0, 0, 0, 255},
+        {"skew -4 bauds lead 0", 0.5, -0.004, 0, 128, 0.0, -1, -1, 0, 0, 7, -1, 1, 0, 0, 0, -256},
+        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1, 0, 0, 0, 0},
     };
     size_t k;
 

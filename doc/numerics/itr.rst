@@ -62,6 +62,12 @@ and restarts whenever the step changes, and after a reset. Its result is valid
 ratio is not valid gets no acquisition loads, so the step must settle at least
 26 cycles before the read gate rises. A checker asserts it.
 
+The estimator takes ``step`` and ``ratio`` as they stand in the cycle of the raw
+tap's ``sof`` and holds them until the fragment's loads are complete, because
+the loads of a short last fragment can still be in computation when the control
+unit changes the step after the gate falls. Every ``step`` and ``ratio`` of the
+estimator's sections below is that held value.
+
 Acquisition estimator
 =====================
 
@@ -139,26 +145,53 @@ with ``A`` taken modulo 2^16 and ``T = 8192, 4836, 2555, 1297, 651, 326, 163,
 81, 41, 20, 10, 5, 3, 1``. The magnitude of window ``k`` of reader ``r`` is
 ``M_r,k = X`` and its angle ``theta_r,k = A``.
 
+Basis accuracy
+--------------
+
+The window sums carry two errors that depend on the ratio. The preamble is real,
+so its image at the negative frequency leaks into the bin by
+``|sin(16 pi ratio)| / (32 |sin(pi ratio / 2)|)`` of its magnitude, which is
+zero where ``16 * ratio`` is a whole number and reaches 0.042 near the odd
+multiples of 1/32 (0.53125, 0.59375 and so on). The basis index is rounded to
+1/64 turn, and at those same ratios every other sample's phase lies next to a
+rounding tie, which biases the angle by up to 1/256 turn. Windows lie 16 bits,
+four preamble periods, apart, so every window carries nearly the same error and
+the fit keeps it. The leak can move the angle by up to 0.042 rad (2.7% of a bit)
+and the rounding by 1.6% of a bit, so on a clean preamble the grid can start up
+to 4% of a bit off near the odd multiples of 1/32. Ratios that are multiples of
+1/16, among them 0.5 and 0.9375, see neither error. The loop removes the offset
+in tracking, and this is a known issue of the estimator.
+
 Lead reader
 -----------
 
 One reader leads the estimate: its windows form the window set, and its fitted
 line gives the phase. For reader ``r``, ``G_r`` is the number of its guaranteed
-windows (4, 5 and 6) that are not flagged for it, and ``C_r`` the number of its
-eleven windows that are not flagged for it. Reader 1 leads when
+windows (4, 5 and 6) that are not flagged for it, and ``P_r`` is the size of the
+set that the reader would form as the lead with one guaranteed window or none:
+
+* ``Mref_r`` is ``M_r,g`` when exactly one guaranteed window ``g`` is
+  unflagged for reader ``r`` and has ``M_r,g >= 64``, and the largest
+  ``M_r,k`` over the windows unflagged for reader ``r`` otherwise,
+* ``P_r`` counts the windows ``k`` unflagged for reader ``r`` with
+  ``M_r,k >= 64`` and ``M_r,k >= Mref_r - (Mref_r >> 4)``.
+
+Reader 1 leads when
 
 * ``G_1 > G_0``, or
-* ``G_1 = G_0 = 0`` and ``C_1 > C_0``,
+* ``G_1 = G_0 <= 1`` and ``P_1 > P_0``,
 
-and reader 0 leads otherwise, ties included. The small build has reader 0
-alone. The first condition gives the lead to the reader whose set has a
+and reader 0 leads otherwise, ties included. The small build has reader 0 alone.
+The first condition gives the lead to the reader whose set has the wider
 guaranteed base, so a reader with one clean guaranteed window never leads over
-one with two or three, which would leave a one-window set and no frequency
-load. The second covers an asperity over both readers' guaranteed windows, where
-the set is formed from the lead's other windows by magnitude and a reader with
-more clean windows can still give a pair load (section on the frequency load).
-The counts use the flags alone, because they are final before the magnitudes
-are, and the rule is registered once every flag window has ended.
+one with two or three, which would leave a one-window set and no frequency load.
+The second covers asperities over both readers' guaranteed windows, where the
+set is formed by magnitude alone (section on the window set), and gives the lead
+to the reader whose set would hold more windows, so a reader that can give a
+pair load is not passed over for one that cannot. ``Mref_r`` and ``P_r`` are the
+window-set rule of the next sections with one member of ``B`` or none, and
+``P_r`` is used only in that case. The rule is registered in the two cycles
+after the last window's vector and the last flag window are in.
 
 Below, the subscript ``lead`` names the lead reader and ``other`` the other
 reader. In the small build reader 0 leads and there is no other reader. Every
@@ -190,13 +223,17 @@ only window 5 is clean. Then
 * ``R[j] = round(2^15 / (1 + (j + 0.5) / 64))``,
 * ``acq_gain = min(65535, (pref * R[j] * 13385) >> (e + 7))``, LSB 2^-12.
 
-The gain load is valid when one of windows 4, 5 and 6 is clean, ``pref`` is
-not zero and ``Mr >= 64``. With ``Sx4``, ``Sx5`` and ``Sx6`` the reader's window
+The gain load is valid when one of windows 4, 5 and 6 is clean, ``pref`` is not
+zero and ``Mr >= 64``. With ``Sx4``, ``Sx5`` and ``Sx6`` the reader's window
 sums, ``acq_dc`` is ``Sx4 + Sx6`` when windows 4 and 6 are both clean and twice
 the sum of the window that gave ``Mr`` otherwise, with LSB 2^-6. It is valid
-when one of windows 4, 5 and 6 is clean. A reader with all three flagged gets
-no gain or DC load, and its previous values stand until its own loops pull them
-in. The gain maps a preamble of amplitude ``Mr / 3346`` ADC LSB to ``pref`` at
+when one of windows 4, 5 and 6 is clean. A reader with all three flagged gets no
+gain or DC load, and its previous values stand until its own loops pull them in.
+A window holds ``8 * ratio`` preamble periods, a whole number only at ratios
+that are multiples of 1/8, so ``Sx`` also carries part of the preamble, and the
+DC load can be off by a few percent of the preamble amplitude (up to 7% at ratio
+0.55). The baseline loop removes the residue from the loop's first baud on. The
+gain maps a preamble of amplitude ``Mr / 3346`` ADC LSB to ``pref`` at
 ``fe_smp``.
 
 Window set
@@ -319,13 +356,28 @@ of an asperity over the first half of the preamble, can carry a bias of up to
 0.15% of the step at ratio 0.99. The loop pulls in the rest, and the
 acquisition tests measure the result at ratio 0.99 and both offsets.
 
+The fold also biases the position load. Its period of 67 to 200 samples is
+longer than a window and, at an offset near 0.5%, longer than the whole span of
+windows, so neighbouring windows carry nearly the same angle error and the fit
+keeps it. An angle error of 0.043 rad is 0.0068 turn of the preamble's 4-bit
+period, so the grid at the phase window can lie up to 2.7% of a bit off at
+ratio 0.99. The loop removes this error in tracking, and the acquisition tests
+at ratio 0.99 include it.
+
 Zero-phase load
 ---------------
 
-The phase window ``p`` is the highest window of ``S_lead`` after the outlier
-rule, and there is none when ``S_lead`` is empty. Its angle is taken from the
-lead reader's fitted line rather than from the window alone, because the angle
-of a single 32-sample window is noisy at the nominal SNR:
+The phase window ``p`` is the highest guaranteed window (4, 5 or 6) of
+``S_lead`` after the outlier rule, or the highest window of ``S_lead`` when it
+holds no guaranteed window, and there is none when ``S_lead`` is empty. A
+guaranteed window lies inside the preamble for every gate lead, while a window
+at the top of the set can run a few bits past the preamble's end and still pass
+the magnitude, angle and outlier tests, which would place the grid by a window
+that the following bits have moved. A guaranteed window also lies nearer the
+loop's first baud (136) and the set's centre than the top window does, so the
+slope's error moves the grid less there. The angle is taken from the lead
+reader's fitted line rather than from the window alone, because the angle of a
+single 32-sample window is noisy at the nominal SNR:
 
 * ``g = T0 + ((bq2 * (S0 * x_p - S1)) >>> 15)`` with the lead reader's moments
   after the outlier rule,
@@ -402,18 +454,21 @@ Gains               Slips 19 dB  Slips 20 dB  Slips 24 dB  Cold / warm rms 24 dB
 3, 9, 5, 13, 0      (18 dB: 34)  (not run)    0            0.036 / 0.032
 =================== ============ ============ ============ =====================
 
-The first set (LOOP_GAIN 0x00061544) is the recommended value and the default
-of the slip run. The 19 dB and 20 dB columns use 512 sectors, the 24 dB column
-256, and the figures in parentheses are from 256 sectors at 18 dB. These runs
-were made with the model as it stood while the gains were chosen, in which the
-loops took their first baud at the end of the preamble that the window set had
-found and the gain and baseline errors of a fragment's tail were not yet held
-off. With the fixed start of 136, the first set gave 0.0354 and 0.0280 (cold and
-warm rms at 24 dB, 512 sectors) and one slip in 512 sectors at 20 dB. The table
-has not been repeated on the final model. The
-decision delay of the loop detector is fixed by its look-ahead of 5 bauds and
-was not varied. The unit tests keep their own gains (5 and 11 in both states)
-where a case says so.
+The first set is the recommended setting of the timing fields (LOOP_GAIN bits
+19:0 and 31:28, 0x00061544 with the other bits clear) and the default of the
+slip run. Bits 27:20 hold the front end's gain loop shifts, which a write of
+0x00061544 alone would clear, so firmware sets the timing fields by
+read-modify-write, which gives 0x00561544 with the gain loop's reset shifts. The
+19 dB and 20 dB columns use 512 sectors, the 24 dB column 256, and the figures
+in parentheses are from 256 sectors at 18 dB. These runs were made with the
+model as it stood while the gains were chosen, in which the loops took their
+first baud at the end of the preamble that the window set had found and the gain
+and baseline errors of a fragment's tail were not yet held off. With the fixed
+start of 136, the first set gave 0.0354 and 0.0280 (cold and warm rms at 24 dB,
+512 sectors) and one slip in 512 sectors at 20 dB. The table has not been
+repeated on the final model. The decision delay of the loop detector is fixed by
+its look-ahead of 5 bauds and was not varied. The unit tests keep their own
+gains (5 and 11 in both states) where a case says so.
 
 
 Timing of the loads

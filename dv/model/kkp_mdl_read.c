@@ -105,6 +105,7 @@ typedef struct {
     int     dropped;
     int     integ_ok;
     int     lead;          /* reader whose windows set the set and phase */
+    int     phase;         /* phase window, -1 none */
     int64_t centre;        /* phase window centre, samples from sof */
     /* results, nominal from the raw tap's sof */
     int     dc[RD_READERS];
@@ -517,28 +518,61 @@ static void acq_swap_sums(acq_t *a)
 
 static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg);
 
-/* Reader 1 leads with more clean guaranteed windows, or, when neither has
- * one, with more clean windows. The estimate then runs on the exchanged
- * readers, and the per-reader loads are exchanged back. */
+static void acq_vectors(const acq_t *a, int readers, int64_t mag[][ACQ_WIN],
+                        int theta[][ACQ_WIN])
+{
+    int r;
+    int k;
+
+    for (r = 0; r < readers; r++)
+        for (k = 0; k < ACQ_WIN; k++) {
+            int64_t i1 = a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[r][k], 5);
+            int64_t q1 = a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[r][k], 5);
+
+            cordic(sat(i1, 21), sat(q1, 21), &mag[r][k], &theta[r][k]);
+        }
+}
+
+/* Reader 1 leads with more clean guaranteed windows, or, on a tie of one or
+ * none, with the larger set that it would form by magnitude. The estimate then
+ * runs on the exchanged readers, and the per-reader loads are exchanged back. */
 static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     acq_t *a = &rd->acq;
+    int64_t mag[RD_READERS][ACQ_WIN];
+    int theta[RD_READERS][ACQ_WIN];
     int guaranteed[RD_READERS] = {0};
-    int clean[RD_READERS] = {0};
+    int size[RD_READERS] = {0};
     int lead = 0;
     int r;
     int k;
 
-    for (r = 0; r < rd->readers; r++)
-        for (k = 0; k < ACQ_WIN; k++)
+    acq_vectors(a, rd->readers, mag, theta);
+    for (r = 0; r < rd->readers; r++) {
+        int64_t mref = 0;
+        int base = 0;
+
+        for (k = 4; k <= 6; k++)
             if (!a->flag[r][k]) {
-                clean[r]++;
-                if (k >= 4 && k <= 6)
-                    guaranteed[r]++;
+                guaranteed[r]++;
+                if (mag[r][k] >= 64) {
+                    mref = mag[r][k];
+                    base++;
+                }
             }
+        if (base != 1) {
+            mref = 0;
+            for (k = 0; k < ACQ_WIN; k++)
+                if (!a->flag[r][k] && mag[r][k] > mref)
+                    mref = mag[r][k];
+        }
+        for (k = 0; k < ACQ_WIN; k++)
+            if (!a->flag[r][k] && mag[r][k] >= 64 && mag[r][k] >= mref - (mref >> 4))
+                size[r]++;
+    }
     if (rd->readers > 1)
         lead = guaranteed[1] > guaranteed[0] ||
-               (guaranteed[0] == 0 && guaranteed[1] == 0 && clean[1] > clean[0]);
+               (guaranteed[0] == guaranteed[1] && guaranteed[0] <= 1 && size[1] > size[0]);
 
     if (lead)
         acq_swap_sums(a);
@@ -576,13 +610,7 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
     int r;
     int k;
 
-    for (r = 0; r < rd->readers; r++)
-        for (k = 0; k < ACQ_WIN; k++) {
-            int64_t i1 = a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[r][k], 5);
-            int64_t q1 = a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[r][k], 5);
-
-            cordic(sat(i1, 21), sat(q1, 21), &mag[r][k], &theta[r][k]);
-        }
+    acq_vectors(a, rd->readers, mag, theta);
 
     /* gain and DC from the reader's own guaranteed windows */
     for (r = 0; r < rd->readers; r++) {
@@ -750,12 +778,19 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
     if (a->s_load < ONE22 + (1 << 14))
         a->s_load = ONE22 + (1 << 14);
 
-    /* zero phase from reader 0's fitted line at its last window */
+    /* zero phase from the lead's fitted line at its highest guaranteed window,
+     * or at its highest window when the set holds no guaranteed one */
+    a->last = -1;
     for (k = 0; k < ACQ_WIN; k++)
-        if (in_set[0][k])
-            phase_win = k;
+        if (in_set[0][k]) {
+            a->last = k;
+            if (k >= 4 && k <= 6)
+                phase_win = k;
+        }
+    if (phase_win < 0)
+        phase_win = a->last;
     a->first = anchor[0];
-    a->last = phase_win;
+    a->phase = phase_win;
     a->set = 0;
     for (k = 0; k < ACQ_WIN; k++)
         a->set |= in_set[0][k] << k;
@@ -821,6 +856,7 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->done = 0;
         a->first = -1;
         a->last = -1;
+        a->phase = -1;
         a->set = 0;
         a->dropped = -1;
         a->integ_ok = 0;
@@ -888,6 +924,7 @@ void rd_acq(const rd_chain_t *rd, rd_acq_t *out)
     out->done = a->done;
     out->first = a->first;
     out->last = a->last;
+    out->phase = a->phase;
     out->set = a->set;
     out->dropped = a->dropped;
     out->integ_ok = a->integ_ok;

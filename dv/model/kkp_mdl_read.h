@@ -111,7 +111,8 @@ typedef struct {
 typedef struct {
     int     done;        /* estimate complete */
     int     first;       /* anchor, lowest window of the lead reader's set, -1 none */
-    int     last;        /* phase window, highest of the set */
+    int     last;        /* highest window of the set, -1 none */
+    int     phase;       /* phase window, -1 none */
     int     set;         /* lead reader's window set after the outlier rule */
     int     dropped;     /* lead reader's outlier, -1 none */
     int     integ_ok;    /* frequency estimate valid */

@@ -85,6 +85,7 @@ module kkp_itr #(
       .step       (step),
       .ratio      (ratio),
       .ratio_ok   (ratio_ok),
+      .skew       (cfg_skew[8:0]),
       .ta_gb      (cfg_ta_guard[12:8]),
       .pref       (cfg_fe_cfg[24:16]),
       .raw_smp    (fe_raw_smp),

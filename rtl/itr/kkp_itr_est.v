@@ -11,6 +11,7 @@ module kkp_itr_est #(
     input  wire [               23:0] step,
     input  wire [               23:0] ratio,
     input  wire                       ratio_ok,
+    input  wire [                8:0] skew,
     input  wire [                4:0] ta_gb,
     input  wire [                8:0] pref,
     input  wire [READERS*LANES*8-1:0] raw_smp,
@@ -39,26 +40,55 @@ module kkp_itr_est #(
   localparam [25:0] STEP_MIN = 26'h040_4000;
   localparam signed [15:0] PHASE_TOL = 16'sd4096;
 
-  integer                    l;
-  integer                    r;
-  integer                    k;
-  integer                    b;
+  integer            l;
+  integer            r;
+  integer            k;
+  integer            b;
 
+
+  // --------------------------------------------------------------------------
+  // Step and ratio held from the raw tap's sof until the loads are made
+  // --------------------------------------------------------------------------
+  // The control unit may change the step once the gate has fallen, while a
+  // short fragment's estimate is still in computation.
+  reg                hold;
+  reg     [    23:0] step_held;
+  reg     [    23:0] ratio_held;
+  reg     [POST-1:0] post;
+  wire    [    23:0] step_e = hold ? step_held : step;
+  wire    [    23:0] ratio_e = hold ? ratio_held : ratio;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold       <= 1'b0;
+      step_held  <= 24'd0;
+      ratio_held <= 24'd0;
+    end else begin
+      if (raw_sof) begin
+        hold       <= 1'b1;
+        step_held  <= step;
+        ratio_held <= ratio;
+      end else if (post[POST-1]) begin
+        hold <= 1'b0;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Window sums
   // --------------------------------------------------------------------------
-  wire    [ SLOTS*IDX_W-1:0] win_start;
-  wire    [            23:0] inc;
-  wire                       est_ok;
-  wire                       sof_e2;
-  wire    [WINS*READERS-1:0] win_bad;
-  wire                       fdone;
-  wire                       vld_e4;
-  wire    [             3:0] tag_e4;
-  wire    [  READERS*21-1:0] ci_e4;
-  wire    [  READERS*21-1:0] cq_e4;
-  wire    [  READERS*13-1:0] x_e4;
+  wire [ SLOTS*IDX_W-1:0] win_start;
+  wire [            23:0] inc;
+  wire [             4:0] win_shift;
+  wire                    est_ok;
+  wire                    sof_e2;
+  wire [WINS*READERS-1:0] win_bad;
+  wire                    fdone;
+  wire                    vld_e4;
+  wire [             3:0] tag_e4;
+  wire [  READERS*21-1:0] ci_e4;
+  wire [  READERS*21-1:0] cq_e4;
+  wire [  READERS*13-1:0] x_e4;
 
   kkp_itr_est_win #(
       .READERS(READERS),
@@ -66,15 +96,17 @@ module kkp_itr_est #(
   ) u_win (
       .clk      (clk),
       .rst_n    (rst_n),
-      .step     (step),
-      .ratio    (ratio),
+      .step     (step_e),
+      .ratio    (ratio_e),
       .ratio_ok (ratio_ok),
+      .skew     (skew),
       .ta_gb    (ta_gb),
       .raw_smp  (raw_smp),
       .raw_ext  (raw_ext),
       .raw_sof  (raw_sof),
       .win_start(win_start),
       .win_inc  (inc),
+      .win_shift(win_shift),
       .est_ok   (est_ok),
       .sof_e2   (sof_e2),
       .win_bad  (win_bad),
@@ -131,6 +163,7 @@ module kkp_itr_est #(
   reg [22:0] mag[0:31];
   reg [15:0] ang[0:31];
   reg [12:0] sx4[0:READERS-1];
+  reg [12:0] sx5[0:READERS-1];
   reg [12:0] sx6[0:READERS-1];
 
   // Slots 11 to 15 of each reader hold zero, so every 4-bit window number
@@ -147,14 +180,16 @@ module kkp_itr_est #(
         end
       end
       if (vld_e4 && tag_e4 == 4'd4) sx4[r] <= x_e4[r*13+:13];
+      if (vld_e4 && tag_e4 == 4'd5) sx5[r] <= x_e4[r*13+:13];
       if (vld_e4 && tag_e4 == 4'd6) sx6[r] <= x_e4[r*13+:13];
     end
   end
 
-  // Every window's vector and every flag must be in
-  reg  have_last;
-  reg  started;
-  wire start = have_last & fdone & ~started;
+  // Every window's vector and every flag must be in, and the lead registered
+  reg        have_last;
+  reg        started;
+  reg  [2:0] lead_rdy;
+  wire       start = lead_rdy[2] & ~started;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,35 +203,137 @@ module kkp_itr_est #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_rdy <= 3'd0;
+    end else begin
+      lead_rdy <= sof_e2 ? 3'd0 : {lead_rdy[1:0], have_last & fdone};
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Lead reader
   // --------------------------------------------------------------------------
-  // Reader 1 leads when every guaranteed window of reader 0 is flagged and one
-  // of its own is clean. The stages below see the lead reader as reader 0, and
-  // the per-reader loads are swapped back at the output.
-  wire lead_reader = (READERS > 1) && bad[4][0] && bad[5][0] && bad[6][0] &&
-      !(bad[4][READERS-1] && bad[5][READERS-1] && bad[6][READERS-1]);
+  // Reader 1 leads with more clean guaranteed windows, or, on a tie of one or
+  // none, with the larger set that it would form by magnitude. The stages
+  // below see the lead reader as reader 0, and the per-reader position loads
+  // are taken as they are.
+  localparam [22:0] MAG_MIN = 23'd64;
+
+  reg     [        1:0] gcnt_n  [  0:READERS-1];
+  reg     [        1:0] nbase_n [  0:READERS-1];
+  reg     [       22:0] mbase_n [  0:READERS-1];
+  reg     [       22:0] mgrp_n  [0:3*READERS-1];
+  reg     [       22:0] mk;
+  reg     [        1:0] gcnt_l1 [  0:READERS-1];
+  reg     [READERS-1:0] one_l1;
+  reg     [       22:0] mbase_l1[  0:READERS-1];
+  reg     [       22:0] mgrp_l1 [0:3*READERS-1];
+  reg     [       22:0] mmax_n  [  0:READERS-1];
+  reg     [       22:0] mref_n  [  0:READERS-1];
+  reg     [       22:0] thr_n   [  0:READERS-1];
+  reg     [       22:0] thr_l2  [  0:READERS-1];
+  reg     [        1:0] gcnt_l2 [  0:READERS-1];
+  reg     [        3:0] size_n  [  0:READERS-1];
+  reg                   lead_q;
+  integer               grp;
+
+  // L1: clean guaranteed windows, the single base, maxima of three groups
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      gcnt_n[r]  = 2'd0;
+      nbase_n[r] = 2'd0;
+      mbase_n[r] = 23'd0;
+      for (k = 4; k <= 6; k = k + 1) begin
+        if (!bad[k][r]) begin
+          gcnt_n[r] = gcnt_n[r] + 2'd1;
+          if (mag[{r[0], k[3:0]}] >= MAG_MIN) begin
+            nbase_n[r] = nbase_n[r] + 2'd1;
+            mbase_n[r] = mag[{r[0], k[3:0]}];
+          end
+        end
+      end
+      for (grp = 0; grp < 3; grp = grp + 1) begin
+        mgrp_n[r*3+grp] = 23'd0;
+        for (k = 4 * grp; k < 4 * grp + 4 && k < WINS; k = k + 1) begin
+          mk = bad[k][r] ? 23'd0 : mag[{r[0], k[3:0]}];
+          if (mk > mgrp_n[r*3+grp]) mgrp_n[r*3+grp] = mk;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      gcnt_l1[r]  <= gcnt_n[r];
+      one_l1[r]   <= (nbase_n[r] == 2'd1);
+      mbase_l1[r] <= mbase_n[r];
+    end
+    for (k = 0; k < 3 * READERS; k = k + 1) begin
+      mgrp_l1[k] <= mgrp_n[k];
+    end
+  end
+
+  // L2: reference magnitude and the magnitude rule's threshold
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      mmax_n[r] = mgrp_l1[r*3];
+      if (mgrp_l1[r*3+1] > mmax_n[r]) mmax_n[r] = mgrp_l1[r*3+1];
+      if (mgrp_l1[r*3+2] > mmax_n[r]) mmax_n[r] = mgrp_l1[r*3+2];
+      mref_n[r] = one_l1[r] ? mbase_l1[r] : mmax_n[r];
+      thr_n[r]  = mref_n[r] - {4'd0, mref_n[r][22:4]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      thr_l2[r]  <= thr_n[r];
+      gcnt_l2[r] <= gcnt_l1[r];
+    end
+  end
+
+  // L3: set sizes and the lead
+  always @(*) begin
+    for (r = 0; r < READERS; r = r + 1) begin
+      size_n[r] = 4'd0;
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (!bad[k][r] && mag[{r[0], k[3:0]}] >= MAG_MIN && mag[{r[0], k[3:0]}] >= thr_l2[r]) begin
+          size_n[r] = size_n[r] + 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_q <= 1'b0;
+    end else if (READERS > 1) begin
+      lead_q <= (gcnt_l2[READERS-1] > gcnt_l2[0]) ||
+          ((gcnt_l2[READERS-1] == gcnt_l2[0]) && (gcnt_l2[0] <= 2'd1) &&
+           (size_n[READERS-1] > size_n[0]));
+    end else begin
+      lead_q <= 1'b0;
+    end
+  end
+
+  wire lead_reader = lead_q;
 
   reg [22:0] magv[0:31];
   reg [15:0] angv[0:31];
-  reg [12:0] sx4v[0:READERS-1];
-  reg [12:0] sx6v[0:READERS-1];
   reg [READERS-1:0] badv[0:WINS-1];
 
   // READERS - 1 - r is the other reader, a constant index in each iteration
   always @(*) begin
     for (k = 0; k < 32; k = k + 1) begin
       if (k < READERS * 16) begin
-        magv[k] = mag[{k[4] ^ lead_reader, k[3:0]}];
-        angv[k] = ang[{k[4] ^ lead_reader, k[3:0]}];
+        magv[k] = mag[{k[4]^lead_reader, k[3:0]}];
+        angv[k] = ang[{k[4]^lead_reader, k[3:0]}];
       end else begin
         magv[k] = 23'd0;
         angv[k] = 16'd0;
       end
     end
     for (r = 0; r < READERS; r = r + 1) begin
-      sx4v[r] = lead_reader ? sx4[READERS-1-r] : sx4[r];
-      sx6v[r] = lead_reader ? sx6[READERS-1-r] : sx6[r];
       for (k = 0; k < WINS; k = k + 1) begin
         badv[k][r] = lead_reader ? bad[k][READERS-1-r] : bad[k][r];
       end
@@ -206,13 +343,14 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   // A1: gain and DC inputs, guaranteed windows, reference magnitude
   // --------------------------------------------------------------------------
-  // Windows 4, 5 and 6 lie in the preamble for every gate lead. Windows 4 and
-  // 6 give the gain and DC.
+  // Windows 4, 5 and 6 lie in the preamble for every gate lead. Each reader's
+  // own clean ones give its gain and DC, in the readers' own order.
   reg [READERS-1:0] g4;
+  reg [READERS-1:0] g5;
   reg [READERS-1:0] g6;
-  reg [       22:0] mr      [0:READERS-1];
-  reg [       13:0] xs2     [0:READERS-1];
-  reg [        4:0] lead    [0:READERS-1];
+  reg [       22:0] mr    [0:READERS-1];
+  reg [       13:0] xs2   [0:READERS-1];
+  reg [        4:0] lead  [0:READERS-1];
   /* verilator lint_off UNUSEDSIGNAL */  // the mean of two magnitudes drops its last bit
   reg [       23:0] msum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -226,18 +364,22 @@ module kkp_itr_est #(
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      g4[r] = ~badv[4][r] & ~badv[4][0];
-      g6[r] = ~badv[6][r] & ~badv[6][0];
-      msum  = {1'b0, magv[{r[0], 4'd4}]} + {1'b0, magv[{r[0], 4'd6}]};
+      g4[r] = ~bad[4][r];
+      g5[r] = ~bad[5][r];
+      g6[r] = ~bad[6][r];
+      msum  = {1'b0, mag[{r[0], 4'd4}]} + {1'b0, mag[{r[0], 4'd6}]};
       if (g4[r] && g6[r]) begin
         mr[r]  = msum[23:1];
-        xs2[r] = $unsigned($signed({sx4v[r][12], sx4v[r]}) + $signed({sx6v[r][12], sx6v[r]}));
+        xs2[r] = $unsigned($signed({sx4[r][12], sx4[r]}) + $signed({sx6[r][12], sx6[r]}));
       end else if (g6[r]) begin
-        mr[r]  = magv[{r[0], 4'd6}];
-        xs2[r] = {sx6v[r], 1'b0};
+        mr[r]  = mag[{r[0], 4'd6}];
+        xs2[r] = {sx6[r], 1'b0};
+      end else if (g4[r]) begin
+        mr[r]  = mag[{r[0], 4'd4}];
+        xs2[r] = {sx4[r], 1'b0};
       end else begin
-        mr[r]  = magv[{r[0], 4'd4}];
-        xs2[r] = {sx4v[r], 1'b0};
+        mr[r]  = mag[{r[0], 4'd5}];
+        xs2[r] = {sx5[r], 1'b0};
       end
       lead[r] = 5'd0;
       for (b = 0; b < 23; b = b + 1) begin
@@ -271,8 +413,7 @@ module kkp_itr_est #(
     dstep = (hi - lo == 4'd2) ? {dspan[15], dspan[15:1]} : dspan;
   end
 
-  reg [READERS-1:0] good4_a1;
-  reg [READERS-1:0] good6_a1;
+  reg [READERS-1:0] good_a1;
   reg [       22:0] mr_a1    [0:READERS-1];
   reg [       13:0] dc_a1    [0:READERS-1];
   reg [        4:0] lead_a1  [0:READERS-1];
@@ -287,8 +428,7 @@ module kkp_itr_est #(
       dc_a1[r]   <= xs2[r];
       lead_a1[r] <= lead[r];
     end
-    good4_a1 <= g4;
-    good6_a1 <= g6;
+    good_a1  <= g4 | g5 | g6;
     lo_a1    <= lo;
     nb_a1    <= nb;
     mref_a1  <= mref;
@@ -298,29 +438,32 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   // A2: window sets and weight shift
   // --------------------------------------------------------------------------
-  reg [WINS-1:0] set0;
-  reg [WINS-1:0] set1;
-  reg [    22:0] mthr;
-  reg [    22:0] mstr;
-  reg [    15:0] pred;
-  reg [    15:0] pdev;
-  reg [     4:0] mlead;
-  reg [     4:0] shift;
-  reg            clean;
-  reg signed [4:0] dk;
+  reg        [WINS-1:0] set0;
+  reg        [WINS-1:0] set1;
+  reg        [    22:0] mthr;
+  reg        [    22:0] mstr;
+  reg        [    15:0] pred;
+  reg        [    15:0] pdev;
+  reg        [     4:0] mlead;
+  reg        [     4:0] shift;
+  reg                   clean;
+  reg signed [     4:0] dk;
 
   always @(*) begin
     mthr = mref_a1 - {2'd0, mref_a1[22:2]};
     mstr = mref_a1 - {4'd0, mref_a1[22:4]};
     for (k = 0; k < WINS; k = k + 1) begin
-      dk      = $signed({1'b0, k[3:0]}) - $signed({1'b0, lo_a1});
-      pred    = angv[{1'b0, lo_a1}] + dstep_a1 * $unsigned({{11{dk[4]}}, dk});
-      pdev    = angv[k] - pred;
-      clean   = ~badv[k][0] && (magv[k] >= 23'd64);
+      dk    = $signed({1'b0, k[3:0]}) - $signed({1'b0, lo_a1});
+      pred  = angv[{1'b0, lo_a1}] + dstep_a1 * $unsigned({{11{dk[4]}}, dk});
+      pdev  = angv[k] - pred;
+      clean = ~badv[k][0] && (magv[k] >= 23'd64);
       if (k >= 4 && k <= 6) set0[k] = clean;
       else if (nb_a1 >= 2'd2)
-        set0[k] = clean && (magv[k] >= mthr) && ($signed(pdev) <= PHASE_TOL) &&
-            ($signed(pdev) >= -PHASE_TOL);
+        set0[k] = clean && (magv[k] >= mthr) && ($signed(
+            pdev
+        ) <= PHASE_TOL) && ($signed(
+            pdev
+        ) >= -PHASE_TOL);
       else set0[k] = clean && (magv[k] >= mstr);
       set1[k] = set0[k] && ~badv[k][READERS-1];
     end
@@ -331,7 +474,7 @@ module kkp_itr_est #(
     shift = (mlead > 5'd7) ? mlead - 5'd7 : 5'd0;
   end
 
-  reg [WINS-1:0] set_a2[0:READERS-1];
+  reg [WINS-1:0] set_a2   [0:READERS-1];
   reg [     4:0] shift_a2;
 
   always @(posedge clk) begin
@@ -343,18 +486,18 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   // A3: anchors, positions, angles and weights per window
   // --------------------------------------------------------------------------
-  reg [3:0] anchor[0:READERS-1];
-  reg [3:0] count[0:READERS-1];
-  reg [3:0] top;
-  reg [3:0] next;
+  reg        [      3:0] anchor[     0:READERS-1];
+  reg        [      3:0] count [     0:READERS-1];
+  reg        [      3:0] top;
+  reg        [      3:0] next;
   /* verilator lint_off UNUSEDSIGNAL */  // positions within the set differ by less than 512
-  reg [IDX_W-1:0] xdiff;
+  reg        [IDX_W-1:0] xdiff;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [22:0] wfull;
+  reg        [     22:0] wfull;
 
-  reg signed [ 9:0] x_n  [0:READERS*WINS-1];
-  reg signed [15:0] psi_n[0:READERS*WINS-1];
-  reg        [ 7:0] w_n  [0:READERS*WINS-1];
+  reg signed [      9:0] x_n   [0:READERS*WINS-1];
+  reg signed [     15:0] psi_n [0:READERS*WINS-1];
+  reg        [      7:0] w_n   [0:READERS*WINS-1];
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
@@ -367,11 +510,11 @@ module kkp_itr_est #(
         count[r] = count[r] + {3'd0, set_a2[r][k]};
       end
       for (k = 0; k < WINS; k = k + 1) begin
-        xdiff              = wstart[k] - wstart[anchor[r]];
-        x_n[r*WINS+k]      = $signed(xdiff[9:0]);
-        psi_n[r*WINS+k]    = $signed(angv[{r[0], k[3:0]}] - angv[{r[0], anchor[r]}]);
-        wfull              = magv[{r[0], k[3:0]}] >> shift_a2;
-        w_n[r*WINS+k]      = (wfull > 23'd255) ? 8'd255 : wfull[7:0];
+        xdiff           = wstart[k] - wstart[anchor[r]];
+        x_n[r*WINS+k]   = $signed(xdiff[9:0]);
+        psi_n[r*WINS+k] = $signed(angv[{r[0], k[3:0]}] - angv[{r[0], anchor[r]}]);
+        wfull           = magv[{r[0], k[3:0]}] >> shift_a2;
+        w_n[r*WINS+k]   = (wfull > 23'd255) ? 8'd255 : wfull[7:0];
       end
     end
     top  = 4'd0;
@@ -384,14 +527,14 @@ module kkp_itr_est #(
     end
   end
 
-  reg signed [ 9:0] x_a3  [0:READERS*WINS-1];
-  reg signed [15:0] psi_a3[0:READERS*WINS-1];
-  reg        [ 7:0] w_a3  [0:READERS*WINS-1];
-  reg        [ 3:0] anchor_a3[0:READERS-1];
-  reg        [ 3:0] count_a3 [0:READERS-1];
-  reg        [WINS-1:0] set_a3[0:READERS-1];
-  reg        [ 3:0] top_a3;
-  reg        [ 3:0] next_a3;
+  reg signed [     9:0] x_a3     [0:READERS*WINS-1];
+  reg signed [    15:0] psi_a3   [0:READERS*WINS-1];
+  reg        [     7:0] w_a3     [0:READERS*WINS-1];
+  reg        [     3:0] anchor_a3[     0:READERS-1];
+  reg        [     3:0] count_a3 [     0:READERS-1];
+  reg        [WINS-1:0] set_a3   [     0:READERS-1];
+  reg        [     3:0] top_a3;
+  reg        [     3:0] next_a3;
 
   always @(posedge clk) begin
     for (k = 0; k < READERS * WINS; k = k + 1) begin
@@ -411,10 +554,10 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   // A4, A5: moment terms per window
   // --------------------------------------------------------------------------
-  reg signed [17:0] wx_a4 [0:READERS*WINS-1];
-  reg signed [23:0] wp_a4 [0:READERS*WINS-1];
-  reg        [16:0] xx_a4 [0:READERS*WINS-1];
-  reg signed [25:0] xp_a4 [0:READERS*WINS-1];
+  reg signed [17:0] wx_a4  [0:READERS*WINS-1];
+  reg signed [23:0] wp_a4  [0:READERS*WINS-1];
+  reg        [16:0] xx_a4  [0:READERS*WINS-1];
+  reg signed [25:0] xp_a4  [0:READERS*WINS-1];
   /* verilator lint_off UNUSEDSIGNAL */  // a square of at most 322 needs 17 bits
   reg        [19:0] xx_full[0:READERS*WINS-1];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -477,7 +620,7 @@ module kkp_itr_est #(
         end
       end
       for (e = 0; e < 2; e = e + 1) begin
-        end_win        = (e == 0) ? {28'd0, anchor_a3[0]} : {28'd0, top_a3};
+        end_win           = (e == 0) ? {28'd0, anchor_a3[0]} : {28'd0, top_a3};
         e0_n[e*READERS+r] = 12'd0;
         e1_n[e*READERS+r] = 21'sd0;
         e2_n[e*READERS+r] = 29'd0;
@@ -532,14 +675,14 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   localparam integer FITS = 3;
 
-  reg [FITS*READERS*12-1:0] fs0_a7;
-  reg [FITS*READERS*21-1:0] fs1_a7;
-  reg [FITS*READERS*29-1:0] fs2_a7;
-  reg [FITS*READERS*28-1:0] ft0_a7;
-  reg [FITS*READERS*36-1:0] ft1_a7;
-  reg [   FITS*READERS-1:0] fused_a7;
-  reg [        READERS-1:0] held [0:1];
-  integer                   f;
+  reg     [FITS*READERS*12-1:0] fs0_a7;
+  reg     [FITS*READERS*21-1:0] fs1_a7;
+  reg     [FITS*READERS*29-1:0] fs2_a7;
+  reg     [FITS*READERS*28-1:0] ft0_a7;
+  reg     [FITS*READERS*36-1:0] ft1_a7;
+  reg     [   FITS*READERS-1:0] fused_a7;
+  reg     [        READERS-1:0] held     [0:1];
+  integer                       f;
 
   always @(*) begin
     for (r = 0; r < READERS; r = r + 1) begin
@@ -702,13 +845,34 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   // A16: the chosen fit and reader 0's moments of it
   // --------------------------------------------------------------------------
-  reg signed [31:0] bq_a16;
-  reg [11:0] s0_a16;
-  reg signed [20:0] s1_a16;
-  reg signed [27:0] t0_a16;
-  reg [3:0] phase_a16;
-  reg phase_ok_a16;
-  reg valid_a16;
+  reg signed [    31:0] bq_a16;
+  reg        [    11:0] s0_a16;
+  reg signed [    20:0] s1_a16;
+  reg signed [    27:0] t0_a16;
+  reg        [     3:0] phase_a16;
+  reg                   phase_ok_a16;
+  reg                   valid_a16;
+
+  // Phase window: the highest guaranteed window left in the set, else the
+  // highest window left
+  /* verilator lint_off UNUSEDSIGNAL */  // only the guaranteed windows are looked at
+  reg        [WINS-1:0] set_left;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        [     3:0] phase_n;
+
+  always @(*) begin
+    set_left = set_a3[0];
+    for (k = 0; k < WINS; k = k + 1) begin
+      if ((pick_a15 == 2'd1 && anchor_a3[0] == k[3:0]) || (pick_a15 == 2'd2 && top_a3 == k[3:0])) begin
+        set_left[k] = 1'b0;
+      end
+    end
+    if (set_left[6]) phase_n = 4'd6;
+    else if (set_left[5]) phase_n = 4'd5;
+    else if (set_left[4]) phase_n = 4'd4;
+    else if (pick_a15 == 2'd2) phase_n = next_a3;
+    else phase_n = top_a3;
+  end
 
   always @(posedge clk) begin
     // pick_a15 never reaches 3, and the case keeps every read in range
@@ -732,7 +896,7 @@ module kkp_itr_est #(
         t0_a16 <= $signed(ft0_a7[27:0]);
       end
     endcase
-    phase_a16    <= (pick_a15 == 2'd2) ? next_a3 : top_a3;
+    phase_a16    <= phase_n;
     phase_ok_a16 <= (count_a3[0] != 4'd0);
     valid_a16    <= slope_ok[0];
   end
@@ -755,6 +919,7 @@ module kkp_itr_est #(
   reg signed [22:0] ap_a17;
   reg [15:0] rs_a17;
   reg [3:0] es_a17;
+  reg [11:0] s0_a17;
   reg [10:0] sc_a17;
   /* verilator lint_off UNUSEDSIGNAL */  // the square of the step is kept to 2^-22
   reg [47:0] sq_full;
@@ -766,32 +931,57 @@ module kkp_itr_est #(
 
   always @(*) begin
     xp_diff = wstart[phase_a16] - wstart[anchor_a3[0]];
-    sq_full = step * step;
+    sq_full = step_e * step_e;
   end
 
   always @(posedge clk) begin
-    ap_a17  <= $signed({1'b0, s0_a16}) * $signed(xp_diff[9:0]) - $signed({{2{s1_a16[20]}}, s1_a16});
-    rs_a17  <= recip_s0;
-    es_a17  <= s0_lead;
-    sc_a17  <= wstart[phase_a16] + 11'd16;
-    sq_a17  <= sq_full[46:22];
+    ap_a17 <= $signed({1'b0, s0_a16}) * $signed(xp_diff[9:0]) - $signed({{2{s1_a16[20]}}, s1_a16});
+    rs_a17 <= recip_s0;
+    es_a17 <= s0_lead;
+    s0_a17 <= s0_a16;
+    sc_a17 <= wstart[phase_a16] + 11'd16 + (lead_reader ? {{6{win_shift[4]}}, win_shift} : 11'd0);
+    sq_a17 <= sq_full[46:22];
   end
 
   reg signed [54:0] gp_a18;
   reg signed [57:0] fp_a18;
+  // One Newton step on the table's reciprocal of S0, whose 0.78% error would
+  // otherwise scale the angle the fitted line adds to the anchor's
+  /* verilator lint_off UNUSEDSIGNAL */  // the product over 2^e stays within 17 bits
+  reg [27:0] sr_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [16:0] sr_a18;
+
+  always @(*) begin
+    sr_full = ({16'd0, s0_a17} * {12'd0, rs_a17}) >> es_a17;
+  end
 
   always @(posedge clk) begin
     gp_a18 <= bq_a16 * ap_a17;
     fp_a18 <= bq_a16 * $signed({1'b0, sq_a17});
+    sr_a18 <= sr_full[16:0];
   end
 
-  reg signed [40:0] g_a19;
-  reg signed [27:0] integ_a19;
-  reg signed [38:0] f_neg;
-  wire signed [27:0] limit = $signed({1'b0, step, 3'd0});
+  /* verilator lint_off UNUSEDSIGNAL */  // the refined reciprocal keeps bits 30:15
+  reg [32:0] rn_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [15:0] rn_a19;
+
+  always @(*) begin
+    rn_full = {17'd0, rs_a17} * ({16'd0, 17'h1_0000} - {16'd0, sr_a18});
+  end
+
+  always @(posedge clk) begin
+    rn_a19 <= rn_full[30:15];
+  end
+
+  reg signed  [40:0] g_a19;
+  reg signed  [27:0] integ_a19;
+  reg signed  [38:0] f_neg;
+  wire signed [27:0] limit = $signed({1'b0, step_e, 3'd0});
   /* verilator lint_off UNUSEDSIGNAL */  // both shifted products stay within the bits kept
-  reg signed [57:0] fp_sh;
-  reg signed [54:0] gp_sh;
+  reg signed  [57:0] fp_sh;
+  reg signed  [54:0] gp_sh;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
@@ -813,11 +1003,11 @@ module kkp_itr_est #(
   reg [25:0] step_sum;
 
   always @(*) begin
-    step_sum = {2'b00, step} + $unsigned({{8{integ_a19[27]}}, integ_a19[27:10]});
+    step_sum = {2'b00, step_e} + $unsigned({{8{integ_a19[27]}}, integ_a19[27:10]});
   end
 
   always @(posedge clk) begin
-    gr_a20   <= g_a19 * $signed({1'b0, rs_a17});
+    gr_a20   <= g_a19 * $signed({1'b0, rn_a19});
     step_a20 <= (step_sum < STEP_MIN) ? STEP_MIN[24:0] : step_sum[24:0];
   end
 
@@ -841,7 +1031,7 @@ module kkp_itr_est #(
 
   always @(posedge clk) begin
     psi_a21 <= angv[{1'b0, anchor_a3[0]}] + gr_sh[15:0] + phc[23:8];
-    kc_a21  <= {24'd0, sc_a17} * {11'd0, ratio};
+    kc_a21  <= {24'd0, sc_a17} * {11'd0, ratio_e};
   end
 
   reg [15:0] u_n;
@@ -927,15 +1117,13 @@ module kkp_itr_est #(
     for (r = 0; r < READERS; r = r + 1) begin
       gp_a2[r] <= {16'd0, pref} * {9'd0, recip[r*16+:16]};
       gain_a3[r] <= (gshift[r] > 39'd65535) ? 16'hFFFF : gshift[r][15:0];
-      gain_ok_a3[r] <= (good4_a1[r] | good6_a1[r]) && (pref != 9'd0) && (mr_a1[r] >= 23'd64);
+      gain_ok_a3[r] <= good_a1[r] && (pref != 9'd0) && (mr_a1[r] >= 23'd64);
     end
   end
 
   // --------------------------------------------------------------------------
   // Results held until the next fragment's
   // --------------------------------------------------------------------------
-  reg [    POST-1:0] post;
-
   reg [LANES*28-1:0] mul_nominal;
   reg [        27:0] mul_nom;
 
@@ -984,17 +1172,10 @@ module kkp_itr_est #(
         acq_centre   <= phase_ok_a16 ? sc_a17 : 11'd0;
         acq_lead     <= lead_reader;
         for (r = 0; r < READERS; r = r + 1) begin
-          if (lead_reader) begin
-            acq_dc_ok[r]       <= good4_a1[READERS-1-r] | good6_a1[READERS-1-r];
-            acq_dc[r*14+:14]   <= dc_a1[READERS-1-r];
-            acq_gain_ok[r]     <= gain_ok_a3[READERS-1-r];
-            acq_gain[r*16+:16] <= gain_a3[READERS-1-r];
-          end else begin
-            acq_dc_ok[r]       <= good4_a1[r] | good6_a1[r];
-            acq_dc[r*14+:14]   <= dc_a1[r];
-            acq_gain_ok[r]     <= gain_ok_a3[r];
-            acq_gain[r*16+:16] <= gain_a3[r];
-          end
+          acq_dc_ok[r]       <= good_a1[r];
+          acq_dc[r*14+:14]   <= dc_a1[r];
+          acq_gain_ok[r]     <= gain_ok_a3[r];
+          acq_gain[r*16+:16] <= gain_a3[r];
         end
       end
     end

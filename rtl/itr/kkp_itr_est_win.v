@@ -13,12 +13,14 @@ module kkp_itr_est_win #(
     input  wire [               23:0] ratio,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       ratio_ok,
+    input  wire [                8:0] skew,
     input  wire [                4:0] ta_gb,
     input  wire [READERS*LANES*8-1:0] raw_smp,
     input  wire [  READERS*LANES-1:0] raw_ext,
     input  wire                       raw_sof,
     output wire [          16*11-1:0] win_start,
     output wire [               23:0] win_inc,
+    output wire [                4:0] win_shift,
     output reg                        est_ok,
     output reg                        sof_e2,
     output wire [     11*READERS-1:0] win_bad,
@@ -40,24 +42,37 @@ module kkp_itr_est_win #(
   localparam [IDX_W-1:0] IDX_MAX = {IDX_W{1'b1}};
   localparam [IDX_W-1:0] BLOCK = LANES[IDX_W-1:0];
 
-  integer                l;
-  integer                r;
-  integer                k;
+  integer                   l;
+  integer                   r;
+  integer                   k;
 
   // --------------------------------------------------------------------------
-  // Window starts on a grid of 16 bits
+  // Window starts on a grid of 16 bits, reader 1's moved by the skew
   // --------------------------------------------------------------------------
-  reg     [   IDX_W-1:0] wstart    [0:SLOTS-1];
-  reg     [   IDX_W-1:0] fstart    [0:SLOTS-1];
-  reg     [        23:0] inc;
-  reg     [LANES*24-1:0] inc_lane;
-  reg     [        23:0] inc_block;
+  reg        [   IDX_W-1:0] wstart    [       0:SLOTS-1];
+  reg        [        23:0] inc;
+  reg signed [         4:0] wshift;
+  /* verilator lint_off UNUSEDSIGNAL */  // the move is the product's whole samples, rounded
+  reg signed [        33:0] skew_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [   IDX_W+1:0] wpos      [0:READERS*WINS-1];
+
+  // Per reader and window: first and last sample summed, first and last flag
+  // sample, and a start before the fragment's first sample
+  reg        [   IDX_W-1:0] wbeg      [0:READERS*WINS-1];
+  reg        [   IDX_W-1:0] wlast     [0:READERS*WINS-1];
+  reg        [   IDX_W-1:0] fbeg      [0:READERS*WINS-1];
+  reg        [   IDX_W-1:0] flast     [0:READERS*WINS-1];
+  reg        [    WINS-1:0] wneg      [     0:READERS-1];
+  reg        [   IDX_W-1:0] fend_at;
+  reg        [LANES*24-1:0] inc_lane;
+  reg        [        23:0] inc_block;
   /* verilator lint_off UNUSEDSIGNAL */  // a start is the whole part of 16k steps, rounded up
-  reg     [        32:0] slot;
+  reg        [        32:0] slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg     [   IDX_W-1:0] wstart_n  [0:SLOTS-1];
-  reg     [         8:0] wbit;
+  reg        [   IDX_W-1:0] wstart_n  [       0:SLOTS-1];
+  reg        [         8:0] wbit;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -67,11 +82,33 @@ module kkp_itr_est_win #(
     end
   end
 
+  always @(*) begin
+    skew_prod = $signed(skew) * $signed({1'b0, step}) + 34'sd134217728;
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        wpos[r*WINS+k] = $signed({2'b00, wstart[k]}) +
+            ((r == 0) ? 13'sd0 : {{8{wshift[4]}}, wshift});
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       wstart[k] <= wstart_n[k];
-      fstart[k] <= wstart_n[k] + {6'd0, ta_gb};
     end
+    wshift <= (READERS > 1) ? skew_prod[32:28] : 5'sd0;
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        wneg[r][k] <= wpos[r*WINS+k][IDX_W+1];
+        wbeg[r*WINS+k] <= wpos[r*WINS+k][IDX_W+1] ? {IDX_W{1'b0}} : wpos[r*WINS+k][IDX_W-1:0];
+        wlast[r*WINS+k] <= wpos[r*WINS+k][IDX_W-1:0] + 11'd31;
+        fbeg[r*WINS+k]  <= wpos[r*WINS+k][IDX_W+1] ? {6'd0, ta_gb} :
+            wpos[r*WINS+k][IDX_W-1:0] + {6'd0, ta_gb};
+        flast[r*WINS+k] <= wpos[r*WINS+k][IDX_W-1:0] + 11'd31 + {6'd0, ta_gb};
+      end
+    end
+    fend_at <= (READERS > 1 && !wshift[4]) ? wstart[LAST] + {{6{wshift[4]}}, wshift} + 11'd31 +
+        {6'd0, ta_gb} : wstart[LAST] + 11'd31 + {6'd0, ta_gb};
     inc <= {2'b00, ratio[23:2]};
     for (l = 0; l < LANES; l = l + 1) begin
       inc_lane[l*24+:24] <= inc * l[23:0];
@@ -105,47 +142,48 @@ module kkp_itr_est_win #(
   // --------------------------------------------------------------------------
   // E1: table index, bank and flag masks, window ends
   // --------------------------------------------------------------------------
-  reg [LANES*6-1:0] tix;
-  reg [  LANES-1:0] in_bank [0:BANKS-1];
-  reg [  LANES-1:0] flm     [ 0:WINS-1];
-  reg [   WINS-1:0] wend;
-  reg               fend;
-  reg [  IDX_W-1:0] n_l;
-  reg [  IDX_W-1:0] w_last;
+  reg     [      LANES*6-1:0] tix;
+  reg     [READERS*LANES-1:0] in_bank[0:BANKS-1];
+  reg     [READERS*LANES-1:0] flm    [ 0:WINS-1];
+  reg     [ READERS*WINS-1:0] wend;
+  reg                         fend;
+  reg     [        IDX_W-1:0] n_l;
   /* verilator lint_off UNUSEDSIGNAL */  // the top six bits of the rounded phase index the table
-  reg [       23:0] ph_r;
+  reg     [             23:0] ph_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer           b;
+  integer                     b;
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      in_bank[b] = {LANES{1'b0}};
+      in_bank[b] = {READERS * LANES{1'b0}};
     end
     for (l = 0; l < LANES; l = l + 1) begin
       n_l = index_now + l[IDX_W-1:0];
       ph_r = phase_now + inc_lane[l*24+:24] + 24'h02_0000;
       tix[l*6+:6] = ph_r[23:18];
-      for (k = 0; k < WINS; k = k + 1) begin
-        if (live && n_l >= wstart[k] && n_l < wstart[k] + 11'd32) begin
-          in_bank[k%BANKS][l] = 1'b1;
+      for (r = 0; r < READERS; r = r + 1) begin
+        for (k = 0; k < WINS; k = k + 1) begin
+          if (live && n_l >= wbeg[r*WINS+k] && n_l <= wlast[r*WINS+k]) begin
+            in_bank[k%BANKS][r*LANES+l] = 1'b1;
+          end
+          flm[k][r*LANES+l] = live && (n_l >= fbeg[r*WINS+k]) && (n_l <= flast[r*WINS+k]);
         end
-        flm[k][l] = live && (n_l >= fstart[k]) && (n_l < fstart[k] + 11'd32);
       end
     end
-    for (k = 0; k < WINS; k = k + 1) begin
-      w_last  = wstart[k] + 11'd31;
-      wend[k] = live && (w_last >= index_now) && (w_last <= index_top);
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        wend[r*WINS+k] = live && (wlast[r*WINS+k] >= index_now) && (wlast[r*WINS+k] <= index_top);
+      end
     end
-    w_last = fstart[LAST] + 11'd31;
-    fend   = live && (w_last >= index_now) && (w_last <= index_top);
+    fend = live && (fend_at >= index_now) && (fend_at <= index_top);
   end
 
   reg [READERS*LANES*8-1:0] x_e1;
   reg [        LANES*6-1:0] tix_e1;
-  reg [          LANES-1:0] bank_e1[0:BANKS-1];
-  reg [  READERS*LANES-1:0] bad_e1 [ 0:WINS-1];
+  reg [  READERS*LANES-1:0] bank_e1 [0:BANKS-1];
+  reg [  READERS*LANES-1:0] bad_e1  [ 0:WINS-1];
   reg                       sof_e1;
-  reg [           WINS-1:0] wend_e1;
+  reg [   READERS*WINS-1:0] wend_e1;
   reg                       fend_e1;
 
   always @(posedge clk) begin
@@ -156,7 +194,7 @@ module kkp_itr_est_win #(
     end
     for (k = 0; k < WINS; k = k + 1) begin
       for (r = 0; r < READERS; r = r + 1) begin
-        bad_e1[k][r*LANES+:LANES] <= raw_ext[r*LANES+:LANES] & flm[k];
+        bad_e1[k][r*LANES+:LANES] <= raw_ext[r*LANES+:LANES] & flm[k][r*LANES+:LANES];
       end
     end
   end
@@ -164,7 +202,7 @@ module kkp_itr_est_win #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sof_e1  <= 1'b0;
-      wend_e1 <= {WINS{1'b0}};
+      wend_e1 <= {READERS * WINS{1'b0}};
       fend_e1 <= 1'b0;
     end else begin
       sof_e1  <= raw_sof;
@@ -208,15 +246,15 @@ module kkp_itr_est_win #(
     end
   end
 
-  reg signed [       15:0] pc_e2  [0:READERS*LANES-1];
-  reg signed [       15:0] ps_e2  [0:READERS*LANES-1];
-  reg signed [        7:0] x_e2   [0:READERS*LANES-1];
-  reg signed [        7:0] c_e2   [        0:LANES-1];
-  reg signed [        7:0] s_e2   [        0:LANES-1];
-  reg        [  LANES-1:0] bank_e2[        0:BANKS-1];
-  reg        [READERS-1:0] bad_e2 [         0:WINS-1];
-  reg        [   WINS-1:0] wend_e2;
-  reg                      fend_e2;
+  reg signed [             15:0] pc_e2   [0:READERS*LANES-1];
+  reg signed [             15:0] ps_e2   [0:READERS*LANES-1];
+  reg signed [              7:0] x_e2    [0:READERS*LANES-1];
+  reg signed [              7:0] c_e2    [        0:LANES-1];
+  reg signed [              7:0] s_e2    [        0:LANES-1];
+  reg        [READERS*LANES-1:0] bank_e2 [        0:BANKS-1];
+  reg        [      READERS-1:0] bad_e2  [         0:WINS-1];
+  reg        [ READERS*WINS-1:0] wend_e2;
+  reg                            fend_e2;
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
@@ -241,7 +279,7 @@ module kkp_itr_est_win #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sof_e2  <= 1'b0;
-      wend_e2 <= {WINS{1'b0}};
+      wend_e2 <= {READERS * WINS{1'b0}};
       fend_e2 <= 1'b0;
     end else begin
       sof_e2  <= sof_e1;
@@ -253,39 +291,40 @@ module kkp_itr_est_win #(
   // --------------------------------------------------------------------------
   // E3: window sums in four banks, window k in bank k mod 4
   // --------------------------------------------------------------------------
-  // A bank is read out the cycle after its window ends and cleared then,
-  // which is long before its next window starts.
-  reg signed [       19:0] acc_i[0:BANKS*READERS-1];
-  reg signed [       19:0] acc_q[0:BANKS*READERS-1];
-  reg signed [       12:0] acc_x[0:BANKS*READERS-1];
-  reg signed [       12:0] acc_c[        0:BANKS-1];
-  reg signed [       12:0] acc_s[        0:BANKS-1];
-  reg        [READERS-1:0] bad  [         0:WINS-1];
-  reg        [   WINS-1:0] done;
-  reg        [  BANKS-1:0] clr;
+  // A window is read out in the cycle after both readers' copies have ended,
+  // and its bank is cleared then, which is long before the bank's next window
+  // starts. The copy that ended first holds its sums until then.
+  reg signed [            19:0] acc_i    [0:BANKS*READERS-1];
+  reg signed [            19:0] acc_q    [0:BANKS*READERS-1];
+  reg signed [            12:0] acc_x    [0:BANKS*READERS-1];
+  reg signed [            12:0] acc_c    [0:BANKS*READERS-1];
+  reg signed [            12:0] acc_s    [0:BANKS*READERS-1];
+  reg        [     READERS-1:0] bad      [         0:WINS-1];
+  reg        [        WINS-1:0] done;
+  reg        [       BANKS-1:0] clr;
+  reg        [READERS*WINS-1:0] got;
 
-  reg signed [       19:0] ni   [0:BANKS*READERS-1];
-  reg signed [       19:0] nq   [0:BANKS*READERS-1];
-  reg signed [       12:0] nx   [0:BANKS*READERS-1];
-  reg signed [       12:0] nc   [        0:BANKS-1];
-  reg signed [       12:0] ns   [        0:BANKS-1];
+  reg signed [            19:0] ni       [0:BANKS*READERS-1];
+  reg signed [            19:0] nq       [0:BANKS*READERS-1];
+  reg signed [            12:0] nx       [0:BANKS*READERS-1];
+  reg signed [            12:0] nc       [0:BANKS*READERS-1];
+  reg signed [            12:0] ns       [0:BANKS*READERS-1];
+  reg        [        WINS-1:0] all_now;
+  reg        [        WINS-1:0] all_next;
+  reg        [     READERS-1:0] bad_sof  [         0:WINS-1];
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      nc[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b];
-      ns[b] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b];
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (bank_e2[b][l]) begin
-          nc[b] = nc[b] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
-          ns[b] = ns[b] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
-        end
-      end
       for (r = 0; r < READERS; r = r + 1) begin
+        nc[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b*READERS+r];
+        ns[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b*READERS+r];
         ni[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_i[b*READERS+r];
         nq[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
         nx[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
         for (l = 0; l < LANES; l = l + 1) begin
-          if (bank_e2[b][l]) begin
+          if (bank_e2[b][r*LANES+l]) begin
+            nc[b*READERS+r] = nc[b*READERS+r] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
+            ns[b*READERS+r] = ns[b*READERS+r] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
             ni[b*READERS+r] = ni[b*READERS+r] +
                 $signed({{4{pc_e2[r*LANES+l][15]}}, pc_e2[r*LANES+l]});
             nq[b*READERS+r] = nq[b*READERS+r] -
@@ -295,14 +334,21 @@ module kkp_itr_est_win #(
         end
       end
     end
+    for (k = 0; k < WINS; k = k + 1) begin
+      all_now[k]  = 1'b1;
+      all_next[k] = ~sof_e2;
+      for (r = 0; r < READERS; r = r + 1) begin
+        bad_sof[k][r] = bad_e2[k][r] | wneg[r][k];
+        all_now[k] = all_now[k] & got[r*WINS+k];
+        all_next[k] = all_next[k] & (got[r*WINS+k] | wend_e2[r*WINS+k]);
+      end
+    end
   end
 
   always @(posedge clk) begin
-    for (b = 0; b < BANKS; b = b + 1) begin
+    for (b = 0; b < BANKS * READERS; b = b + 1) begin
       acc_c[b] <= nc[b];
       acc_s[b] <= ns[b];
-    end
-    for (b = 0; b < BANKS * READERS; b = b + 1) begin
       acc_i[b] <= ni[b];
       acc_q[b] <= nq[b];
       acc_x[b] <= nx[b];
@@ -315,18 +361,20 @@ module kkp_itr_est_win #(
         bad[k] <= {READERS{1'b0}};
       end
       done  <= {WINS{1'b0}};
+      got   <= {READERS * WINS{1'b0}};
       fdone <= 1'b0;
       clr   <= {BANKS{1'b0}};
     end else begin
       for (k = 0; k < WINS; k = k + 1) begin
-        bad[k] <= sof_e2 ? bad_e2[k] : (bad[k] | bad_e2[k]);
+        bad[k] <= sof_e2 ? bad_sof[k] : (bad[k] | bad_e2[k]);
       end
-      done  <= wend_e2;
+      got   <= sof_e2 ? {READERS * WINS{1'b0}} : (got | wend_e2);
+      done  <= all_next & ~all_now;
       fdone <= (fdone & ~sof_e2) | fend_e2;
       for (b = 0; b < BANKS; b = b + 1) begin
         clr[b] <= 1'b0;
         for (k = b; k < WINS; k = k + BANKS) begin
-          if (wend_e2[k]) clr[b] <= 1'b1;
+          if (all_next[k] && !all_now[k]) clr[b] <= 1'b1;
         end
       end
     end
@@ -361,9 +409,9 @@ module kkp_itr_est_win #(
       if (done[k]) done_win = k[3:0];
     end
     done_bank = done_win[1:0];
-    cm = acc_c[done_bank];
-    sm = acc_s[done_bank];
     for (r = 0; r < READERS; r = r + 1) begin
+      cm = acc_c[done_bank*READERS+r];
+      sm = acc_s[done_bank*READERS+r];
       xm = acc_x[done_bank*READERS+r];
       im = acc_i[done_bank*READERS+r];
       qm = acc_q[done_bank*READERS+r];
@@ -406,6 +454,7 @@ module kkp_itr_est_win #(
     end
   endgenerate
 
-  assign win_inc = inc;
+  assign win_inc   = inc;
+  assign win_shift = wshift;
 
 endmodule

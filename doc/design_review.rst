@@ -147,38 +147,84 @@ The lead-reader rule, the in-range rewrite of the estimator's table reads and th
 lowest legal step of 4,236,671 were reviewed after they were written, by a reviewer
 who had only the requirements and the timing-recovery chapter with its changes. The
 review was worked by hand from the chapter's rules, and nothing was simulated. Its
-findings are listed in the following table. None of them changes the RTL of the
-release.
+findings are listed in the following table. The fixes of TR-14 to TR-17 and TR-21
+were made later, with the estimator changes of the next section.
 
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-TR-14  medium   Reader 0 with only window 6 of its guaranteed      Not fixed. The lead should go to the reader with    not covered
-                windows clean still leads with a one-window set,   more clean guaranteed windows. Listed as a known
-                so no frequency is loaded although reader 1 is     issue.
+TR-14  medium   Reader 0 with only window 6 of its guaranteed      Reader 1 leads when it has more clean guaranteed    itr_find_tr14, model_acq
+                windows clean still leads with a one-window set,   windows than reader 0.
+                so no frequency is loaded although reader 1 is
                 clean.
-TR-15  low      Both readers flagged over windows 4 to 6 with      Not fixed. Listed as a known issue.                 not covered
-                reader 1 clean at windows 9 and 10 gives no load,
-                although reader 1 could give a pair load.
-TR-16  medium   Reader 1's guaranteed windows are placed for       Not fixed. The windows should move by the skew in   not covered
-                reader 0. At a skew of +4 bauds and a gate lead    whole samples. Listed as a known issue.
-                of 64 bits, its window 4 holds bits from before
-                the preamble, which bias its gain and DC loads.
-TR-17  medium   With reader 1 leading, reader 0 gets no gain or DC Not fixed. Each reader's gain and DC should come    not covered
-                load and keeps another zone's or the reset values  from its own clean windows. Listed as a known
-                while it feeds the two-dimensional sum.            issue.
-TR-18  low      The chapter writes the lead reader as reader 0,    Not fixed. Text to be reworded.                     text only
-                which conflicts with the physical numbering of
+TR-15  low      Both readers flagged over windows 4 to 6 with      On a tie of one clean guaranteed window or none,    itr_find_tr15 (known issue)
+                reader 1 clean at windows 9 and 10 gives no load,  the lead goes to the reader whose set by the
+                although reader 1 could give a pair load.          magnitude rule would hold more windows, and the
+                                                                   pair load is made. The rms after the load is a
+                                                                   known issue.
+TR-16  medium   Reader 1's guaranteed windows are placed for       Reader 1's windows move by the skew rounded to      itr_find_tr16, model_acq
+                reader 0. At a skew of +4 bauds and a gate lead of whole samples. A window that would start before the
+                64 bits, its window 4 holds bits from before the   fragment is flagged.
+                preamble, which bias its gain and DC loads.
+TR-17  medium   With reader 1 leading, reader 0 gets no gain or DC Each reader's gain and DC come from its own clean   itr_find_tr17, model_acq
+                load and keeps another zone's or the reset values  guaranteed windows, from window 5 when 4 and 6 are
+                while it feeds the two-dimensional sum.            both flagged.
+TR-18  low      The chapter writes the lead reader as reader 0,    The chapter names the lead and the other reader by  text only
+                which conflicts with the physical numbering of     subscript.
                 SKEW and the ports.
-TR-19  medium   The latency table assumes zero offset. At ratio    Not fixed. The small-build case is measured and     itr_eq_latency_single_small
-                0.5 and -0.5% the small build reaches 16 cycles    listed (TR-3). The large build's 13-cycle case is   (known issue)
-                and the large build 13.                            within the limit but not tested.
-TR-20  low      The conversion of a ratio to a step is not stated, The interface now states that a step is rounded    ctrl_zone
-                and a truncated step at ratio 0.99 is not valid.   to nearest or up.
-TR-21  low      The reciprocal's 0.78% error on the fitted angle   Not fixed. Listed as a known issue.                 not covered
-                can add up to 0.6% of a bit to the start phase at
+TR-19  medium   The latency table assumes zero offset. At ratio    No RTL change. The path through a single-baud block itr_eq_latency_single_small,
+                0.5 and -0.5% the small build reaches 16 cycles    stays within 14 cycles, because a late first use    itr_eq_latency_single_pos_small,
+                and the large build 13.                            and a slow arrival never meet. The measured 15 and  itr_eq_latency_single_large,
+                                                                   16 come from zero weights of the MM detector on     itr_eq_latency_single_pos_large
+                                                                   random data, which the chapter now states.
+TR-20  low      The conversion of a ratio to a step is not stated, The interface now states that a step is rounded to  ctrl_zone
+                and a truncated step at ratio 0.99 is not valid.   nearest or up.
+TR-21  low      The reciprocal's 0.78% error on the fitted angle   One Newton step on the reciprocal of S0, which      itr_find_tr21, itr_find_tr21_small
+                can add up to 0.6% of a bit to the start phase at  leaves 0.008%.
                 ratio 0.99 and +-0.5%.
 TR-22  low      The 4.55% rms with reader 1 leading at +0.5% is    Listed as a known issue. The loop takes no baud     itr_ta_reader0 (known issue)
                 not listed, and the loop coasts while either       while either reader is flagged.
                 reader is flagged.
+====== ======== ================================================== =================================================== =====================================
+
+Review of the estimator fixes
+=============================
+
+The fixes of TR-14 to TR-17 and TR-21, the lead rule on a tie and the single-baud
+latency analysis were reviewed in the timing-recovery chapter before their RTL was
+written, by one reviewer who had only the requirements and that chapter. The
+reviewer transcribed the chapter's formulas into a script and ran it on noise-free
+preambles. The findings are listed in the following table.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+R5-1   high     Near the odd multiples of 1/32 of the ratio        Not fixed. The chapter states the bias. A           not covered
+                (0.53125, 0.59375, 0.96875), the preamble's image  correction by double-angle basis sums and a finer
+                leaks into each window's bin by up to 0.042 and    basis index is listed as a known issue.
+                every other basis index lies on a rounding tie.
+                All windows see the same error, so the grid starts
+                up to 4% of a bit off on a clean preamble.
+R5-2   low      The DC load carries up to 7% of the preamble       Not fixed. The chapter states the residue, which    not covered
+                amplitude at ratio 0.55, because a window holds a  the baseline loop removes (as TR-10).
+                fractional number of preamble periods.
+R5-3   medium   At ratio 0.5, +0.5% and a gate lead of 0, window 7 The phase window is the highest guaranteed window   itr_model_large, itr_model_small, the
+                runs past the preamble end, passes every test and  left in the set, or the set's highest window when   load check of the acquisition tests
+                becomes the phase window, which moves the grid by  it holds none.
+                up to 4.9% of a bit.
+R5-4   medium   A short last fragment's estimate is still in       The estimator holds step and ratio from the raw     itr_zone_switch_large,
+                computation when the control unit changes the step tap's sof until its loads are made.                 itr_zone_switch_small
+                after the gate falls, so its loads use the next
+                zone's step and ratio.
+R5-5   medium   Writing the recommended LOOP_GAIN word 0x00061544  The chapter gives the timing fields alone and the   text only
+                clears the gain loop's shifts in bits 27:20.       word with the gain loop's reset shifts
+                                                                   (0x00561544), written by read-modify-write.
+R5-6   low      Readers tied at one clean guaranteed window each,  The tie rule of TR-15 compares the sets that the    itr_find_tr15, model_acq
+                with reader 0's set holding that window alone,     readers would form.
+                give no frequency load although reader 1's set
+                would hold five windows.
+R5-7   low      At ratio 0.99 and +0.5% the folded third harmonic  The chapter states the phase bias (up to 2.7% of a  itr_acq_pos_small (known issue)
+                moves every window's angle alike, and the phase    bit), which the loop removes in tracking.
+                load by up to 3% of a bit, which no budget
+                covered.
 ====== ======== ================================================== =================================================== =====================================

@@ -14,6 +14,7 @@ TAPS = 6
 PHASES = 64
 COEF_W = 10
 COEF_ONE = 256
+BASIS = 256
 
 
 def banner(name, text):
@@ -64,13 +65,13 @@ def write_coef():
 def write_trig():
     name = "kkp_itr_trig"
     lines = [banner(f"{name}.v", "DFT basis cosine and sine table")]
-    lines.append(f"module {name} (\n    input  wire [5:0] index,\n"
+    lines.append(f"module {name} (\n    input  wire [7:0] index,\n"
                  "    output reg  [7:0] cosine,\n    output reg  [7:0] sine\n);\n\n")
     for port, func in (("cosine", math.cos), ("sine", math.sin)):
         lines.append("  always @(*) begin\n    case (index)\n")
-        for k in range(64):
-            v = round(127 * func(2 * math.pi * k / 64))
-            lines.append(f"      6'd{k}: {port} = 8'h{signed(v, 8):02x};  // {v:4d}\n")
+        for k in range(BASIS):
+            v = round(127 * func(2 * math.pi * k / BASIS))
+            lines.append(f"      8'd{k}: {port} = 8'h{signed(v, 8):02x};  // {v:4d}\n")
         lines.append(f"      default: {port} = 8'h0;\n")
         lines.append("    endcase\n  end\n\n")
     lines.append("endmodule\n")

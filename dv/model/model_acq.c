@@ -28,6 +28,7 @@ typedef struct {
     int    lead_reader; /* expected lead reader */
     int    own_loads;   /* the other reader loads from its own clean windows */
     int    skew;        /* reader 1's lag in 1/64 baud, also written to SKEW */
+    double centre_tol;  /* bit-centre tolerance in bauds, 0 for 0.06 */
 } acq_case_t;
 
 static const double AMP = 40.0;
@@ -143,8 +144,9 @@ static void run_case(const acq_case_t *c)
         /* the grid is counted back with the zone's ratio, so it can start a baud late */
         CHECK(p >= 0.0 && p < 2.0 * acq.s_load / 4194304.0,
               "%s: position %.3f outside the first two bauds", c->name, p);
-        CHECK(fabs(centre - 0.5) < 0.06, "%s: position %.3f samples is %.3f baud from a bit "
-              "centre", c->name, p, centre - 0.5);
+        CHECK(fabs(centre - 0.5) < (c->centre_tol > 0.0 ? c->centre_tol : 0.06),
+              "%s: position %.3f samples is %.3f baud from a bit centre", c->name, p,
+              centre - 0.5);
         printf("%s: set 0x%03x, step %lld (true %.0f), position %.3f samples, "
                "centre error %.3f baud, gain %d, dc %d\n",
                c->name, acq.set, (long long)acq.s_load, s_true, p, centre - 0.5,
@@ -156,26 +158,29 @@ static void run_case(const acq_case_t *c)
 int main(void)
 {
     static const acq_case_t cases[] = {
-        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
-        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
-        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
-        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
-        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0},
-        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1, 0, 0, 0, 0},
-        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1, 0, 0, 0, 0},
-        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1, 0, 0, 0, 0},
-        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0},
-        {"asperity window 7, both readers", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 1, 0, 0, 0},
-        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0},
-        {"asperity window 4, both readers", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 1, 0, 0, 0},
-        {"reader 0 clean at window 6 alone", 0.9375, 0.002, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0},
-        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0, 1, 0, 0, 0},
-        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0, 1, 0, 0, 0},
-        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 1, 1, 0, 0, 0},
-        {"asperity windows 4 and 6, reader 0 alone", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 1, 0, 1, 0, 0},
-        {"skew +4 bauds lead 64", 0.5, 0.004, 64, 128, 0.0, -1, -1, 0, 4, 10, -1, 1, 0, 0, 0, 255},
-        {"skew -4 bauds lead 0", 0.5, -0.004, 0, 128, 0.0, -1, -1, 0, 0, 7, -1, 1, 0, 0, 0, -256},
-        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1, 0, 0, 0, 0},
+        {"clean 0.9375 +0.3%", 0.9375, 0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"clean 0.9375 -0.3%", 0.9375, -0.003, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"clean 0.5 +0.4%", 0.5, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"clean 0.5 -0.4%", 0.5, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"clean 0.99 +0.5%", 0.99, 0.005, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"lead 48", 0.9375, 0.002, 48, 0, 0.0, -1, -1, 0, 3, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"lead 20", 0.9375, -0.002, 20, 0, 0.0, -1, -1, 0, 1, 10, -1, 1, 0, 0, 0, 0, 0.0},
+        {"preamble end, last window shifted", 0.9375, 0.002, 0, 128, 0.1, -1, -1, 0, 0, 6, 7, 1, 0, 0, 0, 0, 0.0},
+        {"asperity window 7", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0, 0.0},
+        {"asperity window 7, both readers", 0.9375, 0.002, 0, 0, 0.0, 7, -1, 0, 0, 10, -1, 1, 1, 0, 0, 0, 0.0},
+        {"asperity window 4", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0, 0.0},
+        {"asperity window 4, both readers", 0.5, 0.003, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 1, 0, 0, 0, 0.0},
+        {"reader 0 clean at window 6 alone", 0.9375, 0.002, 0, 0, 0.0, 4, -1, 0, 0, 10, -1, 1, 0, 1, 1, 0, 0.0},
+        {"asperity windows 4 and 6", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 0, 1, 0, 0, 0, 0.0},
+        {"asperity windows 4 and 6 lead 64", 0.9375, -0.003, 64, 128, 0.0, 4, 6, 0, 8, 10, -1, 0, 1, 0, 0, 0, 0.0},
+        {"asperity windows 4 and 6 lead 64 0.5", 0.5, 0.004, 64, 128, 0.0, 4, 6, 0, 5, 10, -1, 1, 1, 0, 0, 0, 0.0},
+        {"asperity windows 4 and 6, reader 0 alone", 0.9375, 0.002, 0, 0, 0.0, 4, 6, 0, 0, 10, -1, 1, 0, 1, 0, 0, 0.0},
+        {"skew +4 bauds lead 64", 0.5, 0.004, 64, 128, 0.0, -1, -1, 0, 4, 10, -1, 1, 0, 0, 0, 255, 0.0},
+        {"skew -4 bauds lead 0", 0.5, -0.004, 0, 128, 0.0, -1, -1, 0, 0, 7, -1, 1, 0, 0, 0, -256, 0.0},
+        {"image and ties 0.53125 +0.4%", 0.53125, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.01},
+        {"image and ties 0.59375 -0.4%", 0.59375, -0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.01},
+        {"image and ties 0.96875 +0.4%", 0.96875, 0.004, 0, 0, 0.0, -1, -1, 0, 0, 10, -1, 1, 0, 0, 0, 0, 0.01},
+        {"step 10 cycles before the gate", 0.9375, 0.0, 0, 0, 0.0, -1, -1, 10, 0, 10, -1, 1, 0, 0, 0, 0, 0.0},
     };
     size_t k;
 

@@ -199,9 +199,9 @@ preambles. The findings are listed in the following table.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-R5-1   high     Near the odd multiples of 1/32 of the ratio        Not fixed. The chapter states the bias. A           not covered
-                (0.53125, 0.59375, 0.96875), the preamble's image  correction by double-angle basis sums and a finer
-                leaks into each window's bin by up to 0.042 and    basis index is listed as a known issue.
+R5-1   high     Near the odd multiples of 1/32 of the ratio        Each window's image is removed through double-angle model_acq, itr_model_large,
+                (0.53125, 0.59375, 0.96875), the preamble's image  basis sums, and the basis index has 8 bits.         itr_model_small
+                leaks into each window's bin by up to 0.042 and
                 every other basis index lies on a rounding tie.
                 All windows see the same error, so the grid starts
                 up to 4% of a bit off on a clean preamble.

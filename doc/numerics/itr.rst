@@ -80,10 +80,13 @@ from the fragment start. The basis phase of sample ``n``, in turns with LSB
 
 * ``inc = ratio >> 2``, the preamble frequency (a quarter of the baud rate),
 * ``phi[n] = (n * inc) mod 2^24``,
-* ``idx[n] = ((phi[n] + 2^17) >> 18) mod 64``.
+* ``idx[n] = ((phi[n] + 2^15) >> 16) mod 256``.
 
-The basis tables hold ``C[k] = round(127 cos(2 pi k / 64))`` and
-``S[k] = round(127 sin(2 pi k / 64))`` for ``k`` from 0 to 63.
+The basis tables hold ``C[k] = round(127 cos(2 pi k / 256))`` and
+``S[k] = round(127 sin(2 pi k / 256))`` for ``k`` from 0 to 255. An index of 8
+bits keeps the bias from rounding ties below 1/1024 turn. At ratios that are odd
+multiples of 1/32, every other sample's phase lies next to a tie, and an index
+of 6 bits biased the angle by 1/256 turn (1.6% of a bit).
 
 Windows
 -------
@@ -111,9 +114,11 @@ Per reader and window the estimator sums
 * ``I = sum of x[n] * C[idx[n]]`` and ``Q = - sum of x[n] * S[idx[n]]``,
 * ``Sx = sum of x[n]``,
 * ``Cs = sum of C[idx[n]]`` and ``Ss = sum of S[idx[n]]``,
+* ``Gc = sum of C[(2 * idx[n]) mod 256]`` and
+  ``Gs = sum of S[(2 * idx[n]) mod 256]``, the double-angle basis,
 
-with ``n`` running over the reader's own window, so ``Cs`` and ``Ss`` are kept
-per reader. The basis phase ``phi[n]`` is that of the sample index from the
+with ``n`` running over the reader's own window, so the basis sums are kept per
+reader. The basis phase ``phi[n]`` is that of the sample index from the
 fragment start for both readers, so reader 1's angles carry its skew in their
 intercept and not in the common slope.
 
@@ -122,6 +127,23 @@ It then takes the window mean out of the bin, because a DC offset leaks into a
 
 * ``I' = I - ((Sx * Cs) >>> 5)`` and ``Q' = Q + ((Sx * Ss) >>> 5)``, 21-bit
   signed.
+
+The preamble is real, so its image at the negative frequency also falls into the
+bin, by ``|sin(16 pi ratio)| / (32 |sin(pi ratio / 2)|)`` of its magnitude. That
+is zero where ``16 * ratio`` is a whole number and reaches 0.042 near the odd
+multiples of 1/32 (0.53125, 0.59375 and so on). Windows lie 16 bits, four
+preamble periods, apart, so every window would carry nearly the same angle
+error, up to 2.7% of a bit, and the fit would keep it. The image is ``G *
+conj(Z)`` over ``127 * 32`` with ``Z = I' + jQ'`` and ``G = Gc - jGs``, and it
+is taken out with a shift by 12 in place of the division:
+
+* ``I'' = sat_21(I' - ((Gc * I' - Gs * Q') >>> 12))``,
+* ``Q'' = sat_21(Q' + ((Gc * Q' + Gs * I') >>> 12))``.
+
+The shift leaves 0.8% of the image. On clean preambles at ratios 0.53125,
+0.59375 and 0.96875 the position load lies within 0.1% of a baud of a bit
+centre (``make test-model_acq``, limit 1%), where the 6-bit index without the
+image correction was up to 5% off.
 
 Window ``k`` is flagged for reader ``r`` when any of its samples carries an
 erasure flag, that is when reader ``r``'s extended flag ``ext[m]`` on the raw
@@ -133,9 +155,10 @@ window's vector and every flag window of both readers is in.
 Vector magnitude and angle
 --------------------------
 
-Each window's ``(I', Q')`` goes through a vectoring CORDIC with 23-bit signed
-``(X, Y)`` and a 16-bit angle ``A`` in turns. It starts with ``X = I', Y = Q', A
-= 0`` when ``I' >= 0``, and with ``X = -I', Y = -Q', A = 2^15`` otherwise. Then
+Each window's ``(I'', Q'')`` goes through a vectoring CORDIC with 23-bit signed
+``(X, Y)`` and a 16-bit angle ``A`` in turns. It starts with ``X = I''``,
+``Y = Q''`` and ``A = 0`` when ``I'' >= 0``, and with ``X = -I''``,
+``Y = -Q''`` and ``A = 2^15`` otherwise. Then
 for ``i`` from 0 to 13, with ``X`` and ``Y`` read before the step,
 
 * when ``Y >= 0``: ``X += Y >>> i``, ``Y -= X >>> i``, ``A += T[i]``,
@@ -144,23 +167,6 @@ for ``i`` from 0 to 13, with ``X`` and ``Y`` read before the step,
 with ``A`` taken modulo 2^16 and ``T = 8192, 4836, 2555, 1297, 651, 326, 163,
 81, 41, 20, 10, 5, 3, 1``. The magnitude of window ``k`` of reader ``r`` is
 ``M_r,k = X`` and its angle ``theta_r,k = A``.
-
-Basis accuracy
---------------
-
-The window sums carry two errors that depend on the ratio. The preamble is real,
-so its image at the negative frequency leaks into the bin by
-``|sin(16 pi ratio)| / (32 |sin(pi ratio / 2)|)`` of its magnitude, which is
-zero where ``16 * ratio`` is a whole number and reaches 0.042 near the odd
-multiples of 1/32 (0.53125, 0.59375 and so on). The basis index is rounded to
-1/64 turn, and at those same ratios every other sample's phase lies next to a
-rounding tie, which biases the angle by up to 1/256 turn. Windows lie 16 bits,
-four preamble periods, apart, so every window carries nearly the same error and
-the fit keeps it. The leak can move the angle by up to 0.042 rad (2.7% of a bit)
-and the rounding by 1.6% of a bit, so on a clean preamble the grid can start up
-to 4% of a bit off near the odd multiples of 1/32. Ratios that are multiples of
-1/16, among them 0.5 and 0.9375, see neither error. The loop removes the offset
-in tracking, and this is a known issue of the estimator.
 
 Lead reader
 -----------

@@ -315,12 +315,6 @@ without failing.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
-- **Acquisition estimator bias near odd multiples of 1/32 of the ratio.** At
-  ratios such as 0.53125, 0.59375 and 0.96875 the preamble's image leaks into
-  every window's bin and the basis index rounds on ties, so the position load
-  can start up to 4% of a bit off on a clean preamble (finding R5-1 of the
-  design review record). The loop removes the offset in tracking. No test runs
-  at these ratios.
 - **Implementation loss not resolved.** The soft detector's trained and reset
   tables now use an LLR shift of 7, because a shift of 6 saturated the 6-bit LLRs
   and priors near a failure rate of 1e-2. `make loss` at the zone budget of 3

@@ -216,9 +216,9 @@ R5-4   medium   A short last fragment's estimate is still in       The estimator
                 computation when the control unit changes the step tap's sof until its loads are made.                 itr_zone_switch_small
                 after the gate falls, so its loads use the next
                 zone's step and ratio.
-R5-5   medium   Writing the recommended LOOP_GAIN word 0x00061544  The chapter gives the timing fields alone and the   text only
-                clears the gain loop's shifts in bits 27:20.       word with the gain loop's reset shifts
-                                                                   (0x00561544), written by read-modify-write.
+R5-5   medium   Writing the recommended LOOP_GAIN word 0x00061544  The chapter states that firmware sets the timing    text only
+                clears the gain loop's shifts in bits 27:20.       fields of LOOP_GAIN by read-modify-write, which
+                                                                   keeps the gain loop's shifts.
 R5-6   low      Readers tied at one clean guaranteed window each,  The tie rule of TR-15 compares the sets that the    itr_find_tr15, model_acq
                 with reader 0's set holding that window alone,     readers would form.
                 give no frequency load although reader 1's set

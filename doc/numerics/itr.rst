@@ -44,7 +44,9 @@ FE_CFG      24:16   pref     Preamble amplitude target at ``fe_smp``, used for t
 =========== ======= ======== ================================================================
 
 The gain loop's shifts (LOOP_GAIN bits 27:20), the asperity fields and the other
-FE_CFG fields are given in the front-end chapter. SKEW is ignored in the small
+FE_CFG fields are given in the front-end chapter. Firmware sets the timing fields
+of LOOP_GAIN by read-modify-write, so that a recommended setting of those fields
+leaves the gain loop's shifts as they are. SKEW is ignored in the small
 build. SKEW must be changed only outside fragments. The step may change from the
 fall of a fragment's gate on, while the fragment's last samples are still in the
 delay line, because the NCO keeps the step the fragment started with (section on
@@ -460,21 +462,18 @@ Gains               Slips 19 dB  Slips 20 dB  Slips 24 dB  Cold / warm rms 24 dB
 3, 9, 5, 13, 0      (18 dB: 34)  (not run)    0            0.036 / 0.032
 =================== ============ ============ ============ =====================
 
-The first set is the recommended setting of the timing fields (LOOP_GAIN bits
-19:0 and 31:28, 0x00061544 with the other bits clear) and the default of the
-slip run. Bits 27:20 hold the front end's gain loop shifts, which a write of
-0x00061544 alone would clear, so firmware sets the timing fields by
-read-modify-write, which gives 0x00561544 with the gain loop's reset shifts. The
-19 dB and 20 dB columns use 512 sectors, the 24 dB column 256, and the figures
-in parentheses are from 256 sectors at 18 dB. These runs were made with the
-model as it stood while the gains were chosen, in which the loops took their
-first baud at the end of the preamble that the window set had found and the gain
-and baseline errors of a fragment's tail were not yet held off. With the fixed
-start of 136, the first set gave 0.0354 and 0.0280 (cold and warm rms at 24 dB,
-512 sectors) and one slip in 512 sectors at 20 dB. The table has not been
-repeated on the final model. The decision delay of the loop detector is fixed by
-its look-ahead of 5 bauds and was not varied. The unit tests keep their own
-gains (5 and 11 in both states) where a case says so.
+The first set (LOOP_GAIN 0x00061544) is the recommended value and the default
+of the slip run. The 19 dB and 20 dB columns use 512 sectors, the 24 dB column
+256, and the figures in parentheses are from 256 sectors at 18 dB. These runs
+were made with the model as it stood while the gains were chosen, in which the
+loops took their first baud at the end of the preamble that the window set had
+found and the gain and baseline errors of a fragment's tail were not yet held
+off. With the fixed start of 136, the first set gave 0.0354 and 0.0280 (cold and
+warm rms at 24 dB, 512 sectors) and one slip in 512 sectors at 20 dB. The table
+has not been repeated on the final model. The
+decision delay of the loop detector is fixed by its look-ahead of 5 bauds and
+was not varied. The unit tests keep their own gains (5 and 11 in both states)
+where a case says so.
 
 
 Timing of the loads

@@ -84,11 +84,11 @@ module kkp_itr_est #(
   wire                    sof_e2;
   wire [WINS*READERS-1:0] win_bad;
   wire                    fdone;
-  wire                    vld_e6;
-  wire [             3:0] tag_e6;
-  wire [  READERS*21-1:0] ci_e6;
-  wire [  READERS*21-1:0] cq_e6;
-  wire [  READERS*13-1:0] x_e6;
+  wire                    vld_e4;
+  wire [             3:0] tag_e4;
+  wire [  READERS*21-1:0] ci_e4;
+  wire [  READERS*21-1:0] cq_e4;
+  wire [  READERS*13-1:0] x_e4;
 
   kkp_itr_est_win #(
       .READERS(READERS),
@@ -111,11 +111,11 @@ module kkp_itr_est #(
       .sof_e2   (sof_e2),
       .win_bad  (win_bad),
       .fdone    (fdone),
-      .vld_e6   (vld_e6),
-      .tag_e6   (tag_e6),
-      .ci_e6    (ci_e6),
-      .cq_e6    (cq_e6),
-      .x_e6     (x_e6)
+      .vld_e4   (vld_e4),
+      .tag_e4   (tag_e4),
+      .ci_e4    (ci_e4),
+      .cq_e4    (cq_e4),
+      .x_e4     (x_e4)
   );
 
   reg [IDX_W-1:0] wstart[0:SLOTS-1];
@@ -147,10 +147,10 @@ module kkp_itr_est #(
       ) u_cordic (
           .clk    (clk),
           .rst_n  (rst_n),
-          .in_vld (vld_e6),
-          .in_tag (tag_e6),
-          .in_i   (ci_e6[gr*21+:21]),
-          .in_q   (cq_e6[gr*21+:21]),
+          .in_vld (vld_e4),
+          .in_tag (tag_e4),
+          .in_i   (ci_e4[gr*21+:21]),
+          .in_q   (cq_e4[gr*21+:21]),
           .out_vld(cd_vld[gr]),
           .out_tag(cd_tag[gr*4+:4]),
           .out_mag(cd_mag[gr*23+:23]),
@@ -179,9 +179,9 @@ module kkp_itr_est #(
           ang[{r[0], k[3:0]}] <= cd_ang[r*16+:16];
         end
       end
-      if (vld_e6 && tag_e6 == 4'd4) sx4[r] <= x_e6[r*13+:13];
-      if (vld_e6 && tag_e6 == 4'd5) sx5[r] <= x_e6[r*13+:13];
-      if (vld_e6 && tag_e6 == 4'd6) sx6[r] <= x_e6[r*13+:13];
+      if (vld_e4 && tag_e4 == 4'd4) sx4[r] <= x_e4[r*13+:13];
+      if (vld_e4 && tag_e4 == 4'd5) sx5[r] <= x_e4[r*13+:13];
+      if (vld_e4 && tag_e4 == 4'd6) sx6[r] <= x_e4[r*13+:13];
     end
   end
 

@@ -25,11 +25,11 @@ module kkp_itr_est_win #(
     output reg                        sof_e2,
     output wire [     11*READERS-1:0] win_bad,
     output reg                        fdone,
-    output reg                        vld_e6,
-    output reg  [                3:0] tag_e6,
-    output reg  [     READERS*21-1:0] ci_e6,
-    output reg  [     READERS*21-1:0] cq_e6,
-    output reg  [     READERS*13-1:0] x_e6
+    output reg                        vld_e4,
+    output reg  [                3:0] tag_e4,
+    output reg  [     READERS*21-1:0] ci_e4,
+    output reg  [     READERS*21-1:0] cq_e4,
+    output reg  [     READERS*13-1:0] x_e4
 );
 
   localparam integer IDX_W = 11;
@@ -148,7 +148,7 @@ module kkp_itr_est_win #(
   reg     [ READERS*WINS-1:0] wend;
   reg                         fend;
   reg     [        IDX_W-1:0] n_l;
-  /* verilator lint_off UNUSEDSIGNAL */  // the top six bits of the rounded phase index the table
+  /* verilator lint_off UNUSEDSIGNAL */  // the top eight bits of the rounded phase index the table
   reg     [             23:0] ph_r;
   /* verilator lint_on UNUSEDSIGNAL */
   integer                     b;
@@ -216,8 +216,6 @@ module kkp_itr_est_win #(
   // --------------------------------------------------------------------------
   wire [LANES*8-1:0] cos_e1;
   wire [LANES*8-1:0] sin_e1;
-  wire [LANES*8-1:0] cos2_e1;
-  wire [LANES*8-1:0] sin2_e1;
 
   genvar gl;
   generate
@@ -226,13 +224,6 @@ module kkp_itr_est_win #(
           .index (tix_e1[gl*8+:8]),
           .cosine(cos_e1[gl*8+:8]),
           .sine  (sin_e1[gl*8+:8])
-      );
-
-      // Double-angle basis for the image of the real preamble
-      kkp_itr_trig u_trig2 (
-          .index ({tix_e1[gl*8+:7], 1'b0}),
-          .cosine(cos2_e1[gl*8+:8]),
-          .sine  (sin2_e1[gl*8+:8])
       );
     end
   endgenerate
@@ -260,8 +251,6 @@ module kkp_itr_est_win #(
   reg signed [              7:0] x_e2    [0:READERS*LANES-1];
   reg signed [              7:0] c_e2    [        0:LANES-1];
   reg signed [              7:0] s_e2    [        0:LANES-1];
-  reg signed [              7:0] c2_e2   [        0:LANES-1];
-  reg signed [              7:0] s2_e2   [        0:LANES-1];
   reg        [READERS*LANES-1:0] bank_e2 [        0:BANKS-1];
   reg        [      READERS-1:0] bad_e2  [         0:WINS-1];
   reg        [ READERS*WINS-1:0] wend_e2;
@@ -279,10 +268,8 @@ module kkp_itr_est_win #(
       end
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      c_e2[l]  <= $signed(cos_e1[l*8+:8]);
-      s_e2[l]  <= $signed(sin_e1[l*8+:8]);
-      c2_e2[l] <= $signed(cos2_e1[l*8+:8]);
-      s2_e2[l] <= $signed(sin2_e1[l*8+:8]);
+      c_e2[l] <= $signed(cos_e1[l*8+:8]);
+      s_e2[l] <= $signed(sin_e1[l*8+:8]);
     end
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_e2[b] <= bank_e1[b];
@@ -312,8 +299,6 @@ module kkp_itr_est_win #(
   reg signed [            12:0] acc_x    [0:BANKS*READERS-1];
   reg signed [            12:0] acc_c    [0:BANKS*READERS-1];
   reg signed [            12:0] acc_s    [0:BANKS*READERS-1];
-  reg signed [            12:0] acc_gc   [0:BANKS*READERS-1];
-  reg signed [            12:0] acc_gs   [0:BANKS*READERS-1];
   reg        [     READERS-1:0] bad      [         0:WINS-1];
   reg        [        WINS-1:0] done;
   reg        [       BANKS-1:0] clr;
@@ -324,8 +309,6 @@ module kkp_itr_est_win #(
   reg signed [            12:0] nx       [0:BANKS*READERS-1];
   reg signed [            12:0] nc       [0:BANKS*READERS-1];
   reg signed [            12:0] ns       [0:BANKS*READERS-1];
-  reg signed [            12:0] ngc      [0:BANKS*READERS-1];
-  reg signed [            12:0] ngs      [0:BANKS*READERS-1];
   reg        [        WINS-1:0] all_now;
   reg        [        WINS-1:0] all_next;
   reg        [     READERS-1:0] bad_sof  [         0:WINS-1];
@@ -333,19 +316,15 @@ module kkp_itr_est_win #(
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
       for (r = 0; r < READERS; r = r + 1) begin
-        nc[b*READERS+r]  = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b*READERS+r];
-        ns[b*READERS+r]  = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b*READERS+r];
-        ngc[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_gc[b*READERS+r];
-        ngs[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_gs[b*READERS+r];
-        ni[b*READERS+r]  = (sof_e2 || clr[b]) ? 20'sd0 : acc_i[b*READERS+r];
-        nq[b*READERS+r]  = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
-        nx[b*READERS+r]  = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
+        nc[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_c[b*READERS+r];
+        ns[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_s[b*READERS+r];
+        ni[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_i[b*READERS+r];
+        nq[b*READERS+r] = (sof_e2 || clr[b]) ? 20'sd0 : acc_q[b*READERS+r];
+        nx[b*READERS+r] = (sof_e2 || clr[b]) ? 13'sd0 : acc_x[b*READERS+r];
         for (l = 0; l < LANES; l = l + 1) begin
           if (bank_e2[b][r*LANES+l]) begin
             nc[b*READERS+r] = nc[b*READERS+r] + $signed({{5{c_e2[l][7]}}, c_e2[l]});
             ns[b*READERS+r] = ns[b*READERS+r] + $signed({{5{s_e2[l][7]}}, s_e2[l]});
-            ngc[b*READERS+r] = ngc[b*READERS+r] + $signed({{5{c2_e2[l][7]}}, c2_e2[l]});
-            ngs[b*READERS+r] = ngs[b*READERS+r] + $signed({{5{s2_e2[l][7]}}, s2_e2[l]});
             ni[b*READERS+r] = ni[b*READERS+r] +
                 $signed({{4{pc_e2[r*LANES+l][15]}}, pc_e2[r*LANES+l]});
             nq[b*READERS+r] = nq[b*READERS+r] -
@@ -368,13 +347,11 @@ module kkp_itr_est_win #(
 
   always @(posedge clk) begin
     for (b = 0; b < BANKS * READERS; b = b + 1) begin
-      acc_c[b]  <= nc[b];
-      acc_s[b]  <= ns[b];
-      acc_gc[b] <= ngc[b];
-      acc_gs[b] <= ngs[b];
-      acc_i[b]  <= ni[b];
-      acc_q[b]  <= nq[b];
-      acc_x[b]  <= nx[b];
+      acc_c[b] <= nc[b];
+      acc_s[b] <= ns[b];
+      acc_i[b] <= ni[b];
+      acc_q[b] <= nq[b];
+      acc_x[b] <= nx[b];
     end
   end
 
@@ -414,8 +391,6 @@ module kkp_itr_est_win #(
   reg        [READERS*21-1:0] ci;
   reg        [READERS*21-1:0] cq;
   reg        [READERS*13-1:0] xw;
-  reg        [READERS*13-1:0] gcw;
-  reg        [READERS*13-1:0] gsw;
   /* verilator lint_off UNUSEDSIGNAL */  // the mean is the window sum over 32, so five bits drop
   reg signed [          25:0] mi;
   reg signed [          25:0] mq;
@@ -447,98 +422,22 @@ module kkp_itr_est_win #(
       ci[r*21+:21] = $unsigned(vi);
       cq[r*21+:21] = $unsigned(vq);
       xw[r*13+:13] = $unsigned(xm);
-      gcw[r*13+:13] = $unsigned(acc_gc[done_bank*READERS+r]);
-      gsw[r*13+:13] = $unsigned(acc_gs[done_bank*READERS+r]);
     end
   end
-
-  reg [READERS*21-1:0] ci_e4;
-  reg [READERS*21-1:0] cq_e4;
-  reg [READERS*13-1:0] x_e4;
-  reg [READERS*13-1:0] gc_e4;
-  reg [READERS*13-1:0] gs_e4;
-  reg                  vld_e4;
-  reg [           3:0] tag_e4;
 
   always @(posedge clk) begin
     ci_e4 <= ci;
     cq_e4 <= cq;
     x_e4  <= xw;
-    gc_e4 <= gcw;
-    gs_e4 <= gsw;
-  end
-
-  // --------------------------------------------------------------------------
-  // E5, E6: the image of the real preamble is taken out of the bin
-  // --------------------------------------------------------------------------
-  // The image leaks in by up to 0.042 of the magnitude where a window holds a
-  // fractional number of preamble periods. The double-angle sums G give it as
-  // G * conj(Z) / (127 * 32), taken here as a shift by 12.
-  reg signed [          33:0] p_ci_e5[0:READERS-1];
-  reg signed [          33:0] p_sq_e5[0:READERS-1];
-  reg signed [          33:0] p_cq_e5[0:READERS-1];
-  reg signed [          33:0] p_si_e5[0:READERS-1];
-  reg        [READERS*21-1:0] ci_e5;
-  reg        [READERS*21-1:0] cq_e5;
-  reg        [READERS*13-1:0] x_e5;
-  reg                         vld_e5;
-  reg        [           3:0] tag_e5;
-
-  always @(posedge clk) begin
-    for (r = 0; r < READERS; r = r + 1) begin
-      p_ci_e5[r] <= $signed(gc_e4[r*13+:13]) * $signed(ci_e4[r*21+:21]);
-      p_sq_e5[r] <= $signed(gs_e4[r*13+:13]) * $signed(cq_e4[r*21+:21]);
-      p_cq_e5[r] <= $signed(gc_e4[r*13+:13]) * $signed(cq_e4[r*21+:21]);
-      p_si_e5[r] <= $signed(gs_e4[r*13+:13]) * $signed(ci_e4[r*21+:21]);
-    end
-    ci_e5 <= ci_e4;
-    cq_e5 <= cq_e4;
-    x_e5  <= x_e4;
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the correction over 2^12 stays within 23 bits
-  reg signed [34:0] img_i;
-  reg signed [34:0] img_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [22:0] zi;
-  reg signed [22:0] zq;
-  reg [READERS*21-1:0] ci_n;
-  reg [READERS*21-1:0] cq_n;
-
-  always @(*) begin
-    for (r = 0; r < READERS; r = r + 1) begin
-      img_i = ({p_ci_e5[r][33], p_ci_e5[r]} - {p_sq_e5[r][33], p_sq_e5[r]}) >>> 12;
-      img_q = ({p_cq_e5[r][33], p_cq_e5[r]} + {p_si_e5[r][33], p_si_e5[r]}) >>> 12;
-      zi = $signed({{2{ci_e5[r*21+20]}}, ci_e5[r*21+:21]}) - img_i[22:0];
-      zq = $signed({{2{cq_e5[r*21+20]}}, cq_e5[r*21+:21]}) + img_q[22:0];
-      ci_n[r*21+:21] = (zi > 23'sd1048575) ? 21'h0F_FFFF :
-          (zi < -23'sd1048576) ? 21'h10_0000 : zi[20:0];
-      cq_n[r*21+:21] = (zq > 23'sd1048575) ? 21'h0F_FFFF :
-          (zq < -23'sd1048576) ? 21'h10_0000 : zq[20:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    ci_e6 <= ci_n;
-    cq_e6 <= cq_n;
-    x_e6  <= x_e5;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vld_e4 <= 1'b0;
       tag_e4 <= 4'd0;
-      vld_e5 <= 1'b0;
-      tag_e5 <= 4'd0;
-      vld_e6 <= 1'b0;
-      tag_e6 <= 4'd0;
     end else begin
       vld_e4 <= any_done;
       tag_e4 <= done_win;
-      vld_e5 <= vld_e4;
-      tag_e5 <= tag_e4;
-      vld_e6 <= vld_e5;
-      tag_e6 <= tag_e5;
     end
   end
 

@@ -91,8 +91,6 @@ typedef struct {
     int64_t x_sum[RD_READERS][ACQ_WIN];
     int64_t c_sum[RD_READERS][ACQ_WIN];
     int64_t s_sum[RD_READERS][ACQ_WIN];
-    int64_t gc_sum[RD_READERS][ACQ_WIN];  /* double-angle basis sums */
-    int64_t gs_sum[RD_READERS][ACQ_WIN];
     int     flag[RD_READERS][ACQ_WIN];
     int64_t w[ACQ_WIN];                /* grid starts, reader 0's windows */
     int64_t wr[RD_READERS][ACQ_WIN];   /* each reader's own window starts */
@@ -516,8 +514,6 @@ static void acq_swap_sums(acq_t *a)
     swap64(a->x_sum[0], a->x_sum[1], ACQ_WIN);
     swap64(a->c_sum[0], a->c_sum[1], ACQ_WIN);
     swap64(a->s_sum[0], a->s_sum[1], ACQ_WIN);
-    swap64(a->gc_sum[0], a->gc_sum[1], ACQ_WIN);
-    swap64(a->gs_sum[0], a->gs_sum[1], ACQ_WIN);
     swap64(a->wr[0], a->wr[1], ACQ_WIN);
     swap_int(a->flag[0], a->flag[1], ACQ_WIN);
 }
@@ -532,15 +528,10 @@ static void acq_vectors(const acq_t *a, int readers, int64_t mag[][ACQ_WIN],
 
     for (r = 0; r < readers; r++)
         for (k = 0; k < ACQ_WIN; k++) {
-            int64_t i1 = sat(a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[r][k], 5), 21);
-            int64_t q1 = sat(a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[r][k], 5), 21);
-            int64_t gc = a->gc_sum[r][k];
-            int64_t gs = a->gs_sum[r][k];
-            /* image of the real preamble, G * conj(Z) over 2^12 */
-            int64_t i2 = sat(i1 - asr(gc * i1 - gs * q1, 12), 21);
-            int64_t q2 = sat(q1 + asr(gc * q1 + gs * i1, 12), 21);
+            int64_t i1 = a->i_sum[r][k] - asr(a->x_sum[r][k] * a->c_sum[r][k], 5);
+            int64_t q1 = a->q_sum[r][k] + asr(a->x_sum[r][k] * a->s_sum[r][k], 5);
 
-            cordic(i2, q2, &mag[r][k], &theta[r][k]);
+            cordic(sat(i1, 21), sat(q1, 21), &mag[r][k], &theta[r][k]);
         }
 }
 
@@ -857,8 +848,6 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         memset(a->x_sum, 0, sizeof a->x_sum);
         memset(a->c_sum, 0, sizeof a->c_sum);
         memset(a->s_sum, 0, sizeof a->s_sum);
-        memset(a->gc_sum, 0, sizeof a->gc_sum);
-        memset(a->gs_sum, 0, sizeof a->gs_sum);
         memset(a->flag, 0, sizeof a->flag);
         memset(a->dc_ok, 0, sizeof a->dc_ok);
         memset(a->gain_ok, 0, sizeof a->gain_ok);
@@ -905,7 +894,6 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         int64_t inc = a->ratio >> 2;
         int64_t phi = (n * inc) & 0xFFFFFF;
         int idx = (int)(((phi + (1 << 15)) >> 16) & (BASIS - 1));
-        int idx2 = (2 * idx) & (BASIS - 1);
 
         for (k = 0; k < ACQ_WIN; k++)
             for (r = 0; r < rd->readers; r++) {
@@ -914,8 +902,6 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
                 if (n >= w && n < w + 32) {
                     a->c_sum[r][k] += cos_tab[idx];
                     a->s_sum[r][k] += sin_tab[idx];
-                    a->gc_sum[r][k] += cos_tab[idx2];
-                    a->gs_sum[r][k] += sin_tab[idx2];
                     a->i_sum[r][k] += (int64_t)blk->x[r][lane] * cos_tab[idx];
                     a->q_sum[r][k] -= (int64_t)blk->x[r][lane] * sin_tab[idx];
                     a->x_sum[r][k] += blk->x[r][lane];

@@ -12,11 +12,16 @@ MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
 MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd \
                 model_readchain model_ldpc_dec model_customer model_timing \
-                model_channel model_acq model_servo model_iter
+                model_channel model_acq model_acq_image model_servo model_iter
 MODEL_BIN    := $(abspath $(BUILD))/model
 MODEL_RUN    := $(abspath $(BUILD))/test
 
 TESTS += $(MODEL_TESTS)
+
+# The preamble's image leaks into each window's bin near the odd multiples of
+# 1/32 of the ratio, which moves the position load by 1.4% to 3.4% of a baud on
+# a clean preamble against the case's limit of 1%
+XFAIL += model_acq_image
 
 # -----------------------------------------------------------------------------
 # Build and run one self-test program

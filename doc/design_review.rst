@@ -199,11 +199,11 @@ preambles. The findings are listed in the following table.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-R5-1   high     Near the odd multiples of 1/32 of the ratio        Each window's image is removed through double-angle model_acq, itr_model_large,
-                (0.53125, 0.59375, 0.96875), the preamble's image  basis sums, and the basis index has 8 bits.         itr_model_small
-                leaks into each window's bin by up to 0.042 and
-                every other basis index lies on a rounding tie.
-                All windows see the same error, so the grid starts
+R5-1   high     Near the odd multiples of 1/32 of the ratio        The basis index has 8 bits, which removes the tie   model_acq, model_acq_image (known
+                (0.53125, 0.59375, 0.96875), the preamble's image  bias. The image is not removed: a correction        issue)
+                leaks into each window's bin by up to 0.042 and    through double-angle basis sums was built and taken
+                every other basis index lies on a rounding tie.    out, because it moved the ratio-0.99 unit cases the
+                All windows see the same error, so the grid starts wrong way. Listed as a known issue.
                 up to 4% of a bit off on a clean preamble.
 R5-2   low      The DC load carries up to 7% of the preamble       Not fixed. The chapter states the residue, which    not covered
                 amplitude at ratio 0.55, because a window holds a  the baseline loop removes (as TR-10).

@@ -44,9 +44,9 @@ FE_CFG      24:16   pref     Preamble amplitude target at ``fe_smp``, used for t
 =========== ======= ======== ================================================================
 
 The gain loop's shifts (LOOP_GAIN bits 27:20), the asperity fields and the other
-FE_CFG fields are given in the front-end chapter. Firmware sets the timing fields
-of LOOP_GAIN by read-modify-write, so that a recommended setting of those fields
-leaves the gain loop's shifts as they are. SKEW is ignored in the small
+FE_CFG fields are given in the front-end chapter. Firmware sets the timing
+fields of LOOP_GAIN by read-modify-write, so that a recommended setting of those
+fields leaves the gain loop's shifts as they are. SKEW is ignored in the small
 build. SKEW must be changed only outside fragments. The step may change from the
 fall of a fragment's gate on, while the fragment's last samples are still in the
 delay line, because the NCO keeps the step the fragment started with (section on
@@ -116,8 +116,6 @@ Per reader and window the estimator sums
 * ``I = sum of x[n] * C[idx[n]]`` and ``Q = - sum of x[n] * S[idx[n]]``,
 * ``Sx = sum of x[n]``,
 * ``Cs = sum of C[idx[n]]`` and ``Ss = sum of S[idx[n]]``,
-* ``Gc = sum of C[(2 * idx[n]) mod 256]`` and
-  ``Gs = sum of S[(2 * idx[n]) mod 256]``, the double-angle basis,
 
 with ``n`` running over the reader's own window, so the basis sums are kept per
 reader. The basis phase ``phi[n]`` is that of the sample index from the
@@ -132,20 +130,16 @@ It then takes the window mean out of the bin, because a DC offset leaks into a
 
 The preamble is real, so its image at the negative frequency also falls into the
 bin, by ``|sin(16 pi ratio)| / (32 |sin(pi ratio / 2)|)`` of its magnitude. That
-is zero where ``16 * ratio`` is a whole number and reaches 0.042 near the odd
-multiples of 1/32 (0.53125, 0.59375 and so on). Windows lie 16 bits, four
-preamble periods, apart, so every window would carry nearly the same angle
-error, up to 2.7% of a bit, and the fit would keep it. The image is ``G *
-conj(Z)`` over ``127 * 32`` with ``Z = I' + jQ'`` and ``G = Gc - jGs``, and it
-is taken out with a shift by 12 in place of the division:
-
-* ``I'' = sat_21(I' - ((Gc * I' - Gs * Q') >>> 12))``,
-* ``Q'' = sat_21(Q' + ((Gc * Q' + Gs * I') >>> 12))``.
-
-The shift leaves 0.8% of the image. On clean preambles at ratios 0.53125,
-0.59375 and 0.96875 the position load lies within 0.1% of a baud of a bit
-centre (``make test-model_acq``, limit 1%), where the 6-bit index without the
-image correction was up to 5% off.
+is zero where ``16 * ratio`` is a whole number, among the tested ratios at 0.5
+and 0.9375, and reaches 0.042 near the odd multiples of 1/32 (0.53125, 0.59375
+and so on). Windows lie 16 bits, four preamble periods, apart, so every window
+carries nearly the same angle error, up to 2.7% of a bit, and the fit keeps it.
+On clean preambles at ratios 0.53125, 0.59375 and 0.96875 the position load lies
+1.4% to 3.4% of a baud from a bit centre (``make test-model_acq_image``, a known
+issue). Removing the image through double-angle basis sums, ``G * conj(Z)`` over
+``127 * 32``, brought these cases within 0.1% of a baud, but it moved the
+ratio-0.99 cases of the unit tests the wrong way (``make
+test-itr_eq_acq_zero_small`` from 3.1% to 4.6% rms), so it was taken out.
 
 Window ``k`` is flagged for reader ``r`` when any of its samples carries an
 erasure flag, that is when reader ``r``'s extended flag ``ext[m]`` on the raw
@@ -157,10 +151,10 @@ window's vector and every flag window of both readers is in.
 Vector magnitude and angle
 --------------------------
 
-Each window's ``(I'', Q'')`` goes through a vectoring CORDIC with 23-bit signed
-``(X, Y)`` and a 16-bit angle ``A`` in turns. It starts with ``X = I''``,
-``Y = Q''`` and ``A = 0`` when ``I'' >= 0``, and with ``X = -I''``,
-``Y = -Q''`` and ``A = 2^15`` otherwise. Then
+Each window's ``(I', Q')`` goes through a vectoring CORDIC with 23-bit signed
+``(X, Y)`` and a 16-bit angle ``A`` in turns. It starts with ``X = I'``,
+``Y = Q'`` and ``A = 0`` when ``I' >= 0``, and with ``X = -I'``,
+``Y = -Q'`` and ``A = 2^15`` otherwise. Then
 for ``i`` from 0 to 13, with ``X`` and ``Y`` read before the step,
 
 * when ``Y >= 0``: ``X += Y >>> i``, ``Y -= X >>> i``, ``A += T[i]``,

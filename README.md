@@ -315,6 +315,13 @@ without failing.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
+- **Acquisition estimator near odd multiples of 1/32 of the ratio.** At ratios
+  such as 0.53125, 0.59375 and 0.96875 the preamble's image leaks into every
+  window's bin, and on clean preambles the position load lies 1.4% to 3.4% of a
+  baud from a bit centre against the case's limit of 1% (`model_acq_image`,
+  finding R5-1). A correction through double-angle basis sums met the limit but
+  moved the ratio-0.99 unit cases the wrong way, so it was taken out. The loop
+  removes the offset in tracking, and no RTL test runs at these ratios.
 - **Implementation loss not resolved.** The soft detector's trained and reset
   tables now use an LLR shift of 7, because a shift of 6 saturated the 6-bit LLRs
   and priors near a failure rate of 1e-2. `make loss` at the zone budget of 3

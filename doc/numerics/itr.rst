@@ -192,8 +192,8 @@ set is formed by magnitude alone (section on the window set), and gives the lead
 to the reader whose set would hold more windows, so a reader that can give a
 pair load is not passed over for one that cannot. ``Mref_r`` and ``P_r`` are the
 window-set rule of the next sections with one member of ``B`` or none, and
-``P_r`` is used only in that case. The rule is registered in the two cycles
-after the last window's vector and the last flag window are in.
+``P_r`` is used only in that case. The rule takes three cycles after the last
+window's vector and the last flag window are in.
 
 Below, the subscript ``lead`` names the lead reader and ``other`` the other
 reader. In the small build reader 0 leads and there is no other reader. Every
@@ -476,14 +476,14 @@ Timing of the loads
 The raw tap's ``sof`` resets the loads to their nominal values: both valid bits
 clear, ``acq_pos = 3 * 2^22``, ``integ_est = 0``, ``S_load = step`` and the
 multiples ``k * step``. When the estimate is complete, the computed values
-replace them, and they are held until the next ``sof``. The estimate starts in
-the cycle after the last window's vector is in and the lead has been registered
-from the final flags, and it takes 25 cycles (stages A1 to A25: the window set,
-the moments, the three fits of five stages each side by side, the outlier test,
-the frequency and the position), which the front end's delay line covers
-(Kokopu-RDC Numerics: Front End, table of the delay line). The front end applies
-gain and DC to the fragment's first sample, and the NCO applies the position,
-integrator and step to the block that carries ``fe_sof``.
+replace them, and they are held until the next ``sof``. The estimate starts
+three cycles after the last window's vector and the last flag window are in,
+once the lead is registered, and it takes 25 cycles (stages A1 to A25: the
+window set, the moments, the three fits of five stages each side by side, the
+outlier test, the frequency and the position), which the front end's delay line
+covers (Kokopu-RDC Numerics: Front End, table of the delay line). The front end
+applies gain and DC to the fragment's first sample, and the NCO applies the
+position, integrator and step to the block that carries ``fe_sof``.
 
 NCO
 ===
@@ -697,7 +697,7 @@ both arrive at the partial-group rate. A sample in the last lanes of a block can
 be first used by a baud of the next block, which costs one more cycle. The
 delays of the unit's own stages are from the netlist timing of the large build
 after synthesis at the slow ASAP7 corner, before layout, where every path of the
-unit met the 3.0 ns clock (worst slack 185 ps, 167,088 cells, ``make synth-itr``
+unit met the 3.0 ns clock (worst slack 139 ps, 175,021 cells, ``make synth-itr``
 and ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
 their inputs. The measured figures are from the loop-latency tests (``make
 test-itr_latency_small``, ``make test-itr_latency_large``), which step the

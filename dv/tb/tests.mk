@@ -166,6 +166,10 @@ $(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
 # A read whose gate falls early, with a read of another zone queued behind it
 $(eval $(call tb_test,tb_zone_short_large,large,tb_zone_short,64))
 $(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
+# The same with the next zone at another step, which the control unit may load
+# while the first fragment's estimate is still in computation
+$(eval $(call tb_test,tb_zone_short_step_large,large,tb_zone_short_step,66))
+$(eval $(call tb_test,tb_zone_short_step_small,small,tb_zone_short_step,67))
 
 # -----------------------------------------------------------------------------
 # Global iterations and the scheduler

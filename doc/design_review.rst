@@ -212,8 +212,8 @@ R5-3   medium   At ratio 0.5, +0.5% and a gate lead of 0, window 7 The phase win
                 runs past the preamble end, passes every test and  left in the set, or the set's highest window when   load check of the acquisition tests
                 becomes the phase window, which moves the grid by  it holds none.
                 up to 4.9% of a bit.
-R5-4   medium   A short last fragment's estimate is still in       The estimator holds step and ratio from the raw     itr_zone_switch_large,
-                computation when the control unit changes the step tap's sof until its loads are made.                 itr_zone_switch_small
+R5-4   medium   A short last fragment's estimate is still in       The estimator holds step and ratio from the raw     tb_zone_short_step_large,
+                computation when the control unit changes the step tap's sof until its loads are made.                 tb_zone_short_step_small
                 after the gate falls, so its loads use the next
                 zone's step and ratio.
 R5-5   medium   Writing the recommended LOOP_GAIN word 0x00061544  The chapter states that firmware sets the timing    text only

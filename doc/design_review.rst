@@ -208,10 +208,10 @@ R5-1   high     Near the odd multiples of 1/32 of the ratio        The basis ind
 R5-2   low      The DC load carries up to 7% of the preamble       Not fixed. The chapter states the residue, which    not covered
                 amplitude at ratio 0.55, because a window holds a  the baseline loop removes (as TR-10).
                 fractional number of preamble periods.
-R5-3   medium   At ratio 0.5, +0.5% and a gate lead of 0, window 7 The phase window is the highest guaranteed window   itr_model_large, itr_model_small, the
-                runs past the preamble end, passes every test and  left in the set, or the set's highest window when   load check of the acquisition tests
-                becomes the phase window, which moves the grid by  it holds none.
-                up to 4.9% of a bit.
+R5-3   medium   At ratio 0.5, +0.5% and a gate lead of 0, window 7 The phase window is the highest guaranteed window   The rule: itr_model_large,
+                runs past the preamble end, passes every test and  left in the set, or the set's highest window when   itr_model_small and the acquisition
+                becomes the phase window, which moves the grid by  it holds none.                                      tests' load check. The case itself:
+                up to 4.9% of a bit.                                                                                   not covered
 R5-4   medium   A short last fragment's estimate is still in       The estimator holds step and ratio from the raw     tb_zone_short_step_large,
                 computation when the control unit changes the step tap's sof until its loads are made.                 tb_zone_short_step_small
                 after the gate falls, so its loads use the next

@@ -568,7 +568,7 @@ Address Name         Access Reset         Content
 0x044   TA_GUARD     RW     0x00001020    Front end, asperity guard spans
 0x048   SM_CFG       RW     0x00002002    Sync-mark detector
 0x04C   SM_WIN       RW     0x0A028096    Sync-mark search windows
-0x050   LOOP_GAIN    RW     0x00059124    Timing and gain loops
+0x050   LOOP_GAIN    RW     0xF0069944    Timing and gain loops
 0x054   LMS_GAIN     RW     0             Equalizer adaptation
 0x058   SKEW         RW     0             Down-track reader skew
 0x05C   DEC_CFG      RW     0x00000004    Decoder and scheduler
@@ -591,6 +591,11 @@ Address Name         Access Reset         Content
 0x0D0   STAT_HIST    RO     0             16 words at 0x0D0 to 0x10C, word n counts read sectors
                                           that used n global iterations
 ======= ============ ====== ============= ==========================================================
+
+The reset value of LOOP_GAIN is the recommended setting of the timing loop's
+gains and schedule (Kokopu-RDC Numerics: Timing Recovery, section on the tracking
+gains). Firmware that changes the timing loop's fields writes them by
+read-modify-write, which keeps the gain loop's shifts in bits 27:20.
 
 Control and state
 -----------------

@@ -77,7 +77,7 @@ module kkp_top #(
   localparam [31:0] RST_TA_GUARD      = 32'h0000_1020;
   localparam [31:0] RST_SM_CFG        = 32'h0000_2002;
   localparam [31:0] RST_SM_WIN        = 32'h0A02_8096;
-  localparam [31:0] RST_LOOP_GAIN     = 32'h0005_9124;
+  localparam [31:0] RST_LOOP_GAIN     = 32'hF006_9944;
   localparam [31:0] RST_LMS_GAIN      = 32'h0000_0000;
   localparam [31:0] RST_SKEW          = 32'h0000_0000;
   localparam [31:0] RST_DEC_CFG       = 32'h0000_0004;

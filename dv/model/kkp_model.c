@@ -424,7 +424,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     m->regs.ta_guard = 0x00001020u;
     m->regs.sm_cfg = 0x00002002u;
     m->regs.sm_win = 0x0A028096u;
-    m->regs.loop_gain = 0x00059124u;
+    m->regs.loop_gain = 0xF0069944u;
     m->regs.fe_cfg = 0x00300000u;
     m->dec_cfg = 4u;
 

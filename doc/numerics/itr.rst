@@ -366,6 +366,13 @@ period, so the grid at the phase window can lie up to 2.7% of a bit off at
 ratio 0.99. The loop removes this error in tracking, and the acquisition tests
 at ratio 0.99 include it.
 
+The fold is not what keeps the small build at ratio 0.99 from the acquisition
+target on the nominal perpendicular medium, where the harmonic lies about 34 dB
+under the fundamental. Cold starts there miss the target by as much with the
+preamble played as its fundamental alone (``make slip`` with the
+fundamental-only preamble of the channel model), and the frequency load's
+residual, which the loop pulls in slowly, is the largest term of their error.
+
 Zero-phase load
 ---------------
 

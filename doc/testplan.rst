@@ -145,7 +145,8 @@ itr_find_tr21  TR-21    16 cold fragments at ratio 0.99 and +-0.5% in each build
 ============== ======== ===============================================================
 
 The load checker of the other timing-recovery tests follows the estimator's
-rules selected by ``ITR_EST_ARGS`` in ``dv/itr/tests.mk``.
+rules as the timing-recovery chapter gives them. The finding cases also apply
+the first lead-reader rules, to show that their case is one where the two differ.
 
 Timing slips of the bit-true model
 ==================================

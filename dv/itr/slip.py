@@ -155,7 +155,7 @@ def main():
     parser.add_argument("--cases", choices=["all", "ci", "none"], default="all")
     parser.add_argument("--sweep", nargs="*", default=[])
     parser.add_argument("--sweep-sectors", type=int, default=256)
-    parser.add_argument("--loop-gain", type=loop_gain, default="0x61544",
+    parser.add_argument("--loop-gain", type=loop_gain, default="0xF0069944",
                         help="a number, or fields such as kp_trk=5,ki_trk=12,acq_len=4")
     parser.add_argument("--preamble", choices=["pattern", "fundamental"], default="pattern",
                         help="fundamental plays every preamble without its harmonics")

@@ -383,10 +383,9 @@ module tb_kkp_itr #(
     return 1;
   endfunction
 
-  // Rules of the estimator: 0 those of the first lead-reader design, 1 those
-  // with the 8-bit basis index, the lead by clean guaranteed windows, reader
-  // 1's windows moved by the skew, each reader's gain and DC from its own
-  // windows and the refined reciprocal of the phase fit
+  // Rules of the estimator: 1 those of the design, 0 those of the first
+  // lead-reader design, which the finding cases use to show that their case
+  // is one where the two differ
   bit est_rules;
   bit est_table_only;
 
@@ -1563,7 +1562,7 @@ module tb_kkp_itr #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
     perp_mode = $test$plusargs("perp");
-    est_rules = $test$plusargs("est_rules_fixed");
+    est_rules = 1'b1;
     pref = perp_mode ? 48 : 128;
     src_medium(int'(perp_mode));
     // the nominal target on the perpendicular medium, which the stand-in's

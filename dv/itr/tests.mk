@@ -4,20 +4,13 @@
 
 ITR_SRC := dv/itr/itr_src.c
 
-# Rules that the load checker follows: the estimator's first lead-reader rules
-# unless +est_rules_fixed is given, which selects the 8-bit basis index, the
-# lead by clean guaranteed windows, reader 1's windows moved by the skew, each
-# reader's gain and DC from its own windows and the refined reciprocal of the
-# phase fit. The finding cases check the latter whatever is set here.
-ITR_EST_ARGS ?=
-
 define itr_test
 TESTS += $(1)
 $(1)_F    := dv/itr/itr_$(2).f
 $(1)_TOP  := tb_itr_$(2)
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3) $$(ITR_EST_ARGS)
+$(1)_ARGS := +mode=$(3)
 $(1)_SEED := 1
 endef
 
@@ -27,7 +20,7 @@ $(1)_F    := dv/itr/itr_$(2).f
 $(1)_TOP  := tb_itr_$(2)
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3) $$(ITR_EST_ARGS)
+$(1)_ARGS := +mode=$(3)
 $(1)_SEED := 1
 $(1)_TIMEOUT := 3600
 endef
@@ -59,7 +52,7 @@ $(1)_F    := dv/itr/itr_$(2)_eq.f
 $(1)_TOP  := tb_itr_$(2)_eq
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC)
-$(1)_ARGS := +mode=$(3) $$(ITR_EST_ARGS)
+$(1)_ARGS := +mode=$(3)
 $(1)_SEED := 1
 endef
 
@@ -143,9 +136,10 @@ $(eval $(call itr_zone,itr_zone_switch_small,small))
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
 # - small build at ratio 0.99: 0.073 at +0.5%, 0.083 at -0.5% and 0.067 at 0
 #   (0.056 and 0.050 with the equalizer in the loop), and 0.066 at ratio 0.5
-#   and -0.5%; the preamble's third harmonic folds within 0.015 of the sample
-#   rate of the fundamental and biases the frequency load, and the loop does
-#   not pull the rest in within the measured 512 bits at the test's gains;
+#   and -0.5%; the frequency load leaves up to about twice its bound, and the
+#   loop does not pull the rest in within the measured 512 bits at the test's
+#   gains (removing the preamble's third harmonic from the source leaves the
+#   miss where it was);
 # - reader 1 flagged over the preamble: 0.0413 (0.0415 with the equalizer);
 # - small build, asperity over the first 64 preamble bits at a gate lead of
 #   56 bits and -0.5%: 0.056;
@@ -207,7 +201,7 @@ SLIP_COLD          ?= 128
 SLIP_SWEEP         ?= 22:768 21:768 20:128 18:64 16:64 14:64
 SLIP_SWEEP_SECTORS ?= 256
 SLIP_JOBS          ?= 3
-SLIP_LOOP_GAIN     ?= 0x61544
+SLIP_LOOP_GAIN     ?= 0xF0069944
 SLIP_ARGS          ?=
 
 $(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)

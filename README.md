@@ -276,10 +276,11 @@ without failing.
   with +0.5% and -0.5% offset with the equalizer in the loop
   (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.7% to 8.3% at ratio
   0.99 and 6.6% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
-  preamble's aliased third harmonic cannot be separated from the fundamental
-  within 128 bits at ratio 0.99. This is the third acquisition design (the
-  least-squares estimate over every clean window), and these are its best
-  figures.
+  cause is the frequency load's remainder, which the loop pulls in too slowly,
+  and not the preamble's aliased third harmonic: without the harmonic in the
+  source the miss stays (timing-recovery chapter, Error budget). This is the
+  third acquisition design (the least-squares estimate over every clean
+  window), and these are its best figures.
 - **Flagged reader over the preamble.** With reader 1 flagged over the preamble
   the rms error is 4.1% (`itr_ta`, `itr_eq_ta`). With reader 0 flagged, reader 1
   now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%

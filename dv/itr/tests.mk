@@ -154,24 +154,10 @@ XFAIL += itr_eq_ta_leads_small
 XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 XFAIL += itr_eq_latency_single_small
 
-# Review findings of the lead-reader change, each failing until its fix lands:
-# - itr_find_tr14 fails until the fix of finding TR-14 lands: reader 0 with
-#   window 6 alone clean still leads, so no frequency is loaded (0.310 and
-#   0.309 rms at +0.5% and -0.5%);
-# - itr_find_tr15 fails until the fix of finding TR-15 lands: no pair load
-#   from reader 1's windows 9 and 10 (0.286 and 0.303 rms);
-# - itr_find_tr16 fails until the fix of finding TR-16 lands: reader 1's gain
-#   load at a skew of 255/64 baud and a gate lead of 64 bits is 4,348 against
-#   4,304 at ratio 0.5 and 4,178 against 4,098 at ratio 0.9375;
-# - itr_find_tr17 fails until the fix of finding TR-17 lands: with reader 0
-#   flagged over windows 4 and 5, reader 1's gain load is 4,059 against 4,178
-#   from its own windows 4 and 6;
-# - itr_find_tr21 and itr_find_tr21_small fail until the fix of finding TR-21
-#   lands: every position load of 16 fragments at ratio 0.99 differs from the
-#   expected one, and the table's reciprocal alone moves it by up to 0.22% of
-#   a sample.
-XFAIL += itr_find_tr14 itr_find_tr15 itr_find_tr16 itr_find_tr17
-XFAIL += itr_find_tr21 itr_find_tr21_small
+# Finding TR-15: both readers flagged over windows 4 to 6 now give the pair
+# load from reader 1's windows 9 and 10, but a pair 16 bits apart leaves about
+# 31% of the offset, and the rms is 0.128 at +0.5% and 0.0415 at -0.5%.
+XFAIL += itr_find_tr15
 
 # The nominal perpendicular medium at 24 dB, rms of a bit against the
 # specification's 4% (ratios 0.9375, 0.5 and 0.99 in that order):

@@ -287,19 +287,12 @@ without failing.
   with the equalizer) against 2.65% at -0.5% (`itr_ta_reader0`,
   `itr_eq_ta_reader0`), and the cause is not found. The loop takes no baud while
   either reader is flagged.
-- **Lead-reader review findings.** Each of findings TR-14 to TR-17 and TR-21 of
-  the design review record has a test that reaches its case and fails on the
-  RTL as it stands. Reader 0 with window 6 alone clean still leads and loads no
-  frequency, 31% rms (`itr_find_tr14`). Both readers flagged over windows 4 to
-  6 give no pair load from reader 1's windows 9 and 10, 29% to 30% rms
-  (`itr_find_tr15`). At a skew of 255/64 baud and a gate lead of 64 bits,
-  reader 1's gain load is 1% to 2% above the value from its own preamble
-  windows (`itr_find_tr16`). With reader 0 flagged over windows 4 and 5, reader
-  1 does not lead and its gain and DC do not come from its own windows 4 and 6
-  (`itr_find_tr17`). At ratio 0.99 the table's reciprocal alone moves the
-  start phase by up to 0.22% of a sample, and every position load of 16
-  fragments differs from the expected one (`itr_find_tr21`,
-  `itr_find_tr21_small`).
+- **Both readers flagged over the guaranteed windows.** With both readers
+  flagged over windows 4 to 6, the pair load now comes from reader 1's windows
+  9 and 10 (finding TR-15), but a pair 16 bits apart leaves about 31% of the
+  offset, and the rms is 12.8% at +0.5% and 4.15% at -0.5% (`itr_find_tr15`).
+  The other lead-reader findings (TR-14, TR-16, TR-17 and TR-21) are fixed and
+  their tests pass.
 - **Acquisition on the nominal perpendicular medium in the RTL.** The unit
   testbench's perpendicular source (the test plan's nominal medium at 24 dB
   with 2% jitter, the nominal target and preamble amplitude) misses 4% rms in

@@ -8,7 +8,9 @@
 `pragma diagnostic ignore="-Wunused-port"
 // verilog_format: on
 module kkp_ldpc #(
-    parameter integer SLOT_W = 2
+    parameter integer SLOT_W = 2,
+    parameter integer Z      = 384,
+    parameter integer CH_W   = 6
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -31,16 +33,16 @@ module kkp_ldpc #(
     output wire [       6:0] dl_col,
     input  wire              dl_gnt,
     input  wire              dl_vld,
-    input  wire [    2303:0] dl_data,
+    input  wire [Z*CH_W-1:0] dl_data,
     // Decoded information columns
     output wire              dw_vld,
     output wire [       6:0] dw_col,
-    output wire [     383:0] dw_data,
+    output wire [     Z-1:0] dw_data,
     input  wire              dw_rdy,
     // Extrinsic LLR columns
     output wire              dx_vld,
     output wire [       6:0] dx_col,
-    output wire [    2303:0] dx_data,
+    output wire [Z*CH_W-1:0] dx_data,
     input  wire              dx_rdy
 );
 
@@ -49,7 +51,6 @@ module kkp_ldpc #(
   `include "kkp_ldpc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer Z = KKP_Z;
   localparam integer COL_W = KKP_COL_W;
   localparam integer CNT_W = COL_W + 1;
   localparam integer LAST_COL_I = KKP_COLS - 1;
@@ -57,7 +58,7 @@ module kkp_ldpc #(
   localparam [CNT_W-1:0] INFO_COLS = KKP_INFO_COLS[CNT_W-1:0];
   localparam [CNT_W-1:0] LAST_COL = LAST_COL_I[CNT_W-1:0];
   localparam [DC_CRED_W-1:0] AHEAD = DC_OUT_AHEAD[DC_CRED_W-1:0];
-  localparam integer X_W = COL_W + Z * DC_CH_W;
+  localparam integer X_W = COL_W + Z * CH_W;
   localparam integer W_W = COL_W + Z;
   localparam integer LVL_W = $clog2(DC_OUT_DEPTH + 1);
 
@@ -177,7 +178,7 @@ module kkp_ldpc #(
   reg  [DC_CRED_W-1:0] cred_x;
   reg  [DC_CRED_W-1:0] cred_w;
   reg                  beat_vld_s0;
-  reg  [Z*DC_CH_W-1:0] beat_data_s0;
+  reg  [   Z*CH_W-1:0] beat_data_s0;
   wire                 req_load;
   wire                 req_out;
   wire                 grant;
@@ -233,7 +234,7 @@ module kkp_ldpc #(
   always @(*) begin
     for (k = 0; k < Z; k = k + 1) begin
       ld_app[k*DC_APP_W+:DC_APP_W] = {
-        {(DC_APP_W - DC_CH_W) {beat_data_s0[k*DC_CH_W+DC_CH_W-1]}}, beat_data_s0[k*DC_CH_W+:DC_CH_W]
+        {(DC_APP_W - CH_W) {beat_data_s0[k*CH_W+CH_W-1]}}, beat_data_s0[k*CH_W+:CH_W]
       };
     end
   end
@@ -260,16 +261,16 @@ module kkp_ldpc #(
   reg  [     COL_W-1:0] out_col_s1;
   reg  [     COL_W-1:0] out_col_s2;
   reg  [     COL_W-1:0] out_col_s3;
-  reg  [ Z*DC_CH_W-1:0] ch_s1;
-  reg  [ Z*DC_CH_W-1:0] ch_s2;
-  reg  [ Z*DC_CH_W-1:0] ch_s3;
+  reg  [    Z*CH_W-1:0] ch_s1;
+  reg  [    Z*CH_W-1:0] ch_s2;
+  reg  [    Z*CH_W-1:0] ch_s3;
   wire                  self_issue;
   wire                  out_ren_s0;
   wire [     COL_W-1:0] out_col_s0;
   wire [Z*DC_APP_W-1:0] app_s3;
   wire                  res_vld_s4;
   wire [     COL_W-1:0] res_col_s4;
-  wire [ Z*DC_CH_W-1:0] res_ext_s4;
+  wire [    Z*CH_W-1:0] res_ext_s4;
   wire [         Z-1:0] res_info_s4;
 
   assign self_issue = (state == ST_OUT) && !out_init && !job_xmode && (iss_col < INFO_COLS) &&
@@ -333,7 +334,7 @@ module kkp_ldpc #(
   kkp_ldpc_out #(
       .Z    (Z),
       .APP_W(DC_APP_W),
-      .CH_W (DC_CH_W),
+      .CH_W (CH_W),
       .COL_W(COL_W)
   ) u_out (
       .clk       (clk),
@@ -407,7 +408,7 @@ module kkp_ldpc #(
 
   assign dx_vld  = x_out_vld && !flushing;
   assign dx_col  = x_out_data[X_W-1-:COL_W];
-  assign dx_data = x_out_data[Z*DC_CH_W-1:0];
+  assign dx_data = x_out_data[Z*CH_W-1:0];
   assign dw_vld  = w_out_vld && !flushing;
   assign dw_col  = w_out_data[W_W-1-:COL_W];
   assign dw_data = w_out_data[Z-1:0];

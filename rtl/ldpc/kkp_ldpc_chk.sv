@@ -2,35 +2,38 @@
 // kkp_ldpc_chk.sv : decoder job interface assertions
 // ============================================================================
 
-module kkp_ldpc_chk (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          dj_start,
-    input logic          dj_abort,
-    input logic          running,
-    input logic          dj_done,
-    input logic [   3:0] dj_iters_used,
-    input logic [  11:0] dj_unsat,
-    input logic          dj_ok,
-    input logic          dl_req,
-    input logic          dl_gnt,
-    input logic [   6:0] dl_col,
-    input logic          dl_vld,
-    input logic [   7:0] owed,
-    input logic          dw_vld,
-    input logic          dw_rdy,
-    input logic [   6:0] dw_col,
-    input logic [ 383:0] dw_data,
-    input logic          dx_vld,
-    input logic          dx_rdy,
-    input logic [   6:0] dx_col,
-    input logic [2303:0] dx_data,
-    input logic          x_push,
-    input logic          x_in_rdy,
-    input logic          w_push,
-    input logic          w_in_rdy,
-    input logic [   4:0] cred_x,
-    input logic [   4:0] cred_w
+module kkp_ldpc_chk #(
+    parameter int Z    = 384,
+    parameter int CH_W = 6
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              dj_start,
+    input logic              dj_abort,
+    input logic              running,
+    input logic              dj_done,
+    input logic [       3:0] dj_iters_used,
+    input logic [      11:0] dj_unsat,
+    input logic              dj_ok,
+    input logic              dl_req,
+    input logic              dl_gnt,
+    input logic [       6:0] dl_col,
+    input logic              dl_vld,
+    input logic [       7:0] owed,
+    input logic              dw_vld,
+    input logic              dw_rdy,
+    input logic [       6:0] dw_col,
+    input logic [     Z-1:0] dw_data,
+    input logic              dx_vld,
+    input logic              dx_rdy,
+    input logic [       6:0] dx_col,
+    input logic [Z*CH_W-1:0] dx_data,
+    input logic              x_push,
+    input logic              x_in_rdy,
+    input logic              w_push,
+    input logic              w_in_rdy,
+    input logic [       4:0] cred_x,
+    input logic [       4:0] cred_w
 );
 
   // ===========================================================================
@@ -109,7 +112,10 @@ module kkp_ldpc_chk (
 
 endmodule
 
-bind kkp_ldpc kkp_ldpc_chk u_kkp_ldpc_chk (
+bind kkp_ldpc kkp_ldpc_chk #(
+    .Z   (Z),
+    .CH_W(CH_W)
+) u_kkp_ldpc_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .dj_start     (dj_start),

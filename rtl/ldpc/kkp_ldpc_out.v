@@ -33,7 +33,10 @@ module kkp_ldpc_out #(
 
   localparam integer SCR_W = 23;
   localparam integer CRC_W = 32;
-  localparam integer TAIL_USER = KKP_USER_BITS - (KKP_INFO_COLS - 1) * Z;
+  // Below the code's lift the user part shrinks in proportion, so that the
+  // CRC still ends inside the last information column.
+  localparam integer USER_BITS = KKP_USER_BITS * Z / KKP_Z;
+  localparam integer TAIL_USER = USER_BITS - (KKP_INFO_COLS - 1) * Z;
   localparam integer CRC_COL_I = KKP_INFO_COLS - 1;
   localparam integer EXT_LO_I = -DC_EXT_MAX;
   localparam [COL_W-1:0] CRC_COL = CRC_COL_I[COL_W-1:0];

@@ -2,8 +2,9 @@
 # config.mk : layout settings for one unit in ASAP7
 # =============================================================================
 
-# KKP_ROOT (the repository), KKP_UNIT_TOP (the unit's top module) and
-# KKP_NETLIST (its synthesized netlist) are given by the make rule.
+# KKP_ROOT (the repository), KKP_UNIT_TOP (the unit's top module),
+# KKP_NETLIST (its synthesized netlist) and KKP_PARTS (modules kept whole) are
+# given by the make rule.
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(KKP_UNIT_TOP)
@@ -31,6 +32,12 @@ export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# A unit proved by parts keeps the modules named in KKP_PARTS as modules of
+# the design through every step, so that the routed netlist has them too.
+ifneq ($(strip $(KKP_PARTS)),)
+export OPENROAD_HIERARCHICAL = 1
+endif
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement

@@ -66,6 +66,15 @@ wr_SYN_PARAMS  =
 servo_SYN_TOP  = kkp_servo
 servo_SYN_PARAMS= LANES=8
 
+# A unit proved by parts keeps these modules whole, with the ports of their
+# text and nothing optimised across them, through synthesis and layout. Below
+# them everything is flattened. The layout keeps their ports and gives every
+# copy of a module the same cells (PNR_KEEP_MODULES). The interpolators stay
+# in itr's top, because the reader skew offset crosses into their index adder
+# within one cycle and missed by 61 ps with the border kept.
+itr_SYN_PARTS  = kkp_itr_div kkp_itr_est kkp_itr_nco kkp_itr_mm
+synth_keep     = $(if $($(1)_SYN_PARTS),$(foreach m,$($(1)_SYN_PARTS),--keep $(m)) --in-place)
+
 # Sources of a unit, or of the whole block
 synth_sources  = -I $(CURDIR)/rtl/include -F $(CURDIR)/rtl/common/files.f \
                  -F $(CURDIR)/rtl/$(or $($(1)_SYN_DIR),$(1))/files.f
@@ -154,7 +163,7 @@ endef
 .PHONY: synth synth-large synth-small synth-units synth-speed synth-loops pnr pnr-table
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
-	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
+	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)) $(call synth_keep,$*),unit)
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
@@ -227,10 +236,9 @@ sdet_PNR_PART_PORTS  = part
 sbuf_PNR_PART        = slots2
 sbuf_PNR_PART_TOP    = kkp_sbuf
 sbuf_PNR_PART_PARAMS = LANES=8 SLOTS=2
-ldpc_PNR_PART        = core
-ldpc_PNR_PART_TOP    = kkp_ldpc_core
-ldpc_PNR_PART_PARAMS = Z=96
-ldpc_PNR_PART_PORTS  = part
+ldpc_PNR_PART        = z96
+ldpc_PNR_PART_TOP    = kkp_ldpc
+ldpc_PNR_PART_PARAMS = SLOT_W=2 Z=96
 
 PNR_PARTED     = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_PART),$(u)))
 PNR_PARTS      = $(foreach u,$(PNR_PARTED),$(u)-$($(u)_PNR_PART))
@@ -254,10 +262,10 @@ $(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
 	@echo "layout $*: $($*_SYN_TOP) to $(PNR_STAGE)"
 	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
 	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) KKP_PORTS=$(or $($*_SYN_PORTS),unit) \
-	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) \
+	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) KKP_PARTS='$($*_SYN_PARTS)' \
 	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
-	      NUM_CORES=$(SYNTH_THREADS) $(PNR_STAGE) > flow.log 2>&1; \
+	      NUM_CORES=$(SYNTH_THREADS) $(if $($*_SYN_PARTS),PNR_KEEP_MODULES=1) $(PNR_STAGE) > flow.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then tail -5 flow.log; \
 	    echo "layout $*: stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \

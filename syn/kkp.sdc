@@ -101,10 +101,30 @@ foreach port [all_outputs] {
   }
 }
 
-set_input_delay  -max $in_delay_max  -clock clk $clk_inputs
-set_input_delay  -min $in_delay_min  -clock clk $clk_inputs
-set_output_delay -max $out_delay_max -clock clk $clk_outputs
-set_output_delay -min $out_delay_min -clock clk $clk_outputs
+# Unit ports are timed from the clock at one of the unit's own flip-flops,
+# which stands for the neighbours' registers inside the block's balanced
+# tree. A path through a port then sees the tree's latency at both ends, at
+# each corner. Before the tree is built, and in synthesis, that clock is the
+# ideal edge. The block's own ports keep the ideal clock.
+set port_reference {}
+if {$ports ne "top"} {
+  set flops {}
+  foreach cell [all_registers -clock clk -cells] {
+    if {[string match DFFH* [get_property $cell ref_name]]} {
+      dict set flops [get_full_name $cell] $cell
+    }
+  }
+  if {[dict size $flops]} {
+    set first [lindex [lsort [dict keys $flops]] 0]
+    set clock_pin [get_pins -of_objects [dict get $flops $first] -filter "name == CLK"]
+    set port_reference [list -reference_pin $clock_pin]
+  }
+}
+
+set_input_delay  -max $in_delay_max  -clock clk {*}$port_reference $clk_inputs
+set_input_delay  -min $in_delay_min  -clock clk {*}$port_reference $clk_inputs
+set_output_delay -max $out_delay_max -clock clk {*}$port_reference $clk_outputs
+set_output_delay -min $out_delay_min -clock clk {*}$port_reference $clk_outputs
 
 if {[llength $apb_inputs]} {
   set_input_delay  -max $apb_delay_max -clock pclk $apb_inputs

@@ -2,10 +2,9 @@
 # kkp_hold.tcl : hold repair past the flow's buffer limit
 # =============================================================================
 
-# A unit whose ports feed registers directly needs a hold buffer on nearly
-# every such port at the unit budget's 40 ps minimum input delay, and the
-# flow's repair stops at its buffer limit. Repair the remainder here, once the
-# clock tree is built, then legalize.
+# The flow's hold repair after the clock tree stops at its buffer limit.
+# Repair the remainder here, then legalize. Where the flow's repair met hold,
+# nothing is done.
 set hold_paths [find_timing_paths -path_delay min -sort_by_slack -group_path_count 1]
 set hold_worst 1e30
 foreach path $hold_paths {

@@ -29,9 +29,22 @@ proc kkp_worst_slack {corner delay} {
   return [format "%.1f" $worst]
 }
 
+# Earliest and latest arrival of clk at the register clock pins, the range in
+# which the clock of the unit's port delays lies
+proc kkp_clock_latency {corner} {
+  sta::redirect_string_begin
+  report_clock_latency -clock clk -corner $corner -digits 1
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\s*(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+latency$} $text -> early late]} {
+    return none
+  }
+  return "$early $late"
+}
+
 foreach corner $::env(CORNERS) {
   puts $signoff "setup_slack $corner [kkp_worst_slack $corner max]"
   puts $signoff "hold_slack $corner [kkp_worst_slack $corner min]"
+  puts $signoff "clock_latency $corner [kkp_clock_latency $corner]"
 }
 
 # -----------------------------------------------------------------------------

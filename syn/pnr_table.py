@@ -13,6 +13,7 @@ CORNERS = ("WC", "BC")
 
 SIGNOFF_LINE = re.compile(
     r"^(?:(setup_slack|hold_slack) (WC|BC) (-?[0-9]+\.[0-9]+)"
+    r"|(clock_latency) (WC|BC) (-?[0-9]+\.[0-9]+) (-?[0-9]+\.[0-9]+)"
     r"|(cells|unrouted_nets) ([0-9]+)"
     r"|(cell_area|core_area|utilization) ([0-9]+\.[0-9]+))$"
 )
@@ -45,10 +46,13 @@ def read_signoff(path):
         if match.group(1):
             figures[(match.group(1), match.group(2))] = float(match.group(3))
         elif match.group(4):
-            figures[match.group(4)] = int(match.group(5))
+            figures[(match.group(4), match.group(5))] = (float(match.group(6)), float(match.group(7)))
+        elif match.group(8):
+            figures[match.group(8)] = int(match.group(9))
         else:
-            figures[match.group(6)] = float(match.group(7))
-    needed = [(kind, corner) for corner in CORNERS for kind in ("setup_slack", "hold_slack")]
+            figures[match.group(10)] = float(match.group(11))
+    kinds = ("setup_slack", "hold_slack", "clock_latency")
+    needed = [(kind, corner) for corner in CORNERS for kind in kinds]
     needed += ["cells", "cell_area", "core_area", "utilization", "unrouted_nets"]
     for key in needed:
         if key not in figures:
@@ -110,6 +114,11 @@ def verdict(figures):
     return "met" if not faults else "MISSED " + ",".join(faults)
 
 
+def latency(figures, corner):
+    early, late = figures[("clock_latency", corner)]
+    return f"{early:.0f}-{late:.0f}"
+
+
 # -----------------------------------------------------------------------------
 # Table
 # -----------------------------------------------------------------------------
@@ -123,9 +132,9 @@ def main():
     header = (
         f"{'Unit':<14} {'Parameters':<25} {'Cells':>8} {'Area um2':>10} {'Util':>5} "
         f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
-        f"{'DRC':>5} {'Unrouted':>8} {'Time s':>7}  Result"
+        f"{'Tree WC':>9} {'Tree BC':>9} {'DRC':>5} {'Unrouted':>8} {'Time s':>7}  Result"
     )
-    print("Layout of the units; slacks in ps, at 3000 ps")
+    print("Layout of the units; slacks and clock tree latency in ps, at 3000 ps")
     print(header)
     print("-" * len(header))
 
@@ -145,6 +154,7 @@ def main():
             f"{figures['cell_area']:>10,.0f} {figures['utilization']:>4.0f}% "
             f"{figures[('setup_slack', 'WC')]:>9.0f} {figures[('hold_slack', 'WC')]:>8.0f} "
             f"{figures[('setup_slack', 'BC')]:>9.0f} {figures[('hold_slack', 'BC')]:>8.0f} "
+            f"{latency(figures, 'WC'):>9} {latency(figures, 'BC'):>9} "
             f"{figures['drc']:>5} {figures['unrouted_nets']:>8} {figures['seconds']:>7}  {result}"
         )
 

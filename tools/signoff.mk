@@ -45,24 +45,24 @@ EQ_TARGETS = $(addprefix eq-,$(filter-out $(EQ_PARTED),$(EQ_ALL)))
 .PHONY: equiv eqcheck eq-summary $(EQ_TARGETS)
 
 # One check. $(1) run folder, $(2) unit, $(3) module proved, $(4) its
-# parameters, $(5) modules taken as black boxes on both sides
+# parameters, $(5) modules taken as black boxes on both sides, $(6) the
+# synthesis folder whose stages and netlist guide the proof
 define eq_run
 	@rm -rf $(EQ_DIR)/$(1) && mkdir -p $(EQ_DIR)/$(1)/in
-	@net=$(call eq_netlist,$(2)); stages=$(call eq_synth_dir,$(2))/stages; \
+	@net=$(call eq_netlist,$(2)); stages=$(call eq_synth_dir,$(6))/stages; \
 	  if [ ! -f $$net ]; then echo "NO-NETLIST $$net" > $(EQ_DIR)/$(1)/result; \
 	    echo "eqcheck $(1): no netlist at $$net: FAILED"; exit 1; fi; \
 	  if [ ! -d $$stages ]; then echo "NO-STAGES $$stages" > $(EQ_DIR)/$(1)/result; \
 	    echo "eqcheck $(1): no stages at $$stages: FAILED"; exit 1; fi; \
-	  awk -v boxes='$(5)' 'BEGIN { n = split(boxes, list, " "); for (i = 1; i <= n; i++) box[list[i]] = 1 } \
-	    /^module / { name = $$2; sub(/\(.*/, "", name); skip = (name in box) } \
-	    !skip { print } /^endmodule/ { skip = 0 }' $$net > $(EQ_DIR)/$(1)/in/net.v && \
+	  for module in $(3) $(5); do grep -qE "^module $$module( |\(|$$)" $$net || \
+	    { echo "NO-MODULE $$module" > $(EQ_DIR)/$(1)/result; \
+	      echo "eqcheck $(1): $$module is not in the netlist: FAILED"; exit 1; }; done; \
+	  awk -v module=$(3) -f $(CURDIR)/syn/kkp_eq_netlist.awk $$net > $(EQ_DIR)/$(1)/in/net.v && \
 	  cp -rL $$stages $(EQ_DIR)/$(1)/in/stages && \
-	  cp $(call eq_synth_dir,$(2))/$($(2)_SYN_TOP).v $(EQ_DIR)/$(1)/in/synth.v
+	  cp $(call eq_synth_dir,$(6))/$(3).v $(EQ_DIR)/$(1)/in/synth.v
 	@rtl=$$(git -C $(CURDIR) log -1 --format=%h -- $(call eq_rtl_dirs,$(2)))$$(git -C $(CURDIR) status --porcelain \
 	    -- $(call eq_rtl_dirs,$(2)) | grep -q . && echo -modified); head=$$(git -C $(CURDIR) log -1 --format=%h); \
 	  cd $(EQ_DIR)/$(1) && start=$$(date +%s) && \
-	  for module in $(3) $(5); do grep -qE "^module $$module( |\(|$$)" $(abspath $(call eq_netlist,$(2))) || \
-	    { echo "NO-MODULE $$module" > result; echo "eqcheck $(1): $$module is not kept in the netlist: FAILED"; exit 1; }; done; \
 	  env TMPDIR=/tmp $(GATESYN) ref --top $(3) $(foreach p,$(4),-G $(p)) $(foreach b,$(5),--blackbox $(b)) \
 	    $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) --findings in/findings.txt -o in/ref.v \
 	    $(call synth_sources,$(2)) > ref.log 2>&1 || \
@@ -94,54 +94,47 @@ define eq_run
 	  echo $$(( $$(date +%s) - start )) > seconds; \
 	  case $$rc in 0) word=PASS;; 1) word=NOT-EQUIVALENT;; 2) word=NO-ANSWER;; 3) word=NETLIST-REFUSED;; \
 	    4) word=JOB-REFUSED;; 124) word=TIMEOUT;; *) word=ERROR;; esac; \
-	  cells=$$(awk -v top='$(3)' '/^module /{ name = $$2; sub(/\(.*/, "", name); inside = (name == top) } \
-	    inside && /^[ \t]*[A-Za-z0-9_]+_ASAP7_75t_[A-Z]+ /{ n++ } END { print n + 0 }' in/net.v); \
+	  cells=$$(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_[A-Z]+ ' in/net.v); \
 	  echo "$$word exit=$$rc seconds=$$(cat seconds) cells=$$cells golden_x=$$gx mode=$(call eq_mode,$(2)) netlist=$(EQ_NETLIST) rtl=$$rtl head=$$head" > result; \
 	  grep -h 'Verdict' run.log | tail -1; \
 	  echo "eqcheck $(1): $$(cat result)"; [ $$rc -eq 0 ]
 endef
 
 $(EQ_TARGETS): eq-%:
-	$(call eq_run,$*,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),)
+	$(call eq_run,$*,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),,$*)
 
 # -----------------------------------------------------------------------------
 # Units proved by parts
 # -----------------------------------------------------------------------------
-# Every module that synthesis keeps (UNIT_SYN_PARTS) is proved alone against
-# its RTL at the parameters of its instance (MODULE_EQ_PARAMS), as UNIT.MODULE.
-# The unit's top is proved with the kept modules as black boxes on both sides
-# (UNIT.top), which checks how the parts are joined. eq-UNIT runs them all and
-# passes only if every part passes; its result line adds up cells and time.
-kkp_itr_div_EQ_PARAMS =
-kkp_itr_est_EQ_PARAMS = READERS=2 LANES=8
-kkp_itr_nco_EQ_PARAMS = LANES=8
-kkp_itr_mm_EQ_PARAMS  = LANES=8
-
-eq_parts        = $(1).top $(addprefix $(1).,$($(1)_SYN_PARTS))
-eq_part_unit    = $(firstword $(subst ., ,$(1)))
-eq_part_module  = $(lastword $(subst ., ,$(1)))
-EQ_PART_TARGETS = $(addprefix eq-,$(foreach u,$(EQ_PARTED),$(call eq_parts,$(u))))
+# A unit built by parts (UNIT_SYN_PARTS) is proved by parts: every kept
+# module against its RTL at the parameters of its instance, as UNIT.MODULE,
+# and the unit's top as UNIT.top. In each check the other kept modules are
+# black boxes on both sides, so every gate is proved once, and every border
+# between parts is checked from the side that drives it. Each part is guided
+# by the stages of its own synthesis. eq-UNIT runs them all and passes only if
+# every part passes. Its result line adds up cells and time.
+EQ_PART_TARGETS = $(addprefix eq-,$(foreach u,$(EQ_PARTED),$(call synth_parts,$(u))))
 .PHONY: $(EQ_PART_TARGETS) $(addprefix eq-,$(EQ_PARTED))
 
 $(EQ_PART_TARGETS): eq-%:
-	$(if $(filter top,$(call eq_part_module,$*)), \
-	  $(call eq_run,$*,$(call eq_part_unit,$*),$($(call eq_part_unit,$*)_SYN_TOP),$($(call eq_part_unit,$*)_SYN_PARAMS),$($(call eq_part_unit,$*)_SYN_PARTS)), \
-	  $(call eq_run,$*,$(call eq_part_unit,$*),$(call eq_part_module,$*),$($(call eq_part_module,$*)_EQ_PARAMS),))
+	$(if $(filter top,$(call part_module,$*)), \
+	  $(call eq_run,$*,$(call part_unit,$*),$($(call part_unit,$*)_SYN_TOP),$($(call part_unit,$*)_SYN_PARAMS),$($(call part_unit,$*)_SYN_PARTS),$*), \
+	  $(call eq_run,$*,$(call part_unit,$*),$(call part_module,$*),$($(call part_module,$*)_SYN_PARAMS),$(filter-out $(call part_module,$*),$($(call part_unit,$*)_SYN_PARTS)),$*))
 
 $(addprefix eq-,$(EQ_PARTED)): eq-%:
-	-@for part in $(call eq_parts,$*); do $(MAKE) --no-print-directory eq-$$part; done
+	-@for part in $(call synth_parts,$*); do $(MAKE) --no-print-directory eq-$$part; done
 	@mkdir -p $(EQ_DIR)/$* && cd $(EQ_DIR) && \
 	  word=PASS; seconds=0; cells=0; \
-	  for part in $(call eq_parts,$*); do \
+	  for part in $(call synth_parts,$*); do \
 	    if [ -f $$part/result ]; then set -- $$(cat $$part/result); this=$$1; \
-	      seconds=$$(( seconds + $$(sed -n 's/.*seconds=\([0-9]*\).*/\1/p' $$part/result) )); \
-	      cells=$$(( cells + $$(sed -n 's/.*cells=\([0-9]*\).*/\1/p' $$part/result) )); \
+	      these=$$(sed -n 's/.*seconds=\([0-9]*\).*/\1/p' $$part/result); seconds=$$(( seconds + $${these:-0} )); \
+	      these=$$(sed -n 's/.*cells=\([0-9]*\).*/\1/p' $$part/result); cells=$$(( cells + $${these:-0} )); \
 	    else this=NOT-RUN; fi; \
 	    [ $$word = PASS ] && [ $$this != PASS ] && word=$$this; \
 	  done; \
-	  gx=$$(cat $(addsuffix /result,$(call eq_parts,$*)) 2>/dev/null | grep -q golden_x=dont_care && echo dont_care || echo free); \
+	  gx=$$(cat $(addsuffix /result,$(call synth_parts,$*)) 2>/dev/null | grep -q golden_x=dont_care && echo dont_care || echo free); \
 	  rtl=$$(sed -n 's/.* rtl=\([0-9a-z-]*\).*/\1/p' $*.top/result 2>/dev/null); \
-	  echo "$$word parts=$(words $(call eq_parts,$*)) seconds=$$seconds cells=$$cells golden_x=$$gx netlist=$(EQ_NETLIST) rtl=$$rtl" > $*/result; \
+	  echo "$$word parts=$(words $(call synth_parts,$*)) seconds=$$seconds cells=$$cells golden_x=$$gx netlist=$(EQ_NETLIST) rtl=$$rtl" > $*/result; \
 	  echo "eqcheck $* by parts: $$(cat $*/result)"; [ $$word = PASS ]
 
 # All units, then one table; a unit without a result line fails
@@ -161,7 +154,7 @@ eq-summary:
 	      rtl=$$(sed -n 's/.* rtl=\([0-9a-z-]*\).*/\1/p' $$r); \
 	    else word=NOT-RUN; secs=-; cells=-; gx=-; rtl=-; fi; \
 	    printf "%-12s %-16s %8s %9s  %-10s %s\n" $$unit $$word "$${secs:--}" "$${cells:--}" "$${gx:--}" "$${rtl:--}"; \
-	    for part in $(foreach u,$(EQ_PARTED),$$(if [ $$unit = $(u) ]; then echo "$(call eq_parts,$(u))"; fi)); do \
+	    for part in $(foreach u,$(EQ_PARTED),$$(if [ $$unit = $(u) ]; then echo "$(call synth_parts,$(u))"; fi)); do \
 	      r=$(EQ_DIR)/$$part/result; \
 	      if [ -f $$r ]; then set -- $$(cat $$r); \
 	        printf "  %-22s %-16s %8s %9s\n" $$part $$1 $$(sed -n 's/.*seconds=\([0-9]*\).*/\1/p' $$r) \

@@ -66,14 +66,24 @@ wr_SYN_PARAMS  =
 servo_SYN_TOP  = kkp_servo
 servo_SYN_PARAMS= LANES=8
 
-# A unit proved by parts keeps these modules whole, with the ports of their
-# text and nothing optimised across them, through synthesis and layout. Below
-# them everything is flattened. The layout keeps their ports and gives every
-# copy of a module the same cells (PNR_KEEP_MODULES). The interpolators stay
-# in itr's top, because the reader skew offset crosses into their index adder
-# within one cycle and missed by 61 ps with the border kept.
-itr_SYN_PARTS  = kkp_itr_div kkp_itr_est kkp_itr_nco kkp_itr_mm
-synth_keep     = $(if $($(1)_SYN_PARTS),$(foreach m,$($(1)_SYN_PARTS),--keep $(m)) --in-place)
+# A unit proved by parts is built from the bottom up, so that every part has
+# inner stages of its own to guide its proof. Each module of UNIT_SYN_PARTS is
+# synthesized alone at the parameters of its instance (MODULE_SYN_PARAMS) with
+# the part budget, as UNIT.MODULE, and the unit's top with those modules as
+# black boxes, as UNIT.top. The netlists are then joined into the unit's
+# netlist, which is timed whole and laid out with the modules kept, their ports
+# untouched and every copy of a module alike (PNR_KEEP_MODULES).
+itr_SYN_PARTS          = kkp_itr_div kkp_itr_est kkp_itr_nco kkp_itr_mm
+kkp_itr_div_SYN_PARAMS =
+kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8
+kkp_itr_nco_SYN_PARAMS = LANES=8
+kkp_itr_mm_SYN_PARAMS  = LANES=8
+
+SYNTH_PARTED   = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_SYN_PARTS),$(u)))
+synth_parts    = $(1).top $(addprefix $(1).,$($(1)_SYN_PARTS))
+part_unit      = $(firstword $(subst ., ,$(1)))
+part_module    = $(lastword $(subst ., ,$(1)))
+SYNTH_PART_TARGETS = $(addprefix synth-,$(foreach u,$(SYNTH_PARTED),$(call synth_parts,$(u))))
 
 # Sources of a unit, or of the whole block
 synth_sources  = -I $(CURDIR)/rtl/include -F $(CURDIR)/rtl/common/files.f \
@@ -85,6 +95,11 @@ synth_sources  = -I $(CURDIR)/rtl/include -F $(CURDIR)/rtl/common/files.f \
 # $(1) folder name, $(2) top module, $(3) parameters, $(4) sources,
 # $(5) raw resets, $(6) extra synthesis flags, $(7) port budget (top or unit)
 define synth_run
+$(call synth_build,$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+	$(call synth_timing,$(1),$(2),$(3),$(5),$(7))
+endef
+
+define synth_build
 	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synthesis $(1): $(2) $(3)"
 	@cd $(SYNTH_DIR)/$(1) && start=$$(date +%s) && \
@@ -94,7 +109,6 @@ define synth_run
 	    --stat stat.txt -o $(2).v $(4) > synth.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -ne 0 ]; then tail -40 synth.log; echo "synthesis $(1): FAILED (exit $$rc)"; exit 1; fi
-	$(call synth_timing,$(1),$(2),$(3),$(5),$(7))
 endef
 
 # Timing of a netlist by a script of syn/; $(1) folder, $(2) top, $(3) script,
@@ -162,8 +176,36 @@ endef
 # -----------------------------------------------------------------------------
 .PHONY: synth synth-large synth-small synth-units synth-speed synth-loops pnr pnr-table
 
-$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
-	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)) $(call synth_keep,$*),unit)
+$(addprefix synth-,$(filter-out $(SYNTH_PARTED),$(SYNTH_UNITS))): synth-%:
+	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),unit)
+
+# Parts, the top with the parts as black boxes, then the joined netlist. The
+# top alone is not timed, because its boxes have no timing of their own.
+$(SYNTH_PART_TARGETS): synth-%:
+	$(if $(filter top,$(call part_module,$*)), \
+	  $(call synth_build,$*,$($(call part_unit,$*)_SYN_TOP),$($(call part_unit,$*)_SYN_PARAMS),$(call synth_sources,$(call part_unit,$*)),$($(call part_unit,$*)_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)) $(foreach m,$($(call part_unit,$*)_SYN_PARTS),--blackbox $(m)),unit), \
+	  $(call synth_run,$*,$(call part_module,$*),$($(call part_module,$*)_SYN_PARAMS),$(call synth_sources,$(call part_unit,$*)),$($(call part_unit,$*)_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),part))
+
+$(addprefix synth-,$(SYNTH_PARTED)): synth-%:
+	@rc=0; for part in $(call synth_parts,$*); do $(MAKE) --no-print-directory synth-$$part || rc=1; done; \
+	  [ $$rc -eq 0 ] || { echo "synthesis $*: a part failed: FAILED"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	@awk -v expect='$(foreach m,$($*_SYN_PARTS),$(m):$(subst $(space),$(comma),$(sort $($(m)_SYN_PARAMS))))' \
+	  -f $(CURDIR)/syn/kkp_part_params.awk $(SYNTH_DIR)/$*.top/$($*_SYN_TOP).v > $(SYNTH_DIR)/$*/$($*_SYN_TOP).v || \
+	  { echo "synthesis $*: parts built with other parameters than their instances: FAILED"; exit 1; }
+	@cat $(foreach m,$($*_SYN_PARTS),$(SYNTH_DIR)/$*.$(m)/$(m).v) >> $(SYNTH_DIR)/$*/$($*_SYN_TOP).v
+	@cat $(foreach p,$(call synth_parts,$*),$(SYNTH_DIR)/$(p)/seconds) | awk '{ s += $$1 } END { print s }' \
+	  > $(SYNTH_DIR)/$*/seconds
+	@{ for p in $(call synth_parts,$*); do grep -E 'FLOW-04[0-6]' $(SYNTH_DIR)/$$p/synth.log | sed "s/^/$$p: /"; done; } \
+	  > $(SYNTH_DIR)/$*/parts.log
+	@awk '/FLOW-040/ { for (i = 1; i < NF; i++) { if ($$(i + 1) == "cells,") cells += $$i; \
+	      if ($$i == "missed" && $$(i + 1) == "by") { late = 1; if ($$(i + 2) > miss) miss = $$(i + 2) } \
+	      if ($$i == "met" && $$(i + 1) == "with" && (spare == "" || $$(i + 2) < spare)) spare = $$(i + 2) } } \
+	    END { printf "Note: [FLOW-040] %d cells in its parts; the estimate of the parts: ", cells; \
+	      if (late) printf "missed by %d ps\n", miss; else printf "met with %d ps at the least\n", spare }' \
+	  $(SYNTH_DIR)/$*/parts.log > $(SYNTH_DIR)/$*/synth.log
+	@cat $(SYNTH_DIR)/$*/parts.log >> $(SYNTH_DIR)/$*/synth.log
+	$(call synth_timing,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$($*_SYN_RESETS),unit)
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 

@@ -72,7 +72,7 @@ servo_SYN_PARAMS= LANES=8
 # the part budget, as UNIT.MODULE, and the unit's top with those modules as
 # black boxes, as UNIT.top. The netlists are then joined into the unit's
 # netlist, which is timed whole and laid out with the modules kept, their ports
-# untouched and every copy of a module alike (PNR_KEEP_MODULES).
+# untouched and every copy of a module alike (pnr_keep_modules.tcl).
 itr_SYN_PARTS          = kkp_itr_div kkp_itr_est kkp_itr_nco kkp_itr_mm
 kkp_itr_div_SYN_PARAMS =
 kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8
@@ -307,7 +307,7 @@ $(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
 	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) KKP_PARTS='$($*_SYN_PARTS)' \
 	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
-	      NUM_CORES=$(SYNTH_THREADS) $(if $($*_SYN_PARTS),PNR_KEEP_MODULES=1) $(PNR_STAGE) > flow.log 2>&1; \
+	      NUM_CORES=$(SYNTH_THREADS) $(if $($*_SYN_PARTS),POST_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl) $(PNR_STAGE) > flow.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then tail -5 flow.log; \
 	    echo "layout $*: stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \

@@ -101,9 +101,9 @@ The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
 the register header gives the same number. The sign-off runs were made on the RTL
 as it stands: CI (`make ci`), both block syntheses, the gate-level test and
 reset runs of both block netlists, every unit's layout (three at a reduced
-size), the equivalence of every routed netlist but itr's and sbuf's, and the loss
-run. The release is not signed off clean. The sector buffer has no layout that
-meets timing, the routed itr has no equivalence answer, sdet and ldpc are laid
+size), the equivalence of every routed netlist but sbuf's (itr's by parts), and
+the loss run. The release is not signed off clean. The sector buffer has no
+layout that meets timing, sdet and ldpc are laid
 out only in reduced forms, the cold-start acquisition misses its target and slips
 on the block's channel, and the loss limit is not resolved. These misses are
 listed below with their best figures. None of the known issues is a data
@@ -199,7 +199,7 @@ in ps, run time on three threads of a shared machine).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 229 |
-| itr | 194,231 | 25,496 | 55% | +34 / +34 | +182 / +5 | 0 | 0 | 2,248 |
+| itr, built by parts (`synth-itr`, `pnr-itr`) | 181,975 | 24,832 | 52% | +241 / +18 | +323 / +8 | 0 | 0 | 411 |
 | gbox | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 84 |
 | eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 745 |
 | ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 800 |
@@ -209,7 +209,7 @@ in ps, run time on three threads of a shared machine).
 | wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 854 |
 | servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 289 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 121,283 | 16,815 | 56% | +518 / +29 | +751 / +2 | 0 | 0 | 652 |
-| ldpc, its core at a quarter of the lift, Z=96 (`pnr-ldpc-core`) | 90,176 | 25,784 | 55% | +721 / +39 | +1,034 / +6 | 0 | 0 | 553 |
+| ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
 | sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
 
 Every row above is of the RTL as it stands. itr, ctrl and wr were laid out on it, and
@@ -223,9 +223,9 @@ each is laid out at a reduced size of its own RTL, set by a parameter
 out-of-memory killer in global placement after 2,131 s, and its reduced form is
 one of its eight engines (`kkp_sdet_engine`, ENGINE=0), because the engines stay
 eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
-limit in global route's timing repair, and its reduced form is its core
-(`kkp_ldpc_core`) at Z=96, because its top's only parameter sets an unused port
-width. sbuf (138,343 cells, 1,132 macros) was stopped after 2,364 s in the hold
+limit in global route's timing repair, and its reduced form is the whole decoder,
+its column output stage and FIFOs included, at a lift of Z=96 in place of 384
+(161 macros), the lift being a parameter of its top. sbuf (138,343 cells, 1,132 macros) was stopped after 2,364 s in the hold
 repair after the clock tree, and its reduced form is SLOTS=2. The reduced sdet
 and ldpc met every goal. sbuf at SLOTS=2 routes with no DRC violation but misses
 setup by 489 ps at WC and hold by 2 ps at BC, at outputs whose registers see
@@ -237,10 +237,12 @@ The routed netlists were checked against the RTL as it stands by equivalence
 servo passed, each with the netlist bound to every value that an unknown of the
 RTL could take, which shows that every power-up of the netlist behaves as some
 power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
-are not checked there. itr ended without an answer twice (2,400 s each, once with
-unknowns free and once as don't-care, 16,144 compare points left open), which
-counts as a failure. The reduced forms of sdet (its engine) and ldpc (its core)
-passed (`eq-sdet-engine`, `eq-ldpc-core`). sbuf at SLOTS=2 was not checked.
+are not checked there. itr is synthesized and laid out in parts (its ratio
+divider, estimator, NCO and loop error modules, and its top) and proved part by
+part, each with the other parts as black boxes. Every part passed (`eq-itr`,
+360 s in all), where the flat routed itr had ended without an answer twice at
+2,400 s. The reduced forms of sdet (its engine) and ldpc (the whole decoder at
+Z=96) passed (`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). sbuf at SLOTS=2 was not checked.
 `make equiv` therefore fails.
 
 The synthesized netlist of the whole block passed the short read and write case
@@ -364,8 +366,8 @@ without failing.
   sector. CI runs the bounded check (depth 24) and the cover task, and the
   unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
-  forms (one engine, and the core at a quarter of the lift), so the column output
-  stage and FIFOs of ldpc and seven of sdet's engines have no layout. The sector
+  forms (one engine, and the whole decoder at a quarter of the lift), so seven of
+  sdet's engines and the decoder at its full lift have no layout. The sector
   buffer has no layout that meets timing, whole or at SLOTS=2 (setup -489 ps at
   WC, hold -2 ps at BC, `pnr-sbuf-slots2`): the unit port budget measures port
   delays from the ideal clock, while its registers see 381 to 822 ps of
@@ -375,9 +377,8 @@ without failing.
 - **Hold buffers at unit ports.** The unit budget's minimum input delay is
   measured from the ideal clock, so ports that feed registers directly take hold
   buffers (itd grows from 42,404 to 76,886 cells).
-- **Equivalence not complete.** The routed itr ended without an answer twice
-  (2,400 s each), which counts as a failure, and sbuf at SLOTS=2 was not checked.
-  sdet and ldpc were checked only in their reduced forms. `make equiv` therefore
+- **Equivalence not complete.** sbuf at SLOTS=2 was not checked. sdet and ldpc
+  were checked only in their reduced forms. itr is proved by parts (`eq-itr`). `make equiv` therefore
   fails. ctrl's two clocks are not checked for glitches or crossings.
 - **Memory of the block synthesis.** `synth-large` takes about 15 GB, and the
   out-of-memory killer ended three attempts on a shared machine of 23 GB.

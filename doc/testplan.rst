@@ -53,7 +53,10 @@ README come from these lines.
 Target                              Limit                              Measured by
 =================================== ================================== ====================================
 Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_latency_large, itr_latency_small
-                                                                       itr_eq_latency_single_small
+                                                                       itr_eq_latency_single_small,
+                                                                       itr_eq_latency_single_pos_small,
+                                                                       itr_eq_latency_single_large,
+                                                                       itr_eq_latency_single_pos_large
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
                                                                        tb_servo_latency_small, and every
                                                                        servo word of the other tests
@@ -62,7 +65,8 @@ Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_p
                                                                        itr_acq_neg_small, itr_eq_acq_*,
                                                                        itr_eq_ta_leads(_small),
                                                                        itr_eq_warm(_small), model_timing
-                                                                       itr_ta_reader0, itr_eq_ta_reader0
+                                                                       itr_ta_reader0, itr_eq_ta_reader0,
+                                                                       itr_perp_* (nominal medium)
 No lost or repeated baud            none at ratio 0.99, +-0.5%         itr_slip, itr_slip_small,
                                                                        itr_slip_long,
                                                                        itr_slip_small_long
@@ -79,6 +83,69 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss
                                                                        itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
+
+Timing recovery on the nominal medium
+=====================================
+
+The timing-recovery unit testbench reads back either Lorentzian pulses or, with
+``+perp``, the test plan's nominal perpendicular medium: arctangent transitions
+at a user density of 2.0 whose isolated transition peaks at 64 ADC LSB, noise
+for 24 dB, 2% jitter, a preamble target of 48 at the front end (the FE_CFG
+reset value) and the equalizer seeded by least squares for the nominal target
+gpr3 (1, 1.25, 0.375) with the loop detector in the loop. Asperities on that
+medium have the reference model's shape at the nominal 6 Vpk, and the
+asperity threshold is the TA_THR reset value. The rms timing error of every
+test is taken over 512 bits after the preamble against the specification's
+4% of a bit. The tests are listed in the following table.
+
+======================================== ========================================================
+Test                                     Cases
+======================================== ========================================================
+itr_perp_acq_pos, _neg, _zero (_small)   Cold start at ratios 0.9375, 0.5 and 0.99 at +0.5%,
+                                         -0.5% and 0
+itr_perp_warm (_small)                   32-fragment reads, every fragment after the first warm,
+                                         every ratio at +0.5% and -0.5%, no slip
+itr_perp_ta (_small)                     Reader 1 flagged (large build), asperity over the first
+                                         64 preamble bits at gate leads of 30 and 0 bits
+itr_perp_ta_reader0                      Reader 0 flagged over the whole preamble, +-0.5%
+itr_perp_ta_leads (_small)               Asperity over the first 64 preamble bits at gate leads of
+                                         16 to 64 bits, +0.5% and -0.5%
+======================================== ========================================================
+
+The latency tests ``itr_eq_latency_single_*`` place a sample step on and
+ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
+ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.
+Each fails when no run has such a block inside its latency span.
+
+Review findings of the lead-reader change
+=========================================
+
+Each finding has a test on the Lorentzian source, which fails when its case is
+not reached. The expected loads are computed by the testbench from the
+driven samples and its own asperity flags, by the estimator rules that fix the
+finding. The tests are listed in the following table.
+
+============== ======== ===============================================================
+Test           Finding  Case and outcome checked
+============== ======== ===============================================================
+itr_find_tr14  TR-14    Reader 0 flagged over windows 0 to 5, reader 1 clean, gate lead
+                        0, +-0.5%: reader 1 leads, a frequency is loaded, rms below 4%
+itr_find_tr15  TR-15    Both readers flagged over windows 2 to 7, reader 0 also over 8
+                        to 10, gate lead 64 bits: reader 1, whose set by magnitude is
+                        the larger, leads with a pair load from windows 9 and 10, with
+                        the expected frequency and position, rms below 4%
+itr_find_tr16  TR-16    Skew of 255/64 baud, gate lead 64 bits, ratios 0.5 and 0.9375:
+                        reader 1's gain and DC loads from its windows moved by the skew
+itr_find_tr17  TR-17    Reader 0 flagged over windows 1 to 5, reader 1 clean: reader 1
+                        leads, and each reader's gain and DC come from its own windows
+itr_find_tr21  TR-21    16 cold fragments at ratio 0.99 and +-0.5% in each build: every
+(_small)                position load is that of the reciprocal after one Newton step,
+                        and in at least one the table's reciprocal alone would move it
+                        by more than 0.1% of a sample
+============== ======== ===============================================================
+
+The load checker of the other timing-recovery tests follows the estimator's
+rules selected by ``ITR_EST_ARGS`` in ``dv/itr/tests.mk``.
 
 Timing slips of the bit-true model
 ==================================
@@ -153,6 +220,9 @@ tb_loop_32        32 sectors with split=9@1874 written and read back as        E
 tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
                   reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
                   being read, a full statistics read at the end
+tb_stats_sm2      As tb_stats at 26 dB, where the warm sector whose first      Model, and the recovered
+                  sync mark the asperity wipes out must be recovered from SM2  flag of that sector
+                  (small build)
 tb_zone_short     A one-fragment read whose gate falls 72 bits after it        Model, every stream
                   rises, with a read of another zone queued behind it
 ================= ============================================================ ===========================
@@ -273,7 +343,7 @@ iterative pass has started and the pulled-in deadline still fits sector 0's
 second decoder pass, and drop sector 1's read gate early, so that its capture
 ends just before sector 0's iterative pass does. A sector forced before its
 first pass cannot arise in the small build: a pulled-in deadline there is at
-least 8,824 cycles (sectime 73), which fits the longest first pass (5,015
+least 8,841 cycles (at ratio 0.99), which fits the longest first pass (5,015
 cycles), and with two slots a sector waits at most for one pass of the other
 sector, far less than its own deadline.
 
@@ -519,17 +589,25 @@ abort fails the status compare.
 
 tb_servo_rst_pipe and tb_servo_rst_burst also check, from the model, that
 the reset falls after burst D (``need_servo_after_d``, section "Corner cases
-at the ports"). The sector-buffer unit tests of the small build
-(sbuf_sched_small, sbuf_sched_s4_small) abandon no decoder pass and are not
-held to one, so tb_sched_abort_small covers that case. The unit test
+at the ports"). The scheduler unit tests of both builds (sbuf_sched_large,
+sbuf_sched_small and their second seeds, sbuf_sched_s4_large and
+sbuf_sched_s4_small) fail unless a decoder pass was abandoned. The small
+build's random sectors abandoned no pass on either seed, because an
+allocation beside a busy slot pulls the older sector's deadline in, so its
+scenario ends with a pair of sectors timed for the case. The younger sector
+arrives 2,500 cycles into the older one's
+iterative pass, which leaves the pulled-in deadline room for the older
+sector's final pass, and is cut short at 23,100 bits so that its first pass
+starts about 300 cycles before that iterative pass ends. The unit test
 sbuf_reset fails unless its reset falls with sector 2 presented and an
 earlier sector not yet released.
 
 A pass whose deadline stays where it was at its start has presented all its
 groups by that deadline, because ``L_it`` covers the detector's latency. A
-fragment is cut at the iterative detector's input only when a younger
-sector's allocation pulls the deadline in during the pass, which tb_it_cut
-reaches. No case ends a converged decoder pass during its write-out.
+fragment is therefore cut at the iterative detector's input in two cases. A
+younger sector's allocation pulls the deadline in during the pass, which
+tb_it_cut reaches, or the decoder pass beside whose write-out the iterative
+pass began converges, which tb_conv_wo reaches.
 
 Corner cases at the ports
 =========================
@@ -551,6 +629,14 @@ tb_zone_illegal           A read of zone 15 waits behind an active read of      
                                                                                  on zone 14's entry, ERR_CMD 1 and
                                                                                  IRQ_STAT.CMD set
                                                                                  (``+expect_err_cmd=1``)
+tb_zone_illegal_wr        A write of zone 15, split at 1,874 bytes, waits        The write met the queued write at
+                          behind an active write of zone 14 when zone 15 is      the ports
+                          written with a budget of zero, then a write of zone    (``+need_queued_write=1``).
+                          14 and a read-back of the legal sectors                Both sectors failed with the
+                                                                                 illegal flag, its three gates and
+                                                                                 1,024 beats taken, no NRZ word,
+                                                                                 ERR_CMD 1 and IRQ_STAT.CMD set,
+                                                                                 read-back of every legal sector
 tb_overrun_split          Releases held from the start until the first part of   The split sector reports the
                           the split sector (sector 4, or 2 in the small build)   overrun flag alone, a slot is free
                           found no free slot, then resumed, with a wedge of      when its second part's descriptor
@@ -578,15 +664,29 @@ tb_it_cut                 Large build: hard sector 0 at ratio 0.5 and budget    
                           sector 0, and a read at that step takes the other      released with the forced flag and
                           slot 64 cycles into its first iterative pass           the model's result of its last
                                                                                  decoder pass
+tb_conv_wo                Four sectors 16,000 bits apart with one local          An iterative pass cut within 16
+                          iteration per decoder pass and a budget of 3, so that  cycles of a converged pass's
+                          a sector whose errors its first pass corrects          ``dj_done`` (``+need_conv_wo=1``),
+                          converges without a stop after its extrinsic           which the input and LLR monitors
+                          write-out                                              match as a prefix of the model's
+                                                                                 pass after convergence
 ========================= ====================================================== ====================================
 
-In tb_zone_illegal the model makes the queued read illegal when the zone line
-with ``queued=1`` leaves the entry not valid. Its fragments then keep the zone
-port at the entry of the command before it, and its sectors are expected
-failed with the illegal flag. The model's own test (model_cmd) checks these
-expectations and that a queued write, or a command already illegal, is
-refused on such a line. Predicted with the old entry, the queued read would
-be decoded and would fail the status compare.
+In tb_zone_illegal and tb_zone_illegal_wr the model makes the queued command
+illegal when the zone line with ``queued=1`` leaves the entry not valid. Its
+fragments then keep the zone port at the entry of the command before it, and
+its sectors are expected failed with the illegal flag. A queued write still
+expects its data beats and no NRZ word. The model's own test (model_cmd)
+checks these expectations for a read and for a write, and that a command
+already illegal, or one of another entry, is refused on such a line.
+Predicted with the old entry, the queued read would be decoded and the queued
+write would drive NRZ, and each would fail the compare. The queued write is
+counted from the gate rises at the ports: the commands ahead of it still had
+fragments to start when the zone write completed.
+
+In tb_conv_wo every sector is read alone, so the iterative pass that begins
+beside a write-out is on the sector of that pass. All four sectors of each
+build reach the case.
 
 In tb_overrun_split the second part's descriptor arrives with every slot free,
 so a sector buffer that allocated a slot to it, or decoded the sector, would
@@ -633,6 +733,13 @@ Plusarg                   Case counted                                         T
                           word is due                                          tb_servo_rst_pipe
 ``need_it_cut``           An iterative-pass fragment cut at the detector's     tb_it_cut
                           input
+``need_zone_queued``      A zone write that meets a queued command of its      tb_zone_illegal, tb_zone_busy
+                          zone
+``need_queued_write``     A zone write that meets a queued write of its zone,  tb_zone_illegal_wr
+                          seen from the gate rises at the ports
+``need_conv_wo``          An iterative pass cut within 16 cycles of the        tb_conv_wo
+                          ``dj_done`` of a converged pass that wrote out its
+                          extrinsics
 ``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
                           state, then ``pready`` checked until the first pclk
                           edge (a flag)

@@ -78,6 +78,42 @@ def read_seconds(path):
     return int(lines[0])
 
 
+# The repair names its hold buffers holdN and the flow's port buffers inputN. A
+# hold buffer is at a port when the way back from its input passes only such
+# buffers before it reaches an input port.
+NETLIST_PORT = re.compile(r"^\s*input\s+(?:\[[0-9]+:[0-9]+\]\s+)?([^;]+);", re.M)
+NETLIST_CELL = re.compile(r"^\s*(\S+)\s+(\S+)\s*\((.*?)\);", re.M | re.S)
+NETLIST_PIN = re.compile(r"\.(\w+)\(([^()]*)\)")
+
+
+def net_name(net):
+    return re.sub(r"\[[0-9]+\]$", "", net.strip().lstrip("\\").strip())
+
+
+def read_hold_buffers(path):
+    text = "\n".join(read_lines(path))
+    ports = {net_name(name) for match in NETLIST_PORT.finditer(text) for name in match.group(1).split(",")}
+    if not ports:
+        raise ReportError(f"{path}: no input ports")
+    inputs = {}
+    driver = {}
+    for _cell, name, connections in NETLIST_CELL.findall(text):
+        pins = dict(NETLIST_PIN.findall(connections))
+        if re.match(r"^(hold|input)[0-9]+$", name):
+            if "A" not in pins or "Y" not in pins:
+                raise ReportError(f"{path}: buffer {name} without A and Y")
+            inputs[name] = pins["A"].strip()
+            driver[pins["Y"].strip()] = name
+    holds = [name for name in inputs if name.startswith("hold")]
+    at_ports = 0
+    for name in holds:
+        net = inputs[name]
+        while net in driver:
+            net = inputs[driver[net]]
+        at_ports += net_name(net) in ports
+    return len(holds), at_ports
+
+
 def read_parameters(path):
     for line in read_lines(path):
         match = re.match(r"^Top: (\S+)  Parameters: (.*)$", line)
@@ -95,6 +131,10 @@ def read_unit(build, unit):
     read_lines(os.path.join(base, "6_finish.rpt"))
     figures = read_signoff(os.path.join(base, "6_kkp_signoff.rpt"))
     figures["drc"] = read_drc(os.path.join(base, "5_route_drc.rpt"))
+    netlists = glob.glob(os.path.join(folder, "results", "*", "*", "base", "6_final.v"))
+    if len(netlists) != 1:
+        raise ReportError(f"{folder}: no single routed netlist")
+    figures["holds"], figures["holds_at_ports"] = read_hold_buffers(netlists[0])
     figures["seconds"] = read_seconds(os.path.join(folder, "seconds"))
     figures["parameters"] = read_parameters(os.path.join(build, unit, "report.txt"))
     return figures
@@ -132,7 +172,8 @@ def main():
     header = (
         f"{'Unit':<14} {'Parameters':<25} {'Cells':>8} {'Area um2':>10} {'Util':>5} "
         f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
-        f"{'Tree WC':>9} {'Tree BC':>9} {'DRC':>5} {'Unrouted':>8} {'Time s':>7}  Result"
+        f"{'Tree WC':>9} {'Tree BC':>9} {'Hold':>6} {'At ports':>8} "
+        f"{'DRC':>5} {'Unrouted':>8} {'Time s':>7}  Result"
     )
     print("Layout of the units; slacks and clock tree latency in ps, at 3000 ps")
     print(header)
@@ -155,6 +196,7 @@ def main():
             f"{figures[('setup_slack', 'WC')]:>9.0f} {figures[('hold_slack', 'WC')]:>8.0f} "
             f"{figures[('setup_slack', 'BC')]:>9.0f} {figures[('hold_slack', 'BC')]:>8.0f} "
             f"{latency(figures, 'WC'):>9} {latency(figures, 'BC'):>9} "
+            f"{figures['holds']:>6,} {figures['holds_at_ports']:>8,} "
             f"{figures['drc']:>5} {figures['unrouted_nets']:>8} {figures['seconds']:>7}  {result}"
         )
 

@@ -194,28 +194,35 @@ The block is far past 40,000 cells, so it is laid out unit by unit (`make pnr`,
 `pnr-UNIT`), each unit alone at the large build's parameters, by the stock flow
 for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. The units
 that were laid out are listed in the following table (`make pnr-table`, slacks
-in ps, run time on three threads of a shared machine).
+in ps, run time on four threads of a shared machine, three for the rows without
+a target). A unit's port delays are counted from the clock at one of its own
+flip-flops, so that a path through a port sees the clock tree's latency at both
+ends, as it will between two units inside the block's tree (`syn/README.rst`,
+Port clock).
 
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
-| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 229 |
+| fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
 | itr | 194,231 | 25,496 | 55% | +34 / +34 | +182 / +5 | 0 | 0 | 2,248 |
 | gbox | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 84 |
-| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 745 |
-| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 800 |
-| smd | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 109 |
-| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 907 |
+| eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
+| ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
+| smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
+| itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
 | ctrl | 20,855 | 4,616 | 54% | +9 / +21 | +168 / +11 | 0 | 0 | 671 |
-| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 854 |
-| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 289 |
-| sdet, one of its eight engines (`pnr-sdet-engine`) | 121,283 | 16,815 | 56% | +518 / +29 | +751 / +2 | 0 | 0 | 652 |
+| wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
+| servo (`pnr-servo`) | 28,818 | 4,701 | 52% | +189 / +25 | +289 / +7 | 0 | 0 | 169 |
+| sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
 | ldpc, its core at a quarter of the lift, Z=96 (`pnr-ldpc-core`) | 90,176 | 25,784 | 55% | +721 / +39 | +1,034 / +6 | 0 | 0 | 553 |
 | sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
 
-Every row above is of the RTL as it stands. itr, ctrl and wr were laid out on it, and
-the other units were laid out just before the RTL was frozen, with their synthesis
-on the RTL as it stands giving the same netlists byte for byte. Every unit above met
-setup and hold at both corners with every net routed and no DRC violation.
+Every row above is of the RTL as it stands. The rows with a target were laid out
+with the port clock. The other rows are of the earlier budget, counted from the
+ideal clock, and were not laid out again. Every unit above met setup and hold at
+both corners with every net routed and no DRC violation. With the port clock,
+the hold repair added 49 to 469 buffers a unit, and at most 64 of them behind
+input ports (servo). itd, which had grown from 42,404 cells in synthesis to
+76,886 under the earlier budget, now has 49,831 after layout.
 
 Three units could not be laid out whole within about an hour on this machine, so
 each is laid out at a reduced size of its own RTL, set by a parameter
@@ -367,14 +374,11 @@ without failing.
   forms (one engine, and the core at a quarter of the lift), so the column output
   stage and FIFOs of ldpc and seven of sdet's engines have no layout. The sector
   buffer has no layout that meets timing, whole or at SLOTS=2 (setup -489 ps at
-  WC, hold -2 ps at BC, `pnr-sbuf-slots2`): the unit port budget measures port
-  delays from the ideal clock, while its registers see 381 to 822 ps of
-  clock-tree latency. Referring port delays to the clock at the unit's registers
-  would change the constraints of every unit and needs every unit laid out again,
-  which was not done.
-- **Hold buffers at unit ports.** The unit budget's minimum input delay is
-  measured from the ideal clock, so ports that feed registers directly take hold
-  buffers (itd grows from 42,404 to 76,886 cells).
+  WC, hold -2 ps at BC, `pnr-sbuf-slots2`). That layout counted port delays
+  from the ideal clock while its registers saw 381 to 822 ps of clock-tree
+  latency. The port delays of every unit are now counted from the clock at one
+  of its own flip-flops, and sbuf, itr and ldpc have not been laid out again
+  with that rule.
 - **Equivalence not complete.** The routed itr ended without an answer twice
   (2,400 s each), which counts as a failure, and sbuf at SLOTS=2 was not checked.
   sdet and ldpc were checked only in their reduced forms. `make equiv` therefore

@@ -211,12 +211,12 @@ Port clock).
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
 | itr | 194,231 | 25,496 | 55% | +34 / +34 | +182 / +5 | 0 | 0 | 2,248 |
-| gbox | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 84 |
+| gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 55 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl | 20,855 | 4,616 | 54% | +9 / +21 | +168 / +11 | 0 | 0 | 671 |
+| ctrl (`pnr-ctrl`) | 19,217 | 4,444 | 53% | +96 / +27 | +224 / +10 | 0 | 0 | 94 |
 | wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
 | servo (`pnr-servo`) | 28,818 | 4,701 | 52% | +189 / +25 | +289 / +7 | 0 | 0 | 169 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
@@ -227,7 +227,7 @@ Every row above is of the RTL as it stands. The rows with a target were laid out
 with the port clock. The other rows are of the earlier budget, counted from the
 ideal clock, and were not laid out again. Every unit above met setup and hold at
 both corners with every net routed and no DRC violation. With the port clock,
-the hold repair added 49 to 469 buffers a unit, and at most 64 of them behind
+the hold repair added 22 to 661 buffers a unit, and at most 64 of them behind
 input ports (servo). itd, which had grown from 42,404 cells in synthesis to
 76,886 under the earlier budget, now has 49,831 after layout.
 

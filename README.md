@@ -285,10 +285,11 @@ without failing.
   with +0.5% and -0.5% offset with the equalizer in the loop
   (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.7% to 8.3% at ratio
   0.99 and 6.6% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
-  preamble's aliased third harmonic cannot be separated from the fundamental
-  within 128 bits at ratio 0.99. This is the third acquisition design (the
-  least-squares estimate over every clean window), and these are its best
-  figures.
+  cause is the frequency load's remainder, which the loop pulls in too slowly,
+  and not the preamble's aliased third harmonic: without the harmonic in the
+  source the miss stays (timing-recovery chapter, Error budget). This is the
+  third acquisition design (the least-squares estimate over every clean
+  window), and these are its best figures.
 - **Flagged reader over the preamble.** With reader 1 flagged over the preamble
   the rms error is 4.1% (`itr_ta`, `itr_eq_ta`). With reader 0 flagged, reader 1
   now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%
@@ -350,6 +351,13 @@ without failing.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
+- **Acquisition estimator near odd multiples of 1/32 of the ratio.** At ratios
+  such as 0.53125, 0.59375 and 0.96875 the preamble's image leaks into every
+  window's bin, and on clean preambles the position load lies 1.4% to 3.4% of a
+  baud from a bit centre against the case's limit of 1% (`model_acq_image`,
+  finding R5-1). A correction through double-angle basis sums met the limit but
+  moved the ratio-0.99 unit cases the wrong way, so it was taken out. The loop
+  removes the offset in tracking, and no RTL test runs at these ratios.
 - **Implementation loss not resolved.** The soft detector's trained and reset
   tables now use an LLR shift of 7, because a shift of 6 saturated the 6-bit LLRs
   and priors near a failure rate of 1e-2. `make loss` at the zone budget of 3

@@ -33,7 +33,8 @@ Acquisition             Eleven 32-sample DFT windows on a 16-bit grid at the
                         weights, the end window dropped that departs by more than
                         1/64 turn from the line fitted without it, the load
                         first order in the slope and held within 1/128 of the
-                        step, zero phase from reader 0's fitted line, with exact
+                        step, zero phase from reader 0's fitted line at the
+                        highest guaranteed window of the set, with exact
                         angles, magnitudes and fit
 Timing recovery         NCO in samples, six-tap Lanczos interpolator
                         ``sinc(v) sinc(v/3)`` at the exact phase, normalized to

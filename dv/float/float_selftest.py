@@ -120,6 +120,8 @@ def test_acquisition():
           abs(acq["gain"] * amplitude / cfg.pref - 1.0) < 0.05)
     # A window holds 7.5 preamble periods, so its mean keeps part of a period.
     check("acquisition DC within the window leakage", abs(acq["dc"] - 3.0) < 0.05 * amplitude)
+    check("phase window is the highest guaranteed window", acq["last"] == kf.GUARANTEED[-1],
+          f"(window {acq['last']} of a set from {acq['first']})")
     centres = acq["position"] + step * np.arange(50)
     # Bit centres of a 2T preamble sit an eighth of a period from the peaks
     phase = (centres / (4.0 * step) + 0.7 / (2 * np.pi)) % 0.25

@@ -269,6 +269,12 @@ def common_slope(moments):
     return numerator / denominator if denominator > 0 else None
 
 
+def phase_member(members):
+    """Position in an ascending window list of the phase window."""
+    guaranteed = [i for i, k in enumerate(members) if k in GUARANTEED]
+    return guaranteed[-1] if guaranteed else len(members) - 1
+
+
 def acquire(readers, cfg):
     """Gain, DC, step and first baud instant from the preamble windows."""
     step = 1.0 / cfg.ratio
@@ -341,14 +347,16 @@ def acquire(readers, cfg):
                               LOAD_LIMIT * step))
     step_load = step + integ
 
-    # Zero phase from reader 0's fitted line at its highest window
+    # Zero phase from reader 0's fitted line at its highest guaranteed window,
+    # or at its highest window when the set holds no guaranteed one
     if lines:
         x, psi, w, index = lines[0]
         s0, s1, _, t0, _ = fit_moments(x, psi, w)
-        phase_window = int(index[-1])
-        theta = angle[chosen[0]] + (t0 + (slope or 0.0) * (s0 * x[-1] - s1)) / s0
+        at = phase_member(index)
+        phase_window = int(index[at])
+        theta = angle[chosen[0]] + (t0 + (slope or 0.0) * (s0 * x[at] - s1)) / s0
     elif chosen:
-        phase_window = chosen[-1]
+        phase_window = chosen[phase_member(chosen)]
         theta = angle[phase_window]
     else:
         return dict(dc=dc, gain=gain, step=step_load, integ=integ, valid=valid,

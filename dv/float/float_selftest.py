@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import dataclasses
 import os
 import sys
 
@@ -143,6 +144,31 @@ def test_chain(sectors):
               f"(iterations {result['iterations']}, unsat {result['unsat']})")
         check(f"sector {sector['lba']} good in the bit-true model",
               runs.status_ok(sector["word"]))
+    test_schedule(sectors[0], cfg)
+
+
+# -----------------------------------------------------------------------------
+# Switch from acquisition to tracking gains
+# -----------------------------------------------------------------------------
+def test_schedule(sector, cfg):
+    length = kf.loop_field(cfg.loop_gain, "acq_len")
+    check("run gains hold the acquisition gains for a baud count", length > 0,
+          f"(acq_len {length})")
+    chain = kf.read_fragment(sector["adc"], cfg)
+    last = cfg.mm_start + 32 * length - 1
+    cycle = chain["tracking_from"]
+    check("tracking gains start in the decision cycle of the schedule's last baud",
+          cycle is not None and chain["blocks"][last] == cycle, f"(cycle {cycle}, baud {last})")
+    check("schedule holds the acquisition gains past the sync mark",
+          cycle is not None and chain["track_block"] is not None
+          and cycle > chain["track_block"] + kf.TRACK_DELAY)
+
+    unscheduled = dataclasses.replace(cfg, loop_gain=cfg.loop_gain & 0x0FFFFFFF)
+    chain = kf.read_fragment(sector["adc"], unscheduled)
+    check("without a schedule the sync mark switches the gains",
+          chain["track_block"] is not None
+          and chain["tracking_from"] == chain["track_block"] + kf.TRACK_DELAY,
+          f"(cycle {chain['tracking_from']}, sync decision in {chain['track_block']})")
 
 
 def main():

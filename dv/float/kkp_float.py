@@ -38,6 +38,10 @@ TRACK_DELAY = 3
 
 # Cycles from a block to the loop update its decisions make
 LOOP_LATENCY = 10
+
+# LOOP_GAIN fields of timing recovery, as (lowest bit, width)
+LOOP_FIELDS = dict(kp_acq=(0, 5), ki_acq=(5, 5), kp_trk=(10, 5), ki_trk=(15, 5),
+                   acq_len=(28, 4))
 INTERP_OFFSETS = np.arange(-2, 4)
 
 
@@ -48,10 +52,7 @@ class Config:
     taps: tuple = (-0.0532, 0.1156, -0.4574, 0.5011, 0.6616, -0.1714,
                    -0.0795, 0.0035, -0.0128, -0.0057, -0.0003, -0.0091)
     pref: float = 48.0
-    kp_acq: int = 3
-    ki_acq: int = 9
-    kp_trk: int = 5
-    ki_trk: int = 13
+    loop_gain: int = 0xF0069944
     mm_start: int = 136
     sm_thr: int = 2
     sm_run: int = 32
@@ -205,6 +206,11 @@ def ldpc_decode(channel, lba, iters):
 # -----------------------------------------------------------------------------
 # Front end and acquisition
 # -----------------------------------------------------------------------------
+def loop_field(word, name):
+    low, width = LOOP_FIELDS[name]
+    return (word >> low) & ((1 << width) - 1)
+
+
 def lanczos(v):
     return np.sinc(v) * np.sinc(v / 3.0)
 
@@ -495,10 +501,15 @@ def read_fragment(adc, cfg, warm=None):
     fe = (readers[0] - acq["dc"]) * acq["gain"]
     g0, g1, g2 = cfg.target
     taps = np.asarray(cfg.taps)
-    prop_acq = 2.0 ** (-4 - cfg.kp_acq) if cfg.kp_acq else 0.0
-    integ_acq = 2.0 ** (-6 - cfg.ki_acq) if cfg.ki_acq else 0.0
-    prop_trk = 2.0 ** (-4 - cfg.kp_trk) if cfg.kp_trk else 0.0
-    integ_trk = 2.0 ** (-6 - cfg.ki_trk) if cfg.ki_trk else 0.0
+    gains = {name: loop_field(cfg.loop_gain, name) for name in LOOP_FIELDS}
+    prop_acq = 2.0 ** (-4 - gains["kp_acq"]) if gains["kp_acq"] else 0.0
+    integ_acq = 2.0 ** (-6 - gains["ki_acq"]) if gains["ki_acq"] else 0.0
+    prop_trk = 2.0 ** (-4 - gains["kp_trk"]) if gains["kp_trk"] else 0.0
+    integ_trk = 2.0 ** (-6 - gains["ki_trk"]) if gains["ki_trk"] else 0.0
+
+    # With acq_len set, the tracking gains start with the errors of the decision
+    # cycle that takes the loop past baud mm_start + 32 acq_len
+    schedule_baud = cfg.mm_start - 1 + 32 * gains["acq_len"] if gains["acq_len"] else None
 
     step_fragment = 1.0 / cfg.ratio
     integ = acq["integ"]
@@ -515,6 +526,7 @@ def read_fragment(adc, cfg, warm=None):
     padded = np.concatenate([np.zeros(8), fe, np.zeros(8)])
     sync = SyncMarks(cfg)
     state = dict(count=0, decided=0, track_block=None)
+    tracking_from = None
 
     def decide():
         """Decisions, sync marks and timing errors of every baud that can be decided."""
@@ -562,9 +574,15 @@ def read_fragment(adc, cfg, warm=None):
                 integ = warm + WARM_WEIGHT * (acq["integ"] - warm) if acq["valid"] else warm
                 step = step_fragment + integ
             if block >= LOOP_LATENCY:
-                track_block = state["track_block"]
-                tracking = track_block is not None and \
-                    track_block + TRACK_DELAY <= block - LOOP_LATENCY
+                cycle = block - LOOP_LATENCY
+                if schedule_baud is not None:
+                    tracking = schedule_baud < state["count"] and \
+                        decision_block[schedule_baud] <= cycle
+                else:
+                    track_block = state["track_block"]
+                    tracking = track_block is not None and track_block + TRACK_DELAY <= cycle
+                if tracking and tracking_from is None:
+                    tracking_from = cycle
                 prop, gain = (prop_trk, integ_trk) if tracking else (prop_acq, integ_acq)
                 error = errors[block - LOOP_LATENCY]
                 instant += error * prop
@@ -595,7 +613,8 @@ def read_fragment(adc, cfg, warm=None):
     align = None if sync.align is None else sync.align - PACKED_LAG
     return dict(bauds=bauds, y=y, decisions=decisions[3:3 + decided], align=align,
                 recovered=sync.recovered, acq=acq, instants=instants_all[:count],
-                integ=integ)
+                integ=integ, blocks=decision_block[:count], tracking_from=tracking_from,
+                track_block=state["track_block"])
 
 
 # -----------------------------------------------------------------------------

@@ -30,6 +30,7 @@ typedef struct {
     int         count;
     int         budget;
     uint32_t    lba;
+    uint32_t    loop_gain;
     int         np_given;
     uint32_t    np[9];
     int         packed;
@@ -41,8 +42,8 @@ typedef struct {
 static void usage(void)
 {
     fprintf(stderr, "usage: loss_driver out=FILE snr=DB seed=S count=N [budget=B] "
-                    "[lba=L] [jitter=J] [density=D] [np=e0,...,e8] [packed=1] [noise=0] "
-                    "[acq=1] [trace=FILE]\n");
+                    "[lba=L] [loop_gain=W] [jitter=J] [density=D] [np=e0,...,e8] [packed=1] "
+                    "[noise=0] [acq=1] [trace=FILE]\n");
     exit(2);
 }
 
@@ -56,6 +57,7 @@ static void parse(int argc, char **argv, options_t *opt)
     opt->count = 32;
     opt->budget = 3;
     opt->lba = 32000;
+    opt->loop_gain = 0xF0069944u;
     opt->noise = 1;
     for (int i = 1; i < argc; i++) {
         char *eq = strchr(argv[i], '=');
@@ -80,6 +82,8 @@ static void parse(int argc, char **argv, options_t *opt)
             opt->budget = atoi(val);
         else if (!strcmp(key, "lba"))
             opt->lba = (uint32_t)strtoul(val, NULL, 0);
+        else if (!strcmp(key, "loop_gain"))
+            opt->loop_gain = (uint32_t)strtoul(val, NULL, 0);
         else if (!strcmp(key, "packed"))
             opt->packed = atoi(val);
         else if (!strcmp(key, "noise"))
@@ -120,13 +124,13 @@ static void feed(void *model, const char *line)
 }
 
 /* Read-chain registers and zone of the nominal channel, as the top-level
- * back-to-back tests set them. */
+ * back-to-back tests set them. LOOP_GAIN is written from the command line,
+ * so that both models run the same gains. */
 static const char *setup_lines[] = {
     "reg 0x040=0x2bc",
     "reg 0x044=0x1020",
     "reg 0x048=0x2002",
     "reg 0x04c=0xa028096",
-    "reg 0x050=0x69523",
     "reg 0x054=0",
     "reg 0x060=0x300000",
     "reg 0x05c=4",
@@ -143,6 +147,8 @@ static void script(void *model, const options_t *opt)
 
     for (int i = 0; setup_lines[i]; i++)
         feed(model, setup_lines[i]);
+    snprintf(line, sizeof(line), "reg 0x050=0x%x", opt->loop_gain);
+    feed(model, line);
     if (opt->np_given) {
         for (int i = 0; i < 9; i++) {
             snprintf(line, sizeof(line), "reg 0x068=%d", i);

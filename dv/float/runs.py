@@ -48,9 +48,9 @@ class Checks:
 # Driver runs
 # -----------------------------------------------------------------------------
 def run_driver(driver, out, snr, seed, count, budget=1, lba=None, np_table=None,
-               packed=False, noise=True):
+               packed=False, noise=True, loop_gain=kf.Config.loop_gain):
     args = [driver, f"out={out}", f"snr={snr}", f"seed={seed}", f"count={count}",
-            f"budget={budget}"]
+            f"budget={budget}", f"loop_gain={loop_gain:#x}"]
     if lba is not None:
         args.append(f"lba={lba}")
     if np_table is not None:

@@ -40,8 +40,10 @@ Timing recovery         NCO in samples, six-tap Lanczos interpolator
                         ``sinc(v) sinc(v/3)`` at the exact phase, normalized to
                         unit DC gain, Mueller-Muller detector and
                         proportional-integral loop with the LOOP_GAIN shifts as
-                        powers of two, a loop delay of 10 cycles and the
-                        tracking gains from three cycles after the SM1 decision
+                        powers of two and a loop delay of 10 cycles, the
+                        acquisition gains for ``32 * acq_len`` bauds from baud
+                        136, or until three cycles after the SM1 decision when
+                        ``acq_len`` is 0
 Equalizer               12-tap FIR with the zone seed taps as real numbers, cursor
                         at tap 3, target (1, 1.25, 0.375), adaptation frozen
 Loop detector           Four-state windowed Viterbi with six warm-up and five
@@ -78,23 +80,25 @@ the estimate's step.
 Sample source
 =============
 
-Both models take their samples from the C model's own write path and channel. The
-driver ``dv/float/loss_driver.c`` builds a large-build model with the public
+Both models take their samples from the C model's own write path and channel.
+The driver ``dv/float/loss_driver.c`` builds a large-build model with the public
 functions of ``dv/model/kkp_model.h``, feeds it the read-chain registers of the
-top-level back-to-back tests, the nominal zone (ratio 0.9375, target gpr3, frozen
-seed taps, the global-iteration budget of the run) and one read command of 32
-sectors, and steps it to the end. It writes each sector's status word, its
-released data beats, its written frame and the ADC samples of its read gate, so
-the floating-point model reads exactly the channel output that the bit-true model
-read and no channel runs twice. With ``packed=1`` it also writes the packed
-equalized samples and decisions of the bit-true chain. The block registers the
-read gate once before the front end, so the floating-point model starts a
-fragment with the ADC cycle after the gate rises, which puts its preamble windows
-on the same samples as the bit-true estimator's. Its data path uses reader 0
-alone, because the nominal zone gives reader 1 no taps, and reader 1 serves only
-the frequency fit. The floating-point model reads the 32 sectors of a run in
-order, so every sector after the first starts warm from the one before, as in
-the block.
+top-level back-to-back tests, the floating-point model's LOOP_GAIN word (its
+``loop_gain``, by default the recommended 0xF0069944, which holds the
+acquisition gains 4 and 10 for 480 bauds and then tracks with 6 and 13), the
+nominal zone (ratio 0.9375, target gpr3, frozen seed taps, the global-iteration
+budget of the run) and one read command of 32 sectors, and steps it to the end.
+It writes each sector's status word, its released data beats, its written frame
+and the ADC samples of its read gate, so the floating-point model reads exactly
+the channel output that the bit-true model read and no channel runs twice. With
+``packed=1`` it also writes the packed equalized samples and decisions of the
+bit-true chain. The block registers the read gate once before the front end, so
+the floating-point model starts a fragment with the ADC cycle after the gate
+rises, which puts its preamble windows on the same samples as the bit-true
+estimator's. Its data path uses reader 0 alone, because the nominal zone gives
+reader 1 no taps, and reader 1 serves only the frequency fit. The floating-point
+model reads the 32 sectors of a run in order, so every sector after the first
+starts warm from the one before, as in the block.
 
 The channel of every run is the nominal channel of the Kokopu-RDC Test Plan
 (density 2.0, jitter 2%, no frequency offset, no asperity), with the SNR of the
@@ -411,9 +415,13 @@ Self-tests
 scrambler and CRC on a written sector, the decoder on a noisy codeword and on an
 erased sector, the loop detector and soft detector on ideal and lightly noisy
 samples, the acquisition estimate on a synthetic preamble with a 0.3% frequency
-offset, and the global iterations on a synthetic fragment that one pass of one
-local iteration cannot decode. It then reads four sectors at 30 dB as one command
-with a budget of 3, which must all decode to the written data.
+offset (with the phase window at window 6 when every window holds preamble), and
+the global iterations on a synthetic fragment that one pass of one local
+iteration cannot decode. It then reads four sectors at 30 dB as one command with
+a budget of 3, which must all decode to the written data, and checks on the
+first of them that the tracking gains start in the decision cycle of baud
+``136 + 32 * acq_len - 1``, after the SM1 decision, and that with ``acq_len``
+cleared they start three cycles after the SM1 decision.
 
 ``float_hard`` also runs in ``make test``. It reads two commands of eight sectors
 at 21 dB with the zone budget of 3 (seeds 301 and 302). Six of their sectors,

@@ -134,17 +134,17 @@ $(eval $(call itr_zone,itr_zone_switch_large,large))
 $(eval $(call itr_zone,itr_zone_switch_small,small))
 
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
-# - small build at ratio 0.99: 0.073 at +0.5%, 0.083 at -0.5% and 0.067 at 0
-#   (0.056 and 0.050 with the equalizer in the loop), and 0.066 at ratio 0.5
-#   and -0.5%; the frequency load leaves up to about twice its bound, and the
-#   loop does not pull the rest in within the measured 512 bits at the test's
-#   gains (removing the preamble's third harmonic from the source leaves the
-#   miss where it was);
-# - reader 1 flagged over the preamble: 0.0413 (0.0415 with the equalizer);
+# - small build at ratio 0.99: 0.0729 at +0.5%, 0.0735 at -0.5% and 0.0679 at
+#   0 (0.0558 and 0.0505 with the equalizer in the loop), and 0.0591 at ratio
+#   0.5 and -0.5%; the frequency load leaves up to about twice its bound, and
+#   the loop does not pull the rest in within the measured 512 bits at the
+#   test's gains (removing the preamble's third harmonic from the source leaves
+#   the miss where it was);
+# - reader 1 flagged over the preamble: 0.0410 (0.0412 with the equalizer);
 # - small build, asperity over the first 64 preamble bits at a gate lead of
 #   56 bits and -0.5%: 0.056;
-# - reader 0 flagged over the whole preamble with reader 1 leading: 0.0455 at
-#   +0.5% (0.0426 with the equalizer); every load is made, and -0.5% passes;
+# - reader 0 flagged over the whole preamble with reader 1 leading: 0.0452 at
+#   +0.5% (0.0423 with the equalizer); every load is made, and -0.5% passes;
 # - small build at ratio 0.5 and -0.5%, a block of a single baud inside the
 #   loop's path: 16 cycles against the limit of 14.
 XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
@@ -159,19 +159,23 @@ XFAIL += itr_eq_latency_single_small
 # 31% of the offset, and the rms is 0.128 at +0.5% and 0.0415 at -0.5%.
 XFAIL += itr_find_tr15
 
-# The nominal perpendicular medium at 24 dB, rms of a bit against the
-# specification's 4% (ratios 0.9375, 0.5 and 0.99 in that order):
-# - itr_perp_acq_pos: 0.0443, 0.0194, 0.0912; itr_perp_acq_neg: 0.0585,
-#   0.0495, 0.0619; itr_perp_acq_zero: 0.0365, 0.0453, 0.1941;
-# - itr_perp_acq_pos_small: 0.0437, 0.0331, 0.0112; itr_perp_acq_neg_small:
-#   0.0426, 0.0291, 0.0838; itr_perp_acq_zero_small: 0.0391, 0.0805, 0.0330;
-# - itr_perp_warm, every warm fragment of 32-fragment reads: 0.0381 to 0.0459,
-#   no slip; itr_perp_warm_small: 0.0403 to 0.0869, one slip at ratio 0.5 and
+# The nominal perpendicular medium at 24 dB and the testbench's own gains, rms
+# of a bit against the specification's 4% (ratios 0.9375, 0.5 and 0.99 in that
+# order):
+# - itr_perp_acq_pos: 0.0441, 0.0145, 0.1006; itr_perp_acq_neg: 0.0590,
+#   0.0569, 0.0619; itr_perp_acq_zero: 0.0366, 0.0591, 0.1958;
+# - itr_perp_acq_pos_small: 0.0434, 0.0334, 0.0111; itr_perp_acq_neg_small:
+#   0.0425, 0.0288, 0.0841; itr_perp_acq_zero_small: 0.0390, 0.0805, 0.0327;
+# - itr_perp_warm, every warm fragment of 32-fragment reads: 0.0327 to 0.0411,
+#   no slip; itr_perp_warm_small: 0.0362 to 0.0852, one slip at ratio 0.5 and
 #   -0.5%;
 # - itr_perp_ta, itr_perp_ta_small, itr_perp_ta_reader0, itr_perp_ta_leads and
 #   itr_perp_ta_leads_small, with the test plan's 6 Vpk asperity: in most
 #   cases no frequency is loaded from the windows left after the asperity (or a
-#   wrong one), and the loop does not pull in (0.065 to 0.36 rms).
+#   wrong one), and the loop does not pull in (0.064 to 0.365 rms).
+# With +kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15 added, the timing
+# gains and schedule of the LOOP_GAIN reset value, the cold cases give 0.0145 to
+# 0.1355 and the warm ones 0.0301 to 0.0498 with no slip.
 XFAIL += itr_perp_acq_pos itr_perp_acq_neg itr_perp_acq_zero
 XFAIL += itr_perp_acq_pos_small itr_perp_acq_neg_small itr_perp_acq_zero_small
 XFAIL += itr_perp_warm itr_perp_warm_small

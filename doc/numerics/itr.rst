@@ -207,9 +207,9 @@ With an asperity over the whole of reader 0's preamble and reader 1 clean,
 reader 1 leads and every load is made (``make test-itr_ta_reader0`` and
 ``make test-itr_eq_ta_reader0``, ratio 0.9375, which fail when reader 1 does not
 lead or a load is missing). The rms timing error over 512 bits from the 160th
-bit after the preamble start was 4.55% of a bit at +0.5% and 2.65% at -0.5%
-before the gain and window changes of this revision, and 4.26% and 1.81% with
-the equalizer in the loop, so the +0.5% case missed the 4% target.
+bit after the preamble start is 4.52% of a bit at +0.5% and 2.53% at -0.5%, and
+4.23% and 1.71% with the equalizer in the loop, so the +0.5% case misses the 4%
+target.
 
 Gain and DC loads
 -----------------
@@ -909,7 +909,7 @@ Loop detector                                   (ld)    3      3      3
 MM select and sum                               2.2 ns  1      1      1
 Loop filter and NCO                             2.3 ns  1      1      1
 Worst case (limit 14)                                   12     12     12
-Measured                                                12     10     10
+Measured                                                11     10     10
 =============================================== ======= ====== ====== ======
 
 The fixed latencies of the unit are listed in the following table.

@@ -118,25 +118,27 @@ RTL as it stands unless the row names an earlier state.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 12 / 10 / 10 | `test-itr_latency_large` |
+| Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 11 / 10 / 10 | `test-itr_latency_large` |
 | Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 11 / 12 and 14 / 11 / 12 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
-| Acquisition rms timing error on the nominal perpendicular medium, unit testbench, cold start, large build with the equalizer, ratio 0.9375 / 0.5 / 0.99 at +0.5%, -0.5% and 0 | 4% of a bit | 4.4%, 5.9%, 3.7% / 1.9%, 5.0%, 4.5% / 9.1%, 6.2%, 19.4% (missed) | `test-itr_perp_acq_pos`, `test-itr_perp_acq_neg`, `test-itr_perp_acq_zero` |
-| Same, small build | 4% of a bit | 4.4%, 4.3%, 3.9% / 3.3%, 2.9%, 8.1% / 1.1%, 8.4%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
-| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.8% to 4.6%, no slip / 4.0% to 8.7%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
-| Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.5%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
-| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 27.9% to 31.3% / 27.5% to 31.7% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
+| Acquisition rms timing error on the nominal perpendicular medium, unit testbench at its own gains (5 and 11, or 4 and 10 at ratio 0.5, without a schedule), cold start, large build with the equalizer, ratio 0.9375 / 0.5 / 0.99 at +0.5%, -0.5% and 0 | 4% of a bit | 4.4%, 5.9%, 3.7% / 1.5%, 5.7%, 5.9% / 10.1%, 6.2%, 19.6% (missed) | `test-itr_perp_acq_pos`, `test-itr_perp_acq_neg`, `test-itr_perp_acq_zero` |
+| Same, small build | 4% of a bit | 4.3%, 4.3%, 3.9% / 3.3%, 2.9%, 8.1% / 1.1%, 8.4%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
+| Same, both builds, at the timing gains and schedule of the LOOP_GAIN reset value (4 and 10 for 480 bauds, then 6 and 13), large / small | 4% of a bit | 2.8%, 6.4%, 4.7% / 1.5%, 5.7%, 5.9% / 8.0%, 4.7%, 13.6% and 4.3%, 3.8%, 3.8% / 3.3%, 3.0%, 8.1% / 2.4%, 5.2%, 6.0% (missed) | the six `test-itr_perp_acq_*` targets, each with `+kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15` added to its `_ARGS` |
+| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.5%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
+| Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.6% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
+| Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.4%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
+| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 27.6% to 35.3% / 27.5% to 31.7% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
 | Acquisition rms timing error, Lorentzian source, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
 | Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
 | Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
-| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.7% to 8.3%, and 6.6% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
-| Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
-| Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.55% / 2.65% and 4.26% / 1.81% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
+| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.8% to 7.4%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.2% to 2.3%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
+| Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.52% / 2.53% and 4.23% / 1.71% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
 | Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
 | Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
-| Timing slips, bit-true model on the block's channel, reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 3 of 384 at ratio 0.5 (missed) | `slip` |
-| Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 17 of 384 at ratio 0.5 and 2 of 384 at 0.99, small 39 of 384 at 0.5 and 3 of 384 at 0.9375 (missed) | same |
-| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 11.0% to 11.4% / 6.7% to 7.7% / 7.2% to 7.9%, small 11.8% to 13.8% / 8.5% to 9.7% / 8.0% to 8.7% (missed) | same |
-| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.4% to 6.4% (missed in part) | same |
+| Timing slips, bit-true model on the block's channel at the reset gains (LOOP_GAIN 0xF0069944), reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 1 of 384 at ratio 0.5 (missed) | `slip` |
+| Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 1 of 384 at ratio 0.5, small 7 of 384 at ratio 0.5 (missed) | same |
+| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.3% to 6.4% / 5.1% to 5.5% (missed) | same |
+| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.5% to 5.3% (missed in part) | same |
 | Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
@@ -164,21 +166,22 @@ table.
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
-32 sectors) counts the sectors that slipped against every failed sector, as the
-following table gives. Every slipped sector also failed. In the large build slips
-stay below one in ten of the failures from 22 dB down to 18 dB. In the small build
-they do at 20 and 18 dB, but not at 21 dB, near a sector failure rate of 1e-2,
-where 7 of 35 failures were slips. At 22 dB too few sectors failed to count (1 and
-2 of 768).
+32 sectors, at the reset gains) counts the sectors that slipped against every
+failed sector, as the following table gives. Every slipped sector also failed.
+From 21 dB down to 18 dB slips are about one in ten of the failures or fewer,
+except in the small build at 20 dB, where 4 of 29 failures were slips. At 21 dB,
+near a sector failure rate of 1e-2 (1.2% in the large build and 2.6% in the
+small one), 1 of 9 and 2 of 20 failures were slips. At 22 dB too few sectors
+failed to count (2 of 768 in each build).
 
 | SNR | Large: failed of run / slipped | Small: failed of run / slipped |
 |---|---|---|
-| 22 dB | 1 of 768 / 0 | 2 of 768 / 0 |
-| 21 dB | 38 of 1,536 / 3 | 35 of 1,536 / 7 |
-| 20 dB | 60 of 128 / 0 | 52 of 128 / 4 |
-| 18 dB | 64 of 64 / 1 | 64 of 64 / 6 |
-| 16 dB | 64 of 64 / 23 | 64 of 64 / 31 |
-| 14 dB | 64 of 64 / 63 | 64 of 64 / 63 |
+| 22 dB | 2 of 768 / 0 | 2 of 768 / 0 |
+| 21 dB | 9 of 768 / 1 | 20 of 768 / 2 |
+| 20 dB | 28 of 128 / 1 | 29 of 128 / 4 |
+| 18 dB | 64 of 64 / 4 | 64 of 64 / 6 |
+| 16 dB | 64 of 64 / 27 | 64 of 64 / 25 |
+| 14 dB | 64 of 64 / 60 | 64 of 64 / 60 |
 
 Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
 summarized in the following table. `syn/README.rst` gives the method, the
@@ -274,8 +277,8 @@ without failing.
 - **Acquisition target missed in the small build near ratio one.** At 24 dB with
   2% jitter the small build gives 5.6% and 5.0% rms timing error at ratio 0.99
   with +0.5% and -0.5% offset with the equalizer in the loop
-  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.7% to 8.3% at ratio
-  0.99 and 6.6% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
+  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.8% to 7.4% at ratio
+  0.99 and 5.9% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
   cause is the frequency load's remainder, which the loop pulls in too slowly,
   and not the preamble's aliased third harmonic: without the harmonic in the
   source the miss stays (timing-recovery chapter, Error budget). This is the
@@ -283,8 +286,8 @@ without failing.
   window), and these are its best figures.
 - **Flagged reader over the preamble.** With reader 1 flagged over the preamble
   the rms error is 4.1% (`itr_ta`, `itr_eq_ta`). With reader 0 flagged, reader 1
-  now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%
-  with the equalizer) against 2.65% at -0.5% (`itr_ta_reader0`,
+  now leads the estimate and every load is made, but +0.5% gives 4.52% (4.23%
+  with the equalizer) against 2.53% (1.71%) at -0.5% (`itr_ta_reader0`,
   `itr_eq_ta_reader0`), and the cause is not found. The loop takes no baud while
   either reader is flagged.
 - **Both readers flagged over the guaranteed windows.** With both readers
@@ -296,28 +299,29 @@ without failing.
 - **Acquisition on the nominal perpendicular medium in the RTL.** The unit
   testbench's perpendicular source (the test plan's nominal medium at 24 dB
   with 2% jitter, the nominal target and preamble amplitude) misses 4% rms in
-  most cold and warm cases of both builds. With a 6 Vpk asperity over the
-  first 64 preamble bits the estimator makes no frequency load in most cases
-  (or a wrong one), because the clean windows left are not taken as preamble,
-  and the loop does not lock (`itr_perp_*`, figures in the table above and in
+  most cold and warm cases of both builds, at the testbench's own gains and at
+  the timing gains and schedule of the LOOP_GAIN reset value. With a 6 Vpk
+  asperity over the first 64 preamble bits the estimator makes no frequency
+  load in most cases (or a wrong one), because the clean windows left are not
+  taken as preamble, and the loop does not lock (`itr_perp_*`, figures in the table above and in
   `dv/itr/tests.mk`).
 - **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
   (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
 - **Cold-start acquisition on the block's channel.** The Lorentzian acquisition
   tests of the timing-recovery unit meet 4% with a 2T preamble about 7.8 dB
   stronger than that of the block's nominal perpendicular medium at the same
-  SNR, and the unit tests on the nominal medium miss it (above). Through the bit-true model on
-  that medium (`make slip`), single-sector reads give 6.7% to 13.8% rms over the
-  512 bits after the preamble, and slip up to 39 of 384 sectors (small build,
-  ratio 0.5), so `make slip` fails. The frequency load leaves up to 0.28% of the
-  step, and the recommended tracking gains (LOOP_GAIN 0x00061544) pull the phase
-  back only over about 1,000 bits. Lower gains measured in the same run are
-  better but still miss (0x00050D23: 5.7% and no slip in the large build, 6.8%
-  and 1 slip of 128 in the small build at ratio 0.5 and +0.5%). They are not yet
-  the recommended setting, because they have not been run over every ratio and
-  through the RTL. At 21 dB, near a sector failure rate of 1e-2, 7 of the small
-  build's 35 failures were slips. The acquisition design is the third one, and
-  these are its best figures.
+  SNR, and the unit tests on the nominal medium miss it (above). Through the
+  bit-true model on that medium at the reset gains (LOOP_GAIN 0xF0069944,
+  `make slip`), single-sector reads give 5.1% to 9.2% rms over the 512 bits
+  after the preamble and slip 1 of 384 sectors in the large build and 7 of 384
+  in the small one, all at ratio 0.5. Warm starts in reads of 32 give 3.5% to
+  5.3%, and 1 of 384 sectors slipped (small build, ratio 0.5), so `make slip`
+  fails. The timing-recovery chapter (Error budget) finds the frequency load's
+  residual to be the largest term of the cold-start error and the 4% target out
+  of reach of the gains alone, because it needs loads near the bound and a
+  shorter loop. At 21 dB, near a sector failure rate of 1e-2, 1 of the large
+  build's 9 failures and 2 of the small build's 20 were slips. The acquisition
+  design is the third one, and these are its best figures.
 - **Statistics case of the small build.** The warm sector with an asperity
   over preamble bits 96 to 159 fails sync where the case expects recovery from
   SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with

@@ -33,6 +33,7 @@ module kkp_itr_est #(
 
   localparam integer IDX_W = 11;
   localparam integer WINS = 11;
+  localparam integer MAX_SPLIT = 6;
   localparam integer LAST = 10;
   localparam integer SLOTS = 16;
   localparam integer POST = 25;
@@ -348,9 +349,9 @@ module kkp_itr_est #(
   reg [READERS-1:0] g4;
   reg [READERS-1:0] g5;
   reg [READERS-1:0] g6;
-  reg [       22:0] mr    [0:READERS-1];
-  reg [       13:0] xs2   [0:READERS-1];
-  reg [        4:0] lead  [0:READERS-1];
+  reg [       22:0] mr      [0:READERS-1];
+  reg [       13:0] xs2     [0:READERS-1];
+  reg [        4:0] lead    [0:READERS-1];
   /* verilator lint_off UNUSEDSIGNAL */  // the mean of two magnitudes drops its last bit
   reg [       23:0] msum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -359,6 +360,9 @@ module kkp_itr_est #(
   reg [        3:0] hi;
   reg [        1:0] nb;
   reg [       22:0] mref;
+  reg [       22:0] mmin;
+  reg [       22:0] mmax_lo;
+  reg [       22:0] mmax_hi;
   reg [       15:0] dspan;
   reg [       15:0] dstep;
 
@@ -387,10 +391,9 @@ module kkp_itr_est #(
       end
     end
 
-    lo   = 4'd0;
-    hi   = 4'd0;
-    nb   = 2'd0;
-    mref = 23'd0;
+    lo = 4'd0;
+    hi = 4'd0;
+    nb = 2'd0;
     for (k = 4; k <= 6; k = k + 1) begin
       in_b[k-4] = ~badv[k][0] && (magv[k] >= 23'd64);
     end
@@ -400,15 +403,26 @@ module kkp_itr_est #(
     for (k = 4; k <= 6; k = k + 1) begin
       if (in_b[k-4]) begin
         hi = k[3:0];
-        if (nb == 2'd0 || magv[k] < mref) mref = magv[k];
         nb = nb + 2'd1;
       end
     end
-    if (nb == 2'd0) begin
-      for (k = 0; k < WINS; k = k + 1) begin
-        if (!badv[k][0] && magv[k] > mref) mref = magv[k];
-      end
+
+    // Least guaranteed magnitude and the fallback greatest magnitude are
+    // formed side by side, the greatest in two halves, to keep this stage
+    // within the clock.
+    mmin = {23{1'b1}};
+    for (k = 4; k <= 6; k = k + 1) begin
+      if (in_b[k-4] && magv[k] < mmin) mmin = magv[k];
     end
+    mmax_lo = 23'd0;
+    for (k = 0; k < MAX_SPLIT; k = k + 1) begin
+      if (!badv[k][0] && magv[k] > mmax_lo) mmax_lo = magv[k];
+    end
+    mmax_hi = 23'd0;
+    for (k = MAX_SPLIT; k < WINS; k = k + 1) begin
+      if (!badv[k][0] && magv[k] > mmax_hi) mmax_hi = magv[k];
+    end
+    mref  = (nb != 2'd0) ? mmin : (mmax_hi > mmax_lo) ? mmax_hi : mmax_lo;
     dspan = angv[{1'b0, hi}] - angv[{1'b0, lo}];
     dstep = (hi - lo == 4'd2) ? {dspan[15], dspan[15:1]} : dspan;
   end

@@ -139,7 +139,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True)
     parser.add_argument("--sectors", type=int, default=64)
-    parser.add_argument("--loop-gain", default="0x61544")
+    parser.add_argument("--loop-gain", default="0xF0069944")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=3)
     opt = parser.parse_args()

@@ -103,10 +103,10 @@ as it stands: CI (`make ci`), both block syntheses, the gate-level test and
 reset runs of both block netlists, every unit's layout (three at a reduced
 size), the equivalence of every routed netlist but sbuf's (itr's by parts), and
 the loss run. The release is not signed off clean. The sector buffer has no
-layout that meets timing, the small build's synthesis misses 3.0 ns by 32 ps,
-sdet and ldpc are laid out only in reduced forms, the cold-start acquisition
-misses its target and slips on the block's channel, and the loss limit is not resolved. These misses are
-listed below with their best figures. None of the known issues is a data
+layout that meets timing, sdet and ldpc are laid out only in reduced forms, the
+cold-start acquisition misses its target and slips on the block's channel, and
+the loss limit is not resolved. These misses are listed below with their best
+figures. None of the known issues is a data
 corruption or a hang.
 
 ## Measured results
@@ -190,22 +190,18 @@ constraints and every path.
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +148 to +326 ps | `synth-UNIT` |
-| Whole block, large build | 2,390,629 | 577,939 | +90 ps | `synth-large` |
-| Whole block, small build | 2,059,157 | 444,767 | -32 ps (missed) | `synth-small` |
+| Whole block, large build | 2,390,746 | 577,867 | +61 ps | `synth-large` |
+| Whole block, small build | 2,055,172 | 444,553 | +52 ps | `synth-small` |
 
-The block rows are of the RTL at commit fda68e2, which differs from the RTL as it
-stands only in that the LDPC decoder takes its lift as a parameter, whose
-default gives the same logic. The small build misses 3.0 ns by 32 ps on seven
-bits of the acquisition estimator's reference magnitude (`u_itr.u_est.mag[4]` to
-`mref_a1`, 47 cells), a path that had 24 ps to spare before the estimator's
-latest changes. The large build's worst path runs from the estimator's window
-set to its first moment sum, 61 cells.
+In both builds the worst path runs from the acquisition estimator's weight sum
+(`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
+build, 60 in the small one).
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
-timing-recovery stage (the MM select and sum of the large build) arrives at
-2,683 ps, and the worst stage of any loop (the loop detector's decision in the
-small build) at 2,793 ps.
+timing-recovery stage (the NCO position of the large build) arrives at 2,696 ps,
+and the worst stage of any loop (the LMS tap and target update of the small
+build) at 2,763 ps.
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 
@@ -274,12 +270,11 @@ Z=96) passed (`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). sbuf at SLOTS=2 was not ch
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,743 cycles in the large build and 42,824 in the small one, the same counts as
-the RTL (`gl-test-large` 451 s, `gl-test-small` 580 s). Started from X, both
+the RTL (`gl-test-large` 449 s, `gl-test-small` 436 s). Started from X, both
 netlists left reset with every valid, ready, interrupt and gate output known from
-the first cycle after the clk reset (`gl-reset-large` 76 s, `gl-reset-small`
-67 s). These are the netlists of the synthesis table above, the small one with
-its 32 ps miss, simulated without delays. The block netlists were not checked for
-equivalence, only the units'.
+the first cycle after the clk reset (`gl-reset-large` 85 s, `gl-reset-small`
+57 s). These are the netlists of the synthesis table above, simulated without
+delays. The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front
 end, baud, equalized, decision, packed, sync events, streaming LLRs, and the
@@ -423,15 +418,8 @@ without failing.
   were checked only in their reduced forms. itr is proved by parts (`eq-itr`).
   `make equiv` therefore
   fails. ctrl's two clocks are not checked for glitches or crossings.
-- **Small-build synthesis misses 3.0 ns.** The block netlist of the small build
-  misses by 32 ps (total -217 ps over seven bits, `synth-small`) from the
-  acquisition estimator's window magnitude `u_itr.u_est.mag[4]` to its reference
-  magnitude `mref_a1`, whose minimum and fallback maximum compare chains run in
-  series. Synthesis's own estimate of the layout meets the clock with 454 ps to
-  spare, and the large build's netlist meets it with 90 ps. The RTL has no fix
-  for it yet.
-- **Memory of the block synthesis.** `synth-large` reaches 13.7 GiB of resident
-  memory on four threads and `synth-small` 10.4 GiB. The out-of-memory killer
+- **Memory of the block synthesis.** `synth-large` reaches 14.5 GiB of resident
+  memory on four threads and `synth-small` 10.3 GiB. The out-of-memory killer
   ended three earlier attempts at the large build on a shared machine of 23 GB.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.

@@ -423,13 +423,16 @@ first of them that the tracking gains start in the decision cycle of baud
 ``136 + 32 * acq_len - 1``, after the SM1 decision, and that with ``acq_len``
 cleared they start three cycles after the SM1 decision.
 
-``float_hard`` also runs in ``make test``. It reads two commands of eight sectors
-at 21 dB with the zone budget of 3 (seeds 301 and 302). Six of their sectors,
-listed in the test, are recovered by the bit-true model in its second or third
-global iteration, and the floating-point model must decode each of them to the
-written data. At least two of them must need a later global iteration of the
-floating-point model too, so that the set exercises its global iterations. The
-test takes about 25 s of processor time.
+``float_hard`` also runs in ``make test``. It reads three commands of eight
+sectors at 21 dB with the zone budget of 3 (seeds 301, 302 and 307). Seven of
+their sectors, listed in the test, are recovered by the bit-true model in its
+second or third global iteration, and the floating-point model must decode each
+of them to the written data. At least two of them must need a later global
+iteration of the floating-point model too, so that the set exercises its global
+iterations. The set was taken from seeds 301 to 308, in which the bit-true model
+recovered nine sectors in its second or third global iteration and the
+floating-point model recovered all nine, three of them in its second. The test
+takes about 40 s of processor time.
 
 Limits
 ======

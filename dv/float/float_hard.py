@@ -22,7 +22,8 @@ BUDGET = 3
 SECTORS_PER_RUN = 8
 HARD = {
     301: (1, 5, 6),
-    302: (2, 5, 7),
+    302: (5, 7),
+    307: (0, 6),
 }
 check = runs.Checks()
 

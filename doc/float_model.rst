@@ -432,7 +432,7 @@ iteration of the floating-point model too, so that the set exercises its global
 iterations. The set was taken from seeds 301 to 308, in which the bit-true model
 recovered nine sectors in its second or third global iteration and the
 floating-point model recovered all nine, three of them in its second. The test
-takes about 40 s of processor time.
+takes about 20 s of processor time.
 
 Limits
 ======

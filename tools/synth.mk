@@ -275,9 +275,6 @@ sdet_PNR_PART        = engine
 sdet_PNR_PART_TOP    = kkp_sdet_engine
 sdet_PNR_PART_PARAMS = LANES=8 ENGINE=0
 sdet_PNR_PART_PORTS  = part
-sbuf_PNR_PART        = slots2
-sbuf_PNR_PART_TOP    = kkp_sbuf
-sbuf_PNR_PART_PARAMS = LANES=8 SLOTS=2
 ldpc_PNR_PART        = z96
 ldpc_PNR_PART_TOP    = kkp_ldpc
 ldpc_PNR_PART_PARAMS = SLOT_W=2 Z=96

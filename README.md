@@ -210,18 +210,18 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 181,975 | 24,832 | 52% | +241 / +18 | +323 / +8 | 0 | 0 | 411 |
+| itr, built by parts (`pnr-itr`) | 191,622 | 26,164 | 52% | +147 / +21 | +317 / +8 | 0 | 0 | 582 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 55 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
+| sbuf, whole at SLOTS=4 (`pnr-sbuf`) | 205,567 | 211,111 | 52% | +81 / +15 | +202 / +1 | 0 | 0 | 1,662 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
 | ctrl (`pnr-ctrl`) | 19,217 | 4,444 | 53% | +96 / +27 | +224 / +10 | 0 | 0 | 94 |
 | wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
 | servo (`pnr-servo`) | 28,818 | 4,701 | 52% | +189 / +25 | +289 / +7 | 0 | 0 | 169 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
 | ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
-| sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
 
 Every row above is of the RTL as it stands. The rows with a target were laid out
 with the port clock. The other rows are of the earlier budget, counted from the
@@ -231,7 +231,7 @@ the hold repair added 22 to 661 buffers a unit, and at most 64 of them behind
 input ports (servo). itd, which had grown from 42,404 cells in synthesis to
 76,886 under the earlier budget, now has 49,831 after layout.
 
-Three units could not be laid out whole within about an hour on this machine, so
+Two units could not be laid out whole within about an hour on this machine, so
 each is laid out at a reduced size of its own RTL, set by a parameter
 (`syn/README.rst` gives the details). sdet (824,331 cells) was ended by the
 out-of-memory killer in global placement after 2,131 s, and its reduced form is
@@ -239,12 +239,11 @@ one of its eight engines (`kkp_sdet_engine`, ENGINE=0), because the engines stay
 eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
 limit in global route's timing repair, and its reduced form is the whole decoder,
 its column output stage and FIFOs included, at a lift of Z=96 in place of 384
-(161 macros), the lift being a parameter of its top. sbuf (138,343 cells, 1,132 macros) was stopped after 2,364 s in the hold
-repair after the clock tree, and its reduced form is SLOTS=2. The reduced sdet
-and ldpc met every goal. sbuf at SLOTS=2 routes with no DRC violation but misses
-setup by 489 ps at WC and hold by 2 ps at BC, at outputs whose registers see
-381 to 678 ps of clock-tree latency against a port budget measured from the ideal
-clock.
+(161 macros), the lift being a parameter of its top. Both reduced forms met every
+goal. The sector buffer is laid out whole at four slots (1,132 macros). Under the
+earlier budget it had no layout that met timing, whole or at two slots, because
+its outputs lost the clock tree's latency of up to 822 ps. With the port clock it
+reached GDS in 1,662 s and met every goal.
 
 The routed netlists were checked against the RTL as it stands by equivalence
 (`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
@@ -405,12 +404,7 @@ without failing.
   unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
   forms (one engine, and the whole decoder at a quarter of the lift), so seven of
-  sdet's engines and the decoder at its full lift have no layout. The sector
-  buffer has no layout that meets timing, whole or at SLOTS=2 (setup -489 ps at
-  WC, hold -2 ps at BC, `pnr-sbuf-slots2`). That layout counted port delays
-  from the ideal clock while its registers saw 381 to 822 ps of clock-tree
-  latency. The port delays of every unit are now counted from the clock at one
-  of its own flip-flops, and sbuf has not been laid out again with that rule.
+  sdet's engines and the decoder at its full lift have no layout.
 - **Equivalence not complete.** sbuf at SLOTS=2 was not checked. sdet and ldpc
   were checked only in their reduced forms. itr is proved by parts (`eq-itr`).
   `make equiv` therefore

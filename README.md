@@ -100,11 +100,10 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
 the register header gives the same number. The sign-off runs were made on the RTL
 as it stands: CI (`make ci`), both block syntheses, the gate-level test and
-reset runs of both block netlists, every unit's layout (three at a reduced
-size), the equivalence of every routed netlist but sbuf's (itr's by parts), and
-the loss run. The release is not signed off clean. The sector buffer has no
-layout that meets timing, sdet and ldpc are laid
-out only in reduced forms, the cold-start acquisition misses its target and slips
+reset runs of both block netlists, every unit's layout (two at a reduced
+size), the equivalence of every routed netlist (itr's by parts), and the loss
+run. The release is not signed off clean. sdet and ldpc are laid out only in
+reduced forms, the cold-start acquisition misses its target and slips
 on the block's channel, and the loss limit is not resolved. These misses are
 listed below with their best figures. None of the known issues is a data
 corruption or a hang.
@@ -213,7 +212,7 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 191,622 | 26,164 | 52% | +147 / +21 | +317 / +8 | 0 | 0 | 582 |
+| itr, built by parts (`pnr-itr`) | 193,822 | 26,288 | 52% | +129 / +21 | +299 / +7 | 0 | 0 | 607 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 55 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
@@ -256,10 +255,11 @@ power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
 are not checked there. itr is synthesized and laid out in parts (its ratio
 divider, estimator, NCO and loop error modules, and its top) and proved part by
 part, each with the other parts as black boxes. Every part passed (`eq-itr`,
-360 s in all), where the flat routed itr had ended without an answer twice at
-2,400 s. The reduced forms of sdet (its engine) and ldpc (the whole decoder at
-Z=96) passed (`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). sbuf at SLOTS=2 was not checked.
-`make equiv` therefore fails.
+514 s in all), where the flat routed itr had ended without an answer twice at
+2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
+of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
+(`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). Each unit was checked after its own
+layout, not in one run of `make equiv`.
 
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
@@ -402,10 +402,9 @@ without failing.
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
   forms (one engine, and the whole decoder at a quarter of the lift), so seven of
   sdet's engines and the decoder at its full lift have no layout.
-- **Equivalence not complete.** sbuf at SLOTS=2 was not checked. sdet and ldpc
-  were checked only in their reduced forms. itr is proved by parts (`eq-itr`).
-  `make equiv` therefore
-  fails. ctrl's two clocks are not checked for glitches or crossings.
+- **Equivalence of reduced forms.** sdet and ldpc were checked only in their
+  reduced forms, and itr is proved by parts (`eq-itr`). ctrl's two clocks are
+  not checked for glitches or crossings.
 - **Memory of the block synthesis.** `synth-large` takes about 15 GB, and the
   out-of-memory killer ended three attempts on a shared machine of 23 GB.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal

@@ -201,8 +201,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit (`make pnr`,
 `pnr-UNIT`), each unit alone at the large build's parameters, by the stock flow
 for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. The units
 that were laid out are listed in the following table (`make pnr-table`, slacks
-in ps, run time on four threads of a shared machine, three for the rows without
-a target). A unit's port delays are counted from the clock at one of its own
+in ps, run time on three or four threads of a shared machine). A unit's port delays are counted from the clock at one of its own
 flip-flops, so that a path through a port sees the clock tree's latency at both
 ends, as it will between two units inside the block's tree (`syn/README.rst`,
 Port clock).
@@ -223,13 +222,14 @@ Port clock).
 | ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
 | sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
 
-Every row above is of the RTL as it stands. The rows with a target were laid out
-with the port clock. The other rows are of the earlier budget, counted from the
-ideal clock, and were not laid out again. Every unit above met setup and hold at
-both corners with every net routed and no DRC violation. With the port clock,
-the hold repair added 22 to 661 buffers a unit, and at most 64 of them behind
-input ports (servo). itd, which had grown from 42,404 cells in synthesis to
-76,886 under the earlier budget, now has 49,831 after layout.
+Every row above is of the RTL as it stands, and every row but sbuf's was laid out
+with the port clock. sbuf's row is of the earlier budget, counted from the ideal
+clock. Every unit but sbuf met setup and hold at both corners with every net
+routed and no DRC violation. With the port clock, the hold repair added 22 to
+2,493 buffers a unit, and at most 64 of them behind a unit's input ports (servo),
+not counting those at the inputs of itr's kept modules. itd, which had grown
+from 42,404 cells in synthesis to 76,886 under the earlier budget, now has
+49,831 after layout.
 
 Three units could not be laid out whole within about an hour on this machine, so
 each is laid out at a reduced size of its own RTL, set by a parameter

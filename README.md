@@ -203,8 +203,7 @@ The block is far past 40,000 cells, so it is laid out unit by unit (`make pnr`,
 `pnr-UNIT`), each unit alone at the large build's parameters, by the stock flow
 for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. The units
 that were laid out are listed in the following table (`make pnr-table`, slacks
-in ps, run time on four threads of a shared machine, three for the rows without
-a target). A unit's port delays are counted from the clock at one of its own
+in ps, run time on three or four threads of a shared machine). A unit's port delays are counted from the clock at one of its own
 flip-flops, so that a path through a port sees the clock tree's latency at both
 ends, as it will between two units inside the block's tree (`syn/README.rst`,
 Port clock).
@@ -213,25 +212,25 @@ Port clock).
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
 | itr, built by parts (`pnr-itr`) | 193,822 | 26,288 | 52% | +129 / +21 | +299 / +7 | 0 | 0 | 607 |
-| gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 55 |
+| gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
 | sbuf, whole at SLOTS=4 (`pnr-sbuf`) | 205,567 | 211,111 | 52% | +81 / +15 | +202 / +1 | 0 | 0 | 1,662 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 19,217 | 4,444 | 53% | +96 / +27 | +224 / +10 | 0 | 0 | 94 |
+| ctrl (`pnr-ctrl`) | 19,217 | 4,444 | 53% | +96 / +27 | +224 / +10 | 0 | 0 | 102 |
 | wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
 | servo (`pnr-servo`) | 28,818 | 4,701 | 52% | +189 / +25 | +289 / +7 | 0 | 0 | 169 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
 | ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
 
-Every row above is of the RTL as it stands. The rows with a target were laid out
-with the port clock. The other rows are of the earlier budget, counted from the
-ideal clock, and were not laid out again. Every unit above met setup and hold at
-both corners with every net routed and no DRC violation. With the port clock,
-the hold repair added 22 to 661 buffers a unit, and at most 64 of them behind
-input ports (servo). itd, which had grown from 42,404 cells in synthesis to
-76,886 under the earlier budget, now has 49,831 after layout.
+Every row above is of the RTL as it stands and was laid out with the port
+clock. Every unit above met setup and hold at both corners with every net routed
+and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (16,693
+in sbuf, below), and at most 64 of them behind a unit's input ports (servo), not
+counting those at the inputs of itr's kept modules. itd, which had grown from
+42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
+after layout.
 
 Two units could not be laid out whole within about an hour on this machine, so
 each is laid out at a reduced size of its own RTL, set by a parameter

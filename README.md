@@ -413,6 +413,12 @@ without failing.
 - **Memory of the block synthesis.** `synth-large` reaches 14.5 GiB of resident
   memory on four threads and `synth-small` 10.3 GiB. The out-of-memory killer
   ended three earlier attempts at the large build on a shared machine of 23 GB.
+- **Undriven reads in the small build's estimator.** With one reader, the
+  synthesis of the small build warns that the second reader's window
+  magnitudes and angles in `kkp_itr_est.v` (`mag[16..26]`, `ang[23..31]`) are
+  read but never driven. The reads sit behind the lead-reader select, which
+  stays at reader 0 with one reader, so they cannot reach a register, but the
+  RTL does not yet tie them off.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
 - **Nominal medium.** The requirements name Lorentzian transitions. The block's

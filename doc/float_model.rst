@@ -240,28 +240,31 @@ STAGES_SEED    7001                       First seed of ``make loss-stages``
 Runs
 ====
 
-The runs of the loss measurement on the current models and the trained table
-(``R = 7``) are listed in the following table. Each processor time is per sector
-and per model, measured by ``loss.py`` (the driver process for the bit-true
-model), on a shared machine. Each budget was run as separate runs on disjoint
-seed ranges, reported together with ``LOSS_SECTORS=0`` and ``LOSS_INCLUDE``
-naming their work folders. ``loss.py`` refuses runs that share a sector.
+The runs of the loss measurement on the current models are listed in the
+following table. Both models ran LOOP_GAIN 0xF0069944, the bit-true model the
+trained table (``R = 7``). Each processor time is per sector and per model,
+measured by ``loss.py`` (the driver process for the bit-true model) on a shared
+machine. Runs on disjoint seed ranges were reported together with
+``LOSS_SECTORS=0`` and ``LOSS_INCLUDE`` naming their work folders, and
+``loss.py`` refuses runs that share a sector.
 
-============================================== ====== ============== ======= ============ ============================
-Command                                        Budget Seeds          Sectors Processor    Loss and two-standard-
-                                                                     a point time (s)     deviation interval
-                                                                             bit-true /
-                                                                             float
-============================================== ====== ============== ======= ============ ============================
-make loss LOSS_SNRS="20.5 21.0"                3      21001-21060    1,920   0.53 / 0.76  0.11 dB, -0.09 to 0.31 dB,
-LOSS_SECTORS=320 with LOSS_SEED=21001,                                                    not resolved
-21011, 21021, 21031, 21041 and 21051
-The runs above, with LOSS_SECTORS=480 and      3      21001-21075,   2,880   0.56 / 0.78  0.19 dB, 0.06 to 0.33 dB,
-LOSS_SEED=21061 and 21081 added                       21081-21095                         not resolved
-make loss LOSS_BUDGET=1 LOSS_SNRS="21.0         1      22001-22020    640     0.34 / 0.72  0.19 dB, interval not
-21.5" LOSS_SECTORS=320 with LOSS_SEED=22001                                               resolved (1,560 of 2,000
-and 22011                                                                                 resamples)
-============================================== ====== ============== ======= ============ ============================
+====================================================== ====== ============== ======= ============ ============================
+Command                                                Budget Seeds          Sectors Processor    Loss and two-standard-
+                                                                             a point time (s)     deviation interval
+                                                                                     bit-true /
+                                                                                     float
+====================================================== ====== ============== ======= ============ ============================
+make loss LOSS_SECTORS=4480 LOSS_SEED=41001            3      41001-41140    4,480   0.29 / 0.35  0.23 dB, 0.13 to 0.33 dB,
+                                                                                                  not resolved
+The runs above and five more, LOSS_SECTORS=1920        3      41001-41140,   11,360  0.29 / 0.34  0.22 dB, 0.16 to 0.28 dB,
+LOSS_SEED=43001, LOSS_SECTORS=3520                            43001-43060,                        passed
+LOSS_SEED=44001 (stopped after seed 44089),                   44001-44089,
+LOSS_SECTORS=1280 LOSS_SEED=45001,                            45001-45040,
+LOSS_SECTORS=320 LOSS_SEED=46001 and                          46001-46010,
+LOSS_SECTORS=512 LOSS_SEED=47001                              47001-47016
+make loss LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75"        1      42001-42110    3,520   0.19 / 0.33  0.27 dB, 0.20 to 0.35 dB,
+LOSS_SECTORS=3520 LOSS_SEED=42001                                                                 not resolved
+====================================================== ====== ============== ======= ============ ============================
 
 The failures per point of these runs, split into slips, sync-mark failures and
 detector or decoder failures, are listed in the following table. The column
@@ -272,98 +275,72 @@ sectors that used more than one global iteration.
 Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   Bit-true   Float
                         (slip / sync / decode)  (slip / sync / decode)         above 1    above 1
 ====== ======== ======= ======================= ======================= ====== ========== ==========
-3      20.5     1,920   107 (11 / 23 / 73)      60 (13 / 24 / 23)       52     956        589
-3      21.0     1,920   33 (8 / 14 / 11)        24 (7 / 14 / 3)         20     182        93
-3      20.5     2,880   158 (16 / 33 / 109)     86 (18 / 35 / 33)       72     1,479      930
-3      21.0     2,880   44 (9 / 19 / 16)        27 (9 / 15 / 3)         22     281        137
-1      21.0     640     76 (3 / 10 / 63)        43 (3 / 9 / 31)         41     0          0
-1      21.5     640     19 (1 / 6 / 12)         11 (0 / 6 / 5)          10     0          0
+3      20.5     4,480   224 (4 / 73 / 147)      120 (4 / 67 / 49)       107    2,261      1,404
+3      21.0     4,480   64 (0 / 30 / 34)        36 (0 / 29 / 7)         31     432        189
+3      20.5     11,360  628 (26 / 182 / 420)    297 (10 / 160 / 127)    272    5,804      3,573
+3      21.0     11,360  175 (3 / 91 / 81)       102 (2 / 83 / 17)       92     1,104      513
+1      21.25    3,520   168 (0 / 15 / 153)      71 (0 / 13 / 58)        66     0          0
+1      21.75    3,520   30 (0 / 6 / 24)         10 (0 / 7 / 3)          7      0          0
 ====== ======== ======= ======================= ======================= ====== ========== ==========
 
 No floating-point sector passed with wrong data, and no bit-true sector carried
 the scheduler's forced flag.
 
-With 2,880 sectors a point at the zone budget of 3, the fitted SNR at a failure
-rate of 1e-2 is 21.17 dB for the bit-true model and 20.97 dB for the
-floating-point model, so the measured loss is 0.19 dB, with a two-standard-deviation
-interval of 0.06 to 0.33 dB. The interval reaches above the limit of 0.3 dB, so
-the limit is not resolved, and the floating-point model failed 27 sectors at
-21.0 dB, short of 35. Two further runs of 480 sectors (seeds 21071 and 21091)
-were made with seed ranges overlapping those of 21061 and 21081, and are left
-out because they repeat sectors. The first 1,920 sectors of the run gave the
-figures below. The fitted SNR was 21.23 dB for the bit-true model and 21.12 dB for
-the floating-point model, so the measured loss was 0.11 dB. Its two-standard-deviation interval
-of -0.09 to 0.31 dB reaches 0.01 dB above the limit, so ``make loss`` reports the
-limit as not resolved. The floating-point model failed 24 sectors at 21.0 dB,
-short of the 35 a point that the interval needs, because the runs were cut to
-what the shared machine could run. Slips and sync-mark
-failures are nearly the same in both models and set a floor near 1% (22 and 21
-sectors of 1,920 at 21.0 dB). The remaining difference is in the detector and
-decoder failures, 73 against 23 at 20.5 dB, where the earlier table gave 146
-against 24 on other seeds, and the bit-true model needs a second global
-iteration on 50% of the sectors at 20.5 dB against 31%, where it needed 94%
-against 33%.
+With 11,360 sectors a point at the zone budget of 3, the fitted SNR at a failure
+rate of 1e-2 is 21.17 dB for the bit-true model and 20.95 dB for the
+floating-point model, so the loss is 0.22 dB, with a two-standard-deviation
+interval of 0.16 to 0.28 dB, and ``make loss`` reports the limit of 0.3 dB as
+met. Both models failed at least 102 sectors at each point. The first 4,480
+sectors alone gave 0.23 dB with an interval reaching 0.33 dB. The run from seed
+44001 was stopped after seed 44089, and its work folder still names the seeds
+it was started with. The report of the six folders took its SNR points from
+``LOSS_SNRS="20.5 21.0"``, the default.
 
-At a budget of 1 the loss is 0.19 dB (bit-true 21.89 dB, floating point
-21.70 dB), against 0.52 dB with the earlier table. Both crossings lie above
-21.5 dB, and only 1,560 of the 2,000 resamples give both within 0.5 dB of the
-sweep, so the run gives no interval and does not resolve the limit.
+Slips are rare in both models (26 and 10 at 20.5 dB), and the sync-mark failures
+are nearly the same in both (91 and 83 at 21.0 dB), so they alone set a floor of
+about 0.8% near the crossing. The loss lies in the detector and decoder failures,
+420 against 127 at 20.5 dB and 81 against 17 at 21.0 dB, and the bit-true model
+needs a second global iteration on 51% of the sectors at 20.5 dB against 31%.
 
-With the earlier table (``R = 6``) the runs in the following table were made on
-the same models. Their intervals came from resamples without the 0.5 dB rule of
-section 4.
+At a budget of 1 the loss is 0.27 dB (bit-true 21.70 dB, floating point
+21.43 dB), with an interval of 0.20 to 0.35 dB, so the limit is not resolved.
+The floating-point model failed only 10 sectors at 21.75 dB, short of the 35 a
+point that the interval needs, and no further budget-1 run was made. As at the
+budget of 3, the excess is in the detector and decoder failures (153 against 58
+at 21.25 dB).
 
-============================================== ====== ============== ======= ============ ============================
-Command                                        Budget Seeds          Sectors Processor    Loss and two-standard-
-                                                                     a point time (s)     deviation interval
-                                                                             bit-true /
-                                                                             float
-============================================== ====== ============== ======= ============ ============================
-make loss LOSS_SNRS="20.5 21.0"                3      11001-11020,   2,016   0.63 / 0.77  0.20 dB, 0.03 to 0.37 dB,
-LOSS_SECTORS=640 LOSS_SEED=11001, then                11101-11110,                        not resolved
-LOSS_SECTORS=320 LOSS_SEED=11101,                     11201-11218,
-LOSS_SECTORS=576 LOSS_SEED=11201 and                  11301-11315
-LOSS_SECTORS=480 LOSS_SEED=11301, reported
-with LOSS_SECTORS=0 LOSS_INCLUDE=(the four)
-make loss LOSS_BUDGET=1 LOSS_SNRS="21.5         1      12001-12020    640     0.34 / 0.72  0.52 dB, 0.13 to 0.91 dB,
-22.0" LOSS_SECTORS=640 LOSS_SEED=12001                                                    failed
-============================================== ====== ============== ======= ============ ============================
+The soft-detector table and the floating-point predictor were fitted before
+the current timing recovery and gains, and were not fitted again for these runs.
 
-Their failures per point are listed in the following table, in the columns of
-the table above.
+The runs in the following table were made on earlier models, and they no longer
+measure the block. The first used the current estimator with the earlier
+LOOP_GAIN 0x00069523, whose tracking gains started three cycles after the SM1
+decision. The others used the timing recovery before its latest changes of the
+lead reader, basis index, phase window and phase reciprocal, and the last three
+also an earlier floating-point acquisition that did not follow the block's. Their
+intervals came from the same resampling, except that those with ``R = 6`` had no
+0.5 dB rule.
 
-====== ======== ======= ======================= ======================= ====== ========== ==========
-Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   Bit-true   Float
-                        (slip / sync / decode)  (slip / sync / decode)         above 1    above 1
-====== ======== ======= ======================= ======================= ====== ========== ==========
-3      20.5     2,016   201 (13 / 42 / 146)     73 (9 / 40 / 24)        64     1,899      660
-3      21.0     2,016   44 (3 / 18 / 23)        23 (4 / 18 / 1)         18     745        102
-1      21.5     640     53 (2 / 3 / 48)         8 (2 / 2 / 4)           8      0          0
-1      22.0     640     10 (1 / 0 / 9)          3 (0 / 1 / 2)           2      0          0
-====== ======== ======= ======================= ======================= ====== ========== ==========
+=========================================== ====== ============== ======= ============================
+Run                                         Budget Seeds          Sectors Loss and two-standard-
+                                                                  a point deviation interval
+=========================================== ====== ============== ======= ============================
+Earlier gains, ``R = 7``, 20.5, 21.0 and    3      30001-30020    640     0.30 dB, 0.06 to 0.53 dB
+21.5 dB
+Earlier timing recovery, ``R = 7``, 20.5    3      21001-21075,   2,880   0.19 dB, 0.06 to 0.33 dB
+and 21.0 dB                                        21081-21095
+Same, 21.0 and 21.5 dB                      1      22001-22020    640     0.19 dB, no interval
+Same, ``R = 6``, 20.5 and 21.0 dB           3      11001-11315    2,016   0.20 dB, 0.03 to 0.37 dB
+                                                   in four ranges
+Same, ``R = 6``, 21.5 and 22.0 dB           1      12001-12020    640     0.52 dB, 0.13 to 0.91 dB
+Earlier acquisition, 22.0 to 25.0 dB        1      5001-5008      256     0.41 dB, no interval
+Same, 23.0 to 25.0 dB                       1      6001-6008      256     0.63 dB, no interval
+Same, 20.5 to 22.5 dB                       3      5001-5004      128     not measured
+=========================================== ====== ============== ======= ============================
 
-With that table nearly all of the extra bit-true failures were detector or
-decoder failures, which section 6 attributes to the LLR format between the
-detector and the decoder.
-
-The runs made before the floating-point acquisition followed the block are listed
-in the following table. They used budget 1 unless stated, the floating-point
-model's earlier preamble-run thresholds and single-window zero phase, and the
-bit-true model before the timing-recovery redesign, and they were not split by
-failure class. The two models did not acquire alike, so these runs do not
-measure the fixed-point datapath.
-
-==================================================== =========== ===================== ==================
-Command                                              Sectors     Failures bit-true /   Loss
-                                                     a point     floating point
-==================================================== =========== ===================== ==================
-make loss LOSS_SNRS="22.0 23.0 24.0 25.0"            256         17/17, 11/9, 5/4,     0.41 dB
-LOSS_SECTORS=256 (seed 5001)                                     1/1
-make loss LOSS_SNRS="23.0 24.0 25.0"                 256         6/3, 2/1, 0/0         0.63 dB
-LOSS_SECTORS=256 LOSS_SEED=6001
-make loss LOSS_BUDGET=3 LOSS_SNRS="20.5 21.5         128         19/20, 3/10, 2/6      not measured
-22.5" LOSS_SECTORS=128
-==================================================== =========== ===================== ==================
+With the earlier table (``R = 6``) nearly all of the extra bit-true failures were
+detector or decoder failures (146 against 24 at 20.5 dB and budget 3), which
+section 6 attributes to the LLR format between the detector and the decoder.
 
 Stage attribution
 =================
@@ -378,10 +355,11 @@ bit-true codes, rounded and clamped to plus or minus 31, at the scale of the
 trained table's ``R``.
 
 The sector failures are listed in the following table. Every column used the
-earlier table with ``R = 6`` (3.8 codes per natural-log unit). The first column
-used the current model (``make loss-stages LOSS_BUDGET=1 STAGES_SNRS=21.0
-STAGES_SECTORS=32 STAGES_SEED=7201``). The other two used the bit-true model
-before the timing-recovery redesign, with seeds from 7101 and from 7001, so
+earlier table with ``R = 6`` (3.8 codes per natural-log unit) and an earlier
+timing recovery, and ``make loss-stages`` was not run on the current models. The
+first column is from ``make loss-stages LOSS_BUDGET=1 STAGES_SNRS=21.0
+STAGES_SECTORS=32 STAGES_SEED=7201``. The other two used a still earlier
+bit-true timing recovery, with seeds from 7101 and from 7001, so
 their bit-true front end slipped more often, and the chain of LLRs in bit-true
 codes did not exist yet.
 
@@ -440,7 +418,8 @@ Limits
 The model covers the configuration of the loss measurement and no more. It has no
 asperity detection, erasures, MR asymmetry correction, DC, gain or baseline
 loop, LMS adaptation, second reader in the data path, skew or split sector, and
-its estimator has no flagged windows. It has no sector buffer or scheduler, so
+its estimator has no flagged windows, so reader 0 always leads, as in the block
+when no window is flagged. It has no sector buffer or scheduler, so
 every sector gets its full budget of global iterations and none is forced,
 while the bit-true model's scheduler may end a sector early by its deadline.
 ``make loss`` counts the bit-true failures that carry the forced flag. The
@@ -455,5 +434,6 @@ own status.
 The runs with ``R = 6`` used a floating-point predictor fitted before the model
 took its fragment start a cycle after the gate, its frequency from both readers,
 its tracking gains three cycles after the SM1 decision and the redesigned
-acquisition. The current ``sdet_table.json`` was fitted on the current models, and
-its predictor values differ from the earlier ones by less than 0.01.
+acquisition. The current ``sdet_table.json`` was fitted on the models before the
+current timing recovery and gains, and its predictor values differ from the
+earlier ones by less than 0.01.

@@ -105,7 +105,8 @@ size), the equivalence of every routed netlist but itr's and sbuf's, and the los
 run. The release is not signed off clean. The sector buffer has no layout that
 meets timing, the routed itr has no equivalence answer, sdet and ldpc are laid
 out only in reduced forms, the cold-start acquisition misses its target and slips
-on the block's channel, and the loss limit is not resolved. These misses are
+on the block's channel, and the loss limit is met at the zone budget of 3 but
+not resolved at a budget of 1. These misses are
 listed below with their best figures. None of the known issues is a data
 corruption or a hang.
 
@@ -137,8 +138,8 @@ RTL as it stands unless the row names an earlier state.
 | Same, small build at 1.25 Gb/s | 3 sector times | 0.27 sector times worst | `test-tb_sched_release32_small_long` |
 | Same, 8 sectors with two hard ones, large / small | 3 sector times | 2.95 / 0.27 sector times | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
-| Fixed-point loss at sector failure rate 1e-2, zone budget of 3 | 0.3 dB | 0.19 dB, two-sigma interval 0.06 to 0.33 dB, 2,880 sectors at each of 20.5 and 21.0 dB (not resolved) | `loss` (`LOSS_SECTORS=320`, seeds 21001 to 21051, and `LOSS_SECTORS=480`, seeds 21061 and 21081, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`) |
-| Same, budget of 1 | 0.3 dB | 0.19 dB, no interval (1,560 of 2,000 resamples give both crossings), 640 sectors at each of 21.0 and 21.5 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.0 21.5" LOSS_SECTORS=320`, seeds 22001 and 22011) |
+| Fixed-point loss at sector failure rate 1e-2, zone budget of 3, LOOP_GAIN 0xF0069944 | 0.3 dB | 0.22 dB, two-sigma interval 0.16 to 0.28 dB, 11,360 sectors at each of 20.5 and 21.0 dB (met) | `loss` (six runs on disjoint seeds, `LOSS_SECTORS=4480 LOSS_SEED=41001` and five more, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`, see the floating-point chapter) |
+| Same, budget of 1 | 0.3 dB | 0.27 dB, two-sigma interval 0.20 to 0.35 dB, 3,520 sectors at each of 21.25 and 21.75 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75" LOSS_SECTORS=3520 LOSS_SEED=42001`) |
 
 Other figures, without a limit of the requirements, are given in the following
 table.
@@ -315,17 +316,15 @@ without failing.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
-- **Implementation loss not resolved.** The soft detector's trained and reset
-  tables now use an LLR shift of 7, because a shift of 6 saturated the 6-bit LLRs
-  and priors near a failure rate of 1e-2. `make loss` at the zone budget of 3
-  gives 0.19 dB with a two-standard-deviation interval of 0.06 to 0.33 dB over
-  2,880 sectors a point, where the floating-point model failed 27 sectors at
-  21.0 dB, short of the 35 that the run asks for. At budget 1 the loss is 0.19 dB
-  (0.52 dB with the earlier shift), with too few failures for an interval. The
-  remaining excess is in detector and decoder failures (109 against 33 at
-  20.5 dB). `make loss-stages` was not run again with the new table. The
-  floating-point model has no asperities, DC, gain or baseline loops, LMS, skew,
-  split sectors, scheduler, servo or write path.
+- **Implementation loss at budget 1 not resolved.** At the zone budget of 3
+  `make loss` gives 0.22 dB with a two-standard-deviation interval of 0.16 to
+  0.28 dB over 11,360 sectors a point, within the limit. At a budget of 1 it
+  gives 0.27 dB with an interval of 0.20 to 0.35 dB over 3,520 sectors a point,
+  where the floating-point model failed only 10 sectors at 21.75 dB. At both
+  budgets the excess lies in detector and decoder failures (81 against 17 at
+  21.0 dB and budget 3), and `make loss-stages` was not run on the current
+  models. The floating-point model has no asperities, DC, gain or baseline
+  loops, LMS, skew, split sectors, scheduler, servo or write path.
 - **Release margin at 2.5 Gb/s.** A sector that needs three global iterations is
   released at 2.95 of 3 sector times. Its third pass ends 135 cycles before the
   deadline, or 65 cycles if both iterative passes run at their worst-case

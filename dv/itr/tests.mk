@@ -58,8 +58,12 @@ endef
 
 $(eval $(call itr_eq_test,itr_eq_latency_large,large,latency))
 $(eval $(call itr_eq_test,itr_eq_latency_small,small,latency))
-# Ratio 0.5 at -0.5%, the loop's path through blocks of a single baud
+# Ratio 0.5 at -0.5%, the loop's path through blocks of a single baud, and the
+# sparsest blocks at +0.5% and in the large build
 $(eval $(call itr_eq_test,itr_eq_latency_single_small,small,latency_single))
+$(eval $(call itr_eq_test,itr_eq_latency_single_pos_small,small,latency_single +offset=0.005))
+$(eval $(call itr_eq_test,itr_eq_latency_single_large,large,latency_single))
+$(eval $(call itr_eq_test,itr_eq_latency_single_pos_large,large,latency_single +offset=0.005))
 $(eval $(call itr_eq_test,itr_eq_acq_pos,large,acq_pos))
 $(eval $(call itr_eq_test,itr_eq_acq_neg,large,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
@@ -76,6 +80,30 @@ $(eval $(call itr_eq_test,itr_eq_ta_leads_small,small,ta_leads))
 # 32 fragments of one command, every one after the first warm
 $(eval $(call itr_eq_test,itr_eq_warm,large,warm))
 $(eval $(call itr_eq_test,itr_eq_warm_small,small,warm))
+
+# The nominal perpendicular medium at 24 dB with the nominal target, every
+# ratio and offset, cold and warm, a flagged reader and asperity leads
+$(eval $(call itr_eq_test,itr_perp_acq_pos,large,acq_pos +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_neg,large,acq_neg +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_zero,large,acq_zero +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_pos_small,small,acq_pos +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_neg_small,small,acq_neg +perp))
+$(eval $(call itr_eq_test,itr_perp_acq_zero_small,small,acq_zero +perp))
+$(eval $(call itr_eq_test,itr_perp_warm,large,warm +perp +warm_all))
+$(eval $(call itr_eq_test,itr_perp_warm_small,small,warm +perp +warm_all))
+$(eval $(call itr_eq_test,itr_perp_ta,large,ta +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_small,small,ta +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_reader0,large,ta_reader0 +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_leads,large,ta_leads +perp))
+$(eval $(call itr_eq_test,itr_perp_ta_leads_small,small,ta_leads +perp))
+
+# Cases of the review findings TR-14 to TR-17 and TR-21
+$(eval $(call itr_test,itr_find_tr14,large,find_tr14))
+$(eval $(call itr_test,itr_find_tr15,large,find_tr15))
+$(eval $(call itr_test,itr_find_tr16,large,find_tr16))
+$(eval $(call itr_test,itr_find_tr17,large,find_tr17))
+$(eval $(call itr_test,itr_find_tr21,large,find_tr21))
+$(eval $(call itr_test,itr_find_tr21_small,small,find_tr21))
 
 # Streams against the bit-true model
 define itr_model
@@ -106,16 +134,17 @@ $(eval $(call itr_zone,itr_zone_switch_large,large))
 $(eval $(call itr_zone,itr_zone_switch_small,small))
 
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
-# - small build at ratio 0.99: 0.073 at +0.5%, 0.083 at -0.5% and 0.067 at 0
-#   (0.056 and 0.050 with the equalizer in the loop), and 0.066 at ratio 0.5
-#   and -0.5%; the preamble's third harmonic folds within 0.015 of the sample
-#   rate of the fundamental and biases the frequency load, and the loop does
-#   not pull the rest in within the measured 512 bits at the test's gains;
-# - reader 1 flagged over the preamble: 0.0413 (0.0415 with the equalizer);
+# - small build at ratio 0.99: 0.0729 at +0.5%, 0.0735 at -0.5% and 0.0679 at
+#   0 (0.0558 and 0.0505 with the equalizer in the loop), and 0.0591 at ratio
+#   0.5 and -0.5%; the frequency load leaves up to about twice its bound, and
+#   the loop does not pull the rest in within the measured 512 bits at the
+#   test's gains (removing the preamble's third harmonic from the source leaves
+#   the miss where it was);
+# - reader 1 flagged over the preamble: 0.0410 (0.0412 with the equalizer);
 # - small build, asperity over the first 64 preamble bits at a gate lead of
 #   56 bits and -0.5%: 0.056;
-# - reader 0 flagged over the whole preamble with reader 1 leading: 0.0455 at
-#   +0.5% (0.0426 with the equalizer); every load is made, and -0.5% passes;
+# - reader 0 flagged over the whole preamble with reader 1 leading: 0.0452 at
+#   +0.5% (0.0423 with the equalizer); every load is made, and -0.5% passes;
 # - small build at ratio 0.5 and -0.5%, a block of a single baud inside the
 #   loop's path: 16 cycles against the limit of 14.
 XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
@@ -124,6 +153,34 @@ XFAIL += itr_ta itr_eq_ta
 XFAIL += itr_eq_ta_leads_small
 XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 XFAIL += itr_eq_latency_single_small
+
+# Finding TR-15: both readers flagged over windows 4 to 6 now give the pair
+# load from reader 1's windows 9 and 10, but a pair 16 bits apart leaves about
+# 31% of the offset, and the rms is 0.128 at +0.5% and 0.0415 at -0.5%.
+XFAIL += itr_find_tr15
+
+# The nominal perpendicular medium at 24 dB and the testbench's own gains, rms
+# of a bit against the specification's 4% (ratios 0.9375, 0.5 and 0.99 in that
+# order):
+# - itr_perp_acq_pos: 0.0441, 0.0145, 0.1006; itr_perp_acq_neg: 0.0590,
+#   0.0569, 0.0619; itr_perp_acq_zero: 0.0366, 0.0591, 0.1958;
+# - itr_perp_acq_pos_small: 0.0434, 0.0334, 0.0111; itr_perp_acq_neg_small:
+#   0.0425, 0.0288, 0.0841; itr_perp_acq_zero_small: 0.0390, 0.0805, 0.0327;
+# - itr_perp_warm, every warm fragment of 32-fragment reads: 0.0327 to 0.0411,
+#   no slip; itr_perp_warm_small: 0.0362 to 0.0852, one slip at ratio 0.5 and
+#   -0.5%;
+# - itr_perp_ta, itr_perp_ta_small, itr_perp_ta_reader0, itr_perp_ta_leads and
+#   itr_perp_ta_leads_small, with the test plan's 6 Vpk asperity: in most
+#   cases no frequency is loaded from the windows left after the asperity (or a
+#   wrong one), and the loop does not pull in (0.064 to 0.365 rms).
+# With +kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15 added, the timing
+# gains and schedule of the LOOP_GAIN reset value, the cold cases give 0.0145 to
+# 0.1355 and the warm ones 0.0301 to 0.0498 with no slip.
+XFAIL += itr_perp_acq_pos itr_perp_acq_neg itr_perp_acq_zero
+XFAIL += itr_perp_acq_pos_small itr_perp_acq_neg_small itr_perp_acq_zero_small
+XFAIL += itr_perp_warm itr_perp_warm_small
+XFAIL += itr_perp_ta itr_perp_ta_small itr_perp_ta_reader0
+XFAIL += itr_perp_ta_leads itr_perp_ta_leads_small
 
 # -----------------------------------------------------------------------------
 # Slips of the bit-true model over many sectors
@@ -134,6 +191,8 @@ SLIP_COLD          ?= 128
 SLIP_SWEEP         ?= 22:768 21:768 20:128 18:64 16:64 14:64
 SLIP_SWEEP_SECTORS ?= 256
 SLIP_JOBS          ?= 3
+SLIP_LOOP_GAIN     ?= 0xF0069944
+SLIP_ARGS          ?=
 
 $(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 	@mkdir -p $(dir $@)
@@ -146,7 +205,14 @@ $(SLIP_BIN): dv/model/model_slip.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 slip: $(SLIP_BIN)
 	python3 dv/itr/slip.py --binary $(SLIP_BIN) --sectors $(SLIP_SECTORS) \
 	  --cold-sectors $(SLIP_COLD) --sweep $(SLIP_SWEEP) \
-	  --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS)
+	  --sweep-sectors $(SLIP_SWEEP_SECTORS) --jobs $(SLIP_JOBS) \
+	  --loop-gain $(SLIP_LOOP_GAIN) $(SLIP_ARGS)
+
+# Bounds, load errors and the loop model's terms of the cold start
+.PHONY: itr-budget
+itr-budget: $(SLIP_BIN)
+	python3 dv/itr/itr_budget.py --binary $(SLIP_BIN) --sectors $(SLIP_COLD) \
+	  --loop-gain $(SLIP_LOOP_GAIN) --jobs $(SLIP_JOBS)
 
 # 64 sectors of each build at ratios 0.9375 and 0.99 with +0.5%, after a
 # self-check in which one sector is mapped one bit late, in CI

@@ -159,6 +159,8 @@ tb_loop_32_small_long_TIMEOUT := 3600
 # -----------------------------------------------------------------------------
 $(eval $(call tb_test,tb_stats_large,large,tb_stats,62,+bp_stat=60))
 $(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
+# The warm small-build sector recovered from SM2 within its threshold
+$(eval $(call tb_test,tb_stats_sm2_small,small,tb_stats_sm2,63,+bp_stat=60))
 
 # -----------------------------------------------------------------------------
 # Zone load
@@ -166,6 +168,10 @@ $(eval $(call tb_test,tb_stats_small,small,tb_stats,63,+bp_stat=60))
 # A read whose gate falls early, with a read of another zone queued behind it
 $(eval $(call tb_test,tb_zone_short_large,large,tb_zone_short,64))
 $(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
+# The same with the next zone at another step, which the control unit may load
+# while the first fragment's estimate is still in computation
+$(eval $(call tb_test,tb_zone_short_step_large,large,tb_zone_short_step,66))
+$(eval $(call tb_test,tb_zone_short_step_small,small,tb_zone_short_step,67))
 
 # -----------------------------------------------------------------------------
 # Global iterations and the scheduler
@@ -352,8 +358,18 @@ $(eval $(call tb_test,tb_overrun_split_small,small,tb_overrun_split_small,100,+h
 $(eval $(call tb_test,tb_zone_illegal_large,large,tb_zone_illegal,101,+need_zone_queued=1 +expect_err_cmd=1))
 $(eval $(call tb_test,tb_zone_illegal_small,small,tb_zone_illegal,102,+need_zone_queued=1 +expect_err_cmd=1))
 
+# The same for a queued write, which still takes its fragments and beats,
+# with read-back of the legal sectors
+$(eval $(call tb_test,tb_zone_illegal_wr_large,large,tb_zone_illegal_wr,105,+need_queued_write=1 +expect_err_cmd=1 +writeback +loopback=3 +bp_wdata=80))
+$(eval $(call tb_test,tb_zone_illegal_wr_small,small,tb_zone_illegal_wr,106,+need_queued_write=1 +expect_err_cmd=1 +writeback +loopback=3 +bp_wdata=80))
+
 # An iterative pass cut at the detector's input by a deadline pulled in when
 # a younger sector takes the last free slot, and the cut sector released
 # with the result of its last decoder pass and the forced flag
 $(eval $(call tb_test,tb_it_cut_large,large,tb_it_cut_large,104,+need_it_cut=1 +sched_trace))
 $(eval $(call tb_test,tb_it_cut_small,small,tb_it_cut_small,103,+need_it_cut=1 +sched_trace))
+
+# A decoder pass that converges after its extrinsic write-out, which cuts the
+# iterative pass begun beside it
+$(eval $(call tb_test,tb_conv_wo_large,large,tb_conv_wo,107,+need_conv_wo=1 +sched_trace))
+$(eval $(call tb_test,tb_conv_wo_small,small,tb_conv_wo,108,+need_conv_wo=1 +sched_trace))

@@ -78,7 +78,7 @@ make test          # unit and top-level tests (CI set)
 make elab          # synthesis reads each build and refuses latches, loops, bad nets
 make mutants       # one-line RTL faults, each against the test that catches it
 make coverage      # line, branch and cover-point coverage of the top-level tests
-make formal        # scheduler and release: bounded proof (depth 24) and cover
+make formal        # scheduler and release: bounded proof (depth 24), cover, release index bounds
 make test-long     # longer regressions, outside CI
 make formal-prove  # unbounded proof of the same properties, outside CI
 make slip          # timing slips and cold-start rms error of the bit-true model, outside CI
@@ -100,11 +100,10 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
 the register header gives the same number. The sign-off runs were made on the RTL
 as it stands: CI (`make ci`), both block syntheses, the gate-level test and
-reset runs of both block netlists, every unit's layout (three at a reduced
-size), the equivalence of every routed netlist but itr's and sbuf's, and the loss
-run. The release is not signed off clean. The sector buffer has no layout that
-meets timing, the routed itr has no equivalence answer, sdet and ldpc are laid
-out only in reduced forms, the cold-start acquisition misses its target and slips
+reset runs of both block netlists, every unit's layout (two at a reduced
+size), the equivalence of every routed netlist (itr's by parts), and the loss
+run. The release is not signed off clean. sdet and ldpc are laid out only in
+reduced forms, the cold-start acquisition misses its target and slips
 on the block's channel, and the loss limit is met at the zone budget of 3 but
 not resolved at a budget of 1. These misses are
 listed below with their best figures. None of the known issues is a data
@@ -119,19 +118,27 @@ RTL as it stands unless the row names an earlier state.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 12 / 10 / 10 | `test-itr_latency_large` |
+| Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 11 / 10 / 10 | `test-itr_latency_large` |
 | Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 11 / 12 and 14 / 11 / 12 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
-| Acquisition rms timing error, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
+| Acquisition rms timing error on the nominal perpendicular medium, unit testbench at its own gains (5 and 11, or 4 and 10 at ratio 0.5, without a schedule), cold start, large build with the equalizer, ratio 0.9375 / 0.5 / 0.99 at +0.5%, -0.5% and 0 | 4% of a bit | 4.4%, 5.9%, 3.7% / 1.5%, 5.7%, 5.9% / 10.1%, 6.2%, 19.6% (missed) | `test-itr_perp_acq_pos`, `test-itr_perp_acq_neg`, `test-itr_perp_acq_zero` |
+| Same, small build | 4% of a bit | 4.3%, 4.3%, 3.9% / 3.3%, 2.9%, 8.1% / 1.1%, 8.4%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
+| Same, both builds, at the timing gains and schedule of the LOOP_GAIN reset value (4 and 10 for 480 bauds, then 6 and 13), large / small | 4% of a bit | 2.8%, 6.4%, 4.7% / 1.5%, 5.7%, 5.9% / 8.0%, 4.7%, 13.6% and 4.3%, 3.8%, 3.8% / 3.3%, 3.0%, 8.1% / 2.4%, 5.2%, 6.0% (missed) | the six `test-itr_perp_acq_*` targets, each with `+kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15` added to its `_ARGS` |
+| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.5%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
+| Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.6% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
+| Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.4%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
+| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 27.6% to 35.3% / 27.5% to 31.7% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
+| Acquisition rms timing error, Lorentzian source, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
 | Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
 | Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
-| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.7% to 8.3%, and 6.6% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
-| Acquisition rms timing error, warm starts in a 32-sector read, large / small | 4% of a bit | 1.3% to 2.8%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
-| Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.55% / 2.65% and 4.26% / 1.81% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
+| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.8% to 7.4%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.2% to 2.3%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
+| Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.52% / 2.53% and 4.23% / 1.71% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
 | Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
-| Timing slips, bit-true model on the block's channel, reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 3 of 384 at ratio 0.5 (missed) | `slip` |
-| Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 17 of 384 at ratio 0.5 and 2 of 384 at 0.99, small 39 of 384 at 0.5 and 3 of 384 at 0.9375 (missed) | same |
-| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 11.0% to 11.4% / 6.7% to 7.7% / 7.2% to 7.9%, small 11.8% to 13.8% / 8.5% to 9.7% / 8.0% to 8.7% (missed) | same |
-| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.4% to 6.4% (missed in part) | same |
+| Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
+| Timing slips, bit-true model on the block's channel at the reset gains (LOOP_GAIN 0xF0069944), reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 1 of 384 at ratio 0.5 (missed) | `slip` |
+| Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 1 of 384 at ratio 0.5, small 7 of 384 at ratio 0.5 (missed) | same |
+| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.3% to 6.4% / 5.1% to 5.5% (missed) | same |
+| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.5% to 5.3% (missed in part) | same |
 | Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
@@ -155,24 +162,26 @@ table.
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 93.4% of 1,469 blocks, 95.8% of 1,690 branches (limit 90%), 49 of 49 cover points, over 124 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
+| Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
-32 sectors) counts the sectors that slipped against every failed sector, as the
-following table gives. Every slipped sector also failed. In the large build slips
-stay below one in ten of the failures from 22 dB down to 18 dB. In the small build
-they do at 20 and 18 dB, but not at 21 dB, near a sector failure rate of 1e-2,
-where 7 of 35 failures were slips. At 22 dB too few sectors failed to count (1 and
-2 of 768).
+32 sectors, at the reset gains) counts the sectors that slipped against every
+failed sector, as the following table gives. Every slipped sector also failed.
+From 21 dB down to 18 dB slips are about one in ten of the failures or fewer,
+except in the small build at 20 dB, where 4 of 29 failures were slips. At 21 dB,
+near a sector failure rate of 1e-2 (1.2% in the large build and 2.6% in the
+small one), 1 of 9 and 2 of 20 failures were slips. At 22 dB too few sectors
+failed to count (2 of 768 in each build).
 
 | SNR | Large: failed of run / slipped | Small: failed of run / slipped |
 |---|---|---|
-| 22 dB | 1 of 768 / 0 | 2 of 768 / 0 |
-| 21 dB | 38 of 1,536 / 3 | 35 of 1,536 / 7 |
-| 20 dB | 60 of 128 / 0 | 52 of 128 / 4 |
-| 18 dB | 64 of 64 / 1 | 64 of 64 / 6 |
-| 16 dB | 64 of 64 / 23 | 64 of 64 / 31 |
-| 14 dB | 64 of 64 / 63 | 64 of 64 / 63 |
+| 22 dB | 2 of 768 / 0 | 2 of 768 / 0 |
+| 21 dB | 9 of 768 / 1 | 20 of 768 / 2 |
+| 20 dB | 28 of 128 / 1 | 29 of 128 / 4 |
+| 18 dB | 64 of 64 / 4 | 64 of 64 / 6 |
+| 16 dB | 64 of 64 / 27 | 64 of 64 / 25 |
+| 14 dB | 64 of 64 / 60 | 64 of 64 / 60 |
 
 Synthesis at 333.33 MHz (3.0 ns) at the ASAP7 slow corner, before layout, is
 summarized in the following table. `syn/README.rst` gives the method, the
@@ -180,14 +189,19 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,253 | +133 to +326 ps | `synth-UNIT` |
-| Whole block, large build | 2,378,642 | 577,333 | +84 ps | `synth-large` |
-| Whole block, small build | 2,055,687 | 444,308 | +24 ps | `synth-small` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +148 to +326 ps | `synth-UNIT` |
+| Whole block, large build | 2,390,746 | 577,867 | +61 ps | `synth-large` |
+| Whole block, small build | 2,055,172 | 444,553 | +52 ps | `synth-small` |
+
+In both builds the worst path runs from the acquisition estimator's weight sum
+(`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
+build, 60 in the small one).
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
-timing-recovery stage (the NCO position) arrives at 2,676 ps, and the worst stage
-of any loop (the loop detector's decision) at 2,749 ps.
+timing-recovery stage (the NCO position of the large build) arrives at 2,696 ps,
+and the worst stage of any loop (the LMS tap and target update of the small
+build) at 2,763 ps.
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 
@@ -195,62 +209,71 @@ The block is far past 40,000 cells, so it is laid out unit by unit (`make pnr`,
 `pnr-UNIT`), each unit alone at the large build's parameters, by the stock flow
 for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. The units
 that were laid out are listed in the following table (`make pnr-table`, slacks
-in ps, run time on three threads of a shared machine).
+in ps, run time on three or four threads of a shared machine). A unit's port delays are counted from the clock at one of its own
+flip-flops, so that a path through a port sees the clock tree's latency at both
+ends, as it will between two units inside the block's tree (`syn/README.rst`,
+Port clock).
 
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
-| fe | 15,228 | 2,459 | 54% | +90 / +35 | +242 / +4 | 0 | 0 | 229 |
-| itr | 194,231 | 25,496 | 55% | +34 / +34 | +182 / +5 | 0 | 0 | 2,248 |
-| gbox | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 84 |
-| eq | 147,876 | 20,024 | 58% | +10 / +36 | +192 / +6 | 0 | 0 | 745 |
-| ldet | 49,196 | 6,351 | 53% | +77 / +34 | +224 / +5 | 0 | 0 | 800 |
-| smd | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 109 |
-| itd | 76,886 | 8,939 | 73% | +38 / +46 | +194 / +14 | 0 | 0 | 907 |
-| ctrl | 20,855 | 4,616 | 54% | +9 / +21 | +168 / +11 | 0 | 0 | 671 |
-| wr | 42,199 | 8,260 | 53% | +42 / +45 | +193 / +12 | 0 | 0 | 854 |
-| servo | 30,042 | 4,806 | 54% | +61 / +35 | +202 / +5 | 0 | 0 | 289 |
-| sdet, one of its eight engines (`pnr-sdet-engine`) | 121,283 | 16,815 | 56% | +518 / +29 | +751 / +2 | 0 | 0 | 652 |
-| ldpc, its core at a quarter of the lift, Z=96 (`pnr-ldpc-core`) | 90,176 | 25,784 | 55% | +721 / +39 | +1,034 / +6 | 0 | 0 | 553 |
-| sbuf at SLOTS=2 (`pnr-sbuf-slots2`) | 218,137 | 118,986 | 55% | -489 / +12 | -123 / -2 | 0 | 0 | 3,180 |
+| fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
+| itr, built by parts (`pnr-itr`) | 193,822 | 26,288 | 52% | +129 / +21 | +299 / +7 | 0 | 0 | 607 |
+| gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
+| eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
+| ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
+| smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
+| sbuf, whole at SLOTS=4 (`pnr-sbuf`) | 205,567 | 211,111 | 52% | +81 / +15 | +202 / +1 | 0 | 0 | 1,662 |
+| itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
+| ctrl (`pnr-ctrl`) | 19,217 | 4,444 | 53% | +96 / +27 | +224 / +10 | 0 | 0 | 102 |
+| wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
+| servo (`pnr-servo`) | 28,818 | 4,701 | 52% | +189 / +25 | +289 / +7 | 0 | 0 | 169 |
+| sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
+| ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
 
-Every row above is of the RTL as it stands. itr, ctrl and wr were laid out on it, and
-the other units were laid out just before the RTL was frozen, with their synthesis
-on the RTL as it stands giving the same netlists byte for byte. Every unit above met
-setup and hold at both corners with every net routed and no DRC violation.
+Every row above is of the RTL as it stands and was laid out with the port
+clock. Every unit above met setup and hold at both corners with every net routed
+and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (16,693
+in sbuf, below), and at most 64 of them behind a unit's input ports (servo), not
+counting those at the inputs of itr's kept modules. itd, which had grown from
+42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
+after layout.
 
-Three units could not be laid out whole within about an hour on this machine, so
+Two units could not be laid out whole within about an hour on this machine, so
 each is laid out at a reduced size of its own RTL, set by a parameter
 (`syn/README.rst` gives the details). sdet (824,331 cells) was ended by the
 out-of-memory killer in global placement after 2,131 s, and its reduced form is
 one of its eight engines (`kkp_sdet_engine`, ENGINE=0), because the engines stay
 eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
-limit in global route's timing repair, and its reduced form is its core
-(`kkp_ldpc_core`) at Z=96, because its top's only parameter sets an unused port
-width. sbuf (138,343 cells, 1,132 macros) was stopped after 2,364 s in the hold
-repair after the clock tree, and its reduced form is SLOTS=2. The reduced sdet
-and ldpc met every goal. sbuf at SLOTS=2 routes with no DRC violation but misses
-setup by 489 ps at WC and hold by 2 ps at BC, at outputs whose registers see
-381 to 678 ps of clock-tree latency against a port budget measured from the ideal
-clock.
+limit in global route's timing repair, and its reduced form is the whole decoder,
+its column output stage and FIFOs included, at a lift of Z=96 in place of 384
+(161 macros), the lift being a parameter of its top. Both reduced forms met every
+goal. The sector buffer is laid out whole at four slots (1,132 macros). Under the
+earlier budget it had no layout that met timing, whole or at two slots, because
+its outputs lost the clock tree's latency of up to 822 ps. With the port clock it
+reached GDS in 1,662 s and met every goal.
 
 The routed netlists were checked against the RTL as it stands by equivalence
 (`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
 servo passed, each with the netlist bound to every value that an unknown of the
 RTL could take, which shows that every power-up of the netlist behaves as some
 power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
-are not checked there. itr ended without an answer twice (2,400 s each, once with
-unknowns free and once as don't-care, 16,144 compare points left open), which
-counts as a failure. The reduced forms of sdet (its engine) and ldpc (its core)
-passed (`eq-sdet-engine`, `eq-ldpc-core`). sbuf at SLOTS=2 was not checked.
-`make equiv` therefore fails.
+are not checked there. itr is synthesized and laid out in parts (its ratio
+divider, estimator, NCO and loop error modules, and its top) and proved part by
+part, each with the other parts as black boxes. Every part passed (`eq-itr`,
+514 s in all), where the flat routed itr had ended without an answer twice at
+2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
+of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
+(`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). Each unit was checked after its own
+layout, not in one run of `make equiv`.
 
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,743 cycles in the large build and 42,824 in the small one, the same counts as
-the RTL (`gl-test-large` 566 s, `gl-test-small` 653 s). Started from X, both
+the RTL (`gl-test-large` 449 s, `gl-test-small` 436 s). Started from X, both
 netlists left reset with every valid, ready, interrupt and gate output known from
-the first cycle after the clk reset (`gl-reset-large` 106 s, `gl-reset-small`
-65 s). The block netlists were not checked for equivalence, only the units'.
+the first cycle after the clk reset (`gl-reset-large` 85 s, `gl-reset-small`
+57 s). These are the netlists of the synthesis table above, simulated without
+delays. The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front
 end, baud, equalized, decision, packed, sync events, streaming LLRs, and the
@@ -268,54 +291,75 @@ without failing.
 - **Acquisition target missed in the small build near ratio one.** At 24 dB with
   2% jitter the small build gives 5.6% and 5.0% rms timing error at ratio 0.99
   with +0.5% and -0.5% offset with the equalizer in the loop
-  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.7% to 8.3% at ratio
-  0.99 and 6.6% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
-  preamble's aliased third harmonic cannot be separated from the fundamental
-  within 128 bits at ratio 0.99. This is the third acquisition design (the
-  least-squares estimate over every clean window), and these are its best
-  figures.
+  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.8% to 7.4% at ratio
+  0.99 and 5.9% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
+  cause is the frequency load's remainder, which the loop pulls in too slowly,
+  and not the preamble's aliased third harmonic: without the harmonic in the
+  source the miss stays (timing-recovery chapter, Error budget). This is the
+  third acquisition design (the least-squares estimate over every clean
+  window), and these are its best figures.
 - **Flagged reader over the preamble.** With reader 1 flagged over the preamble
   the rms error is 4.1% (`itr_ta`, `itr_eq_ta`). With reader 0 flagged, reader 1
-  now leads the estimate and every load is made, but +0.5% gives 4.55% (4.26%
-  with the equalizer) against 2.65% at -0.5% (`itr_ta_reader0`,
+  now leads the estimate and every load is made, but +0.5% gives 4.52% (4.23%
+  with the equalizer) against 2.53% (1.71%) at -0.5% (`itr_ta_reader0`,
   `itr_eq_ta_reader0`), and the cause is not found. The loop takes no baud while
-  either reader is flagged. The review of the lead-reader rule found cases that
-  it still gets wrong and that are not tested (findings TR-14 to TR-17 and TR-21
-  of the design review record): reader 0 leading with a single clean window,
-  both readers flagged over the guaranteed windows, reader 1's windows placed
-  for reader 0 at large skew, no gain or DC load for reader 0 when reader 1
-  leads, and a start-phase error of up to 0.6% of a bit from the reciprocal.
+  either reader is flagged.
+- **Both readers flagged over the guaranteed windows.** With both readers
+  flagged over windows 4 to 6, the pair load now comes from reader 1's windows
+  9 and 10 (finding TR-15), but a pair 16 bits apart leaves about 31% of the
+  offset, and the rms is 12.8% at +0.5% and 4.15% at -0.5% (`itr_find_tr15`).
+  The other lead-reader findings (TR-14, TR-16, TR-17 and TR-21) are fixed and
+  their tests pass.
+- **Acquisition on the nominal perpendicular medium in the RTL.** The unit
+  testbench's perpendicular source (the test plan's nominal medium at 24 dB
+  with 2% jitter, the nominal target and preamble amplitude) misses 4% rms in
+  most cold and warm cases of both builds, at the testbench's own gains and at
+  the timing gains and schedule of the LOOP_GAIN reset value. With a 6 Vpk
+  asperity over the first 64 preamble bits the estimator makes no frequency
+  load in most cases (or a wrong one), because the clean windows left are not
+  taken as preamble, and the loop does not lock (`itr_perp_*`, figures in the table above and in
+  `dv/itr/tests.mk`).
 - **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
   (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
-- **Cold-start acquisition on the block's channel.** The acquisition tests of
-  the timing-recovery unit meet 4% with their own read-back source, Lorentzian
-  pulses whose 2T preamble is about 7.8 dB stronger than that of the block's
-  nominal perpendicular medium at the same SNR. Through the bit-true model on
-  that medium (`make slip`), single-sector reads give 6.7% to 13.8% rms over the
-  512 bits after the preamble, and slip up to 39 of 384 sectors (small build,
-  ratio 0.5), so `make slip` fails. The frequency load leaves up to 0.28% of the
-  step, and the recommended tracking gains (LOOP_GAIN 0x00061544) pull the phase
-  back only over about 1,000 bits. Lower gains measured in the same run are
-  better but still miss (0x00050D23: 5.7% and no slip in the large build, 6.8%
-  and 1 slip of 128 in the small build at ratio 0.5 and +0.5%). They are not yet
-  the recommended setting, because they have not been run over every ratio and
-  through the RTL. At 21 dB, near a sector failure rate of 1e-2, 7 of the small
-  build's 35 failures were slips. The acquisition design is the third one, and
-  these are its best figures.
+- **Cold-start acquisition on the block's channel.** The Lorentzian acquisition
+  tests of the timing-recovery unit meet 4% with a 2T preamble about 7.8 dB
+  stronger than that of the block's nominal perpendicular medium at the same
+  SNR, and the unit tests on the nominal medium miss it (above). Through the
+  bit-true model on that medium at the reset gains (LOOP_GAIN 0xF0069944,
+  `make slip`), single-sector reads give 5.1% to 9.2% rms over the 512 bits
+  after the preamble and slip 1 of 384 sectors in the large build and 7 of 384
+  in the small one, all at ratio 0.5. Warm starts in reads of 32 give 3.5% to
+  5.3%, and 1 of 384 sectors slipped (small build, ratio 0.5), so `make slip`
+  fails. The timing-recovery chapter (Error budget) finds the frequency load's
+  residual to be the largest term of the cold-start error and the 4% target out
+  of reach of the gains alone, because it needs loads near the bound and a
+  shorter loop. At 21 dB, near a sector failure rate of 1e-2, 1 of the large
+  build's 9 failures and 2 of the small build's 20 were slips. The acquisition
+  design is the third one, and these are its best figures.
 - **Statistics case of the small build.** The warm sector with an asperity
   over preamble bits 96 to 159 fails sync where the case expects recovery from
   SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with
-  four errors in this noise realization, over the threshold of two, so the
-  failure is the specified result. The case's stimulus must be changed.
+  four errors in this noise realization, over the threshold of two. The model
+  and the RTL fail sync with every one of eight noise seeds at 24 dB and with
+  three shorter asperity placements, and recover the sector from 25 dB on. The
+  recovery from SM2 in a warm small-build sector is tested at 26 dB
+  (`tb_stats_sm2_small`).
 - **Timing loop latency through single-baud blocks.** In the small build at
   ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
   up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
   16 cycles in 4 of 51 runs, findings TR-3 and TR-19). The added cycles lie
-  outside the timing-recovery unit's fixed stages. The large build's case at
-  that offset (13 cycles) is within the limit but not tested.
+  outside the timing-recovery unit's fixed stages. The large build at -0.5%
+  takes 12 cycles through its sparsest blocks (`itr_eq_latency_single_large`).
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
+- **Acquisition estimator near odd multiples of 1/32 of the ratio.** At ratios
+  such as 0.53125, 0.59375 and 0.96875 the preamble's image leaks into every
+  window's bin, and on clean preambles the position load lies 1.4% to 3.4% of a
+  baud from a bit centre against the case's limit of 1% (`model_acq_image`,
+  finding R5-1). A correction through double-angle basis sums met the limit but
+  moved the ratio-0.99 unit cases the wrong way, so it was taken out. The loop
+  removes the offset in tracking, and no RTL test runs at these ratios.
 - **Implementation loss at budget 1 not resolved.** At the zone budget of 3
   `make loss` gives 0.22 dB with a two-standard-deviation interval of 0.16 to
   0.28 dB over 11,360 sectors a point, within the limit. At a budget of 1 it
@@ -338,12 +382,9 @@ without failing.
   therefore use a 16,000-bit gap or an early gate drop to reach their case. A
   sector forced before its first pass cannot arise in the small build and is
   tested in the large build only (`tb_sched_forced0_large`).
-- **Not tested.** A queued write made illegal by a zone write, because the
-  model does not support it, and a converged decoder pass that ends during its
-  write-out. The small build's scheduler unit tests (`sbuf_sched_small`,
-  `sbuf_sched_s4_small`) abandon no decoder pass, which only
-  `tb_sched_abort_small` covers. The power-up test of `pready` is reached only
-  from a random initial state, so it runs outside the coverage runs.
+- **Power-up test outside the coverage runs.** The power-up test of `pready`
+  is reached only from a random initial state, so it runs outside the coverage
+  runs.
 - **Iterative detector feed bounds.** The feed needs a column read granted within
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
@@ -363,30 +404,14 @@ without failing.
   sector. CI runs the bounded check (depth 24) and the cover task, and the
   unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
-  forms (one engine, and the core at a quarter of the lift), so the column output
-  stage and FIFOs of ldpc and seven of sdet's engines have no layout. The sector
-  buffer has no layout that meets timing, whole or at SLOTS=2 (setup -489 ps at
-  WC, hold -2 ps at BC, `pnr-sbuf-slots2`): the unit port budget measures port
-  delays from the ideal clock, while its registers see 381 to 822 ps of
-  clock-tree latency. Referring port delays to the clock at the unit's registers
-  would change the constraints of every unit and needs every unit laid out again,
-  which was not done.
-- **Hold buffers at unit ports.** The unit budget's minimum input delay is
-  measured from the ideal clock, so ports that feed registers directly take hold
-  buffers (itd grows from 42,404 to 76,886 cells).
-- **Equivalence not complete.** The routed itr ended without an answer twice
-  (2,400 s each), which counts as a failure, and sbuf at SLOTS=2 was not checked.
-  sdet and ldpc were checked only in their reduced forms. `make equiv` therefore
-  fails. ctrl's two clocks are not checked for glitches or crossings.
-- **Memory of the block synthesis.** `synth-large` takes about 15 GB, and the
-  out-of-memory killer ended three attempts on a shared machine of 23 GB.
-- **Reads past an array end in the sector buffer.** Synthesis warns that two
-  reads can pass the end of their arrays: `sl_colv` in `kkp_sbuf.v`, whose
-  column comes from the `dl_col` port unbounded inside the unit, and `cb_data`
-  in `kkp_sbuf_rel.v`, whose index wraps at 5 in the RTL. No test has shown
-  such an index.
-- **Unused descriptor field.** The command descriptor still carries the rounded
-  sector time (bits 63:56), which the sector buffer no longer reads.
+  forms (one engine, and the whole decoder at a quarter of the lift), so seven of
+  sdet's engines and the decoder at its full lift have no layout.
+- **Equivalence of reduced forms.** sdet and ldpc were checked only in their
+  reduced forms, and itr is proved by parts (`eq-itr`). ctrl's two clocks are
+  not checked for glitches or crossings.
+- **Memory of the block synthesis.** `synth-large` reaches 14.5 GiB of resident
+  memory on four threads and `synth-small` 10.3 GiB. The out-of-memory killer
+  ended three earlier attempts at the large build on a shared machine of 23 GB.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
 - **Nominal medium.** The requirements name Lorentzian transitions. The block's

@@ -98,16 +98,19 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 ## Release
 
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
-the register header gives the same number. The sign-off runs were made on the RTL
-as it stands: CI (`make ci`), both block syntheses, the gate-level test and
-reset runs of both block netlists, every unit's layout (two at a reduced
-size), the equivalence of every routed netlist (itr's by parts), and the loss
-run. The release is not signed off clean. sdet and ldpc are laid out only in
-reduced forms, the cold-start acquisition misses its target and slips
-on the block's channel, and the loss limit is met at the zone budget of 3 but
-not resolved at a budget of 1. These misses are
-listed below with their best figures. None of the known issues is a data
-corruption or a hang.
+the register header gives the same number. Release 1.0 is the RTL as it stands,
+and every sign-off run was made on it: CI (`.ci/run`), both block syntheses
+(`make synth`, both meet 3.0 ns), the gate-level test and reset runs of both
+block netlists (all pass), the layout of every unit (`make pnr`, every unit
+meets at both corners, sdet at one of its eight engines and ldpc at a quarter
+of its lift), the equivalence of every routed netlist (`make equiv`, all equal,
+itr by parts) and the loss run (`make loss`, within the limit at the zone budget
+of 3). Some targets are still missed, and the release goes ahead with them
+listed under the known issues with their best figures: the acquisition target
+on the nominal medium and its slips, acquisition with both readers flagged over
+the guaranteed windows, the small build near ratio one, the loop latency
+through single-baud blocks, and full-size layouts of sdet and ldpc. None of the
+known issues is a data corruption or a hang.
 
 ## Measured results
 
@@ -160,10 +163,11 @@ table.
 | Write of 256 sectors, every NRZ word and precompensation code compared with the model, large / small | 1,186,330 words each, no mismatch, in 1,271,576 / 2,540,463 cycles | `test-tb_wr256_large_long`, `test-tb_wr256_small_long` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 93.4% of 1,469 blocks, 95.8% of 1,690 branches (limit 90%), 49 of 49 cover points, over 124 top-level runs | `coverage` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,895 blocks, 95.9% of 1,726 branches (limit 90%), 49 of 49 cover points, over 131 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
+| CI in a fresh clone with an empty HOME, on eight cores | passed in 31 minutes, 251 tests passing and the 28 known failures listed below | `.ci/run` (`make ci`) |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
 32 sectors, at the reset gains) counts the sectors that slipped against every

@@ -100,11 +100,11 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
 the register header gives the same number. Release 1.0 is the RTL as it stands,
 and every sign-off run was made on it: CI (`.ci/run`), both block syntheses
-(`make synth`, both meet 3.0 ns), the gate-level test and reset runs of both
-block netlists (all pass), the layout of every unit (`make pnr`, every unit
-meets at both corners, sdet at one of its eight engines and ldpc at a quarter
-of its lift), the equivalence of every routed netlist (`make equiv`, all equal,
-itr by parts) and the loss run (`make loss`, within the limit at the zone budget
+(`synth-large`, `synth-small`, both meet 3.0 ns), the gate-level test and
+reset runs of both block netlists (all pass), the layout of every unit
+(`pnr-UNIT`, every unit meets at both corners, sdet at one of its eight engines
+and ldpc at a quarter of its lift), the equivalence of every routed netlist
+(`eq-UNIT`, all equal, itr by parts) and the loss run (`make loss`, within the limit at the zone budget
 of 3). Some targets are still missed, and the release goes ahead with them
 listed under the known issues with their best figures: the acquisition target
 on the nominal medium and its slips, acquisition with both readers flagged over

@@ -264,6 +264,10 @@ LOSS_SECTORS=320 LOSS_SEED=46001 and                          46001-46010,
 LOSS_SECTORS=512 LOSS_SEED=47001                              47001-47016
 make loss LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75"        1      42001-42110    3,520   0.19 / 0.33  0.27 dB, 0.20 to 0.35 dB,
 LOSS_SECTORS=3520 LOSS_SEED=42001                                                                 not resolved
+The same with LOSS_SECTORS=8960 LOSS_SEED=48001        1      48001-48280    8,960   0.19 / 0.32  0.28 dB, 0.22 to 0.33 dB,
+                                                                                                  not resolved
+Both budget-1 runs above together                      1      42001-42110,   12,480  0.19 / 0.32  0.27 dB, 0.23 to 0.32 dB,
+                                                              48001-48280                         not resolved
 ====================================================== ====== ============== ======= ============ ============================
 
 The failures per point of these runs, split into slips, sync-mark failures and
@@ -281,6 +285,8 @@ Budget SNR (dB) Sectors Bit-true failures       Floating-point failures Both   B
 3      21.0     11,360  175 (3 / 91 / 81)       102 (2 / 83 / 17)       92     1,104      513
 1      21.25    3,520   168 (0 / 15 / 153)      71 (0 / 13 / 58)        66     0          0
 1      21.75    3,520   30 (0 / 6 / 24)         10 (0 / 7 / 3)          7      0          0
+1      21.25    12,480  613 (10 / 74 / 529)     283 (6 / 64 / 213)      270    0          0
+1      21.75    12,480  140 (5 / 31 / 104)      60 (4 / 30 / 26)        57     0          0
 ====== ======== ======= ======================= ======================= ====== ========== ==========
 
 No floating-point sector passed with wrong data, and no bit-true sector carried
@@ -302,12 +308,13 @@ about 0.8% near the crossing. The loss lies in the detector and decoder failures
 420 against 127 at 20.5 dB and 81 against 17 at 21.0 dB, and the bit-true model
 needs a second global iteration on 51% of the sectors at 20.5 dB against 31%.
 
-At a budget of 1 the loss is 0.27 dB (bit-true 21.70 dB, floating point
-21.43 dB), with an interval of 0.20 to 0.35 dB, so the limit is not resolved.
-The floating-point model failed only 10 sectors at 21.75 dB, short of the 35 a
-point that the interval needs, and no further budget-1 run was made. As at the
-budget of 3, the excess is in the detector and decoder failures (153 against 58
-at 21.25 dB).
+At a budget of 1, with 12,480 sectors a point, the loss is 0.27 dB (bit-true
+21.79 dB, floating point 21.51 dB), with an interval of 0.23 to 0.32 dB, so the
+estimate lies within the limit but the interval reaches above it, and the limit
+is not resolved at this budget. Both models failed at least 60 sectors at each
+point. The bit-true crossing lies just above the higher point, so its SNR is
+extrapolated. As at the budget of 3, the excess is in the detector and decoder
+failures (529 against 213 at 21.25 dB).
 
 The soft-detector table and the floating-point predictor were fitted before
 the current timing recovery and gains, and were not fitted again for these runs.

@@ -149,7 +149,7 @@ RTL as it stands unless the row names an earlier state.
 | Same, 8 sectors with two hard ones, large / small | 3 sector times | 2.95 / 0.27 sector times | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
 | Fixed-point loss at sector failure rate 1e-2, zone budget of 3, LOOP_GAIN 0xF0069944 | 0.3 dB | 0.22 dB, two-sigma interval 0.16 to 0.28 dB, 11,360 sectors at each of 20.5 and 21.0 dB (met) | `loss` (six runs on disjoint seeds, `LOSS_SECTORS=4480 LOSS_SEED=41001` and five more, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`, see the floating-point chapter) |
-| Same, budget of 1 | 0.3 dB | 0.27 dB, two-sigma interval 0.20 to 0.35 dB, 3,520 sectors at each of 21.25 and 21.75 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75" LOSS_SECTORS=3520 LOSS_SEED=42001`) |
+| Same, budget of 1 | 0.3 dB | 0.27 dB, two-sigma interval 0.23 to 0.32 dB, 12,480 sectors at each of 21.25 and 21.75 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75"`, `LOSS_SECTORS=3520 LOSS_SEED=42001` and `LOSS_SECTORS=8960 LOSS_SEED=48001`, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`) |
 
 Other figures, without a limit of the requirements, are given in the following
 table.
@@ -367,8 +367,9 @@ without failing.
 - **Implementation loss at budget 1 not resolved.** At the zone budget of 3
   `make loss` gives 0.22 dB with a two-standard-deviation interval of 0.16 to
   0.28 dB over 11,360 sectors a point, within the limit. At a budget of 1 it
-  gives 0.27 dB with an interval of 0.20 to 0.35 dB over 3,520 sectors a point,
-  where the floating-point model failed only 10 sectors at 21.75 dB. At both
+  gives 0.27 dB with an interval of 0.23 to 0.32 dB over 12,480 sectors a
+  point, so the estimate is within the limit but the interval reaches above
+  it. At both
   budgets the excess lies in detector and decoder failures (81 against 17 at
   21.0 dB and budget 3), and `make loss-stages` was not run on the current
   models. The floating-point model has no asperities, DC, gain or baseline

@@ -164,7 +164,7 @@ table.
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,895 blocks, 95.9% of 1,726 branches (limit 90%), 49 of 49 cover points, over 131 top-level runs | `coverage` |
-| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI), and proved unbounded in 41 minutes | `formal`, `formal-prove` |
+| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded in 41 minutes on the release path before its beat select was bounded, and not yet again on the RTL as it stands | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 | CI in a fresh clone with an empty HOME, on eight cores | passed in 31 minutes, 251 tests passing and the 28 known failures listed below | `.ci/run` (`make ci`) |

@@ -341,7 +341,7 @@ without failing.
   Cramér-Rao bound, above twice the bound in one case (2.37 times, large build
   at ratio 0.99 without an offset, `make itr-budget`), and it was not improved.
   The loop gain is not scaled for the ratio and the build, which the chapter
-  gives as a further gain. At 21 dB, near a sector failure rate of 1e-2, 1 of the large
+  names as a further improvement. At 21 dB, near a sector failure rate of 1e-2, 1 of the large
   build's 9 failures and 2 of the small build's 20 were slips. The acquisition
   design is the third one, and these are its best figures.
 - **Statistics case of the small build.** The warm sector with an asperity

@@ -1534,6 +1534,7 @@ module tb_kkp_itr #(
   endtask
 
   `include "tb_kkp_itr_find.svh"
+  `include "tb_kkp_itr_lat.svh"
 
   initial begin
     failures = 0;
@@ -1602,6 +1603,11 @@ module tb_kkp_itr #(
         real off;
         if (!$value$plusargs("offset=%f", off)) off = -0.005;
         latency_single_case(0.5, off);
+      end
+      "latency_diff": begin
+        real off;
+        if (!$value$plusargs("offset=%f", off)) off = -0.005;
+        latency_diff_case(0.5, off);
       end
       "ta": begin
         est_check = 1;

@@ -64,6 +64,12 @@ $(eval $(call itr_eq_test,itr_eq_latency_single_small,small,latency_single))
 $(eval $(call itr_eq_test,itr_eq_latency_single_pos_small,small,latency_single +offset=0.005))
 $(eval $(call itr_eq_test,itr_eq_latency_single_large,large,latency_single))
 $(eval $(call itr_eq_test,itr_eq_latency_single_pos_large,large,latency_single +offset=0.005))
+# The same blocks, counted from the stepped sample's cycle on fe_smp to the
+# first difference of the two NCO positions, every lane of 13 or 7 blocks
+$(eval $(call itr_eq_test,itr_eq_latency_diff_neg_small,small,latency_diff +offset=-0.005))
+$(eval $(call itr_eq_test,itr_eq_latency_diff_pos_small,small,latency_diff +offset=0.005))
+$(eval $(call itr_eq_test,itr_eq_latency_diff_neg_large,large,latency_diff +offset=-0.005))
+$(eval $(call itr_eq_test,itr_eq_latency_diff_pos_large,large,latency_diff +offset=0.005))
 $(eval $(call itr_eq_test,itr_eq_acq_pos,large,acq_pos))
 $(eval $(call itr_eq_test,itr_eq_acq_neg,large,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
@@ -153,6 +159,8 @@ XFAIL += itr_ta itr_eq_ta
 XFAIL += itr_eq_ta_leads_small
 XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 XFAIL += itr_eq_latency_single_small
+# 15 cycles in 4 of 52 runs at each offset, zero MM weights after a 14-cycle path
+XFAIL += itr_eq_latency_diff_neg_small itr_eq_latency_diff_pos_small
 
 # Finding TR-15: both readers flagged over windows 4 to 6 now give the pair
 # load from reader 1's windows 9 and 10, but a pair 16 bits apart leaves about

@@ -56,7 +56,11 @@ Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_laten
                                                                        itr_eq_latency_single_small,
                                                                        itr_eq_latency_single_pos_small,
                                                                        itr_eq_latency_single_large,
-                                                                       itr_eq_latency_single_pos_large
+                                                                       itr_eq_latency_single_pos_large,
+                                                                       itr_eq_latency_diff_neg_small,
+                                                                       itr_eq_latency_diff_pos_small,
+                                                                       itr_eq_latency_diff_neg_large,
+                                                                       itr_eq_latency_diff_pos_large
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
                                                                        tb_servo_latency_small, and every
                                                                        servo word of the other tests
@@ -116,6 +120,24 @@ The latency tests ``itr_eq_latency_single_*`` place a sample step on and
 ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
 ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.
 Each fails when no run has such a block inside its latency span.
+
+The latency tests ``itr_eq_latency_diff_*`` count the latency as the
+requirements define it, at ratio 0.5 with -0.5% and +0.5% on the nominal channel
+and with the equalizer and loop detector in the loop. Two chains read the same
+samples, except that the phase of one chain's source is stepped by 0.2 bit from
+one sample on. The count runs from the cycle in which that sample is on
+``fe_smp`` to the first cycle in which the two NCO positions ``P`` differ. A
+probe run without the step finds the blocks with the fewest bauds, which must
+hold ``floor(LANES * ratio * (1 + offset))``, and the step is placed on every
+lane of 13 such blocks in the small build and 7 in the large one. A run reaches its case when the chains first differ on ``fe_smp`` in the
+stepped sample's cycle and at no earlier lane, when that block's ``bd_cnt`` two
+cycles later is the fewest, when no later stage differs before that cycle, and
+when the two positions come to differ. A test fails when a run misses its case,
+when fewer than 50 runs are made, or when a count exceeds 14. Each run prints
+the first differing cycle of ``bd_*``, ``eq_*``, ``ld_*``, the first used
+Mueller-Muller term, ``e_mm`` and ``P``. The testbench computes the terms from
+the decision stream by the timing-recovery chapter, and their sum must equal
+``e_mm`` after every decision cycle.
 
 Review findings of the lead-reader change
 =========================================

@@ -138,6 +138,7 @@ RTL as it stands unless the row names an earlier state.
 | Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.52% / 2.53% and 4.23% / 1.71% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
 | Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
 | Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
+| Timing loop latency with the equalizer at ratio 0.5 by difference, from the cycle in which a stepped sample inside a block with the fewest bauds is on `fe_smp` to the first cycle in which the two NCO positions differ, small build at -0.5% / +0.5% (1 / 2 bauds, 52 runs each), large build at -0.5% / +0.5% (3 / 4 bauds, 56 runs each) | 14 cycles | small 15 / 15 cycles, 4 of 52 runs over at each offset (missed), large 12 / 13 cycles | `test-itr_eq_latency_diff_neg_small`, `test-itr_eq_latency_diff_pos_small`, `test-itr_eq_latency_diff_neg_large`, `test-itr_eq_latency_diff_pos_large` |
 | Timing slips, bit-true model on the block's channel at the reset gains (LOOP_GAIN 0xF0069944), reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 1 of 384 at ratio 0.5 (missed) | `slip` |
 | Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 1 of 384 at ratio 0.5, small 7 of 384 at ratio 0.5 (missed) | same |
 | Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.3% to 6.4% / 5.1% to 5.5% (missed) | same |
@@ -150,6 +151,16 @@ RTL as it stands unless the row names an earlier state.
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
 | Fixed-point loss at sector failure rate 1e-2, zone budget of 3, LOOP_GAIN 0xF0069944 | 0.3 dB | 0.22 dB, two-sigma interval 0.16 to 0.28 dB, 11,360 sectors at each of 20.5 and 21.0 dB (met) | `loss` (six runs on disjoint seeds, `LOSS_SECTORS=4480 LOSS_SEED=41001` and five more, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`, see the floating-point chapter) |
 | Same, budget of 1 | 0.3 dB | 0.27 dB, two-sigma interval 0.23 to 0.32 dB, 12,480 sectors at each of 21.25 and 21.75 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75"`, `LOSS_SECTORS=3520 LOSS_SEED=42001` and `LOSS_SECTORS=8960 LOSS_SEED=48001`, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`) |
+
+Of the latency figures through the sparsest blocks, those of the difference
+tests (`itr_eq_latency_diff_*`) follow the requirements' definition. Their count
+starts in the cycle in which the stepped sample itself enters the interpolator
+on `fe_smp`, and a run counts only when that sample's own block holds the fewest
+bauds. `itr_eq_latency_single_*` also end at the first difference of the two
+NCO positions, but they count from the first differing sample on `fe_smp`, step
+samples from 24 samples ahead of a sparse block to 8 after its start, at other
+loop gains and noise, and take a run as reaching its case when a sparse block
+lies anywhere inside the counted span.
 
 Other figures, without a limit of the requirements, are given in the following
 table.
@@ -355,9 +366,22 @@ without failing.
 - **Timing loop latency through single-baud blocks.** In the small build at
   ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
   up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
-  16 cycles in 4 of 51 runs, findings TR-3 and TR-19). The added cycles lie
-  outside the timing-recovery unit's fixed stages. The large build at -0.5%
-  takes 12 cycles through its sparsest blocks (`itr_eq_latency_single_large`).
+  16 cycles in 4 of 51 runs, findings TR-3 and TR-19). Counted by difference
+  from the stepped sample's own cycle in a block with the fewest bauds
+  (`itr_eq_latency_diff_*`), the small build takes 12 to 15 cycles at -0.5% and
+  13 to 15 at +0.5%, with 4 of 52 runs at 15 at each offset, and the large
+  build 11 to 12 and 10 to 13. The stages take up to 14 cycles together in the
+  small build: up to 12 from `fe_smp` to the first changed baud of the decision
+  stream and 2 from there to the NCO. Of the 12, 3 are taken to the first
+  changed baud on `bd_*` in every run through a single-baud block, because
+  that block's one baud does not change. Each run at 15 spends 3 or 4 cycles
+  after the decision stream, because its first changed bauds meet only zero
+  Mueller-Muller weights of the 1 - D^2 target for one or two cycles, or two
+  changed terms cancel in one cycle's sum. With the nominal target on the
+  perpendicular medium (`+perp` added to the tests' `_ARGS`) no first changed
+  baud met a zero weight, and the small build took at most 14 cycles, at -0.5%
+  over 52 runs and at +0.5% over the 45 runs whose stepped block changed on
+  `fe_smp`.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).

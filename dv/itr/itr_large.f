@@ -10,6 +10,11 @@
 ../../rtl/itr/kkp_itr_div.v
 ../../rtl/itr/kkp_itr_est.v
 ../../rtl/itr/kkp_itr_est_win.v
+../../rtl/itr/kkp_itr_est_lead.v
+../../rtl/itr/kkp_itr_est_gain.v
+../../rtl/itr/kkp_itr_est_set.v
+../../rtl/itr/kkp_itr_est_fits.v
+../../rtl/itr/kkp_itr_est_load.v
 ../../rtl/itr/kkp_itr_fit.v
 ../../rtl/itr/kkp_itr_cordic.v
 ../../rtl/itr/kkp_itr_nco.v

@@ -721,10 +721,10 @@ module tb_kkp_itr #(
       end
       est_checked++;
       if (debug) $display("DBGX s0 %0d s1 %0d s2 %0d t0 %0d t1 %0d cnt %0d used %b den %0d num %0d slope %0d ok %b set %b",
-        chain_a.u_itr.u_est.s0_a6[0], $signed(chain_a.u_itr.u_est.s1_a6[0]), chain_a.u_itr.u_est.s2_a6[0],
-        $signed(chain_a.u_itr.u_est.t0_a6[0]), $signed(chain_a.u_itr.u_est.t1_a6[0]), chain_a.u_itr.u_est.count_a3[0],
-        chain_a.u_itr.u_est.fused_a7, $signed(chain_a.u_itr.u_est.g_fit[0].u_fit.den_f2), $signed(chain_a.u_itr.u_est.g_fit[0].u_fit.num_f2),
-        $signed(chain_a.u_itr.u_est.g_fit[0].u_fit.slope), chain_a.u_itr.u_est.slope_ok, chain_a.u_itr.u_est.set_a3[0]);
+        chain_a.u_itr.u_est.u_set.s0_a6[0], $signed(chain_a.u_itr.u_est.u_set.s1_a6[0]), chain_a.u_itr.u_est.u_set.s2_a6[0],
+        $signed(chain_a.u_itr.u_est.u_set.t0_a6[0]), $signed(chain_a.u_itr.u_est.u_set.t1_a6[0]), chain_a.u_itr.u_est.u_set.count_a3[0],
+        chain_a.u_itr.u_est.fused_a7, $signed(chain_a.u_itr.u_est.u_fits.g_fit[0].u_fit.den_f2), $signed(chain_a.u_itr.u_est.u_fits.g_fit[0].u_fit.num_f2),
+        $signed(chain_a.u_itr.u_est.u_fits.g_fit[0].u_fit.slope), chain_a.u_itr.u_est.u_fits.slope_ok, chain_a.u_itr.u_est.u_set.set_a3[0]);
       if (bad) begin
         est_bad++;
         $error("acquisition loads differ from the chapter: integ %0d/%0d step %0d/%0d pos %0d/%0d gain_ok %b/%0d%0d dc_ok %b/%0d%0d gain %0d/%0d dc %0d/%0d run %0d..%0d",

@@ -3,6 +3,11 @@ kkp_itr.v
 kkp_itr_div.v
 kkp_itr_est.v
 kkp_itr_est_win.v
+kkp_itr_est_lead.v
+kkp_itr_est_gain.v
+kkp_itr_est_set.v
+kkp_itr_est_fits.v
+kkp_itr_est_load.v
 kkp_itr_fit.v
 kkp_itr_cordic.v
 kkp_itr_nco.v

@@ -105,7 +105,9 @@ reset runs of both block netlists (all pass), the layout of every unit
 (`pnr-UNIT`, every unit meets at both corners, sdet at one of its eight engines
 and ldpc at a quarter of its lift), the equivalence of every routed netlist
 (`eq-UNIT`, all equal, itr by parts) and the loss run (`make loss`, within the limit at the zone budget
-of 3). Some targets are still missed, and the release goes ahead with them
+of 3). The block syntheses and the gate-level runs were made before the
+estimator was split into modules, which changes no register or cycle, and itr's
+synthesis, layout and equivalence were run again after it. Some targets are still missed, and the release goes ahead with them
 listed under the known issues with their best figures: the acquisition target
 on the nominal medium and its slips, acquisition with both readers flagged over
 the guaranteed windows, the small build near ratio one, the loop latency
@@ -193,19 +195,24 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +148 to +326 ps | `synth-UNIT` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +77 to +326 ps | `synth-UNIT` |
 | Whole block, large build | 2,390,746 | 577,867 | +61 ps | `synth-large` |
 | Whole block, small build | 2,055,172 | 444,553 | +52 ps | `synth-small` |
 
 In both builds the worst path runs from the acquisition estimator's weight sum
 (`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
-build, 60 in the small one).
+build, 60 in the small one). The block syntheses were made before the estimator
+was split into modules, which moved that register to `u_itr.u_est.u_set.fs0_a7`
+and changed no register or cycle, and were not run again. itr alone was
+synthesized after the split (`synth-itr`, 179,695 cells, +77 ps), and at the
+small build's parameters it reads no undriven net (`syn/README.rst`, Block).
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
 timing-recovery stage (the NCO position of the large build) arrives at 2,696 ps,
 and the worst stage of any loop (the LMS tap and target update of the small
-build) at 2,763 ps.
+build) at 2,763 ps. In the itr unit netlist made after the estimator was split
+into modules, every timing-recovery stage arrives by 2,782 ps (`synth-loops`).
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 
@@ -221,7 +228,7 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 193,822 | 26,288 | 52% | +129 / +21 | +299 / +7 | 0 | 0 | 607 |
+| itr, built by parts (`pnr-itr`) | 190,832 | 26,046 | 52% | +237 / +16 | +321 / +8 | 0 | 0 | 455 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
@@ -263,9 +270,11 @@ RTL could take, which shows that every power-up of the netlist behaves as some
 power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
 are not checked there. itr is synthesized and laid out in parts (its ratio
 divider, estimator, NCO and loop error modules, and its top) and proved part by
-part, each with the other parts as black boxes. Every part passed (`eq-itr`,
-514 s in all), where the flat routed itr had ended without an answer twice at
-2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
+part, each with the other parts as black boxes. The estimator is one part, with
+its own modules (window sums, lead reader, gain, window sets, fits and loads)
+flattened in it. Every part passed (`eq-itr`, 433 s in all, on the layout made
+after the estimator was split into modules), where the flat routed itr had ended
+without an answer twice at 2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
 of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
 (`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). Each unit was checked after its own
 layout, not in one run of `make equiv`.
@@ -421,12 +430,6 @@ without failing.
 - **Memory of the block synthesis.** `synth-large` reaches 14.5 GiB of resident
   memory on four threads and `synth-small` 10.3 GiB. The out-of-memory killer
   ended three earlier attempts at the large build on a shared machine of 23 GB.
-- **Undriven reads in the small build's estimator.** With one reader, the
-  synthesis of the small build warns that the second reader's window
-  magnitudes and angles in `kkp_itr_est.v` (`mag[16..26]`, `ang[23..31]`) are
-  read but never driven. The reads sit behind the lead-reader select, which
-  stays at reader 0 with one reader, so they cannot reach a register, but the
-  RTL does not yet tie them off.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
 - **Nominal medium.** The requirements name Lorentzian transitions. The block's

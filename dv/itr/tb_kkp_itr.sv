@@ -326,6 +326,7 @@ module tb_kkp_itr #(
     bit     lead;
     bit     flag[2][11];
     longint skew_smp;
+    int     ref_win;
   } est_t;
 
   localparam int CORDIC_T[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -389,13 +390,24 @@ module tb_kkp_itr #(
   bit est_rules;
   bit est_table_only;
 
+  // Gain load from a window magnitude, LSB 2^-12
+  function automatic int level_gain(longint mr, int pref);
+    longint lead, j, rj, gain;
+    lead = 0;
+    for (int bit_i = 0; bit_i < 23; bit_i++) if (mr >> bit_i & 1) lead = bit_i;
+    j = (lead >= 6) ? (mr >> (lead - 6)) & 63 : 0;
+    rj = longint'($floor(32768.0 / (1.0 + (real'(j) + 0.5) / 64.0) + 0.5));
+    gain = (longint'(pref) * rj * 13385) >> (lead + 7);
+    return int'(gain > 65535 ? 65535 : gain);
+  endfunction
+
   function automatic est_t est_expect(longint sof_n, longint step, int pref);
     est_t   e;
     longint ratio, inc, wst[11], mag[2][11], ang[2][11], sx[2][11];
     bit     bad[2][11];
     bit     g4[2], g5[2], g6[2], in_set[2][11], used[2];
     longint mref, dstep, bq, wgt, wd[2];
-    int     lo, hi, nb, sh, anchor[2], count[2], phase, valid;
+    int     lo, hi, nb, sh, anchor[2], count[2], phase, valid, kref;
     int     clean_g[2], set_size[2];
     mom_t   mom[2];
     ratio = (longint'(1) << 46) / step;
@@ -495,7 +507,7 @@ module tb_kkp_itr #(
 
     // gain and DC from windows 4 and 6
     for (int r = 0; r < READERS; r++) begin
-      longint mr, lead, j, rj, gain;
+      longint mr;
       g4[r] = !bad[r][4] && (est_rules || !bad[0][4]);
       g5[r] = est_rules && !bad[r][5];
       g6[r] = !bad[r][6] && (est_rules || !bad[0][6]);
@@ -512,12 +524,7 @@ module tb_kkp_itr #(
         mr = mag[r][5];
         e.dc[r] = int'(2 * sx[r][5]);
       end
-      lead = 0;
-      for (int bit_i = 0; bit_i < 23; bit_i++) if (mr >> bit_i & 1) lead = bit_i;
-      j = (lead >= 6) ? (mr >> (lead - 6)) & 63 : 0;
-      rj = longint'($floor(32768.0 / (1.0 + (real'(j) + 0.5) / 64.0) + 0.5));
-      gain = (longint'(pref) * rj * 13385) >> (lead + 7);
-      e.gain[r] = int'(gain > 65535 ? 65535 : gain);
+      e.gain[r] = level_gain(mr, pref);
       e.dc_ok[r] = g4[r] || g5[r] || g6[r];
       e.gain_ok[r] = (g4[r] || g5[r] || g6[r]) && pref != 0 && mr >= 64;
     end
@@ -540,7 +547,13 @@ module tb_kkp_itr #(
         nb++;
       end
     end
-    if (nb == 0) for (int k = 0; k < 11; k++) if (!bad[0][k] && mag[0][k] > mref) mref = mag[0][k];
+    kref = 0;
+    for (int k = 0; k < 11; k++) begin
+      if (nb == 0 && !bad[0][k] && mag[0][k] > mref) begin
+        mref = mag[0][k];
+        kref = k;
+      end
+    end
     for (int k = 0; k < 11; k++) begin
       if (in_set[0][k] || bad[0][k] || mag[0][k] < 64) continue;
       if (nb >= 2) begin
@@ -553,6 +566,21 @@ module tb_kkp_itr #(
       end
     end
     for (int k = 0; k < 11; k++) in_set[1][k] = (READERS > 1) && in_set[0][k] && !bad[1][k];
+
+    // reference window in place of lost guaranteed windows
+    e.ref_win = -1;
+    if (est_rules && nb == 0) begin
+      int size = 0;
+      for (int k = 0; k < 11; k++) size += int'(in_set[0][k]);
+      if (size >= 2) e.ref_win = kref;
+    end
+    for (int r = 0; r < READERS; r++) begin
+      if (e.ref_win < 0 || e.dc_ok[r] || bad[r][kref]) continue;
+      e.dc[r] = int'(2 * sx[r][kref]);
+      e.dc_ok[r] = 1;
+      e.gain[r] = level_gain(mag[r][kref], pref);
+      e.gain_ok[r] = pref != 0 && mag[r][kref] >= 64;
+    end
 
     // moments
     sh = 0;
@@ -829,14 +857,16 @@ module tb_kkp_itr #(
     end
   end
 
-  // Open loops, so the streams depend on the samples alone
-  task automatic model_case(real ratio, real offset);
+  // Open loops, so the streams depend on the samples alone. With need_ref the
+  // asperity must leave the gain and DC to the reference window.
+  task automatic model_case(real ratio, real offset, int lead = 40, int ta_bit = 100,
+                            int ta_len = 40, bit need_ref = 1'b0);
     int regs[5], zw[8];
     src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
     src_gap(400);
     void'(src_frag(20, 900, 1.5, 14.0, -1, 0, 0.0));
     src_gap(200);
-    void'(src_frag(40, 900, 1.0, -6.0, 100, 40, ta_amp(150.0)));
+    void'(src_frag(lead, 900, 1.0, -6.0, ta_bit, ta_len, ta_amp(150.0)));
     src_gap(200);
     src_eq_design(pref);
     ta_thr = ta_threshold();
@@ -865,6 +895,13 @@ module tb_kkp_itr #(
     if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_fe_n < 100 || mdl_bd_n < 100) begin
       $error("front-end or baud stream differs from the model");
       failures++;
+    end
+    if (need_ref) begin
+      $display("MEASURED itr_model_reference_window %0d -", est_expected.ref_win);
+      if (est_expected.ref_win < 0 || chain_a.acq_dc_ok[0] !== 1'b1) begin
+        $error("no load from the reference window (%0d); the case tests nothing", est_expected.ref_win);
+        failures++;
+      end
     end
   endtask
 
@@ -1228,7 +1265,7 @@ module tb_kkp_itr #(
     real rms;
     longint w2, w3;
     int step_i;
-    bit bad1, bad2, any_bad;
+    bit bad1, bad2, any_bad, ref_clean;
     int want_ok;
     src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
     src_gap(400);
@@ -1258,9 +1295,19 @@ module tb_kkp_itr #(
         bad2 |= flagged(r, sof_sample + w3 + n);
       end
     end
-    want_ok = !(bad1 && bad2);
+    // with windows 4 and 6 flagged, the loads come from the reference window
+    // of a set of two or more, which must be clean for reader 0
+    ref_clean = 0;
+    if (est_expected.ref_win >= 0) begin
+      longint wr;
+      wr = (longint'(step_i) * 16 * est_expected.ref_win + 4194303) / 4194304;
+      ref_clean = 1;
+      for (longint n = 0; n < 32; n++) if (flagged(0, sof_sample + wr + n)) ref_clean = 0;
+    end
+    want_ok = !(bad1 && bad2) || ref_clean;
     rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
     $display("MEASURED itr_ta_windows_flagged_lead%0d_off%0d %0d -", lead, $rtoi(offset * 1000), int'(bad1) + int'(bad2));
+    $display("MEASURED itr_ta_reference_window_lead%0d_off%0d %0d -", lead, $rtoi(offset * 1000), est_expected.ref_win);
     $display("MEASURED itr_ta_rms_lead%0d_off%0d %0.4f 0.04", lead, $rtoi(offset * 1000), rms);
     if (offset != 0.0)
       $display("MEASURED itr_ta_freq_err_lead%0d_off%0d %0.3f -", lead, $rtoi(offset * 1000),
@@ -1664,6 +1711,11 @@ module tb_kkp_itr #(
       "model": begin
         model_case(0.9375, 0.003);
         model_case(0.5, -0.004);
+      end
+      "model_ta": begin
+        est_check = 1;
+        model_case(0.9375, 0.004, 64, 0, 64, 1'b1);
+        model_case(0.9375, -0.004, 64, 0, 64, 1'b1);
       end
       "zone_switch": begin
         zone_switch_case(0.9375, 0.5);

@@ -112,12 +112,15 @@ $(1)_F    := dv/itr/itr_$(2).f
 $(1)_TOP  := tb_itr_$(2)
 $(1)_DUT  := kkp_itr
 $(1)_C    := $(ITR_SRC) dv/itr/itr_mdl.c dv/model/kkp_mdl_read.c
-$(1)_ARGS := +mode=model
+$(1)_ARGS := +mode=$(3)
 $(1)_SEED := 1
 endef
 
-$(eval $(call itr_model,itr_model_large,large))
-$(eval $(call itr_model,itr_model_small,small))
+$(eval $(call itr_model,itr_model_large,large,model))
+$(eval $(call itr_model,itr_model_small,small,model))
+# Asperity over windows 4 to 6, gain and DC from the reference window
+$(eval $(call itr_model,itr_model_ta_large,large,model_ta))
+$(eval $(call itr_model,itr_model_ta_small,small,model_ta))
 
 # Zone step changed at a gate fall with the fragment's tail in the delay line
 define itr_zone
@@ -141,8 +144,6 @@ $(eval $(call itr_zone,itr_zone_switch_small,small))
 #   test's gains (removing the preamble's third harmonic from the source leaves
 #   the miss where it was);
 # - reader 1 flagged over the preamble: 0.0410 (0.0412 with the equalizer);
-# - small build, asperity over the first 64 preamble bits at a gate lead of
-#   56 bits and -0.5%: 0.056;
 # - reader 0 flagged over the whole preamble with reader 1 leading: 0.0452 at
 #   +0.5% (0.0423 with the equalizer); every load is made, and -0.5% passes;
 # - small build at ratio 0.5 and -0.5%, a block of a single baud inside the
@@ -150,13 +151,12 @@ $(eval $(call itr_zone,itr_zone_switch_small,small))
 XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
 XFAIL += itr_eq_acq_pos_small itr_eq_acq_neg_small
 XFAIL += itr_ta itr_eq_ta
-XFAIL += itr_eq_ta_leads_small
 XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 XFAIL += itr_eq_latency_single_small
 
 # Finding TR-15: both readers flagged over windows 4 to 6 now give the pair
 # load from reader 1's windows 9 and 10, but a pair 16 bits apart leaves about
-# 31% of the offset, and the rms is 0.128 at +0.5% and 0.0415 at -0.5%.
+# 31% of the offset, and the rms is 0.126 at +0.5% and 0.0419 at -0.5%.
 XFAIL += itr_find_tr15
 
 # The nominal perpendicular medium at 24 dB and the testbench's own gains, rms
@@ -172,7 +172,13 @@ XFAIL += itr_find_tr15
 # - itr_perp_ta, itr_perp_ta_small, itr_perp_ta_reader0, itr_perp_ta_leads and
 #   itr_perp_ta_leads_small, with the test plan's 6 Vpk asperity: in most
 #   cases no frequency is loaded from the windows left after the asperity (or a
-#   wrong one), and the loop does not pull in (0.064 to 0.365 rms).
+#   wrong one), and the loop does not pull in (0.064 to 0.365 rms);
+# - itr_perp_ta_leads: 0.0789 at a lead of 64 bits and +0.5%, else 0.279 to
+#   0.313; itr_perp_ta_leads_small: 0.138 at 32 bits and -0.5%, else 0.275 to
+#   0.336. The clean preamble after the asperity and its guard holds one whole
+#   window, and the next runs into the data, so there is rarely a pair for the
+#   frequency, and a pair at the bound of 45 bits would still leave about half
+#   the offset to the loop.
 # With +kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15 added, the timing
 # gains and schedule of the LOOP_GAIN reset value, the cold cases give 0.0145 to
 # 0.1355 and the warm ones 0.0301 to 0.0498 with no slip.

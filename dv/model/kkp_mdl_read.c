@@ -589,6 +589,23 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
     }
 }
 
+/* Gain and DC loads of reader r from a magnitude and twice a window sum */
+static void acq_gain_dc(acq_t *a, int r, int64_t mr, int64_t sx2, int pref)
+{
+    a->dc_ok[r] = 1;
+    a->dc[r] = (int)sat(sx2, 14);
+    a->gain_ok[r] = 0;
+    if (pref != 0 && mr >= 64) {
+        int e = leading_one(mr);
+        int j = (int)((mr >> (e - 6)) & 63);
+        int64_t recip = (int64_t)round_half_away(32768.0 / (1.0 + (j + 0.5) / 64.0));
+        int64_t gain = ((int64_t)pref * recip * 13385) >> (e + 7);
+
+        a->gain[r] = (int)(gain > 65535 ? 65535 : gain);
+        a->gain_ok[r] = 1;
+    }
+}
+
 static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     acq_t *a = &rd->acq;
@@ -605,6 +622,8 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
     int hi = -1;
     int nb = 0;
     int64_t mref = 0;
+    int ref_win = 0;
+    int set_size;
     int64_t bq;
     int valid;
     int sh;
@@ -619,28 +638,14 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
         int c4 = !a->flag[r][4];
         int c5 = !a->flag[r][5];
         int c6 = !a->flag[r][6];
-        int64_t mr;
 
-        a->dc_ok[r] = c4 || c5 || c6;
+        a->dc_ok[r] = 0;
         a->gain_ok[r] = 0;
-        if (!a->dc_ok[r])
-            continue;
         if (c4 && c6) {
-            mr = (mag[r][4] + mag[r][6]) >> 1;
-            a->dc[r] = (int)sat(a->x_sum[r][4] + a->x_sum[r][6], 14);
-        } else {
+            acq_gain_dc(a, r, (mag[r][4] + mag[r][6]) >> 1, a->x_sum[r][4] + a->x_sum[r][6], pref);
+        } else if (c4 || c5 || c6) {
             k = c6 ? 6 : (c4 ? 4 : 5);
-            mr = mag[r][k];
-            a->dc[r] = (int)sat(2 * a->x_sum[r][k], 14);
-        }
-        if (pref != 0 && mr >= 64) {
-            int e = leading_one(mr);
-            int j = (int)((mr >> (e - 6)) & 63);
-            int64_t recip = (int64_t)round_half_away(32768.0 / (1.0 + (j + 0.5) / 64.0));
-            int64_t gain = ((int64_t)pref * recip * 13385) >> (e + 7);
-
-            a->gain[r] = (int)(gain > 65535 ? 65535 : gain);
-            a->gain_ok[r] = 1;
+            acq_gain_dc(a, r, mag[r][k], 2 * a->x_sum[r][k], pref);
         }
     }
 
@@ -661,8 +666,10 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
     }
     if (nb == 0)
         for (k = 0; k < ACQ_WIN; k++)
-            if (!a->flag[0][k] && mag[0][k] > mref)
+            if (!a->flag[0][k] && mag[0][k] > mref) {
                 mref = mag[0][k];
+                ref_win = k;
+            }
     for (k = 0; k < ACQ_WIN; k++) {
         if (in_set[0][k] || a->flag[0][k] || mag[0][k] < 64)
             continue;
@@ -678,6 +685,15 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
     for (r = 1; r < rd->readers; r++)
         for (k = 0; k < ACQ_WIN; k++)
             in_set[r][k] = in_set[0][k] && !a->flag[r][k];
+
+    /* reference window in place of lost guaranteed windows */
+    set_size = 0;
+    for (k = 0; k < ACQ_WIN; k++)
+        set_size += in_set[0][k];
+    if (nb == 0 && set_size >= 2)
+        for (r = 0; r < rd->readers; r++)
+            if (!a->dc_ok[r] && !a->flag[r][ref_win])
+                acq_gain_dc(a, r, mag[r][ref_win], 2 * a->x_sum[r][ref_win], pref);
 
     /* moments of each reader's fit */
     sh = leading_one(mref) - 7;

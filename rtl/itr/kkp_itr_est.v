@@ -220,12 +220,14 @@ module kkp_itr_est #(
   );
 
   // --------------------------------------------------------------------------
-  // A1 to A3: gain and DC of each reader
+  // A1 to A6: gain and DC of each reader
   // --------------------------------------------------------------------------
-  wire [   READERS-1:0] good_a1;
-  wire [READERS*14-1:0] dc_a1;
-  wire [READERS*16-1:0] gain_a3;
-  wire [   READERS-1:0] gain_ok_a3;
+  wire [   READERS-1:0] dc_ok_a4;
+  wire [READERS*14-1:0] dc_a4;
+  wire [READERS*16-1:0] gain_a6;
+  wire [   READERS-1:0] gain_ok_a6;
+  wire [           3:0] ref_win_a3;
+  wire                  ref_ok_a3;
 
   kkp_itr_est_gain #(
       .READERS(READERS)
@@ -237,10 +239,12 @@ module kkp_itr_est #(
       .vld_e4    (vld_e4),
       .tag_e4    (tag_e4),
       .x_e4      (x_e4),
-      .good_a1   (good_a1),
-      .dc_a1     (dc_a1),
-      .gain_a3   (gain_a3),
-      .gain_ok_a3(gain_ok_a3)
+      .ref_win_a3(ref_win_a3),
+      .ref_ok_a3 (ref_ok_a3),
+      .dc_ok_a4  (dc_ok_a4),
+      .dc_a4     (dc_a4),
+      .gain_a6   (gain_a6),
+      .gain_ok_a6(gain_ok_a6)
   );
 
   // --------------------------------------------------------------------------
@@ -282,7 +286,9 @@ module kkp_itr_est #(
       .lead_x_a3     (lead_x_a3),
       .lead_psi_a3   (lead_psi_a3),
       .top_a3        (top_a3),
-      .next_a3       (next_a3)
+      .next_a3       (next_a3),
+      .ref_win_a3    (ref_win_a3),
+      .ref_ok_a3     (ref_ok_a3)
   );
 
   // --------------------------------------------------------------------------
@@ -407,10 +413,10 @@ module kkp_itr_est #(
         acq_mul      <= mul_a24;
         acq_centre   <= phase_ok_a16 ? sc_a17 : 11'd0;
         acq_lead     <= lead_reader;
-        acq_dc_ok    <= good_a1;
-        acq_dc       <= dc_a1;
-        acq_gain_ok  <= gain_ok_a3;
-        acq_gain     <= gain_a3;
+        acq_dc_ok    <= dc_ok_a4;
+        acq_dc       <= dc_a4;
+        acq_gain_ok  <= gain_ok_a6;
+        acq_gain     <= gain_a6;
       end
     end
   end

@@ -22,7 +22,9 @@ module kkp_itr_est_set #(
     output reg  [        11*10-1:0] lead_x_a3,
     output reg  [        11*16-1:0] lead_psi_a3,
     output reg  [              3:0] top_a3,
-    output reg  [              3:0] next_a3
+    output reg  [              3:0] next_a3,
+    output reg  [              3:0] ref_win_a3,
+    output reg                      ref_ok_a3
 );
 
   localparam integer IDX_W = 11;
@@ -60,7 +62,7 @@ module kkp_itr_est_set #(
   end
 
   // --------------------------------------------------------------------------
-  // A1: guaranteed windows, reference magnitude
+  // A1: guaranteed windows, reference magnitude and window
   // --------------------------------------------------------------------------
   reg [ 2:0] in_b;
   reg [ 3:0] lo;
@@ -70,6 +72,9 @@ module kkp_itr_est_set #(
   reg [22:0] mmin;
   reg [22:0] mmax_lo;
   reg [22:0] mmax_hi;
+  reg [ 3:0] kmax_lo;
+  reg [ 3:0] kmax_hi;
+  reg [ 3:0] kref;
   reg [15:0] dspan;
   reg [15:0] dstep;
 
@@ -98,14 +103,23 @@ module kkp_itr_est_set #(
       if (in_b[k-4] && magv[k] < mmin) mmin = magv[k];
     end
     mmax_lo = 23'd0;
+    kmax_lo = 4'd0;
     for (k = 0; k < MAX_SPLIT; k = k + 1) begin
-      if (!badv[k][0] && magv[k] > mmax_lo) mmax_lo = magv[k];
+      if (!badv[k][0] && magv[k] > mmax_lo) begin
+        mmax_lo = magv[k];
+        kmax_lo = k[3:0];
+      end
     end
     mmax_hi = 23'd0;
+    kmax_hi = 4'd0;
     for (k = MAX_SPLIT; k < WINS; k = k + 1) begin
-      if (!badv[k][0] && magv[k] > mmax_hi) mmax_hi = magv[k];
+      if (!badv[k][0] && magv[k] > mmax_hi) begin
+        mmax_hi = magv[k];
+        kmax_hi = k[3:0];
+      end
     end
     mref  = (nb != 2'd0) ? mmin : (mmax_hi > mmax_lo) ? mmax_hi : mmax_lo;
+    kref  = (mmax_hi > mmax_lo) ? kmax_hi : kmax_lo;
     dspan = angv[{28'd0, hi}] - angv[{28'd0, lo}];
     dstep = (hi - lo == 4'd2) ? {dspan[15], dspan[15:1]} : dspan;
   end
@@ -114,12 +128,14 @@ module kkp_itr_est_set #(
   reg [ 1:0] nb_a1;
   reg [22:0] mref_a1;
   reg [15:0] dstep_a1;
+  reg [ 3:0] ref_win_a1;
 
   always @(posedge clk) begin
-    lo_a1    <= lo;
-    nb_a1    <= nb;
-    mref_a1  <= mref;
-    dstep_a1 <= dstep;
+    lo_a1      <= lo;
+    nb_a1      <= nb;
+    mref_a1    <= mref;
+    dstep_a1   <= dstep;
+    ref_win_a1 <= kref;
   end
 
   // --------------------------------------------------------------------------
@@ -161,13 +177,17 @@ module kkp_itr_est_set #(
     shift = (mlead > 5'd7) ? mlead - 5'd7 : 5'd0;
   end
 
-  reg [WINS-1:0] set_a2   [0:READERS-1];
+  reg [WINS-1:0] set_a2     [0:READERS-1];
   reg [     4:0] shift_a2;
+  reg [     3:0] ref_win_a2;
+  reg            no_base_a2;
 
   always @(posedge clk) begin
     set_a2[0] <= set0;
     if (READERS > 1) set_a2[READERS-1] <= set1;
-    shift_a2 <= shift;
+    shift_a2   <= shift;
+    ref_win_a2 <= ref_win_a1;
+    no_base_a2 <= (nb_a1 == 2'd0);
   end
 
   // --------------------------------------------------------------------------
@@ -232,8 +252,10 @@ module kkp_itr_est_set #(
       count_a3[r]  <= count[r];
       set_a3[r]    <= set_a2[r];
     end
-    top_a3  <= top;
-    next_a3 <= next;
+    top_a3     <= top;
+    next_a3    <= next;
+    ref_win_a3 <= ref_win_a2;
+    ref_ok_a3  <= no_base_a2 && (count[0] >= 4'd2);
   end
 
   // Lead reader's terms for the outlier test

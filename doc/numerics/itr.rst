@@ -229,8 +229,21 @@ The gain load is valid when one of windows 4, 5 and 6 is clean, ``pref`` is not
 zero and ``Mr >= 64``. With ``Sx4``, ``Sx5`` and ``Sx6`` the reader's window
 sums, ``acq_dc`` is ``Sx4 + Sx6`` when windows 4 and 6 are both clean and twice
 the sum of the window that gave ``Mr`` otherwise, with LSB 2^-6. It is valid
-when one of windows 4, 5 and 6 is clean. A reader with all three flagged gets no
-gain or DC load, and its previous values stand until its own loops pull them in.
+when one of windows 4, 5 and 6 is clean.
+
+A reader with all three flagged takes its gain and DC from the lead reader's
+reference window ``kr`` (section on the window set) when ``B`` is empty,
+``S_lead`` holds two or more windows before the outlier rule, and the reader's
+own copy of ``kr`` is clean. ``Mr`` is then ``M_r,kr`` and ``acq_dc`` is ``2 *
+Sx_r,kr``, and the gain and both valid bits follow as above. Two windows of
+nearly the same magnitude are taken as preamble here as they are for the
+frequency load, while a lone window can hold data or run past the preamble's
+end. Otherwise a reader with all three flagged gets no gain or DC load, and its
+previous values stand until its own loops pull them in. Those values belong to
+another fragment. With an asperity over the first 64 preamble bits, a gate lead
+of 56 bits and -0.5%, they left the small build at 5.58% rms, against 3.34%
+with the reference window (``make test-itr_eq_ta_leads_small``).
+
 A window holds ``8 * ratio`` preamble periods, a whole number only at ratios
 that are multiples of 1/8, so ``Sx`` also carries part of the preamble, and the
 DC load can be off by a few percent of the preamble amplitude (up to 7% at ratio
@@ -246,8 +259,9 @@ is the set of guaranteed windows (4, 5 and 6) that are unflagged for the lead
 reader and have ``M_lead,k >= 64``, and ``lo`` and ``hi`` are its lowest and
 highest members. The reference magnitude ``Mref`` is the smallest ``M_lead,k``
 over ``B``, or the largest ``M_lead,k`` over all unflagged windows when ``B`` is
-empty. Every member of ``B`` is in ``S_lead``. Another window ``k`` that is
-unflagged for the lead reader joins ``S_lead`` as follows.
+empty. In that case the window that gives ``Mref``, the lowest one on a tie, is
+the reference window ``kr``. Every member of ``B`` is in ``S_lead``. Another
+window ``k`` that is unflagged for the lead reader joins ``S_lead`` as follows.
 
 * ``B`` has two or more members: ``M_lead,k >= Mref - (Mref >> 2)`` and the
   16-bit signed value of ``theta_lead,k - theta_lead,lo - (k - lo) * d`` lies
@@ -338,6 +352,23 @@ leading the preamble by 56 or 64 bits and an asperity over the first 64 preamble
 bits, every guaranteed window is flagged, and windows 8 and 9, or 9 and 10,
 which lie in the last 56 clean preamble bits, give a load from a single pair
 16 bits apart.
+
+On the nominal perpendicular medium the same case gets no such pair. The test
+plan's 6 Vpk asperity holds the ADC at full scale over its whole span and stops
+at its end, and with the guard of 16 and 8 samples (TA_GUARD) the first window
+clear of it starts about 20 samples after that end. About 48 samples of the 64
+clean preamble bits remain, which hold one whole window of the 16-bit grid. The
+next window runs a few samples into the data, whose swing on this medium is 3.8
+times the preamble's, so it fails the magnitude rule of a set with one member of
+``B`` or none, and no frequency is loaded. Where it passes, the pair misses the
+offset by up to the clamp. A looser rule for such sets (``Mref - (Mref >> 2)``
+with an angle test against the window of ``Mref``) was tried in the bit-true
+model on the unit testbench's source and left the loop unlocked as well. The
+frequency bound of the section on the error budget scales with the preamble
+length to the power -1.5, so 45 clean bits allow no better than about 0.0025 of
+the bit rate for one reader, half the legal offset, which the loop at the
+testbench's gains does not pull in (``make test-itr_perp_ta_leads``, ``make
+test-itr_perp_ta_leads_small``, a known issue).
 
 Third harmonic near ratio one
 -----------------------------

@@ -129,12 +129,13 @@ RTL as it stands unless the row names an earlier state.
 | Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.5%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
 | Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.6% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
 | Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.4%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
-| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 27.6% to 35.3% / 27.5% to 31.7% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
+| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 7.9% at a lead of 64 bits and +0.5%, else 27.9% to 31.3% / 13.8% at 32 bits and -0.5%, else 27.5% to 33.6% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
 | Acquisition rms timing error, Lorentzian source, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
 | Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
 | Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
 | Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.8% to 7.4%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
 | Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.2% to 2.3%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
+| Acquisition rms timing error, Lorentzian source, asperity over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 1.6% to 3.6% / 1.9% to 3.3% | `test-itr_eq_ta_leads`, `test-itr_eq_ta_leads_small` |
 | Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.52% / 2.53% and 4.23% / 1.71% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
 | Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
 | Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
@@ -311,7 +312,7 @@ without failing.
 - **Both readers flagged over the guaranteed windows.** With both readers
   flagged over windows 4 to 6, the pair load now comes from reader 1's windows
   9 and 10 (finding TR-15), but a pair 16 bits apart leaves about 31% of the
-  offset, and the rms is 12.8% at +0.5% and 4.15% at -0.5% (`itr_find_tr15`).
+  offset, and the rms is 12.6% at +0.5% and 4.19% at -0.5% (`itr_find_tr15`).
   The other lead-reader findings (TR-14, TR-16, TR-17 and TR-21) are fixed and
   their tests pass.
 - **Acquisition on the nominal perpendicular medium in the RTL.** The unit
@@ -320,11 +321,14 @@ without failing.
   most cold and warm cases of both builds, at the testbench's own gains and at
   the timing gains and schedule of the LOOP_GAIN reset value. With a 6 Vpk
   asperity over the first 64 preamble bits the estimator makes no frequency
-  load in most cases (or a wrong one), because the clean windows left are not
-  taken as preamble, and the loop does not lock (`itr_perp_*`, figures in the table above and in
-  `dv/itr/tests.mk`).
-- **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
-  (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
+  load in most cases (or a wrong one), and the loop does not lock
+  (`itr_perp_*`, figures in the table above and in `dv/itr/tests.mk`). The
+  clean preamble left after the asperity and its guard holds a single whole
+  estimator window, and the next one runs into the data, whose swing on this
+  medium is 3.8 times the preamble's. Even a load at the frequency bound of
+  those 45 bits would leave about half the legal offset, so a change of the
+  window rules cannot close the case (timing-recovery chapter, Frequency
+  load).
 - **Cold-start acquisition on the block's channel.** The Lorentzian acquisition
   tests of the timing-recovery unit meet 4% with a 2T preamble about 7.8 dB
   stronger than that of the block's nominal perpendicular medium at the same

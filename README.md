@@ -99,15 +99,18 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
 the register header gives the same number. Release 1.0 is the RTL as it stands,
-and every sign-off run was made on it: CI (`.ci/run`), both block syntheses
+and its sign-off runs are CI (`.ci/run`), both block syntheses
 (`synth-large`, `synth-small`, both meet 3.0 ns), the gate-level test and
 reset runs of both block netlists (all pass), the layout of every unit
 (`pnr-UNIT`, every unit meets at both corners, sdet at one of its eight engines
 and ldpc at a quarter of its lift), the equivalence of every routed netlist
 (`eq-UNIT`, all equal, itr by parts) and the loss run (`make loss`, within the limit at the zone budget
 of 3). The block syntheses and the gate-level runs were made before the
-estimator was split into modules, which changes no register or cycle, and itr's
-synthesis, layout and equivalence were run again after it. Some targets are still missed, and the release goes ahead with them
+estimator was split into modules, which changes no register or cycle, and
+before it took its gain and DC from the reference window when the guaranteed
+windows are lost, which adds registers and changes its loads in that case.
+itr's synthesis, layout and equivalence were run again on the RTL with that
+rule. Some targets are still missed, and the release goes ahead with them
 listed under the known issues with their best figures: the acquisition target
 on the nominal medium and its slips, acquisition with both readers flagged over
 the guaranteed windows, the small build near ratio one, the loop latency
@@ -215,16 +218,20 @@ In both builds the worst path runs from the acquisition estimator's weight sum
 (`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
 build, 60 in the small one). The block syntheses were made before the estimator
 was split into modules, which moved that register to `u_itr.u_est.u_set.fs0_a7`
-and changed no register or cycle, and were not run again. itr alone was
-synthesized after the split (`synth-itr`, 179,695 cells, +77 ps), and at the
-small build's parameters it reads no undriven net (`syn/README.rst`, Block).
+and changed no register or cycle. They were also made before the estimator
+took its gain and DC from the reference window, which adds registers, and were
+not run again. itr alone was synthesized on the RTL with that rule
+(`synth-itr`, 182,010 cells, +77 ps), and its estimator at the small build's
+parameters reads no undriven net (`syn/README.rst`, Block).
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
 timing-recovery stage (the NCO position of the large build) arrives at 2,696 ps,
 and the worst stage of any loop (the LMS tap and target update of the small
-build) at 2,763 ps. In the itr unit netlist made after the estimator was split
-into modules, every timing-recovery stage arrives by 2,782 ps (`synth-loops`).
+build) at 2,763 ps. In the itr unit netlist of the RTL with the reference-window
+rule for the estimator's gain and DC, every timing-recovery stage arrives by
+2,783 ps, and every stage of the eq and ldet unit netlists by 2,689 ps
+(`synth-loops`).
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 
@@ -240,7 +247,7 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 190,832 | 26,046 | 52% | +237 / +16 | +321 / +8 | 0 | 0 | 455 |
+| itr, built by parts (`pnr-itr`) | 195,415 | 26,480 | 52% | +243 / +9 | +317 / +7 | 0 | 0 | 388 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
@@ -284,9 +291,9 @@ are not checked there. itr is synthesized and laid out in parts (its ratio
 divider, estimator, NCO and loop error modules, and its top) and proved part by
 part, each with the other parts as black boxes. The estimator is one part, with
 its own modules (window sums, lead reader, gain, window sets, fits and loads)
-flattened in it. Every part passed (`eq-itr`, 433 s in all, on the layout made
-after the estimator was split into modules), where the flat routed itr had ended
-without an answer twice at 2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
+flattened in it. Every part passed (`eq-itr`, 359 s in all, on the layout of
+the RTL with the reference-window rule for the estimator's gain and DC), where
+the flat routed itr had ended without an answer twice at 2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
 of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
 (`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). Each unit was checked after its own
 layout, not in one run of `make equiv`.

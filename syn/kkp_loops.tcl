@@ -14,7 +14,7 @@ set stages {
   itr  "gain and baseline errors"                 {u_mm.gerr*/D u_mm.berr*/D}
   itr  "loop filter and NCO, position"            {u_nco.nco_p*/D u_nco.nco_cnt*/D u_nco.nco_pos*/D}
   itr  "loop filter and NCO, integrator and step" {u_nco.integ*/D u_nco.nco_step*/D u_nco.mul*/D}
-  eq   "FIR history insert and products"          {u_fir.prod_s1*/D u_fir.hist_x*/D}
+  eq   "FIR history insert and products"          {u_fir.*prod_s1*/D u_fir.hist_x*/D}
   eq   "FIR sum and reader sum"                   {u_fir.eq_smp*/D}
   eq   "LMS error and products"                   {u_lms.pg_s1*/D u_lms.th_s1*/D u_lms.sq_s1*/D}
   eq   "LMS gradient sums"                        {u_lms.grad_s2*/D u_lms.tgrad_s2*/D}

@@ -36,6 +36,7 @@ typedef struct {
 
 typedef struct {
     int readers, lanes;
+    int fir_lat; /* cycles from the baud stream to the equalized stream */
 
     /* inputs of the cycle */
     int bd_cnt, bd_sof, bd_sof_cmd, bd_eof;
@@ -167,6 +168,7 @@ void *eq_ref_new(int readers, int lanes)
     eq_ref_t *m = (eq_ref_t *)calloc(1, sizeof(eq_ref_t));
     m->readers = readers;
     m->lanes = lanes;
+    m->fir_lat = readers == 1 ? 1 : 2;
     m->discard_through = -100;
     return m;
 }
@@ -277,13 +279,13 @@ void eq_ref_finish(void *h)
         o.smp[i] = sat(asr(acc + 512, 10), 8);
         o.era[i] = eget(m, n);
     }
-    m->eq_q[(t + 2) % 3] = o;
+    m->eq_q[(t + m->fir_lat) % 3] = o;
 
     /* target snapshot */
     if (m->bd_sof) {
         m->tgt_next = m->bd_sof_cmd ? ((head.g0 & 0xFF) | ((head.g1 & 0xFF) << 8) | ((head.g2 & 0xFF) << 16))
                                     : live_tgt(m);
-        m->tgt_at = t + 2;
+        m->tgt_at = t + m->fir_lat;
         m->tgt_at_valid = 1;
     }
 
@@ -349,7 +351,7 @@ void eq_ref_finish(void *h)
         m->v2 = (long long)head.g2 << (8 + FRAC);
         m->freeze = head.freeze;
         memset(m->pend_valid, 0, sizeof(m->pend_valid));
-        m->discard_through = t + 4;
+        m->discard_through = t + m->fir_lat + 2;
     } else {
         for (int s = 0; s < PEND; s++) {
             if (!m->pend_valid[s] || m->pend_at[s] != t) continue;

@@ -26,7 +26,7 @@ module itr_chain #(
   import "DPI-C" function int src_eq_target_code(input int k);
 
   localparam int EQ_TAPS = 12;
-  localparam int LD_CYCLES = 5;  // 2 equalizer + 3 detector cycles
+  localparam int LD_CYCLES = READERS == 1 ? 4 : 5;  // 1 or 2 equalizer + 3 detector cycles
   localparam int LD_BAUDS = 8;  // 3 precursor + 5 look-ahead bauds
   localparam int DEPTH = 8192;
 

@@ -1348,7 +1348,9 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     int64_t X = rd->cycle;
     const rd_bd_t *bd = AT(rd->bd, X);
     const rd_ld_t *ld = AT(rd->ld, X);
-    rd_eq_t *eq = AT(rd->eq, X + 2);
+    /* a single reader's FIR takes one cycle, two readers' take two */
+    int lat = rd->readers == 1 ? 1 : 2;
+    rd_eq_t *eq = AT(rd->eq, X + lat);
     int load = bd->sof && bd->sof_cmd;
     uint32_t entry[8];
     int sc = (int)field(cfg->lms_gain, 0, 5);
@@ -1373,7 +1375,7 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 
     /* FIR on the bauds arriving now */
     memset(eq, 0, sizeof *eq);
-    if (rd->mse_at == X + 2) {
+    if (rd->mse_at == X + lat) {
         eq->mse_vld = 1;
         eq->mse = rd->mse_value;
     }
@@ -1472,7 +1474,7 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     } else {
         int from = (int)(X & RING_MASK);
 
-        if (rd->grad_any[from] && !(rd->last_load >= X - 6 && rd->last_load <= X - 1) &&
+        if (rd->grad_any[from] && !(rd->last_load >= X - 4 - lat && rd->last_load <= X - 1) &&
             !rd->freeze) {
             for (r = 0; r < rd->readers; r++)
                 for (k = 0; k < 12; k++)

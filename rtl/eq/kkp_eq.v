@@ -51,6 +51,9 @@ module kkp_eq #(
   localparam integer TAPS = KKP_EQ_TAPS;
   localparam integer CW = 12;
 
+  // A single reader's FIR sums in the cycle of its products
+  localparam integer FIR_STAGES = (READERS == 1) ? 1 : 2;
+
   wire                       load_now = bd_sof & bd_sof_cmd;
   wire [READERS*TAPS*CW-1:0] lms_coef;
   wire [               23:0] lms_tgt;
@@ -99,7 +102,8 @@ module kkp_eq #(
 
   kkp_eq_fir #(
       .READERS(READERS),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .STAGES (FIR_STAGES)
   ) u_fir (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -120,7 +124,8 @@ module kkp_eq #(
 
   kkp_eq_lms #(
       .READERS(READERS),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .LAG    (FIR_STAGES + 3)
   ) u_lms (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -147,24 +152,38 @@ module kkp_eq #(
   // ---------------------------------------------------------------------------
   // Target snapshot at each fragment start
   // ---------------------------------------------------------------------------
-  // Taken in the bd_sof cycle and shown with eq_sof, two cycles later.
-  reg [23:0] snap_tgt;
-  reg        snap_go;
+  // Taken in the bd_sof cycle and shown with eq_sof
+  wire [23:0] snap_now = bd_sof_cmd ? cmd_tgt : lms_tgt;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snap_tgt <= 24'd0;
-      snap_go  <= 1'b0;
-      eq_tgt   <= 24'd0;
-    end else begin
-      snap_go <= bd_sof;
-      if (bd_sof) begin
-        snap_tgt <= bd_sof_cmd ? cmd_tgt : lms_tgt;
+  generate
+    if (FIR_STAGES == 2) begin : g_snap_two
+      reg [23:0] snap_tgt;
+      reg        snap_go;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          snap_tgt <= 24'd0;
+          snap_go  <= 1'b0;
+          eq_tgt   <= 24'd0;
+        end else begin
+          snap_go <= bd_sof;
+          if (bd_sof) begin
+            snap_tgt <= snap_now;
+          end
+          if (snap_go) begin
+            eq_tgt <= snap_tgt;
+          end
+        end
       end
-      if (snap_go) begin
-        eq_tgt <= snap_tgt;
+    end else begin : g_snap_one
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          eq_tgt <= 24'd0;
+        end else if (bd_sof) begin
+          eq_tgt <= snap_now;
+        end
       end
     end
-  end
+  endgenerate
 
 endmodule

@@ -3,8 +3,9 @@
 // ============================================================================
 
 module kkp_eq_chk #(
-    parameter int READERS = 2,
-    parameter int LANES   = 8
+    parameter int READERS    = 2,
+    parameter int LANES      = 8,
+    parameter int FIR_STAGES = 2
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -54,29 +55,31 @@ module kkp_eq_chk #(
   // ---------------------------------------------------------------------------
   // Fixed latencies
   // ---------------------------------------------------------------------------
-  a_eq_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) up_cycles >= 2 |-> eq_cnt == $past(
-      bd_cnt, 2
-  ) && eq_sof == $past(
-      bd_sof, 2
-  ) && eq_sof_cmd == $past(
-      bd_sof_cmd, 2
-  ) && eq_eof == $past(
-      bd_eof, 2
-  ))
-  else $error("kkp_eq: equalized stream not two cycles behind the baud stream");
+  localparam int LAG = FIR_STAGES + 3;
 
-  // The LMS takes its tap inputs five cycles back, so the decision stream
+  a_eq_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) up_cycles >= FIR_STAGES |-> eq_cnt == $past(
+      bd_cnt, FIR_STAGES
+  ) && eq_sof == $past(
+      bd_sof, FIR_STAGES
+  ) && eq_sof_cmd == $past(
+      bd_sof_cmd, FIR_STAGES
+  ) && eq_eof == $past(
+      bd_eof, FIR_STAGES
+  ))
+  else $error("kkp_eq: equalized stream not FIR_STAGES cycles behind the baud stream");
+
+  // The LMS takes its tap inputs LAG cycles back, so the decision stream
   // must follow the baud stream by exactly that.
   a_ld_alignment :
-  assert property (@(posedge clk) disable iff (!rst_n) up_cycles >= 5 |-> ld_cnt == $past(
-      bd_cnt, 5
+  assert property (@(posedge clk) disable iff (!rst_n) up_cycles >= LAG |-> ld_cnt == $past(
+      bd_cnt, LAG
   ) && ld_sof == $past(
-      bd_sof, 5
+      bd_sof, LAG
   ) && ld_eof == $past(
-      bd_eof, 5
+      bd_eof, LAG
   ))
-  else $error("kkp_eq: decision stream not five cycles behind the baud stream");
+  else $error("kkp_eq: decision stream not LAG cycles behind the baud stream");
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -114,8 +117,9 @@ module kkp_eq_chk #(
 endmodule
 
 bind kkp_eq kkp_eq_chk #(
-    .READERS(READERS),
-    .LANES  (LANES)
+    .READERS   (READERS),
+    .LANES     (LANES),
+    .FIR_STAGES(FIR_STAGES)
 ) u_kkp_eq_chk (
     .clk       (clk),
     .rst_n     (rst_n),

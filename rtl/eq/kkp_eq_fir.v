@@ -4,7 +4,8 @@
 
 module kkp_eq_fir #(
     parameter integer READERS = 2,
-    parameter integer LANES   = 8
+    parameter integer LANES   = 8,
+    parameter integer STAGES  = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -94,48 +95,84 @@ module kkp_eq_fir #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: products
+  // Products, registered when the FIR takes two stages
   // ---------------------------------------------------------------------------
   // Lane i computes baud m+i-3, so tap k takes window entry HIST+i-k.
-  reg signed [PW-1:0] prod_s1[0:READERS*LANES*TAPS-1];
+  reg signed [PW-1:0] prod_now[0:READERS*LANES*TAPS-1];
+  wire signed [PW-1:0] prod_sum[0:READERS*LANES*TAPS-1];
+  reg [LANES-1:0] era_now;
   integer pr, pi, pk;
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (pr = 0; pr < READERS; pr = pr + 1) begin
       for (pi = 0; pi < LANES; pi = pi + 1) begin
         for (pk = 0; pk < TAPS; pk = pk + 1) begin
-          prod_s1[(pr*LANES+pi)*TAPS+pk] <= $signed(fir_coef[(pr*TAPS+pk)*CW+:CW]) *
+          prod_now[(pr*LANES+pi)*TAPS+pk] = $signed(fir_coef[(pr*TAPS+pk)*CW+:CW]) *
               $signed({{(CW - BW) {win_x[pr*WIN+HIST+pi-pk][BW-1]}}, win_x[pr*WIN+HIST+pi-pk]});
         end
       end
     end
+    for (pi = 0; pi < LANES; pi = pi + 1) era_now[pi] = win_e[HIST+pi-PRE];
   end
 
-  reg     [      3:0] cnt_s1;
-  reg     [LANES-1:0] era_s1;
-  reg                 sof_s1;
-  reg                 sof_cmd_s1;
-  reg                 eof_s1;
-  integer             ei;
+  wire [      3:0] cnt_sum;
+  wire [LANES-1:0] era_sum;
+  wire             sof_sum;
+  wire             sof_cmd_sum;
+  wire             eof_sum;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_s1     <= 4'd0;
-      era_s1     <= {LANES{1'b0}};
-      sof_s1     <= 1'b0;
-      sof_cmd_s1 <= 1'b0;
-      eof_s1     <= 1'b0;
-    end else begin
-      cnt_s1 <= bd_cnt;
-      for (ei = 0; ei < LANES; ei = ei + 1) era_s1[ei] <= win_e[HIST+ei-PRE];
-      sof_s1     <= bd_sof;
-      sof_cmd_s1 <= bd_sof_cmd;
-      eof_s1     <= bd_eof;
+  generate
+    if (STAGES == 2) begin : g_two
+      reg signed [   PW-1:0] prod_s1    [0:READERS*LANES*TAPS-1];
+      reg        [      3:0] cnt_s1;
+      reg        [LANES-1:0] era_s1;
+      reg                    sof_s1;
+      reg                    sof_cmd_s1;
+      reg                    eof_s1;
+      integer                qi;
+
+      always @(posedge clk) begin
+        for (qi = 0; qi < READERS * LANES * TAPS; qi = qi + 1) prod_s1[qi] <= prod_now[qi];
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_s1     <= 4'd0;
+          era_s1     <= {LANES{1'b0}};
+          sof_s1     <= 1'b0;
+          sof_cmd_s1 <= 1'b0;
+          eof_s1     <= 1'b0;
+        end else begin
+          cnt_s1     <= bd_cnt;
+          era_s1     <= era_now;
+          sof_s1     <= bd_sof;
+          sof_cmd_s1 <= bd_sof_cmd;
+          eof_s1     <= bd_eof;
+        end
+      end
+
+      for (j = 0; j < READERS * LANES * TAPS; j = j + 1) begin : g_prod
+        assign prod_sum[j] = prod_s1[j];
+      end
+      assign cnt_sum     = cnt_s1;
+      assign era_sum     = era_s1;
+      assign sof_sum     = sof_s1;
+      assign sof_cmd_sum = sof_cmd_s1;
+      assign eof_sum     = eof_s1;
+    end else begin : g_one
+      for (j = 0; j < READERS * LANES * TAPS; j = j + 1) begin : g_prod
+        assign prod_sum[j] = prod_now[j];
+      end
+      assign cnt_sum     = bd_cnt;
+      assign era_sum     = era_now;
+      assign sof_sum     = bd_sof;
+      assign sof_cmd_sum = bd_sof_cmd;
+      assign eof_sum     = bd_eof;
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 2: sum over taps and readers, round, saturate
+  // Sum over taps and readers, round, saturate
   // ---------------------------------------------------------------------------
   reg signed [AW-1:0] acc     [0:LANES-1];
   reg signed [AW-1:0] acc_rnd [0:LANES-1];
@@ -147,8 +184,8 @@ module kkp_eq_fir #(
       acc[sl] = {AW{1'b0}};
       for (sr = 0; sr < READERS; sr = sr + 1) begin
         for (sk = 0; sk < TAPS; sk = sk + 1) begin
-          acc[sl] = acc[sl] + $signed({{(AW - PW) {prod_s1[(sr*LANES+sl)*TAPS+sk][PW-1]}},
-                                       prod_s1[(sr*LANES+sl)*TAPS+sk]});
+          acc[sl] = acc[sl] + $signed({{(AW - PW) {prod_sum[(sr*LANES+sl)*TAPS+sk][PW-1]}},
+                                       prod_sum[(sr*LANES+sl)*TAPS+sk]});
         end
       end
       acc_rnd[sl] = (acc[sl] + (1 <<< (RND - 1))) >>> RND;
@@ -175,11 +212,11 @@ module kkp_eq_fir #(
       eq_sof_cmd <= 1'b0;
       eq_eof     <= 1'b0;
     end else begin
-      eq_cnt     <= cnt_s1;
-      eq_era     <= era_s1;
-      eq_sof     <= sof_s1;
-      eq_sof_cmd <= sof_cmd_s1;
-      eq_eof     <= eof_s1;
+      eq_cnt     <= cnt_sum;
+      eq_era     <= era_sum;
+      eq_sof     <= sof_sum;
+      eq_sof_cmd <= sof_cmd_sum;
+      eq_eof     <= eof_sum;
     end
   end
 

@@ -4,7 +4,8 @@
 
 module kkp_eq_lms #(
     parameter integer READERS = 2,
-    parameter integer LANES   = 8
+    parameter integer LANES   = 8,
+    parameter integer LAG     = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -63,10 +64,9 @@ module kkp_eq_lms #(
   localparam integer ACCW = 32;
   localparam integer HIST = 16;
   localparam integer WIN = HIST + LANES;
-  localparam integer LAG = 5;
   localparam integer CURSOR = 3;
   localparam integer MSE_SH = 7;
-  localparam integer INH = 4;
+  localparam integer INH = LAG - 1;
   localparam signed [PGW-1:0] ZERO_PG = {PGW{1'b0}};
   localparam signed [ERW-1:0] ZERO_ER = {ERW{1'b0}};
   localparam signed [GSW-1:0] ZERO_GS = {GSW{1'b0}};
@@ -81,7 +81,7 @@ module kkp_eq_lms #(
   wire [4:0] step_tap = cfg_lms_gain[4:0];
   wire [4:0] step_tgt = cfg_lms_gain[12:8];
 
-  // The decision stream runs five cycles behind the load, so its lanes up to
+  // The decision stream runs LAG cycles behind the load, so its lanes up to
   // then belong to the previous command and must not move the new seeds.
   reg  [2:0] inh_cnt;
   wire       inhibit = load_now | (inh_cnt != 3'd0);

@@ -77,9 +77,9 @@ TR-1   high     A warm start loads the position measured with the  The warm blen
 TR-2   high     The next fragment's start on the raw tap disarms   Loops armed to the fragment's last decision. NCO    itr_eq_warm, tb_b2b4_large,
                 the loops for the last 190 bauds of a back-to-back terms and gain and baseline errors of the old tail  tb_b2b4_small
                 fragment.                                          are held off once the next fragment is loaded.
-TR-3   high     The small build's loop takes 15 cycles at ratio    Not fixed. Measured at up to 16 cycles, outside     itr_eq_latency_single_small
-                0.5 with a -0.5% offset when a block holds a       the timing-recovery unit's fixed stages. Listed as  (known issue)
-                single baud.                                       a known issue.
+TR-3   high     The small build's loop takes 15 cycles at ratio    The one-reader FIR sums its products in the cycle   itr_eq_latency_single_small,
+                0.5 with a -0.5% offset when a block holds a       that forms them, which takes one cycle out of the   itr_eq_latency_diff_neg_small,
+                single baud.                                       small build's path. Measured at up to 14 cycles.    itr_eq_latency_diff_pos_small
 TR-4   medium   The outlier rule drops a clean middle window when  Only the two end windows are candidates, each       model_acq, itr_eq_ta_leads
                 an end window is bad.                              ranked by its departure from the line fitted
                                                                    without it.
@@ -173,9 +173,10 @@ TR-18  low      The chapter writes the lead reader as reader 0,    The chapter n
                 which conflicts with the physical numbering of     subscript.
                 SKEW and the ports.
 TR-19  medium   The latency table assumes zero offset. At ratio    No RTL change. The path through a single-baud block itr_eq_latency_single_small,
-                0.5 and -0.5% the small build reaches 16 cycles    stays within 14 cycles, because a late first use    itr_eq_latency_single_pos_small,
-                and the large build 13.                            and a slow arrival never meet. The measured 15 and  itr_eq_latency_single_large,
-                                                                   16 come from zero weights of the MM detector on     itr_eq_latency_single_pos_large
+                0.5 and -0.5% the small build reaches 16 cycles    stays within 14 cycles (13 with the one-stage FIR   itr_eq_latency_single_pos_small,
+                and the large build 13.                            of TR-3), because a late first use and a slow       itr_eq_latency_single_large,
+                                                                   arrival never meet. The cycles beyond the path      itr_eq_latency_single_pos_large
+                                                                   come from zero weights of the MM detector on
                                                                    random data, which the chapter now states.
 TR-20  low      The conversion of a ratio to a step is not stated, The interface now states that a step is rounded to  ctrl_zone
                 and a truncated step at ratio 0.99 is not valid.   nearest or up.

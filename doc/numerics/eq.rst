@@ -71,11 +71,13 @@ every cycle from reset, whatever the fragment. Lane ``i`` of a cycle with
 ``bd_cnt = c`` carries baud ``m + i`` for ``i < c``, where ``m`` is the number
 of bauds received before the cycle. Lanes at and above the count carry no baud.
 
-The equalized stream repeats the baud stream's count and markers exactly two
-cycles later. The equalized samples lag by the three precursor bauds: lane
-``i`` of the equalized stream in cycle ``t+2`` carries the equalized sample
-``y[m+i-3]`` of baud ``m+i-3``, where ``m+i`` is the baud carried by lane ``i``
-of the baud stream in cycle ``t``. ``eq_era`` carries the erasure flag of baud
+The equalized stream repeats the baud stream's count and markers exactly ``F``
+cycles later, where ``F`` is the FIR's stage count: 2 with two readers and 1
+with one reader, whose 12-term sum fits in the cycle of its products. The
+equalized samples lag by the three precursor bauds: lane ``i`` of the equalized
+stream in cycle ``t+F`` carries the equalized sample ``y[m+i-3]`` of baud
+``m+i-3``, where ``m+i`` is the baud carried by lane ``i`` of the baud stream in
+cycle ``t``. ``eq_era`` carries the erasure flag of baud
 ``m+i-3`` in the same lane. The first three equalized samples of a fragment
 therefore belong to the bauds before its first baud, and the last three bauds of
 a fragment leave with the next fragment. Lanes of the equalized stream at and
@@ -83,7 +85,8 @@ above ``eq_cnt`` are undefined.
 
 The decision stream from ``kkp_ldet`` repeats the equalized stream's counts and
 markers three cycles later, with its bauds lagging a further five. Lane ``i``
-of the decision stream in cycle ``t+5`` therefore carries baud ``m+i-8``.
+of the decision stream in cycle ``t+F+3`` therefore carries baud ``m+i-8``. The
+LMS delays the baud stream by the same ``F+3`` cycles for its tap inputs.
 
 Fixed latencies
 ===============
@@ -93,13 +96,13 @@ The unit's fixed latencies are listed in the following table.
 ===================================================== ===========================
 Path                                                  Latency
 ===================================================== ===========================
-Baud stream to equalized stream (counts and markers)  2 cycles
-Baud to its equalized sample                          2 cycles and 3 bauds
+Baud stream to equalized stream (counts and markers)  F cycles (2, or 1 with one reader)
+Baud to its equalized sample                          F cycles and 3 bauds
 Decision stream cycle c to the tap and target update  applied at the end of c+2
 Command entry push at gate cycle t                    held from the end of t
 Command load at baud cycle t                          applied at the end of t
 Decision stream ``ld_eof`` in cycle c to eq_mse_vld   high in cycle c+3
-Target snapshot at ``bd_sof`` in cycle t              eq_tgt changes in cycle t+2
+Target snapshot at ``bd_sof`` in cycle t              eq_tgt changes in cycle t+F
 ===================================================== ===========================
 
 FIR and reader sum
@@ -151,7 +154,7 @@ sample.
 ``eq_tgt`` is a snapshot of the live target. In a cycle ``t`` with ``bd_sof``
 high, the snapshot takes the command entry's g0, g1 and g2 (section on the
 command load) when ``bd_sof_cmd`` is high, and the live codes of cycle ``t``
-otherwise, and ``eq_tgt`` shows it from cycle ``t+2``, the cycle of ``eq_sof``. ``eq_tgt`` is constant between
+otherwise, and ``eq_tgt`` shows it from cycle ``t+F``, the cycle of ``eq_sof``. ``eq_tgt`` is constant between
 fragment starts, so every unit and the sector descriptor see one target per
 fragment. Units behind the gearbox, which see a fragment later than the
 equalizer, take the value shown with the fragment's ``eq_sof`` and hold it. The
@@ -195,7 +198,7 @@ command. No three commands may have their first gates rise within one such
 span.
 
 Any LMS update that would apply at the end of cycle ``t`` is replaced by the
-load. Gradients from the decision stream cycles ``t-1`` to ``t+4`` are
+load. Gradients from the decision stream cycles ``t-1`` to ``t+F+2`` are
 discarded, because they carry bauds of the previous command. At other fragment
 starts nothing is loaded, so taps and target carry over from sector to sector
 within a command. After reset every tap accumulator, g0, V1, V2 and the freeze bit

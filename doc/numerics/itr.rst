@@ -876,12 +876,16 @@ delays of the unit's own stages are from the netlist timing of the large build
 after synthesis at the slow ASAP7 corner, before layout, where every path of the
 unit met the 3.0 ns clock (worst slack 139 ps, 175,021 cells, ``make synth-itr``
 and ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
-their inputs. The measured figures are from the loop-latency tests (``make
+their inputs. The small build's equalizer has one reader, and its FIR forms the
+12 products and their sum in one cycle (2.1 ns without the 0.4 ns of its inputs,
+from ``make synth-eq eq_SYN_PARAMS="READERS=1 LANES=4"`` and ``make synth-loops``
+at the slow corner), so the equalizer takes one cycle there and two in the large
+build. The measured figures are from the loop-latency tests (``make
 test-itr_latency_small``, ``make test-itr_latency_large``), which step the
 sampling phase of one of two otherwise identical channels and compare the two
 NCOs. They were measured at an offset of +0.2%, and the small build's figures at
 ratio 0.5 with the equalizer and loop detector in the loop are from ``make
-test-itr_eq_latency_small`` (14 cycles).
+test-itr_eq_latency_small`` (13 cycles).
 
 A block that holds a single baud occurs only in the small build, at ratio 0.5
 with a negative offset, where four samples hold 1.99 bauds on average and such
@@ -889,7 +893,7 @@ blocks lie about 100 cycles apart at -0.5%. The 8 bauds that the equalizer and
 loop detector wait for then take 5 cycles when the changed baud is the last of
 its block and 4 when it is the first. A sample that is first used by a baud of
 the next block reaches that block's first baud, so the later first use and the
-slower arrival never fall on the same sample, and the path stays within 14
+slower arrival never fall on the same sample, and the path stays within 13
 cycles. The large build at ratio 0.5 and -0.5% has blocks of three bauds, which
 make the arrival take up to 3 cycles, and its path stays within 13.
 
@@ -901,13 +905,16 @@ the equalizer spreads it to. The latency is therefore the delay of the path, and
 a test measures it where every weight is nonzero (a run of the 2T pattern), or
 counts to the first cycle in which the changed sample reaches a used term of
 nonzero weight and adds the two cycles from ``ld_*`` to ``P``. ``make
-test-itr_eq_latency_single_small`` counts to the first change of ``P`` on random
-data, and in 42 of its 51 runs a single-baud block lies inside the measured
-span. With a probe of the decision stream added to those runs, the change
-reached a valid lane of ``ld_*`` 10 to 12 cycles after ``fe_smp``, a path of 12
-to 14 cycles, while ``P`` first moved after 12 to 16 cycles. In the run of 16
-cycles the changed bauds met only zero weights for three cycles. The test counts
-such runs as misses and stays a known issue.
+test-itr_eq_latency_diff_neg_small`` and ``make
+test-itr_eq_latency_diff_pos_small`` count from a stepped sample in a block with
+the fewest bauds (1 at -0.5%, 2 at +0.5%) to the first change of ``P`` on random
+data, over 52 runs each. The change reached a valid lane of ``ld_*`` at most 11
+cycles after ``fe_smp``, a path of at most 13 cycles, and ``P`` first moved
+after 11 to 14 cycles at -0.5% and 12 to 14 at +0.5%. In the runs of 14 cycles
+the first changed bauds met only zero weights for one or two cycles, so the
+data-dependent cycles stay inside the limit but leave no slack. ``make
+test-itr_eq_latency_single_small`` reaches 14 cycles through single-baud blocks
+as well.
 
 The small build (LANES 4) is shown in the following table.
 
@@ -917,13 +924,13 @@ Stage                                           Delay   0.5    0.9375 0.99
 Interpolator sample select and multiply         2.1 ns  1      1      1
 Interpolator sum and rounding                   1.6 ns  1      1      1
 First use in the next block                             1      1      1
-Equalizer history insert, FIR and reader sum    (eq)    2      2      2
+Equalizer history insert and FIR, one reader    2.1 ns  1      1      1
 Arrival of 8 bauds (2, 3.75, 3.96 per cycle)            4      3      3
 Loop detector                                   (ld)    3      3      3
 MM select and sum                               2.2 ns  1      1      1
 Loop filter and NCO                             2.3 ns  1      1      1
-Worst case (limit 14)                                   14     13     13
-Measured                                                13     11     12
+Worst case (limit 14)                                   13     12     12
+Measured                                                13     10     10
 =============================================== ======= ====== ====== ======
 
 The large build (LANES 8) is shown in the following table.

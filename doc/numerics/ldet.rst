@@ -67,7 +67,7 @@ Path                                      Latency
 ========================================= ===============================
 Equalized stream to decision stream       3 cycles
 Equalized baud to its decision            3 cycles and 5 bauds
-Baud stream to decision                   5 cycles and 8 bauds
+Baud stream to decision                   5 cycles (4 with one reader) and 8 bauds
 ========================================= ===============================
 
 Every quantity of the lanes leaving in cycle ``t+3`` is computed with the

@@ -143,24 +143,19 @@ $(eval $(call itr_zone,itr_zone_switch_large,large))
 $(eval $(call itr_zone,itr_zone_switch_small,small))
 
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
-# - small build at ratio 0.99: 0.0729 at +0.5%, 0.0735 at -0.5% and 0.0679 at
-#   0 (0.0558 and 0.0505 with the equalizer in the loop), and 0.0591 at ratio
+# - small build at ratio 0.99: 0.0673 at +0.5%, 0.0591 at -0.5% and 0.0854 at
+#   0 (0.0542 and 0.0496 with the equalizer in the loop), and 0.0588 at ratio
 #   0.5 and -0.5%; the frequency load leaves up to about twice its bound, and
 #   the loop does not pull the rest in within the measured 512 bits at the
 #   test's gains (removing the preamble's third harmonic from the source leaves
 #   the miss where it was);
 # - reader 1 flagged over the preamble: 0.0410 (0.0412 with the equalizer);
 # - reader 0 flagged over the whole preamble with reader 1 leading: 0.0452 at
-#   +0.5% (0.0423 with the equalizer); every load is made, and -0.5% passes;
-# - small build at ratio 0.5 and -0.5%, a block of a single baud inside the
-#   loop's path: 16 cycles against the limit of 14.
+#   +0.5% (0.0423 with the equalizer); every load is made, and -0.5% passes.
 XFAIL += itr_acq_pos_small itr_acq_neg_small itr_acq_zero_small
 XFAIL += itr_eq_acq_pos_small itr_eq_acq_neg_small
 XFAIL += itr_ta itr_eq_ta
 XFAIL += itr_ta_reader0 itr_eq_ta_reader0
-XFAIL += itr_eq_latency_single_small
-# 15 cycles in 4 of 52 runs at each offset, zero MM weights after a 14-cycle path
-XFAIL += itr_eq_latency_diff_neg_small itr_eq_latency_diff_pos_small
 
 # Finding TR-15: both readers flagged over windows 4 to 6 now give the pair
 # load from reader 1's windows 9 and 10, but a pair 16 bits apart leaves about

@@ -110,8 +110,8 @@ estimator was split into modules, which changes no register or cycle, and itr's
 synthesis, layout and equivalence were run again after it. Some targets are still missed, and the release goes ahead with them
 listed under the known issues with their best figures: the acquisition target
 on the nominal medium and its slips, acquisition with both readers flagged over
-the guaranteed windows, the small build near ratio one, the loop latency
-through single-baud blocks, and full-size layouts of sdet and ldpc. None of the
+the guaranteed windows, the small build near ratio one, and full-size layouts
+of sdet and ldpc. None of the
 known issues is a data corruption or a hang.
 
 ## Measured results
@@ -124,28 +124,28 @@ RTL as it stands unless the row names an earlier state.
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
 | Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 11 / 10 / 10 | `test-itr_latency_large` |
-| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 11 / 12 and 14 / 11 / 12 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
+| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 10 / 10 and 13 / 10 / 10 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
 | Acquisition rms timing error on the nominal perpendicular medium, unit testbench at its own gains (5 and 11, or 4 and 10 at ratio 0.5, without a schedule), cold start, large build with the equalizer, ratio 0.9375 / 0.5 / 0.99 at +0.5%, -0.5% and 0 | 4% of a bit | 4.4%, 5.9%, 3.7% / 1.5%, 5.7%, 5.9% / 10.1%, 6.2%, 19.6% (missed) | `test-itr_perp_acq_pos`, `test-itr_perp_acq_neg`, `test-itr_perp_acq_zero` |
-| Same, small build | 4% of a bit | 4.3%, 4.3%, 3.9% / 3.3%, 2.9%, 8.1% / 1.1%, 8.4%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
-| Same, both builds, at the timing gains and schedule of the LOOP_GAIN reset value (4 and 10 for 480 bauds, then 6 and 13), large / small | 4% of a bit | 2.8%, 6.4%, 4.7% / 1.5%, 5.7%, 5.9% / 8.0%, 4.7%, 13.6% and 4.3%, 3.8%, 3.8% / 3.3%, 3.0%, 8.1% / 2.4%, 5.2%, 6.0% (missed) | the six `test-itr_perp_acq_*` targets, each with `+kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15` added to its `_ARGS` |
-| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.5%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
-| Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.6% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
+| Same, small build | 4% of a bit | 4.1%, 4.1%, 3.8% / 3.3%, 2.9%, 7.7% / 1.1%, 8.3%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
+| Same, both builds, at the timing gains and schedule of the LOOP_GAIN reset value (4 and 10 for 480 bauds, then 6 and 13), large / small | 4% of a bit | 2.8%, 6.4%, 4.7% / 1.5%, 5.7%, 5.9% / 8.0%, 4.7%, 13.6% and 4.0%, 3.6%, 3.6% / 3.3%, 2.9%, 7.7% / 2.3%, 5.3%, 5.7% (missed) | the six `test-itr_perp_acq_*` targets, each with `+kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15` added to its `_ARGS` |
+| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.4%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
+| Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.5% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
 | Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.4%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
-| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 7.9% at a lead of 64 bits and +0.5%, else 27.9% to 31.3% / 13.8% at 32 bits and -0.5%, else 27.5% to 33.6% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
+| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 7.9% at a lead of 64 bits and +0.5%, else 27.9% to 31.3% / 13.6% at 32 bits and -0.5%, else 27.8% to 35.3% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
 | Acquisition rms timing error, Lorentzian source, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
 | Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
-| Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
-| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.8% to 7.4%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.0% / 5.4% / 5.0% (missed) | same |
+| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 5.9% to 8.5%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
 | Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.2% to 2.3%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
-| Acquisition rms timing error, Lorentzian source, asperity over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 1.6% to 3.6% / 1.9% to 3.3% | `test-itr_eq_ta_leads`, `test-itr_eq_ta_leads_small` |
+| Acquisition rms timing error, Lorentzian source, asperity over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 1.6% to 3.6% / 1.8% to 3.3% | `test-itr_eq_ta_leads`, `test-itr_eq_ta_leads_small` |
 | Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.52% / 2.53% and 4.23% / 1.71% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
-| Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
-| Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
-| Timing loop latency with the equalizer at ratio 0.5 by difference, from the cycle in which a stepped sample inside a block with the fewest bauds is on `fe_smp` to the first cycle in which the two NCO positions differ, small build at -0.5% / +0.5% (1 / 2 bauds, 52 runs each), large build at -0.5% / +0.5% (3 / 4 bauds, 56 runs each) | 14 cycles | small 15 / 15 cycles, 4 of 52 runs over at each offset (missed), large 12 / 13 cycles | `test-itr_eq_latency_diff_neg_small`, `test-itr_eq_latency_diff_pos_small`, `test-itr_eq_latency_diff_neg_large`, `test-itr_eq_latency_diff_pos_large` |
+| Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 14 cycles worst over 51 runs, 42 of them through a single-baud block | `test-itr_eq_latency_single_small` |
+| Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 13, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
+| Timing loop latency with the equalizer at ratio 0.5 by difference, from the cycle in which a stepped sample inside a block with the fewest bauds is on `fe_smp` to the first cycle in which the two NCO positions differ, small build at -0.5% / +0.5% (1 / 2 bauds, 52 runs each), large build at -0.5% / +0.5% (3 / 4 bauds, 56 runs each) | 14 cycles | small 14 / 14 cycles, none over, large 12 / 13 cycles | `test-itr_eq_latency_diff_neg_small`, `test-itr_eq_latency_diff_pos_small`, `test-itr_eq_latency_diff_neg_large`, `test-itr_eq_latency_diff_pos_large` |
 | Timing slips, bit-true model on the block's channel at the reset gains (LOOP_GAIN 0xF0069944), reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 1 of 384 at ratio 0.5 (missed) | `slip` |
 | Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 1 of 384 at ratio 0.5, small 7 of 384 at ratio 0.5 (missed) | same |
-| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.3% to 6.4% / 5.1% to 5.5% (missed) | same |
-| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.5% to 5.3% (missed in part) | same |
+| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.2% to 6.3% / 5.0% to 5.4% (missed) | same |
+| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.4% to 5.3% (missed in part) | same |
 | Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
@@ -314,9 +314,9 @@ the unit test fragments. `make test` runs them and reports them as known issues
 without failing.
 
 - **Acquisition target missed in the small build near ratio one.** At 24 dB with
-  2% jitter the small build gives 5.6% and 5.0% rms timing error at ratio 0.99
+  2% jitter the small build gives 5.4% and 5.0% rms timing error at ratio 0.99
   with +0.5% and -0.5% offset with the equalizer in the loop
-  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.8% to 7.4% at ratio
+  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 5.9% to 8.5% at ratio
   0.99 and 5.9% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
   cause is the frequency load's remainder, which the loop pulls in too slowly,
   and not the preamble's aliased third harmonic: without the harmonic in the
@@ -354,9 +354,9 @@ without failing.
   stronger than that of the block's nominal perpendicular medium at the same
   SNR, and the unit tests on the nominal medium miss it (above). Through the
   bit-true model on that medium at the reset gains (LOOP_GAIN 0xF0069944,
-  `make slip`), single-sector reads give 5.1% to 9.2% rms over the 512 bits
+  `make slip`), single-sector reads give 5.0% to 9.2% rms over the 512 bits
   after the preamble and slip 1 of 384 sectors in the large build and 7 of 384
-  in the small one, all at ratio 0.5. Warm starts in reads of 32 give 3.5% to
+  in the small one, all at ratio 0.5. Warm starts in reads of 32 give 3.4% to
   5.3%, and 1 of 384 sectors slipped (small build, ratio 0.5), so `make slip`
   fails. The timing-recovery chapter (Error budget) finds the frequency load's
   residual to be the largest term of the cold-start error and the 4% target out
@@ -376,25 +376,6 @@ without failing.
   three shorter asperity placements, and recover the sector from 25 dB on. The
   recovery from SM2 in a warm small-build sector is tested at 26 dB
   (`tb_stats_sm2_small`).
-- **Timing loop latency through single-baud blocks.** In the small build at
-  ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
-  up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
-  16 cycles in 4 of 51 runs, findings TR-3 and TR-19). Counted by difference
-  from the stepped sample's own cycle in a block with the fewest bauds
-  (`itr_eq_latency_diff_*`), the small build takes 12 to 15 cycles at -0.5% and
-  13 to 15 at +0.5%, with 4 of 52 runs at 15 at each offset, and the large
-  build 11 to 12 and 10 to 13. The stages take up to 14 cycles together in the
-  small build: up to 12 from `fe_smp` to the first changed baud of the decision
-  stream and 2 from there to the NCO. Of the 12, 3 are taken to the first
-  changed baud on `bd_*` in every run through a single-baud block, because
-  that block's one baud does not change. Each run at 15 spends 3 or 4 cycles
-  after the decision stream, because its first changed bauds meet only zero
-  Mueller-Muller weights of the 1 - D^2 target for one or two cycles, or two
-  changed terms cancel in one cycle's sum. With the nominal target on the
-  perpendicular medium (`+perp` added to the tests' `_ARGS`) no first changed
-  baud met a zero weight, and the small build took at most 14 cycles, at -0.5%
-  over 52 runs and at +0.5% over the 45 runs whose stepped block changed on
-  `fe_smp`.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).

@@ -229,8 +229,21 @@ The gain load is valid when one of windows 4, 5 and 6 is clean, ``pref`` is not
 zero and ``Mr >= 64``. With ``Sx4``, ``Sx5`` and ``Sx6`` the reader's window
 sums, ``acq_dc`` is ``Sx4 + Sx6`` when windows 4 and 6 are both clean and twice
 the sum of the window that gave ``Mr`` otherwise, with LSB 2^-6. It is valid
-when one of windows 4, 5 and 6 is clean. A reader with all three flagged gets no
-gain or DC load, and its previous values stand until its own loops pull them in.
+when one of windows 4, 5 and 6 is clean.
+
+A reader with all three flagged takes its gain and DC from the lead reader's
+reference window ``kr`` (section on the window set) when ``B`` is empty,
+``S_lead`` holds two or more windows before the outlier rule, and the reader's
+own copy of ``kr`` is clean. ``Mr`` is then ``M_r,kr`` and ``acq_dc`` is ``2 *
+Sx_r,kr``, and the gain and both valid bits follow as above. Two windows of
+nearly the same magnitude are taken as preamble here as they are for the
+frequency load, while a lone window can hold data or run past the preamble's
+end. Otherwise a reader with all three flagged gets no gain or DC load, and its
+previous values stand until its own loops pull them in. Those values belong to
+another fragment. With an asperity over the first 64 preamble bits, a gate lead
+of 56 bits and -0.5%, they left the small build at 5.58% rms, against 3.34%
+with the reference window (``make test-itr_eq_ta_leads_small``).
+
 A window holds ``8 * ratio`` preamble periods, a whole number only at ratios
 that are multiples of 1/8, so ``Sx`` also carries part of the preamble, and the
 DC load can be off by a few percent of the preamble amplitude (up to 7% at ratio
@@ -246,8 +259,9 @@ is the set of guaranteed windows (4, 5 and 6) that are unflagged for the lead
 reader and have ``M_lead,k >= 64``, and ``lo`` and ``hi`` are its lowest and
 highest members. The reference magnitude ``Mref`` is the smallest ``M_lead,k``
 over ``B``, or the largest ``M_lead,k`` over all unflagged windows when ``B`` is
-empty. Every member of ``B`` is in ``S_lead``. Another window ``k`` that is
-unflagged for the lead reader joins ``S_lead`` as follows.
+empty. In that case the window that gives ``Mref``, the lowest one on a tie, is
+the reference window ``kr``. Every member of ``B`` is in ``S_lead``. Another
+window ``k`` that is unflagged for the lead reader joins ``S_lead`` as follows.
 
 * ``B`` has two or more members: ``M_lead,k >= Mref - (Mref >> 2)`` and the
   16-bit signed value of ``theta_lead,k - theta_lead,lo - (k - lo) * d`` lies
@@ -338,6 +352,23 @@ leading the preamble by 56 or 64 bits and an asperity over the first 64 preamble
 bits, every guaranteed window is flagged, and windows 8 and 9, or 9 and 10,
 which lie in the last 56 clean preamble bits, give a load from a single pair
 16 bits apart.
+
+On the nominal perpendicular medium the same case gets no such pair. The test
+plan's 6 Vpk asperity holds the ADC at full scale over its whole span and stops
+at its end, and with the guard of 16 and 8 samples (TA_GUARD) the first window
+clear of it starts about 20 samples after that end. About 48 samples of the 64
+clean preamble bits remain, which hold one whole window of the 16-bit grid. The
+next window runs a few samples into the data, whose swing on this medium is 3.8
+times the preamble's, so it fails the magnitude rule of a set with one member of
+``B`` or none, and no frequency is loaded. Where it passes, the pair misses the
+offset by up to the clamp. A looser rule for such sets (``Mref - (Mref >> 2)``
+with an angle test against the window of ``Mref``) was tried in the bit-true
+model on the unit testbench's source and left the loop unlocked as well. The
+frequency bound of the section on the error budget scales with the preamble
+length to the power -1.5, so 45 clean bits allow no better than about 0.0025 of
+the bit rate for one reader, half the legal offset, which the loop at the
+testbench's gains does not pull in (``make test-itr_perp_ta_leads``, ``make
+test-itr_perp_ta_leads_small``, a known issue).
 
 Third harmonic near ratio one
 -----------------------------
@@ -845,12 +876,16 @@ delays of the unit's own stages are from the netlist timing of the large build
 after synthesis at the slow ASAP7 corner, before layout, where every path of the
 unit met the 3.0 ns clock (worst slack 139 ps, 175,021 cells, ``make synth-itr``
 and ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
-their inputs. The measured figures are from the loop-latency tests (``make
+their inputs. The small build's equalizer has one reader, and its FIR forms the
+12 products and their sum in one cycle (2.1 ns without the 0.4 ns of its inputs,
+from ``make synth-eq eq_SYN_PARAMS="READERS=1 LANES=4"`` and ``make synth-loops``
+at the slow corner), so the equalizer takes one cycle there and two in the large
+build. The measured figures are from the loop-latency tests (``make
 test-itr_latency_small``, ``make test-itr_latency_large``), which step the
 sampling phase of one of two otherwise identical channels and compare the two
 NCOs. They were measured at an offset of +0.2%, and the small build's figures at
 ratio 0.5 with the equalizer and loop detector in the loop are from ``make
-test-itr_eq_latency_small`` (14 cycles).
+test-itr_eq_latency_small`` (13 cycles).
 
 A block that holds a single baud occurs only in the small build, at ratio 0.5
 with a negative offset, where four samples hold 1.99 bauds on average and such
@@ -858,7 +893,7 @@ blocks lie about 100 cycles apart at -0.5%. The 8 bauds that the equalizer and
 loop detector wait for then take 5 cycles when the changed baud is the last of
 its block and 4 when it is the first. A sample that is first used by a baud of
 the next block reaches that block's first baud, so the later first use and the
-slower arrival never fall on the same sample, and the path stays within 14
+slower arrival never fall on the same sample, and the path stays within 13
 cycles. The large build at ratio 0.5 and -0.5% has blocks of three bauds, which
 make the arrival take up to 3 cycles, and its path stays within 13.
 
@@ -870,13 +905,16 @@ the equalizer spreads it to. The latency is therefore the delay of the path, and
 a test measures it where every weight is nonzero (a run of the 2T pattern), or
 counts to the first cycle in which the changed sample reaches a used term of
 nonzero weight and adds the two cycles from ``ld_*`` to ``P``. ``make
-test-itr_eq_latency_single_small`` counts to the first change of ``P`` on random
-data, and in 42 of its 51 runs a single-baud block lies inside the measured
-span. With a probe of the decision stream added to those runs, the change
-reached a valid lane of ``ld_*`` 10 to 12 cycles after ``fe_smp``, a path of 12
-to 14 cycles, while ``P`` first moved after 12 to 16 cycles. In the run of 16
-cycles the changed bauds met only zero weights for three cycles. The test counts
-such runs as misses and stays a known issue.
+test-itr_eq_latency_diff_neg_small`` and ``make
+test-itr_eq_latency_diff_pos_small`` count from a stepped sample in a block with
+the fewest bauds (1 at -0.5%, 2 at +0.5%) to the first change of ``P`` on random
+data, over 52 runs each. The change reached a valid lane of ``ld_*`` at most 11
+cycles after ``fe_smp``, a path of at most 13 cycles, and ``P`` first moved
+after 11 to 14 cycles at -0.5% and 12 to 14 at +0.5%. In the runs of 14 cycles
+the first changed bauds met only zero weights for one or two cycles, so the
+data-dependent cycles stay inside the limit but leave no slack. ``make
+test-itr_eq_latency_single_small`` reaches 14 cycles through single-baud blocks
+as well.
 
 The small build (LANES 4) is shown in the following table.
 
@@ -886,13 +924,13 @@ Stage                                           Delay   0.5    0.9375 0.99
 Interpolator sample select and multiply         2.1 ns  1      1      1
 Interpolator sum and rounding                   1.6 ns  1      1      1
 First use in the next block                             1      1      1
-Equalizer history insert, FIR and reader sum    (eq)    2      2      2
+Equalizer history insert and FIR, one reader    2.1 ns  1      1      1
 Arrival of 8 bauds (2, 3.75, 3.96 per cycle)            4      3      3
 Loop detector                                   (ld)    3      3      3
 MM select and sum                               2.2 ns  1      1      1
 Loop filter and NCO                             2.3 ns  1      1      1
-Worst case (limit 14)                                   14     13     13
-Measured                                                13     11     12
+Worst case (limit 14)                                   13     12     12
+Measured                                                13     10     10
 =============================================== ======= ====== ====== ======
 
 The large build (LANES 8) is shown in the following table.

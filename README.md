@@ -99,17 +99,22 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 
 The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
 the register header gives the same number. Release 1.0 is the RTL as it stands,
-and every sign-off run was made on it: CI (`.ci/run`), both block syntheses
+and its sign-off runs are CI (`.ci/run`), both block syntheses
 (`synth-large`, `synth-small`, both meet 3.0 ns), the gate-level test and
 reset runs of both block netlists (all pass), the layout of every unit
 (`pnr-UNIT`, every unit meets at both corners, sdet at one of its eight engines
 and ldpc at a quarter of its lift), the equivalence of every routed netlist
 (`eq-UNIT`, all equal, itr by parts) and the loss run (`make loss`, within the limit at the zone budget
-of 3). Some targets are still missed, and the release goes ahead with them
+of 3). The block syntheses and the gate-level runs were made before the
+estimator was split into modules, which changes no register or cycle, and
+before it took its gain and DC from the reference window when the guaranteed
+windows are lost, which adds registers and changes its loads in that case.
+itr's synthesis, layout and equivalence were run again on the RTL with that
+rule. Some targets are still missed, and the release goes ahead with them
 listed under the known issues with their best figures: the acquisition target
 on the nominal medium and its slips, acquisition with both readers flagged over
-the guaranteed windows, the small build near ratio one, the loop latency
-through single-baud blocks, and full-size layouts of sdet and ldpc. None of the
+the guaranteed windows, the small build near ratio one, and full-size layouts
+of sdet and ldpc. None of the
 known issues is a data corruption or a hang.
 
 ## Measured results
@@ -122,27 +127,28 @@ RTL as it stands unless the row names an earlier state.
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
 | Timing loop latency, large build, ratio 0.5 / 0.9375 / 0.99 | 14 cycles | 11 / 10 / 10 | `test-itr_latency_large` |
-| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 11 / 12 and 14 / 11 / 12 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
+| Timing loop latency, small build, ratio 0.5 / 0.9375 / 0.99, without / with the equalizer | 14 cycles | 13 / 10 / 10 and 13 / 10 / 10 | `test-itr_latency_small`, `test-itr_eq_latency_small` |
 | Acquisition rms timing error on the nominal perpendicular medium, unit testbench at its own gains (5 and 11, or 4 and 10 at ratio 0.5, without a schedule), cold start, large build with the equalizer, ratio 0.9375 / 0.5 / 0.99 at +0.5%, -0.5% and 0 | 4% of a bit | 4.4%, 5.9%, 3.7% / 1.5%, 5.7%, 5.9% / 10.1%, 6.2%, 19.6% (missed) | `test-itr_perp_acq_pos`, `test-itr_perp_acq_neg`, `test-itr_perp_acq_zero` |
-| Same, small build | 4% of a bit | 4.3%, 4.3%, 3.9% / 3.3%, 2.9%, 8.1% / 1.1%, 8.4%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
-| Same, both builds, at the timing gains and schedule of the LOOP_GAIN reset value (4 and 10 for 480 bauds, then 6 and 13), large / small | 4% of a bit | 2.8%, 6.4%, 4.7% / 1.5%, 5.7%, 5.9% / 8.0%, 4.7%, 13.6% and 4.3%, 3.8%, 3.8% / 3.3%, 3.0%, 8.1% / 2.4%, 5.2%, 6.0% (missed) | the six `test-itr_perp_acq_*` targets, each with `+kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15` added to its `_ARGS` |
-| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.5%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
-| Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.6% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
+| Same, small build | 4% of a bit | 4.1%, 4.1%, 3.8% / 3.3%, 2.9%, 7.7% / 1.1%, 8.3%, 3.3% (missed) | `test-itr_perp_acq_pos_small`, `test-itr_perp_acq_neg_small`, `test-itr_perp_acq_zero_small` |
+| Same, both builds, at the timing gains and schedule of the LOOP_GAIN reset value (4 and 10 for 480 bauds, then 6 and 13), large / small | 4% of a bit | 2.8%, 6.4%, 4.7% / 1.5%, 5.7%, 5.9% / 8.0%, 4.7%, 13.6% and 4.0%, 3.6%, 3.6% / 3.3%, 2.9%, 7.7% / 2.3%, 5.3%, 5.7% (missed) | the six `test-itr_perp_acq_*` targets, each with `+kp_acq=4 +ki_acq=10 +kp_trk=6 +ki_trk=13 +acq_len=15` added to its `_ARGS` |
+| Same medium, warm starts in 32-fragment reads, every ratio at +-0.5%, large / small | 4% of a bit, no slip | 3.3% to 4.1%, no slip / 3.6% to 8.4%, one slip at ratio 0.5 and -0.5% (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small` |
+| Same, warm starts at the reset value's gains and schedule, large / small | 4% of a bit, no slip | 3.0% to 5.0% / 3.5% to 4.4%, no slip (missed) | `test-itr_perp_warm`, `test-itr_perp_warm_small`, with the same plusargs added |
 | Same medium, one reader flagged over the preamble, large build, reader 0 flagged at +-0.5% / reader 1 flagged | 4% of a bit | 6.4%, 8.2% / 10.7% (missed) | `test-itr_perp_ta_reader0`, `test-itr_perp_ta` |
-| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 27.6% to 35.3% / 27.5% to 31.7% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
+| Same medium, asperity of 6 Vpk over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 7.9% at a lead of 64 bits and +0.5%, else 27.9% to 31.3% / 13.6% at 32 bits and -0.5%, else 27.8% to 35.3% (missed, no lock) | `test-itr_perp_ta_leads`, `test-itr_perp_ta_leads_small` |
 | Acquisition rms timing error, Lorentzian source, cold start, large build with the equalizer, offset 0 and +-0.5%, ratios 0.5, 0.9375 and 0.99 | 4% of a bit | 1.1% to 3.7% | `test-itr_eq_acq_zero`, `test-itr_eq_acq_pos`, `test-itr_eq_acq_neg` |
 | Same, small build, ratios 0.5 and 0.9375 | 4% of a bit | 1.3% to 2.0% | `test-itr_eq_acq_zero_small`, `test-itr_eq_acq_pos_small`, `test-itr_eq_acq_neg_small` |
-| Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.1% / 5.6% / 5.0% (missed) | same |
-| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 6.8% to 7.4%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
+| Same, small build, ratio 0.99, offset 0 / +0.5% / -0.5% | 4% of a bit | 3.0% / 5.4% / 5.0% (missed) | same |
+| Same, small build without the equalizer, ratio 0.99, and ratio 0.5 at -0.5% | 4% of a bit | 5.9% to 8.5%, and 5.9% (missed) | `test-itr_acq_zero_small`, `test-itr_acq_pos_small`, `test-itr_acq_neg_small` |
 | Acquisition rms timing error, Lorentzian source, warm starts in a 32-sector read, large / small | 4% of a bit | 1.2% to 2.3%, no slip | `test-itr_eq_warm`, `test-itr_eq_warm_small` |
+| Acquisition rms timing error, Lorentzian source, asperity over the first 64 preamble bits, gate leads of 16 to 64 bits at +-0.5%, large / small | 4% of a bit | 1.6% to 3.6% / 1.8% to 3.3% | `test-itr_eq_ta_leads`, `test-itr_eq_ta_leads_small` |
 | Acquisition rms timing error, reader 0 flagged over the preamble and reader 1 leading, +0.5% / -0.5%, without / with the equalizer | 4% of a bit | 4.52% / 2.53% and 4.23% / 1.71% (missed at +0.5%) | `test-itr_ta_reader0`, `test-itr_eq_ta_reader0` |
-| Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 12 to 16 cycles over 51 runs (missed) | `test-itr_eq_latency_single_small` |
-| Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 14, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
-| Timing loop latency with the equalizer at ratio 0.5 by difference, from the cycle in which a stepped sample inside a block with the fewest bauds is on `fe_smp` to the first cycle in which the two NCO positions differ, small build at -0.5% / +0.5% (1 / 2 bauds, 52 runs each), large build at -0.5% / +0.5% (3 / 4 bauds, 56 runs each) | 14 cycles | small 15 / 15 cycles, 4 of 52 runs over at each offset (missed), large 12 / 13 cycles | `test-itr_eq_latency_diff_neg_small`, `test-itr_eq_latency_diff_pos_small`, `test-itr_eq_latency_diff_neg_large`, `test-itr_eq_latency_diff_pos_large` |
+| Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 14 cycles worst over 51 runs, 42 of them through a single-baud block | `test-itr_eq_latency_single_small` |
+| Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 13, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
+| Timing loop latency with the equalizer at ratio 0.5 by difference, from the cycle in which a stepped sample inside a block with the fewest bauds is on `fe_smp` to the first cycle in which the two NCO positions differ, small build at -0.5% / +0.5% (1 / 2 bauds, 52 runs each), large build at -0.5% / +0.5% (3 / 4 bauds, 56 runs each) | 14 cycles | small 14 / 14 cycles, none over, large 12 / 13 cycles | `test-itr_eq_latency_diff_neg_small`, `test-itr_eq_latency_diff_pos_small`, `test-itr_eq_latency_diff_neg_large`, `test-itr_eq_latency_diff_pos_large` |
 | Timing slips, bit-true model on the block's channel at the reset gains (LOOP_GAIN 0xF0069944), reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 1 of 384 at ratio 0.5 (missed) | `slip` |
 | Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 1 of 384 at ratio 0.5, small 7 of 384 at ratio 0.5 (missed) | same |
-| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.3% to 6.4% / 5.1% to 5.5% (missed) | same |
-| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.5% to 5.3% (missed in part) | same |
+| Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.2% to 6.3% / 5.0% to 5.4% (missed) | same |
+| Warm-start rms timing error, same window, reads of 32 sectors | 4% of a bit | 3.4% to 5.3% (missed in part) | same |
 | Lost or repeated bauds in the RTL at ratio 0.99, +0.5% and -0.5%, one sector each | none | none | `test-itr_slip`, `test-itr_slip_small` |
 | LDPC local iteration | under 300 cycles | 279 cycles | `test-ldpc_dec` |
 | Sector release, 32 back-to-back sectors, one in ten at its full budget, large build at 2.5 Gb/s | 3 sector times | 2.95 sector times worst, in order, no overrun | `test-tb_sched_release32_large_long` |
@@ -204,19 +210,28 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +148 to +326 ps | `synth-UNIT` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +77 to +326 ps | `synth-UNIT` |
 | Whole block, large build | 2,390,746 | 577,867 | +61 ps | `synth-large` |
 | Whole block, small build | 2,055,172 | 444,553 | +52 ps | `synth-small` |
 
 In both builds the worst path runs from the acquisition estimator's weight sum
 (`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
-build, 60 in the small one).
+build, 60 in the small one). The block syntheses were made before the estimator
+was split into modules, which moved that register to `u_itr.u_est.u_set.fs0_a7`
+and changed no register or cycle. They were also made before the estimator
+took its gain and DC from the reference window, which adds registers, and were
+not run again. itr alone was synthesized on the RTL with that rule
+(`synth-itr`, 182,010 cells, +77 ps), and its estimator at the small build's
+parameters reads no undriven net (`syn/README.rst`, Block).
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
 timing-recovery stage (the NCO position of the large build) arrives at 2,696 ps,
 and the worst stage of any loop (the LMS tap and target update of the small
-build) at 2,763 ps.
+build) at 2,763 ps. In the itr unit netlist of the RTL with the reference-window
+rule for the estimator's gain and DC, every timing-recovery stage arrives by
+2,783 ps, and every stage of the eq and ldet unit netlists by 2,689 ps
+(`synth-loops`).
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 
@@ -232,7 +247,7 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 193,822 | 26,288 | 52% | +129 / +21 | +299 / +7 | 0 | 0 | 607 |
+| itr, built by parts (`pnr-itr`) | 195,415 | 26,480 | 52% | +243 / +9 | +317 / +7 | 0 | 0 | 388 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
 | eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
@@ -274,9 +289,11 @@ RTL could take, which shows that every power-up of the netlist behaves as some
 power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
 are not checked there. itr is synthesized and laid out in parts (its ratio
 divider, estimator, NCO and loop error modules, and its top) and proved part by
-part, each with the other parts as black boxes. Every part passed (`eq-itr`,
-514 s in all), where the flat routed itr had ended without an answer twice at
-2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
+part, each with the other parts as black boxes. The estimator is one part, with
+its own modules (window sums, lead reader, gain, window sets, fits and loads)
+flattened in it. Every part passed (`eq-itr`, 359 s in all, on the layout of
+the RTL with the reference-window rule for the estimator's gain and DC), where
+the flat routed itr had ended without an answer twice at 2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
 of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
 (`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). Each unit was checked after its own
 layout, not in one run of `make equiv`.
@@ -304,9 +321,9 @@ the unit test fragments. `make test` runs them and reports them as known issues
 without failing.
 
 - **Acquisition target missed in the small build near ratio one.** At 24 dB with
-  2% jitter the small build gives 5.6% and 5.0% rms timing error at ratio 0.99
+  2% jitter the small build gives 5.4% and 5.0% rms timing error at ratio 0.99
   with +0.5% and -0.5% offset with the equalizer in the loop
-  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 6.8% to 7.4% at ratio
+  (`itr_eq_acq_pos_small`, `itr_eq_acq_neg_small`), and 5.9% to 8.5% at ratio
   0.99 and 5.9% at ratio 0.5 with -0.5% without it (`itr_acq_*_small`). The
   cause is the frequency load's remainder, which the loop pulls in too slowly,
   and not the preamble's aliased third harmonic: without the harmonic in the
@@ -322,7 +339,7 @@ without failing.
 - **Both readers flagged over the guaranteed windows.** With both readers
   flagged over windows 4 to 6, the pair load now comes from reader 1's windows
   9 and 10 (finding TR-15), but a pair 16 bits apart leaves about 31% of the
-  offset, and the rms is 12.8% at +0.5% and 4.15% at -0.5% (`itr_find_tr15`).
+  offset, and the rms is 12.6% at +0.5% and 4.19% at -0.5% (`itr_find_tr15`).
   The other lead-reader findings (TR-14, TR-16, TR-17 and TR-21) are fixed and
   their tests pass.
 - **Acquisition on the nominal perpendicular medium in the RTL.** The unit
@@ -331,19 +348,22 @@ without failing.
   most cold and warm cases of both builds, at the testbench's own gains and at
   the timing gains and schedule of the LOOP_GAIN reset value. With a 6 Vpk
   asperity over the first 64 preamble bits the estimator makes no frequency
-  load in most cases (or a wrong one), because the clean windows left are not
-  taken as preamble, and the loop does not lock (`itr_perp_*`, figures in the table above and in
-  `dv/itr/tests.mk`).
-- **Asperity at a gate lead of 56 bits, small build, -0.5% offset.** 5.6% rms
-  (`itr_eq_ta_leads_small`). Leads of 16 to 64 bits pass in the large build.
+  load in most cases (or a wrong one), and the loop does not lock
+  (`itr_perp_*`, figures in the table above and in `dv/itr/tests.mk`). The
+  clean preamble left after the asperity and its guard holds a single whole
+  estimator window, and the next one runs into the data, whose swing on this
+  medium is 3.8 times the preamble's. Even a load at the frequency bound of
+  those 45 bits would leave about half the legal offset, so a change of the
+  window rules cannot close the case (timing-recovery chapter, Frequency
+  load).
 - **Cold-start acquisition on the block's channel.** The Lorentzian acquisition
   tests of the timing-recovery unit meet 4% with a 2T preamble about 7.8 dB
   stronger than that of the block's nominal perpendicular medium at the same
   SNR, and the unit tests on the nominal medium miss it (above). Through the
   bit-true model on that medium at the reset gains (LOOP_GAIN 0xF0069944,
-  `make slip`), single-sector reads give 5.1% to 9.2% rms over the 512 bits
+  `make slip`), single-sector reads give 5.0% to 9.2% rms over the 512 bits
   after the preamble and slip 1 of 384 sectors in the large build and 7 of 384
-  in the small one, all at ratio 0.5. Warm starts in reads of 32 give 3.5% to
+  in the small one, all at ratio 0.5. Warm starts in reads of 32 give 3.4% to
   5.3%, and 1 of 384 sectors slipped (small build, ratio 0.5), so `make slip`
   fails. The timing-recovery chapter (Error budget) finds the frequency load's
   residual to be the largest term of the cold-start error and the 4% target out
@@ -363,25 +383,6 @@ without failing.
   three shorter asperity placements, and recover the sector from 25 dB on. The
   recovery from SM2 in a warm small-build sector is tested at 26 dB
   (`tb_stats_sm2_small`).
-- **Timing loop latency through single-baud blocks.** In the small build at
-  ratio 0.5 with -0.5% a block can hold a single baud, and the loop then takes
-  up to 16 cycles against the limit of 14 (`itr_eq_latency_single_small`, 15 or
-  16 cycles in 4 of 51 runs, findings TR-3 and TR-19). Counted by difference
-  from the stepped sample's own cycle in a block with the fewest bauds
-  (`itr_eq_latency_diff_*`), the small build takes 12 to 15 cycles at -0.5% and
-  13 to 15 at +0.5%, with 4 of 52 runs at 15 at each offset, and the large
-  build 11 to 12 and 10 to 13. The stages take up to 14 cycles together in the
-  small build: up to 12 from `fe_smp` to the first changed baud of the decision
-  stream and 2 from there to the NCO. Of the 12, 3 are taken to the first
-  changed baud on `bd_*` in every run through a single-baud block, because
-  that block's one baud does not change. Each run at 15 spends 3 or 4 cycles
-  after the decision stream, because its first changed bauds meet only zero
-  Mueller-Muller weights of the 1 - D^2 target for one or two cycles, or two
-  changed terms cancel in one cycle's sum. With the nominal target on the
-  perpendicular medium (`+perp` added to the tests' `_ARGS`) no first changed
-  baud met a zero weight, and the small build took at most 14 cycles, at -0.5%
-  over 52 runs and at +0.5% over the 45 runs whose stepped block changed on
-  `fe_smp`.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).
@@ -445,12 +446,6 @@ without failing.
 - **Memory of the block synthesis.** `synth-large` reaches 14.5 GiB of resident
   memory on four threads and `synth-small` 10.3 GiB. The out-of-memory killer
   ended three earlier attempts at the large build on a shared machine of 23 GB.
-- **Undriven reads in the small build's estimator.** With one reader, the
-  synthesis of the small build warns that the second reader's window
-  magnitudes and angles in `kkp_itr_est.v` (`mag[16..26]`, `ang[23..31]`) are
-  read but never driven. The reads sit behind the lead-reader select, which
-  stays at reader 0 with one reader, so they cannot reach a register, but the
-  RTL does not yet tie them off.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
 - **Nominal medium.** The requirements name Lorentzian transitions. The block's

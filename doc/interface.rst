@@ -51,7 +51,10 @@ reads as not valid until it is written again), and drops every queued and active
 command, every descriptor and every status word not yet taken. No status word is
 sent for a dropped command. While ``rst_n`` is low the block accepts nothing:
 ``s_cmd_tready``, ``m_stat_tvalid``, ``m_rdata_tvalid``, ``s_wdata_tready``,
-``m_nrz_valid`` and ``m_servo_tvalid`` are low and the gates are ignored.
+``m_nrz_valid`` and ``m_servo_tvalid`` are low and the gates are ignored. A
+servo wedge in flight and the servo output queue are dropped, so a wedge whose PES
+word has left before the reset has no RRO word, and the first word on ``m_servo``
+after the reset is a PES word.
 
 An APB access made while the ``clk`` side is in reset completes with ``pslverr``
 high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most eight
@@ -129,6 +132,7 @@ m_nrz_pcomp          out    16               Precompensation code per bit, 2 bit
 m_servo_tvalid       out    1                Servo result valid
 m_servo_tready       in     1                Servo result ready
 m_servo_tdata        out    64               Servo result word
+m_servo_tlast        out    1                Last word of a wedge
 irq                  out    1                Interrupt, active high, level
 ==================== ====== ================ =====================================================
 
@@ -289,10 +293,17 @@ sector time less the release time after the newest sector's capture starts. The
 worst-case lengths and the allowance are given in the Kokopu-RDC Sector Buffer,
 sections "Deadlines" and "Pass lengths".
 
-Servo result word
------------------
+Servo result words
+------------------
 
-Each servo command yields one word on ``m_servo``, laid out as follows.
+Each servo command yields a PES word on ``m_servo``, and a second word, the RRO
+word, when the repeatable-runout fields are enabled for that command
+(``SV_RRO.ENABLE`` as latched when the command is taken). ``m_servo_tlast`` is
+high on the last word of each wedge, which is the PES word with the fields
+disabled and the RRO word with them enabled. Bit 7 of every word is its type, 0
+for a PES word and 1 for an RRO word.
+
+The PES word is laid out as follows.
 
 ========= ============= ===========================================================
 Bits      Field         Meaning
@@ -301,7 +312,22 @@ Bits      Field         Meaning
 47:32     track         Track ID after Gray decoding
 31:16     pes           Position error, signed, LSB 1/4096 track
 15:8      confidence    Weakest Gray-dibit magnitude
-7:0       flags         Bit 0 mark missing, bit 1 low confidence
+7:0       flags         Bit 0 mark missing, bit 1 low confidence, bits 6:2 zero,
+                        bit 7 type (0)
+========= ============= ===========================================================
+
+The RRO word is laid out as follows.
+
+========= ============= ===========================================================
+Bits      Field         Meaning
+========= ============= ===========================================================
+63:48     wedge         Wedge number from the command
+47:32     rro_read      Read correction, signed, LSB 1/4096 track
+31:16     rro_write     Write correction, signed, LSB 1/4096 track
+15:8      confidence    Weakest dibit magnitude of the RRO values
+7:0       flags         Bit 0 RRO mark missing, bit 1 low confidence, bit 2 read
+                        value parity error, bit 3 write value parity error, bits
+                        6:4 zero, bit 7 type (1)
 ========= ============= ===========================================================
 
 Command acceptance
@@ -451,28 +477,66 @@ Servo commands are served in order, one per servo gate. At the rise of
 demodulator one ``clk`` cycle later together with the command's wedge number.
 Servo commands wait neither for reads and writes nor for their status words.
 
-Each servo command yields exactly one result word on ``m_servo``, in command
-order, with the wedge number from the command. The demodulator takes reader 0's
-samples at ``adc_smp``, and the wedge's sample 0 is lane 0 of the cycle in which
-``servo_gate`` rose. The search window, the field offsets and the burst lengths
-are counted in samples from sample 0, as the Kokopu-RDC Numerics: Servo
-Demodulator gives them. The mark is placed at the largest mark correlation among
-the first sample of the search window at which the correlation reaches the
-threshold and the seven samples after it, and the Gray field and the bursts are
-read at fixed offsets from there. A wedge whose mark is not found by the end of
-its search window yields a word with the mark-missing flag set and track, PES and
-confidence zero.
+Each servo command yields its words on ``m_servo`` in command order, with the
+wedge number from the command: the PES word alone, or the PES word and then the
+RRO word when ``SV_RRO.ENABLE`` was set when the command was taken. The words of
+one wedge are never separated by a word of another wedge. The demodulator takes
+reader 0's samples at ``adc_smp``, and the wedge's sample 0 is lane 0 of the cycle
+in which ``servo_gate`` rose. The search windows, the field offsets and the burst
+lengths are counted in samples from sample 0, as the Kokopu-RDC Numerics: Servo
+Demodulator gives them, in both builds alike. The mark is placed at the largest
+mark correlation among the first sample of the search window at which the
+correlation reaches the threshold and the seven samples after it, and the Gray
+field and the bursts are read at fixed offsets from there. A wedge whose mark is
+not found by the end of its search window yields a PES word with the mark-missing
+flag set and track, PES and confidence zero.
 
-The result word is on ``m_servo`` 33 ``clk`` cycles after the cycle in which the
-last sample of burst D is on ``adc_smp``, or 26 cycles after the cycle that
-carries the last sample of the search window when the mark is missing, when no
-earlier word is waiting. A word is held until ``m_servo_tready``. While two
-words wait for ``m_servo_tready``, or while a wedge is still being demodulated
-up to its burst amplitudes, the demodulator takes no new command. A command
-passed at a gate in that time waits and is taken late. Its wedge is then counted
-from the cycle before it is taken, so it normally ends with the mark missing. A
-further rise of ``servo_gate`` while that command still waits is ignored and
-counted in ``ERR_GATE``, and its command stays queued for the next gate.
+With the fields enabled, the RRO mark is searched for in its own window after
+burst D, placed by the same rule, and the two RRO values are decided from the
+dibits that follow it. The RRO word has both values and its confidence zero and
+the RRO mark-missing flag set in each of these cases:
+
+* The servo mark is missing. The RRO word then follows the PES word at once.
+* No RRO mark crossing lies in the RRO window.
+* ``servo_gate`` is low, after the wedge's start, in a cycle no later than the one
+  that carries the last sample of the RRO field (or of the RRO window when no
+  crossing is found). The samples from that cycle on are not used for the RRO
+  field. The bursts and the PES do not depend on the gate, as in release 1.0.
+
+The PES word is on ``m_servo`` 33 ``clk`` cycles after the cycle in which the last
+sample of burst D is on ``adc_smp``, or 26 cycles after the cycle that carries the
+last sample of the search window when the mark is missing, whether the fields are
+enabled or not. The RRO word's latencies are given in the numerics chapter's
+section "Latency" and are at most 48 cycles. Each latency holds when no earlier
+word is waiting. A word is held until ``m_servo_tready``.
+
+The demodulator takes a new command while no wedge's samples are being taken and
+at most one earlier wedge has words held or reserved in its result stages and
+output queue. The queue holds four words, and a taken command reserves one or two
+words by its latched enable, so with the fields enabled at most two words are held
+or reserved when a command is taken, and with the fields disabled the rule is that
+of release 1.0. A wedge's samples are taken up to the last sample of burst D, or
+the last sample of the search window when the mark is missing, and with the fields
+enabled and the mark found up to the end of the RRO field, the end of the RRO
+window when no RRO crossing is found, or the gate's fall, whichever ends the RRO
+field. A command passed at a gate while the demodulator takes none waits and is
+taken late. Its wedge is then counted from the cycle before it is taken, so it
+normally ends with the mark missing. A further rise of ``servo_gate`` while that
+command still waits is ignored and counted in ``ERR_GATE``, and its command stays
+queued for the next gate.
+
+The servo error cases are listed in the following table.
+
+====================================== =============================================================
+Case                                   Outcome
+====================================== =============================================================
+Servo mark not found                   PES word with the mark-missing flag, then with the fields
+                                       enabled the RRO word with the RRO mark-missing flag at once
+RRO mark not found                     RRO word with zero values and the RRO mark-missing flag
+Servo gate ends inside the RRO field   The same RRO word, sent after the gate's fall
+Parity error in an RRO value           The decided value with its parity-error flag
+Servo gate with no command waiting     Ignored, counted in ``ERR_GATE``
+====================================== =============================================================
 
 Concurrent requests
 -------------------
@@ -495,6 +559,13 @@ APB access while ``clk`` is in reset   Completes with ``pslverr`` and no effect.
 Reads and writes beyond the limit      ``s_cmd`` holds off the second word without loss.
 Gate edge with no command              Ignored for the whole assertion, counted in ``ERR_GATE``,
                                        ``IRQ_STAT.GATE`` set.
+Servo register write during a wedge    The wedge keeps the servo and RRO fields latched when its
+                                       command was taken, including ``SV_RRO.ENABLE``, so its word
+                                       count and ``m_servo_tlast`` follow the latched enable. The
+                                       write applies from the next command taken.
+Reset of ``clk`` between a wedge's     The RRO word is dropped, so the wedge ends after its PES word
+words                                  without ``m_servo_tlast``. The first word after the reset is
+                                       a PES word.
 Reset of ``clk`` alone                 As described in `Reset of clk alone`_.
 Reset of ``pclk`` alone                As described in `Reset of pclk alone`_.
 Abort of a write command               Every not-yet-started write sector is consumed in full (512
@@ -580,6 +651,9 @@ Address Name         Access Reset         Content
 0x074   SV_WIN       RW     0x01FF017F    Servo mark search window
 0x078   SV_FMT       RW     0x10040110    Servo Gray bits, burst period, confidence limit, gain
 0x07C   SV_BURST     RW     0x05040111    Servo burst offset, length and spacing
+0x090   SV_RRO       RW     0x04B00C00    Servo RRO enable, bits per value and mark threshold
+0x094   SV_RWIN      RW     0x02A00280    Servo RRO mark search window
+0x098   SV_RMARK     RW     0x000000E4    Servo RRO mark pattern
 0x080   ZONE_CMD     RW     0             [5:0] entry, [8] operation (0 write, 1 read back)
 0x084   ZONE_VLD0    RO     0             Entries 0 to 31 valid, bit n for entry n
 0x088   ZONE_VLD1    RO     0             Entries 32 to 63 valid, bit n for entry 32 + n
@@ -664,8 +738,8 @@ reset to zero. A write of ``NP_DATA`` stores the value and writes it, at the ind
 held in ``NP_IDX``, into the soft detector's table in the following cycle. The
 table cannot be read back, and ``NP_DATA`` reads the last value written.
 
-The servo registers from ``SV_SAM`` to ``SV_BURST`` are passed whole to the
-servo demodulator in the same way. Their fields and limits are given in the
+The servo registers from ``SV_SAM`` to ``SV_BURST`` and from ``SV_RRO`` to
+``SV_RMARK`` are passed whole to the servo demodulator in the same way. Their fields and limits are given in the
 Kokopu-RDC Numerics: Servo Demodulator, section "Registers used", and their
 reset values suit the nominal servo format of that chapter. The demodulator
 samples them when it takes a servo command, so a write affects only the wedges

@@ -12,12 +12,14 @@ ADC samples at the ADC port, ahead of the front end's delay line, and applies a
 DC removal and a gain of its own. It correlates every sample offset inside a
 search window against the servo address mark (SAM), decides the Gray-coded
 track ID from soft dibit values, measures the four position bursts A to D by
-single-bin DFTs, and forms a signed PES from the burst amplitudes. The result
-word leaves on ``m_servo``.
+single-bin DFTs, and forms a signed PES from the burst amplitudes. With the
+repeatable-runout (RRO) fields enabled, it then finds the RRO mark in a window
+after burst D and decides two RRO values from the dibits behind it. The PES word,
+and with the fields enabled the RRO word, leave on ``m_servo``.
 
-The demodulator handles one wedge at a time up to the burst amplitudes. The
-amplitude, PES and division stages behind it are pipelined and hold at most two
-results, together with a two-entry output queue.
+The demodulator takes one wedge's samples at a time. The amplitude, PES and
+division stages behind it and the RRO decision stages are pipelined, and the
+words of at most two wedges are held in them and in a four-word output queue.
 
 Every value below is an integer. ``>>>`` is an arithmetic shift right (rounding
 towards minus infinity), ``sat_N(v)`` clamps ``v`` to the range of an ``N``-bit
@@ -61,6 +63,10 @@ Gap            BSP - BLEN    Erased
 Burst C        BLEN          Burst pattern on stripes C
 Gap            BSP - BLEN    Erased
 Burst D        BLEN          Burst pattern on stripes D
+Pad            16            Erased, with the RRO fields only
+RRO mark       64            8 symbols, SV_RMARK.PATTERN bit 7 first
+RRO values     32 (B + 1)    Read value, its parity, write value, its parity,
+                             each bit a dibit of 16 samples
 ============== ============= ==================================================
 
 The nominal mark pattern is 0x46F8. It has eight ones, so its correlation with
@@ -72,9 +78,25 @@ samples 720, 800, 880 and 960 with 64 samples each, up to sample 1,023. The
 mark position found (see `Mark search`_) is 447 or a sample either side,
 depending on the sampling phase, and the burst windows move with it.
 
+A wedge with the RRO fields continues after burst D. In the nominal format the pad
+is on samples 1,024 to 1,039, the RRO mark's last cell ends at sample 1,103
+(``p`` + 656), and with ``B`` = 12 bits a value the RRO dibits are on samples
+1,104 to 1,519. The RRO fields are written only on drives that use them, and a
+wedge without them has erased medium or the next field after burst D.
+
 A Gray bit is written as a dibit of two symbols: a one is symbol 1 then symbol
 0, and a zero is symbol 0 then symbol 1. The Gray code of track ``t`` is
 ``t ^ (t >> 1)`` over GRAY_BITS bits.
+
+The RRO dibits are written in the same way, a one as symbol 1 then symbol 0. The
+read value's ``B`` bits come first, most significant bit first, then its parity
+bit, then the write value's ``B`` bits and its parity bit. Each value is a ``B``-bit
+two's complement number in the PES's unit (1/4,096 track), and its parity bit
+makes the number of ones among the value's bits and the parity bit even.
+
+The nominal RRO mark pattern is 0xE4. Its aperiodic autocorrelation sidelobes
+are at most 2 of the peak of 8, and the pad ahead of it is erased, so the
+correlation rises on the mark alone.
 
 Bursts
 ------
@@ -241,6 +263,44 @@ otherwise.
 fits the 16-bit field. The quotient is formed by a restoring division of 13
 steps, one per pipeline stage, which gives the rounded-down quotient exactly.
 
+RRO field
+---------
+
+The RRO field is decoded only when ``SV_RRO.ENABLE`` was set when the command was
+taken and the servo mark was found at ``p``. ``B`` is SV_RRO.BITS, taken as 1 when
+it is 0 and as 16 when it is above 16. With ``v_j`` = +1 when bit ``7 - j`` of
+SV_RMARK.PATTERN is one and -1 when it is zero, the RRO mark correlation at sample
+``n`` is
+
+``r[n] = sum over j = 0..7 of v_j * s[n - 8 (7 - j)]``
+
+a 17-bit signed value. Sample ``n`` is an RRO crossing when
+``p + RS <= n <= p + RE`` (SV_RWIN.START and SV_RWIN.END) and ``r[n] >= RTHR``
+(SV_RRO.THRESHOLD, unsigned). The first RRO crossing ``f_r`` is the smallest. The
+RRO mark position ``q`` is the sample from ``f_r`` to ``f_r + 7`` with the largest
+``r[n]``, the earliest of them when several are equal. When no sample from
+``p + RS`` to ``p + RE`` is an RRO crossing, the RRO mark is missing.
+
+For ``i`` from 0 to ``2 B + 1`` the soft value of RRO bit ``i`` is
+``h_i = d[q + 16 (i + 1)]`` and the bit ``u_i`` is one when ``h_i > 0``. The last
+sample of the RRO field is ``q + 32 (B + 1)``. The read value is bits ``u_0`` (most
+significant) to ``u_{B-1}`` as a ``B``-bit two's complement number, sign-extended to
+16 bits, and ``u_B`` is its parity bit. The write value is bits ``u_{B+1}`` to
+``u_{2B}`` in the same way, and ``u_{2B+1}`` is its parity bit. A value's parity
+error flag is set when its ``B`` bits and its parity bit hold an odd number of
+ones. The decided value is reported whether its parity holds or not. The
+confidence is
+
+``conf_r = min(255, (min over i of |h_i|) >> 4)``
+
+over all ``2 B + 2`` dibits, and the RRO low-confidence flag is set when
+``conf_r < CONF_THR`` (SV_FMT.CONF_THR).
+
+The RRO field ends early when ``servo_gate`` is low, in a cycle after the wedge's
+start, no later than the cycle that carries sample ``q + 32 (B + 1)``, or sample
+``p + RE`` when no RRO crossing has been found. The RRO word is then the
+mark-missing word below, whatever crossings or dibits came before the fall.
+
 Result word
 ===========
 
@@ -257,7 +317,29 @@ Bits      Field         Mark found                    Mark missing
 15:8      confidence    ``conf``                      0
 0         mark missing  0                             1
 1         low conf.     ``conf < CONF_THR``           0
-7:2       reserved      0                             0
+6:2       reserved      0                             0
+7         type          0                             0
+========= ============= ============================= =========================
+
+``m_servo_tlast`` is high with the PES word when the command's latched
+SV_RRO.ENABLE is clear. Otherwise the RRO word follows, with ``m_servo_tlast``
+high, and its fields are filled as listed in the following table. The RRO word is
+the mark-missing word when the servo mark is missing, when the RRO mark is
+missing, and when the gate ends the RRO field early.
+
+========= ============= ============================= =========================
+Bits      Field         RRO mark found                Mark-missing word
+========= ============= ============================= =========================
+63:48     wedge         From the command              From the command
+47:32     rro_read      Read value                    0
+31:16     rro_write     Write value                   0
+15:8      confidence    ``conf_r``                    0
+0         mark missing  0                             1
+1         low conf.     ``conf_r < CONF_THR``         0
+2         read parity   Read value's parity error     0
+3         write parity  Write value's parity error    0
+6:4       reserved      0                             0
+7         type          1                             1
 ========= ============= ============================= =========================
 
 Timing
@@ -266,18 +348,25 @@ Timing
 Commands and wedge start
 ------------------------
 
-``ctl_sv_cmd_rdy`` is high when no wedge is being demodulated up to its
-amplitudes and fewer than two results are held between the amplitude stages and
-``m_servo``. A wedge starts in the cycle of the ``ctl_sv_cmd_vld`` and
+``ctl_sv_cmd_rdy`` is high when no wedge's samples are being taken and at most
+one earlier wedge has words held or reserved between the amplitude and RRO
+stages and ``m_servo``. Each command reserves one word, or two when its latched
+SV_RRO.ENABLE is set, and the output queue holds four words, so no word is ever
+written to a full queue. With the fields disabled this is release 1.0's rule of
+fewer than two results held. A wedge starts in the cycle of the ``ctl_sv_cmd_vld`` and
 ``ctl_sv_cmd_rdy`` handshake, and sample 0 is lane 0 of the ADC cycle before the
 handshake cycle. When the demodulator is ready, that is the cycle in which
-``servo_gate`` rose at the block's port. The demodulator does not read the gate
-itself. The wedge runs on the sample count alone and ends when the mark is
-missing or when burst D has been accumulated.
+``servo_gate`` rose at the block's port. The PES part of the wedge runs on
+the sample count alone and ends when the mark is missing or when burst D has been
+accumulated. With the fields enabled and the mark found, the wedge's samples are
+taken on until the RRO field ends (its last sample, the end of the RRO window with
+no crossing, or the gate's fall). The demodulator reads the gate, delayed by one
+cycle in the control unit, only for the RRO field.
 
 A command that is not taken at the gate's rise is taken when the demodulator
 becomes ready, and its wedge starts then, so it normally ends with the mark
-missing. Every command yields exactly one result word, in command order.
+missing. Every command yields exactly one PES word, and one RRO word after it when
+its latched enable is set, in command order.
 
 Latency
 -------
@@ -290,9 +379,20 @@ waiting there. The latencies are the same in both builds.
 ===================== ============================ ===========
 Result                Named sample                 Latency
 ===================== ============================ ===========
-Mark found            Last sample of burst D       33
-Mark missing          Sample WE                    26
+PES, mark found       Last sample of burst D       33
+PES, mark missing     Sample WE                    26
+RRO, field decoded    Sample ``q + 32 (B + 1)``    24
+RRO, no RRO crossing  Sample ``p + RE``            26
+RRO, gate fall        The gate's first low cycle   12
 ===================== ============================ ===========
+
+The RRO word of a wedge whose servo mark is missing, and an RRO word whose own
+latency would place it before its PES word, is on ``m_servo`` in the cycle after
+the PES word is taken. For the gate fall the latency counts from the first cycle,
+after the wedge's start, in which ``servo_gate`` is low at the block's port.
+With the fields enabled, ``ctl_sv_cmd_rdy`` rises again 4 cycles after the cycle
+that carries the RRO field's last sample, the RRO window's last sample, or the
+gate's first low cycle, when no more than one earlier wedge holds words.
 
 The word is held with its valid high until ``m_servo_tready``. A word that waits
 there delays the next word, and the next command, but it never changes either
@@ -308,7 +408,9 @@ Reset
 -----
 
 A reset of ``clk`` clears the wedge in flight, the pipelines and the output
-queue, so no result of a wedge in flight is sent. ``ctl_sv_cmd_rdy`` and
+queue, so no result of a wedge in flight is sent. A wedge whose PES word left
+before the reset ends without its RRO word and without ``m_servo_tlast``, and the
+first word after the reset is a PES word. ``ctl_sv_cmd_rdy`` and
 ``m_servo_tvalid`` are low while the reset is asserted. ``ctl_sv_cmd_rdy`` is
 set by the first rising edge of ``clk`` after the release, so a command offered
 from the release is taken at the second edge.
@@ -334,10 +436,18 @@ SV_FMT      31:24   GAIN        16           Gain, LSB 1/16
 SV_BURST    11:0    OFFSET      273          ``BOFF``, at least 16 G + 16 and at least 64
 SV_BURST    19:12   LENGTH      64           ``BLEN``, 1 to 255
 SV_BURST    28:20   SPACING     80           ``BSP``, at least BLEN + 8
+SV_RRO      0       ENABLE      0            RRO fields decoded and the RRO word sent
+SV_RRO      12:8    BITS        12           ``B``, bits per value, 0 taken as 1, above 16 as 16
+SV_RRO      31:16   THRESHOLD   1200         RRO correlation threshold ``RTHR``, unsigned
+SV_RWIN     11:0    START       640          ``RS``, at least BOFF + 3 BSP + BLEN + 63
+SV_RWIN     27:16   END         672          ``RE``, at least RS
+SV_RMARK    7:0     PATTERN     0xE4         RRO mark pattern, bit 7 recorded first
 =========== ======= =========== ============ ==================================================
 
-A field outside its stated range gives an unspecified PES, track and
-confidence, but still exactly one result word per command. The reset threshold
+A field outside its stated range gives an unspecified PES, track, RRO values and
+confidence, but still exactly one PES word per command and one RRO word when the
+latched enable is set. The RRO threshold's reset value suits an RRO mark read back
+at the amplitude named below, for which its correlation peaks near 2,350. The reset threshold
 and confidence limit suit a preamble read back at about 72 ADC LSB peak, for
 which the mark correlation peaks near 4,700 and a dibit on track centre gives a
 confidence near 16.

@@ -35,12 +35,26 @@ CONTROL = re.compile(r"\b(if|case|state|_vld|_rdy|valid|ready|start|done|last|"
                      r"sof|eof|cnt|count|busy|full|empty|abort|_req|_gnt)\b|_vld|_rdy|_cnt|_state")
 
 
-def candidates(unit):
+def added_lines(rel, since):
+    """Line numbers of rel added or changed since the given revision."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, "--", str(rel)],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidates(unit, since=None):
     files = sorted((ROOT / "rtl" / unit).glob("*.v"))
     control, data = [], []
     for path in files:
         rel = path.relative_to(ROOT)
+        fresh = added_lines(rel, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if fresh is not None and number not in fresh:
+                continue
             body = text.split("//")[0]
             if not body.strip() or body.lstrip().startswith(("localparam", "parameter", "`", "for ")) \
                     or "for (" in body:
@@ -71,9 +85,10 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test")
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--since", help="draw only from lines added since this revision")
     args = parser.parse_args()
 
-    control, data = candidates(args.unit)
+    control, data = candidates(args.unit, args.since)
     half = (args.count + 1) // 2
     picks = [(e, "control") for e in shuf(control, half, args.seed)]
     picks += [(e, "data") for e in shuf(data, args.count - len(picks), args.seed + 1)]

@@ -381,18 +381,21 @@ Result                Named sample                 Latency
 ===================== ============================ ===========
 PES, mark found       Last sample of burst D       33
 PES, mark missing     Sample WE                    26
-RRO, field decoded    Sample ``q + 32 (B + 1)``    24
-RRO, no RRO crossing  Sample ``p + RE``            26
-RRO, gate fall        The gate's first low cycle   12
+RRO, field decoded    Sample ``q + 32 (B + 1)``    11
+RRO, no RRO crossing  Sample ``p + RE``            11
+RRO, gate fall        The gate's first low cycle   11
 ===================== ============================ ===========
 
 The RRO word of a wedge whose servo mark is missing, and an RRO word whose own
 latency would place it before its PES word, is on ``m_servo`` in the cycle after
 the PES word is taken. For the gate fall the latency counts from the first cycle,
 after the wedge's start, in which ``servo_gate`` is low at the block's port.
-With the fields enabled, ``ctl_sv_cmd_rdy`` rises again 4 cycles after the cycle
-that carries the RRO field's last sample, the RRO window's last sample, or the
-gate's first low cycle, when no more than one earlier wedge holds words.
+With the fields disabled, ``ctl_sv_cmd_rdy`` rises again 16 cycles after the
+cycle that carries the last sample of burst D, or 9 cycles after the cycle that
+carries sample WE when the mark is missing, when no more than one earlier wedge
+holds words. With the fields enabled, it rises 9 cycles after the cycle that
+carries the RRO field's last sample, the RRO window's last sample or the gate's
+first low cycle, but not before the cycle given for the fields disabled.
 
 The word is held with its valid high until ``m_servo_tready``. A word that waits
 there delays the next word, and the next command, but it never changes either

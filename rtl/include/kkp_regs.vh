@@ -47,6 +47,9 @@ localparam [11:0] KKP_R_SV_BURST    = 12'h07C;
 localparam [11:0] KKP_R_ZONE_CMD    = 12'h080;
 localparam [11:0] KKP_R_ZONE_VLD0   = 12'h084; // valid entries 0 to 31
 localparam [11:0] KKP_R_ZONE_VLD1   = 12'h088; // valid entries 32 to 63
+localparam [11:0] KKP_R_SV_RRO      = 12'h090;
+localparam [11:0] KKP_R_SV_RWIN     = 12'h094;
+localparam [11:0] KKP_R_SV_RMARK    = 12'h098;
 localparam [11:0] KKP_R_ZONE_W0     = 12'h0A0; // W0 to W7 at 0x0A0 to 0x0BC
 
 localparam [11:0] KKP_R_STAT_SNAP   = 12'h0C0;
@@ -118,13 +121,24 @@ localparam integer KKP_SV_GAIN_LSB    = 24;  // SV_FMT[31:24]   gain, LSB 1/16
 localparam integer KKP_SV_BOFF_LSB    = 0;   // SV_BURST[11:0]  burst A offset from the mark
 localparam integer KKP_SV_BLEN_LSB    = 12;  // SV_BURST[19:12] burst length
 localparam integer KKP_SV_BSP_LSB     = 20;  // SV_BURST[28:20] burst spacing
+localparam integer KKP_SV_RRO_EN      = 0;   // SV_RRO[0]       RRO fields enabled
+localparam integer KKP_SV_RBITS_LSB   = 8;   // SV_RRO[12:8]    bits per RRO value
+localparam integer KKP_SV_RTHR_LSB    = 16;  // SV_RRO[31:16]   RRO correlation threshold
+localparam integer KKP_SV_RSTART_LSB  = 0;   // SV_RWIN[11:0]   first RRO candidate, from the mark
+localparam integer KKP_SV_REND_LSB    = 16;  // SV_RWIN[27:16]  last RRO candidate, from the mark
+localparam integer KKP_SV_RPAT_LSB    = 0;   // SV_RMARK[7:0]   RRO mark pattern
 
 localparam integer KKP_SVR_WEDGE_LSB  = 48;  // [63:48]
 localparam integer KKP_SVR_TRACK_LSB  = 32;  // [47:32]
 localparam integer KKP_SVR_PES_LSB    = 16;  // [31:16]
 localparam integer KKP_SVR_CONF_LSB   = 8;   // [15:8]
 localparam integer KKP_SVR_FLAGS_LSB  = 0;   // [7:0]
+localparam integer KKP_SVR_RREAD_LSB  = 32;  // [47:32] RRO word
+localparam integer KKP_SVR_RWRITE_LSB = 16;  // [31:16] RRO word
 localparam integer KKP_SVR_F_MISSING  = 0;
 localparam integer KKP_SVR_F_LOWCONF  = 1;
+localparam integer KKP_SVR_F_RPARITY  = 2;   // RRO word
+localparam integer KKP_SVR_F_WPARITY  = 3;   // RRO word
+localparam integer KKP_SVR_F_TYPE     = 7;   // 0 PES word, 1 RRO word
 
 /* verilator lint_on UNUSEDPARAM */

@@ -8,3 +8,5 @@ kkp_servo_dft.v
 kkp_servo_cordic.v
 kkp_servo_div.v
 kkp_servo_pes.v
+kkp_servo_rro.v
+kkp_servo_outq.v

@@ -11,10 +11,11 @@ module kkp_servo #(
     // reader 0 at the ADC port
     input wire [LANES*8-1:0] adc_smp0,
 
-    // servo commands
+    // servo commands and gate
     input  wire        ctl_sv_cmd_vld,
     output wire        ctl_sv_cmd_rdy,
     input  wire [15:0] ctl_sv_cmd_wedge,
+    input  wire        ctl_sv_level,
 
     // registers
     /* verilator lint_off UNUSEDSIGNAL */  // reserved bits are ignored
@@ -22,12 +23,16 @@ module kkp_servo #(
     input wire [31:0] cfg_sv_win,
     input wire [31:0] cfg_sv_fmt,
     input wire [31:0] cfg_sv_burst,
+    input wire [31:0] cfg_sv_rro,
+    input wire [31:0] cfg_sv_rwin,
+    input wire [31:0] cfg_sv_rmark,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // result words
     output wire        m_servo_tvalid,
     input  wire        m_servo_tready,
-    output wire [63:0] m_servo_tdata
+    output wire [63:0] m_servo_tdata,
+    output wire        m_servo_tlast
 );
 
   `include "kkp_regs.vh"
@@ -45,11 +50,12 @@ module kkp_servo #(
   localparam [IW-1:0] GD_BACK = GD_SAMPLES[IW-1:0];
   // Stages behind D see negative sample indices between wedges
   localparam [IW-1:0] BASE_IDLE = 16'hC000;
-  localparam [1:0] OUT_MAX = 2'd2;
+  localparam [4:0] RRO_BITS_MAX = 5'd16;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEARCH = 2'd1;
   localparam [1:0] ST_DATA = 2'd2;
+  localparam [1:0] ST_RRO = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Command and wedge settings
@@ -68,9 +74,19 @@ module kkp_servo #(
   reg  [11:0] burst_offset_q;
   reg  [ 7:0] burst_length_q;
   reg  [ 8:0] burst_spacing_q;
+  reg         rro_enable_q;
+  reg  [ 4:0] rro_bits_q;
+  reg  [15:0] rro_threshold_q;
+  reg  [11:0] rro_start_q;
+  reg  [11:0] rro_end_q;
+  reg  [ 7:0] rro_pattern_q;
+  wire        take_rro;
+  wire [ 4:0] rro_bits_in;
 
   assign take = ctl_sv_cmd_vld && rdy_q;
   assign ctl_sv_cmd_rdy = rdy_q;
+  assign take_rro = cfg_sv_rro[KKP_SV_RRO_EN];
+  assign rro_bits_in = cfg_sv_rro[KKP_SV_RBITS_LSB+:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,6 +102,12 @@ module kkp_servo #(
       burst_offset_q  <= 12'd0;
       burst_length_q  <= 8'd0;
       burst_spacing_q <= 9'd0;
+      rro_enable_q    <= 1'b0;
+      rro_bits_q      <= 5'd0;
+      rro_threshold_q <= 16'd0;
+      rro_start_q     <= 12'd0;
+      rro_end_q       <= 12'd0;
+      rro_pattern_q   <= 8'd0;
     end else if (take) begin
       wedge_q         <= ctl_sv_cmd_wedge;
       pattern_q       <= cfg_sv_sam[KKP_SV_PATTERN_LSB+:16];
@@ -99,6 +121,18 @@ module kkp_servo #(
       burst_offset_q  <= cfg_sv_burst[KKP_SV_BOFF_LSB+:12];
       burst_length_q  <= cfg_sv_burst[KKP_SV_BLEN_LSB+:8];
       burst_spacing_q <= cfg_sv_burst[KKP_SV_BSP_LSB+:9];
+      rro_enable_q    <= take_rro;
+      rro_threshold_q <= cfg_sv_rro[KKP_SV_RTHR_LSB+:16];
+      rro_start_q     <= cfg_sv_rwin[KKP_SV_RSTART_LSB+:12];
+      rro_end_q       <= cfg_sv_rwin[KKP_SV_REND_LSB+:12];
+      rro_pattern_q   <= cfg_sv_rmark[KKP_SV_RPAT_LSB+:8];
+      if (rro_bits_in == 5'd0) begin
+        rro_bits_q <= 5'd1;
+      end else if (rro_bits_in > RRO_BITS_MAX) begin
+        rro_bits_q <= RRO_BITS_MAX;
+      end else begin
+        rro_bits_q <= rro_bits_in;
+      end
     end
   end
 
@@ -108,6 +142,7 @@ module kkp_servo #(
   wire [LANES*10-1:0] g_z;
   wire [LANES*18-1:0] c2_corr;
   wire [LANES*14-1:0] gd_dibit;
+  wire [(56+LANES)*13-1:0] s_recent;
   reg  [      IW-1:0] base_q;
   wire [      IW-1:0] c2_base;
   wire [      IW-1:0] gd_base;
@@ -138,7 +173,8 @@ module kkp_servo #(
       .g_z     (g_z),
       .pattern (pattern_q),
       .c2_corr (c2_corr),
-      .gd_dibit(gd_dibit)
+      .gd_dibit(gd_dibit),
+      .s_recent(s_recent)
   );
 
   kkp_servo_mark #(
@@ -148,8 +184,8 @@ module kkp_servo #(
       .rst_n    (rst_n),
       .c2_corr  (c2_corr),
       .c2_base  (c2_base),
-      .win_start(win_start_q),
-      .win_end  (win_end_q),
+      .win_start({4'd0, win_start_q}),
+      .win_end  ({4'd0, win_end_q}),
       .threshold(threshold_q),
       .start    (take),
       .searching(state_q == ST_SEARCH),
@@ -224,18 +260,53 @@ module kkp_servo #(
   );
 
   // ---------------------------------------------------------------------------
+  // RRO field
+  // ---------------------------------------------------------------------------
+  wire        rro_open;
+  wire        rro_ending;
+  wire        rro_vld;
+  wire [63:0] rro_word;
+
+  kkp_servo_rro #(
+      .LANES(LANES)
+  ) u_rro (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_recent     (s_recent),
+      .c2_base      (c2_base),
+      .gd_dibit     (gd_dibit),
+      .gd_base      (gd_base),
+      .start        (take),
+      .start_open   (take_rro),
+      .load         (load_q),
+      .position     (position_q),
+      .servo_missing(mark_missing),
+      .gate_level   (ctl_sv_level),
+      .bits         (rro_bits_q),
+      .threshold    (rro_threshold_q),
+      .win_start    (rro_start_q),
+      .win_end      (rro_end_q),
+      .pattern      (rro_pattern_q),
+      .conf_thr     (conf_thr_q),
+      .wedge        (wedge_q),
+      .open         (rro_open),
+      .ending       (rro_ending),
+      .word_vld     (rro_vld),
+      .word         (rro_word)
+  );
+
+  // ---------------------------------------------------------------------------
   // Wedge control
   // ---------------------------------------------------------------------------
+  // The PES part of a wedge ends with the mark missing or with burst D's
+  // amplitude. An RRO field still open then keeps the wedge in ST_RRO.
   wire       last_amp;
   wire       inject;
-  wire       pop;
+  wire       room_next;
   reg  [1:0] state_next;
-  reg  [1:0] out_cnt_q;
-  wire [1:0] out_cnt_next;
 
   assign last_amp = amp_vld && (amp_burst == 2'd3) && (state_q == ST_DATA);
   assign inject = mark_missing || last_amp;
-  assign out_cnt_next = out_cnt_q + {1'b0, inject} - {1'b0, pop};
 
   always @(*) begin
     state_next = state_q;
@@ -254,6 +325,11 @@ module kkp_servo #(
       end
       ST_DATA: begin
         if (last_amp) begin
+          state_next = (rro_open && !rro_ending) ? ST_RRO : ST_IDLE;
+        end
+      end
+      ST_RRO: begin
+        if (rro_ending) begin
           state_next = ST_IDLE;
         end
       end
@@ -267,13 +343,11 @@ module kkp_servo #(
       base_q     <= BASE_IDLE;
       position_q <= {IW{1'b0}};
       load_q     <= 1'b0;
-      out_cnt_q  <= 2'd0;
       rdy_q      <= 1'b0;
     end else begin
-      state_q   <= state_next;
-      load_q    <= mark_found;
-      out_cnt_q <= out_cnt_next;
-      rdy_q     <= (state_next == ST_IDLE) && (out_cnt_next < OUT_MAX);
+      state_q <= state_next;
+      load_q  <= mark_found;
+      rdy_q   <= (state_next == ST_IDLE) && room_next;
       if (take) begin
         base_q <= {IW{1'b0}};
       end else if (state_next == ST_IDLE) begin
@@ -290,12 +364,9 @@ module kkp_servo #(
   // ---------------------------------------------------------------------------
   // PES and result queue
   // ---------------------------------------------------------------------------
-  wire        word_vld;
-  wire [63:0] word;
-  /* verilator lint_off UNUSEDSIGNAL */  // the credit count keeps the queue from filling
-  wire        queue_rdy;
-  wire [ 1:0] queue_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire        pes_vld;
+  wire [63:0] pes_word;
+  wire        pes_last;
 
   kkp_servo_pes u_pes (
       .clk         (clk),
@@ -309,25 +380,26 @@ module kkp_servo #(
       .tok_track   (track),
       .tok_conf    (confidence),
       .tok_low_conf(low_conf),
-      .word_vld    (word_vld),
-      .word        (word)
+      .tok_last    (!rro_enable_q),
+      .word_vld    (pes_vld),
+      .word        (pes_word),
+      .word_last   (pes_last)
   );
 
-  kkp_fifo #(
-      .WIDTH(64),
-      .DEPTH(2)
-  ) u_queue (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_vld  (word_vld),
-      .in_rdy  (queue_rdy),
-      .in_data (word),
-      .out_vld (m_servo_tvalid),
-      .out_rdy (m_servo_tready),
-      .out_data(m_servo_tdata),
-      .level   (queue_level)
+  kkp_servo_outq u_outq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take          (take),
+      .pes_vld       (pes_vld),
+      .pes_word      (pes_word),
+      .pes_last      (pes_last),
+      .rro_vld       (rro_vld),
+      .rro_word      (rro_word),
+      .m_servo_tvalid(m_servo_tvalid),
+      .m_servo_tready(m_servo_tready),
+      .m_servo_tdata (m_servo_tdata),
+      .m_servo_tlast (m_servo_tlast),
+      .room_next     (room_next)
   );
-
-  assign pop = m_servo_tvalid && m_servo_tready;
 
 endmodule

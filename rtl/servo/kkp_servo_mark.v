@@ -10,8 +10,8 @@ module kkp_servo_mark #(
 
     input wire [LANES*18-1:0] c2_corr,
     input wire [        15:0] c2_base,
-    input wire [        11:0] win_start,
-    input wire [        11:0] win_end,
+    input wire [        15:0] win_start,
+    input wire [        15:0] win_end,
     input wire [        15:0] threshold,
     input wire                start,
     input wire                searching,
@@ -59,18 +59,13 @@ module kkp_servo_mark #(
   reg     [   LANES-1:0] ge_next;
   reg     [   LANES-1:0] win_next;
   reg     [      IW-1:0] index;
-  wire    [      IW-1:0] win_start_x;
-  wire    [      IW-1:0] win_end_x;
-
-  assign win_start_x = {{(IW - 12) {1'b0}}, win_start};
-  assign win_end_x   = {{(IW - 12) {1'b0}}, win_end};
 
   // Sample indices before the wedge start are negative and never in the window
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       index = c2_base + lane[IW-1:0];
       ge_next[lane] = ($signed(c2_corr[lane*CW+:CW]) >= $signed({2'b00, threshold}));
-      win_next[lane] = !index[IW-1] && (index >= win_start_x) && (index <= win_end_x);
+      win_next[lane] = !index[IW-1] && (index >= win_start) && (index <= win_end);
     end
   end
 
@@ -87,7 +82,7 @@ module kkp_servo_mark #(
       c3_ge    <= ge_next;
       c3_win   <= start ? {LANES{1'b0}} : win_next;
       c3_base  <= c2_base;
-      c3_reach <= !start && !c2_base[IW-1] && (c2_base + LAST_LANE >= win_end_x);
+      c3_reach <= !start && !c2_base[IW-1] && (c2_base + LAST_LANE >= win_end);
     end
   end
 

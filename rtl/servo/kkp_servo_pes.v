@@ -18,9 +18,11 @@ module kkp_servo_pes (
     input wire [15:0] tok_track,
     input wire [ 7:0] tok_conf,
     input wire        tok_low_conf,
+    input wire        tok_last,
 
     output reg        word_vld,
-    output reg [63:0] word
+    output reg [63:0] word,
+    output reg        word_last
 );
 
   `include "kkp_regs.vh"
@@ -32,7 +34,7 @@ module kkp_servo_pes (
   localparam integer DFW = AW + 1;
   localparam integer SW = AW + 2;
   localparam integer QW = 13;
-  localparam integer TAG_W = 46;
+  localparam integer TAG_W = 47;
   localparam [15:0] HALF_TRACK = 16'd2048;
 
   // ---------------------------------------------------------------------------
@@ -68,6 +70,7 @@ module kkp_servo_pes (
   reg         [   15:0] ps1_track;
   reg         [    7:0] ps1_conf;
   reg                   ps1_low;
+  reg                   ps1_last;
   reg signed  [DFW-1:0] ps1_n;
   reg signed  [DFW-1:0] ps1_m;
   reg         [ SW-1:0] ps1_s;
@@ -87,6 +90,7 @@ module kkp_servo_pes (
       ps1_track   <= 16'd0;
       ps1_conf    <= 8'd0;
       ps1_low     <= 1'b0;
+      ps1_last    <= 1'b0;
       ps1_n       <= {DFW{1'b0}};
       ps1_m       <= {DFW{1'b0}};
       ps1_s       <= {SW{1'b0}};
@@ -97,6 +101,7 @@ module kkp_servo_pes (
       ps1_track   <= tok_track;
       ps1_conf    <= tok_conf;
       ps1_low     <= tok_low_conf;
+      ps1_last    <= tok_last;
       ps1_n       <= tok_track[0] ? -diff_ab : diff_ab;
       ps1_m       <= tok_track[0] ? -diff_cd : diff_cd;
       ps1_s       <= {2'b00, amp_a_q} + {2'b00, amp_b_q} + {2'b00, amp_c_q} + {2'b00, amp_d};
@@ -112,7 +117,7 @@ module kkp_servo_pes (
   reg           ps2_region_m;
   reg           ps2_neg_n;
   reg           ps2_neg_m;
-  reg  [  41:0] ps2_fields;
+  reg  [  42:0] ps2_fields;
   wire [AW-1:0] abs_n;
   wire [AW-1:0] abs_m;
 
@@ -128,7 +133,7 @@ module kkp_servo_pes (
       ps2_region_m <= 1'b0;
       ps2_neg_n    <= 1'b0;
       ps2_neg_m    <= 1'b0;
-      ps2_fields   <= 42'd0;
+      ps2_fields   <= 43'd0;
     end else begin
       ps2_vld      <= ps1_vld;
       ps2_num      <= (abs_n > abs_m) ? abs_m : abs_n;
@@ -136,7 +141,7 @@ module kkp_servo_pes (
       ps2_region_m <= (abs_n > abs_m);
       ps2_neg_n    <= ps1_n[DFW-1];
       ps2_neg_m    <= ps1_m[DFW-1];
-      ps2_fields   <= {ps1_missing, ps1_low, ps1_conf, ps1_track, ps1_wedge};
+      ps2_fields   <= {ps1_last, ps1_missing, ps1_low, ps1_conf, ps1_track, ps1_wedge};
     end
   end
 
@@ -172,6 +177,7 @@ module kkp_servo_pes (
   // ---------------------------------------------------------------------------
   // Stage PS4: PES and result word
   // ---------------------------------------------------------------------------
+  wire        last;
   wire        missing;
   wire        low_conf;
   wire [ 7:0] conf;
@@ -186,7 +192,7 @@ module kkp_servo_pes (
   wire [15:0] magnitude;
   wire [15:0] pes;
 
-  assign {missing, low_conf, conf, track, wedge, zero_sum, region_m, neg_n_out,
+  assign {last, missing, low_conf, conf, track, wedge, zero_sum, region_m, neg_n_out,
           neg_m_out} = div_tag;
   assign q_ext = {3'd0, quotient};
   assign towards = neg_m_out ? (HALF_TRACK + q_ext) : (HALF_TRACK - q_ext);
@@ -195,10 +201,12 @@ module kkp_servo_pes (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_vld <= 1'b0;
-      word     <= 64'd0;
+      word_vld  <= 1'b0;
+      word      <= 64'd0;
+      word_last <= 1'b0;
     end else begin
-      word_vld <= div_vld;
+      word_vld  <= div_vld;
+      word_last <= last;
       word[KKP_SVR_WEDGE_LSB+:16] <= wedge;
       word[KKP_SVR_TRACK_LSB+:16] <= missing ? 16'd0 : track;
       word[KKP_SVR_PES_LSB+:16] <= pes;

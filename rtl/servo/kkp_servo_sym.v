@@ -11,8 +11,9 @@ module kkp_servo_sym #(
     input wire [LANES*10-1:0] g_z,
     input wire [        15:0] pattern,
 
-    output reg [LANES*18-1:0] c2_corr,
-    output reg [LANES*14-1:0] gd_dibit
+    output reg  [    LANES*18-1:0] c2_corr,
+    output reg  [    LANES*14-1:0] gd_dibit,
+    output wire [(56+LANES)*13-1:0] s_recent
 );
 
   // ---------------------------------------------------------------------------
@@ -28,6 +29,8 @@ module kkp_servo_sym #(
   localparam integer GROUPS = 4;
   localparam integer ZHIST = SYMBOL;
   localparam integer SHIST = SYMBOL * (MARK - 1);
+  // Symbols behind the RRO mark correlation, which spans eight symbols
+  localparam integer RHIST = SYMBOL * 7;
 
   integer                           lane;
   integer                           index;
@@ -78,6 +81,7 @@ module kkp_servo_sym #(
   wire [(SHIST+LANES)*SW-1:0] s_win;
 
   assign s_win = {s_row, s_hist_q};
+  assign s_recent = s_win[(SHIST-RHIST)*SW+:(RHIST+LANES)*SW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -112,13 +112,18 @@ module tb_kkp_servo_core #(
       .ctl_sv_cmd_vld  (cmd_vld),
       .ctl_sv_cmd_rdy  (cmd_rdy),
       .ctl_sv_cmd_wedge(cmd_wedge),
+      .ctl_sv_level    (1'b1),
       .cfg_sv_sam      (cfg_sv_sam),
       .cfg_sv_win      (cfg_sv_win),
       .cfg_sv_fmt      (cfg_sv_fmt),
       .cfg_sv_burst    (cfg_sv_burst),
+      .cfg_sv_rro      (32'd0),
+      .cfg_sv_rwin     (32'd0),
+      .cfg_sv_rmark    (32'd0),
       .m_servo_tvalid  (m_servo_tvalid),
       .m_servo_tready  (m_servo_tready),
-      .m_servo_tdata   (m_servo_tdata)
+      .m_servo_tdata   (m_servo_tdata),
+      .m_servo_tlast   ()
   );
 
   always #1 clk = ~clk;

@@ -66,6 +66,7 @@ module kkp_top #(
     output wire                           m_servo_tvalid,
     input  wire                           m_servo_tready,
     output wire [63:0]                    m_servo_tdata,
+    output wire                           m_servo_tlast,
 
     output wire                           irq
 );
@@ -87,6 +88,9 @@ module kkp_top #(
   localparam [31:0] RST_SV_WIN        = 32'h01FF_017F;
   localparam [31:0] RST_SV_FMT        = 32'h1004_0110;
   localparam [31:0] RST_SV_BURST      = 32'h0504_0111;
+  localparam [31:0] RST_SV_RRO        = 32'h04B0_0C00;
+  localparam [31:0] RST_SV_RWIN       = 32'h02A0_0280;
+  localparam [31:0] RST_SV_RMARK      = 32'h0000_00E4;
 
   // ==========================================================================
   // Reset
@@ -121,6 +125,7 @@ module kkp_top #(
   wire                         wr_stat_rdy;
   wire [63:0]                  wr_stat_data;
   wire                         ctl_sv_gate;
+  wire                         ctl_sv_level;
   wire                         ctl_sv_cmd_vld;
   wire                         ctl_sv_cmd_rdy;
   wire [15:0]                  ctl_sv_cmd_wedge;
@@ -141,6 +146,9 @@ module kkp_top #(
   wire [31:0]                  cfg_sv_win;
   wire [31:0]                  cfg_sv_fmt;
   wire [31:0]                  cfg_sv_burst;
+  wire [31:0]                  cfg_sv_rro;
+  wire [31:0]                  cfg_sv_rwin;
+  wire [31:0]                  cfg_sv_rmark;
 
   // front end, per reader
   wire [READERS-1:0]           fe_vld_r;
@@ -281,7 +289,10 @@ module kkp_top #(
       .RST_SV_SAM   (RST_SV_SAM),
       .RST_SV_WIN   (RST_SV_WIN),
       .RST_SV_FMT   (RST_SV_FMT),
-      .RST_SV_BURST (RST_SV_BURST)
+      .RST_SV_BURST (RST_SV_BURST),
+      .RST_SV_RRO   (RST_SV_RRO),
+      .RST_SV_RWIN  (RST_SV_RWIN),
+      .RST_SV_RMARK (RST_SV_RMARK)
   ) u_ctrl (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -325,6 +336,7 @@ module kkp_top #(
       .wr_stat_rdy     (wr_stat_rdy),
       .wr_stat_data    (wr_stat_data),
       .ctl_sv_gate     (ctl_sv_gate),
+      .ctl_sv_level    (ctl_sv_level),
       .ctl_sv_cmd_vld  (ctl_sv_cmd_vld),
       .ctl_sv_cmd_rdy  (ctl_sv_cmd_rdy),
       .ctl_sv_cmd_wedge(ctl_sv_cmd_wedge),
@@ -346,7 +358,10 @@ module kkp_top #(
       .cfg_sv_sam      (cfg_sv_sam),
       .cfg_sv_win      (cfg_sv_win),
       .cfg_sv_fmt      (cfg_sv_fmt),
-      .cfg_sv_burst    (cfg_sv_burst)
+      .cfg_sv_burst    (cfg_sv_burst),
+      .cfg_sv_rro      (cfg_sv_rro),
+      .cfg_sv_rwin     (cfg_sv_rwin),
+      .cfg_sv_rmark    (cfg_sv_rmark)
   );
 
   // ==========================================================================
@@ -388,13 +403,18 @@ module kkp_top #(
       .ctl_sv_cmd_vld  (ctl_sv_cmd_vld),
       .ctl_sv_cmd_rdy  (ctl_sv_cmd_rdy),
       .ctl_sv_cmd_wedge(ctl_sv_cmd_wedge),
+      .ctl_sv_level    (ctl_sv_level),
       .cfg_sv_sam      (cfg_sv_sam),
       .cfg_sv_win      (cfg_sv_win),
       .cfg_sv_fmt      (cfg_sv_fmt),
       .cfg_sv_burst    (cfg_sv_burst),
+      .cfg_sv_rro      (cfg_sv_rro),
+      .cfg_sv_rwin     (cfg_sv_rwin),
+      .cfg_sv_rmark    (cfg_sv_rmark),
       .m_servo_tvalid  (m_servo_tvalid),
       .m_servo_tready  (m_servo_tready),
-      .m_servo_tdata   (m_servo_tdata)
+      .m_servo_tdata   (m_servo_tdata),
+      .m_servo_tlast   (m_servo_tlast)
   );
 
   // ==========================================================================

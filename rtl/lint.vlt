@@ -4,7 +4,8 @@
 `verilator_config
 
 // The servo demodulator times each wedge from its command handshake, which
-// the control unit raises with the passed gate, so the gate itself is unread.
+// the control unit raises with the passed gate, and reads the raw gate level
+// for the RRO field, so the passed gate itself is unread.
 lint_off -rule UNUSEDSIGNAL -file "*/kkp_top.v" -match "*ctl_sv_gate*"
 
 

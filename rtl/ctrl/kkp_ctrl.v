@@ -21,7 +21,10 @@ module kkp_ctrl #(
     parameter         [31:0] RST_SV_SAM    = 32'd0,
     parameter         [31:0] RST_SV_WIN    = 32'd0,
     parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0
+    parameter         [31:0] RST_SV_BURST  = 32'd0,
+    parameter         [31:0] RST_SV_RRO    = 32'd0,
+    parameter         [31:0] RST_SV_RWIN   = 32'd0,
+    parameter         [31:0] RST_SV_RMARK  = 32'd0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -71,6 +74,7 @@ module kkp_ctrl #(
     input  wire [ 63:0] wr_stat_data,
     // Servo demodulator
     output wire         ctl_sv_gate,
+    output wire         ctl_sv_level,
     output wire         ctl_sv_cmd_vld,
     input  wire         ctl_sv_cmd_rdy,
     output wire [ 15:0] ctl_sv_cmd_wedge,
@@ -94,7 +98,10 @@ module kkp_ctrl #(
     output wire [ 31:0] cfg_sv_sam,
     output wire [ 31:0] cfg_sv_win,
     output wire [ 31:0] cfg_sv_fmt,
-    output wire [ 31:0] cfg_sv_burst
+    output wire [ 31:0] cfg_sv_burst,
+    output wire [ 31:0] cfg_sv_rro,
+    output wire [ 31:0] cfg_sv_rwin,
+    output wire [ 31:0] cfg_sv_rmark
 );
 
   // ===========================================================================
@@ -186,7 +193,10 @@ module kkp_ctrl #(
       .RST_SV_SAM   (RST_SV_SAM),
       .RST_SV_WIN   (RST_SV_WIN),
       .RST_SV_FMT   (RST_SV_FMT),
-      .RST_SV_BURST (RST_SV_BURST)
+      .RST_SV_BURST (RST_SV_BURST),
+      .RST_SV_RRO   (RST_SV_RRO),
+      .RST_SV_RWIN  (RST_SV_RWIN),
+      .RST_SV_RMARK (RST_SV_RMARK)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -215,6 +225,9 @@ module kkp_ctrl #(
       .cfg_sv_win       (cfg_sv_win),
       .cfg_sv_fmt       (cfg_sv_fmt),
       .cfg_sv_burst     (cfg_sv_burst),
+      .cfg_sv_rro       (cfg_sv_rro),
+      .cfg_sv_rwin      (cfg_sv_rwin),
+      .cfg_sv_rmark     (cfg_sv_rmark),
       .abort_req        (abort_req),
       .timeout_cycles   (timeout_cycles),
       .snr_thr          (snr_thr),
@@ -268,6 +281,7 @@ module kkp_ctrl #(
       .ctl_wd_rdy       (ctl_wd_rdy),
       .ctl_wd_data      (ctl_wd_data),
       .ctl_sv_gate      (ctl_sv_gate),
+      .ctl_sv_level     (ctl_sv_level),
       .ctl_sv_cmd_vld   (ctl_sv_cmd_vld),
       .ctl_sv_cmd_rdy   (ctl_sv_cmd_rdy),
       .ctl_sv_cmd_wedge (ctl_sv_cmd_wedge),

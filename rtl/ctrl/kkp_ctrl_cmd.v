@@ -31,6 +31,7 @@ module kkp_ctrl_cmd #(
     output wire [ 63:0] ctl_wd_data,
     // Servo demodulator
     output reg          ctl_sv_gate,
+    output wire         ctl_sv_level,
     output reg          ctl_sv_cmd_vld,
     input  wire         ctl_sv_cmd_rdy,
     output reg  [ 15:0] ctl_sv_cmd_wedge,
@@ -315,6 +316,7 @@ module kkp_ctrl_cmd #(
   assign rd_rise = rd_gate && !rd_gate_q;
   assign wr_rise = wr_gate && !wr_gate_q;
   assign sv_rise = servo_gate && !servo_gate_q;
+  assign ctl_sv_level = servo_gate_q;
 
   assign rd_claim = rd_rise && frags_left && !cur_write_q && !cur_abort_q && !in_frag;
   assign wr_claim = wr_rise && frags_left && cur_write_q && !cur_abort_q && !in_frag;

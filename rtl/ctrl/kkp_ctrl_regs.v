@@ -20,7 +20,10 @@ module kkp_ctrl_regs #(
     parameter         [31:0] RST_SV_SAM    = 32'd0,
     parameter         [31:0] RST_SV_WIN    = 32'd0,
     parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0
+    parameter         [31:0] RST_SV_BURST  = 32'd0,
+    parameter         [31:0] RST_SV_RRO    = 32'd0,
+    parameter         [31:0] RST_SV_RWIN   = 32'd0,
+    parameter         [31:0] RST_SV_RMARK  = 32'd0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -52,6 +55,9 @@ module kkp_ctrl_regs #(
     output reg  [ 31:0] cfg_sv_win,
     output reg  [ 31:0] cfg_sv_fmt,
     output reg  [ 31:0] cfg_sv_burst,
+    output reg  [ 31:0] cfg_sv_rro,
+    output reg  [ 31:0] cfg_sv_rwin,
+    output reg  [ 31:0] cfg_sv_rmark,
     // Controls
     output reg          abort_req,
     output reg  [ 31:0] timeout_cycles,
@@ -306,6 +312,9 @@ module kkp_ctrl_regs #(
       KKP_R_SV_WIN:    rvalue = cfg_sv_win;
       KKP_R_SV_FMT:    rvalue = cfg_sv_fmt;
       KKP_R_SV_BURST:  rvalue = cfg_sv_burst;
+      KKP_R_SV_RRO:    rvalue = cfg_sv_rro;
+      KKP_R_SV_RWIN:   rvalue = cfg_sv_rwin;
+      KKP_R_SV_RMARK:  rvalue = cfg_sv_rmark;
       KKP_R_ZONE_CMD:  rvalue = {23'd0, zone_cmd_read_q, 2'd0, zone_cmd_idx_q};
       KKP_R_ZONE_VLD0: rvalue = zone_valid_q[31:0];
       KKP_R_ZONE_VLD1: rvalue = zone_valid_q[63:32];
@@ -352,6 +361,9 @@ module kkp_ctrl_regs #(
       cfg_sv_win      <= RST_SV_WIN;
       cfg_sv_fmt      <= RST_SV_FMT;
       cfg_sv_burst    <= RST_SV_BURST;
+      cfg_sv_rro      <= RST_SV_RRO;
+      cfg_sv_rwin     <= RST_SV_RWIN;
+      cfg_sv_rmark    <= RST_SV_RMARK;
       cfg_np_wr       <= 1'b0;
       irq_en_q        <= 32'd0;
       timeout_cycles  <= 32'd0;
@@ -387,6 +399,9 @@ module kkp_ctrl_regs #(
           KKP_R_SV_WIN: cfg_sv_win <= merge(cfg_sv_win, wbits, byte_mask);
           KKP_R_SV_FMT: cfg_sv_fmt <= merge(cfg_sv_fmt, wbits, byte_mask);
           KKP_R_SV_BURST: cfg_sv_burst <= merge(cfg_sv_burst, wbits, byte_mask);
+          KKP_R_SV_RRO: cfg_sv_rro <= merge(cfg_sv_rro, wbits, byte_mask);
+          KKP_R_SV_RWIN: cfg_sv_rwin <= merge(cfg_sv_rwin, wbits, byte_mask);
+          KKP_R_SV_RMARK: cfg_sv_rmark <= merge(cfg_sv_rmark, wbits, byte_mask);
           KKP_R_NP_IDX: cfg_np_idx <= merge(cfg_np_idx, wbits, byte_mask);
           KKP_R_NP_DATA: begin
             cfg_np_data <= merge(cfg_np_data, wbits, byte_mask);

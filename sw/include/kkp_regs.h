@@ -42,6 +42,9 @@
 #define KKP_R_ZONE_CMD        0x080u
 #define KKP_R_ZONE_VLD0       0x084u
 #define KKP_R_ZONE_VLD1       0x088u
+#define KKP_R_SV_RRO          0x090u
+#define KKP_R_SV_RWIN         0x094u
+#define KKP_R_SV_RMARK        0x098u
 #define KKP_R_ZONE_W(n)       (0x0A0u + 4u * (uint32_t)(n))   /* n = 0 to 7 */
 
 #define KKP_R_STAT_SNAP       0x0C0u
@@ -100,6 +103,16 @@
 #define KKP_SV_BURST(offset, length, spacing)                                   \
   (((uint32_t)(offset) & 0xFFFu) | (((uint32_t)(length) & 0xFFu) << 12) |       \
    (((uint32_t)(spacing) & 0x1FFu) << 20))
+#define KKP_SV_RRO(enable, bits, thr)                                           \
+  (((uint32_t)(enable) & 0x1u) | (((uint32_t)(bits) & 0x1Fu) << 8) |            \
+   (((uint32_t)(thr) & 0xFFFFu) << 16))
+#define KKP_SV_RRO_ENABLE     (1u << 0)
+#define KKP_SV_RWIN(start, end)         (((uint32_t)(start) & 0xFFFu) | (((uint32_t)(end) & 0xFFFu) << 16))
+#define KKP_SV_RMARK(pattern)           ((uint32_t)(pattern) & 0xFFu)
+
+#define KKP_SV_RRO_RESET      0x04B00C00u   /* disabled, 12 bits a value, threshold 1200 */
+#define KKP_SV_RWIN_RESET     0x02A00280u   /* 640 to 672 samples after the mark */
+#define KKP_SV_RMARK_RESET    0x000000E4u
 
 /* ---------------------------------------------------------------------------
  * Zone entry (256 bits as eight words, W0 first)
@@ -172,13 +185,22 @@
 #define KKP_F_WFAULT          (1u << 8)
 
 /* ---------------------------------------------------------------------------
- * Servo result word
+ * Servo result words
  * --------------------------------------------------------------------------- */
 #define KKP_SV_WEDGE(w)       ((uint32_t)(((w) >> 48) & 0xFFFFu))
 #define KKP_SV_TRACK(w)       ((uint32_t)(((w) >> 32) & 0xFFFFu))
 #define KKP_SV_PES(w)         ((int16_t)(((w) >> 16) & 0xFFFFu))   /* LSB 1/4096 track */
 #define KKP_SV_CONF(w)        ((uint32_t)(((w) >> 8) & 0xFFu))
+#define KKP_SV_FLAGS(w)       ((uint32_t)((w) & 0xFFu))
 #define KKP_SV_MARK_MISSING   (1u << 0)
 #define KKP_SV_LOW_CONF       (1u << 1)
+#define KKP_SV_TYPE_RRO       (1u << 7)     /* 0 on a PES word */
+#define KKP_SV_IS_RRO(w)      ((KKP_SV_FLAGS(w) & KKP_SV_TYPE_RRO) != 0u)
+
+/* RRO word: wedge, confidence and the flags above as in the PES word */
+#define KKP_SV_RRO_READ(w)    ((int16_t)(((w) >> 32) & 0xFFFFu))   /* LSB 1/4096 track */
+#define KKP_SV_RRO_WRITE(w)   ((int16_t)(((w) >> 16) & 0xFFFFu))   /* LSB 1/4096 track */
+#define KKP_SV_RPARITY_READ   (1u << 2)
+#define KKP_SV_RPARITY_WRITE  (1u << 3)
 
 #endif /* KKP_REGS_H */

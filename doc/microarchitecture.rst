@@ -229,10 +229,12 @@ demodulator must take it before the next servo gate rises, or that wedge is
 ignored as a gate edge with no command.
 
 ``kkp_servo`` times each wedge from the handshake of ``ctl_sv_cmd_vld`` and
-``ctl_sv_cmd_rdy`` and does not read ``ctl_sv_gate``. Its ready is a register,
-high while no wedge is being demodulated up to its burst amplitudes and fewer
-than two result words are held behind them, so a command is normally taken in
-the cycle it is offered.
+``ctl_sv_cmd_rdy`` and does not read ``ctl_sv_gate``. It reads ``ctl_sv_level``,
+which is ``servo_gate`` delayed by one register and not qualified by a command,
+only to end an RRO field at the gate's fall. Its ready is a register, high while
+no wedge's samples are being taken and at most one earlier wedge has words held
+or reserved behind them, so a command is normally taken in the cycle it is
+offered.
 
 Equalizer statistics
 --------------------
@@ -284,8 +286,25 @@ windows, in which each lane's sample is multiplied by a cosine and a sine from a
 32-entry table and summed into one accumulator pair. Each finished burst enters
 an eight-step CORDIC, and the fourth burst's amplitude starts the PES stages,
 whose normalization is a restoring division of 13 stages. A missing mark enters
-the same stages, so results leave in command order. The result pipeline holds at
-most two results, which the two-entry output queue can always take.
+the same stages, so PES words leave in command order.
+
+With the RRO fields enabled (``kkp_servo_rro``), the same wedge pipeline also
+forms the RRO mark correlation of every lane from the symbol values, and a
+second instance of the mark search places the RRO mark in its window. The RRO
+dibits are then selected from the dibit delay line as the Gray dibits are, and
+shifted into the read and write values with their parities and the weakest
+magnitude. The servo gate level is delayed so that it reaches the end-of-field
+logic together with the decisions of the same row. The field therefore ends in
+one stage for all of its causes (last dibit, RRO window passed, gate low or
+servo mark missing), and the word leaves at the same latency for each.
+
+``kkp_servo_outq`` merges the two word streams into the four-word output queue.
+An RRO word that is finished before its PES word, as after an early gate fall or
+a missing servo mark, waits in a two-entry holding queue and enters the output
+queue in the cycle after its PES word. Each command reserves one word, or two
+with the fields enabled, and a command is taken only while at most one earlier
+wedge holds words, so the output queue never overflows and the words of two
+wedges never interleave.
 
 The PES budget of each build is given in the following table. The burst DFTs
 accumulate one group of samples per cycle, so the stages after the last sample
@@ -307,6 +326,23 @@ Total, against the limit of 48              33            33
 
 The total is measured in both builds by the unit tests ``test-servo_large`` and
 ``test-servo_small``, which check the cycle of every result word taken without
-backpressure. The unit alone meets the 3.0 ns clock at the slow corner in
+backpressure.
+
+The RRO word's budget is given in the following table, counted from the cycle
+that carries the RRO field's last sample. The same count applies from the last
+sample of the RRO window and from the gate's first low cycle.
+
+=========================================== ============= =============
+Stage after the named cycle                 Large build   Small build
+=========================================== ============= =============
+ADC port register                           1             1
+DC removal and gain                         2             2
+Symbol, dibit and dibit delay               4             4
+Dibit select                                1             1
+Value and parity update                     1             1
+RRO word into the holding queue             1             1
+Output queue register                       1             1
+Total, against the limit of 48              11            11
+=========================================== ============= ============= The unit alone meets the 3.0 ns clock at the slow corner in
 synthesis (``make synth-servo``: 25,674 cells, 4,442 um2, worst slack 198 ps at the
 result port and 371 ps between registers, on the burst product stage).

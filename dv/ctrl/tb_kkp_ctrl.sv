@@ -66,7 +66,7 @@ module tb_kkp_ctrl;
   wire  [ 15:0] ctl_sv_cmd_wedge;
   logic         eq_mse_vld = 1'b0;
   logic [ 15:0] eq_mse = '0;
-  wire  [ 31:0] cfg_word              [14];
+  wire  [ 31:0] cfg_word              [17];
   wire          cfg_np_wr;
   wire  [ 31:0] cfg_np_idx;
   wire  [ 31:0] cfg_np_data;
@@ -141,10 +141,13 @@ module tb_kkp_ctrl;
       .cfg_sv_sam      (cfg_word[10]),
       .cfg_sv_win      (cfg_word[11]),
       .cfg_sv_fmt      (cfg_word[12]),
-      .cfg_sv_burst    (cfg_word[13])
+      .cfg_sv_burst    (cfg_word[13]),
+      .cfg_sv_rro      (cfg_word[14]),
+      .cfg_sv_rwin     (cfg_word[15]),
+      .cfg_sv_rmark    (cfg_word[16])
   );
 
-  localparam logic [11:0] CFG_ADDR[14] = '{
+  localparam logic [11:0] CFG_ADDR[17] = '{
       KKP_R_TA_THR,
       KKP_R_TA_GUARD,
       KKP_R_SM_CFG,
@@ -158,7 +161,10 @@ module tb_kkp_ctrl;
       KKP_R_SV_SAM,
       KKP_R_SV_WIN,
       KKP_R_SV_FMT,
-      KKP_R_SV_BURST
+      KKP_R_SV_BURST,
+      KKP_R_SV_RRO,
+      KKP_R_SV_RWIN,
+      KKP_R_SV_RMARK
   };
 
   // ===========================================================================

@@ -141,7 +141,7 @@ task automatic test_apb();
   reg_expect(KKP_R_STAT_SNR, 32'h7FFF_0000, "STAT_SNR after reset");
 
   // Configuration registers and their outputs
-  for (int i = 0; i < 14; i++) begin
+  for (int i = 0; i < 17; i++) begin
     reg_expect(CFG_ADDR[i], 32'd0, "configuration reset value");
     value = rand_word();
     reg_write(CFG_ADDR[i], value);

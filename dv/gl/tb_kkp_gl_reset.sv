@@ -64,6 +64,7 @@ module tb_kkp_gl_reset #(
   wire [15:0] m_nrz_pcomp;
   wire        m_servo_tvalid;
   wire [63:0] m_servo_tdata;
+  wire        m_servo_tlast;
   wire        irq;
 
   kkp_top u_dut (
@@ -107,6 +108,7 @@ module tb_kkp_gl_reset #(
       .m_servo_tvalid(m_servo_tvalid),
       .m_servo_tready(1'b1),
       .m_servo_tdata (m_servo_tdata),
+      .m_servo_tlast (m_servo_tlast),
       .irq           (irq)
   );
 

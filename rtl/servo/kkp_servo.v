@@ -139,17 +139,17 @@ module kkp_servo #(
   // ---------------------------------------------------------------------------
   // Input, symbols and mark search
   // ---------------------------------------------------------------------------
-  wire [LANES*10-1:0] g_z;
-  wire [LANES*18-1:0] c2_corr;
-  wire [LANES*14-1:0] gd_dibit;
+  wire [     LANES*10-1:0] g_z;
+  wire [     LANES*18-1:0] c2_corr;
+  wire [     LANES*14-1:0] gd_dibit;
   wire [(56+LANES)*13-1:0] s_recent;
-  reg  [      IW-1:0] base_q;
-  wire [      IW-1:0] c2_base;
-  wire [      IW-1:0] gd_base;
-  reg  [         1:0] state_q;
-  wire                mark_found;
-  wire                mark_missing;
-  wire [      IW-1:0] mark_position;
+  reg  [           IW-1:0] base_q;
+  wire [           IW-1:0] c2_base;
+  wire [           IW-1:0] gd_base;
+  reg  [              1:0] state_q;
+  wire                     mark_found;
+  wire                     mark_missing;
+  wire [           IW-1:0] mark_position;
 
   assign c2_base = base_q - C2_BACK;
   assign gd_base = base_q - GD_BACK;
@@ -306,7 +306,7 @@ module kkp_servo #(
   reg  [1:0] state_next;
 
   assign last_amp = amp_vld && (amp_burst == 2'd3) && (state_q == ST_DATA);
-  assign inject = mark_missing || last_amp;
+  assign inject   = mark_missing || last_amp;
 
   always @(*) begin
     state_next = state_q;

@@ -80,15 +80,15 @@ module kkp_servo_outq (
   // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
-  wire              queue_vld;
-  wire [  WORD_W:0] queue_in;
-  wire [  WORD_W:0] queue_out;
+  wire            queue_vld;
+  wire [WORD_W:0] queue_in;
+  wire [WORD_W:0] queue_out;
   /* verilator lint_off UNUSEDSIGNAL */  // reservations keep the queue from filling
-  wire              queue_rdy;
-  wire [       2:0] queue_level;
+  wire            queue_rdy;
+  wire [     2:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              pop;
-  wire              pop_last;
+  wire            pop;
+  wire            pop_last;
 
   assign queue_vld = pes_vld || rro_write;
   assign queue_in  = pes_vld ? {pes_last, pes_word} : {1'b1, hold_word};

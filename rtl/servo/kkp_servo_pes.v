@@ -205,7 +205,7 @@ module kkp_servo_pes (
       word      <= 64'd0;
       word_last <= 1'b0;
     end else begin
-      word_vld  <= div_vld;
+      word_vld <= div_vld;
       word_last <= last;
       word[KKP_SVR_WEDGE_LSB+:16] <= wedge;
       word[KKP_SVR_TRACK_LSB+:16] <= missing ? 16'd0 : track;

@@ -60,15 +60,15 @@ module kkp_servo_rro #(
   localparam integer GATE_DELAY = 7;
   localparam [IW-1:0] NO_WINDOW = {IW{1'b1}};
 
-  integer lane;
-  integer group;
-  integer index;
+  integer                          lane;
+  integer                          group;
+  integer                          index;
 
   // ---------------------------------------------------------------------------
   // Stage RC1: partial correlations
   // ---------------------------------------------------------------------------
-  reg signed [              PW-1:0] partial [0:LANES*GROUPS-1];
-  reg signed [              PW-1:0] term;
+  reg signed [             PW-1:0] partial  [0:LANES*GROUPS-1];
+  reg signed [             PW-1:0] term;
   reg        [LANES*GROUPS*PW-1:0] rc1_part;
 
   always @(*) begin
@@ -105,7 +105,7 @@ module kkp_servo_rro #(
   // ---------------------------------------------------------------------------
   // Stage RC2: correlation, aligned with the servo mark's
   // ---------------------------------------------------------------------------
-  reg signed [      RW-1:0] corr    [0:LANES-1];
+  reg signed [      RW-1:0] corr     [0:LANES-1];
   reg        [LANES*CW-1:0] rc2_corr;
 
   always @(*) begin
@@ -352,11 +352,11 @@ module kkp_servo_rro #(
   reg       low_conf;
 
   always @(*) begin
-    confidence = weakest_q[MW-1] ? 8'd255 : weakest_q[MW-2:4];
-    low_conf   = (confidence < conf_thr);
-    word       = 64'd0;
+    confidence                  = weakest_q[MW-1] ? 8'd255 : weakest_q[MW-2:4];
+    low_conf                    = (confidence < conf_thr);
+    word                        = 64'd0;
     word[KKP_SVR_WEDGE_LSB+:16] = wedge;
-    word[KKP_SVR_F_TYPE] = 1'b1;
+    word[KKP_SVR_F_TYPE]        = 1'b1;
     if (decoded_q) begin
       word[KKP_SVR_RREAD_LSB+:16]  = read_q;
       word[KKP_SVR_RWRITE_LSB+:16] = write_q;

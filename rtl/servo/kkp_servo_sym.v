@@ -11,8 +11,8 @@ module kkp_servo_sym #(
     input wire [LANES*10-1:0] g_z,
     input wire [        15:0] pattern,
 
-    output reg  [    LANES*18-1:0] c2_corr,
-    output reg  [    LANES*14-1:0] gd_dibit,
+    output reg  [     LANES*18-1:0] c2_corr,
+    output reg  [     LANES*14-1:0] gd_dibit,
     output wire [(56+LANES)*13-1:0] s_recent
 );
 

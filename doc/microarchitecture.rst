@@ -343,6 +343,8 @@ Value and parity update                     1             1
 RRO word into the holding queue             1             1
 Output queue register                       1             1
 Total, against the limit of 48              11            11
-=========================================== ============= ============= The unit alone meets the 3.0 ns clock at the slow corner in
-synthesis (``make synth-servo``: 25,674 cells, 4,442 um2, worst slack 198 ps at the
-result port and 371 ps between registers, on the burst product stage).
+=========================================== ============= =============
+
+The unit alone meets the 3.0 ns clock at the slow corner in
+synthesis (``make synth-servo``: 32,333 cells, 5,450 um2, worst slack 216 ps at the
+result port and 295 ps between registers, on the RRO mark search).

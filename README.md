@@ -193,9 +193,12 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +148 to +326 ps | `synth-UNIT` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +144 to +326 ps | `synth-UNIT` |
 | Whole block, large build | 2,390,746 | 577,867 | +61 ps | `synth-large` |
 | Whole block, small build | 2,055,172 | 444,553 | +52 ps | `synth-small` |
+
+The whole-block rows were taken before the servo demodulator gained its RRO
+fields, which added about 6,000 cells to that unit and a few hundred to ctrl.
 
 In both builds the worst path runs from the acquisition estimator's weight sum
 (`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
@@ -228,9 +231,9 @@ Port clock).
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
 | sbuf, whole at SLOTS=4 (`pnr-sbuf`) | 205,567 | 211,111 | 52% | +81 / +15 | +202 / +1 | 0 | 0 | 1,662 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 19,217 | 4,444 | 53% | +96 / +27 | +224 / +10 | 0 | 0 | 102 |
+| ctrl (`pnr-ctrl`) | 19,011 | 4,466 | 53% | +112 / +20 | +235 / +10 | 0 | 0 | 87 |
 | wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
-| servo (`pnr-servo`) | 28,818 | 4,701 | 52% | +189 / +25 | +289 / +7 | 0 | 0 | 169 |
+| servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 117 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
 | ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
 

@@ -56,7 +56,10 @@ commands on an AXI4-Stream.
   both sync marks and splits, and pattern-dependent precompensation.
 - Servo demodulator on reader 0 ahead of the delay line: address mark at the
   largest correlation within one symbol of the first threshold crossing, soft Gray-coded track ID with a confidence, four bursts by single-bin
-  DFT and a PES in 1/4,096 track.
+  DFT and a PES in 1/4,096 track. With the repeatable-runout fields enabled,
+  an RRO mark search after burst D and a second word per wedge with the read
+  and write corrections, their parities and a confidence, framed by
+  `m_servo_tlast`.
 - Control unit with the APB4 bridge, 64-entry zone table, command and servo
   queues, fragment counting with splits, illegal-command handling, abort and
   timeout, in-order status and statistics.

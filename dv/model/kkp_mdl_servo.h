@@ -19,21 +19,45 @@ extern "C" {
 #define KKP_REG_SV_WIN     0x074
 #define KKP_REG_SV_FMT     0x078
 #define KKP_REG_SV_BURST   0x07C
+#define KKP_REG_SV_RRO     0x090
+#define KKP_REG_SV_RWIN    0x094
+#define KKP_REG_SV_RMARK   0x098
 
 #define KKP_SV_SAM_RESET   0x096046F8u
 #define KKP_SV_WIN_RESET   0x01FF017Fu
 #define KKP_SV_FMT_RESET   0x10040110u
 #define KKP_SV_BURST_RESET 0x05040111u
+#define KKP_SV_RRO_RESET   0x04B00C00u
+#define KKP_SV_RWIN_RESET  0x02A00280u
+#define KKP_SV_RMARK_RESET 0x000000E4u
 
 /* Latency from the named sample to the result word, cycles */
-#define KKP_SV_LAT_FOUND   33
-#define KKP_SV_LAT_MISSING 26
+#define KKP_SV_LAT_FOUND    33
+#define KKP_SV_LAT_MISSING  26
+#define KKP_SV_LAT_RRO      24
+#define KKP_SV_LAT_RRO_NONE 26
+#define KKP_SV_LAT_RRO_GATE 12
+
+/* How an RRO word was formed */
+#define KKP_SV_RRO_DECODED 0 /* RRO mark found, values decided            */
+#define KKP_SV_RRO_NO_MARK 1 /* no RRO crossing in the RRO window         */
+#define KKP_SV_RRO_GATE    2 /* servo gate low before the field's end     */
+#define KKP_SV_RRO_MISSING 3 /* servo mark missing                        */
+
+/* What the servo writer recorded after burst D */
+#define KKP_SV_REC_FIELDS  0x1 /* pad, RRO mark and values                */
+#define KKP_SV_REC_ERASED  0x2 /* RRO mark left erased                    */
+#define KKP_SV_REC_PAR_RD  0x4 /* read value with the wrong parity bit    */
+#define KKP_SV_REC_PAR_WR  0x8 /* write value with the wrong parity bit   */
 
 typedef struct {
     uint32_t sam;
     uint32_t win;
     uint32_t fmt;
     uint32_t burst;
+    uint32_t rro;
+    uint32_t rwin;
+    uint32_t rmark;
 } kkp_sv_regs_t;
 
 typedef struct {
@@ -49,6 +73,12 @@ typedef struct {
     int offset;     /* BOFF */
     int length;     /* BLEN */
     int spacing;    /* BSP  */
+    int rro_enable;
+    int rro_bits;   /* B    */
+    int rro_threshold;
+    int rro_start;  /* RS   */
+    int rro_end;    /* RE   */
+    int rro_pattern;
 } kkp_sv_fmt_t;
 
 void kkp_sv_fields(const kkp_sv_regs_t *regs, kkp_sv_fmt_t *fmt);
@@ -64,6 +94,10 @@ typedef struct {
     double         shift;     /* pattern later than nominal, samples          */
     int            mark;      /* 0 records preamble in place of the mark      */
     kkp_asperity_t asp;       /* wedge samples                                */
+    int            recorded;  /* KKP_SV_REC_* flags                           */
+    int            rro_read;  /* recorded values, within B bits               */
+    int            rro_write;
+    int            drop;      /* wedge sample whose cycle has the gate low, -1 */
     kkp_sv_regs_t  regs;      /* as the script left them at the command       */
 } kkp_sv_cmd_t;
 
@@ -78,6 +112,16 @@ typedef struct {
     long long due_cycle;
     uint64_t  word;
     uint64_t  mask;
+
+    /* RRO word, present when the latched SV_RRO.ENABLE is set */
+    int       rro;
+    int       rro_outcome;     /* KKP_SV_RRO_*                              */
+    long long rro_named_cycle; /* field's or window's last sample, gate low */
+    long long rro_due_cycle;
+    uint64_t  rro_word;
+    int       recorded;
+    int       rro_read;        /* recorded values, sign-extended from B bits */
+    int       rro_write;
 } kkp_sv_result_t;
 
 typedef struct kkp_sv kkp_sv_t;
@@ -140,6 +184,17 @@ typedef struct {
     long long amplitude[4];
     int      pes;
     int      flags;
+
+    /* RRO field */
+    int      rro_outcome;  /* KKP_SV_RRO_*, -1 with the fields disabled     */
+    int      rro_mark;     /* q                                             */
+    int      rro_named;    /* q + 32 (B + 1), p + RE, or -1                 */
+    uint32_t rro_bits;     /* u_0 in bit 2B + 1                             */
+    int      rro_weakest;  /* smallest |h_i|                                */
+    int      rro_read;
+    int      rro_write;
+    int      rro_confidence;
+    int      rro_flags;
 } kkp_sv_demod_t;
 
 /* Samples from sample 0 that a wedge's demodulation may read */
@@ -148,7 +203,18 @@ int kkp_sv_samples_needed(const kkp_sv_fmt_t *fmt);
 /* Bit-true demodulation of reader 0's samples from sample 0 */
 void kkp_sv_demod(const int *samples, int count, int lanes, const kkp_sv_fmt_t *fmt,
                   kkp_sv_demod_t *out);
+
+/* As kkp_sv_demod, with the servo gate low from cycle fall on, counted from
+ * the cycle of sample 0 (-1 when it stays high). Only cycles after the
+ * wedge's start, from 2 on, can end the RRO field. */
+void kkp_sv_demod_gate(const int *samples, int count, int lanes, const kkp_sv_fmt_t *fmt,
+                       int fall, kkp_sv_demod_t *out);
+
 uint64_t kkp_sv_word(int wedge, const kkp_sv_demod_t *d);
+uint64_t kkp_sv_rro_word(int wedge, const kkp_sv_demod_t *d);
+
+/* Value of the low B bits of v as a B-bit two's complement number */
+int kkp_sv_sign_extend(int v, int bits);
 
 #ifdef __cplusplus
 }

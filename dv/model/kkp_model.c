@@ -168,6 +168,7 @@ typedef struct {
     int       ready;
     long long last_frag;   /* read sector's last fragment, -1 otherwise */
     long long sector;      /* capture sector of a legal read, -1 otherwise */
+    int       last;        /* m_servo_tlast                                */
 } expect_t;
 
 typedef struct {
@@ -325,6 +326,7 @@ struct kkp_model {
     queue_t        nrz;
     queue_t        servo;
     queue_t        servo_info;
+    queue_t        servo_rro;
     kkp_sv_t      *sv;
 
     session_t      session;
@@ -415,6 +417,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     queue_init(&m->nrz, sizeof(nrz_t));
     queue_init(&m->servo, sizeof(expect_t));
     queue_init(&m->servo_info, sizeof(kkp_sv_result_t));
+    queue_init(&m->servo_rro, sizeof(kkp_sv_result_t));
     m->sv = kkp_sv_new(readers, lanes);
     for (k = 0; k < STREAMS; k++)
         queue_init(&m->stream[k], sizeof(record_t));
@@ -471,6 +474,7 @@ void kkp_model_free(void *model)
     queue_free(&m->nrz);
     queue_free(&m->servo);
     queue_free(&m->servo_info);
+    queue_free(&m->servo_rro);
     kkp_sv_free(m->sv);
     for (k = 0; k < STREAMS; k++)
         queue_free(&m->stream[k]);
@@ -2001,6 +2005,19 @@ int kkp_model_exp_servo(void *model, long long *word, long long *mask)
     return 1;
 }
 
+int kkp_model_exp_servo_last(void *model, long long *word, long long *mask, int *last)
+{
+    model_t *m = (model_t *)model;
+    expect_t e;
+
+    if (!queue_pop(&m->servo, &e))
+        return 0;
+    *word = e.word;
+    *mask = e.mask;
+    *last = e.last;
+    return 1;
+}
+
 int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long long *due_cycle,
                           int *wedge, int *track, double *pos)
 {
@@ -2015,6 +2032,24 @@ int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long 
     *wedge = r.wedge;
     *track = r.track;
     *pos = r.pos;
+    return 1;
+}
+
+int kkp_model_servo_rro(void *model, int *outcome, long long *named_cycle, long long *due_cycle,
+                        int *wedge, int *recorded, int *rro_read, int *rro_write)
+{
+    model_t *m = (model_t *)model;
+    kkp_sv_result_t r;
+
+    if (!queue_pop(&m->servo_rro, &r))
+        return 0;
+    *outcome = r.rro_outcome;
+    *named_cycle = r.rro_named_cycle;
+    *due_cycle = r.rro_due_cycle;
+    *wedge = r.wedge;
+    *recorded = r.recorded;
+    *rro_read = r.rro_read;
+    *rro_write = r.rro_write;
     return 1;
 }
 
@@ -2691,8 +2726,15 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
             e.word = (long long)res.word;
             e.mask = (long long)res.mask;
             e.ready = 1;
+            e.last = !res.rro;
             queue_push(&m->servo, &e);
             queue_push(&m->servo_info, &res);
+            if (res.rro) {
+                e.word = (long long)res.rro_word;
+                e.last = 1;
+                queue_push(&m->servo, &e);
+                queue_push(&m->servo_rro, &res);
+            }
         }
     }
 

@@ -48,7 +48,8 @@
  *       fragment has no gate are expected to report aborted with zero data
  *       beats. A read may not stop between the parts of its split sector.
  *   servo wedge=W [track=T] [pos=P] [width=R] [shift=S] [mark=on|off]
- *         [ta=START,LEN,AMP]
+ *         [ta=START,LEN,AMP] [rro=R,W] [rro_parity=read|write|both]
+ *         [rro_mark=on|erased] [drop=N]
  *       A servo command and the wedge it reads, in the format of the servo
  *       registers as the script has left them. The wedge carries track ID T
  *       (default 0) in Gray code. The reader, R tracks wide (default 1.0),
@@ -65,6 +66,15 @@
  *       them when the wedge starts, so a servo register written after a
  *       servo command reaches that command's wedge in the block and not in
  *       the model.
+ *       rro records the RRO fields after burst D on every track: the pad,
+ *       the RRO mark of SV_RMARK and the read value R and write value W as
+ *       SV_RRO.BITS dibits each with its even parity dibit. R and W must
+ *       fit that many bits as two's complement numbers. Without rro the
+ *       medium after burst D is erased. rro_parity records the wrong parity
+ *       dibit for the read value, the write value or both, and
+ *       rro_mark=erased leaves the RRO mark erased. drop lowers servo_gate
+ *       from the cycle that carries wedge sample N (N at least 64), so a
+ *       drop before the RRO field's end gives the RRO word of a gate fall.
  *   stats read
  *   stats snap
  *   stats clear
@@ -84,7 +94,7 @@
  *   reg ADDRESS=VALUE
  *       An APB write. The model follows TA_THR, TA_GUARD, SM_CFG, SM_WIN,
  *       LOOP_GAIN, LMS_GAIN, SKEW, DEC_CFG, FE_CFG, the servo registers
- *       SV_SAM to SV_BURST, NP_IDX and NP_DATA (an NP_DATA write sets the
+ *       SV_SAM to SV_BURST and SV_RRO to SV_RMARK, NP_IDX and NP_DATA (an NP_DATA write sets the
  *       soft-detector entry NP_IDX). The servo registers and the
  *       soft-detector table start at their reset values, and every other
  *       register the script does not write is taken as 0.
@@ -323,8 +333,13 @@ long long kkp_model_played(void *model);
 long long kkp_model_medium_reads(void *model);
 
 /* Next expected m_servo word with a mask of the bits the model predicts.
- * Returns 1 or 0 as above. */
+ * Returns 1 or 0 as above. A wedge gives its PES word and, when its latched
+ * SV_RRO.ENABLE is set, its RRO word next. */
 int kkp_model_exp_servo(void *model, long long *word, long long *mask);
+
+/* As kkp_model_exp_servo, from the same queue, with the word's expected
+ * m_servo_tlast. */
+int kkp_model_exp_servo_last(void *model, long long *word, long long *mask, int *last);
 
 /* Truth and timing of the servo wedges, in the order they were played.
  * found is 1 when the predicted word has the mark, named_cycle is the model
@@ -335,6 +350,31 @@ int kkp_model_exp_servo(void *model, long long *word, long long *mask);
  * Returns 1 with a wedge, 0 when none is queued. */
 int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long long *due_cycle,
                           int *wedge, int *track, double *pos);
+
+/* Outcome of an RRO word */
+#define KKP_RRO_DECODED 0 /* RRO mark found and both values decided        */
+#define KKP_RRO_NO_MARK 1 /* no RRO crossing in the RRO window             */
+#define KKP_RRO_GATE    2 /* servo_gate low before the RRO field's end     */
+#define KKP_RRO_MISSING 3 /* servo mark missing                            */
+
+/* What the wedge has recorded after burst D */
+#define KKP_RRO_REC_FIELDS 0x1 /* pad, RRO mark and both values             */
+#define KKP_RRO_REC_ERASED 0x2 /* RRO mark left erased                      */
+#define KKP_RRO_REC_PAR_RD 0x4 /* read value with the wrong parity bit      */
+#define KKP_RRO_REC_PAR_WR 0x8 /* write value with the wrong parity bit     */
+
+/* Truth and timing of the RRO words, in the order they were played, one for
+ * each wedge whose latched SV_RRO.ENABLE is set. outcome is a KKP_RRO_*
+ * value. named_cycle is the model cycle whose samples hold sample
+ * q + 32 (B + 1) (decoded) or p + RE (no crossing), the first cycle after
+ * the wedge's start with servo_gate low (gate), or sample WE (servo mark
+ * missing). due_cycle is the cycle the RRO word is due on m_servo when its
+ * PES word was taken in the cycle it was offered. recorded holds the
+ * KKP_RRO_REC_* flags of the wedge, and rro_read and rro_write the values
+ * recorded, sign-extended from B bits, which a clean read returns. Returns
+ * 1 with a word, 0 when none is queued. */
+int kkp_model_servo_rro(void *model, int *outcome, long long *named_cycle, long long *due_cycle,
+                        int *wedge, int *recorded, int *rro_read, int *rro_write);
 
 /* Unit-boundary streams (KKP_STREAM_*). Records are queued only for the
  * streams whose bit is set in the mask given to kkp_model_watch (every

@@ -26,6 +26,11 @@ typedef struct {
     double   clean[GEN_MAX];
     double   dc;
     double   sigma;
+    int      rro_flags;
+    int      rro_pattern;
+    int      rro_bits;
+    int      rro_value[2];
+    double   rro_scale;
 } sv_gen_t;
 
 static double uniform(sv_gen_t *g)
@@ -54,6 +59,22 @@ void *sv_gen_new(int seed)
 void sv_gen_free(void *h) { free(h); }
 
 int sv_gen_rand(void *h, int range) { return (int)(uniform((sv_gen_t *)h) * range) % range; }
+
+/* RRO fields of the wedges that follow: flags bit 0 records them after burst
+ * D, bit 1 leaves the RRO mark erased, bits 2 and 3 record the wrong parity
+ * bit for the read and the write value. bits is B (1 to 16), and the values
+ * are recorded in their low B bits. scale scales the value dibits. */
+void sv_gen_rro(void *h, int flags, int pattern, int bits, int rro_read, int rro_write,
+                double scale)
+{
+    sv_gen_t *g = (sv_gen_t *)h;
+    g->rro_flags = flags;
+    g->rro_pattern = pattern & 0xFF;
+    g->rro_bits = bits < 1 ? 1 : bits > 16 ? 16 : bits;
+    g->rro_value[0] = rro_read;
+    g->rro_value[1] = rro_write;
+    g->rro_scale = scale;
+}
 
 /* Overlap of a reader one pitch wide at y with stripes centred on c + 2k */
 static double overlap(double y, double c)
@@ -84,7 +105,7 @@ int sv_gen_wedge(void *h, int lead, int pre_symbols, int pattern, int mark, int 
     sv_gen_t *g = (sv_gen_t *)h;
     double weight[PARTS];
     const double centre[4] = {0.5, -0.5, 0.0, 1.0};
-    int ncell = GEN_MAX / 2, part, at, i, k, mark_end, tracks[2];
+    int ncell = GEN_MAX / 2, part, at, i, k, mark_end, tracks[2], rro_start, rro_end, end;
     double y = track + offset;
 
     memset(cells, -1, sizeof cells);
@@ -120,7 +141,34 @@ int sv_gen_wedge(void *h, int lead, int pre_symbols, int pattern, int mark, int 
         }
     }
 
-    g->length = mark_end + boff + 3 * bsp + blen + 32;
+    /* RRO pad, mark and value dibits on both tracks, after burst D */
+    end = mark_end + boff + 3 * bsp + blen;
+    rro_start = end + 16 + 64;
+    rro_end = rro_start + 32 * (g->rro_bits + 1);
+    if ((g->rro_flags & 1) && rro_end / 2 < ncell) {
+        for (part = 0; part < 2; part++) {
+            int v;
+            at = (end + 16) / 2;
+            for (i = 0; i < 8; i++) {
+                if (g->rro_flags & 2) at += 4;
+                else put_symbol(cells[part], &at, (g->rro_pattern >> (7 - i)) & 1);
+            }
+            for (v = 0; v < 2; v++) {
+                int parity = (g->rro_flags >> (2 + v)) & 1;
+                for (i = g->rro_bits - 1; i >= 0; i--) {
+                    int one = (g->rro_value[v] >> i) & 1;
+                    parity ^= one;
+                    put_symbol(cells[part], &at, one);
+                    put_symbol(cells[part], &at, !one);
+                }
+                put_symbol(cells[part], &at, parity);
+                put_symbol(cells[part], &at, !parity);
+            }
+        }
+        end = rro_end;
+    }
+
+    g->length = end + 32;
     if (g->length > GEN_MAX) g->length = GEN_MAX;
     g->sigma = sigma;
     g->dc = dc;
@@ -144,6 +192,8 @@ int sv_gen_wedge(void *h, int lead, int pre_symbols, int pattern, int mark, int 
                 /* Gray cells are scaled for the low-confidence cases */
                 if (part < 2 && 2 * c >= mark_end + 1 && 2 * c < mark_end + 1 + 16 * gray_bits)
                     step *= gray_scale;
+                if (part < 2 && (g->rro_flags & 1) && 2 * c >= rro_start && 2 * c < rro_end)
+                    step *= g->rro_scale;
                 u = t - (2.0 * c - 0.5);
                 v += wscale * step * amp / (1.0 + (2.0 * u / pw50) * (2.0 * u / pw50));
             }

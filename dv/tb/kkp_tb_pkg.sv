@@ -33,6 +33,13 @@ package kkp_tb_pkg;
   import "DPI-C" function int kkp_model_wdata_held(input chandle m);
   import "DPI-C" function int kkp_model_exp_servo(input chandle m, output longint word,
                                                   output longint mask);
+  import "DPI-C" function int kkp_model_exp_servo_last(input chandle m, output longint word,
+                                                       output longint mask, output int last);
+  import "DPI-C" function int kkp_model_servo_rro(input chandle m, output int outcome,
+                                                  output longint named_cycle,
+                                                  output longint due_cycle, output int wedge,
+                                                  output int recorded, output int rro_read,
+                                                  output int rro_write);
   import "DPI-C" function int kkp_model_exp_stream(input chandle m, input int stream,
                                                    output bit [2047:0] rec);
   import "DPI-C" function int kkp_model_exp_read_info(input chandle m, output longint sector,
@@ -59,6 +66,16 @@ package kkp_tb_pkg;
   localparam int GATE_WR       = 2;
   localparam int GATE_SERVO    = 4;
   localparam int GATE_NRZ      = 8;
+
+  localparam int RRO_DECODED   = 0;
+  localparam int RRO_NO_MARK   = 1;
+  localparam int RRO_GATE      = 2;
+  localparam int RRO_MISSING   = 3;
+
+  localparam int RRO_REC_FIELDS = 1;
+  localparam int RRO_REC_ERASED = 2;
+  localparam int RRO_REC_PAR_RD = 4;
+  localparam int RRO_REC_PAR_WR = 8;
 
   localparam int STREAM_FE     = 0;
   localparam int STREAM_BD     = 1;

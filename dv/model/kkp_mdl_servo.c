@@ -18,6 +18,8 @@
 #define SV_MARK_LAST   (SV_LEAD + SV_SYMBOL * (SV_PRE_SYMBOLS + SV_SAM_SYMBOLS) - 1)
 #define SV_BURSTS      4
 #define SV_PEAK_SPAN   8
+#define SV_RRO_PAD     16
+#define SV_RRO_SYMBOLS 8
 
 /* Samples recorded after the last sample the demodulator may read, so that
  * pulse tails reach it, and cycles the gate stays up behind them */
@@ -111,16 +113,39 @@ void kkp_sv_fields(const kkp_sv_regs_t *regs, kkp_sv_fmt_t *fmt)
     fmt->offset = (int)(regs->burst & 0xFFFu);
     fmt->length = (int)((regs->burst >> 12) & 0xFFu);
     fmt->spacing = (int)((regs->burst >> 20) & 0x1FFu);
+    fmt->rro_enable = (int)(regs->rro & 1u);
+    fmt->rro_bits = (int)((regs->rro >> 8) & 0x1Fu);
+    if (fmt->rro_bits == 0)
+        fmt->rro_bits = 1;
+    if (fmt->rro_bits > 16)
+        fmt->rro_bits = 16;
+    fmt->rro_threshold = (int)(regs->rro >> 16);
+    fmt->rro_start = (int)(regs->rwin & 0xFFFu);
+    fmt->rro_end = (int)((regs->rwin >> 16) & 0xFFFu);
+    fmt->rro_pattern = (int)(regs->rmark & 0xFFu);
+}
+
+int kkp_sv_sign_extend(int v, int bits)
+{
+    v &= (1 << bits) - 1;
+    return (v >> (bits - 1)) & 1 ? v - (1 << bits) : v;
 }
 
 /* The last sample of a peak window opened at WE, then the bursts behind a
- * mark found there */
+ * mark found there, then an RRO field behind an RRO peak window opened at RE */
 int kkp_sv_samples_needed(const kkp_sv_fmt_t *fmt)
 {
     int mark = fmt->end + SV_PEAK_SPAN - 1;
     int bursts = mark + fmt->offset + (SV_BURSTS - 1) * fmt->spacing + fmt->length;
+    int last = mark > bursts ? mark : bursts;
 
-    return (mark > bursts ? mark : bursts) + 1;
+    if (fmt->rro_enable) {
+        int field = mark + fmt->rro_end + SV_PEAK_SPAN - 1 + 32 * (fmt->rro_bits + 1);
+
+        if (field > last)
+            last = field;
+    }
+    return last + 1;
 }
 
 /* ---------------------------------------------------------------------------
@@ -138,6 +163,9 @@ kkp_sv_t *kkp_sv_new(int readers, int lanes)
     sv->regs.win = KKP_SV_WIN_RESET;
     sv->regs.fmt = KKP_SV_FMT_RESET;
     sv->regs.burst = KKP_SV_BURST_RESET;
+    sv->regs.rro = KKP_SV_RRO_RESET;
+    sv->regs.rwin = KKP_SV_RWIN_RESET;
+    sv->regs.rmark = KKP_SV_RMARK_RESET;
     return sv;
 }
 
@@ -168,12 +196,22 @@ int kkp_sv_reg(kkp_sv_t *sv, uint32_t address, uint32_t value)
     case KKP_REG_SV_WIN:   sv->regs.win = value;   return 1;
     case KKP_REG_SV_FMT:   sv->regs.fmt = value;   return 1;
     case KKP_REG_SV_BURST: sv->regs.burst = value; return 1;
+    case KKP_REG_SV_RRO:   sv->regs.rro = value;   return 1;
+    case KKP_REG_SV_RWIN:  sv->regs.rwin = value;  return 1;
+    case KKP_REG_SV_RMARK: sv->regs.rmark = value; return 1;
     default:                                       return 0;
     }
 }
 
-void kkp_sv_add(kkp_sv_t *sv, int index, kkp_sv_cmd_t *cmd)
+int kkp_sv_add(kkp_sv_t *sv, int index, kkp_sv_cmd_t *cmd)
 {
+    kkp_sv_fmt_t fmt;
+
+    kkp_sv_fields(&sv->regs, &fmt);
+    if ((cmd->recorded & KKP_SV_REC_FIELDS) &&
+        (kkp_sv_sign_extend(cmd->rro_read, fmt.rro_bits) != cmd->rro_read ||
+         kkp_sv_sign_extend(cmd->rro_write, fmt.rro_bits) != cmd->rro_write))
+        return -1;
     sv->entry = (sv_entry_t *)realloc(sv->entry, (size_t)(sv->entries + 1) * sizeof *sv->entry);
     if (!sv->entry) {
         fprintf(stderr, "kkp_model: out of memory\n");
@@ -184,6 +222,7 @@ void kkp_sv_add(kkp_sv_t *sv, int index, kkp_sv_cmd_t *cmd)
     sv->entry[sv->entries].cmd = *cmd;
     sv->entry[sv->entries].served = 0;
     sv->entries++;
+    return 0;
 }
 
 int kkp_sv_next(const kkp_sv_t *sv)
@@ -254,12 +293,32 @@ int kkp_sv_window_enter(kkp_sv_t *sv, double pos, double advance, int lanes)
 /* ---------------------------------------------------------------------------
  * Recorded pattern
  * ------------------------------------------------------------------------- */
-static void put_symbol(int8_t *level, int at, int one)
+static void put_symbol(int8_t *level, int count, int at, int one)
 {
     int k;
 
-    for (k = 0; k < SV_SYMBOL; k++)
+    for (k = 0; k < SV_SYMBOL && at + k < count; k++)
         level[at + k] = (int8_t)(((k < SV_SYMBOL / 2) == (one != 0)) ? 1 : -1);
+}
+
+/* A dibit for each of the value's low B bits, most significant first, then
+ * its even parity dibit, inverted on demand */
+static int put_rro_value(int8_t *level, int count, int at, int value, int bits, int wrong)
+{
+    int parity = wrong;
+    int b;
+
+    for (b = bits - 1; b >= 0; b--) {
+        int one = (value >> b) & 1;
+
+        parity ^= one;
+        put_symbol(level, count, at, one);
+        put_symbol(level, count, at + SV_SYMBOL, !one);
+        at += 2 * SV_SYMBOL;
+    }
+    put_symbol(level, count, at, parity);
+    put_symbol(level, count, at + SV_SYMBOL, !parity);
+    return at + 2 * SV_SYMBOL;
 }
 
 /* NRZ level of every recorded sample at radial position r (tracks). The
@@ -276,15 +335,15 @@ static void pattern(const kkp_sv_cmd_t *cmd, const kkp_sv_fmt_t *fmt, double r, 
     for (k = 0; k < count; k++)
         level[k] = -1;
     for (k = 0; k < SV_PRE_SYMBOLS; k++, at += SV_SYMBOL)
-        put_symbol(level, at, 1);
+        put_symbol(level, count, at, 1);
     for (k = 0; k < SV_SAM_SYMBOLS; k++, at += SV_SYMBOL)
-        put_symbol(level, at, cmd->mark ? (fmt->pattern >> (15 - k)) & 1 : 1);
+        put_symbol(level, count, at, cmd->mark ? (fmt->pattern >> (15 - k)) & 1 : 1);
 
     for (b = fmt->gray_bits - 1; b >= 0; b--) {
         int one = (int)((gray >> b) & 1u);
 
-        put_symbol(level, at, one);
-        put_symbol(level, at + SV_SYMBOL, !one);
+        put_symbol(level, count, at, one);
+        put_symbol(level, count, at + SV_SYMBOL, !one);
         at += 2 * SV_SYMBOL;
     }
 
@@ -297,6 +356,18 @@ static void pattern(const kkp_sv_cmd_t *cmd, const kkp_sv_fmt_t *fmt, double r, 
         for (k = 0; k < fmt->length && start + k < count; k++)
             level[start + k] = (int8_t)((k % fmt->period) < fmt->period / 2 ? 1 : -1);
     }
+
+    /* RRO pad, mark and values, the same on every track */
+    if (!(cmd->recorded & KKP_SV_REC_FIELDS))
+        return;
+    at = SV_MARK_LAST + 1 + fmt->offset + (SV_BURSTS - 1) * fmt->spacing + fmt->length + SV_RRO_PAD;
+    for (k = 0; k < SV_RRO_SYMBOLS; k++, at += SV_SYMBOL)
+        if (!(cmd->recorded & KKP_SV_REC_ERASED))
+            put_symbol(level, count, at, (fmt->rro_pattern >> (7 - k)) & 1);
+    at = put_rro_value(level, count, at, cmd->rro_read, fmt->rro_bits,
+                       (cmd->recorded & KKP_SV_REC_PAR_RD) != 0);
+    put_rro_value(level, count, at, cmd->rro_write, fmt->rro_bits,
+                  (cmd->recorded & KKP_SV_REC_PAR_WR) != 0);
 }
 
 /* The edges of track bands and burst stripes cut the reader's span into
@@ -398,6 +469,8 @@ void kkp_sv_start(kkp_sv_t *sv, const kkp_chan_cfg_t *cfg, double ratio, long lo
     sv->sample0 = -3ll * sv->lanes;
     sv->gate_on = 0;
     sv->gate_off = (cycles - 4) * sv->lanes;
+    if (e->cmd.drop >= 0 && e->cmd.drop / sv->lanes * sv->lanes < sv->gate_off)
+        sv->gate_off = e->cmd.drop / sv->lanes * sv->lanes;
     sv->play_end = (cycles - 2) * sv->lanes;
     sv->gate_cycle = cycle + 2;
     sv->captures = 0;
@@ -463,7 +536,8 @@ int kkp_sv_capture(kkp_sv_t *sv, const int *samples, long long cycle, kkp_sv_res
         return 0;
 
     sv->playing = 0;
-    kkp_sv_demod(sv->captured, sv->captures, sv->lanes, &sv->fmt, &d);
+    kkp_sv_demod_gate(sv->captured, sv->captures, sv->lanes, &sv->fmt,
+                      (int)(sv->gate_off / sv->lanes), &d);
     memset(res, 0, sizeof *res);
     res->index = sv->cur->index;
     res->wedge = sv->cur->cmd.wedge;
@@ -475,6 +549,37 @@ int kkp_sv_capture(kkp_sv_t *sv, const int *samples, long long cycle, kkp_sv_res
     res->due_cycle = res->named_cycle + (d.found ? KKP_SV_LAT_FOUND : KKP_SV_LAT_MISSING);
     res->word = kkp_sv_word(sv->cur->cmd.wedge, &d);
     res->mask = ~0ull;
+
+    res->rro = sv->fmt.rro_enable;
+    res->recorded = sv->cur->cmd.recorded;
+    res->rro_read = kkp_sv_sign_extend(sv->cur->cmd.rro_read, sv->fmt.rro_bits);
+    res->rro_write = kkp_sv_sign_extend(sv->cur->cmd.rro_write, sv->fmt.rro_bits);
+    if (res->rro) {
+        long long after = res->due_cycle + 1;
+
+        res->rro_outcome = d.rro_outcome;
+        res->rro_word = kkp_sv_rro_word(sv->cur->cmd.wedge, &d);
+        switch (d.rro_outcome) {
+        case KKP_SV_RRO_DECODED:
+            res->rro_named_cycle = sv->gate_cycle + d.rro_named / sv->lanes;
+            res->rro_due_cycle = res->rro_named_cycle + KKP_SV_LAT_RRO;
+            break;
+        case KKP_SV_RRO_NO_MARK:
+            res->rro_named_cycle = sv->gate_cycle + d.rro_named / sv->lanes;
+            res->rro_due_cycle = res->rro_named_cycle + KKP_SV_LAT_RRO_NONE;
+            break;
+        case KKP_SV_RRO_GATE:
+            res->rro_named_cycle = sv->gate_cycle + sv->gate_off / sv->lanes;
+            res->rro_due_cycle = res->rro_named_cycle + KKP_SV_LAT_RRO_GATE;
+            break;
+        default:
+            res->rro_named_cycle = res->named_cycle;
+            res->rro_due_cycle = after;
+            break;
+        }
+        if (res->rro_due_cycle < after)
+            res->rro_due_cycle = after;
+    }
     parts_clear(sv);
     return 1;
 }
@@ -544,6 +649,98 @@ static long long signed_q(long long v, long long q)
     return v < 0 ? -q : q;
 }
 
+/* RRO mark correlation r[n], with symbols before sample 7 taken as zero */
+static long long rro_corr(const long long *s, int n, int pattern)
+{
+    long long r = 0;
+    int j;
+
+    for (j = 0; j < SV_RRO_SYMBOLS; j++) {
+        int weight = ((pattern >> (7 - j)) & 1) ? 1 : -1;
+        int at = n - 8 * (7 - j);
+
+        r += at >= 7 ? weight * s[at] : 0;
+    }
+    return r;
+}
+
+static int odd_ones(uint32_t v)
+{
+    int odd = 0;
+
+    for (; v; v &= v - 1)
+        odd ^= 1;
+    return odd;
+}
+
+/* RRO mark search and value dibits behind the servo mark at out->mark */
+static void rro_field(const long long *s, int count, int lanes, const kkp_sv_fmt_t *fmt, int fall,
+                      kkp_sv_demod_t *out)
+{
+    int bits = fmt->rro_bits;
+    uint32_t mask = (uint32_t)((1ull << bits) - 1u);
+    uint32_t read;
+    uint32_t write;
+    int first = -1;
+    int i;
+    int n;
+
+    for (n = out->mark + fmt->rro_start; n <= out->mark + fmt->rro_end; n++) {
+        if (n < count && rro_corr(s, n, fmt->rro_pattern) >= fmt->rro_threshold) {
+            first = n;
+            break;
+        }
+    }
+    if (first < 0) {
+        out->rro_named = out->mark + fmt->rro_end;
+        out->rro_outcome = KKP_SV_RRO_NO_MARK;
+    } else {
+        long long best = rro_corr(s, first, fmt->rro_pattern);
+
+        out->rro_mark = first;
+        for (n = first + 1; n < first + SV_PEAK_SPAN && n < count; n++) {
+            long long r = rro_corr(s, n, fmt->rro_pattern);
+
+            if (r > best) {
+                best = r;
+                out->rro_mark = n;
+            }
+        }
+        out->rro_named = out->rro_mark + 32 * (bits + 1);
+        out->rro_outcome = KKP_SV_RRO_DECODED;
+    }
+
+    /* a gate low after the wedge's start, up to the field's end, ends it */
+    if (fall >= 2 && fall <= out->rro_named / lanes) {
+        out->rro_outcome = KKP_SV_RRO_GATE;
+        return;
+    }
+    if (out->rro_outcome != KKP_SV_RRO_DECODED)
+        return;
+
+    out->rro_weakest = -1;
+    for (i = 0; i < 2 * bits + 2; i++) {
+        int at = out->rro_mark + 16 * (i + 1);
+        long long h = (at < count && at >= 15) ? s[at - 8] - s[at] : 0;
+        long long magnitude = h < 0 ? -h : h;
+
+        out->rro_bits = (out->rro_bits << 1) | (h > 0 ? 1u : 0u);
+        if (out->rro_weakest < 0 || magnitude < out->rro_weakest)
+            out->rro_weakest = (int)magnitude;
+    }
+    read = (uint32_t)(out->rro_bits >> (bits + 2)) & mask;
+    write = (uint32_t)(out->rro_bits >> 1) & mask;
+    out->rro_read = kkp_sv_sign_extend((int)read, bits);
+    out->rro_write = kkp_sv_sign_extend((int)write, bits);
+    out->rro_confidence = (out->rro_weakest >> 4) > 255 ? 255 : out->rro_weakest >> 4;
+    if (out->rro_confidence < fmt->conf_thr)
+        out->rro_flags |= 2;
+    if (odd_ones(read) ^ (int)((out->rro_bits >> (bits + 1)) & 1u))
+        out->rro_flags |= 4;
+    if (odd_ones(write) ^ (int)(out->rro_bits & 1u))
+        out->rro_flags |= 8;
+}
+
 /* Mark correlation c[n], with symbols before sample 7 taken as zero */
 static long long mark_corr(const long long *s, int n, int pattern)
 {
@@ -562,6 +759,12 @@ static long long mark_corr(const long long *s, int n, int pattern)
 void kkp_sv_demod(const int *samples, int count, int lanes, const kkp_sv_fmt_t *fmt,
                   kkp_sv_demod_t *out)
 {
+    kkp_sv_demod_gate(samples, count, lanes, fmt, -1, out);
+}
+
+void kkp_sv_demod_gate(const int *samples, int count, int lanes, const kkp_sv_fmt_t *fmt,
+                       int fall, kkp_sv_demod_t *out)
+{
     int *z = (int *)calloc((size_t)count + 1, sizeof *z);
     long long *s = (long long *)calloc((size_t)count + 1, sizeof *s);
     long long sum = 0;
@@ -573,6 +776,9 @@ void kkp_sv_demod(const int *samples, int count, int lanes, const kkp_sv_fmt_t *
     int i;
 
     memset(out, 0, sizeof *out);
+    out->rro_outcome = fmt->rro_enable ? KKP_SV_RRO_MISSING : -1;
+    out->rro_mark = -1;
+    out->rro_named = -1;
     if (!z || !s) {
         fprintf(stderr, "kkp_model: out of memory\n");
         exit(2);
@@ -682,6 +888,9 @@ void kkp_sv_demod(const int *samples, int count, int lanes, const kkp_sv_fmt_t *
 
         out->pes = (int)signed_q(n_val, 2048 - signed_q(m_val, q));
     }
+
+    if (fmt->rro_enable)
+        rro_field(s, count, lanes, fmt, fall, out);
     free(z);
     free(s);
 }
@@ -693,4 +902,13 @@ uint64_t kkp_sv_word(int wedge, const kkp_sv_demod_t *d)
     return ((uint64_t)(wedge & 0xFFFF) << 48) | ((uint64_t)(d->track & 0xFFFFu) << 32) |
            ((uint64_t)(d->pes & 0xFFFF) << 16) | ((uint64_t)(d->confidence & 0xFF) << 8) |
            (uint64_t)(d->flags & 0xFF);
+}
+
+uint64_t kkp_sv_rro_word(int wedge, const kkp_sv_demod_t *d)
+{
+    if (d->rro_outcome != KKP_SV_RRO_DECODED)
+        return ((uint64_t)(wedge & 0xFFFF) << 48) | 0x81u;
+    return ((uint64_t)(wedge & 0xFFFF) << 48) | ((uint64_t)(d->rro_read & 0xFFFF) << 32) |
+           ((uint64_t)(d->rro_write & 0xFFFF) << 16) | ((uint64_t)(d->rro_confidence & 0xFF) << 8) |
+           0x80u | (uint64_t)(d->rro_flags & 0x0F);
 }

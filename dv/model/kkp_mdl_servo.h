@@ -133,8 +133,8 @@ void kkp_sv_free(kkp_sv_t *sv);
 int kkp_sv_reg(kkp_sv_t *sv, uint32_t address, uint32_t value);
 
 /* A servo command of the script, in script order, with the registers as
- * they stand */
-void kkp_sv_add(kkp_sv_t *sv, int index, kkp_sv_cmd_t *cmd);
+ * they stand. Returns -1 when a recorded RRO value does not fit SV_RRO.BITS. */
+int kkp_sv_add(kkp_sv_t *sv, int index, kkp_sv_cmd_t *cmd);
 
 /* Script index of the next servo command to play, -1 when none is left */
 int kkp_sv_next(const kkp_sv_t *sv);
@@ -189,7 +189,7 @@ typedef struct {
     int      rro_outcome;  /* KKP_SV_RRO_*, -1 with the fields disabled     */
     int      rro_mark;     /* q                                             */
     int      rro_named;    /* q + 32 (B + 1), p + RE, or -1                 */
-    uint32_t rro_bits;     /* u_0 in bit 2B + 1                             */
+    uint64_t rro_bits;     /* u_0 in bit 2B + 1                             */
     int      rro_weakest;  /* smallest |h_i|                                */
     int      rro_read;
     int      rro_write;

@@ -1283,6 +1283,50 @@ static void expect_write(model_t *m, const command_t *c)
 /* ---------------------------------------------------------------------------
  * Read, write and servo lines
  * ------------------------------------------------------------------------- */
+/* RRO fields recorded after burst D, and a servo gate that falls early */
+static int servo_rro(model_t *m, tokens_t *t, kkp_sv_cmd_t *sv)
+{
+    const char *text;
+    double value[2];
+    long long number;
+
+    sv->drop = -1;
+    if ((text = find(t, "rro"))) {
+        if (parse_list(m, text, value, 2) != 0)
+            return -1;
+        if (value[0] != floor(value[0]) || value[1] != floor(value[1]) ||
+            fabs(value[0]) > 32768.0 || fabs(value[1]) > 32768.0)
+            return fail(m, "rro values are integers of at most 16 bits");
+        sv->recorded = KKP_SV_REC_FIELDS;
+        sv->rro_read = (int)value[0];
+        sv->rro_write = (int)value[1];
+    }
+    if ((text = find(t, "rro_parity"))) {
+        if (strcmp(text, "read") == 0)
+            sv->recorded |= KKP_SV_REC_PAR_RD;
+        else if (strcmp(text, "write") == 0)
+            sv->recorded |= KKP_SV_REC_PAR_WR;
+        else if (strcmp(text, "both") == 0)
+            sv->recorded |= KKP_SV_REC_PAR_RD | KKP_SV_REC_PAR_WR;
+        else
+            return fail(m, "rro_parity is read, write or both");
+    }
+    if ((text = find(t, "rro_mark"))) {
+        if (strcmp(text, "erased") == 0)
+            sv->recorded |= KKP_SV_REC_ERASED;
+        else if (strcmp(text, "on") != 0)
+            return fail(m, "rro_mark is on or erased");
+    }
+    if (sv->recorded && !(sv->recorded & KKP_SV_REC_FIELDS))
+        return fail(m, "rro_parity and rro_mark need rro");
+    if ((text = find(t, "drop"))) {
+        if (parse_int(m, text, 64, 65535, &number) != 0)
+            return -1;
+        sv->drop = (int)number;
+    }
+    return 0;
+}
+
 static int do_command(model_t *m, tokens_t *t, int kind)
 {
     command_t c;
@@ -1332,6 +1376,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             sv.asp.length = asp[1];
             sv.asp.amplitude = asp[2];
         }
+        if (servo_rro(m, t, &sv) != 0)
+            return -1;
         if (leftover(m, t, 1) != 0)
             return -1;
         if (sv.pos < -1.0 || sv.pos > 1.0)
@@ -1340,7 +1386,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             return fail(m, "width must be 0.25 to 2 tracks");
         if (sv.shift < -64.0 || sv.shift > 64.0)
             return fail(m, "shift must be -64 to 64 samples");
-        kkp_sv_add(m->sv, m->commands, &sv);
+        if (kkp_sv_add(m->sv, m->commands, &sv) != 0)
+            return fail(m, "rro values must fit SV_RRO.BITS as two's complement numbers");
 
         /* the wedge is read at the data rate of the zone last commanded */
         c.ratio = m->last_ratio;

@@ -80,8 +80,9 @@ static int play(int small, const char *const *lines, wedge_t *out, int most, int
  * ------------------------------------------------------------------------- */
 static void tables(void)
 {
-    kkp_sv_regs_t regs = {KKP_SV_SAM_RESET, KKP_SV_WIN_RESET, KKP_SV_FMT_RESET,
-                          KKP_SV_BURST_RESET};
+    kkp_sv_regs_t regs = {KKP_SV_SAM_RESET,   KKP_SV_WIN_RESET, KKP_SV_FMT_RESET,
+                          KKP_SV_BURST_RESET, KKP_SV_RRO_RESET, KKP_SV_RWIN_RESET,
+                          KKP_SV_RMARK_RESET};
     kkp_sv_fmt_t fmt;
 
     kkp_sv_fields(&regs, &fmt);
@@ -105,8 +106,9 @@ static void synthetic(void)
 {
     static int samples[1200];
     static int level[1200];
-    kkp_sv_regs_t regs = {KKP_SV_SAM_RESET, KKP_SV_WIN_RESET, KKP_SV_FMT_RESET,
-                          KKP_SV_BURST_RESET};
+    kkp_sv_regs_t regs = {KKP_SV_SAM_RESET,   KKP_SV_WIN_RESET, KKP_SV_FMT_RESET,
+                          KKP_SV_BURST_RESET, KKP_SV_RRO_RESET, KKP_SV_RWIN_RESET,
+                          KKP_SV_RMARK_RESET};
     kkp_sv_fmt_t fmt;
     kkp_sv_demod_t d;
     const double amplitude[4][4] = {

@@ -12,7 +12,7 @@ MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
 MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd \
                 model_readchain model_ldpc_dec model_customer model_timing \
-                model_channel model_acq model_acq_image model_servo model_iter
+                model_channel model_acq model_acq_image model_servo model_iter model_rro
 MODEL_BIN    := $(abspath $(BUILD))/model
 MODEL_RUN    := $(abspath $(BUILD))/test
 
@@ -23,12 +23,16 @@ TESTS += $(MODEL_TESTS)
 # a clean preamble against the case's limit of 1%
 XFAIL += model_acq_image
 
+# The servo unit testbench's reference decodes the same samples on its own
+model_rro_EXTRA := dv/servo/servo_ref.c
+$(MODEL_BIN)/model_rro: $(model_rro_EXTRA)
+
 # -----------------------------------------------------------------------------
 # Build and run one self-test program
 # -----------------------------------------------------------------------------
 $(MODEL_BIN)/%: $(MODEL_DIR)/%.c $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(MODEL_BIN)
-	gcc $(MODEL_CFLAGS) -o $@ $< $(MODEL_SRC) -lm
+	gcc $(MODEL_CFLAGS) -o $@ $< $($*_EXTRA) $(MODEL_SRC) -lm
 
 define MODEL_TEST_RULE
 .PHONY: test-$(1)

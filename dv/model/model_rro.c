@@ -22,6 +22,16 @@ int sv_ref_rro_outcome(void *h);
 long long sv_ref_pes_due(void *h);
 long long sv_ref_rro_due(void *h);
 
+/* Unit testbench generator */
+void *sv_gen_new(int seed);
+void sv_gen_free(void *h);
+void sv_gen_rro(void *h, int flags, int pattern, int bits, int rro_read, int rro_write,
+                double scale);
+int sv_gen_wedge(void *h, int lead, int pre_symbols, int pattern, int mark, int gray_bits, int boff,
+                 int blen, int bsp, int period, int track, double offset, double amp,
+                 double gray_scale, double sigma, double dc, double phase, double pw50);
+int sv_gen_sample(void *h, int n);
+
 #define MAX_LINES  160
 #define MAX_WEDGES 96
 #define REGS       7
@@ -582,6 +592,61 @@ static void low_snr(int small)
 }
 
 /* ---------------------------------------------------------------------------
+ * Unit testbench generator through the model's decoder
+ * ------------------------------------------------------------------------- */
+static void generator(void)
+{
+    static const int bits[4] = {12, 1, 16, 7};
+    static const int flags[6] = {1, 5, 9, 13, 3, 0};
+    static int samples[4096];
+    void *gen = sv_gen_new(5);
+    kkp_sv_regs_t regs = {KKP_SV_SAM_RESET,   KKP_SV_WIN_RESET, KKP_SV_FMT_RESET,
+                          KKP_SV_BURST_RESET, KKP_SV_RRO_RESET, KKP_SV_RWIN_RESET,
+                          KKP_SV_RMARK_RESET};
+    kkp_sv_fmt_t fmt;
+    kkp_sv_demod_t d;
+    int decoded = 0;
+    int b;
+    int f;
+    int n;
+
+    for (b = 0; b < 4; b++) {
+        for (f = 0; f < 6; f++) {
+            int low = -(1 << (bits[b] - 1));
+            int read = f & 1 ? low : low + 1;
+            int write = -1 - low - (f & 1);
+            int want = (flags[f] >> 2) & 3;
+
+            regs.rro = rro_reg(1, bits[b], 1200);
+            kkp_sv_fields(&regs, &fmt);
+            sv_gen_rro(gen, flags[f], 0xE4, bits[b], read, write, f == 3 ? 0.1 : 1.0);
+            sv_gen_wedge(gen, 32, 36, 0x46F8, 1, 16, 273, 64, 80, 16, 1000 + f, 0.0, 90.0, 1.0, 1.5,
+                         2.0, 0.1 * f, 2.5);
+            for (n = 0; n < 4096; n++)
+                samples[n] = sv_gen_sample(gen, n);
+            kkp_sv_demod(samples, 4096, 8, &fmt, &d);
+            CHECK(d.found && d.track == (uint32_t)(1000 + f), "B %d flags %d: track %u", bits[b],
+                  flags[f], d.track);
+            if (!(flags[f] & 1) || (flags[f] & 2)) {
+                CHECK(d.rro_outcome == KKP_SV_RRO_NO_MARK, "B %d flags %d: outcome %d", bits[b],
+                      flags[f], d.rro_outcome);
+                continue;
+            }
+            CHECK(d.rro_outcome == KKP_SV_RRO_DECODED && d.rro_read == read && d.rro_write == write,
+                  "B %d flags %d: outcome %d, values %d %d, recorded %d %d", bits[b], flags[f],
+                  d.rro_outcome, d.rro_read, d.rro_write, read, write);
+            CHECK((d.rro_flags >> 2) == want, "B %d flags %d: parity flags %d", bits[b], flags[f],
+                  d.rro_flags >> 2);
+            CHECK(((d.rro_flags >> 1) & 1) == (f == 3), "B %d flags %d: confidence %d", bits[b],
+                  flags[f], d.rro_confidence);
+            decoded++;
+        }
+    }
+    CHECK(decoded == 16, "%d generator wedges decoded", decoded);
+    sv_gen_free(gen);
+}
+
+/* ---------------------------------------------------------------------------
  * PES words alike with the fields on and off
  * ------------------------------------------------------------------------- */
 static void pes_alike(int small)
@@ -620,6 +685,7 @@ int main(int argc, char **argv)
     (void)argv;
     fields();
     syntax();
+    generator();
     for (small = 0; small < 2; small++) {
         values(small, 12, 0);
         values(small, 12, 1);

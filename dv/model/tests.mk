@@ -23,8 +23,9 @@ TESTS += $(MODEL_TESTS)
 # a clean preamble against the case's limit of 1%
 XFAIL += model_acq_image
 
-# The servo unit testbench's reference decodes the same samples on its own
-model_rro_EXTRA := dv/servo/servo_ref.c
+# The servo unit testbench's reference decodes the same samples on its own,
+# and its generator's wedges go through the model
+model_rro_EXTRA := dv/servo/servo_ref.c dv/servo/servo_gen.c
 $(MODEL_BIN)/model_rro: $(model_rro_EXTRA)
 
 # -----------------------------------------------------------------------------

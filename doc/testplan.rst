@@ -458,6 +458,45 @@ own when no window comes first. A read or write has a window inside every split
 sector and, with the channel field ``wedges``, after every given number of
 sectors.
 
+The RRO fields are recorded after burst D only on request, and the same fields
+are written on every track. The fields of a servo line that record them, or
+that end the wedge early, are listed in the following table. Registers are
+those that the case has left when the line is fed.
+
+=============================== ==================================================
+Field                           Effect on the recorded wedge
+=============================== ==================================================
+``rro=R,W``                     The pad, the RRO mark of SV_RMARK, then the read
+                                value R and the write value W as SV_RRO.BITS
+                                dibits each, followed by its even-parity dibit. R
+                                and W must fit that many bits as two's complement
+                                numbers. Without this field the medium after burst
+                                D is erased.
+``rro_parity=read|write|both``  The wrong parity dibit for the read value, the
+                                write value or both.
+``rro_mark=erased``             The RRO mark is left erased.
+``drop=N``                      ``servo_gate`` falls in the cycle that carries
+                                wedge sample N (64 or more), before its normal
+                                fall.
+=============================== ==================================================
+
+For example, ``servo wedge=417 track=12 rro=120,-35 rro_parity=write`` reads
+track 12 with a read correction of 120 and a write correction of -35, and the
+write value's parity error flag set. With SV_RRO.ENABLE set, the model
+predicts the RRO word after the PES word, with ``m_servo_tlast`` on the RRO
+word, and its outcome (values decided, RRO mark missing, gate fall or servo
+mark missing) and due cycle.
+
+The model's own test (model_rro) plays wedges in both builds and compares
+every PES and RRO word and due cycle with the servo unit testbench's
+reference, which decodes the same samples and gate on its own. It also checks
+the decoded values against the recorded ones over the full range of 12 bits,
+and of 1, 5 and 16 bits, a parity error in each value and in both, an erased
+RRO mark, no RRO field, gate falls before, inside and after the RRO field, a
+missing servo mark, register changes between commands, weak dibits at a fifth
+of the amplitude, and wedges at 8 dB SNR, where some words must have low
+confidence or a wrong value. Each case counts that it was reached.
+
 Every servo word is compared in full with the model's bit-true prediction. The
 testbench also checks each word's timing against the numerics chapter. A word
 whose mark was found must be offered on ``m_servo`` exactly 33 cycles after the

@@ -124,6 +124,8 @@ static int enabled(const script_t *sc, int k)
 /* Plays a script and collects each wedge's words, the model's truth and
  * timing, and the reference's words on the same samples and gate. Returns
  * the number of wedges. */
+static int between;
+
 static int play(int small, script_t *sc, wedge_t *w)
 {
     int lanes = small ? 4 : 8;
@@ -135,10 +137,13 @@ static int play(int small, script_t *sc, wedge_t *w)
     long long mask;
     int before = 0;
     int rises = 0;
+    int pending = 0;
+    int read_seen = 0;
     int gates;
     int k;
 
     memset(w, 0, (size_t)sc->wedges * sizeof *w);
+    between = 0;
     for (k = 0; k < sc->lines; k++)
         CHECK(kkp_model_line(m, sc->text[k]) == 0, "'%s': %s", sc->text[k], kkp_model_error(m));
 
@@ -153,8 +158,17 @@ static int play(int small, script_t *sc, wedge_t *w)
             sv_ref_log(ref, now, lane, value >= 128 ? value - 256 : value);
         }
         sv_ref_gate(ref, now, (gates & KKP_GATE_SERVO) != 0);
-        if ((gates & KKP_GATE_SERVO) && !(before & KKP_GATE_SERVO) && rises < sc->wedges)
+        if ((gates & KKP_GATE_SERVO) && !(before & KKP_GATE_SERVO) && rises < sc->wedges) {
             w[rises++].rise = now;
+            pending++;
+        }
+        if ((gates & KKP_GATE_RD) && !(before & KKP_GATE_RD)) {
+            between += read_seen ? pending : 0;
+            pending = 0;
+            read_seen = 1;
+        }
+        CHECK(!((gates & KKP_GATE_SERVO) && (gates & (KKP_GATE_RD | KKP_GATE_WR))),
+              "servo gate with a read or write gate in cycle %lld", now);
         before = gates;
 
         for (k = 0; k < rises; k++) {
@@ -592,6 +606,38 @@ static void low_snr(int small)
 }
 
 /* ---------------------------------------------------------------------------
+ * Wedges with RRO fields in the windows of a read
+ * ------------------------------------------------------------------------- */
+static void interleaved(void)
+{
+    static script_t sc;
+    static wedge_t w[MAX_WEDGES];
+    int k;
+
+    script_init(&sc);
+    line(&sc, "reg 0x040=0x2bc");
+    line(&sc, "reg 0x044=0x1020");
+    line(&sc, "reg 0x048=0x2002");
+    line(&sc, "reg 0x04c=0xa028096");
+    line(&sc, "reg 0x050=0x69523");
+    line(&sc, "reg 0x060=0x300000");
+    line(&sc, "reg 0x05c=4");
+    line(&sc, "channel seed=13 wedges=1");
+    line(&sc, "zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 "
+              "seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,"
+              "-0.0057,-0.0003,-0.0091");
+    line(&sc, "read zone=14 count=3 split=1@1000 lba=7");
+    reg(&sc, 4, rro_reg(1, 12, 1200));
+    for (k = 0; k < 5; k++)
+        servo(&sc, "servo wedge=%d track=%d rro=%d,%d", k, 40 + k, 400 * k - 900, 37 * k);
+    play(0, &sc, w);
+    CHECK(between == 3, "%d servo gates between read gates", between);
+    for (k = 0; k < 5; k++)
+        expect_decoded(&w[k], k, 400 * k - 900, 37 * k, 0);
+    printf("interleaved: %d wedges, %d between read fragments\n", sc.wedges, between);
+}
+
+/* ---------------------------------------------------------------------------
  * Unit testbench generator through the model's decoder
  * ------------------------------------------------------------------------- */
 static void generator(void)
@@ -686,6 +732,7 @@ int main(int argc, char **argv)
     fields();
     syntax();
     generator();
+    interleaved();
     for (small = 0; small < 2; small++) {
         values(small, 12, 0);
         values(small, 12, 1);

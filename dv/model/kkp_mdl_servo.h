@@ -34,9 +34,9 @@ extern "C" {
 /* Latency from the named sample to the result word, cycles */
 #define KKP_SV_LAT_FOUND    33
 #define KKP_SV_LAT_MISSING  26
-#define KKP_SV_LAT_RRO      24
-#define KKP_SV_LAT_RRO_NONE 26
-#define KKP_SV_LAT_RRO_GATE 12
+#define KKP_SV_LAT_RRO      11
+#define KKP_SV_LAT_RRO_NONE 11
+#define KKP_SV_LAT_RRO_GATE 11
 
 /* How an RRO word was formed */
 #define KKP_SV_RRO_DECODED 0 /* RRO mark found, values decided            */

@@ -273,6 +273,21 @@ static int conf_of(long long word)
     return (int)((word >> 8) & 0xFF);
 }
 
+/* Due cycle of an RRO word from its named cycle, never before the cycle
+ * after its PES word */
+static int own_latency;
+static int behind_pes;
+
+static long long due_after(const wedge_t *w, int latency)
+{
+    if (w->rro_named + latency > w->pes_due + 1) {
+        own_latency++;
+        return w->rro_named + latency;
+    }
+    behind_pes++;
+    return w->pes_due + 1;
+}
+
 /* Word of a wedge decoded with the values as recorded */
 static void expect_decoded(const wedge_t *w, int k, int read, int write, int flags)
 {
@@ -284,7 +299,7 @@ static void expect_decoded(const wedge_t *w, int k, int read, int write, int fla
           w->rro_read, w->rro_write, read, write);
     CHECK((w->rro & 0xFF) == (0x80 | flags), "wedge %d: RRO flags %02llx, expected %02x", k,
           w->rro & 0xFF, 0x80 | flags);
-    CHECK(w->rro_due == w->rro_named + KKP_SV_LAT_RRO, "wedge %d: RRO latency %lld", k,
+    CHECK(w->rro_due == due_after(w, KKP_SV_LAT_RRO), "wedge %d: RRO latency %lld", k,
           w->rro_due - w->rro_named);
 }
 
@@ -437,7 +452,7 @@ static void faults(int small)
           "recorded %x and %x", w[4].recorded, w[5].recorded);
     /* sample p + RE with the mark at 447 or a sample either side */
     for (k = 4; k <= 5; k++) {
-        CHECK(w[k].rro_due == w[k].rro_named + KKP_SV_LAT_RRO_NONE, "wedge %d: RRO latency %lld",
+        CHECK(w[k].rro_due == due_after(&w[k], KKP_SV_LAT_RRO_NONE), "wedge %d: RRO latency %lld",
               k, w[k].rro_due - w[k].rro_named);
         CHECK(w[k].rro_named >= w[k].rise + (446 + 672) / lanes &&
                   w[k].rro_named <= w[k].rise + (448 + 672) / lanes,
@@ -497,8 +512,9 @@ static void gate_fall(int small)
               "wedge %d: PES word %016llx with the gate down at %d", k, w[k].pes, drop[k]);
         inside += drop[k] >= 1104 && w[k].outcome == KKP_RRO_GATE;
     }
-    CHECK(w[3].rro_due == w[3].rro_named + KKP_SV_LAT_RRO_GATE, "gate latency %lld",
-          w[3].rro_due - w[3].rro_named);
+    CHECK(w[3].rro_due == w[3].rro_named + KKP_SV_LAT_RRO_GATE &&
+              w[3].rro_due > w[3].pes_due + 1,
+          "gate latency %lld", w[3].rro_due - w[3].rro_named);
     for (k = 5; k < 7; k++)
         expect_decoded(&w[k], k, 100 * k - 300, 50 - 20 * k, 0);
     expect_missing(&w[7], 7, KKP_RRO_MISSING);
@@ -746,5 +762,10 @@ int main(int argc, char **argv)
         low_snr(small);
         pes_alike(small);
     }
+    CHECK(own_latency >= 10 && behind_pes >= 10,
+          "%d RRO words timed by their own latency, %d right behind their PES word", own_latency,
+          behind_pes);
+    printf("%d RRO words timed by their own latency, %d right behind their PES word\n",
+           own_latency, behind_pes);
     return test_finish("model_rro");
 }

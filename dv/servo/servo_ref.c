@@ -395,9 +395,9 @@ long long sv_ref_rro_due(void *h)
     sv_ref_t *r = (sv_ref_t *)h;
     long long after = sv_ref_pes_due(h) + 1, due;
     switch (r->out.rro_outcome) {
-    case RRO_DECODED: due = r->first + r->out.rro_named / r->lanes + 24; break;
-    case RRO_NO_MARK: due = r->first + r->out.rro_named / r->lanes + 26; break;
-    case RRO_GATE: due = r->first + r->out.rro_fall + 12; break;
+    case RRO_DECODED:
+    case RRO_NO_MARK: due = r->first + r->out.rro_named / r->lanes + 11; break;
+    case RRO_GATE: due = r->first + r->out.rro_fall + 11; break;
     default: due = after; break;
     }
     return due > after ? due : after;

@@ -168,6 +168,7 @@ typedef struct {
     int       ready;
     long long last_frag;   /* read sector's last fragment, -1 otherwise */
     long long sector;      /* capture sector of a legal read, -1 otherwise */
+    int       last;        /* m_servo_tlast                                */
 } expect_t;
 
 typedef struct {
@@ -325,6 +326,7 @@ struct kkp_model {
     queue_t        nrz;
     queue_t        servo;
     queue_t        servo_info;
+    queue_t        servo_rro;
     kkp_sv_t      *sv;
 
     session_t      session;
@@ -415,6 +417,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     queue_init(&m->nrz, sizeof(nrz_t));
     queue_init(&m->servo, sizeof(expect_t));
     queue_init(&m->servo_info, sizeof(kkp_sv_result_t));
+    queue_init(&m->servo_rro, sizeof(kkp_sv_result_t));
     m->sv = kkp_sv_new(readers, lanes);
     for (k = 0; k < STREAMS; k++)
         queue_init(&m->stream[k], sizeof(record_t));
@@ -471,6 +474,7 @@ void kkp_model_free(void *model)
     queue_free(&m->nrz);
     queue_free(&m->servo);
     queue_free(&m->servo_info);
+    queue_free(&m->servo_rro);
     kkp_sv_free(m->sv);
     for (k = 0; k < STREAMS; k++)
         queue_free(&m->stream[k]);
@@ -1279,6 +1283,50 @@ static void expect_write(model_t *m, const command_t *c)
 /* ---------------------------------------------------------------------------
  * Read, write and servo lines
  * ------------------------------------------------------------------------- */
+/* RRO fields recorded after burst D, and a servo gate that falls early */
+static int servo_rro(model_t *m, tokens_t *t, kkp_sv_cmd_t *sv)
+{
+    const char *text;
+    double value[2];
+    long long number;
+
+    sv->drop = -1;
+    if ((text = find(t, "rro"))) {
+        if (parse_list(m, text, value, 2) != 0)
+            return -1;
+        if (value[0] != floor(value[0]) || value[1] != floor(value[1]) ||
+            fabs(value[0]) > 32768.0 || fabs(value[1]) > 32768.0)
+            return fail(m, "rro values are integers of at most 16 bits");
+        sv->recorded = KKP_SV_REC_FIELDS;
+        sv->rro_read = (int)value[0];
+        sv->rro_write = (int)value[1];
+    }
+    if ((text = find(t, "rro_parity"))) {
+        if (strcmp(text, "read") == 0)
+            sv->recorded |= KKP_SV_REC_PAR_RD;
+        else if (strcmp(text, "write") == 0)
+            sv->recorded |= KKP_SV_REC_PAR_WR;
+        else if (strcmp(text, "both") == 0)
+            sv->recorded |= KKP_SV_REC_PAR_RD | KKP_SV_REC_PAR_WR;
+        else
+            return fail(m, "rro_parity is read, write or both");
+    }
+    if ((text = find(t, "rro_mark"))) {
+        if (strcmp(text, "erased") == 0)
+            sv->recorded |= KKP_SV_REC_ERASED;
+        else if (strcmp(text, "on") != 0)
+            return fail(m, "rro_mark is on or erased");
+    }
+    if (sv->recorded && !(sv->recorded & KKP_SV_REC_FIELDS))
+        return fail(m, "rro_parity and rro_mark need rro");
+    if ((text = find(t, "drop"))) {
+        if (parse_int(m, text, 64, 65535, &number) != 0)
+            return -1;
+        sv->drop = (int)number;
+    }
+    return 0;
+}
+
 static int do_command(model_t *m, tokens_t *t, int kind)
 {
     command_t c;
@@ -1328,6 +1376,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             sv.asp.length = asp[1];
             sv.asp.amplitude = asp[2];
         }
+        if (servo_rro(m, t, &sv) != 0)
+            return -1;
         if (leftover(m, t, 1) != 0)
             return -1;
         if (sv.pos < -1.0 || sv.pos > 1.0)
@@ -1336,7 +1386,8 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             return fail(m, "width must be 0.25 to 2 tracks");
         if (sv.shift < -64.0 || sv.shift > 64.0)
             return fail(m, "shift must be -64 to 64 samples");
-        kkp_sv_add(m->sv, m->commands, &sv);
+        if (kkp_sv_add(m->sv, m->commands, &sv) != 0)
+            return fail(m, "rro values must fit SV_RRO.BITS as two's complement numbers");
 
         /* the wedge is read at the data rate of the zone last commanded */
         c.ratio = m->last_ratio;
@@ -2001,6 +2052,19 @@ int kkp_model_exp_servo(void *model, long long *word, long long *mask)
     return 1;
 }
 
+int kkp_model_exp_servo_last(void *model, long long *word, long long *mask, int *last)
+{
+    model_t *m = (model_t *)model;
+    expect_t e;
+
+    if (!queue_pop(&m->servo, &e))
+        return 0;
+    *word = e.word;
+    *mask = e.mask;
+    *last = e.last;
+    return 1;
+}
+
 int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long long *due_cycle,
                           int *wedge, int *track, double *pos)
 {
@@ -2015,6 +2079,24 @@ int kkp_model_servo_wedge(void *model, int *found, long long *named_cycle, long 
     *wedge = r.wedge;
     *track = r.track;
     *pos = r.pos;
+    return 1;
+}
+
+int kkp_model_servo_rro(void *model, int *outcome, long long *named_cycle, long long *due_cycle,
+                        int *wedge, int *recorded, int *rro_read, int *rro_write)
+{
+    model_t *m = (model_t *)model;
+    kkp_sv_result_t r;
+
+    if (!queue_pop(&m->servo_rro, &r))
+        return 0;
+    *outcome = r.rro_outcome;
+    *named_cycle = r.rro_named_cycle;
+    *due_cycle = r.rro_due_cycle;
+    *wedge = r.wedge;
+    *recorded = r.recorded;
+    *rro_read = r.rro_read;
+    *rro_write = r.rro_write;
     return 1;
 }
 
@@ -2691,8 +2773,15 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
             e.word = (long long)res.word;
             e.mask = (long long)res.mask;
             e.ready = 1;
+            e.last = !res.rro;
             queue_push(&m->servo, &e);
             queue_push(&m->servo_info, &res);
+            if (res.rro) {
+                e.word = (long long)res.rro_word;
+                e.last = 1;
+                queue_push(&m->servo, &e);
+                queue_push(&m->servo_rro, &res);
+            }
         }
     }
 

@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 +incdir+../tb
++incdir+../servo
 kkp_gl_ram_sp.v
 kkp_gl_ram_rf.v
 kkp_gl_macros.v

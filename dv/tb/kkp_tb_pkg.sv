@@ -383,7 +383,7 @@ package kkp_tb_pkg;
     // Observed words that arrived before the model queued their expectation
     bit [63:0] pend_stat  [$];
     bit [64:0] pend_rdata [$];
-    bit [63:0] pend_servo [$];
+    bit [64:0] pend_servo [$];  // {tlast, word}
     bit [55:0] pend_nrz   [$];  // {write fragment, pcomp, data}
 
     // Sector being received, with CRCs of its data and of the model's
@@ -615,8 +615,8 @@ package kkp_tb_pkg;
     // ------------------------------------------------------------------------
     // m_servo and m_nrz
     // ------------------------------------------------------------------------
-    function void got_servo(input bit [63:0] word);
-      pend_servo.push_back(word);
+    function void got_servo(input bit [63:0] word, input bit last);
+      pend_servo.push_back({last, word});
       servo_seen++;
       match_servo();
     endfunction
@@ -624,14 +624,16 @@ package kkp_tb_pkg;
     function void match_servo();
       longint    exp_word;
       longint    exp_mask;
-      bit [63:0] got;
+      int        exp_last;
+      bit [64:0] got;
       while (pend_servo.size() != 0) begin
-        if (kkp_model_exp_servo(model, exp_word, exp_mask) == 0) return;
+        if (kkp_model_exp_servo_last(model, exp_word, exp_mask, exp_last) == 0) return;
         got = pend_servo.pop_front();
         if (servo_late_word.exists(servo_seen - 1 - pend_servo.size()))
           exp_mask = exp_mask & 64'hFFFF_0000_0000_0000;
-        if ((got & exp_mask) !== (exp_word & exp_mask))
-          fail($sformatf("m_servo: expected %h mask %h, seen %h", exp_word, exp_mask, got));
+        if ((got[63:0] & exp_mask) !== (exp_word & exp_mask) || got[64] !== exp_last[0])
+          fail($sformatf("m_servo: expected %h mask %h tlast %0d, seen %h tlast %0d", exp_word,
+                         exp_mask, exp_last, got[63:0], got[64]));
       end
     endfunction
 

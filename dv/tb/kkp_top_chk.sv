@@ -36,7 +36,8 @@ module kkp_top_chk #(
     input wire [15:0] m_nrz_pcomp,
     input wire        m_servo_tvalid,
     input wire        m_servo_tready,
-    input wire [63:0] m_servo_tdata
+    input wire [63:0] m_servo_tdata,
+    input wire        m_servo_tlast
 );
 
   import kkp_tb_pkg::*;
@@ -171,7 +172,7 @@ module kkp_top_chk #(
         void'(sect_q.pop_front());
       end
 
-      if (servo_fire && servo_q.size() != 0) void'(servo_q.pop_front());
+      if (servo_fire && m_servo_tlast && servo_q.size() != 0) void'(servo_q.pop_front());
     end
 
     head_vld    <= rst_n && sect_q.size() != 0;
@@ -368,7 +369,7 @@ module kkp_top_chk #(
            $sampled(wr_crc_head));
   end
 
-  // Servo words in command order
+  // Servo words in command order, a wedge's words together
   a_servo_order : assert property (@(posedge clk) disable iff (!rst_n)
       servo_fire |-> servo_vld && m_servo_tdata[63:48] == servo_head)
   else begin
@@ -419,5 +420,6 @@ bind kkp_top kkp_top_chk #(
     .m_nrz_pcomp   (m_nrz_pcomp),
     .m_servo_tvalid(m_servo_tvalid),
     .m_servo_tready(m_servo_tready),
-    .m_servo_tdata (m_servo_tdata)
+    .m_servo_tdata (m_servo_tdata),
+    .m_servo_tlast (m_servo_tlast)
 );

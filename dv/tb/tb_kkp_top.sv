@@ -80,6 +80,7 @@ module tb_kkp_top #(
   wire             m_servo_tvalid;
   wire             m_servo_tready;
   wire [63:0]      m_servo_tdata;
+  wire             m_servo_tlast;
   wire             irq;
 
 `ifdef KKP_TB_GATES
@@ -132,6 +133,7 @@ module tb_kkp_top #(
       .m_servo_tvalid(m_servo_tvalid),
       .m_servo_tready(m_servo_tready),
       .m_servo_tdata (m_servo_tdata),
+      .m_servo_tlast (m_servo_tlast),
       .irq           (irq)
   );
 
@@ -145,6 +147,15 @@ module tb_kkp_top #(
       .s_cmd_tdata   (s_cmd_tdata),
       .m_servo_tvalid(m_servo_tvalid),
       .m_servo_tdata (m_servo_tdata),
+      .m_servo_tlast (m_servo_tlast),
+      .pclk          (pclk),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
       .m_servo_tready(m_servo_tready)
   );
 
@@ -879,7 +890,7 @@ module tb_kkp_top #(
         progress();
       end
       if (m_servo_tvalid === 1'b1 && m_servo_tready) begin
-        sb.got_servo(m_servo_tdata);
+        sb.got_servo(m_servo_tdata, m_servo_tlast);
         servo_taken++;
         progress();
       end
@@ -1207,8 +1218,10 @@ module tb_kkp_top #(
   // clk alone: episode 1 is cut, APB sees PSLVERR meanwhile, and episode 2
   // starts with its first command word presented in the first cycle after
   task automatic reset_clk_alone(input string next_path);
-    bit [31:0] data;
-    int        result;
+    bit [31:0]  data;
+    int         result;
+    bit [127:0] adc;
+    int         gates;
     $display("[tb] reset of clk at model cycle %0d", kkp_model_cycle(model));
     cov_reset.sample(0);
     @(posedge clk);
@@ -1218,6 +1231,14 @@ module tb_kkp_top #(
     cmd_pushed = 0;
     cmd_sent   = 0;
     cmd_idle   = 0;
+
+    // The model gives a wedge's words only when its play ends, so servo
+    // words taken before the reset may still wait for it. The cut episode's
+    // model is stepped on alone until they are matched.
+    for (int step = 0; step < 4000 && sb.pend_servo.size() != 0; step++) begin
+      void'(kkp_model_step(model, cmds_accepted, adc, gates));
+      sb.match_servo();
+    end
     episode_close(1'b1);
     sb = null;
     foreach (zone_table[z]) zone_table[z] = '0;

@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 +incdir+.
++incdir+../servo
 +define+KKP_TB_MON_FE
 +define+KKP_TB_MON_BD
 +define+KKP_TB_MON_EQ

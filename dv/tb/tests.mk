@@ -373,3 +373,62 @@ $(eval $(call tb_test,tb_it_cut_small,small,tb_it_cut_small,103,+need_it_cut=1 +
 # iterative pass begun beside it
 $(eval $(call tb_test,tb_conv_wo_large,large,tb_conv_wo,107,+need_conv_wo=1 +sched_trace))
 $(eval $(call tb_test,tb_conv_wo_small,small,tb_conv_wo,108,+need_conv_wo=1 +sched_trace))
+
+# -----------------------------------------------------------------------------
+# Servo wedges with repeatable-runout fields
+# -----------------------------------------------------------------------------
+# Every word is compared with the model, with its tlast, and framed by the
+# SV_RRO.ENABLE that its command latched, as the APB writes at the port give
+# it. Decoded values must be the recorded ones where +rro_exact is set.
+$(eval $(call tb_test,tb_servo_rro_sweep_large,large,tb_servo_rro_sweep,121,+servo_min=28 +rro_decoded=28 +rro_exact +rro_extremes +pes_error=0.1 +servo_sure=12))
+$(eval $(call tb_test,tb_servo_rro_sweep_small,small,tb_servo_rro_sweep,122,+servo_min=28 +rro_decoded=28 +rro_exact +rro_extremes +pes_error=0.1 +servo_sure=12))
+$(eval $(call tb_test,tb_servo_rro_off_large,large,tb_servo_rro_off,123,+servo_min=13 +pes_only=10 +servo_missing=1))
+$(eval $(call tb_test,tb_servo_rro_off_small,small,tb_servo_rro_off,124,+servo_min=13 +pes_only=10 +servo_missing=1))
+
+# A missing servo mark and gate falls inside the RRO field, each followed by
+# ordinary wedges
+$(eval $(call tb_test,tb_servo_rro_odd_large,large,tb_servo_rro_odd,125,+servo_min=12 +rro_missing=2 +rro_gate=3 +rro_after=4 +rro_exact))
+$(eval $(call tb_test,tb_servo_rro_odd_small,small,tb_servo_rro_odd,126,+servo_min=12 +rro_missing=2 +rro_gate=3 +rro_after=4 +rro_exact))
+
+# Parity errors in each value and in both, an erased RRO mark and no field
+$(eval $(call tb_test,tb_servo_rro_errors_large,large,tb_servo_rro_errors,127,+servo_min=13 +rro_parity=2 +rro_nomark=3 +rro_exact))
+$(eval $(call tb_test,tb_servo_rro_errors_small,small,tb_servo_rro_errors,128,+servo_min=13 +rro_parity=2 +rro_nomark=3 +rro_exact))
+
+# RRO fields at 9 dB, some with the low-confidence flag
+$(eval $(call tb_test,tb_servo_rro_lowconf_large,large,tb_servo_rro_lowconf,129,+servo_min=19 +rro_low=3))
+$(eval $(call tb_test,tb_servo_rro_lowconf_small,small,tb_servo_rro_lowconf,130,+servo_min=19 +rro_low=3))
+
+# One word taken at a time, held for a random time up to about a wedge, so
+# that a gate finds both words of the wedge before it held and four words
+# are held or reserved, with no word lost and the framing kept
+$(eval $(call tb_test,tb_servo_rro_bp_large,large,tb_servo_rro_bp,131,+servo_min=24 +rro_decoded=24 +servo_one=200 +rro_full=4 +rro_exact))
+$(eval $(call tb_test,tb_servo_rro_bp_small,small,tb_servo_rro_bp,132,+servo_min=24 +rro_decoded=24 +servo_one=400 +rro_full=4 +rro_exact))
+
+# Servo commands with the RRO fields on while a read and a write run
+$(eval $(call tb_test,tb_servo_rro_read_large,large,tb_servo_rro_read,133,+servo_min=5 +servo_inside=4 +rro_decoded=5 +rro_exact +bp_servo=60))
+$(eval $(call tb_test,tb_servo_rro_read_small,small,tb_servo_rro_read,134,+servo_min=5 +servo_inside=4 +rro_decoded=5 +rro_exact +bp_servo=60))
+$(eval $(call tb_test,tb_servo_rro_write_large,large,tb_servo_rro_write,135,+servo_min=3 +servo_inside=3 +rro_decoded=3 +rro_exact))
+$(eval $(call tb_test,tb_servo_rro_write_small,small,tb_servo_rro_write,136,+servo_min=3 +servo_inside=3 +rro_decoded=3 +rro_exact))
+
+# PES latency with the RRO fields on, and the RRO word's latency from the
+# field's last sample, against the latency table and the limit of 48 cycles
+$(eval $(call tb_test,tb_servo_rro_latency_large,large,tb_servo_rro_latency,137,+servo_min=11 +rro_decoded=11))
+$(eval $(call tb_test,tb_servo_rro_latency_small,small,tb_servo_rro_latency,138,+servo_min=11 +rro_decoded=11))
+
+# SV_RRO writes landing in each phase of a wedge; the words follow the
+# latched copy, and every phase is reached by every kind of write
+$(eval $(call tb_test,tb_servo_rro_regs_large,large,tb_servo_rro_regs,139,+servo_min=14 +rro_phases +cmd_gap=0))
+$(eval $(call tb_test,tb_servo_rro_regs_small,small,tb_servo_rro_regs_small,140,+servo_min=14 +rro_phases +cmd_gap=0))
+
+# A clk reset before the PES word, between the PES and RRO words, and after
+# the RRO word of the first wedge, then a servo command and an APB access in
+# the first cycle after it. The first word after the reset must be a PES
+# word. Burst D ends 126 cycles (254 in the small build) after the command
+# is taken, the PES word follows 33 cycles later and the RRO word of 12 bits
+# 74 cycles after burst D (136 in the small build).
+$(eval $(call tb_test,tb_servo_rro_rst_pes_large,large,tb_servo_rro_rst,141,+rst_clk_at=1000000000 +rst_clk_wedge=140 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=0))
+$(eval $(call tb_test,tb_servo_rro_rst_pes_small,small,tb_servo_rro_rst,142,+rst_clk_at=1000000000 +rst_clk_wedge=270 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=0))
+$(eval $(call tb_test,tb_servo_rro_rst_mid_large,large,tb_servo_rro_rst,143,+rst_clk_at=1000000000 +rst_clk_wedge=180 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=1))
+$(eval $(call tb_test,tb_servo_rro_rst_mid_small,small,tb_servo_rro_rst,144,+rst_clk_at=1000000000 +rst_clk_wedge=340 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=1))
+$(eval $(call tb_test,tb_servo_rro_rst_end_large,large,tb_servo_rro_rst,145,+rst_clk_at=1000000000 +rst_clk_wedge=215 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=2))
+$(eval $(call tb_test,tb_servo_rro_rst_end_small,small,tb_servo_rro_rst,146,+rst_clk_at=1000000000 +rst_clk_wedge=410 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=2))

@@ -754,8 +754,8 @@ module tb_kkp_servo_core #(
     end
     phase = sv_gen_rand(gen, 1000) / 1000.0;
     sv_gen_rro(gen, {cur_rro.bad_parity[1:0], !cur_rro.mark, scenario >= SC_RRO || cfg_sv_rro[0]},
-               RRO_PATTERN, bits_of(cfg_sv_rro), cur_rro.read_value, cur_rro.write_value,
-               cur_rro.scale);
+               int'(cfg_sv_rmark[7:0]), bits_of(cfg_sv_rro), cur_rro.read_value,
+               cur_rro.write_value, cur_rro.scale);
     return sv_gen_wedge(
         gen,
         LEAD,
@@ -945,7 +945,17 @@ module tb_kkp_servo_core #(
     bits    = bits_of(cfg_sv_rro);
     cur_rro = plain_rro(bits);
     case (pick)
-      0, 6: play(SC_RRO, f, 0);
+      0: play(SC_RRO, f, 0);
+      6: begin
+        // Marks of the nominal one's sidelobes: reversed, inverted, or both
+        case (sv_gen_rand(gen, 3))
+          0:       cfg_sv_rmark = 32'h27;
+          1:       cfg_sv_rmark = 32'h1B;
+          default: cfg_sv_rmark = 32'hD8;
+        endcase
+        play(SC_RRO, f, 0);
+        cfg_sv_rmark = {24'd0, RRO_PATTERN};
+      end
       1: begin
         cur_rro.bad_parity = 1 + sv_gen_rand(gen, 3);
         play(SC_RRO_PARITY, f, 0);

@@ -58,8 +58,14 @@ Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_laten
                                                                        itr_eq_latency_single_large,
                                                                        itr_eq_latency_single_pos_large
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
-                                                                       tb_servo_latency_small, and every
-                                                                       servo word of the other tests
+                                                                       tb_servo_latency_small,
+                                                                       tb_servo_rro_latency_large and
+                                                                       tb_servo_rro_latency_small (RRO
+                                                                       fields on), and every servo word
+                                                                       of the other tests
+RRO word latency (specification)    48 cycles after the RRO field's    tb_servo_rro_latency_large,
+                                    last sample                        tb_servo_rro_latency_small,
+                                                                       servo_rro_large, servo_rro_small
 Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_pos, itr_acq_neg,
                                     at +0.5% and -0.5%                 itr_acq_pos_small,
                                                                        itr_acq_neg_small, itr_eq_acq_*,
@@ -436,6 +442,16 @@ test of the CI set.
   track ID.
 * A reset of ``clk`` inside a servo wedge, and a servo command in the first cycle
   after it.
+* A PES word with ``tlast`` and one followed by its RRO word, RRO words at the
+  extremes of 12 bits, with each parity flag and with low confidence.
+* The mark-missing RRO word after a missing servo mark, after a gate that fell
+  before the field's end, and after a full gate with no RRO crossing.
+* A servo gate that finds both words of the wedge before it held, and RRO
+  words with reads or writes outstanding.
+* SV_RRO writes during a wedge: ENABLE cleared with an RRO word due, ENABLE
+  set during a wedge, and BITS changed during a wedge.
+* A reset of ``clk`` between the PES and RRO words, and a PES word first after
+  a reset.
 * Read sectors released after each global-iteration count from 0 to the budget,
   with and without the forced flag.
 * A decoder pass abandoned for an older sector, and a preemption held off by a
@@ -560,11 +576,12 @@ tb_servo_stray            Servo gates with no servo command waiting, one    ERR_
 ========================= ================================================= =====================================
 
 The model assumes that the demodulator is ready at every servo gate, which holds
-while fewer than two results wait to be taken. The testbench fails a test whose
-backpressure breaks this, because the wedge would then start later than the
-model's, except in tb_servo_late. There the command of a gate that finds two
-results held is taken late, when the first of them leaves, and its wedge is
-counted from then. The model cannot predict that word, so only its wedge
+while at most one earlier wedge has words not yet taken and the gate comes no
+earlier than the cycle in which the numerics chapter puts the demodulator's
+ready after the wedge before it. The testbench fails a test that breaks either
+rule, because the wedge would then start later than the model's, except in
+tb_servo_late. There the command of a gate that finds two results held is taken
+late, when the first of them leaves, and its wedge is counted from then. The model cannot predict that word, so only its wedge
 field is compared, together with the rule that a missing mark leaves track,
 PES and confidence zero. The 48-cycle PES latency applies to a word that was
 not held behind an earlier one. The model's own test (model_servo) checks the
@@ -581,6 +598,113 @@ fails unless some wedge had its first local maximum at or above the threshold
 elsewhere, the case that a search for the first local maximum gets wrong. Run
 against the earlier first-local-maximum search, servo_lowsnr_large misplaced 3
 marks and servo_lowsnr_small 4, and both failed.
+
+Repeatable-runout fields
+------------------------
+
+With the RRO fields enabled every servo word is compared with the model,
+together with its ``m_servo_tlast``. The testbench also frames the words on
+its own. It takes SV_RRO.ENABLE from the APB writes at the port, as the
+command latches it when its gate rises (a write between its setup phase and
+``pready`` that meets the take fails the test), and expects one word with
+``tlast`` or two words with ``tlast`` on the second. Bit 7 of each word must
+give its type, the reserved bits must be zero, and a wedge may end without
+``tlast`` only across a reset of ``clk``, after which the first word must be a
+PES word. The RRO word is timed from its named sample by the numerics
+chapter's latency table (``dv/servo/kkp_tb_servo_lat.svh``), or in the cycle
+after its PES word is taken when that is later, and its latency after the
+field's last sample must not exceed 48 cycles. The model's own due cycle for
+the RRO word is printed where it differs from the table, and is not used.
+The RRO tests are listed in the following table. Each runs in both builds.
+
+========================= ================================================= =====================================
+Test                      Stimulus                                          Checks beyond the model's words
+========================= ================================================= =====================================
+tb_servo_rro_sweep        Off-track sweep over two tracks with RRO values   Every value as recorded, both
+                          across the 12-bit range and its extremes, then    extremes of 12 bits decided in each
+                          fields of 16 bits and of one bit                  value, PES error within 0.1 track
+tb_servo_rro_off          RRO fields recorded with SV_RRO.ENABLE clear, at  One word per wedge with ``tlast``,
+                          the reset value and with the other fields         each at the release 1.0 latency
+                          changed
+tb_servo_rro_odd          A wedge without its servo mark, and gates that    RRO words after a missing mark (2),
+                          fall in the RRO window, among the dibits and at   after a gate fall (3), and decoded
+                          the last dibit, each followed by ordinary wedges  words right after them (4)
+tb_servo_rro_errors       Parity errors in the read value, the write value  Both parity flags (2 each) and
+                          and both, an erased RRO mark, and a wedge with no words without an RRO crossing (3),
+                          RRO field                                         values as recorded
+tb_servo_rro_lowconf      Sixteen wedges at 9 dB SNR, then three at 24 dB   At least three RRO words with the
+                                                                            low-confidence flag
+tb_servo_rro_bp           24 wedges back to back, with a consumer that      A gate that finds both words of the
+                          takes one word and then holds the next for a      wedge before it held, four times;
+                          random time, but never holds the words of a       every word as recorded
+                          wedge once a newer one is taken
+tb_servo_rro_read         A 4-sector read with RRO wedges between its       Four wedges between read fragments,
+                          sectors and inside a split, ``m_servo_tready``    values as recorded
+                          high in 60% of cycles
+tb_servo_rro_write        A 3-sector write with RRO wedges between its      Three wedges between write
+                          sectors and inside a split                        fragments, values as recorded
+tb_servo_rro_latency      Marks from 60 samples early to 60 samples late,   Worst PES latency with the fields
+                          the disk 0.5% fast and slow, fields of 12, 1 and  on and worst RRO word latency,
+                          16 bits, SV_RWIN at its reset value               printed against the table and 48
+tb_servo_rro_regs         SV_RRO writes of an ENABLE clear, an ENABLE set   Each kind of write in each of the
+                          and a BITS change placed before a command is      four phases, placed from the port
+                          taken, in the PES part, in the RRO field before   (``+rro_phases``)
+                          the PES word and between the PES and RRO words
+tb_servo_rro_rst_pes      A reset of ``clk`` after burst D of the first     The reset before the PES word
+                          wedge, then a servo command and an APB access in  (``+rro_gap=0``), a PES word first
+                          the first cycle after it                          after it
+tb_servo_rro_rst_mid      As tb_servo_rro_rst_pes, with the reset between   The reset between the words
+                          the PES and RRO words                             (``+rro_gap=1``)
+tb_servo_rro_rst_end      As tb_servo_rro_rst_pes, with the reset after the The reset after the RRO word
+                          RRO word and before the next gate                 (``+rro_gap=2``)
+========================= ================================================= =====================================
+
+The writes of tb_servo_rro_regs are timed by waits after each command, one
+case file for each build. A write is placed only when its whole span, from its
+setup phase to one cycle after ``pready``, lies inside the phase, so a test
+whose waits drift fails as not reached. At a 0.5% speed offset the RRO values
+of tb_servo_rro_latency are decided wrong, with low confidence, because the
+field lies more than 1,000 samples behind the servo mark, so that test does not
+hold the values to the recorded ones.
+
+The unit testbench drives the demodulator's gate level and the three RRO
+registers directly and decides both words with its own reference, whose RRO
+part the model's test (model_rro) also checks. Every word is compared in full,
+with its type bit and ``tlast``, and every word taken without backpressure must
+be offered in exactly the cycle that the latency table gives. A word whose
+reference needs samples after it, as a gate fall does, is judged once they are
+in. The unit tests are listed in the following table. Each runs in both builds.
+
+========================= ================================================= =====================================
+Test                      Stimulus                                          Checks beyond the reference's words
+========================= ================================================= =====================================
+servo_rro                 The extremes of every field length from 1 to 16,  Values and parity flags as recorded,
+                          and 0 and 20, then 144 wedges of every kind:      each case counted: both parity
+                          random values, a parity error in either value or  flags, low confidence, no crossing,
+                          both, an erased RRO mark, no servo mark, the gate missing servo mark, gate falls in
+                          falling at random in the field, in the cycle of   the cycle of the last sample and the
+                          its last sample or the one after, and early in    one after, inside the field and in
+                          the window, weak dibits, another wedge format,    the window, and the latency of each
+                          the RRO mark reversed or inverted, and the        kind of RRO word timed
+                          fields off, half of them with random
+                          backpressure
+servo_rro_regs            SV_RRO.ENABLE cleared and set, and BITS changed,  Each kind of write in each phase,
+                          before the command is taken, in the PES part, in  placed from the cycles of the words
+                          the RRO field and after the PES word, twice
+servo_rro_spacing         60 commands, each waiting on the port, so that    Ready rises in the cycle the chapter
+                          each wedge starts as soon as ready rises, and a   gives after the last wedge when no
+                          consumer that takes one word at a time            older wedge holds words, never with
+                                                                            two wedges holding words; counts of
+                                                                            commands at that cycle, after a wait,
+                                                                            and with both words of the last wedge
+                                                                            held
+servo_rro_reset           A reset of ``clk`` before the PES word, between   Each gap twice, the command taken at
+                          the words and after the RRO word, with a command  the second edge, and its PES word
+                          offered from the release                          first
+servo_rro_lowsnr          600 wedges at the noise of servo_lowsnr (50 ADC   RRO words with low confidence
+                          LSB rms, amplitude 65 to 80), 12-bit values       reached, value errors against the
+                                                                            recorded values printed
+========================= ================================================= =====================================
 
 Cases that a test must reach
 ============================
@@ -618,6 +742,24 @@ Plusarg                    Case counted                                         
                                                                                 tb_servo_late2
 ``need_servo_behind``      A servo command taken with that many reads and       tb_servo_dr7
                            writes outstanding (8, the limit)
+``rro_decoded``,           RRO words with the values decided, without an RRO    tb_servo_rro_*
+``rro_nomark``,            crossing, after a gate fall and after a missing
+``rro_gate``,              servo mark
+``rro_missing``
+``rro_parity``             RRO words with each parity flag                      tb_servo_rro_errors
+``rro_low``                RRO words with the low-confidence flag               tb_servo_rro_lowconf
+``rro_after``              Decoded RRO words right after a missing mark or a    tb_servo_rro_odd
+                           gate fall
+``rro_full``               Servo gates with both words of the wedge before      tb_servo_rro_bp
+                           held
+``rro_gap``                A clk reset in the given gap of a wedge with the     tb_servo_rro_rst_*
+                           fields on, and a PES word first after it
+``rro_phases``             Each kind of SV_RRO write in each phase of a wedge   tb_servo_rro_regs
+                           (a flag)
+``rro_extremes``           Both extremes of 12 bits decided in each value (a    tb_servo_rro_sweep
+                           flag)
+``pes_only``               PES words with the fields off offered in the cycle   tb_servo_rro_off
+                           the table gives
 ========================== ==================================================== ==============================
 
 The occupancy behind ``need_fill`` counts a slot as free from its sector's last

@@ -228,3 +228,43 @@ R5-7   low      At ratio 0.99 and +0.5% the folded third harmonic  The chapter s
                 load by up to 3% of a bit, which no budget
                 covered.
 ====== ======== ================================================== =================================================== =====================================
+
+Review of the repeatable-runout fields
+======================================
+
+The repeatable-runout fields, a change of the architecture after release 1.0,
+were reviewed in the same way before their design work, and each finding held
+for the plan as written. The findings are listed in the following table.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+RR-1   high     With the fields on and ``m_servo_tready`` held     A four-word output queue. Each command reserves one servo_rro_spacing_large,
+                low, wedge N's two words fill a two-word queue,    or two words by its latched enable, and the         servo_rro_spacing_small,
+                the consumer takes one, the next command is taken  demodulator takes a command only while no wedge's   tb_servo_rro_bp_large,
+                and its RRO word finds the queue full. A word is   samples are being taken and at most one earlier     tb_servo_rro_bp_small
+                lost and the framing slips for every later wedge.  wedge holds or has reserved words.
+RR-2   high     With the fields on, a defect over the servo mark   With the servo mark missing the RRO word follows    tb_servo_rro_odd_large,
+                leaves the bursts and the RRO window without a     the mark-missing PES word at once, and a gate that  tb_servo_rro_odd_small,
+                position, so no RRO word and no ``tlast`` come,    falls inside the RRO field sends the RRO word after servo_rro_large, servo_rro_small
+                no further servo command is taken and the servo    its fall. Both carry zero values and the RRO
+                queue fills until ``s_cmd`` holds off the reads.   mark-missing flag, and the error table gives both
+                A gate falling inside the RRO field does the same. cases.
+RR-3   medium   Firmware clears SV_RRO.ENABLE after wedge N's PES  The enable and every RRO field are latched when the tb_servo_rro_regs_large,
+                word has left without ``tlast`` and before its     command is taken, and every word carries its type   tb_servo_rro_regs_small,
+                RRO window, so no RRO word follows and wedge N+1's in bit 7.                                           servo_rro_regs_large,
+                PES word is read as wedge N's RRO word. Setting it                                                     servo_rro_regs_small
+                instead sends a lone RRO word with ``tlast``.
+RR-4   low      ``rst_n`` falls after wedge N's PES word has       The interface states that a reset can end a wedge   tb_servo_rro_rst_pes_large,
+                left without ``tlast``, so its RRO word never      after its PES word without ``tlast`` and that the   tb_servo_rro_rst_mid_large,
+                comes, and a consumer that is not reset reads the  first word after a reset is a PES word, which the   tb_servo_rro_rst_end_large and their
+                next PES word as wedge N's RRO word.               type bit shows.                                     small builds, servo_rro_reset_large,
+                                                                                                                       servo_rro_reset_small
+RR-5   low      The plan fed the servo demodulator from the front  The plan now gives the raw tap, and the RRO field   tb_servo_rro_latency_large,
+                end's delayed and corrected stream, where the      uses the same tap and wedge sample index.           tb_servo_rro_latency_small (PES
+                block takes reader 0's raw samples ahead of the                                                        latency with the fields on, SV_RWIN
+                delay line. On that stream the delay line adds                                                         at the same value in both builds)
+                about 17 cycles to the PES path, and an RRO window
+                counted there would be offset by the delay line
+                and differ per build.
+====== ======== ================================================== =================================================== =====================================

@@ -148,6 +148,8 @@ RTL as it stands unless the row names an earlier state.
 | Same, small build at 1.25 Gb/s | 3 sector times | 0.27 sector times worst | `test-tb_sched_release32_small_long` |
 | Same, 8 sectors with two hard ones, large / small | 3 sector times | 2.95 / 0.27 sector times | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | PES latency, large / small build | 48 cycles | 33 / 33 cycles | `test-tb_servo_latency_large`, `test-tb_servo_latency_small` |
+| PES latency with the RRO fields on, large / small build (the latency table gives 33) | 48 cycles | 33 / 33 cycles | `test-tb_servo_rro_latency_large`, `test-tb_servo_rro_latency_small` |
+| RRO word latency from the RRO field's last sample, large / small build (the latency table gives 11) | 48 cycles (specification) | 11 / 11 cycles | `test-tb_servo_rro_latency_large`, `test-tb_servo_rro_latency_small` |
 | Fixed-point loss at sector failure rate 1e-2, zone budget of 3, LOOP_GAIN 0xF0069944 | 0.3 dB | 0.22 dB, two-sigma interval 0.16 to 0.28 dB, 11,360 sectors at each of 20.5 and 21.0 dB (met) | `loss` (six runs on disjoint seeds, `LOSS_SECTORS=4480 LOSS_SEED=41001` and five more, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`, see the floating-point chapter) |
 | Same, budget of 1 | 0.3 dB | 0.27 dB, two-sigma interval 0.23 to 0.32 dB, 12,480 sectors at each of 21.25 and 21.75 dB (not resolved) | `loss` (`LOSS_BUDGET=1 LOSS_SNRS="21.25 21.75"`, `LOSS_SECTORS=3520 LOSS_SEED=42001` and `LOSS_SECTORS=8960 LOSS_SEED=48001`, reported with `LOSS_SECTORS=0 LOSS_INCLUDE=...`) |
 
@@ -159,6 +161,7 @@ table.
 | Reads of 256 sectors back to back, large / small build | 256 of 256 / 254 of 256 ok, worst release 0.35 / 0.27 sector times, every stream compared (before the timing-recovery and scheduler changes) | `test-tb_read256_large_long`, `test-tb_read256_small_long` |
 | Read path lag from the last sample to the last packed group, large / small | 116 / 164 cycles (deadline allowance 144 / 192) | `test-tb_sched_release_large`, `test-tb_sched_release_small` |
 | Servo marks placed off the window maximum at 50 ADC LSB rms noise, large / small | 0 of 579 / 0 of 591 | `test-servo_lowsnr_large`, `test-servo_lowsnr_small` |
+| RRO values decided otherwise than recorded at 50 ADC LSB rms noise (readback 65 to 80), 12-bit values, 600 wedges, large / small | read 257 and write 254 values wrong in 513 decoded fields, 151 fields with a wrong value under a holding parity / read 246 and write 271 in 511, 151 (74 / 73 RRO marks and 13 / 16 servo marks missed) | `test-servo_rro_lowsnr_large`, `test-servo_rro_lowsnr_small` |
 | PES error against the true position, sweep over a full track, worst / rms, large and small build (before the mark-window change; the test holds 0.1 track) | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Write of 256 sectors, every NRZ word and precompensation code compared with the model, large / small | 1,186,330 words each, no mismatch, in 1,271,576 / 2,540,463 cycles | `test-tb_wr256_large_long`, `test-tb_wr256_small_long` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |

@@ -13,6 +13,7 @@ module kkp_cover #(
     input wire        psel,
     input wire        penable,
     input wire        pwrite,
+    input wire [31:0] pwdata,
     input wire        s_cmd_tvalid,
     input wire        s_cmd_tready,
     input wire [63:0] s_cmd_tdata,
@@ -22,6 +23,8 @@ module kkp_cover #(
     input wire        m_servo_tvalid,
     input wire        m_servo_tready,
     input wire [63:0] m_servo_tdata,
+    input wire        m_servo_tlast,
+    input wire        servo_gate,
     input wire        rd_gate,
     input wire [ 3:0] eq_cnt,
     input wire [ 3:0] ld_cnt
@@ -32,6 +35,8 @@ module kkp_cover #(
   // --------------------------------------------------------------------------
   // Command words
   // --------------------------------------------------------------------------
+  wire        servo_take = m_servo_tvalid && m_servo_tready;
+
   reg         cmd_second;
   reg  [63:0] cmd_first_word;
   reg  [ 9:0] outstanding;
@@ -143,13 +148,127 @@ module kkp_cover #(
   // --------------------------------------------------------------------------
   // Servo results
   // --------------------------------------------------------------------------
-  wire servo_take = m_servo_tvalid && m_servo_tready;
 
   cov_servo_found : cover property (@(posedge clk) servo_take && !m_servo_tdata[0]);
   cov_servo_missing : cover property (@(posedge clk) servo_take && m_servo_tdata[0]);
   cov_servo_lowconf : cover property (@(posedge clk) servo_take && m_servo_tdata[1]);
   cov_servo_held :
   cover property (@(posedge clk) m_servo_tvalid && !m_servo_tready);
+
+  // --------------------------------------------------------------------------
+  // Servo words with the repeatable-runout fields
+  // --------------------------------------------------------------------------
+  localparam integer FIELD_END = 1520 / LANES;  // nominal RRO field of 12 bits
+
+  wire        servo_rro = m_servo_tdata[7];
+  wire [15:0] rro_read = m_servo_tdata[47:32];
+  wire [15:0] rro_write = m_servo_tdata[31:16];
+  reg         rro_due;      // a PES word without tlast was taken
+  reg         pes_missing;  // that PES word had the mark missing
+  reg         gate_q;
+  reg  [11:0] gate_length;
+  reg  [11:0] gate_last;    // length of the last servo gate
+  reg         reset_seen;   // no servo word since a reset of clk
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rro_due     <= 1'b0;
+      pes_missing <= 1'b0;
+      gate_q      <= 1'b0;
+      gate_length <= 12'd0;
+      gate_last   <= 12'd0;
+    end else begin
+      gate_q <= servo_gate;
+      if (servo_gate && !gate_q) gate_length <= 12'd1;
+      else if (servo_gate && gate_length != 12'hFFF) gate_length <= gate_length + 12'd1;
+      if (!servo_gate && gate_q) gate_last <= gate_length;
+      if (servo_take && !servo_rro) begin
+        rro_due     <= !m_servo_tlast;
+        pes_missing <= m_servo_tdata[0];
+      end else if (servo_take) begin
+        rro_due <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    else if (servo_take) reset_seen <= 1'b0;
+  end
+
+  cov_pes_tlast : cover property (@(posedge clk) servo_take && !servo_rro && m_servo_tlast);
+  cov_pes_then_rro :
+  cover property (@(posedge clk) servo_take && !servo_rro && !m_servo_tlast);
+  cov_rro_decoded :
+  cover property (@(posedge clk) servo_take && servo_rro && m_servo_tlast && !m_servo_tdata[0]);
+  cov_rro_read_min :
+  cover property (@(posedge clk) servo_take && servo_rro && !m_servo_tdata[0] && rro_read == 16'hF800);
+  cov_rro_read_max :
+  cover property (@(posedge clk) servo_take && servo_rro && !m_servo_tdata[0] && rro_read == 16'h07FF);
+  cov_rro_write_min :
+  cover property (@(posedge clk) servo_take && servo_rro && !m_servo_tdata[0] && rro_write == 16'hF800);
+  cov_rro_write_max :
+  cover property (@(posedge clk) servo_take && servo_rro && !m_servo_tdata[0] && rro_write == 16'h07FF);
+  cov_rro_parity_read : cover property (@(posedge clk) servo_take && servo_rro && m_servo_tdata[2]);
+  cov_rro_parity_write : cover property (@(posedge clk) servo_take && servo_rro && m_servo_tdata[3]);
+  cov_rro_lowconf : cover property (@(posedge clk) servo_take && servo_rro && m_servo_tdata[1]);
+
+  // The mark-missing RRO word after a missing servo mark, after a gate that
+  // fell before the field's end, and after a full gate with no RRO crossing
+  cov_rro_servo_missing :
+  cover property (@(posedge clk) servo_take && servo_rro && m_servo_tdata[0] && pes_missing);
+  cov_rro_gate_fall :
+  cover property (@(posedge clk) servo_take && servo_rro && m_servo_tdata[0] && !pes_missing
+                  && !servo_gate && gate_last < FIELD_END);
+  cov_rro_no_crossing :
+  cover property (@(posedge clk) servo_take && servo_rro && m_servo_tdata[0] && !pes_missing
+                  && (servo_gate || gate_last >= FIELD_END));
+
+  // A servo gate with the wedge before still holding both its words, so
+  // that four words are held or reserved
+  cov_rro_four_words :
+  cover property (@(posedge clk) servo_gate && !gate_q && m_servo_tvalid && !m_servo_tready
+                  && !servo_rro && !m_servo_tlast);
+
+  // RRO words with reads or writes outstanding
+  cov_rro_with_traffic :
+  cover property (@(posedge clk) servo_take && servo_rro && outstanding != 10'd0);
+
+  // A PES word first after a reset of clk
+  cov_pes_first_after_reset :
+  cover property (@(posedge clk) rst_n && servo_take && reset_seen && !servo_rro);
+
+  // SV_RRO writes during a wedge: ENABLE cleared with an RRO word due, ENABLE
+  // set after a PES word with tlast, and BITS changed, each while the gate
+  // is high
+  reg        gate_sync_q;
+  reg        due_sync_q;
+  reg        pes_only_sync_q;
+  reg [31:0] rro_written;
+
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      gate_sync_q     <= 1'b0;
+      due_sync_q      <= 1'b0;
+      pes_only_sync_q <= 1'b0;
+      rro_written     <= 32'h04B0_0C00;
+    end else begin
+      gate_sync_q     <= servo_gate;
+      due_sync_q      <= rro_due;
+      pes_only_sync_q <= servo_gate && !rro_due && !pes_missing && !m_servo_tvalid;
+      if (psel && penable && pwrite && paddr == 12'h090) rro_written <= pwdata;
+    end
+  end
+
+  wire rro_write_access = psel && penable && pwrite && paddr == 12'h090;
+
+  cov_rro_clear_between :
+  cover property (@(posedge pclk) rro_write_access && !pwdata[0] && rro_written[0] && due_sync_q);
+  cov_rro_set_in_wedge :
+  cover property (@(posedge pclk) rro_write_access && pwdata[0] && !rro_written[0] && gate_sync_q);
+  cov_rro_bits_in_wedge :
+  cover property (@(posedge pclk) rro_write_access && pwdata[12:8] != rro_written[12:8]
+                  && gate_sync_q);
 
   // --------------------------------------------------------------------------
   // Read gate falling inside a fragment of a read
@@ -199,6 +318,13 @@ module kkp_cover #(
   end
 
   cov_clk_reset_traffic : cover property (@(posedge clk) rst_q && !rst_n && traffic_q);
+
+  // A reset of clk between the PES and RRO words of a wedge. The flag is
+  // sampled ahead of the reset, which clears it at once.
+  reg rro_due_q;
+  always @(posedge clk) rro_due_q <= rro_due;
+
+  cov_rro_reset_between : cover property (@(posedge clk) rst_q && !rst_n && rro_due_q);
   cov_clk_access_after :
   cover property (@(posedge clk) !rst_q && rst_n && (s_cmd_tvalid || m_stat_tready));
 
@@ -223,6 +349,7 @@ bind kkp_top kkp_cover #(
     .psel          (psel),
     .penable       (penable),
     .pwrite        (pwrite),
+    .pwdata        (pwdata),
     .s_cmd_tvalid  (s_cmd_tvalid),
     .s_cmd_tready  (s_cmd_tready),
     .s_cmd_tdata   (s_cmd_tdata),
@@ -232,6 +359,8 @@ bind kkp_top kkp_cover #(
     .m_servo_tvalid(m_servo_tvalid),
     .m_servo_tready(m_servo_tready),
     .m_servo_tdata (m_servo_tdata),
+    .m_servo_tlast (m_servo_tlast),
+    .servo_gate    (servo_gate),
     .rd_gate       (rd_gate),
     .eq_cnt        (eq_cnt),
     .ld_cnt        (ld_cnt)

@@ -124,6 +124,8 @@ static int enabled(const script_t *sc, int k)
 /* Plays a script and collects each wedge's words, the model's truth and
  * timing, and the reference's words on the same samples and gate. Returns
  * the number of wedges. */
+static int between;
+
 static int play(int small, script_t *sc, wedge_t *w)
 {
     int lanes = small ? 4 : 8;
@@ -135,10 +137,13 @@ static int play(int small, script_t *sc, wedge_t *w)
     long long mask;
     int before = 0;
     int rises = 0;
+    int pending = 0;
+    int read_seen = 0;
     int gates;
     int k;
 
     memset(w, 0, (size_t)sc->wedges * sizeof *w);
+    between = 0;
     for (k = 0; k < sc->lines; k++)
         CHECK(kkp_model_line(m, sc->text[k]) == 0, "'%s': %s", sc->text[k], kkp_model_error(m));
 
@@ -153,8 +158,17 @@ static int play(int small, script_t *sc, wedge_t *w)
             sv_ref_log(ref, now, lane, value >= 128 ? value - 256 : value);
         }
         sv_ref_gate(ref, now, (gates & KKP_GATE_SERVO) != 0);
-        if ((gates & KKP_GATE_SERVO) && !(before & KKP_GATE_SERVO) && rises < sc->wedges)
+        if ((gates & KKP_GATE_SERVO) && !(before & KKP_GATE_SERVO) && rises < sc->wedges) {
             w[rises++].rise = now;
+            pending++;
+        }
+        if ((gates & KKP_GATE_RD) && !(before & KKP_GATE_RD)) {
+            between += read_seen ? pending : 0;
+            pending = 0;
+            read_seen = 1;
+        }
+        CHECK(!((gates & KKP_GATE_SERVO) && (gates & (KKP_GATE_RD | KKP_GATE_WR))),
+              "servo gate with a read or write gate in cycle %lld", now);
         before = gates;
 
         for (k = 0; k < rises; k++) {
@@ -259,6 +273,21 @@ static int conf_of(long long word)
     return (int)((word >> 8) & 0xFF);
 }
 
+/* Due cycle of an RRO word from its named cycle, never before the cycle
+ * after its PES word */
+static int own_latency;
+static int behind_pes;
+
+static long long due_after(const wedge_t *w, int latency)
+{
+    if (w->rro_named + latency > w->pes_due + 1) {
+        own_latency++;
+        return w->rro_named + latency;
+    }
+    behind_pes++;
+    return w->pes_due + 1;
+}
+
 /* Word of a wedge decoded with the values as recorded */
 static void expect_decoded(const wedge_t *w, int k, int read, int write, int flags)
 {
@@ -270,7 +299,7 @@ static void expect_decoded(const wedge_t *w, int k, int read, int write, int fla
           w->rro_read, w->rro_write, read, write);
     CHECK((w->rro & 0xFF) == (0x80 | flags), "wedge %d: RRO flags %02llx, expected %02x", k,
           w->rro & 0xFF, 0x80 | flags);
-    CHECK(w->rro_due == w->rro_named + KKP_SV_LAT_RRO, "wedge %d: RRO latency %lld", k,
+    CHECK(w->rro_due == due_after(w, KKP_SV_LAT_RRO), "wedge %d: RRO latency %lld", k,
           w->rro_due - w->rro_named);
 }
 
@@ -423,7 +452,7 @@ static void faults(int small)
           "recorded %x and %x", w[4].recorded, w[5].recorded);
     /* sample p + RE with the mark at 447 or a sample either side */
     for (k = 4; k <= 5; k++) {
-        CHECK(w[k].rro_due == w[k].rro_named + KKP_SV_LAT_RRO_NONE, "wedge %d: RRO latency %lld",
+        CHECK(w[k].rro_due == due_after(&w[k], KKP_SV_LAT_RRO_NONE), "wedge %d: RRO latency %lld",
               k, w[k].rro_due - w[k].rro_named);
         CHECK(w[k].rro_named >= w[k].rise + (446 + 672) / lanes &&
                   w[k].rro_named <= w[k].rise + (448 + 672) / lanes,
@@ -483,8 +512,9 @@ static void gate_fall(int small)
               "wedge %d: PES word %016llx with the gate down at %d", k, w[k].pes, drop[k]);
         inside += drop[k] >= 1104 && w[k].outcome == KKP_RRO_GATE;
     }
-    CHECK(w[3].rro_due == w[3].rro_named + KKP_SV_LAT_RRO_GATE, "gate latency %lld",
-          w[3].rro_due - w[3].rro_named);
+    CHECK(w[3].rro_due == w[3].rro_named + KKP_SV_LAT_RRO_GATE &&
+              w[3].rro_due > w[3].pes_due + 1,
+          "gate latency %lld", w[3].rro_due - w[3].rro_named);
     for (k = 5; k < 7; k++)
         expect_decoded(&w[k], k, 100 * k - 300, 50 - 20 * k, 0);
     expect_missing(&w[7], 7, KKP_RRO_MISSING);
@@ -592,6 +622,38 @@ static void low_snr(int small)
 }
 
 /* ---------------------------------------------------------------------------
+ * Wedges with RRO fields in the windows of a read
+ * ------------------------------------------------------------------------- */
+static void interleaved(void)
+{
+    static script_t sc;
+    static wedge_t w[MAX_WEDGES];
+    int k;
+
+    script_init(&sc);
+    line(&sc, "reg 0x040=0x2bc");
+    line(&sc, "reg 0x044=0x1020");
+    line(&sc, "reg 0x048=0x2002");
+    line(&sc, "reg 0x04c=0xa028096");
+    line(&sc, "reg 0x050=0x69523");
+    line(&sc, "reg 0x060=0x300000");
+    line(&sc, "reg 0x05c=4");
+    line(&sc, "channel seed=13 wedges=1");
+    line(&sc, "zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 "
+              "seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,"
+              "-0.0057,-0.0003,-0.0091");
+    line(&sc, "read zone=14 count=3 split=1@1000 lba=7");
+    reg(&sc, 4, rro_reg(1, 12, 1200));
+    for (k = 0; k < 5; k++)
+        servo(&sc, "servo wedge=%d track=%d rro=%d,%d", k, 40 + k, 400 * k - 900, 37 * k);
+    play(0, &sc, w);
+    CHECK(between == 3, "%d servo gates between read gates", between);
+    for (k = 0; k < 5; k++)
+        expect_decoded(&w[k], k, 400 * k - 900, 37 * k, 0);
+    printf("interleaved: %d wedges, %d between read fragments\n", sc.wedges, between);
+}
+
+/* ---------------------------------------------------------------------------
  * Unit testbench generator through the model's decoder
  * ------------------------------------------------------------------------- */
 static void generator(void)
@@ -686,6 +748,7 @@ int main(int argc, char **argv)
     fields();
     syntax();
     generator();
+    interleaved();
     for (small = 0; small < 2; small++) {
         values(small, 12, 0);
         values(small, 12, 1);
@@ -699,5 +762,10 @@ int main(int argc, char **argv)
         low_snr(small);
         pes_alike(small);
     }
+    CHECK(own_latency >= 10 && behind_pes >= 10,
+          "%d RRO words timed by their own latency, %d right behind their PES word", own_latency,
+          behind_pes);
+    printf("%d RRO words timed by their own latency, %d right behind their PES word\n",
+           own_latency, behind_pes);
     return test_finish("model_rro");
 }

@@ -193,6 +193,7 @@ module kkp_tb_servo (
   int      rro_cut_words;       // wedges ended by a reset after their PES word
   int      first_after_reset;   // PES words first after a clk reset
   int      model_due_off;       // RRO words the model times otherwise than the table
+  longint  pes_due [int];       // the model's PES due cycle by wedge number
   int      pes_rro_worst;       // PES latency with the fields on
   int      pes_rro_timed;
   int      pes_only;            // words timed with the fields off
@@ -350,6 +351,7 @@ module kkp_tb_servo (
       w.pos   = pos;
       played.push_back(w);
       fresh.push_back(w);
+      pes_due[wedge] = w.due;
     end
     while (kkp_model_servo_rro(model, outcome, named, due, wedge, recorded, rro_read, rro_write) != 0) begin
       r = '{outcome: outcome, named: port_cycle - (model_now - named),
@@ -463,6 +465,7 @@ module kkp_tb_servo (
   // It follows its PES word by at least a cycle.
   function automatic void judge_rro(input rro_t r, input word_t o);
     longint due;
+    longint table_due;
     int     latency;
     string  kind;
     logic signed [15:0] read_value;
@@ -491,10 +494,15 @@ module kkp_tb_servo (
       end
     endcase
     latency = int'(o.first - r.named);
+
+    // The model times the word behind a PES word taken when it was offered
+    if (pes_due.exists(r.wedge)) begin
+      table_due = r.outcome == RRO_MISSING || due <= pes_due[r.wedge] ? pes_due[r.wedge] + 1 : due;
+      if (r.due != table_due && model_due_off++ == 0)
+        $display("[servo] note: wedge %0d: the model puts the RRO word (%s) in cycle %0d, the latency table in %0d",
+                 r.wedge, kind, r.due, table_due);
+    end
     if (due < o.after) due = o.after;
-    if (r.due != due && o.free <= due && model_due_off++ == 0)
-      $display("[servo] note: wedge %0d: the model puts the RRO word (%s) in cycle %0d, the latency table in %0d",
-               r.wedge, kind, r.due, due);
     if (o.free <= due && o.first != due)
       servo_fail($sformatf("wedge %0d: RRO word (%s) offered %0d cycles after its named sample, due after %0d",
                            r.wedge, kind, latency, int'(due - r.named)));
@@ -619,6 +627,7 @@ module kkp_tb_servo (
       model_seq     = 0;
       cmd_second_word = 1'b0;
       seq_take.delete();
+      pes_due.delete();
       seq_enable.delete();
       seq_burst.delete();
       seq_pes_first.delete();

@@ -190,7 +190,6 @@ module kkp_tb_servo (
   int      rro_after;
   int      rro_full;
   int      rro_gaps [3];
-  int      rro_cut_words;       // wedges ended by a reset after their PES word
   int      first_after_reset;   // PES words first after a clk reset
   int      model_due_off;       // RRO words the model times otherwise than the table
   longint  pes_due [int];       // the model's PES due cycle by wedge number
@@ -582,7 +581,6 @@ module kkp_tb_servo (
       if (frames[k].take >= 0 && frames[k].enable && frames[k].seen == 1) gap = 1;
     end
     if (gap < 0 && last_done_words == 2 && (frames.size() == 0 || frames[0].take < 0)) gap = 2;
-    if (gap == 1) rro_cut_words++;
     if (gap >= 0) rro_gaps[gap]++;
     $display("[servo] clk reset in port cycle %0d: gap %0d of the newest wedge", port_cycle, gap);
   endfunction
@@ -948,6 +946,9 @@ module kkp_tb_servo (
     need("a decoded RRO word right after a missing mark or a gate fall", rro_after, rro_after_min);
     need("a servo gate with both words of the wedge before held", rro_full, rro_full_min);
     need("a PES word with the fields off, timed", pes_only, pes_only_min);
+    if (rro_gap >= 0)
+      $display("[servo] clk resets by gap of the newest wedge: %0d before the PES word, %0d between the words, %0d after the RRO word",
+               rro_gaps[0], rro_gaps[1], rro_gaps[2]);
     if (rro_gap >= 0) begin
       need($sformatf("a clk reset in gap %0d of a wedge with the fields on", rro_gap),
            rro_gaps[rro_gap], 1);

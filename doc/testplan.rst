@@ -605,12 +605,12 @@ Repeatable-runout fields
 With the RRO fields enabled every servo word is compared with the model,
 together with its ``m_servo_tlast``. The testbench also frames the words on
 its own. It takes SV_RRO.ENABLE from the APB writes at the port, as the
-command latches it when its gate rises (a write between its setup phase and
-``pready`` that meets the take fails the test), and expects one word with
-``tlast`` or two words with ``tlast`` on the second. Bit 7 of each word must
-give its type, the reserved bits must be zero, and a wedge may end without
-``tlast`` only across a reset of ``clk``, after which the first word must be a
-PES word. The RRO word is timed from its named sample by the numerics
+command latches it when its gate rises (a write that changes ENABLE and whose
+span from its setup phase to ``pready`` meets the take fails the test), and
+expects one word with ``tlast`` or two words with ``tlast`` on the second. Bit 7
+of each word must give its type, the reserved bits must be zero, and a wedge
+may end without ``tlast`` only across a reset of ``clk``, after which the first
+word must be a PES word. The RRO word is timed from its named sample by the numerics
 chapter's latency table (``dv/servo/kkp_tb_servo_lat.svh``), or in the cycle
 after its PES word is taken when that is later, and its latency after the
 field's last sample must not exceed 48 cycles. The model's own due cycle for

@@ -930,8 +930,8 @@ module tb_kkp_servo_core #(
   // Cycles through the recorded cases: values at random, parity errors in
   // each value, no RRO mark, no servo mark, the gate falling inside the field
   // (at random, in the cycle of its last sample or the cycle after it, and
-  // in the window ahead of the mark), weak dibits, and the fields
-  // disabled. Every case is followed by others, so each is followed by
+  // early in the window), weak dibits, other RRO marks, another wedge format
+  // and the fields disabled. The cases take turns, so each is followed by
   // ordinary wedges.
 
   task automatic play_rro_mix();

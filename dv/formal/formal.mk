@@ -6,7 +6,7 @@ SBY          ?= sby
 FORMAL_DIR    = $(abspath $(BUILD))/formal
 
 # CI runs the bounded check (depth 24), the cover task and the release's
-# index bounds. The unbounded proof takes about half an hour, so it runs
+# index bounds. The unbounded proof takes about an hour, so it runs
 # outside CI with formal-prove.
 .PHONY: formal formal-prove
 formal: formal-sbuf-bmc formal-sbuf-cover formal-sbuf-bound

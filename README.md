@@ -187,7 +187,7 @@ table.
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,895 blocks, 95.9% of 1,726 branches (limit 90%), 49 of 49 cover points, over 131 top-level runs | `coverage` |
-| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded in 41 minutes on the release path before its beat select was bounded, and not yet again on the RTL as it stands | `formal`, `formal-prove` |
+| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the sector buffer as it stands | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
 | CI in a fresh clone with an empty HOME, on eight cores | passed in 31 minutes, 251 tests passing and the 28 known failures listed below | `.ci/run` (`make ci`) |
@@ -445,7 +445,7 @@ without failing.
   track wide.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
   sector. CI runs the bounded check (depth 24) and the cover task, and the
-  unbounded proof runs outside CI (`formal-prove`, about 41 minutes).
+  unbounded proof runs outside CI (`formal-prove`, about an hour).
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
   forms (one engine, and the whole decoder at a quarter of the lift), so seven of
   sdet's engines and the decoder at its full lift have no layout.

@@ -443,6 +443,13 @@ without failing.
   crossing covers one symbol (69 of 579 marks at 50 LSB rms in
   `servo_lowsnr_large`). The PES is linear in track units only for a reader one
   track wide.
+- **RRO values at a disk speed offset.** The RRO dibits are read at fixed
+  16-sample steps from the RRO mark, so at a speed offset of 0.5% the last
+  dibits of a 12-bit field lie about 2 samples off, and some values are decided
+  wrongly with the low-confidence flag set (wedges 1405 and 1406 of
+  `tb_servo_rro_latency_large` and `_small`, where the block and the model agree
+  bit for bit). The numerics chapter gives no speed-offset range for the RRO
+  field, and firmware should use an RRO value only with its flags clear.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
   sector. CI runs the bounded check (depth 24) and the cover task, and the
   unbounded proof runs outside CI (`formal-prove`, about an hour).

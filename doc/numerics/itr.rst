@@ -911,10 +911,15 @@ the fewest bauds (1 at -0.5%, 2 at +0.5%) to the first change of ``P`` on random
 data, over 52 runs each. The change reached a valid lane of ``ld_*`` at most 11
 cycles after ``fe_smp``, a path of at most 13 cycles, and ``P`` first moved
 after 11 to 14 cycles at -0.5% and 12 to 14 at +0.5%. In the runs of 14 cycles
-the first changed bauds met only zero weights for one or two cycles, so the
-data-dependent cycles stay inside the limit but leave no slack. ``make
+the first changed bauds met only zero weights for one or two cycles. ``make
 test-itr_eq_latency_single_small`` reaches 14 cycles through single-baud blocks
-as well.
+as well. The path meets the limit with one cycle to spare, but the zero-weight
+cycles are set by the data and are not bounded by it. By the zero-weight rule
+above, a run of 12 equal bits
+around the changed baud, with the changed baud last in its block and a
+single-baud block behind it, keeps ``P`` unmoved for two cycles after the
+decision stream, so ``P`` first moves 15 cycles after ``fe_smp``. No test places
+such a run, and the random data of the tests above never produced one.
 
 The small build (LANES 4) is shown in the following table.
 

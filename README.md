@@ -392,6 +392,14 @@ without failing.
   three shorter asperity placements, and recover the sector from 25 dB on. The
   recovery from SM2 in a warm small-build sector is tested at 26 dB
   (`tb_stats_sm2_small`).
+- **Data-dependent loop latency.** The timing loop's path takes at most 13
+  cycles in the small build and 12 in the large one at ratio 0.5, and the
+  difference tests give at most 14 (`itr_eq_latency_diff_*`). A changed baud
+  whose Mueller-Muller weights are zero (equal bits two bauds apart under the
+  1 - D^2 target) moves the phase only through later bauds, so a run of 12 equal
+  bits around a stepped sample in the small build's sparsest blocks would move
+  the phase after 15 cycles (timing-recovery chapter, loop latency). This case
+  was worked out by reasoning, and no test places such a run.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).

@@ -269,3 +269,32 @@ RR-5   low      The plan fed the servo demodulator from the front  The plan now 
                 counted there would be offset by the delay line
                 and differ per build.
 ====== ======== ================================================== =================================================== =====================================
+
+Review of the small build's one-cycle FIR
+=========================================
+
+In the small build the equalizer's FIR forms its 12 products and their sum in one
+cycle, which takes one cycle out of the timing loop's path. The change was
+reviewed by one reviewer who had only the requirements and the changed chapter
+text, after its design. The alignment of the LMS inputs, the span of discarded
+gradients after a command load, the target snapshot, the fragment markers and the
+latency tables were checked and found to hold. The findings are listed in the
+following table.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+FR-1   medium   Small build, ratio 0.5 at -0.5%, a stepped sample  The timing-recovery chapter gives the path (13       itr_eq_latency_diff_neg_small,
+                whose baud is last in its block ahead of a         cycles) and states that zero-weight cycles are set  itr_eq_latency_diff_pos_small for the
+                single-baud block, inside a run of 12 equal bits.  by the data, and the case is listed as a known      path. No test places the run.
+                Every changed baud meets zero Mueller-Muller       issue. The chapter no longer says that the
+                weights for two cycles, so the phase first moves   data-dependent cycles stay within the limit.
+                15 cycles after the sample.
+FR-2   low      A command's last fragment is a split tail of fewer No change. The case predates the one-cycle FIR and  None. Listed as a known issue.
+                than about 2,070 bauds and the next command        affects only the SNR margin of such a fragment.
+                follows at once. Decision cycles t+1 to t+F+2
+                after the load still carry the old command's
+                bauds, and their error, taken with the new
+                command's target, enters the old fragment's error
+                power.
+====== ======== ================================================== =================================================== =====================================

@@ -400,6 +400,13 @@ without failing.
   bits around a stepped sample in the small build's sparsest blocks would move
   the phase after 15 cycles (timing-recovery chapter, loop latency). This case
   was worked out by reasoning, and no test places such a run.
+- **Error power after a command load.** When a command's last fragment is a
+  split tail short enough to lie within the error-power window and the next
+  command follows at once, the first F+2 decision cycles after the next
+  command's load (3 in the large build, 2 in the small) still carry the old
+  fragment's bauds, and their error is taken with the new command's target
+  (finding FR-2). Only the SNR margin of that fragment is affected, and no test
+  reaches the case.
 - **DC load bias.** The acquisition's DC estimate is biased by up to 4.65% of the
   preamble amplitude at ratio 0.9375, and the DC loop removes the rest in
   tracking (finding TR-10).

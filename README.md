@@ -403,7 +403,7 @@ without failing.
 - **Error power after a command load.** When a command's last fragment is a
   split tail short enough to lie within the error-power window and the next
   command follows at once, the first F+2 decision cycles after the next
-  command's load (3 in the large build, 2 in the small) still carry the old
+  command's load (4 in the large build, 3 in the small) still carry the old
   fragment's bauds, and their error is taken with the new command's target
   (finding FR-2). Only the SNR margin of that fragment is affected, and no test
   reaches the case.

@@ -623,7 +623,7 @@ is read-only, W1C is write one to clear and WO reads as zero.
 ======= ============ ====== ============= ==========================================================
 Address Name         Access Reset         Content
 ======= ============ ====== ============= ==========================================================
-0x000   ID           RO     0x4B4B0100    [31:16] block code 0x4B4B, [15:8] major and [7:0] minor release
+0x000   ID           RO     0x4B4B0101    [31:16] block code 0x4B4B, [15:8] major and [7:0] minor release
 0x004   BUILD        RO     build         [7:0] READERS, [15:8] LANES, [23:16] SLOTS, [31:24] QDEPTH
 0x008   CTRL         WO     0             Actions, see below
 0x00C   STATUS       RO     0             Queue and command state, see below

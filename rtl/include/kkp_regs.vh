@@ -10,7 +10,7 @@
 // ---------------------------------------------------------------------------
 localparam [15:0] KKP_ID_CODE       = 16'h4B4B;
 localparam [7:0]  KKP_RELEASE_MAJOR = 8'd1;
-localparam [7:0]  KKP_RELEASE_MINOR = 8'd0;
+localparam [7:0]  KKP_RELEASE_MINOR = 8'd1;
 
 // ---------------------------------------------------------------------------
 // Register addresses (byte offsets, 32-bit registers)

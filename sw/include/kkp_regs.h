@@ -56,7 +56,7 @@
 /* ---------------------------------------------------------------------------
  * Register fields
  * --------------------------------------------------------------------------- */
-#define KKP_ID_VALUE          0x4B4B0100u   /* release 1.0 */
+#define KKP_ID_VALUE          0x4B4B0101u   /* release 1.1 */
 #define KKP_ID_CODE(v)        (((v) >> 16) & 0xFFFFu)
 #define KKP_ID_MAJOR(v)       (((v) >> 8) & 0xFFu)
 #define KKP_ID_MINOR(v)       (((v) >> 0) & 0xFFu)

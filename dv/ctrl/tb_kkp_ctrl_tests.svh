@@ -134,7 +134,7 @@ task automatic test_apb();
                                KKP_R_ZONE_VLD0, KKP_R_STAT_OK, KKP_R_STAT_HIST};
 
   check_header();
-  reg_expect(KKP_R_ID, 32'h4B4B_0100, "ID");
+  reg_expect(KKP_R_ID, 32'h4B4B_0101, "ID");
   reg_expect(KKP_R_BUILD, {8'd8, 8'd4, 8'd8, 8'd2}, "BUILD");
   reg_expect(KKP_R_STATUS, 32'd0, "STATUS after reset");
   reg_expect(KKP_R_CTRL, 32'd0, "CTRL");

@@ -100,24 +100,31 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 
 ## Release
 
-The ID register reads 0x4B4B0100, release 1.0 in its major and minor fields, and
-the register header gives the same number. Release 1.0 is the RTL as it stands,
-and its sign-off runs are CI (`.ci/run`), both block syntheses
-(`synth-large`, `synth-small`, both meet 3.0 ns), the gate-level test and
-reset runs of both block netlists (all pass), the layout of every unit
-(`pnr-UNIT`, every unit meets at both corners, sdet at one of its eight engines
-and ldpc at a quarter of its lift), the equivalence of every routed netlist
-(`eq-UNIT`, all equal, itr by parts) and the loss run (`make loss`, within the limit at the zone budget
-of 3). The block syntheses and the gate-level runs were made before the
-estimator was split into modules, which changes no register or cycle, and
-before it took its gain and DC from the reference window when the guaranteed
-windows are lost, which adds registers and changes its loads in that case.
-itr's synthesis, layout and equivalence were run again on the RTL with that
-rule. Some targets are still missed, and the release goes ahead with them
-listed under the known issues with their best figures: the acquisition target
-on the nominal medium and its slips, acquisition with both readers flagged over
-the guaranteed windows, the small build near ratio one, and full-size layouts
-of sdet and ldpc. None of the
+The ID register reads 0x4B4B0101, release 1.1 in its major and minor fields, and
+the register header gives the same number. Release 1.1 adds the repeatable-runout
+fields of the servo demodulator to release 1.0 (registers `SV_RRO`, `SV_RWIN` and
+`SV_RMARK`, the RRO word and `m_servo_tlast`). With the fields disabled, which is
+their reset state, the servo words and their timing are those of release 1.0,
+apart from `m_servo_tlast` on every PES word and the type bit. Release 1.1 also
+splits the timing-recovery estimator into modules, takes a reader's acquisition
+gain and DC from its strongest clean window when the guaranteed windows are
+lost, and forms the small build's FIR in one cycle, which brings the small
+build's timing-loop path to 13 cycles.
+
+The sign-off runs of release 1.1 are CI (`.ci/run`), both block syntheses
+(`synth-large`, `synth-small`), the loop stages of both block netlists
+(`synth-loop-top-large`, `synth-loop-top-small`), the gate-level test and reset
+runs of both block netlists (`gl-large`, `gl-small`), and the synthesis, layout
+and equivalence of every unit whose RTL changed (itr, eq, servo and ctrl, figures
+below). The other units' RTL is unchanged since their layouts and proofs of
+release 1.0, which stand. The loss run (`make loss`) was not made again: it runs
+the large build's model on a channel without asperities, where neither the
+estimator's new rule nor the small build's FIR acts, so its figures are taken to
+hold by that reasoning alone. Some targets are still missed and are listed under
+the known issues with their best figures: the acquisition target on the nominal
+medium and its slips, acquisition with an asperity over the preamble on that
+medium, acquisition with both readers flagged over the guaranteed windows, the
+small build near ratio one, and full-size layouts of sdet and ldpc. None of the
 known issues is a data corruption or a hang.
 
 ## Measured results
@@ -186,11 +193,11 @@ table.
 | Write of 256 sectors, every NRZ word and precompensation code compared with the model, large / small | 1,186,330 words each, no mismatch, in 1,271,576 / 2,540,463 cycles | `test-tb_wr256_large_long`, `test-tb_wr256_small_long` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,895 blocks, 95.9% of 1,726 branches (limit 90%), 49 of 49 cover points, over 131 top-level runs | `coverage` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,966 blocks, 96.0% of 1,778 branches (limit 90%), 69 of 69 cover points, over 157 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the sector buffer as it stands | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
-| Mutants, 30 one-line faults across the eleven units | 27 killed by their tests, 3 proved equivalent, none waived | `mutants` |
-| CI in a fresh clone with an empty HOME, on eight cores | passed in 31 minutes, 251 tests passing and the 28 known failures listed below | `.ci/run` (`make ci`) |
+| Mutants, 34 one-line faults: 30 drawn across the eleven units and 4 from the servo demodulator's RRO lines (the control unit's new lines hold none of the script's operators) | 30 killed by their tests, 3 proved equivalent, 1 waived (`dv/mutants/waivers.tsv`) | `mutants` |
+| CI in a fresh clone with an empty HOME, on eight cores | passed in 21 minutes, 296 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
 32 sectors, at the reset gains) counts the sectors that slipped against every
@@ -217,30 +224,23 @@ constraints and every path.
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +77 to +326 ps | `synth-UNIT` |
-| Whole block, large build | 2,390,746 | 577,867 | +61 ps | `synth-large` |
-| Whole block, small build | 2,055,172 | 444,553 | +52 ps | `synth-small` |
+| Whole block, large build | 2,393,967 | 578,599 | +69 ps | `synth-large` |
+| Whole block, small build | 2,059,133 | 444,915 | +33 ps | `synth-small` |
 
-The whole-block rows were taken before the servo demodulator gained its RRO
-fields, which added about 6,000 cells to that unit and a few hundred to ctrl.
-
-In both builds the worst path runs from the acquisition estimator's weight sum
-(`u_itr.u_est.fs0_a7`) into a product of one of its fits (67 cells in the large
-build, 60 in the small one). The block syntheses were made before the estimator
-was split into modules, which moved that register to `u_itr.u_est.u_set.fs0_a7`
-and changed no register or cycle. They were also made before the estimator
-took its gain and DC from the reference window, which adds registers, and were
-not run again. itr alone was synthesized on the RTL with that rule
-(`synth-itr`, 182,010 cells, +77 ps), and its estimator at the small build's
-parameters reads no undriven net (`syn/README.rst`, Block).
+In both builds the worst path runs inside the acquisition estimator, from its
+window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t0_a6`, 70 cells)
+in the large build and from a weight sum into a product of one of its fits
+(`u_itr.u_est.u_set.fs1_a7` to `g_fit[0].u_fit.pb_f1`, 54 cells) in the small
+one. Neither synthesis warns of a net that is read and never driven.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
-netlists (`synth-loop-top-large`, `synth-loop-top-small`): the worst
-timing-recovery stage (the NCO position of the large build) arrives at 2,696 ps,
-and the worst stage of any loop (the LMS tap and target update of the small
-build) at 2,763 ps. In the itr unit netlist of the RTL with the reference-window
-rule for the estimator's gain and DC, every timing-recovery stage arrives by
-2,783 ps, and every stage of the eq and ldet unit netlists by 2,689 ps
-(`synth-loops`).
+netlists (`synth-loop-top-large`, `synth-loop-top-small`, summarized by
+`synth-loops`): the worst timing-recovery stage (the integrator and step of the
+large build) arrives at 2,661 ps, and the worst stage of any loop (the loop
+detector's decisions and outputs of the large build) at 2,741 ps. In the small
+build the FIR's products and sum form one stage, which arrives at 2,606 ps. In
+the unit netlists every timing-recovery stage arrives by 2,783 ps and every
+stage of eq and ldet by 2,689 ps.
 Synthesis pads paths toward 85% of the clock, so these arrival times are not
 compared with the per-stage delay estimates of the timing-recovery chapter.
 
@@ -258,12 +258,12 @@ Port clock).
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
 | itr, built by parts (`pnr-itr`) | 195,415 | 26,480 | 52% | +243 / +9 | +317 / +7 | 0 | 0 | 388 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
-| eq (`pnr-eq`) | 129,205 | 18,293 | 53% | +227 / +15 | +320 / +8 | 0 | 0 | 389 |
+| eq (`pnr-eq`) | 129,669 | 18,315 | 54% | +205 / +33 | +301 / +8 | 0 | 0 | 348 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
 | sbuf, whole at SLOTS=4 (`pnr-sbuf`) | 205,567 | 211,111 | 52% | +81 / +15 | +202 / +1 | 0 | 0 | 1,662 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 19,011 | 4,466 | 53% | +112 / +20 | +235 / +10 | 0 | 0 | 87 |
+| ctrl (`pnr-ctrl`) | 19,855 | 4,520 | 53% | +97 / +19 | +234 / +10 | 0 | 0 | 139 |
 | wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
 | servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 117 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
@@ -310,10 +310,10 @@ layout, not in one run of `make equiv`.
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,743 cycles in the large build and 42,824 in the small one, the same counts as
-the RTL (`gl-test-large` 449 s, `gl-test-small` 436 s). Started from X, both
+the RTL (`gl-test-large` 728 s, `gl-test-small` 477 s). Started from X, both
 netlists left reset with every valid, ready, interrupt and gate output known from
-the first cycle after the clk reset (`gl-reset-large` 85 s, `gl-reset-small`
-57 s). These are the netlists of the synthesis table above, simulated without
+the first cycle after the clk reset (`gl-reset-large` 57 s, `gl-reset-small`
+35 s). These are the netlists of the synthesis table above, simulated without
 delays. The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front

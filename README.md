@@ -6,7 +6,8 @@ interpolated timing recovery, equalized, detected by a streaming 16-state soft
 detector and decoded by global iterations of an iterative soft detector and a
 layered QC-LDPC decoder, then released in command order to the disk formatter
 within three sector times. A servo demodulator turns each servo wedge into a PES
-and track-ID word. The write path encodes formatter data into precompensated NRZ
+and track-ID word, followed by a word of repeatable-runout values where the
+wedges carry them. The write path encodes formatter data into precompensated NRZ
 words. Firmware programs the block over APB4, and the formatter sends 64-bit
 commands on an AXI4-Stream.
 
@@ -194,7 +195,7 @@ table.
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,966 blocks, 96.0% of 1,778 branches (limit 90%), 69 of 69 cover points, over 157 top-level runs | `coverage` |
-| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the sector buffer as it stands | `formal`, `formal-prove` |
+| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the scheduler and release RTL as it stands (the register include it reads has since gained only constants they do not use) | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 34 one-line faults: 30 drawn across the eleven units and 4 from the servo demodulator's RRO lines (the control unit's new lines hold none of the script's operators) | 30 killed by their tests, 3 proved equivalent, 1 waived (`dv/mutants/waivers.tsv`) | `mutants` |
 | CI in a fresh clone with an empty HOME, on eight cores | passed in 21 minutes, 296 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |

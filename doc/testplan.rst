@@ -122,6 +122,12 @@ itr_perp_ta_leads (_small)               Asperity over the first 64 preamble bit
                                          16 to 64 bits, +0.5% and -0.5%
 ======================================== ========================================================
 
+The tests ``itr_model_large`` and ``itr_model_small`` compare the timing-recovery
+unit's front-end and baud streams with the bit-true model, and
+``itr_model_ta_large`` and ``itr_model_ta_small`` do the same with windows 4 to 6
+flagged, where the estimator takes a reader's gain and DC from its strongest
+clean window.
+
 The latency tests ``itr_eq_latency_single_*`` place a sample step on and
 ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
 ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.

@@ -502,6 +502,9 @@ the RRO mark-missing flag set in each of these cases:
   that carries the last sample of the RRO field (or of the RRO window when no
   crossing is found). The samples from that cycle on are not used for the RRO
   field. The bursts and the PES do not depend on the gate, as in release 1.0.
+  The wedge starts in the cycle in which the demodulator takes the command, which
+  is the cycle after the gate's rise when the command is taken at once, so the
+  earliest cycle that can end the field is the second cycle after the rise.
 
 The PES word is on ``m_servo`` 33 ``clk`` cycles after the cycle in which the last
 sample of burst D is on ``adc_smp``, or 26 cycles after the cycle that carries the

@@ -475,8 +475,10 @@ without failing.
 - **Equivalence of reduced forms.** sdet and ldpc were checked only in their
   reduced forms, and itr is proved by parts (`eq-itr`). ctrl's two clocks are
   not checked for glitches or crossings.
-- **Memory of the block synthesis.** `synth-large` reaches 14.5 GiB of resident
-  memory on four threads and `synth-small` 10.3 GiB. The out-of-memory killer
+- **Memory of the block synthesis.** In an earlier run of the same flow
+  `synth-large` reached 14.5 GiB of resident memory on four threads and
+  `synth-small` 10.3 GiB, and the runs on the RTL as it stands were not
+  measured. The out-of-memory killer
   ended three earlier attempts at the large build on a shared machine of 23 GB.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.

@@ -284,11 +284,11 @@ following table.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-FR-1   medium   Small build, ratio 0.5 at -0.5%, a stepped sample  The timing-recovery chapter gives the path (13       itr_eq_latency_diff_neg_small,
+FR-1   medium   Small build, ratio 0.5 at -0.5%, a stepped sample  The timing-recovery chapter gives the path (13      itr_eq_latency_diff_neg_small,
                 whose baud is last in its block ahead of a         cycles) and states that zero-weight cycles are set  itr_eq_latency_diff_pos_small for the
-                single-baud block, inside a run of 12 equal bits.  by the data, and the case is listed as a known      path. No test places the run.
-                Every changed baud meets zero Mueller-Muller       issue. The chapter no longer says that the
-                weights for two cycles, so the phase first moves   data-dependent cycles stay within the limit.
+                single-baud block, inside a run of 12 equal bits.  by the data, and the case is listed as a known      path, itr_eq_latency_run_small for
+                Every changed baud meets zero Mueller-Muller       issue. The chapter no longer says that the          the run (up to 16 cycles, known
+                weights for two cycles, so the phase first moves   data-dependent cycles stay within the limit.        issue)
                 15 cycles after the sample.
 FR-2   low      A command's last fragment is a split tail of fewer No change. The case predates the one-cycle FIR and  None. Listed as a known issue.
                 than about 2,070 bauds and the next command        affects only the SNR margin of such a fragment.

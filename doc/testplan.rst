@@ -60,7 +60,9 @@ Timing loop latency                 14 cycles (0.5, 0.9375, 0.99)      itr_laten
                                                                        itr_eq_latency_diff_neg_small,
                                                                        itr_eq_latency_diff_pos_small,
                                                                        itr_eq_latency_diff_neg_large,
-                                                                       itr_eq_latency_diff_pos_large
+                                                                       itr_eq_latency_diff_pos_large,
+                                                                       itr_eq_latency_run_small,
+                                                                       itr_eq_latency_run_large
 PES latency                         48 cycles after last burst sample  tb_servo_latency_large,
                                                                        tb_servo_latency_small,
                                                                        tb_servo_rro_latency_large and
@@ -150,6 +152,19 @@ the first differing cycle of ``bd_*``, ``eq_*``, ``ld_*``, the first used
 Mueller-Muller term, ``e_mm`` and ``P``. The testbench computes the terms from
 the decision stream by the timing-recovery chapter, and their sum must equal
 ``e_mm`` after every decision cycle.
+
+The latency tests ``itr_eq_latency_run_*`` make the same count at -0.5% with the
+source bits from 8 bauds before to 3 after the stepped sample's first baud set
+equal, so that the first changed bauds meet zero Mueller-Muller weights. A
+random-data run finds, for each lane of 16 blocks that hold one baud more than
+the fewest and lie ahead of a block with the fewest, the first baud that the
+step changes, and the lanes whose first baud is the last of its block are kept.
+Each is run with the bits set to +1 and to -1, after a run without the step
+confirms that the set bits leave the block where it was. A run reaches its case
+when the stepped block and the block behind it are the aimed ones and no stage
+differs before the stepped sample's cycle, and it counts when all 12 decisions of
+the unstepped chain equal the set bits. A test fails when a run misses its block,
+when fewer than 8 runs count, or when a count exceeds 14.
 
 Review findings of the lead-reader change
 =========================================

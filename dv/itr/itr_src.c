@@ -203,6 +203,16 @@ void src_sample_step(int s, double amount)
     step_amount = amount;
 }
 
+/* Sets bits n to n + len - 1 to value (+1 or -1). The jitter and noise draws
+ * stay as they were, so a stream differs from its random twin only in the
+ * samples that the changed bits reach. */
+void src_bit_run(int n, int len, int value)
+{
+    for (int i = n; i < n + len; i++)
+        if (i >= 0 && i < src.nbits) src.bits[i] = (signed char)(value < 0 ? -1 : 1);
+}
+
+int src_bit(int n) { return n >= 0 && n < src.nbits ? src.bits[n] : 0; }
 int src_preamble_bit(int f) { return src.frags[f].preamble_bit; }
 int src_last_bit(int f) { return src.frags[f].last_bit; }
 int src_nbits(void) { return src.nbits; }

@@ -16,6 +16,8 @@ module tb_kkp_itr #(
                                        input real dc, input int ta_bit, input int ta_len,
                                        input real ta_amp);
   import "DPI-C" function void src_sample_step(input int s, input real amount);
+  import "DPI-C" function void src_bit_run(input int n, input int len, input int value);
+  import "DPI-C" function int src_bit(input int n);
   import "DPI-C" function void src_ta_readers(input int mask);
   import "DPI-C" function void src_ta_second(input int mask, input int ta_bit, input int ta_len,
                                              input real ta_amp);
@@ -1655,6 +1657,11 @@ module tb_kkp_itr #(
         real off;
         if (!$value$plusargs("offset=%f", off)) off = -0.005;
         latency_diff_case(0.5, off);
+      end
+      "latency_run": begin
+        real off;
+        if (!$value$plusargs("offset=%f", off)) off = -0.005;
+        latency_run_case(0.5, off);
       end
       "ta": begin
         est_check = 1;

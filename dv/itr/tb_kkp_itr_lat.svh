@@ -438,3 +438,356 @@
                             chain_a.u_itr.u_nco.nco_p, chain_b.u_itr.u_nco.nco_p)};
     $display("%s", line);
   endtask
+
+
+  // --------------------------------------------------------------------------
+  // Baud and decision streams of chain_b, by index from the fragment start
+  // --------------------------------------------------------------------------
+  bit run_on;
+  int run_bd_index;
+  int run_ld_index;
+  int run_bd_smp[int];
+  int run_dec[int];
+
+  // First changed baud of the stepped chain
+  int run_first;
+  int run_first_lane;
+  int run_first_index;
+  int run_first_cnt;
+  int run_next_cnt;
+
+  // Block of the bd stream a given number of cycles after the entry
+  int run_at;
+  int run_at_index;
+  int run_at_cnt;
+  int run_at_next;
+
+  always @(posedge clk) begin
+    if (run_on && running && rst_n) begin
+      if (chain_b.bd_sof) run_bd_index = 0;
+      if (chain_b.ld_sof) run_ld_index = 0;
+
+      if (run_first >= 0 && cyc == run_first + 1) run_next_cnt = int'(chain_a.bd_cnt);
+      if (diff_entry >= 0 && run_at >= 0 && cyc == diff_entry + run_at) begin
+        run_at_index = run_bd_index;
+        run_at_cnt = chain_a.bd_cnt == chain_b.bd_cnt ? int'(chain_b.bd_cnt) : -1;
+      end
+      if (diff_entry >= 0 && run_at >= 0 && cyc == diff_entry + run_at + 1)
+        run_at_next = chain_a.bd_cnt == chain_b.bd_cnt ? int'(chain_b.bd_cnt) : -1;
+      if (run_first < 0 && bd_differs()) begin
+        run_first = cyc;
+        run_first_cnt = int'(chain_a.bd_cnt);
+        run_first_lane = -1;
+        if (chain_a.bd_cnt == chain_b.bd_cnt)
+          for (int k = LANES - 1; k >= 0; k--)
+            if (k < chain_b.bd_cnt && chain_a.bd_smp[k*10+:10] !== chain_b.bd_smp[k*10+:10])
+              run_first_lane = k;
+        run_first_index = run_first_lane < 0 ? -1 : run_bd_index + run_first_lane;
+      end
+
+      for (int k = 0; k < LANES; k++) begin
+        if (k >= chain_b.bd_cnt) break;
+        run_bd_smp[run_bd_index+k] = int'($signed(chain_b.bd_smp[k*10+:10]));
+      end
+      run_bd_index += int'(chain_b.bd_cnt);
+      for (int k = 0; k < LANES; k++) begin
+        if (k >= chain_b.ld_cnt) break;
+        run_dec[run_ld_index+k] = chain_b.ld_dec[k] ? 1 : -1;
+      end
+      run_ld_index += int'(chain_b.ld_cnt);
+    end
+  end
+
+  // Offset from a stream index to the source bit, and the share of indices
+  // that agree. A baud sample on the Lorentzian medium takes the sign of
+  // a(n+1) - a(n-1) where the two differ, and a decision is the bit itself.
+  function automatic void run_align(bit use_dec, int lo, int hi, int near, output int offset,
+                                    output real agree);
+    agree = 0.0;
+    offset = 0;
+    for (int o = near - 24; o <= near + 24; o++) begin
+      int used;
+      int same;
+      used = 0;
+      same = 0;
+      for (int k = lo; k < hi; k++) begin
+        int want;
+        int got;
+        if (use_dec) begin
+          if (!run_dec.exists(k)) continue;
+          want = src_bit(k + o);
+          got = run_dec[k];
+        end else begin
+          if (!run_bd_smp.exists(k) || run_bd_smp[k] == 0) continue;
+          want = src_bit(k + o + 1) - src_bit(k + o - 1);
+          if (want == 0) continue;
+          got = run_bd_smp[k];
+        end
+        used++;
+        if ((want > 0) == (got > 0)) same++;
+      end
+      if (used > 0 && real'(same) / used > agree) begin
+        agree = real'(same) / used;
+        offset = o;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Latency through a run of equal bits, by difference
+  // --------------------------------------------------------------------------
+  // The stepped sample's first changed baud is the last baud of a full block
+  // with a sparsest block behind it, and bits from 8 bauds before to 3 after
+  // that baud are set equal, so every Mueller-Muller weight that the changed
+  // bauds meet at first is zero (timing-recovery chapter, Latency). A pilot
+  // run without the run of bits finds, for each lane of the full block, the
+  // first baud that the step changes, and the lanes whose first changed baud
+  // is that last baud are then run with the bits set.
+  localparam int RUN_BEFORE   = 8;
+  localparam int RUN_AFTER    = 3;
+  localparam int RUN_BLOCKS   = 16;
+  localparam int RUN_RUNS_MIN = 8;
+
+  task automatic run_reset_trace();
+    run_bd_smp.delete();
+    run_dec.delete();
+    run_bd_index = 0;
+    run_ld_index = 0;
+    run_first = -1;
+    run_first_lane = -1;
+    run_first_index = -1;
+    run_first_cnt = -1;
+    run_next_cnt = -1;
+    run_at_index = -1;
+    run_at_cnt = -1;
+    run_at_next = -1;
+  endtask
+
+  task automatic run_arm(longint sample, int at);
+    diff_sample = sample;
+    diff_entry = -1;
+    diff_lane = -1;
+    diff_fe_lane = -1;
+    diff_bauds = '{-1, -1};
+    for (int s = 0; s < STAGES; s++) diff_first[s] = -1;
+    run_reset_trace();
+    run_at = at;
+  endtask
+
+  task automatic latency_run_case(real ratio, real offset);
+    int     f;
+    int     sparse;
+    int     full;
+    int     bd_offset;
+    int     ld_offset;
+    real    bd_agree;
+    real    ld_agree;
+    int     runs;
+    int     reached;
+    int     worst;
+    int     over;
+    int     hist[64];
+    longint from;
+    longint to;
+    longint full_base[$];
+    longint aims[$];
+    int     aim_index[$];
+    int     aim_at[$];
+    int     aim_value[$];
+    int     covered;
+    string  name;
+    string  spread;
+
+    sparse = $rtoi($floor(LANES * ratio * (1.0 + offset)));
+    full = sparse + 1;
+    name = $sformatf("r%0d_%0s_%0s", $rtoi(ratio * 10000), off_name(offset),
+                     READERS > 1 ? "large" : "small");
+
+    // probe run: blocks, and the stream-to-bit offsets
+    diff_source(ratio, offset, -1, f);
+    from = longint'(src_bit_centre(src_preamble_bit(f) + 400));
+    to = longint'(src_bit_centre(src_last_bit(f) - 200));
+    meas_lo = 0;
+    meas_hi = 0;
+    skip_check = 1;
+    diff_block_base.delete();
+    diff_block_bauds.delete();
+    diff_sof_cyc = '{-1, -1, -1, -1};
+    run_reset_trace();
+    diff_probe = 1'b1;
+    run_on = 1'b1;
+    run(cycles_for_source(0));
+    diff_probe = 1'b0;
+    run_on = 1'b0;
+    run_align(1'b0, 400, 4000, src_preamble_bit(f) - 20, bd_offset, bd_agree);
+    run_align(1'b1, 400, 4000, src_preamble_bit(f) - 20, ld_offset, ld_agree);
+    $display("MEASURED itr_latency_run_align_%0s bd %0d (%0.4f) ld %0d (%0.4f) -", name, bd_offset, bd_agree,
+             ld_offset, ld_agree);
+    if (bd_agree < 0.98 || ld_agree < 0.95) begin
+      $error("probe run: baud or decision stream not aligned with the source bits");
+      failures++;
+      return;
+    end
+
+    // full blocks with a sparsest block behind them
+    for (int i = 1; i < diff_block_base.size(); i++)
+      if (diff_block_base[i-1] >= from && diff_block_base[i] < to && diff_block_bauds[i] == sparse &&
+          diff_block_bauds[i-1] == full && diff_block_base[i] == diff_block_base[i-1] + LANES)
+        full_base.push_back(diff_block_base[i-1]);
+    $display("MEASURED itr_latency_run_blocks_%0s %0d -", name, full_base.size());
+    if (full_base.size() < RUN_BLOCKS) begin
+      $error("probe run: %0d blocks of %0d bauds ahead of one of %0d, %0d needed", full_base.size(), full,
+             sparse, RUN_BLOCKS);
+      failures++;
+      return;
+    end
+
+    // pilots: every lane of evenly spread blocks, random data
+    for (int b = 0; b < RUN_BLOCKS; b++) begin
+      longint base;
+      base = full_base[b*full_base.size()/RUN_BLOCKS];
+      for (int l = 0; l < LANES; l++) begin
+        diff_source(ratio, offset, base + l, f);
+        run_arm(base + l, -1);
+        diff_on = 1'b1;
+        run_on = 1'b1;
+        run(cycles_for_source(0));
+        diff_on = 1'b0;
+        run_on = 1'b0;
+        $display("LATENCY_RUN_PILOT %0s sample %0d: first changed baud %0d, lane %0d of %0d, next block %0d, +%0d",
+                 name, base + l, run_first_index, run_first_lane, run_first_cnt, run_next_cnt,
+                 run_first - diff_entry);
+        if (diff_entry < 0 || run_first_cnt != full || run_first_lane != full - 1 || run_next_cnt != sparse)
+          continue;
+
+        // The set bits reach the loop through the pulse tails before the step
+        // does, so the block is checked again with the bits set.
+        begin
+          int index;
+          int at;
+          index = run_first_index;
+          at = run_first - diff_entry;
+          for (int v = -1; v <= 1; v += 2) begin
+            diff_source(ratio, offset, -1, f);
+            src_bit_run(index + bd_offset - RUN_BEFORE, RUN_BEFORE + 1 + RUN_AFTER, v);
+            run_arm(base + l, at);
+            diff_on = 1'b1;
+            run_on = 1'b1;
+            run(cycles_for_source(0));
+            diff_on = 1'b0;
+            run_on = 1'b0;
+            if (run_at_cnt != full || run_at_index + full - 1 != index || run_at_next != sparse) continue;
+            aims.push_back(base + l);
+            aim_index.push_back(index);
+            aim_at.push_back(at);
+            aim_value.push_back(v);
+          end
+        end
+      end
+    end
+
+    // the runs, bits set equal around the first changed baud
+    runs = 0;
+    reached = 0;
+    covered = 0;
+    worst = 0;
+    over = 0;
+    for (int i = 0; i < 64; i++) hist[i] = 0;
+    mm_checked = 0;
+    mm_mismatches = 0;
+    foreach (aims[i]) begin
+      int  lat;
+      int  bit_index;
+      int  value;
+      int  equal;
+      bit  ok;
+      diff_source(ratio, offset, aims[i], f);
+      bit_index = aim_index[i] + bd_offset;
+      value = aim_value[i];
+      src_bit_run(bit_index - RUN_BEFORE, RUN_BEFORE + 1 + RUN_AFTER, value);
+      run_arm(aims[i], aim_at[i]);
+      diff_on = 1'b1;
+      run_on = 1'b1;
+      run(cycles_for_source(0));
+      diff_on = 1'b0;
+      run_on = 1'b0;
+      runs++;
+      lat = stage_delay(ST_P);
+
+      // decisions of the unstepped chain over the bits that were set
+      equal = 0;
+      for (int k = -RUN_BEFORE; k <= RUN_AFTER; k++)
+        if (run_dec.exists(bit_index + k - ld_offset) && run_dec[bit_index+k-ld_offset] == value) equal++;
+
+      $display("%s", {$sformatf("LATENCY_RUN %0s run %0d sample %0d lane %0d: baud %0d of a block of %0d, next %0d,",
+                                name, i, aims[i], diff_lane, run_at_index + run_at_cnt - 1, run_at_cnt, run_at_next),
+                      $sformatf(" first changed baud %0d, bit %0d, %0d of %0d decisions equal to %0d:", run_first_index,
+                                bit_index, equal, RUN_BEFORE + 1 + RUN_AFTER, value),
+                      $sformatf(" bd %0d eq %0d ld %0d term %0d e_mm %0d P %0d", stage_delay(ST_BD),
+                                stage_delay(ST_EQ), stage_delay(ST_LD), stage_delay(ST_TERM), stage_delay(ST_EMM),
+                                lat)});
+
+      // the case: the step entered in the aimed block, its first baud was the
+      // aimed one, the bits around it were decided equal, and the NCOs came to
+      // differ
+      ok = 1'b1;
+      // A step inside the run of equal bits can leave the stepped sample's
+      // code unchanged, so the first difference of fe_smp may come later.
+      if (diff_entry < 0 || diff_first[ST_FE] < diff_entry ||
+          (diff_first[ST_FE] == diff_entry && diff_fe_lane < diff_lane) ||
+          diff_bauds[0] != full || diff_bauds[1] != full) begin
+        $error("run %0d: step sample %0d on fe_smp at cycle %0d (lane %0d), first difference at %0d (lane %0d), block of %0d/%0d bauds",
+               i, aims[i], diff_entry, diff_lane, diff_first[ST_FE], diff_fe_lane, diff_bauds[0], diff_bauds[1]);
+        ok = 1'b0;
+      end
+      if (run_at_cnt != full || run_at_index + full - 1 != aim_index[i] || run_at_next != sparse) begin
+        $error("run %0d: block of %0d bauds from baud %0d, next %0d, aimed at baud %0d last of %0d", i,
+               run_at_cnt, run_at_index, run_at_next, aim_index[i], full);
+        ok = 1'b0;
+      end
+      for (int s = 0; s < STAGES; s++) begin
+        if (diff_first[s] >= 0 && diff_entry >= 0 && diff_first[s] < diff_entry) begin
+          $error("run %0d: stage %0d differs at cycle %0d, before the step sample at %0d", i, s,
+                 diff_first[s], diff_entry);
+          ok = 1'b0;
+        end
+      end
+      if (lat < 0) begin
+        $error("run %0d: the two NCO positions never differ; the case was not reached", i);
+        ok = 1'b0;
+      end
+      if (!ok) continue;
+      reached++;
+
+      // The short-memory detector can decide some bits of the run wrong, and
+      // those runs leave nonzero weights, so they are counted apart.
+      if (equal != RUN_BEFORE + 1 + RUN_AFTER) continue;
+      covered++;
+      if (lat > worst) worst = lat;
+      if (lat > 14) over++;
+      hist[lat < 63 ? lat : 63]++;
+    end
+
+    spread = "";
+    for (int i = 0; i < 64; i++)
+      if (hist[i] != 0) spread = {spread, spread == "" ? "" : ",", $sformatf("%0d:%0d", i, hist[i])};
+    $display("MEASURED itr_latency_run_runs_%0s %0d %0d", name, reached, runs);
+    $display("MEASURED itr_latency_run_covered_%0s %0d %0d", name, covered, RUN_RUNS_MIN);
+    $display("MEASURED itr_latency_run_%0s %0d 14", name, worst);
+    $display("MEASURED itr_latency_run_over_%0s %0d 0", name, over);
+    $display("MEASURED itr_latency_run_hist_%0s %0s -", name, spread);
+    $display("MEASURED itr_latency_run_mm_model_mismatches_%0s %0d 0", name, mm_mismatches);
+    if (reached != runs || covered < RUN_RUNS_MIN) begin
+      $error("%0d of %0d runs reached their block, %0d decided the run equal, %0d needed", reached, runs, covered,
+             RUN_RUNS_MIN);
+      failures++;
+    end
+    if (mm_checked == 0 || mm_mismatches != 0) begin
+      $error("e_mm differs from the chapter's terms in %0d of %0d cycles", mm_mismatches, mm_checked);
+      failures++;
+    end
+    if (over != 0) begin
+      $error("loop latency %0d cycles, %0d of %0d runs over 14", worst, over, runs);
+      failures++;
+    end
+  endtask

@@ -70,6 +70,10 @@ $(eval $(call itr_eq_test,itr_eq_latency_diff_neg_small,small,latency_diff +offs
 $(eval $(call itr_eq_test,itr_eq_latency_diff_pos_small,small,latency_diff +offset=0.005))
 $(eval $(call itr_eq_test,itr_eq_latency_diff_neg_large,large,latency_diff +offset=-0.005))
 $(eval $(call itr_eq_test,itr_eq_latency_diff_pos_large,large,latency_diff +offset=0.005))
+# The same count with bits from 8 bauds before to 3 after the first changed
+# baud set equal, that baud last in a full block ahead of a sparsest one
+$(eval $(call itr_eq_test,itr_eq_latency_run_small,small,latency_run +offset=-0.005))
+$(eval $(call itr_eq_test,itr_eq_latency_run_large,large,latency_run +offset=-0.005))
 $(eval $(call itr_eq_test,itr_eq_acq_pos,large,acq_pos))
 $(eval $(call itr_eq_test,itr_eq_acq_neg,large,acq_neg))
 $(eval $(call itr_eq_test,itr_eq_acq_pos_small,small,acq_pos))
@@ -161,6 +165,10 @@ XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 # load from reader 1's windows 9 and 10, but a pair 16 bits apart leaves about
 # 31% of the offset, and the rms is 0.126 at +0.5% and 0.0419 at -0.5%.
 XFAIL += itr_find_tr15
+
+# Finding FR-1: with the bits around the stepped sample's first baud decided
+# equal, the small build's phase first moves 13 to 16 cycles after the sample.
+XFAIL += itr_eq_latency_run_small
 
 # The nominal perpendicular medium at 24 dB and the testbench's own gains, rms
 # of a bit against the specification's 4% (ratios 0.9375, 0.5 and 0.99 in that

@@ -920,7 +920,7 @@ around the changed baud, with the changed baud last in its block and a
 single-baud block behind it, keeps ``P`` unmoved for two cycles after the
 decision stream, so ``P`` first moves 15 cycles after ``fe_smp``. ``make
 test-itr_eq_latency_run_small`` places such a run (bits from 8 bauds before to 3
-after the first baud, both polarities) on 13 blocks. In the 26 runs whose 12
+after the first baud, both polarities) in 15 blocks. In the 26 runs whose 12
 decisions all came out equal, ``P`` first moved after 13 to 16 cycles (13 runs
 over the limit). In the other 26 the detector decided some bits of the run
 wrong, and ``P`` moved after 12 to 15 cycles. ``make

@@ -162,9 +162,9 @@ step changes, and the lanes whose first baud is the last of its block are kept.
 Each is run with the bits set to +1 and to -1, after a run without the step
 confirms that the set bits leave the block where it was. A run reaches its case
 when the stepped block and the block behind it are the aimed ones and no stage
-differs before the stepped sample's cycle, and it counts when all 12 decisions of
-the unstepped chain equal the set bits. A test fails when a run misses its block,
-when fewer than 8 runs count, or when a count exceeds 14.
+differs before the stepped sample's cycle. A test fails when a run misses its
+block, when the count of any run exceeds 14, or when fewer than 8 runs have all 12
+decisions of the unstepped chain equal to the set bits.
 
 Review findings of the lead-reader change
 =========================================

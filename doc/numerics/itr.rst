@@ -920,11 +920,12 @@ around the changed baud, with the changed baud last in its block and a
 single-baud block behind it, keeps ``P`` unmoved for two cycles after the
 decision stream, so ``P`` first moves 15 cycles after ``fe_smp``. ``make
 test-itr_eq_latency_run_small`` places such a run (bits from 8 bauds before to 3
-after the first baud, both polarities) in 15 blocks. In the 26 runs whose 12
-decisions all came out equal, ``P`` first moved after 13 to 16 cycles (13 runs
-over the limit). In the other 26 the detector decided some bits of the run
-wrong, and ``P`` moved after 12 to 15 cycles. ``make
-test-itr_eq_latency_run_large`` gives 12 to 13 cycles in 33 such runs.
+after the first baud, both polarities) in 15 blocks. Over its 52 runs ``P``
+first moved after 12 to 16 cycles, and 15 runs were over the limit. In 26 of
+the runs the loop detector decided some bits of the run wrong, which leaves
+nonzero weights, and the test needs at least 8 runs whose 12 decisions all came
+out equal. ``make test-itr_eq_latency_run_large`` gives 11 to 13 cycles over its
+64 runs.
 
 The small build (LANES 4) is shown in the following table.
 

@@ -758,14 +758,13 @@
       end
       if (!ok) continue;
       reached++;
-
-      // The short-memory detector can decide some bits of the run wrong, and
-      // those runs leave nonzero weights, so they are counted apart.
-      if (equal != RUN_BEFORE + 1 + RUN_AFTER) continue;
-      covered++;
       if (lat > worst) worst = lat;
       if (lat > 14) over++;
       hist[lat < 63 ? lat : 63]++;
+
+      // The short-memory detector can decide some bits of the run wrong, and
+      // those runs leave nonzero weights, so only the others reach the case.
+      if (equal == RUN_BEFORE + 1 + RUN_AFTER) covered++;
     end
 
     spread = "";

@@ -167,7 +167,7 @@ XFAIL += itr_ta_reader0 itr_eq_ta_reader0
 XFAIL += itr_find_tr15
 
 # Finding FR-1: with the bits around the stepped sample's first baud decided
-# equal, the small build's phase first moves 13 to 16 cycles after the sample.
+# equal, the small build's phase first moves up to 16 cycles after the sample.
 XFAIL += itr_eq_latency_run_small
 
 # The nominal perpendicular medium at 24 dB and the testbench's own gains, rms

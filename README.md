@@ -401,8 +401,8 @@ without failing.
   bits around a stepped sample in the small build's sparsest blocks would move
   the phase after 15 cycles (timing-recovery chapter, loop latency). With such
   a run placed, the phase first moves after up to 16 cycles in the small build
-  (13 of 26 runs over 14, `itr_eq_latency_run_small`) and 13 in the large one
-  (`itr_eq_latency_run_large`).
+  (15 of 52 runs over 14, `itr_eq_latency_run_small`) and 13 in the large one
+  (`itr_eq_latency_run_large`, 64 runs).
 - **Error power after a command load.** When a command's last fragment is a
   split tail short enough to lie within the error-power window and the next
   command follows at once, the first F+2 decision cycles after the next

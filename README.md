@@ -156,6 +156,7 @@ RTL as it stands unless the row names an earlier state.
 | Timing loop latency, small build with the equalizer, ratio 0.5 at -0.5%, through blocks of a single baud | 14 cycles | 14 cycles worst over 51 runs, 42 of them through a single-baud block | `test-itr_eq_latency_single_small` |
 | Timing loop latency with the equalizer at ratio 0.5 through the blocks with the fewest bauds, small build at +0.5% (2 bauds), large build at -0.5% / +0.5% (3 / 4 bauds) | 14 cycles | 13, 12 / 12 cycles | `test-itr_eq_latency_single_pos_small`, `test-itr_eq_latency_single_large`, `test-itr_eq_latency_single_pos_large` |
 | Timing loop latency with the equalizer at ratio 0.5 by difference, from the cycle in which a stepped sample inside a block with the fewest bauds is on `fe_smp` to the first cycle in which the two NCO positions differ, small build at -0.5% / +0.5% (1 / 2 bauds, 52 runs each), large build at -0.5% / +0.5% (3 / 4 bauds, 56 runs each) | 14 cycles | small 14 / 14 cycles, none over, large 12 / 13 cycles | `test-itr_eq_latency_diff_neg_small`, `test-itr_eq_latency_diff_pos_small`, `test-itr_eq_latency_diff_neg_large`, `test-itr_eq_latency_diff_pos_large` |
+| Same, with the source bits from 8 bauds before to 3 after the stepped sample's first baud set equal (zero Mueller-Muller weights), -0.5%, small build (52 runs) / large build (64 runs) | 14 cycles | 16 cycles, 15 of 52 runs over (missed) / 13 cycles | `test-itr_eq_latency_run_small`, `test-itr_eq_latency_run_large` |
 | Timing slips, bit-true model on the block's channel at the reset gains (LOOP_GAIN 0xF0069944), reads of 32 sectors, ratios 0.5, 0.9375 and 0.99 at offset 0 and +-0.5%, 1,152 sectors a build | none | large none, small 1 of 384 at ratio 0.5 (missed) | `slip` |
 | Timing slips, same run, single-sector reads (every sector a cold start), 1,152 sectors a build | none | large 1 of 384 at ratio 0.5, small 7 of 384 at ratio 0.5 (missed) | same |
 | Cold-start rms timing error over the 512 bits after the preamble, same run, single-sector reads, ratio 0.5 / 0.9375 / 0.99 | 4% of a bit | large 7.5% to 8.2% / 5.5% to 6.1% / 6.1% to 7.2%, small 9.0% to 9.2% / 5.2% to 6.3% / 5.0% to 5.4% (missed) | same |

@@ -125,8 +125,9 @@ hold by that reasoning alone. Some targets are still missed and are listed under
 the known issues with their best figures: the acquisition target on the nominal
 medium and its slips, acquisition with an asperity over the preamble on that
 medium, acquisition with both readers flagged over the guaranteed windows, the
-small build near ratio one, and full-size layouts of sdet and ldpc. None of the
-known issues is a data corruption or a hang.
+small build near ratio one, the small build's loop latency when the bits around
+a changed sample leave zero detector weights, and full-size layouts of sdet and
+ldpc. None of the known issues is a data corruption or a hang.
 
 ## Measured results
 

@@ -200,7 +200,7 @@ table.
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the scheduler and release RTL as it stands (the register include it reads has since gained only constants they do not use) | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 34 one-line faults: 30 drawn across the eleven units and 4 from the servo demodulator's RRO lines (the control unit's new lines hold none of the script's operators) | 30 killed by their tests, 3 proved equivalent, 1 waived (`dv/mutants/waivers.tsv`) | `mutants` |
-| CI in a fresh clone with an empty HOME, on eight cores | passed in 21 minutes, 296 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, on eight cores | passed in 19 minutes, 297 tests passing and the 27 known failures listed below | `.ci/run` (`make ci`) |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
 32 sectors, at the reset gains) counts the sectors that slipped against every

@@ -48,7 +48,8 @@ Reset of clk alone
 A reset of ``clk`` alone returns every register to its reset value, clears the
 valid bits of the zone table (the entries themselves are kept, but every entry
 reads as not valid until it is written again), and drops every queued and active
-command, every descriptor and every status word not yet taken. No status word is
+command, every descriptor and every status word not yet taken, and empties the
+averaging store and its staging region. No status word is
 sent for a dropped command. While ``rst_n`` is low the block accepts nothing:
 ``s_cmd_tready``, ``m_stat_tvalid``, ``m_rdata_tvalid``, ``s_wdata_tready``,
 ``m_nrz_valid`` and ``m_servo_tvalid`` are low and the gates are ignored. A
@@ -117,6 +118,7 @@ s_cmd_tdata          in     64               Command word
 m_stat_tvalid        out    1                Status stream valid
 m_stat_tready        in     1                Status stream ready
 m_stat_tdata         out    64               Status word
+m_stat_tuser         out    8                Averaging status of a read sector
 m_rdata_tvalid       out    1                Read data valid
 m_rdata_tready       in     1                Read data ready
 m_rdata_tdata        out    64               Read data beat
@@ -213,6 +215,8 @@ Bits      Field         Meaning
 44        split         The command carries a split sector
 43:36     split_sector  Index within the command of the sector that is split
 35:23     split_bytes   Split offset B in bytes
+22        keep          Keep the sector's LLRs in the averaging store (read only)
+21        avg           Combine the sector with the averaging store (read only)
 59:44     wedge         Wedge number (servo only)
 ========= ============= ===========================================================
 
@@ -221,7 +225,9 @@ Sector ``k`` of the command has LBA ``lba + k``.
 
 A read or write is illegal when its zone entry is not valid (see `Zone table`_),
 when count is zero or above 256, or when split is set and either split_sector is
-not below count or split_bytes is outside 256 to 4,352. An illegal command is
+not below count or split_bytes is outside 256 to 4,352, and a read is illegal
+when keep or avg is set and count is not 1. In a write, keep and avg are
+reserved. An illegal command is
 still dispatched in turn and takes exactly its fragments (count, plus one when
 split is set). Its samples or write data are discarded, no NRZ is driven, and each
 of its sectors reports failed with the illegal-command flag.
@@ -232,6 +238,9 @@ In the C model and the testbench, commands are written as text, one per line:
   Loads zone entry 14 through the register port.
 ``read zone=14 count=32 split=9@1874``
   Reads 32 sectors from zone 14; sector 9 is split after 1,874 bytes.
+``read zone=14 count=1 avg keep``
+  Reads one sector, combined with the averaging store and kept in it (see
+  `Soft averaging`_). Either word may be given alone.
 ``write zone=14 count=32 split=9@1874``
   Writes 32 sectors.
 ``servo wedge=417``
@@ -275,6 +284,23 @@ Bit  Flag           Set when
 7    aborted        The sector was ended by a firmware abort or the timeout
 8    write_fault    The write gate fell early or write data arrived too late
 ==== ============== ================================================================
+
+Each status word carries the sector's averaging status on ``m_stat_tuser``, valid
+with ``m_stat_tvalid``. It is zero for write sectors and for read sectors with
+neither keep nor avg set, and laid out as follows (see `Soft averaging`_).
+
+==== ======== =====================================================================
+Bits Field    Meaning
+==== ======== =====================================================================
+3:0  reads    Reads combined in the sector's decoder passes: 0 when no pass ran, 1
+              when the store was not used, and 1 + ``c`` when it was used with
+              ``c`` reads in it
+4    used     The decoder passes combined the store with this read
+5    updated  A keep sweep added this read to the store
+6    full     The store already held eight reads of this LBA and was left unchanged
+7    busy     Not kept, because the staging region held an older keep sector that
+              had not been swept
+==== ======== =====================================================================
 
 A read sector's status word is taken within three sector times of the cycle
 that carries the sector's last sample on ``adc_smp``, when ``m_rdata_tready``
@@ -405,7 +431,8 @@ Illegal commands
 
 A read or write is illegal when, at its dispatch, its zone entry is not valid,
 its count is zero or above 256, or split is set and either split_sector is not
-below count or split_bytes lies outside 256 to 4,352. Its illegality is decided
+below count or split_bytes lies outside 256 to 4,352, or it is a read with keep
+or avg set and count not 1. Its illegality is decided
 at dispatch, so a zone-table write made while the command waits in the queue
 counts. An illegal command is counted in ``ERR_CMD`` and sets ``IRQ_STAT.CMD``.
 
@@ -468,6 +495,64 @@ capture that starts in the next. A formatter that holds ``m_rdata``, or holds
 ``m_stat`` with two words waiting, therefore keeps slots allocated, and a read
 sector whose capture starts while every slot is allocated is reported with the
 overrun flag.
+
+Soft averaging
+--------------
+
+Firmware retries a failed sector by reading it again on a later revolution. With
+soft averaging the channel LLRs of up to eight earlier reads of one sector are
+combined with those of the current read, so a sector that fails on every single
+read can still converge. Only the LLRs of the streaming soft detector are ever
+kept, at codeword positions, so erased, missing and truncated positions count as
+zero and a split sector or an SM2 recovery needs no special handling.
+
+The block holds one averaging store and one staging region beside the slots of the
+sector buffer. The store holds, at each of the 36,864 codeword positions, the sum
+of the kept reads' LLRs, together with the 48-bit LBA of the sector and the number
+``c`` of reads in the sum (0 when the store is empty, at most 8). The staging
+region holds one keep sector's streaming LLRs until they are added to the store.
+The store and the staging region change neither the slot count, the forced
+termination nor the release bound.
+
+A read command of count 1 may carry keep, avg or both.
+
+* **keep.** When the sector's capture starts, it takes the staging region if the
+  region is free, and its streaming LLRs are copied there as they are captured.
+  If an older keep sector still holds the region, the sector is not kept and
+  reports busy. When the sector is final, its store step is made in command order
+  among the keep sectors, once every older avg sector is final. A kept sector that
+  failed, with at least one fragment aligned, is added to the store by a sweep
+  (updated): a store that held another LBA is emptied first, and the store then
+  takes the sector's LBA and one more read. A store that already holds eight
+  reads of the LBA is left unchanged (full). A keep sector that converges, kept
+  or not, empties a store that holds its LBA. The staging region is free once the
+  step has ended. A sweep takes about 200 ``clk`` cycles and does not wait for
+  the sector's release, so a formatter that holds off ``m_rdata`` delays no
+  decoding.
+* **avg.** At the sector's first decoder pass, the store is used if it holds
+  reads of the sector's LBA. Every decoder pass of the sector then starts from
+  the sum of the store and the sector's own channel LLRs, scaled back to six bits
+  by a right shift chosen by the number of reads combined (Kokopu-RDC Sector
+  Buffer, section "Soft averaging"). Otherwise the sector is decoded alone, as a
+  read without avg, and reports reads 1 with used clear. The first pass of an avg
+  sector waits until every older keep sector's step has ended and every older
+  rewrite of a kept LBA has emptied the store, so the combination always holds
+  every earlier kept read. That wait lasts at most the older sector's deadline
+  and one sweep. A sector that the wait holds past its own deadline is ended by
+  the scheduler's usual rules, with the forced flag.
+
+A write sector of a legal write command empties the store when the store holds
+its LBA, in command order after every older keep or avg sector of that LBA is
+final and swept, whether the write succeeds or faults. An avg read of the
+rewritten sector therefore never combines data recorded before the rewrite.
+
+Firmware empties the store by writing one to ``CTRL.AVG_CLR``. The clear is held
+while a sweep runs or while an avg sector that has combined the store is not
+final, and ``AVG_STAT.CLR_PEND`` reads high while it is held. It takes effect in
+the first cycle in which both have ended. A reset of ``clk`` empties the store,
+frees the staging region and drops a held clear. ``AVG_STAT`` and ``AVG_LBA``
+give the number of reads in the store and its LBA, which is meaningful only
+while the number is not zero.
 
 Servo commands
 --------------
@@ -575,6 +660,22 @@ Abort of a write command               Every not-yet-started write sector is con
                                        beats) before its aborted status is sent.
 Abort and timeout in one cycle         One abort.
 Abort during a gate                    The sector of that fragment completes normally.
+Two keep sectors                       The younger is kept only if the older's store step has ended
+                                       when the younger's capture starts. Otherwise it reports busy.
+                                       Store steps are made in command order.
+Keep sweep and firmware clear          The clear is held until the sweep ends and then empties the
+                                       store, including the read just added.
+Avg sector and firmware clear          A clear written after the sector's first pass started, or in
+                                       that cycle, is held until the sector is final. Every pass of
+                                       the sector uses the same combination.
+Keep sweep and avg load                They never overlap. An avg sector waits for every older
+                                       keep sector's step, and a keep sector's step waits for every
+                                       older avg sector to be final.
+Write of the store's LBA and older     The store is emptied after every older keep or avg sector of
+keep or avg sectors of it              that LBA is final and its step has ended. Younger avg sectors
+                                       wait for it.
+Reset of ``clk`` during a sweep or an  The store is empty and the staging region free after the
+avg sector's decode                    reset. An access right after the reset sees ``AVG_STAT`` zero.
 ====================================== =============================================================
 
 Zone table
@@ -626,7 +727,7 @@ is read-only, W1C is write one to clear and WO reads as zero.
 ======= ============ ====== ============= ==========================================================
 Address Name         Access Reset         Content
 ======= ============ ====== ============= ==========================================================
-0x000   ID           RO     0x4B4B0101    [31:16] block code 0x4B4B, [15:8] major and [7:0] minor release
+0x000   ID           RO     0x4B4B0102    [31:16] block code 0x4B4B, [15:8] major and [7:0] minor release
 0x004   BUILD        RO     build         [7:0] READERS, [15:8] LANES, [23:16] SLOTS, [31:24] QDEPTH
 0x008   CTRL         WO     0             Actions, see below
 0x00C   STATUS       RO     0             Queue and command state, see below
@@ -638,6 +739,9 @@ Address Name         Access Reset         Content
 0x020   ERR_CMD      RO     0             [15:0] illegal reads and writes, [31:16] illegal opcodes
 0x024   ERR_ABORT    RO     0             [15:0] aborted sectors, [31:16] timeouts
 0x028   SNR_THR      RW     0             [15:0] SNR threshold, signed, LSB 1/16 dB
+0x030   AVG_STAT     RO     0             [3:0] reads in the averaging store, [8] CLR_PEND,
+                                          [31:16] bits 47:32 of the store's LBA
+0x034   AVG_LBA      RO     0             Bits 31:0 of the store's LBA
 0x040   TA_THR       RW     0x000002BC    Front end, asperity threshold
 0x044   TA_GUARD     RW     0x00001020    Front end, asperity guard spans
 0x048   SM_CFG       RW     0x00002002    Sync-mark detector
@@ -686,6 +790,7 @@ Bit  Name       Action of a one
 0    ABORT      Abort the active and queued reads and writes (`Abort and timeout`_)
 1    STAT_CLR   Clear the live statistics (counts, histogram and SNR margins)
 2    ERR_CLR    Clear ``ERR_GATE``, ``ERR_CMD`` and ``ERR_ABORT``
+3    AVG_CLR    Empty the averaging store, held as `Soft averaging`_ describes
 ==== ========== ===================================================================
 
 The fields of ``STATUS`` are listed in the following table.

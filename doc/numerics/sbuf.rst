@@ -1051,6 +1051,143 @@ Iterative column request granted in cycle      ``ir_vld`` in cycle ``t + 2``
 Iterative column taken in cycle ``t``          RAM written at end of ``t + 1``
 ============================================== ===========================================
 
+Soft averaging
+==============
+
+Store and staging region
+------------------------
+
+The averaging store and the staging region sit beside the slots and outside the
+slot pool. Both are one-port RAMs behind ``kkp_ram_sp``, listed in the following
+table.
+
+================ ==================== ===== ========================= ============================
+Region           Word                 Words Module (RAM instance)     Clients
+================ ==================== ===== ========================= ============================
+Store            384 sums of 9 bits   96    ``kkp_sbuf_store``        Decoder loads read, sweeps
+                                            (``u_store.u_ram``)       read and write
+Staging          one LLR column       96    ``kkp_sbuf_stage``        LLR capture writes, sweeps
+                                            (``u_stage.u_ram``)       read
+================ ==================== ===== ========================= ============================
+
+Row ``r`` of a store word is the signed sum ``S[q]`` at bits ``[9r +: 9]``, for
+codeword position ``q = 384k + r`` of column ``k``. The store also holds its
+48-bit LBA and the read count ``c`` (0 to 8) in registers, and the staging region
+a written flag per column. A clk reset sets ``c`` and the LBA to zero, clears the
+written flags, frees the staging region and drops a pending clear. RAM contents
+are not reset. A store column is read only while ``c`` is not zero, and a staging
+column whose flag is clear reads as zero.
+
+Staging
+-------
+
+A keep sector takes the staging region when the descriptor of its first fragment
+is accepted and the region is free. The written flags are cleared then. Every
+column that the LLR capture then writes to the sector's slot is written to the
+staging region in the same cycle, with the same index and data, and sets its
+flag. Extrinsic and iterative-detector column writes never reach the staging
+region, so it holds the streaming LLRs exactly. A keep sector that finds the
+region taken is not kept (tuser busy). An overrun keep sector has no slot and is
+not kept, and its busy bit is clear.
+
+Store steps
+-----------
+
+Each keep sector has one store step, made in command order among the keep
+sectors. The step of a sector starts when the sector is final, every older avg
+sector is final, every older store step has ended and no sweep runs. The step is
+chosen as follows, with ``X`` the sector's LBA.
+
+=============================================== =============================================
+Sector                                          Step
+=============================================== =============================================
+Kept, failed, a fragment aligned, ``c = 8`` and Full. The store is unchanged
+the store's LBA equal to ``X``
+Kept, failed, a fragment aligned, otherwise     Sweep. The sector reports updated
+Converged (ok set), kept or not                 ``c = 0`` when ``c > 0`` and the LBA is ``X``
+Any other                                       None
+=============================================== =============================================
+
+A sweep reads each column ``k`` of the staging region and of the store and
+writes the store column back, two cycles of the store's port per column, in
+column order. With ``E`` true when ``c = 0`` or the store's LBA differs from
+``X``, every position becomes
+
+``S'[q] = (E ? 0 : S[q]) + G[q]``
+
+with ``G[q]`` the staging LLR (zero in a column whose flag is clear), as a 9-bit
+signed sum. At most eight reads of -32 to 31 are summed, so no saturation is
+needed. At the end of the sweep the store takes LBA ``X`` and ``c`` becomes 1 when
+``E`` and ``c + 1`` otherwise. The staging region is free once the step has ended,
+or at once when the step is none.
+
+Combination
+-----------
+
+At the start of an avg sector's first decoder pass the store is used when ``c >
+0`` and the store's LBA equals the sector's. With ``n = c + 1`` reads combined
+the shift is ``s = ceil(log2 n)``, given in the following table, and ``s = 0``
+when the store is not used. The sector's descriptor keeps the used bit, ``n``
+and ``s`` for all of its passes, and ``dj_shift`` carries ``s``.
+
+=============== ===== ===== ===== ===== ===== ===== ===== =====
+``c``           1     2     3     4     5     6     7     8
+=============== ===== ===== ===== ===== ===== ===== ===== =====
+``n``           2     3     4     5     6     7     8     9
+``s``           1     2     2     3     3     3     3     4
+=============== ===== ===== ===== ===== ===== ===== ===== =====
+
+Every load of a pass with ``s > 0`` (a request with ``dl_own`` low) returns, at
+each position, with ``L`` the slot's channel LLR (zero in a column whose flag is
+clear),
+
+``v = S[q] + L`` (10 bits, signed), ``r = (v + 2^(s-1)) >> s`` (arithmetic shift,
+so rounding is half up), and the loaded value is ``r`` clamped to -31 to 31.
+
+A request with ``dl_own`` high, and every request of a pass with ``s = 0``,
+returns ``L`` unchanged, as in release 1.0. The decoder's extrinsic write-out
+after a non-final pass is ``clamp((APP << s) - L, -31, 31)`` with ``L`` re-read
+with ``dl_own`` high (Kokopu-RDC Numerics: LDPC Decoder, section "Extrinsic
+LLRs"). The iterative detector is unchanged and replaces ``L`` in the slot, so
+the next pass combines the store with this read's newer channel LLRs.
+
+The store is read in the grant cycle ``t`` together with the slot's LLR RAM, and
+the combination is one more register stage, so ``dl_vld`` rises in cycle
+``t + 3`` for every request, combining or not.
+
+Waits and empties
+-----------------
+
+An avg sector's first decoder pass starts only when every older keep sector's
+store step has ended, every older empty of a rewritten LBA has been applied and
+no sweep runs. The sector stays ready meanwhile and the scheduler serves other
+sectors by its usual rules. Its deadline runs as usual, so a sector held past it
+is final with the forced flag.
+
+A write sector of a legal write command reaches the sector buffer as a write
+event with its LBA ``X``. Every allocated slot whose sector is keep or avg with
+LBA ``X`` is then marked. A marked slot applies ``c = 0`` (when ``c > 0`` and the
+store's LBA is ``X``) once its own store step has ended, or once it is final for
+an avg sector without keep. With no marked slot the empty is applied at once, or
+held until the running sweep ends, and a further write event waits in the
+descriptor queue while one empty is held. An avg sector's first pass also waits
+while an older slot carries a mark that has not been applied or an empty is held.
+
+A firmware clear is pending while a sweep runs, or while an avg sector that used
+the store has started a pass and is not final (including the cycle of that
+start). It sets ``c = 0`` in the first cycle in which neither holds. A second
+clear while one is pending merges with it.
+
+Status
+------
+
+``sb_stat_user`` carries each slotted sector's ``m_stat_tuser`` (Kokopu-RDC
+Interface Specification, section "Status words") and is zero for slotless
+sectors and for sectors without keep or avg. The status word of a keep sector
+waits until its store step has ended. Every older sector has been released by
+the time this sector's release starts, so its step starts no later than that and
+ends well within the 512 data beats.
+
 Assertions
 ==========
 

@@ -1184,9 +1184,9 @@ Status
 ``sb_stat_user`` carries each slotted sector's ``m_stat_tuser`` (Kokopu-RDC
 Interface Specification, section "Status words") and is zero for slotless
 sectors and for sectors without keep or avg. The status word of a keep sector
-waits until its store step has ended. Every older sector has been released by
-the time this sector's release starts, so its step starts no later than that and
-ends well within the 512 data beats.
+waits until its store step has ended. Every older sector is final by the time
+this sector's release starts, so the step waits at most for one older sweep and
+ends well within the 512 data beats while ``m_rdata`` is not held.
 
 Assertions
 ==========

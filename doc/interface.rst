@@ -292,7 +292,7 @@ neither keep nor avg set, and laid out as follows (see `Soft averaging`_).
 ==== ======== =====================================================================
 Bits Field    Meaning
 ==== ======== =====================================================================
-3:0  reads    Reads combined in the sector's decoder passes: 0 when no pass ran, 1
+3:0  reads    Reads combined in the sector's decoder passes: 0 when no pass started, 1
               when the store was not used, and 1 + ``c`` when it was used with
               ``c`` reads in it
 4    used     The decoder passes combined the store with this read

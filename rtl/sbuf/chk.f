@@ -4,5 +4,6 @@ kkp_sbuf_smpcap_chk.sv
 kkp_sbuf_llrcap_chk.sv
 kkp_sbuf_sched_chk.sv
 kkp_sbuf_rel_chk.sv
+kkp_sbuf_col_chk.sv
 kkp_sbuf_itd_chk.sv
 kkp_sbuf_itd_wb_chk.sv

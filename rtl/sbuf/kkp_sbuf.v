@@ -34,7 +34,7 @@ module kkp_sbuf #(
     // fragment descriptors
     input  wire         ctl_fd_vld,
     output wire         ctl_fd_rdy,
-    input  wire [ 63:0] ctl_fd_data,
+    input  wire [ 79:0] ctl_fd_data,
     /* verilator lint_off UNUSEDSIGNAL */  // only the zone's step and the iters field are read
     input  wire [255:0] ctl_zone,
     input  wire [ 31:0] cfg_dec_cfg,
@@ -46,6 +46,7 @@ module kkp_sbuf #(
     output wire [31:0] dj_lba,
     output wire [ 3:0] dj_iters,
     output wire        dj_final,
+    output wire [ 2:0] dj_shift,
     output wire        dj_abort,
     input  wire        dj_done,
     input  wire        dj_ok,
@@ -55,9 +56,10 @@ module kkp_sbuf #(
     // decoder column load
     input  wire          dl_req,
     input  wire [   6:0] dl_col,
+    input  wire          dl_own,
     output wire          dl_gnt,
-    output reg           dl_vld,
-    output reg  [2303:0] dl_data,
+    output wire          dl_vld,
+    output wire [2303:0] dl_data,
 
     // decoder decoded and extrinsic columns
     input  wire          dw_vld,
@@ -77,6 +79,13 @@ module kkp_sbuf #(
     output wire        sb_stat_vld,
     input  wire        sb_stat_rdy,
     output wire [63:0] sb_stat_data,
+    output wire [ 7:0] sb_stat_user,
+
+    // averaging store registers
+    input  wire        av_clr,
+    output wire [ 3:0] av_reads,
+    output wire [47:0] av_lba,
+    output wire        av_clr_pend,
 
     // iterative soft detector
     output wire               it_pk_vld,
@@ -106,12 +115,9 @@ module kkp_sbuf #(
   localparam integer SMP_AW = $clog2(SMP_WORDS);
   localparam integer SMP_W = LANES * 18;
   localparam integer LLR_COLS = 96;
-  localparam integer COL_SPAN = 128;
-  localparam integer DEC_COLS = 87;
-  localparam [6:0] DESC_COL = 7'd86;
   localparam integer COL_W = 2304;
   localparam integer DEC_W = 384;
-  localparam integer SW = (SLOTS > 2) ? 2 : 1;
+  localparam integer STORE_W = 3456;
 
   // ------------------------------------------------------------------------
   // Intake
@@ -119,7 +125,12 @@ module kkp_sbuf #(
   wire [SLOTS-1:0] slot_busy_v;
   wire             al_vld;
   wire [      1:0] al_slot;
-  wire [     31:0] al_lba;
+  wire [     47:0] al_lba;
+  wire             al_keep;
+  wire             al_avg;
+  wire             we_vld;
+  wire [     47:0] we_lba;
+  wire             we_rdy;
   wire [      3:0] al_budget;
   wire [     15:0] al_sectime;
   wire             al_split;
@@ -157,12 +168,17 @@ module kkp_sbuf #(
       .al_vld     (al_vld),
       .al_slot    (al_slot),
       .al_lba     (al_lba),
+      .al_keep    (al_keep),
+      .al_avg     (al_avg),
       .al_budget  (al_budget),
       .al_sectime (al_sectime),
       .al_split   (al_split),
       .al_bytes   (al_bytes),
       .al_illegal (al_illegal),
       .al_aborted (al_aborted),
+      .we_vld     (we_vld),
+      .we_lba     (we_lba),
+      .we_rdy     (we_rdy),
       .fq_pk_ent0 (fq_pk_ent0),
       .fq_pk_ent1 (fq_pk_ent1),
       .fq_pk_avail(fq_pk_avail),
@@ -243,6 +259,12 @@ module kkp_sbuf #(
   wire [   1:0] lw_slot;
   wire [   6:0] lw_col;
   wire [2303:0] lw_data;
+  wire          sg_own;
+  wire [   1:0] sg_slot;
+  wire          sg_clr;
+  wire          sg_wr;
+  wire [   6:0] sg_wr_col;
+  wire [2303:0] sg_wr_data;
 
   kkp_sbuf_llrcap #(
       .LANES(LANES)
@@ -275,7 +297,12 @@ module kkp_sbuf #(
       .lw_en       (lw_en),
       .lw_slot     (lw_slot),
       .lw_col      (lw_col),
-      .lw_data     (lw_data)
+      .lw_data     (lw_data),
+      .sg_own      (sg_own),
+      .sg_slot     (sg_slot),
+      .sg_wr       (sg_wr),
+      .sg_wr_col   (sg_wr_col),
+      .sg_wr_data  (sg_wr_data)
   );
 
   // ------------------------------------------------------------------------
@@ -300,6 +327,11 @@ module kkp_sbuf #(
   wire [   SLOTS-1:0] slot_final;
   wire [   SLOTS-1:0] slot_result;
   wire [SLOTS*64-1:0] slot_stat;
+  wire [   SLOTS-1:0] slot_ok;
+  wire [   SLOTS-1:0] avg_wait;
+  wire [ SLOTS*3-1:0] slot_shift;
+  wire [ SLOTS*8-1:0] slot_user;
+  wire [   SLOTS-1:0] slot_step_done;
 
   wire                dx_take = dx_vld && dx_rdy;
 
@@ -312,7 +344,7 @@ module kkp_sbuf #(
       .cfg_iters     (cfg_dec_cfg[3:0]),
       .al_vld        (al_vld),
       .al_slot       (al_slot),
-      .al_lba        (al_lba),
+      .al_lba        (al_lba[31:0]),
       .al_budget     (al_budget),
       .al_sectime    (al_sectime),
       .al_split      (al_split),
@@ -342,6 +374,7 @@ module kkp_sbuf #(
       .dj_lba        (dj_lba),
       .dj_iters      (dj_iters),
       .dj_final      (dj_final),
+      .dj_shift      (dj_shift),
       .dj_abort      (dj_abort),
       .dj_done       (dj_done),
       .dj_ok         (dj_ok),
@@ -368,218 +401,31 @@ module kkp_sbuf #(
       .slot_busy     (slot_busy_v),
       .slot_final    (slot_final),
       .slot_result   (slot_result),
-      .slot_stat     (slot_stat)
+      .slot_stat     (slot_stat),
+      .avg_wait      (avg_wait),
+      .slot_shift    (slot_shift)
   );
 
-  // ------------------------------------------------------------------------
-  // Column flags
-  // ------------------------------------------------------------------------
-  // A column whose flag is clear reads as zero, so allocation needs no sweep
-  // of the LLR RAM.
-  reg     [LLR_COLS-1:0] sl_colv                    [0:SLOTS-1];
+  genvar g;
 
-  reg                    dxw_vld;
-  reg     [         6:0] dxw_col;
-  reg     [   COL_W-1:0] dxw_data;
-  reg                    dww_vld;
-  reg     [         6:0] dww_col;
-  reg     [   DEC_W-1:0] dww_data;
-  reg                    iww_vld;
-  reg     [         6:0] iww_col;
-  reg     [   COL_W-1:0] iww_data;
-
-  wire                   iw_vld;
-  wire    [         6:0] iw_col;
-  wire    [   COL_W-1:0] iw_data;
-  wire                   iw_rdy;
-  wire                   iw_take = iw_vld && iw_rdy;
-
-  integer                s;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        sl_colv[s] <= {LLR_COLS{1'b0}};
-      end
-    end else begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (al_vld && (al_slot == s[1:0])) begin
-          sl_colv[s] <= {LLR_COLS{1'b0}};
-        end else begin
-          if (lw_en && (lw_slot == s[1:0])) begin
-            sl_colv[s][lw_col] <= 1'b1;
-          end
-          if (dxw_vld && (dj_slot == s[1:0])) begin
-            sl_colv[s][dxw_col] <= 1'b1;
-          end
-          if (iww_vld && (it_slot == s[1:0])) begin
-            sl_colv[s][iww_col] <= 1'b1;
-          end
-        end
-      end
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_ok
+      assign slot_ok[g] = slot_stat[g*64+KKP_S_OK];
     end
-  end
-
-  // ------------------------------------------------------------------------
-  // Column writes
-  // ------------------------------------------------------------------------
-  // While the feed works on the slot of a decoder pass in its write-out, the
-  // slot's LLR port runs a fixed round of four cycles: dx write, dl read, iw
-  // write, ir read. A write taken in one cycle lands in the next, so its
-  // ready is high one cycle ahead of its turn.
-  localparam [1:0] PH_DX = 2'd0;
-  localparam [1:0] PH_DL = 2'd1;
-  localparam [1:0] PH_IW = 2'd2;
-  localparam [1:0] PH_IR = 2'd3;
-
-  reg  [1:0] phase;
-  wire       shared = dec_busy && it_run && (dj_slot == it_slot);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= PH_DX;
-    end else begin
-      phase <= phase + 2'd1;
-    end
-  end
-
-  assign dw_rdy = dec_busy && !dj_abort;
-  assign dx_rdy = dec_busy && !dj_abort && (!shared || (phase == PH_DX - 2'd1));
-  assign iw_rdy = it_run && !it_abort && (!shared || (phase == PH_IW - 2'd1));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dxw_vld <= 1'b0;
-      dxw_col <= 7'd0;
-      dww_vld <= 1'b0;
-      dww_col <= 7'd0;
-      iww_vld <= 1'b0;
-      iww_col <= 7'd0;
-    end else begin
-      dxw_vld <= dx_vld && dx_rdy;
-      dww_vld <= dw_vld && dw_rdy;
-      iww_vld <= iw_take;
-      if (dx_vld && dx_rdy) begin
-        dxw_col <= dx_col;
-      end
-      if (dw_vld && dw_rdy) begin
-        dww_col <= dw_col;
-      end
-      if (iw_take) begin
-        iww_col <= iw_col;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dx_vld && dx_rdy) begin
-      dxw_data <= dx_data;
-    end
-    if (dw_vld && dw_rdy) begin
-      dww_data <= dw_data;
-    end
-    if (iw_take) begin
-      iww_data <= iw_data;
-    end
-  end
-
-  // ------------------------------------------------------------------------
-  // Column reads
-  // ------------------------------------------------------------------------
-  // Capture keeps priority on the LLR RAM, then the column writes. The read
-  // grants leave capture out: a slot that is decoded or iterated has ended its
-  // capture (asserted), and the grants stay short paths from registers.
-  wire             ir_req;
-  wire [      6:0] ir_col;
-  wire             ir_gnt;
-  reg              ir_vld;
-  reg  [COL_W-1:0] ir_data;
-
-  wire             same_slot = (dj_slot == it_slot);
-  wire             dec_port_busy = dxw_vld || (iww_vld && same_slot);
-  wire             it_port_busy = iww_vld || (dxw_vld && same_slot);
-  wire             dl_take = dl_req && dl_gnt;
-  wire             ir_take = ir_req && ir_gnt;
-
-  // The feed reads a column of the decoder's slot only once the pass has
-  // written that column's extrinsics. Its requests never pass the column
-  // after the last one granted, so the bound is kept in a register.
-  reg  [      6:0] ext_mark;
-  reg  [      6:0] ir_next;
-  wire             prior_ok = !(dec_busy && same_slot) || (ir_next < ext_mark);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ext_mark <= 7'd0;
-      ir_next  <= 7'd0;
-    end else begin
-      if (dj_start) begin
-        ext_mark <= 7'd0;
-      end else if (dxw_vld) begin
-        ext_mark <= ext_mark + 7'd1;
-      end
-      if (it_start) begin
-        ir_next <= 7'd0;
-      end else if (ir_take) begin
-        ir_next <= ir_col + 7'd1;
-      end
-    end
-  end
-
-  assign dl_gnt = dec_busy && !dec_port_busy && (!shared || (phase == PH_DL));
-  assign ir_gnt = it_run && !it_abort && !it_port_busy && prior_ok && (!shared || (phase == PH_IR));
-
-  reg              dlr_pend;
-  reg  [   SW-1:0] dlr_slot;
-  reg  [      6:0] dlr_col;
-  reg              irr_pend;
-  reg  [   SW-1:0] irr_slot;
-  reg  [      6:0] irr_col;
-  wire [COL_W-1:0] llr_rdata[0:SLOTS-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dlr_pend <= 1'b0;
-      dlr_slot <= {SW{1'b0}};
-      dlr_col  <= 7'd0;
-      dl_vld   <= 1'b0;
-      irr_pend <= 1'b0;
-      irr_slot <= {SW{1'b0}};
-      irr_col  <= 7'd0;
-      ir_vld   <= 1'b0;
-    end else begin
-      dlr_pend <= dl_take;
-      if (dl_take) begin
-        dlr_slot <= dj_slot[SW-1:0];
-        dlr_col  <= dl_col;
-      end
-      dl_vld   <= dlr_pend;
-      irr_pend <= ir_take;
-      if (ir_take) begin
-        irr_slot <= it_slot[SW-1:0];
-        irr_col  <= ir_col;
-      end
-      ir_vld <= irr_pend;
-    end
-  end
-
-  // The flags are widened with clear entries to the span of a column index,
-  // so that an index past the last column reads zero and stays in the array.
-  wire [COL_SPAN-1:0] dl_flags = {{(COL_SPAN - LLR_COLS) {1'b0}}, sl_colv[dlr_slot]};
-  wire [COL_SPAN-1:0] ir_flags = {{(COL_SPAN - LLR_COLS) {1'b0}}, sl_colv[irr_slot]};
-
-  always @(posedge clk) begin
-    if (dlr_pend) begin
-      dl_data <= dl_flags[dlr_col] ? llr_rdata[dlr_slot] : {COL_W{1'b0}};
-    end
-    if (irr_pend) begin
-      ir_data <= ir_flags[irr_col] ? llr_rdata[irr_slot] : {COL_W{1'b0}};
-    end
-  end
+  endgenerate
 
   // ------------------------------------------------------------------------
   // Iterative detector feed
   // ------------------------------------------------------------------------
+  wire              iw_vld;
+  wire [       6:0] iw_col;
+  wire [ COL_W-1:0] iw_data;
+  wire              iw_rdy;
+  wire              ir_req;
+  wire [       6:0] ir_col;
+  wire              ir_gnt;
+  wire              ir_vld;
+  wire [ COL_W-1:0] ir_data;
   wire              sr_en;
   wire [SMP_AW-1:0] sr_addr;
   wire [ SMP_W-1:0] sr_data;
@@ -638,16 +484,7 @@ module kkp_sbuf #(
   wire             rr_en;
   wire [      1:0] rr_slot;
   wire [      6:0] rr_col;
-  wire [DEC_W-1:0] dec_rdata [0:SLOTS-1];
-  reg  [   SW-1:0] rr_slot_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_slot_q <= {SW{1'b0}};
-    end else if (rr_en) begin
-      rr_slot_q <= rr_slot[SW-1:0];
-    end
-  end
+  wire [DEC_W-1:0] rr_data;
 
   kkp_sbuf_rel #(
       .SLOTS(SLOTS)
@@ -665,10 +502,12 @@ module kkp_sbuf #(
       .slot_final    (slot_final),
       .slot_result   (slot_result),
       .slot_stat     (slot_stat),
+      .slot_step_done(slot_step_done),
+      .slot_user     (slot_user),
       .rr_en         (rr_en),
       .rr_slot       (rr_slot),
       .rr_col        (rr_col),
-      .rr_data       (dec_rdata[rr_slot_q]),
+      .rr_data       (rr_data),
       .fr_vld        (fr_vld),
       .fr_slot       (fr_slot),
       .m_rdata_tvalid(m_rdata_tvalid),
@@ -677,112 +516,187 @@ module kkp_sbuf #(
       .m_rdata_tlast (m_rdata_tlast),
       .sb_stat_vld   (sb_stat_vld),
       .sb_stat_rdy   (sb_stat_rdy),
-      .sb_stat_data  (sb_stat_data)
+      .sb_stat_data  (sb_stat_data),
+      .sb_stat_user  (sb_stat_user)
   );
 
   // ------------------------------------------------------------------------
-  // Descriptor word, written after the last word of the decoded region
+  // Column ports
   // ------------------------------------------------------------------------
-  wire [DEC_W-1:0] desc_word = {{(DEC_W - 56) {1'b0}}, sx_desc};
+  /* verilator lint_off UNUSEDSIGNAL */  // write strobes, read by the bound checker
+  wire               dxw_vld;
+  wire               dww_vld;
+  wire               iww_vld;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               ld_rd;
+  wire [        6:0] ld_col;
+  wire [STORE_W-1:0] st_rdata;
+
+  kkp_sbuf_col #(
+      .LANES (LANES),
+      .SLOTS (SLOTS),
+      .SMP_AW(SMP_AW)
+  ) u_col (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec_busy (dec_busy),
+      .dj_start (dj_start),
+      .dj_slot  (dj_slot),
+      .dj_shift (dj_shift),
+      .dj_abort (dj_abort),
+      .it_start (it_start),
+      .it_slot  (it_slot),
+      .it_run   (it_run),
+      .it_abort (it_abort),
+      .al_vld   (al_vld),
+      .al_slot  (al_slot),
+      .lw_en    (lw_en),
+      .lw_slot  (lw_slot),
+      .lw_col   (lw_col),
+      .lw_data  (lw_data),
+      .dl_req   (dl_req),
+      .dl_col   (dl_col),
+      .dl_own   (dl_own),
+      .dl_gnt   (dl_gnt),
+      .dw_vld   (dw_vld),
+      .dw_col   (dw_col),
+      .dw_data  (dw_data),
+      .dw_rdy   (dw_rdy),
+      .dx_vld   (dx_vld),
+      .dx_col   (dx_col),
+      .dx_data  (dx_data),
+      .dx_rdy   (dx_rdy),
+      .ir_req   (ir_req),
+      .ir_col   (ir_col),
+      .ir_gnt   (ir_gnt),
+      .ir_vld   (ir_vld),
+      .ir_data  (ir_data),
+      .iw_vld   (iw_vld),
+      .iw_col   (iw_col),
+      .iw_data  (iw_data),
+      .iw_rdy   (iw_rdy),
+      .dxw_vld  (dxw_vld),
+      .dww_vld  (dww_vld),
+      .iww_vld  (iww_vld),
+      .ld_rd    (ld_rd),
+      .ld_col   (ld_col),
+      .st_rdata (st_rdata),
+      .dl_vld   (dl_vld),
+      .dl_data  (dl_data),
+      .sx_vld   (sx_vld),
+      .sx_slot  (sx_slot),
+      .sx_desc  (sx_desc),
+      .rr_en    (rr_en),
+      .rr_slot  (rr_slot),
+      .rr_col   (rr_col),
+      .rr_data  (rr_data),
+      .smp_wen  (smp_wen),
+      .smp_slot (smp_slot),
+      .smp_addr (smp_addr),
+      .smp_wdata(smp_wdata),
+      .sr_en    (sr_en),
+      .sr_addr  (sr_addr),
+      .sr_data  (sr_data)
+  );
 
   // ------------------------------------------------------------------------
-  // Slot RAMs
+  // Averaging store and staging region
   // ------------------------------------------------------------------------
-  wire [SMP_W-1:0] smp_rdata[0:SLOTS-1];
-  reg  [   SW-1:0] sr_slot_q;
+  wire             sw_start;
+  wire [     47:0] sw_lba;
+  wire             sw_busy;
+  wire             sw_done;
+  wire             sw_updated;
+  wire             sw_full;
+  wire             sg_rd;
+  wire [      6:0] sg_rd_col;
+  wire [COL_W-1:0] sg_rd_data;
+  wire             em_req;
+  wire [     47:0] em_lba;
+  wire             av_hold;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sr_slot_q <= {SW{1'b0}};
-    end else if (sr_en) begin
-      sr_slot_q <= it_slot[SW-1:0];
-    end
-  end
+  kkp_sbuf_store u_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ld_rd      (ld_rd),
+      .ld_col     (ld_col),
+      .st_rdata   (st_rdata),
+      .sw_start   (sw_start),
+      .sw_lba     (sw_lba),
+      .sw_busy    (sw_busy),
+      .sw_done    (sw_done),
+      .sw_updated (sw_updated),
+      .sw_full    (sw_full),
+      .sg_rd      (sg_rd),
+      .sg_rd_col  (sg_rd_col),
+      .sg_rd_data (sg_rd_data),
+      .em_req     (em_req),
+      .em_lba     (em_lba),
+      .av_clr     (av_clr),
+      .av_hold    (av_hold),
+      .av_reads   (av_reads),
+      .av_lba     (av_lba),
+      .av_clr_pend(av_clr_pend)
+  );
 
-  assign sr_data = smp_rdata[sr_slot_q];
+  kkp_sbuf_stage #(
+      .COLS(LLR_COLS)
+  ) u_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sg_clr    (sg_clr),
+      .sg_wr     (sg_wr),
+      .sg_wr_col (sg_wr_col),
+      .sg_wr_data(sg_wr_data),
+      .sg_rd     (sg_rd),
+      .sg_rd_col (sg_rd_col),
+      .sg_rd_data(sg_rd_data)
+  );
 
-  genvar g;
-
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      // samples region, capture first
-      wire              smp_cap = smp_wen && (smp_slot == g);
-      wire              smp_it = sr_en && (it_slot == g);
-      wire [SMP_AW-1:0] smp_port_addr = smp_cap ? smp_addr : sr_addr;
-
-      kkp_ram_sp #(
-          .WIDTH(SMP_W),
-          .DEPTH(SMP_WORDS)
-      ) u_smp (
-          .clk  (clk),
-          .en   (smp_cap || smp_it),
-          .we   (smp_cap),
-          .addr (smp_port_addr),
-          .wdata(smp_wdata),
-          .rdata(smp_rdata[g])
-      );
-
-      // LLR region, fixed priority: capture, dx, iw, dl, ir
-      wire             llr_cap = lw_en && (lw_slot == g);
-      wire             llr_dx = dxw_vld && (dj_slot == g);
-      wire             llr_iw = iww_vld && (it_slot == g);
-      wire             llr_dl = dl_take && (dj_slot == g);
-      wire             llr_ir = ir_take && (it_slot == g);
-      wire             llr_en = llr_cap || llr_dx || llr_iw || llr_dl || llr_ir;
-      wire             llr_we = llr_cap || llr_dx || llr_iw;
-      reg  [      6:0] llr_addr;
-      reg  [COL_W-1:0] llr_wdata;
-
-      always @(*) begin
-        if (llr_cap) begin
-          llr_addr  = lw_col;
-          llr_wdata = lw_data;
-        end else if (llr_dx) begin
-          llr_addr  = dxw_col;
-          llr_wdata = dxw_data;
-        end else if (llr_iw) begin
-          llr_addr  = iww_col;
-          llr_wdata = iww_data;
-        end else if (llr_dl) begin
-          llr_addr  = dl_col;
-          llr_wdata = dxw_data;
-        end else begin
-          llr_addr  = ir_col;
-          llr_wdata = iww_data;
-        end
-      end
-
-      kkp_ram_sp #(
-          .WIDTH(COL_W),
-          .DEPTH(LLR_COLS)
-      ) u_llr (
-          .clk  (clk),
-          .en   (llr_en),
-          .we   (llr_we),
-          .addr (llr_addr),
-          .wdata(llr_wdata),
-          .rdata(llr_rdata[g])
-      );
-
-      // decoded region
-      wire             desc_wr = sx_vld && (sx_slot == g);
-      wire             dec_wr = dww_vld && (dj_slot == g);
-      wire             dec_rd = rr_en && (rr_slot == g) && !dec_wr && !desc_wr;
-      wire [      6:0] dec_addr = desc_wr ? DESC_COL : (dec_wr ? dww_col : rr_col);
-      wire [DEC_W-1:0] dec_wdata = desc_wr ? desc_word : dww_data;
-
-      kkp_ram_sp #(
-          .WIDTH(DEC_W),
-          .DEPTH(DEC_COLS)
-      ) u_dec (
-          .clk  (clk),
-          .en   (desc_wr || dec_wr || dec_rd),
-          .we   (desc_wr || dec_wr),
-          .addr (dec_addr),
-          .wdata(dec_wdata),
-          .rdata(dec_rdata[g])
-      );
-    end
-  endgenerate
+  // ------------------------------------------------------------------------
+  // Store order
+  // ------------------------------------------------------------------------
+  kkp_sbuf_order #(
+      .SLOTS(SLOTS)
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .al_vld        (al_vld),
+      .al_slot       (al_slot),
+      .al_keep       (al_keep),
+      .al_avg        (al_avg),
+      .al_lba        (al_lba),
+      .we_vld        (we_vld),
+      .we_lba        (we_lba),
+      .we_rdy        (we_rdy),
+      .fe_vld        (fe_vld),
+      .fe_slot       (fe_slot),
+      .fe_close      (fe_close),
+      .fe_fail       (fe_fail),
+      .slot_final    (slot_final),
+      .slot_ok       (slot_ok),
+      .dj_start      (dj_start),
+      .dj_slot       (dj_slot),
+      .fr_vld        (fr_vld),
+      .fr_slot       (fr_slot),
+      .avg_wait      (avg_wait),
+      .slot_shift    (slot_shift),
+      .slot_user     (slot_user),
+      .slot_step_done(slot_step_done),
+      .sg_own        (sg_own),
+      .sg_slot       (sg_slot),
+      .sg_clr        (sg_clr),
+      .sw_start      (sw_start),
+      .sw_lba        (sw_lba),
+      .em_req        (em_req),
+      .em_lba        (em_lba),
+      .av_hold       (av_hold),
+      .sw_busy       (sw_busy),
+      .sw_done       (sw_done),
+      .sw_updated    (sw_updated),
+      .sw_full       (sw_full),
+      .av_reads      (av_reads),
+      .av_lba        (av_lba)
+  );
 
 endmodule

@@ -10,7 +10,7 @@ module kkp_sbuf_chk #(
     input logic             rst_n,
     input logic             ctl_fd_vld,
     input logic             ctl_fd_rdy,
-    input logic [     63:0] ctl_fd_data,
+    input logic [     79:0] ctl_fd_data,
     input logic             m_rdata_tvalid,
     input logic             m_rdata_tready,
     input logic [     63:0] m_rdata_tdata,
@@ -56,14 +56,15 @@ module kkp_sbuf_chk #(
     input logic [      1:0] it_slot,
     input logic             ir_req,
     input logic             ir_gnt,
-    input logic [      6:0] ir_col,
-    input logic [      6:0] ext_mark,
     input logic             iw_vld,
     input logic [      6:0] iw_col,
-    input logic             dlr_pend,
-    input logic [      6:0] dlr_col,
-    input logic             irr_pend,
-    input logic [      6:0] irr_col
+    input logic             ld_rd,
+    input logic             sw_busy,
+    input logic             sg_wr,
+    input logic             sg_rd,
+    input logic             lw_sg_own,
+    input logic [      1:0] sg_slot,
+    input logic [      2:0] dj_shift
 );
 
   localparam int SMP_WORDS = 37504 / (2 * LANES);
@@ -107,11 +108,11 @@ module kkp_sbuf_chk #(
   else $error("kkp_sbuf: extrinsic column dropped by the decoder");
 
   a_dl_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_req && dl_gnt |-> ##2 dl_vld)
-  else $error("kkp_sbuf: column load not returned after two cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) dl_req && dl_gnt |-> ##3 dl_vld)
+  else $error("kkp_sbuf: column load not returned after three cycles");
 
   a_dl_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_vld |-> $past(dl_req && dl_gnt, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) dl_vld |-> $past(dl_req && dl_gnt, 3))
   else $error("kkp_sbuf: column data without a grant");
 
   a_dl_gnt_req :
@@ -199,11 +200,6 @@ module kkp_sbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(lw_en && (ir_gnt || iww_vld) && lw_slot == it_slot))
   else $error("kkp_sbuf: iterative detector on a slot that the capture writes");
 
-  a_prior_after_extrinsic :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ir_req && ir_gnt && dec_busy && dj_slot == it_slot |-> ir_col < ext_mark)
-  else $error("kkp_sbuf: prior column read before the decoder wrote its extrinsics");
-
   a_dec_one_client :
   assert property (@(posedge clk) disable iff (!rst_n) !(dww_vld && rr_en && rr_slot == dj_slot))
   else $error("kkp_sbuf: two clients on one decoded RAM");
@@ -217,10 +213,33 @@ module kkp_sbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) iw_vld |-> iw_col < 96)
   else $error("kkp_sbuf: iterative detector column out of range");
 
-  a_col_flag_index :
+  // ---------------------------------------------------------------------------
+  // Averaging store ports
+  // ---------------------------------------------------------------------------
+  a_store_load_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ld_rd && sw_busy))
+  else $error("kkp_sbuf: store load during a sweep");
+
+  a_stage_write_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sg_wr && sg_rd))
+  else $error("kkp_sbuf: staging region written and swept in one cycle");
+
+  a_stage_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dlr_pend |-> dlr_col < 96) and (irr_pend |-> irr_col < 96))
-  else $error("kkp_sbuf: column read past the LLR region");
+      sg_wr == (lw_en && lw_sg_own && lw_slot == sg_slot))
+  else $error("kkp_sbuf: staging write differs from the owner's capture write");
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_busy |-> dj_shift <= 3'd4)
+  else $error("kkp_sbuf: pass shift %0d past four", $sampled(dj_shift));
+
+  a_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_busy && !dj_start && $past(
+      dec_busy
+  ) |-> $stable(
+      dj_shift
+  ))
+  else $error("kkp_sbuf: pass shift changed during a pass");
 
   // ---------------------------------------------------------------------------
   // Release time of a final sector
@@ -260,7 +279,7 @@ module kkp_sbuf_chk #(
       expect_lba.delete();
       beats <= 0;
     end else begin
-      if (ctl_fd_vld && ctl_fd_rdy && !ctl_fd_data[46]) begin
+      if (ctl_fd_vld && ctl_fd_rdy && !ctl_fd_data[46] && !ctl_fd_data[58]) begin
         expect_lba.push_back(ctl_fd_data[31:0]);
       end
       if (m_rdata_tvalid && m_rdata_tready) begin
@@ -350,12 +369,13 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .it_slot       (it_slot),
     .ir_req        (ir_req),
     .ir_gnt        (ir_gnt),
-    .ir_col        (ir_col),
-    .ext_mark      (ext_mark),
     .iw_vld        (iw_vld),
     .iw_col        (iw_col),
-    .dlr_pend      (dlr_pend),
-    .dlr_col       (dlr_col),
-    .irr_pend      (irr_pend),
-    .irr_col       (irr_col)
+    .ld_rd         (ld_rd),
+    .sw_busy       (sw_busy),
+    .sg_wr         (sg_wr),
+    .sg_rd         (sg_rd),
+    .lw_sg_own     (sg_own),
+    .sg_slot       (sg_slot),
+    .dj_shift      (dj_shift)
 );

@@ -13,7 +13,7 @@ module kkp_sbuf_intake #(
     input  wire        ctl_fd_vld,
     output wire        ctl_fd_rdy,
     /* verilator lint_off UNUSEDSIGNAL */  // cmd_first and the reserved bits are not needed here
-    input  wire [63:0] ctl_fd_data,
+    input  wire [79:0] ctl_fd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [23:0] zone_step,
 
@@ -21,13 +21,20 @@ module kkp_sbuf_intake #(
     input  wire [SLOTS-1:0] slot_busy,
     output reg              al_vld,
     output reg  [      1:0] al_slot,
-    output reg  [     31:0] al_lba,
+    output reg  [     47:0] al_lba,
+    output reg              al_keep,
+    output reg              al_avg,
     output reg  [      3:0] al_budget,
     output reg  [     15:0] al_sectime,
     output reg              al_split,
     output reg  [     12:0] al_bytes,
     output reg              al_illegal,
     output reg              al_aborted,
+
+    // write events to the store order
+    output reg         we_vld,
+    output reg  [47:0] we_lba,
+    input  wire        we_rdy,
 
     // fragment queue, read by the sample side and the LLR side
     output wire [19:0] fq_pk_ent0,
@@ -68,16 +75,19 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // Descriptor queue, two entries, so that the ready is a register
   // ------------------------------------------------------------------------
-  reg  [54:0] dq_mem                                                  [0:1];
-  reg  [ 1:0] dq_wp;
-  reg  [ 1:0] dq_rp;
-  reg         dq_rdy;
-  wire        dq_push = ctl_fd_vld && dq_rdy;
-  wire        dq_pop;
-  wire [ 1:0] dq_used = dq_wp - dq_rp;
-  wire [ 1:0] dq_used_nx = dq_used + {1'b0, dq_push} - {1'b0, dq_pop};
-  wire        hd_vld = (dq_used != 2'd0);
-  wire [54:0] hd_data = dq_mem[dq_rp[0]];
+  // Entry: {lba[47:32], wevent, avg, keep, descriptor bits 54:0}
+  localparam integer DQ_W = 74;
+
+  reg  [DQ_W-1:0] dq_mem                                                  [0:1];
+  reg  [     1:0] dq_wp;
+  reg  [     1:0] dq_rp;
+  reg             dq_rdy;
+  wire            dq_push = ctl_fd_vld && dq_rdy;
+  wire            dq_pop;
+  wire [     1:0] dq_used = dq_wp - dq_rp;
+  wire [     1:0] dq_used_nx = dq_used + {1'b0, dq_push} - {1'b0, dq_pop};
+  wire            hd_vld = (dq_used != 2'd0);
+  wire [DQ_W-1:0] hd_data = dq_mem[dq_rp[0]];
 
   assign ctl_fd_rdy = dq_rdy;
 
@@ -100,7 +110,7 @@ module kkp_sbuf_intake #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wp[0]] <= ctl_fd_data[54:0];
+      dq_mem[dq_wp[0]] <= {ctl_fd_data[79:64], ctl_fd_data[58:56], ctl_fd_data[54:0]};
     end
   end
 
@@ -116,6 +126,10 @@ module kkp_sbuf_intake #(
   wire d_illegal = hd_data[49];
   wire d_aborted = hd_data[50];
   wire [3:0] d_budget = hd_data[54:51];
+  wire d_keep = hd_data[55];
+  wire d_avg = hd_data[56];
+  wire d_wevent = hd_data[57];
+  wire [47:0] d_lba_full = {hd_data[73:58], d_lba};
 
   // ------------------------------------------------------------------------
   // Sector time in cycles
@@ -214,9 +228,10 @@ module kkp_sbuf_intake #(
   // Descriptor decode
   // ------------------------------------------------------------------------
   wire       close_first = pend && !d_second;
-  wire       kind_second = d_second;
-  wire       kind_nocap = !d_second && d_nocap;
-  wire       kind_first = !d_second && !d_nocap;
+  wire       kind_wevent = d_wevent;
+  wire       kind_second = !d_wevent && d_second;
+  wire       kind_nocap = !d_wevent && !d_second && d_nocap;
+  wire       kind_first = !d_wevent && !d_second && !d_nocap;
   wire       overrun = kind_first && !d_discard && !free_any;
   wire       take_slot = kind_first && !d_discard && free_any;
 
@@ -245,7 +260,8 @@ module kkp_sbuf_intake #(
   wire fq_ok = !need_fq || !fq_full;
 
   // the queue head is taken when the queues it needs have room
-  wire hd_rdy = !close_first && oq_ok && fq_ok;
+  wire we_ok = !kind_wevent || we_rdy;
+  wire hd_rdy = !close_first && oq_ok && fq_ok && we_ok;
   wire accept = hd_vld && hd_rdy;
   wire do_close = hd_vld && close_first && !fq_full;
 
@@ -295,13 +311,17 @@ module kkp_sbuf_intake #(
       tail_next  <= 32'd0;
       al_vld     <= 1'b0;
       al_slot    <= 2'd0;
-      al_lba     <= 32'd0;
+      al_lba     <= 48'd0;
+      al_keep    <= 1'b0;
+      al_avg     <= 1'b0;
       al_budget  <= 4'd0;
       al_sectime <= 16'd0;
       al_split   <= 1'b0;
       al_bytes   <= 13'd0;
       al_illegal <= 1'b0;
       al_aborted <= 1'b0;
+      we_vld     <= 1'b0;
+      we_lba     <= 48'd0;
       for (i = 0; i < FQ_DEPTH; i = i + 1) begin
         fq_mem[i] <= {FQ_W{1'b0}};
       end
@@ -337,13 +357,21 @@ module kkp_sbuf_intake #(
       al_vld <= accept && take_slot;
       if (accept && take_slot) begin
         al_slot    <= free_slot;
-        al_lba     <= d_lba;
+        al_lba     <= d_lba_full;
+        al_keep    <= d_keep;
+        al_avg     <= d_avg;
         al_budget  <= d_budget;
         al_sectime <= st_cycles_q;
         al_split   <= d_split;
         al_bytes   <= d_sb;
         al_illegal <= d_illegal;
         al_aborted <= d_aborted;
+      end
+
+      // write event
+      we_vld <= accept && kind_wevent;
+      if (accept && kind_wevent) begin
+        we_lba <= d_lba_full;
       end
 
       // release queue

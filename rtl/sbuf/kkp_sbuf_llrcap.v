@@ -45,7 +45,14 @@ module kkp_sbuf_llrcap #(
     output wire          lw_en,
     output wire [   1:0] lw_slot,
     output wire [   6:0] lw_col,
-    output wire [2303:0] lw_data
+    output wire [2303:0] lw_data,
+
+    // staging mirror of the owner slot's columns
+    input  wire          sg_own,
+    input  wire [   1:0] sg_slot,
+    output wire          sg_wr,
+    output wire [   6:0] sg_wr_col,
+    output wire [2303:0] sg_wr_data
 );
 
   localparam integer LLR_W = 6;
@@ -407,10 +414,14 @@ module kkp_sbuf_llrcap #(
   wire dirty_nx = act || (buf_dirty && !leave);
   wire [1:0] slot_nx = act ? t_slot : buf_slot;
 
-  assign lw_en   = leave;
-  assign lw_slot = buf_slot;
-  assign lw_col  = buf_col;
-  assign lw_data = buf_q;
+  assign lw_en      = leave;
+  assign lw_slot    = buf_slot;
+  assign lw_col     = buf_col;
+  assign lw_data    = buf_q;
+
+  assign sg_wr      = leave && sg_own && (buf_slot == sg_slot);
+  assign sg_wr_col  = buf_col;
+  assign sg_wr_data = buf_q;
 
   reg [2303:0] buf_nx;
   integer c;

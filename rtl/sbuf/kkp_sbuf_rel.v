@@ -25,6 +25,8 @@ module kkp_sbuf_rel #(
     input wire [   SLOTS-1:0] slot_final,
     input wire [   SLOTS-1:0] slot_result,
     input wire [SLOTS*64-1:0] slot_stat,
+    input wire [   SLOTS-1:0] slot_step_done,
+    input wire [ SLOTS*8-1:0] slot_user,
 
     // decoded region read
     output reg          rr_en,
@@ -45,7 +47,8 @@ module kkp_sbuf_rel #(
     // status word
     output reg         sb_stat_vld,
     input  wire        sb_stat_rdy,
-    output reg  [63:0] sb_stat_data
+    output reg  [63:0] sb_stat_data,
+    output reg  [ 7:0] sb_stat_user
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared header, only the status fields are used here
@@ -68,7 +71,7 @@ module kkp_sbuf_rel #(
   reg  [8:0] beat;
   reg  [2:0] sub;
 
-  wire       stat_take = (state == ST_STAT) && sb_stat_rdy;
+  wire       stat_take = (state == ST_STAT) && sb_stat_vld && sb_stat_rdy;
   wire       run_end = oq_slotless ? (run_idx + 9'd1 == oq_count) : 1'b1;
 
   assign oq_lock = (state != ST_IDLE);
@@ -128,6 +131,12 @@ module kkp_sbuf_rel #(
   end
 
   // ------------------------------------------------------------------------
+  // Status user bits, known once the slot's store step has ended
+  // ------------------------------------------------------------------------
+  wire       head_step_done = oq_slotless || slot_step_done[oq_slot[SW-1:0]];
+  wire [7:0] head_user = oq_slotless ? 8'd0 : slot_user[{oq_slot[SW-1:0], 3'd0}+:8];
+
+  // ------------------------------------------------------------------------
   // Sequencer
   // ------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
@@ -140,6 +149,7 @@ module kkp_sbuf_rel #(
       sub          <= 3'd0;
       sb_stat_vld  <= 1'b0;
       sb_stat_data <= 64'd0;
+      sb_stat_user <= 8'd0;
       cb_vld       <= 2'b00;
       cb_wp        <= 1'b0;
       cb_rp        <= 1'b0;
@@ -188,12 +198,16 @@ module kkp_sbuf_rel #(
         ST_DATA: begin
           if (last_take) begin
             state        <= ST_STAT;
-            sb_stat_vld  <= 1'b1;
+            sb_stat_vld  <= head_step_done;
             sb_stat_data <= head_stat;
+            sb_stat_user <= head_user;
           end
         end
         default: begin
-          if (sb_stat_rdy) begin
+          if (!sb_stat_vld) begin
+            sb_stat_vld  <= head_step_done;
+            sb_stat_user <= head_user;
+          end else if (sb_stat_rdy) begin
             sb_stat_vld <= 1'b0;
             state       <= ST_IDLE;
             run_idx     <= run_end ? 9'd0 : run_idx + 9'd1;

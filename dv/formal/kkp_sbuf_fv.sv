@@ -168,6 +168,8 @@ module kkp_sbuf_fv (
       .slot_final    (slot_final),
       .slot_result   (slot_result),
       .slot_stat     (slot_stat),
+      .slot_step_done({SLOTS{1'b1}}),
+      .slot_user     ({(SLOTS * 8){1'b0}}),
       .rr_en         (rr_en),
       .rr_slot       (rr_slot),
       .rr_col        (rr_col),
@@ -180,7 +182,8 @@ module kkp_sbuf_fv (
       .m_rdata_tlast (m_rdata_tlast),
       .sb_stat_vld   (sb_stat_vld),
       .sb_stat_rdy   (sb_stat_rdy),
-      .sb_stat_data  (sb_stat_data)
+      .sb_stat_data  (sb_stat_data),
+      .sb_stat_user  ()
   );
 
   // ---------------------------------------------------------------------------

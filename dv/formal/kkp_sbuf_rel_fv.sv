@@ -52,6 +52,8 @@ module kkp_sbuf_rel_fv (
       .slot_final    (slot_final),
       .slot_result   (slot_result),
       .slot_stat     (slot_stat),
+      .slot_step_done({4{1'b1}}),
+      .slot_user     ({(4 * 8){1'b0}}),
       .rr_en         (rr_en),
       .rr_slot       (rr_slot),
       .rr_col        (rr_col),
@@ -64,7 +66,8 @@ module kkp_sbuf_rel_fv (
       .m_rdata_tlast (m_rdata_tlast),
       .sb_stat_vld   (sb_stat_vld),
       .sb_stat_rdy   (sb_stat_rdy),
-      .sb_stat_data  (sb_stat_data)
+      .sb_stat_data  (sb_stat_data),
+      .sb_stat_user  ()
   );
 
   // The proof starts in reset, for one cycle.

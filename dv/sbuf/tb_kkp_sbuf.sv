@@ -72,7 +72,7 @@ module tb_kkp_sbuf;
   logic               sd_eof;
   logic               ctl_fd_vld;
   logic               ctl_fd_rdy;
-  logic [       63:0] ctl_fd_data;
+  logic [       79:0] ctl_fd_data;
   logic [       31:0] cfg_dec_cfg;
   logic [      255:0] ctl_zone;
   logic               dj_start;
@@ -80,6 +80,7 @@ module tb_kkp_sbuf;
   logic [       31:0] dj_lba;
   logic [        3:0] dj_iters;
   logic               dj_final;
+  logic [        2:0] dj_shift;
   logic               dj_abort;
   logic               dj_done;
   logic               dj_ok;
@@ -87,6 +88,7 @@ module tb_kkp_sbuf;
   logic [       11:0] dj_unsat;
   logic               dl_req;
   logic [        6:0] dl_col;
+  logic               dl_own;
   logic               dl_gnt;
   logic               dl_vld;
   logic [     2303:0] dl_data;
@@ -105,6 +107,11 @@ module tb_kkp_sbuf;
   logic               sb_stat_vld;
   logic               sb_stat_rdy;
   logic [       63:0] sb_stat_data;
+  logic [        7:0] sb_stat_user;
+  logic               av_clr;
+  logic [        3:0] av_reads;
+  logic [       47:0] av_lba;
+  logic               av_clr_pend;
   logic               it_pk_vld;
   logic [        3:0] it_pk_cnt;
   logic [LANES*8-1:0] it_pk_smp;
@@ -151,6 +158,7 @@ module tb_kkp_sbuf;
       .dj_lba        (dj_lba),
       .dj_iters      (dj_iters),
       .dj_final      (dj_final),
+      .dj_shift      (dj_shift),
       .dj_abort      (dj_abort),
       .dj_done       (dj_done),
       .dj_ok         (dj_ok),
@@ -158,6 +166,7 @@ module tb_kkp_sbuf;
       .dj_unsat      (dj_unsat),
       .dl_req        (dl_req),
       .dl_col        (dl_col),
+      .dl_own        (dl_own),
       .dl_gnt        (dl_gnt),
       .dl_vld        (dl_vld),
       .dl_data       (dl_data),
@@ -176,6 +185,11 @@ module tb_kkp_sbuf;
       .sb_stat_vld   (sb_stat_vld),
       .sb_stat_rdy   (sb_stat_rdy),
       .sb_stat_data  (sb_stat_data),
+      .sb_stat_user  (sb_stat_user),
+      .av_clr        (av_clr),
+      .av_reads      (av_reads),
+      .av_lba        (av_lba),
+      .av_clr_pend   (av_clr_pend),
       .it_pk_vld     (it_pk_vld),
       .it_pk_cnt     (it_pk_cnt),
       .it_pk_smp     (it_pk_smp),
@@ -765,8 +779,8 @@ module tb_kkp_sbuf;
   int fd_sid   [$];
   int fd_first [$];
 
-  function automatic bit [63:0] descriptor(input int s, input int f, input bit nocap);
-    bit [63:0] d;
+  function automatic bit [79:0] descriptor(input int s, input int f, input bit nocap);
+    bit [79:0] d;
     d = '0;
     d[31:0]  = sect[s].lba;
     d[44:32] = sect[s].sb;
@@ -1077,6 +1091,7 @@ module tb_kkp_sbuf;
 
   always @(negedge clk) begin
     dl_req    = 0;
+    dl_own    = $urandom;
     dw_vld    = 0;
     dx_vld    = 0;
     dj_done   = 0;
@@ -1091,6 +1106,7 @@ module tb_kkp_sbuf;
         if (dl_up || $urandom_range(0, 9) < 8) begin
           dl_req = 1;
           dl_col = 7'(req_col);
+          dl_own = 0;
           dl_up  = 1;
         end
       end else if (got_col == 96 && iter_wait > 0) begin
@@ -1103,6 +1119,7 @@ module tb_kkp_sbuf;
             ) < 7)) begin
           dl_req = 1;
           dl_col = 7'(req_wo);
+          dl_own = 1;
           dl_up  = 1;
         end
         if (dx_up || (!dj_final && !job_stop && dx_next < got_wo && $urandom_range(0, 9) < 7)) begin
@@ -1479,11 +1496,11 @@ module tb_kkp_sbuf;
   // ---------------------------------------------------------------------------
   function automatic bit [LANES*18-1:0] peek_smp(input int slot, input int addr);
     case (slot)
-      0: return dut.g_slot[0].u_smp.g_array.mem[addr];
-      1: return dut.g_slot[1].u_smp.g_array.mem[addr];
+      0: return dut.u_col.g_slot[0].u_smp.g_array.mem[addr];
+      1: return dut.u_col.g_slot[1].u_smp.g_array.mem[addr];
 `ifndef KKP_SMALL
-      2: return dut.g_slot[2].u_smp.g_array.mem[addr];
-      3: return dut.g_slot[3].u_smp.g_array.mem[addr];
+      2: return dut.u_col.g_slot[2].u_smp.g_array.mem[addr];
+      3: return dut.u_col.g_slot[3].u_smp.g_array.mem[addr];
 `endif
       default: return '0;
     endcase
@@ -1503,11 +1520,11 @@ module tb_kkp_sbuf;
 
   function automatic bit [383:0] peek_dec(input int slot, input int col);
     case (slot)
-      0: return dut.g_slot[0].u_dec.g_array.mem[col];
-      1: return dut.g_slot[1].u_dec.g_array.mem[col];
+      0: return dut.u_col.g_slot[0].u_dec.g_array.mem[col];
+      1: return dut.u_col.g_slot[1].u_dec.g_array.mem[col];
 `ifndef KKP_SMALL
-      2: return dut.g_slot[2].u_dec.g_array.mem[col];
-      3: return dut.g_slot[3].u_dec.g_array.mem[col];
+      2: return dut.u_col.g_slot[2].u_dec.g_array.mem[col];
+      3: return dut.u_col.g_slot[3].u_dec.g_array.mem[col];
 `endif
       default: return '0;
     endcase
@@ -1619,6 +1636,7 @@ module tb_kkp_sbuf;
     eq_tgt      = 24'h10_40_F8;
     ctl_fd_vld  = 0;
     ctl_fd_data = 0;
+    av_clr      = 0;
     dx_data     = 0;
     dw_data     = 0;
     reset_tb_state();

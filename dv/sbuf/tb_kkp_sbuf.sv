@@ -43,6 +43,7 @@ module tb_kkp_sbuf;
   localparam int K_CAP = 0;
   localparam int K_NOCAP = 1;
   localparam int K_DISC = 2;
+  localparam int K_WEV = 3;  // write event, no sector
   // arrivals that wait for an event rather than a number of cycles
   localparam int WAIT_IN_IT = -3;
   localparam int WAIT_EMPTY = -4;
@@ -262,11 +263,27 @@ module tb_kkp_sbuf;
     int        eof_cyc;
     longint    deadline;
     bit        aborted_it;
+    // averaging
+    bit        keep;
+    bit        avg;
+    bit [15:0] lba_hi;
+    bit        owner;
+    bit        busy;
+    bit        first_seen;
+    bit        used;
+    int        reads_at;
+    int        shift;
+    bit        updated;
+    bit        full;
+    bit        rel_done;
+    int        mirrored;
+    int        cap_cols;
   } sector_t;
 
   sector_t                sect   [MAXS];
   int                     nsect;
   byte                    exp_llr[MAXS] [CW];
+  byte                    str_llr[MAXS] [CW];
   bit                     cw     [MAXS] [CW];
   int                     placed [MAXS];
   bit      [LANES*18-1:0] exp_smp[MAXS] [int];
@@ -329,6 +346,7 @@ module tb_kkp_sbuf;
     exp_smp[s].delete();
     for (int q = 0; q < CW; q++) begin
       exp_llr[s][q] = 0;
+      str_llr[s][q] = 0;
       cw[s][q]      = $urandom_range(0, 1);
     end
     return s;
@@ -488,6 +506,81 @@ module tb_kkp_sbuf;
     end
   endfunction
 
+  // retries of two LBAs through the averaging store
+  function automatic int retry(input int kind, input int base, input bit keep, input bit avg,
+                               input int pre_wait);
+    int s;
+    s = new_sector(kind);
+    next_lba--;
+    sect[s].keep      = keep;
+    sect[s].avg       = avg;
+    sect[s].pre_wait  = pre_wait;
+    sect[s].budget    = 2;
+    sect[s].conv_pass = 0;
+    if (base >= 0) begin
+      sect[s].lba    = sect[base].lba;
+      sect[s].lba_hi = sect[base].lba_hi;
+      for (int q = 0; q < CW; q++) cw[s][q] = cw[base][q];
+    end
+    return s;
+  endfunction
+
+  function automatic void plan_avg();
+    int x;
+    int y;
+    int s;
+    x = new_sector(K_CAP);
+    sect[x].lba_hi    = 16'h0012;
+    sect[x].keep      = 1;
+    sect[x].budget    = 1;
+    sect[x].conv_pass = 0;
+    // a keep and avg read right behind waits for the sweep, and finds the
+    // staging region busy
+    s = retry(K_CAP, x, 1, 1, 0);
+    // a keep and avg read combines one read, a lone avg read two
+    s = retry(K_CAP, x, 1, 1, WAIT_EMPTY);
+    s = retry(K_CAP, x, 0, 1, WAIT_EMPTY);
+    // a keep read behind another finds the staging region busy
+    s = retry(K_CAP, x, 1, 0, WAIT_EMPTY);
+    s = retry(K_CAP, x, 1, 0, 0);
+    // the same low LBA bits with other high bits
+    s = retry(K_CAP, x, 0, 1, WAIT_EMPTY);
+    sect[s].lba_hi = 16'h0013;
+    // a write event of the LBA while an avg read runs, and an avg read behind
+    s = retry(K_CAP, x, 0, 1, WAIT_EMPTY);
+    s = retry(K_WEV, x, 0, 0, 0);
+    s = retry(K_CAP, x, 0, 1, 0);
+    // eight kept reads of a second LBA, a ninth that finds the store full
+    y = new_sector(K_CAP);
+    sect[y].lba_hi    = 16'h0001;
+    sect[y].keep      = 1;
+    sect[y].budget    = 1;
+    sect[y].conv_pass = 0;
+    sect[y].pre_wait  = WAIT_EMPTY;
+    for (int k = 0; k < 8; k++) s = retry(K_CAP, y, 1, 0, WAIT_EMPTY);
+    // eight reads in the store, three passes with a shift of four
+    s = retry(K_CAP, y, 0, 1, WAIT_EMPTY);
+    sect[s].budget = 3;
+    // a converging keep read empties the store
+    s = retry(K_CAP, y, 1, 0, WAIT_EMPTY);
+    sect[s].conv_pass = 1;
+    sect[s].dec_crc   = 1;
+    s = retry(K_CAP, y, 0, 1, WAIT_EMPTY);
+    // split keep read, first fragment aligned only, kept into an empty store
+    s = retry(K_CAP, y, 1, 0, WAIT_EMPTY);
+    sect[s].split   = 1;
+    sect[s].sb      = 2000;
+    sect[s].outc[1] = OUT_FAIL;
+    s = retry(K_CAP, y, 1, 1, WAIT_EMPTY);
+    // a keep read that never aligns is not swept
+    s = retry(K_CAP, y, 1, 0, WAIT_EMPTY);
+    sect[s].outc[0] = OUT_FAIL;
+    s = retry(K_CAP, y, 0, 1, WAIT_EMPTY);
+    // a plain read
+    s = new_sector(K_CAP);
+    sect[s].pre_wait = WAIT_EMPTY;
+  endfunction
+
   // a sector that never converges, using its budget of two
   function automatic void hard_sector(input int s, input int pre_wait);
     sect[s].budget    = 2;
@@ -558,6 +651,184 @@ module tb_kkp_sbuf;
     return w;
   endfunction
 
+
+  // ---------------------------------------------------------------------------
+  // Averaging store model
+  // ---------------------------------------------------------------------------
+  // The store is advanced in command order. A sector's step is applied once
+  // every older sector is final, which is when a younger avg sector starts
+  // its first pass or the sector itself is released.
+  int        st_count;
+  bit [47:0] st_lba;
+  int        st_sum      [CW];
+  int        snap_sum    [int] [CW];
+  int        model_next;
+  int        stage_owner;
+  int        comb_cols;
+  int        n_used;
+  int        n_updated;
+  int        n_full;
+  int        n_busy;
+  int        n_unused_avg;
+  int        n_mirror;
+  bit [2303:0] sg_seen   [int] [int];
+
+  function automatic bit [47:0] lba48(input int s);
+    return {sect[s].lba_hi, sect[s].lba};
+  endfunction
+
+  function automatic int shift_of(input int count);
+    if (count == 0) return 0;
+    if (count == 1) return 1;
+    if (count <= 3) return 2;
+    if (count <= 7) return 3;
+    return 4;
+  endfunction
+
+  function automatic bit aligned(input int s);
+    int nf;
+    nf = sect[s].split && !sect[s].closed ? 2 : 1;
+    for (int f = 0; f < nf; f++) if (sect[s].outc[f] != OUT_FAIL) return 1;
+    return 0;
+  endfunction
+
+  // store step of a keep sector, and the empty of a write event
+  function automatic void apply_step(input int s);
+    bit [63:0] st;
+    bit        same;
+    same = (st_count > 0) && (st_lba == lba48(s));
+    if (sect[s].kind == K_WEV) begin
+      if (same) st_count = 0;
+      return;
+    end
+    if (!sect[s].slotted || !sect[s].keep) return;
+    st = expect_status(s);
+    if (st[59]) begin
+      if (same) st_count = 0;
+    end else if (sect[s].owner && aligned(s)) begin
+      if (same && st_count == 8) begin
+        sect[s].full = 1;
+      end else begin
+        if (!same) begin
+          st_count = 0;
+          for (int q = 0; q < CW; q++) st_sum[q] = 0;
+        end
+        for (int q = 0; q < CW; q++) st_sum[q] += str_llr[s][q];
+        st_count++;
+        st_lba = lba48(s);
+        sect[s].updated = 1;
+      end
+    end
+  endfunction
+
+  function automatic void advance(input int upto);
+    while (model_next < upto) begin
+      apply_step(model_next);
+      model_next++;
+    end
+  endfunction
+
+  // the first pass of a sector fixes its use of the store
+  task automatic avg_pass_start(input int s);
+    if (!sect[s].first_seen) begin
+      sect[s].first_seen = 1;
+      if (sect[s].avg) begin
+        for (int o = 0; o < s; o++)
+        if (sect[o].keep && sect[o].slotted && decodable(o) && !sect[o].done)
+          fail($sformatf("avg sector %0d started before older keep sector %0d was final", s, o));
+        advance(s);
+        sect[s].used = (st_count > 0) && (st_lba == lba48(s));
+        sect[s].reads_at = sect[s].used ? st_count : 0;
+        sect[s].shift = shift_of(sect[s].reads_at);
+        if (sect[s].used) snap_sum[s] = st_sum;
+      end
+    end
+    if (dj_shift != 3'(sect[s].shift))
+      fail($sformatf("sector %0d pass shift %0d, expected %0d", s, dj_shift, sect[s].shift));
+  endtask
+
+  function automatic byte combined(input int s, input int q);
+    int v;
+    int r;
+    v = snap_sum[s][q] + exp_llr[s][q];
+    r = (v + (1 << (sect[s].shift - 1))) >>> sect[s].shift;
+    if (r > 31) r = 31;
+    if (r < -31) r = -31;
+    return byte'(r);
+  endfunction
+
+  function automatic bit [7:0] expect_user(input int s);
+    bit [7:0] u;
+    u = '0;
+    if (!sect[s].slotted || !(sect[s].keep || sect[s].avg)) return u;
+    if (sect[s].passes > 0) u[3:0] = sect[s].used ? 4'(1 + sect[s].reads_at) : 4'd1;
+    u[4] = sect[s].used && sect[s].passes > 0;
+    u[5] = sect[s].updated;
+    u[6] = sect[s].full;
+    u[7] = sect[s].keep && !sect[s].owner;
+    return u;
+  endfunction
+
+  // staging decision at allocation: free once the last owner was released
+  task automatic stage_decide(input int s);
+    if (!sect[s].keep) return;
+    if (stage_owner >= 0 && !sect[stage_owner].rel_done) begin
+      if (sect[stage_owner].done || !decodable(stage_owner))
+        fail($sformatf("sector %0d: staging decision not set by the plan", s));
+      sect[s].busy = 1;
+    end else begin
+      sect[s].owner = 1;
+      stage_owner   = s;
+    end
+  endtask
+
+  function automatic int sectors_before(input int s);
+    int n;
+    n = 0;
+    for (int k = 0; k < s; k++) if (sect[k].kind != K_WEV) n++;
+    return n;
+  endfunction
+
+  // staging writes: exactly the owner's capture columns, same cycle and data
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit want;
+      want = dut.lw_en && stage_owner >= 0 && !sect[stage_owner].rel_done
+          && sect[stage_owner].slotted && slot_sid[dut.lw_slot] == stage_owner;
+      if (dut.lw_en && slot_sid[dut.lw_slot] >= 0) sect[slot_sid[dut.lw_slot]].cap_cols++;
+      if (dut.sg_wr !== want)
+        fail($sformatf("staging write %0b, expected %0b (column %0d)", dut.sg_wr, want, dut.lw_col));
+      else if (want) begin
+        if (dut.sg_wr_col !== dut.lw_col || dut.sg_wr_data !== dut.lw_data)
+          fail("staging write differs from the capture write");
+        sg_seen[stage_owner][int'(dut.sg_wr_col)] = dut.sg_wr_data;
+        sect[stage_owner].mirrored++;
+      end
+    end
+  end
+
+  // staging contents of a released owner against its streaming LLRs
+  task automatic check_mirror(input int s);
+    bit [2303:0] col;
+    bit [2303:0] cols[int];
+    if (!sect[s].owner) return;
+    if (sect[s].mirrored != sect[s].cap_cols)
+      fail($sformatf("sector %0d: %0d staging writes for %0d capture columns", s,
+                     sect[s].mirrored, sect[s].cap_cols));
+    if (sg_seen.exists(s)) cols = sg_seen[s];
+    foreach (cols[c]) begin
+      col = cols[c];
+      for (int r = 0; r < Z; r++) begin
+        if (byte'($signed(col[r*6+:6])) != str_llr[s][c*Z+r]) begin
+          fail($sformatf("sector %0d staging column %0d row %0d differs", s, c, r));
+          return;
+        end
+      end
+    end
+    n_mirror++;
+    checks++;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stream drive: packed, LLR and sync events, all set on the falling edge
   // ---------------------------------------------------------------------------
@@ -598,6 +869,7 @@ module tb_kkp_sbuf;
       else if (d >= 1056 && d < fr.n + 32) q = fr.p + d - 32;
       if (q >= 0) begin
         exp_llr[fr.sid][q] = $signed(r.llr[l*6+:6]);
+        str_llr[fr.sid][q] = $signed(r.llr[l*6+:6]);
         placed[fr.sid]++;
       end
     end
@@ -791,6 +1063,15 @@ module tb_kkp_sbuf;
     d[49]    = sect[s].illegal;
     d[50]    = sect[s].aborted;
     d[54:51] = sect[s].budget;
+    d[56]    = sect[s].keep;
+    d[57]    = sect[s].avg;
+    d[79:64] = sect[s].lba_hi;
+    if (sect[s].kind == K_WEV) begin
+      d        = '0;
+      d[31:0]  = sect[s].lba;
+      d[58]    = 1;
+      d[79:64] = sect[s].lba_hi;
+    end
     return d;
   endfunction
 
@@ -798,7 +1079,7 @@ module tb_kkp_sbuf;
     ctl_fd_vld  = 1;
     ctl_fd_data = descriptor(s, f, nocap);
     fd_sid.push_back(s);
-    fd_first.push_back(f == 0 ? (nocap ? 2 : 1) : 0);
+    fd_first.push_back((f != 0 || sect[s].kind == K_WEV) ? 0 : (nocap ? 2 : 1));
     fd_taken = 0;
     do begin
       idle_cycle();
@@ -819,7 +1100,7 @@ module tb_kkp_sbuf;
         sb_stat_rdy = 1;
       end else if (sect[s].pre_wait == WAIT_EMPTY) begin
         // arrive with every earlier sector released
-        while (released < s) idle_cycle();
+        while (released < sectors_before(s)) idle_cycle();
       end else if (sect[s].pre_wait == WAIT_IN_IT) begin
         // arrive a set time into the iterative pass of the sector before
         while (!sect[s-1].in_it) idle_cycle();
@@ -832,6 +1113,10 @@ module tb_kkp_sbuf;
       end
       if (sect[s].kind == K_NOCAP) begin
         push_desc(s, 0, 1);
+        continue;
+      end
+      if (sect[s].kind == K_WEV) begin
+        push_desc(s, 0, 0);
         continue;
       end
       for (int f = 0; f < (sect[s].split && !sect[s].closed ? 2 : 1); f++) begin
@@ -952,10 +1237,10 @@ module tb_kkp_sbuf;
         if (drop > 0) drop--;
         else if (job_on) begin
           if (got_col < 96) begin
-            check_column(job_sid, got_col, dl_data);
+            check_column(job_sid, got_col, dl_data, 1'b0);
             got_col++;
           end else begin
-            check_column(job_sid, got_wo, dl_data);
+            check_column(job_sid, got_wo, dl_data, 1'b1);
             got_wo++;
           end
         end else fail("column data with no pass");
@@ -1016,7 +1301,7 @@ module tb_kkp_sbuf;
       end
       if (dj_start) begin
         if (job_on) fail("dj_start during a pass");
-        job_sid = sid_of(dj_lba);
+        job_sid = slot_sid[dj_slot];
         dl_up = 0;
         dx_up = 0;
         dw_up = 0;
@@ -1032,8 +1317,12 @@ module tb_kkp_sbuf;
         iter_wait = ($urandom_range(0, 3) == 0) ? 279 * iters_eff() + 35 :
             $urandom_range(0, 279 * iters_eff());
         if (job_sid < 0) fail($sformatf("dj_start for unknown LBA %0h", dj_lba));
-        else begin
+        else if (dj_lba != sect[job_sid].lba) begin
+          fail($sformatf("dj_lba %0h for sector %0d of LBA %0h", dj_lba, job_sid, sect[job_sid].lba));
+          job_sid = -1;
+        end else begin
           checks++;
+          avg_pass_start(job_sid);
           job_pass = sect[job_sid].passes + 1;
           job_conv = (job_pass == sect[job_sid].conv_pass);
           // a converging pass either stops, or ends its iterations and makes
@@ -1069,24 +1358,26 @@ module tb_kkp_sbuf;
     end
   end
 
-  task automatic check_column(input int s, input int col, input bit [2303:0] data);
+  task automatic check_column(input int s, input int col, input bit [2303:0] data, input bit own);
     byte v;
+    byte want;
     for (int r = 0; r < Z; r++) begin
-      v = $signed(data[r*6+:6]);
-      if (v != exp_llr[s][col*Z+r]) begin
-        fail(
-            $sformatf(
-            "sector %0d column %0d row %0d LLR %0d, expected %0d", s, col, r, v, exp_llr[s][col*Z+r]
-            ));
+      v    = $signed(data[r*6+:6]);
+      want = exp_llr[s][col*Z+r];
+      if (!own && sect[s].shift != 0) want = combined(s, col * Z + r);
+      if (v != want) begin
+        fail($sformatf(
+             "sector %0d column %0d row %0d LLR %0d, expected %0d", s, col, r, v, want));
         return;
       end
-      if (v != 0 && ((v > 0) != cw[s][col*Z+r])) begin
+      if (want != 0 && ((v > 0) != cw[s][col*Z+r])) begin
         fail($sformatf(
              "sector %0d position %0d LLR sign differs from the codeword bit", s, col * Z + r));
         return;
       end
     end
     checks++;
+    if (!own && sect[s].shift != 0) comb_cols++;
   endtask
 
   always @(negedge clk) begin
@@ -1448,6 +1739,20 @@ module tb_kkp_sbuf;
           if (sb_stat_data !== want)
             fail($sformatf("sector %0d status %h, expected %h", rel_sid, sb_stat_data, want));
           else checks++;
+          advance(rel_sid + 1);
+          if (sb_stat_user !== expect_user(rel_sid)) begin
+            fail($sformatf("sector %0d user bits %h, expected %h", rel_sid, sb_stat_user,
+                           expect_user(rel_sid)));
+          end else if (sect[rel_sid].keep || sect[rel_sid].avg) begin
+            checks++;
+            if (sb_stat_user[4]) n_used++;
+            if (sect[rel_sid].avg && !sb_stat_user[4] && sect[rel_sid].passes > 0) n_unused_avg++;
+            if (sb_stat_user[5]) n_updated++;
+            if (sb_stat_user[6]) n_full++;
+            if (sb_stat_user[7]) n_busy++;
+          end
+          sect[rel_sid].rel_done = 1;
+          check_mirror(rel_sid);
           if (sect[rel_sid].slotted) begin
             slots_used--;
             slot_sid[dut.u_rel.cur_slot] = -1;
@@ -1477,6 +1782,7 @@ module tb_kkp_sbuf;
           end
           if (slot_sid[dut.al_slot] >= 0) fail("slot allocated twice");
           slot_sid[dut.al_slot] = c;
+          stage_decide(c);
           if (busy == SLOTS - 1 && oldest >= 0) begin
             int pull;
             pull = sect[c].sectime - REL_TIME;
@@ -1584,6 +1890,11 @@ module tb_kkp_sbuf;
     job_on = 0;
     it_sid = -1;
     for (int k = 0; k < 4; k++) slot_sid[k] = -1;
+    // a reset empties the store and frees the staging region
+    stage_owner = -1;
+    st_count    = 0;
+    st_lba      = '0;
+    model_next  = nsect;
     for (int k = 0; k < DL_LEN; k++) dline[k] = idle_rec();
   endtask
 
@@ -1628,6 +1939,13 @@ module tb_kkp_sbuf;
     it_passes      = 0;
     overlaps       = 0;
     it_longest     = 0;
+    comb_cols      = 0;
+    n_used         = 0;
+    n_updated      = 0;
+    n_full         = 0;
+    n_busy         = 0;
+    n_unused_avg   = 0;
+    n_mirror       = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
@@ -1742,6 +2060,27 @@ module tb_kkp_sbuf;
           run_plan(first, nsect);
           wait_released(nsect - first);
         end
+      end
+      "avg": begin
+        plan_avg();
+        rdy_pct = 90;
+        run_plan(0, nsect);
+        wait_released(sectors_before(nsect));
+        repeat (400) idle_cycle();
+        advance(nsect);
+        if (av_reads !== 4'(st_count) || (st_count != 0 && av_lba !== st_lba))
+          fail($sformatf("store holds %0d reads of %h, expected %0d of %h", av_reads, av_lba,
+                         st_count, st_lba));
+        $display(
+            "%0d combined columns, %0d used, %0d avg reads alone, %0d updated, %0d full, %0d busy, %0d staging checks",
+            comb_cols, n_used, n_unused_avg, n_updated, n_full, n_busy, n_mirror);
+        if (comb_cols == 0) fail("no combined column was checked");
+        if (n_used < 4) fail("fewer than four avg sectors combined the store");
+        if (n_unused_avg < 3) fail("fewer than three avg sectors were decoded alone");
+        if (n_full == 0) fail("no keep sector found the store full");
+        if (n_busy == 0) fail("no keep sector found the staging region busy");
+        if (n_updated < 10) fail("fewer than ten sweeps");
+        if (n_mirror < 10) fail("fewer than ten staging regions checked");
       end
       default: fail({"unknown scenario ", scenario});
     endcase

@@ -90,5 +90,21 @@ sbuf_sched_s4_small_DUT  := kkp_sbuf
 sbuf_sched_s4_small_ARGS := +scenario=sched +cycles=3000000
 sbuf_sched_s4_small_SEED := 4
 
+# averaging store: keep, avg and write events
+TESTS += sbuf_avg_large
+sbuf_avg_large_F    := dv/sbuf/sbuf_large.f
+sbuf_avg_large_TOP  := tb_kkp_sbuf
+sbuf_avg_large_DUT  := kkp_sbuf
+sbuf_avg_large_ARGS := +scenario=avg +cycles=1500000
+sbuf_avg_large_SEED := 1
+
+TESTS += sbuf_avg_small
+sbuf_avg_small_F    := dv/sbuf/sbuf_small.f
+sbuf_avg_small_TOP  := tb_kkp_sbuf
+sbuf_avg_small_DUT  := kkp_sbuf
+sbuf_avg_small_ARGS := +scenario=avg +cycles=3000000
+sbuf_avg_small_SEED := 1
+
 # iterative detector feed
 include dv/sbuf/itd_tests.mk
+

@@ -6,3 +6,6 @@ kkp_sbuf_sched_chk.sv
 kkp_sbuf_rel_chk.sv
 kkp_sbuf_itd_chk.sv
 kkp_sbuf_itd_wb_chk.sv
+kkp_sbuf_stage_chk.sv
+kkp_sbuf_store_chk.sv
+kkp_sbuf_comb_chk.sv

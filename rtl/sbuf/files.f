@@ -9,3 +9,6 @@ kkp_sbuf_itd.v
 kkp_sbuf_sched.v
 kkp_sbuf_rel.v
 kkp_sbuf.v
+kkp_sbuf_stage.v
+kkp_sbuf_store.v
+kkp_sbuf_comb.v

@@ -108,3 +108,5 @@ sbuf_avg_small_SEED := 1
 # iterative detector feed
 include dv/sbuf/itd_tests.mk
 
+# averaging store, staging and combine
+include dv/sbuf/store_tests.mk

@@ -71,7 +71,7 @@ sd_sof             in     1              First LLR group of a fragment
 sd_eof             in     1              Last LLR group of a fragment
 ctl_fd_vld         in     1              Descriptor valid
 ctl_fd_rdy         out    1              Descriptor ready
-ctl_fd_data        in     64             Descriptor
+ctl_fd_data        in     80             Descriptor
 ctl_zone           in     256            Zone entry of the active command, step in bits 23:0
 cfg_dec_cfg        in     32             Decoder configuration register
 dj_start           out    1              Start a decoder pass (pulse)
@@ -79,6 +79,7 @@ dj_slot            out    2              Slot of the pass
 dj_lba             out    32             LBA of the sector
 dj_iters           out    4              Local iterations of the pass
 dj_final           out    1              Final pass, no extrinsic write-out
+dj_shift           out    3              Shift ``s`` of a combining pass, 0 otherwise
 dj_abort           out    1              End the pass at once (pulse)
 dj_done            in     1              Pass complete (pulse)
 dj_ok              in     1              Syndrome satisfied
@@ -86,6 +87,7 @@ dj_crc_ok          in     1              CRC passed
 dj_unsat           in     12             Unsatisfied checks of the pass's hard decisions
 dl_req             in     1              LLR column read request
 dl_col             in     7              Column, 0 to 95
+dl_own             in     1              Request for the slot's own column (write-out)
 dl_gnt             out    1              Request granted
 dl_vld             out    1              Column data valid
 dl_data            out    2304           Column, row ``r`` at ``[6r +: 6]``
@@ -104,6 +106,11 @@ m_rdata_tlast      out    1              Last beat of a sector
 sb_stat_vld        out    1              Status word valid
 sb_stat_rdy        in     1              Status word ready
 sb_stat_data       out    64             Status word
+sb_stat_user       out    8              Status user bits, valid with ``sb_stat_vld``
+av_clr             in     1              Clear the averaging store (pulse)
+av_reads           out    4              Reads in the averaging store
+av_lba             out    48             LBA of the averaging store
+av_clr_pend        out    1              Store clear pending
 it_pk_vld          out    1              Iterative detector input group valid
 it_pk_cnt          out    4              Bauds in the group
 it_pk_smp          out    LANES*8        Stored equalized samples
@@ -263,7 +270,9 @@ column is written to the slot's LLR RAM when the first LLR of a later column
 arrives, or at the end of the sector's capture. A column that is written has zeros
 in every row that no LLR reached. The register carries over from the first
 fragment of a split sector to its second, so the column that holds the split point
-is written once, with the rows of both fragments.
+is written once, with the rows of both fragments. A column written to the slot of
+the staging region's owner is written to the staging region in the same cycle
+(section "Soft averaging").
 
 Written columns and zero columns
 --------------------------------
@@ -307,8 +316,10 @@ Descriptor intake
 -----------------
 
 Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
-for each sector that has no fragment. The fields used are lba, split_bytes, split,
-second, discard, nocap, illegal, aborted and budget. Descriptors enter a queue of two
+for each sector that has no fragment, and one write event for the first fragment
+of each write sector. The fields used are lba, split_bytes, split, second,
+discard, nocap, illegal, aborted, budget, keep (bit 56), avg (bit 57), wevent (bit
+58) and the LBA bits 47:32 (bits 79:64). Descriptors enter a queue of two
 entries, and ``ctl_fd_rdy`` is a register that is high while that queue has room
 for one more. The intake takes the head of the queue one cycle after its handshake
 at the earliest, and one descriptor per cycle unless a queue it needs is full. The
@@ -328,12 +339,19 @@ Second fragment                              Queue the fragment for the sector o
                                              fragment (dropped if that one was)
 Second fragment with nocap                   Close the split sector without its second fragment
 Second fragment with no split pending        Queue a dropped fragment
+Write event                                  Pass the 48-bit LBA to the store order. No slot,
+                                             fragment or release entry
 ============================================ ====================================================
 
 An overrun sector is not captured. Its fragments are dropped and it is released
 with the overrun flag. The illegal and aborted bits of a descriptor are copied into
 the sector's flags. A sector with the illegal, aborted or overrun flag is never
 decoded and its data beats are zero.
+
+An allocation passes the sector's keep and avg bits and its 48-bit LBA to the store
+order, which takes the staging decision in the same cycle (section "Soft
+averaging"). A write event is taken only while the store order can hold it, and
+waits at the head of the descriptor queue otherwise.
 
 A split sector waits for its second fragment. When any descriptor other than a
 second fragment arrives instead, the intake first closes the pending split sector,
@@ -412,7 +430,12 @@ Column loads
 
 The decoder requests LLR columns of the pass's slot with ``dl_req`` and ``dl_col``.
 A request is taken in a cycle with ``dl_req`` and ``dl_gnt`` high, and its column
-is presented on ``dl_data`` with ``dl_vld`` two cycles later, in request order.
+is presented on ``dl_data`` with ``dl_vld`` three cycles later, in request order.
+``dl_own`` qualifies the request. It is low for the loads at the start of a pass,
+which return the combination of section "Soft averaging" when ``dj_shift`` is not
+zero, and high for the write-out re-reads, which always return the slot's own
+column.
+
 ``dl_gnt`` does not depend on ``dl_req``. It is low outside a pass, in the cycle
 after an extrinsic column is taken, in the cycle after an iterative column is
 taken for the same slot, and in the cycles of the port round that are not its own
@@ -985,7 +1008,9 @@ on ``m_rdata``, with ``m_rdata_tlast`` on the last, then one status word on
 ``64*(k mod 6)`` to ``64*(k mod 6) + 63``. Beats of a sector without a decoder
 result are zero. Beats leave at one per cycle while ``m_rdata_tready`` is high.
 
-The status word is presented in the cycle after the last beat is taken. When the
+The status word is presented in the cycle after the last beat is taken, or, for a
+slotted sector whose store step has not yet ended, in the cycle after it ends.
+``sb_stat_user`` is presented with it. When the
 next sector is final, its first beat is presented two cycles after the status word
 is taken if its beats are zero, and four cycles after if they are read from the
 decoded region. A sector that becomes final at the head of the release queue
@@ -1025,10 +1050,11 @@ LLR group in cycle ``u``                       Placed in the assembly register a
                                                ``u + 3``
 Last LLR group of a sector in cycle ``u``      Sector final or queued at end of ``u + 5``
                                                (``u + 6`` across a column start)
-Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 2``
+Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 3``
 Decoded or extrinsic handshake in cycle ``t``  RAM written at end of ``t + 1``
 ``dj_done`` in cycle ``e``                     Sector final from cycle ``e + 1``
-Last beat taken in cycle ``t``                 ``sb_stat_vld`` in cycle ``t + 1``
+Last beat taken in cycle ``t``, store step     ``sb_stat_vld`` in cycle ``t + 1``
+ended
 Status word taken in cycle ``t``               Slot free from cycle ``t + 1``
 Descriptor accepted in cycle ``t``             Slot marked busy from cycle ``t + 2``, and
                                                excluded from allocation from ``t + 1``
@@ -1194,7 +1220,7 @@ Assertions
 The bound checkers assert the following:
 
 * every handshake holds its valid and data until taken, and column data returns
-  exactly two cycles after its grant,
+  exactly three cycles after its grant,
 * the capture never writes past a slot's regions, nor into a slot that is not
   capturing,
 * a slot is never allocated twice, and no two clients use one slot RAM in one cycle,

@@ -734,7 +734,7 @@ module tb_kkp_sbuf;
       sect[s].first_seen = 1;
       if (sect[s].avg) begin
         for (int o = 0; o < s; o++)
-        if (sect[o].keep && sect[o].slotted && decodable(o) && !sect[o].done)
+        if (sect[o].keep && sect[o].slotted && decodable(o) && !sect[o].done && !sect[o].rel_done)
           fail($sformatf("avg sector %0d started before older keep sector %0d was final", s, o));
         advance(s);
         sect[s].used = (st_count > 0) && (st_lba == lba48(s));

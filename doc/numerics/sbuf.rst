@@ -1242,9 +1242,17 @@ The bound checkers assert the following:
   within 520 cycles when ``m_rdata_tready`` and ``sb_stat_rdy`` stay high,
 * no queue overflows, every ``pk_sof`` and ``sd_sof`` finds its fragment, a
   fragment's sync outcome arrives before the next fragment's LLRs, and a column
-  spill never meets a group of another column.
+  spill never meets a group of another column,
 * an iterative pass never runs for more than three cycles on a final slot, and
-  no slot is released while a pass runs on it.
+  no slot is released while a pass runs on it,
+* the store is never read by a load during a sweep, a combined load always
+  follows a store read in its grant cycle, and the staging region is never
+  written and swept in one cycle,
+* a staging write is exactly the capture write of the owner's slot, with the
+  same column and data,
+* ``dj_shift`` is at most 4 and holds for the whole pass,
+* the status word of a slotted sector is presented only after its store step
+  has ended, and the user bits of a slotless sector are zero.
 
 Formal proof
 ============

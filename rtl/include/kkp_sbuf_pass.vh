@@ -5,14 +5,19 @@
 // Included inside kkp_sbuf_sched, where LANES is in scope. Every length runs
 // from the cycle of a pass's start to the cycle of its end.
 
+// Column data returns three cycles after the grant, one more than the
+// decoder's own cycle counts assume, because of the combine stage. That adds
+// one cycle to the load and one to the first re-read of the write-out, whose
+// later columns overlap in the decoder's pipeline.
+
 // ---------------------------------------------------------------------------
 // Decoder pass
 // ---------------------------------------------------------------------------
-localparam integer PASS_LOAD      = 102;  // dj_start to the first edge read
+localparam integer PASS_LOAD      = 103;  // dj_start to the first edge read
 localparam integer PASS_ITER      = 279;  // one local iteration, one circulant a cycle
 localparam integer PASS_DRAIN     = 35;   // last edge read to the last APP write
 localparam integer PASS_DW_FIRST  = 8;    // last APP write to the first dw handshake
-localparam integer PASS_DX_FIRST  = 11;   // last APP write to the first dx handshake
+localparam integer PASS_DX_FIRST  = 12;   // last APP write to the first dx handshake
 localparam integer PASS_SWEEP     = 290;  // last handshake to dj_done, sweep included
 localparam integer PASS_ROUND     = 4;    // LLR port round while the feed shares the slot
 

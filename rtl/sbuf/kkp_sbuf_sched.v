@@ -48,6 +48,7 @@ module kkp_sbuf_sched #(
     output reg  [31:0] dj_lba,
     output reg  [ 3:0] dj_iters,
     output reg         dj_final,
+    output reg  [ 2:0] dj_shift,
     output wire        dj_abort,
     input  wire        dj_done,
     input  wire        dj_ok,
@@ -78,7 +79,11 @@ module kkp_sbuf_sched #(
     output wire [   SLOTS-1:0] slot_busy,
     output wire [   SLOTS-1:0] slot_final,
     output wire [   SLOTS-1:0] slot_result,
-    output reg  [SLOTS*64-1:0] slot_stat
+    output reg  [SLOTS*64-1:0] slot_stat,
+
+    // averaging store order
+    input wire [  SLOTS-1:0] avg_wait,
+    input wire [SLOTS*3-1:0] slot_shift
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared headers, only some fields are used here
@@ -298,7 +303,8 @@ module kkp_sbuf_sched #(
   // ------------------------------------------------------------------------
   // Decoder choice and preemption
   // ------------------------------------------------------------------------
-  wire [SLOTS-1:0] dec_ready = is_drdy & fit_known & fit_q;
+  // A slot held by avg_wait stays in DRDY, so the deadline rules still end it
+  wire [SLOTS-1:0] dec_ready = is_drdy & fit_known & fit_q & ~avg_wait;
   wire [SLOTS-1:0] dec_pick = oldest_of(dec_ready, order_flat);
   wire [1:0] dec_idx = index_of(dec_pick);
   wire dec_take = !dec_busy && !dj_start && (dec_ready != {SLOTS{1'b0}});
@@ -563,6 +569,7 @@ module kkp_sbuf_sched #(
       dj_lba   <= 32'd0;
       dj_iters <= 4'd0;
       dj_final <= 1'b0;
+      dj_shift <= 3'd0;
       abort_q  <= 1'b0;
       wo_q     <= 1'b0;
       dx_seen  <= 1'b0;
@@ -580,6 +587,7 @@ module kkp_sbuf_sched #(
         dj_lba   <= sl_lba[dec_idx[SW-1:0]];
         dj_iters <= iters_d2;
         dj_final <= last_pass[dec_idx[SW-1:0]];
+        dj_shift <= slot_shift[dec_idx[SW-1:0]*3+:3];
         wo_q     <= 1'b0;
       end else if (dec_busy && (dj_done || dj_abort)) begin
         dec_busy <= 1'b0;

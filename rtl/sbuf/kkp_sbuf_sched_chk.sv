@@ -40,7 +40,10 @@ module kkp_sbuf_sched_chk #(
     input logic [      SLOTS-1:0] it_wait,
     input logic [      SLOTS-1:0] fit_q,
     input logic [      SLOTS-1:0] fit_known,
-    input logic [SLOTS*SLOTS-1:0] order_flat
+    input logic [SLOTS*SLOTS-1:0] order_flat,
+    input logic [      SLOTS-1:0] avg_wait,
+    input logic [    SLOTS*3-1:0] slot_shift,
+    input logic [            2:0] dj_shift
 );
 
   // ---------------------------------------------------------------------------
@@ -88,9 +91,13 @@ module kkp_sbuf_sched_chk #(
   logic [      SLOTS-1:0] it_ready_d;
   logic [      SLOTS-1:0] last_pass_d;
   logic [SLOTS*SLOTS-1:0] order_d;
+  logic [      SLOTS-1:0] wait_d;
+  logic [    SLOTS*3-1:0] shift_d;
 
   always_ff @(posedge clk) begin
-    ready_d     <= is_drdy & fit_known & fit_q;
+    ready_d     <= is_drdy & fit_known & fit_q & ~avg_wait;
+    wait_d      <= avg_wait;
+    shift_d     <= slot_shift;
     it_ready_d  <= it_first & it_wait & fit_known & fit_q;
     last_pass_d <= last_pass;
     order_d     <= order_flat;
@@ -104,6 +111,14 @@ module kkp_sbuf_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dj_start |-> (order_d[dj_slot*SLOTS+:SLOTS] & ready_d) == '0)
   else $error("kkp_sbuf_sched: decoder pass started while an older slot was ready");
+
+  a_dec_start_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> !wait_d[dj_slot])
+  else $error("kkp_sbuf_sched: decoder pass started on a slot held by avg_wait");
+
+  a_dec_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> dj_shift == shift_d[dj_slot*3+:3])
+  else $error("kkp_sbuf_sched: dj_shift is not the slot's shift");
 
   a_dec_final :
   assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> dj_final == last_pass_d[dj_slot])
@@ -235,5 +250,8 @@ bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
     .it_wait   (it_wait),
     .fit_q     (fit_q),
     .fit_known (fit_known),
-    .order_flat(order_flat)
+    .order_flat(order_flat),
+    .avg_wait  (avg_wait),
+    .slot_shift(slot_shift),
+    .dj_shift  (dj_shift)
 );

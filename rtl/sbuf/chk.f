@@ -6,3 +6,4 @@ kkp_sbuf_sched_chk.sv
 kkp_sbuf_rel_chk.sv
 kkp_sbuf_itd_chk.sv
 kkp_sbuf_itd_wb_chk.sv
+kkp_sbuf_order_chk.sv

@@ -9,3 +9,4 @@ kkp_sbuf_itd.v
 kkp_sbuf_sched.v
 kkp_sbuf_rel.v
 kkp_sbuf.v
+kkp_sbuf_order.v

@@ -92,3 +92,6 @@ sbuf_sched_s4_small_SEED := 4
 
 # iterative detector feed
 include dv/sbuf/itd_tests.mk
+
+# store order
+include dv/sbuf/order_tests.mk

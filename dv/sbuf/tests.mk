@@ -110,3 +110,6 @@ include dv/sbuf/itd_tests.mk
 
 # averaging store, staging and combine
 include dv/sbuf/store_tests.mk
+
+# store order
+include dv/sbuf/order_tests.mk

@@ -10,3 +10,4 @@ kkp_sbuf_itd_wb_chk.sv
 kkp_sbuf_stage_chk.sv
 kkp_sbuf_store_chk.sv
 kkp_sbuf_comb_chk.sv
+kkp_sbuf_order_chk.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// kkp_sbuf_col.v : LLR column ports of the decoder and feed
+// kkp_sbuf_col.v : slot regions and their column ports
 // ============================================================================
 
 module kkp_sbuf_col #(
@@ -21,7 +21,7 @@ module kkp_sbuf_col #(
     input wire       it_run,
     input wire       it_abort,
 
-    // column flag events
+    // allocation and capture writes
     input wire          al_vld,
     input wire [   1:0] al_slot,
     input wire          lw_en,

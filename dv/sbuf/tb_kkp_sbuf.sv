@@ -44,6 +44,7 @@ module tb_kkp_sbuf;
   localparam int K_NOCAP = 1;
   localparam int K_DISC = 2;
   localparam int K_WEV = 3;  // write event, no sector
+  localparam int K_CLR = 4;  // firmware clear during a sweep, no sector
   // arrivals that wait for an event rather than a number of cycles
   localparam int WAIT_IN_IT = -3;
   localparam int WAIT_EMPTY = -4;
@@ -572,6 +573,8 @@ module tb_kkp_sbuf;
     sect[s].sb      = 2000;
     sect[s].outc[1] = OUT_FAIL;
     s = retry(K_CAP, y, 1, 1, WAIT_EMPTY);
+    // a firmware clear held by that sector's sweep
+    s = retry(K_CLR, y, 0, 0, 0);
     // a keep read that never aligns is not swept
     s = retry(K_CAP, y, 1, 0, WAIT_EMPTY);
     sect[s].outc[0] = OUT_FAIL;
@@ -671,6 +674,7 @@ module tb_kkp_sbuf;
   int        n_busy;
   int        n_unused_avg;
   int        n_mirror;
+  int        n_clr_held;
   bit [2303:0] sg_seen   [int] [int];
 
   function automatic bit [47:0] lba48(input int s);
@@ -699,6 +703,10 @@ module tb_kkp_sbuf;
     same = (st_count > 0) && (st_lba == lba48(s));
     if (sect[s].kind == K_WEV) begin
       if (same) st_count = 0;
+      return;
+    end
+    if (sect[s].kind == K_CLR) begin
+      st_count = 0;
       return;
     end
     if (!sect[s].slotted || !sect[s].keep) return;
@@ -785,7 +793,7 @@ module tb_kkp_sbuf;
   function automatic int sectors_before(input int s);
     int n;
     n = 0;
-    for (int k = 0; k < s; k++) if (sect[k].kind != K_WEV) n++;
+    for (int k = 0; k < s; k++) if (sect[k].kind != K_WEV && sect[k].kind != K_CLR) n++;
     return n;
   endfunction
 
@@ -1117,6 +1125,21 @@ module tb_kkp_sbuf;
       end
       if (sect[s].kind == K_WEV) begin
         push_desc(s, 0, 0);
+        continue;
+      end
+      if (sect[s].kind == K_CLR) begin
+        // a clear written while the sweep of the sector before runs
+        int waited;
+        waited = 0;
+        while (!dut.sw_busy && waited < 100000) begin
+          idle_cycle();
+          waited++;
+        end
+        if (!dut.sw_busy) fail("no sweep ran for the clear to meet");
+        av_clr = 1;
+        idle_cycle();
+        av_clr = 0;
+        if (av_clr_pend === 1'b1) n_clr_held++;
         continue;
       end
       for (int f = 0; f < (sect[s].split && !sect[s].closed ? 2 : 1); f++) begin
@@ -1946,6 +1969,7 @@ module tb_kkp_sbuf;
     n_busy         = 0;
     n_unused_avg   = 0;
     n_mirror       = 0;
+    n_clr_held     = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
@@ -2072,8 +2096,8 @@ module tb_kkp_sbuf;
           fail($sformatf("store holds %0d reads of %h, expected %0d of %h", av_reads, av_lba,
                          st_count, st_lba));
         $display(
-            "%0d combined columns, %0d used, %0d avg reads alone, %0d updated, %0d full, %0d busy, %0d staging checks",
-            comb_cols, n_used, n_unused_avg, n_updated, n_full, n_busy, n_mirror);
+            "%0d combined columns, %0d used, %0d avg reads alone, %0d updated, %0d full, %0d busy, %0d staging checks, %0d clears held",
+            comb_cols, n_used, n_unused_avg, n_updated, n_full, n_busy, n_mirror, n_clr_held);
         if (comb_cols == 0) fail("no combined column was checked");
         if (n_used < 4) fail("fewer than four avg sectors combined the store");
         if (n_unused_avg < 3) fail("fewer than three avg sectors were decoded alone");
@@ -2081,6 +2105,50 @@ module tb_kkp_sbuf;
         if (n_busy == 0) fail("no keep sector found the staging region busy");
         if (n_updated < 10) fail("fewer than ten sweeps");
         if (n_mirror < 10) fail("fewer than ten staging regions checked");
+        if (n_clr_held == 0) fail("no clear was held by a sweep");
+      end
+      "avg_reset": begin
+        int first;
+        int k;
+        int a;
+        // a keep read, an avg read behind it, and a reset in mid-sweep
+        k = new_sector(K_CAP);
+        sect[k].keep      = 1;
+        sect[k].budget    = 1;
+        sect[k].conv_pass = 0;
+        a = retry(K_CAP, k, 0, 1, 0);
+        rdy_pct = 90;
+        fork
+          run_plan(0, nsect);
+          begin
+            while (dut.sw_busy !== 1'b1) @(negedge clk);
+            repeat (40) @(negedge clk);
+          end
+        join_any
+        disable fork;
+        $display("reset with sweep %0b, %0d sectors released", dut.sw_busy, released);
+        if (dut.sw_busy !== 1'b1) fail("the reset did not fall during a sweep");
+        rst_n = 0;
+        ctl_fd_vld = 0;
+        pk_vld = 0;
+        sd_vld = 0;
+        repeat (4) idle_cycle();
+        reset_tb_state();
+        if (av_reads !== 4'd0 || av_clr_pend !== 1'b0) fail("store not empty in reset");
+        first = nsect;
+        // the sectors lost in the reset count as released for the waits
+        released = sectors_before(first);
+        // keep and avg reads of the same LBA, the first descriptor in the first
+        // cycle after reset
+        k = retry(K_CAP, k, 1, 0, 0);
+        sect[k].budget = 1;
+        a = retry(K_CAP, k, 0, 1, WAIT_EMPTY);
+        rst_n = 1;
+        run_plan(first, nsect);
+        wait_released(sectors_before(nsect));
+        if (!sect[k].owner || !sect[k].updated || !sect[a].used || sect[a].reads_at != 1)
+          fail("the read after reset was not kept alone and combined");
+        else checks++;
       end
       default: fail({"unknown scenario ", scenario});
     endcase

@@ -105,6 +105,20 @@ sbuf_avg_small_DUT  := kkp_sbuf
 sbuf_avg_small_ARGS := +scenario=avg +cycles=3000000
 sbuf_avg_small_SEED := 1
 
+TESTS += sbuf_avg_reset_large
+sbuf_avg_reset_large_F    := dv/sbuf/sbuf_large.f
+sbuf_avg_reset_large_TOP  := tb_kkp_sbuf
+sbuf_avg_reset_large_DUT  := kkp_sbuf
+sbuf_avg_reset_large_ARGS := +scenario=avg_reset +cycles=400000
+sbuf_avg_reset_large_SEED := 1
+
+TESTS += sbuf_avg_reset_small
+sbuf_avg_reset_small_F    := dv/sbuf/sbuf_small.f
+sbuf_avg_reset_small_TOP  := tb_kkp_sbuf
+sbuf_avg_reset_small_DUT  := kkp_sbuf
+sbuf_avg_reset_small_ARGS := +scenario=avg_reset +cycles=800000
+sbuf_avg_reset_small_SEED := 1
+
 # iterative detector feed
 include dv/sbuf/itd_tests.mk
 

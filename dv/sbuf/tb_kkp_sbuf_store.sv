@@ -731,12 +731,19 @@ module tb_kkp_sbuf_store;
     for (int i = 0; i < 3; i++) lbas[i] = {$urandom, $urandom} & 48'hffff_ffff_ffff;
     for (int op = 0; op < ops; op++) begin
       int pick;
+      int choice;
       pick = $urandom_range(99);
       if (pick < 30) begin
-        stage_fill($urandom_range(4), $urandom_range(100));
+        // no column, every column or a random share
+        choice = $urandom_range(9);
+        case (choice)
+          0: stage_fill($urandom_range(4), 0);
+          1, 2: stage_fill($urandom_range(4), 100);
+          default: stage_fill($urandom_range(4), $urandom_range(100));
+        endcase
         store_step(lbas[($urandom_range(9)<7)?0 : $urandom_range(2, 1)], ($urandom_range(3
                    ) == 0) ? $urandom_range(199) : -1, 1'b1);
-        if ($urandom_range(3) == 0) read_back();
+        read_back();
       end else if (pick < 55) begin
         int reads;
         reads = ref_reads;
@@ -745,8 +752,12 @@ module tb_kkp_sbuf_store;
       end else if (pick < 65) begin
         tick();
         em_req = 1'b1;
-        em_lba = ($urandom_range(3) == 0) ? {$urandom, $urandom} & 48'hffff_ffff_ffff :
-            lbas[$urandom_range(2)];
+        choice = $urandom_range(3);
+        case (choice)
+          0, 1: em_lba = lbas[0];
+          2: em_lba = lbas[$urandom_range(2, 1)];
+          default: em_lba = {$urandom, $urandom} & 48'hffff_ffff_ffff;
+        endcase
       end else if (pick < 75) begin
         tick();
         av_clr = 1'b1;
@@ -772,11 +783,8 @@ module tb_kkp_sbuf_store;
           begin
             ticks($urandom_range(60, 1));
             reset_pulse($urandom_range(3, 1));
-            case (step_first ? $urandom_range(
-                2
-            ) : $urandom_range(
-                2, 1
-            ))
+            choice = step_first ? $urandom_range(2) : $urandom_range(2, 1);
+            case (choice)
               0: begin
                 sw_start = 1'b1;
                 sw_lba   = lbas[0];

@@ -74,6 +74,26 @@ module kkp_sbuf_order_chk #(
     end
   endfunction
 
+  // Open store work ahead of each slot, and the store's state, as of the
+  // cycle before
+  logic [SLOTS-1:0] mark_d;
+  logic             store_d;
+  logic             held_d;
+  logic [SLOTS-1:0] wait_ok;
+
+  always_ff @(posedge clk) begin
+    mark_d  <= mark;
+    held_d  <= held;
+    store_d <= sw_busy || sw_done || sw_start || em_req;
+  end
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      wait_ok[k] = !older_open(k, keep & (step_pend | step_run), '0) &&
+          !older_open(k, '0, mark_d) && !held_d && !store_d && !sw_busy;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sweep order
   // ---------------------------------------------------------------------------
@@ -94,20 +114,20 @@ module kkp_sbuf_order_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) sw_start && step_run[g] |-> sg_own && sg_slot == g)
       else $error("kkp_sbuf_order: sweep of slot %0d, which does not own the staging region", g);
 
-      // Marks set by a write event in the start's own cycle belong to a
-      // younger command, so marks are taken from the cycle before.
+      // The scheduler takes the pass one cycle before dj_start. Marks set by
+      // a write event in the start's own cycle belong to a younger command,
+      // and a request in flight in the cycle before has not yet changed the
+      // store's count, so both are taken from that cycle.
       a_wait_rule :
       assert property (@(posedge clk) disable iff (!rst_n)
-          dj_start && dj_slot == g && avg[g] && !started[g]
-          |-> !older_open(
-          g, keep & (step_pend | step_run), '0
-      ) && !older_open(
-          g, '0, $past(mark)
-      ) && !$past(
-          held
-      ) && !sw_busy)
+          dj_start && dj_slot == g && avg[g] && !started[g] |-> wait_ok[g])
       else
         $error("kkp_sbuf_order: first pass of avg slot %0d started with older store work open", g);
+
+      a_plain_shift :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          busy[g] && !avg[g] |-> slot_shift[g*3+:3] == 3'd0)
+      else $error("kkp_sbuf_order: slot %0d without avg has a shift", g);
 
       a_first_shift :
       assert property (@(posedge clk) disable iff (!rst_n)

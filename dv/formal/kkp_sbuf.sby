@@ -20,7 +20,7 @@ prove: abc pdr
 bound: abc pdr
 
 [script]
-~bound: read_slang -I . kkp_sbuf_sched.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+~bound: read_slang -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
 ~bound: prep -top kkp_sbuf_fv
 bound: read_slang -I . kkp_sbuf_rel.v kkp_sbuf_rel_fv.sv --top kkp_sbuf_rel_fv
 bound: prep -top kkp_sbuf_rel_fv
@@ -30,6 +30,7 @@ bound: prep -top kkp_sbuf_rel_fv
 ../../rtl/include/kkp_regs.vh
 ../../rtl/include/kkp_sbuf_pass.vh
 ../../rtl/sbuf/kkp_sbuf_sched.v
+../../rtl/sbuf/kkp_sbuf_order.v
 ../../rtl/sbuf/kkp_sbuf_rel.v
 kkp_sbuf_fv.sv
 kkp_sbuf_rel_fv.sv

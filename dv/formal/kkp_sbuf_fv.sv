@@ -31,12 +31,22 @@ module kkp_sbuf_fv (
     input logic        dx_rdy,
     input logic        it_done,
     input logic        m_rdata_tready,
-    input logic        sb_stat_rdy
+    input logic        sb_stat_rdy,
+    input logic        al_keep,
+    input logic        al_avg,
+    input logic        we_vld,
+    input logic [31:0] we_lba,
+    input logic        sw_end,
+    input logic        av_clr
 );
 
   localparam int SLOTS = 2;
   localparam int LANES = 4;
   localparam int BEATS = 4;
+
+  `include "kkp_defs.vh"
+  `include "kkp_regs.vh"
+  `include "kkp_sbuf_pass.vh"
 
   // ---------------------------------------------------------------------------
   // Design under proof
@@ -66,6 +76,9 @@ module kkp_sbuf_fv (
   logic [   SLOTS-1:0] slot_final;
   logic [   SLOTS-1:0] slot_result;
   logic [SLOTS*64-1:0] slot_stat;
+  logic [   SLOTS-1:0] avg_wait;
+  logic [ SLOTS*3-1:0] slot_shift;
+  logic [         2:0] dj_shift;
 
   kkp_sbuf_sched #(
       .LANES(LANES),
@@ -106,6 +119,7 @@ module kkp_sbuf_fv (
       .dj_lba        (dj_lba),
       .dj_iters      (dj_iters),
       .dj_final      (dj_final),
+      .dj_shift      (dj_shift),
       .dj_abort      (dj_abort),
       .dj_done       (dj_done),
       .dj_ok         (dj_ok),
@@ -132,8 +146,121 @@ module kkp_sbuf_fv (
       .slot_busy     (slot_busy),
       .slot_final    (slot_final),
       .slot_result   (slot_result),
-      .slot_stat     (slot_stat)
+      .slot_stat     (slot_stat),
+      .avg_wait      (avg_wait),
+      .slot_shift    (slot_shift)
   );
+
+  // ---------------------------------------------------------------------------
+  // Store order, with the store reduced to its count, LBA and timing
+  // ---------------------------------------------------------------------------
+  logic [SLOTS*8-1:0] slot_user;
+  logic [  SLOTS-1:0] slot_step_done;
+  logic               we_rdy;
+  logic               sg_own;
+  logic [        1:0] sg_slot;
+  logic               sg_clr;
+  logic               sw_start;
+  logic [       47:0] sw_lba;
+  logic               sw_busy;
+  logic               sw_done;
+  logic               sw_updated;
+  logic               sw_full;
+  logic               em_req;
+  logic [       47:0] em_lba;
+  logic               av_hold;
+  logic [        3:0] av_reads;
+  logic [       47:0] av_lba;
+  logic               clr_pend;
+  logic               sw_fresh;
+  logic [       47:0] sw_lba_q;
+
+  kkp_sbuf_order #(
+      .SLOTS(SLOTS)
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .al_vld        (al_vld),
+      .al_slot       (al_slot),
+      .al_keep       (al_keep),
+      .al_avg        (al_avg),
+      .al_lba        ({16'd0, al_lba}),
+      .we_vld        (we_vld),
+      .we_lba        ({16'd0, we_lba}),
+      .we_rdy        (we_rdy),
+      .fe_vld        (fe_vld),
+      .fe_slot       (fe_slot),
+      .fe_close      (fe_close),
+      .fe_fail       (fe_fail),
+      .slot_final    (slot_final),
+      .slot_ok       ({slot_stat[64+KKP_S_OK], slot_stat[KKP_S_OK]}),
+      .dj_start      (dj_start),
+      .dj_slot       (dj_slot),
+      .avg_wait      (avg_wait),
+      .slot_shift    (slot_shift),
+      .slot_user     (slot_user),
+      .slot_step_done(slot_step_done),
+      .fr_vld        (fr_vld),
+      .fr_slot       (fr_slot),
+      .sg_own        (sg_own),
+      .sg_slot       (sg_slot),
+      .sg_clr        (sg_clr),
+      .sw_start      (sw_start),
+      .sw_lba        (sw_lba),
+      .sw_busy       (sw_busy),
+      .sw_done       (sw_done),
+      .sw_updated    (sw_updated),
+      .sw_full       (sw_full),
+      .em_req        (em_req),
+      .em_lba        (em_lba),
+      .av_hold       (av_hold),
+      .av_reads      (av_reads),
+      .av_lba        (av_lba)
+  );
+
+  // A sweep ends at sw_end, at the earliest in the cycle after its start, and
+  // the count and LBA change at the end of the sw_done cycle, as in the store.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_busy    <= 1'b0;
+      sw_done    <= 1'b0;
+      sw_updated <= 1'b0;
+      sw_full    <= 1'b0;
+      sw_fresh   <= 1'b0;
+      sw_lba_q   <= '0;
+      av_reads   <= '0;
+      av_lba     <= '0;
+      clr_pend   <= 1'b0;
+    end else begin
+      sw_done <= 1'b0;
+      if (sw_start) begin
+        sw_busy  <= 1'b1;
+        sw_lba_q <= sw_lba;
+        sw_fresh <= (av_reads == 4'd0) || (av_lba != sw_lba);
+        if (av_reads == 4'd8 && av_lba == sw_lba) begin
+          sw_done    <= 1'b1;
+          sw_updated <= 1'b0;
+          sw_full    <= 1'b1;
+        end
+      end else if (sw_done) begin
+        sw_busy <= 1'b0;
+      end else if (sw_busy && sw_end) begin
+        sw_done    <= 1'b1;
+        sw_updated <= 1'b1;
+        sw_full    <= 1'b0;
+      end
+      if (sw_done && sw_updated) begin
+        av_reads <= sw_fresh ? 4'd1 : av_reads + 4'd1;
+        av_lba   <= sw_lba_q;
+      end
+      if ((em_req && av_reads != 4'd0 && em_lba == av_lba)
+          || (clr_pend && !sw_busy && !av_hold && !sw_start)) begin
+        av_reads <= 4'd0;
+      end
+      if (clr_pend && !sw_busy && !av_hold && !sw_start) clr_pend <= 1'b0;
+      else if (av_clr) clr_pend <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Release queue of slotted sectors, in allocation order
@@ -165,7 +292,7 @@ module kkp_sbuf_fv (
       .oq_flags      (10'd0),
       .oq_pop        (oq_pop),
       .oq_lock       (oq_lock),
-      .slot_final    (slot_final),
+      .slot_final    (slot_final & slot_step_done),
       .slot_result   (slot_result),
       .slot_stat     (slot_stat),
       .rr_en         (rr_en),
@@ -197,6 +324,13 @@ module kkp_sbuf_fv (
   logic [      2:0] late        [0:SLOTS-1];
   logic [SLOTS-1:0] past_due;
   logic [      2:0] feed_final;
+  logic [SLOTS-1:0] keep_h;
+  logic [SLOTS-1:0] avg_h;
+  logic [SLOTS-1:0] started_h;
+  logic             held_q;
+  logic [SLOTS-1:0] mark_q;
+  logic             swept_pass;
+  logic             store_q;
 
   // The proof starts in reset, for one cycle.
   logic             init = 1'b1;
@@ -219,7 +353,22 @@ module kkp_sbuf_fv (
       oq_count     <= 2'd0;
       oq_slot_m[0] <= 2'd0;
       oq_slot_m[1] <= 2'd0;
+      keep_h       <= '0;
+      avg_h        <= '0;
+      started_h    <= '0;
+      held_q       <= 1'b0;
+      mark_q       <= '0;
+      swept_pass   <= 1'b0;
+      store_q      <= 1'b0;
     end else begin
+      if (sw_start && (u_sched.sl_passes[0] != 4'd0 && u_order.step_run[0]
+                       || u_sched.sl_passes[1] != 4'd0 && u_order.step_run[1])) begin
+        swept_pass <= 1'b1;
+      end
+      held_q  <= u_order.held;
+      store_q <= sw_busy || sw_done || sw_start || em_req;
+      mark_q  <= u_order.mark;
+      if (dj_start) started_h[dj_slot[0]] <= 1'b1;
       al_q      <= al_vld;
       al_slot_q <= al_slot;
       if (dj_start) wo <= 1'b0;
@@ -244,6 +393,9 @@ module kkp_sbuf_fv (
         owned[al_slot[0]]       <= 1'b1;
         capturing[al_slot[0]]   <= 1'b1;
         last_done[al_slot[0]]   <= 1'b0;
+        keep_h[al_slot[0]]      <= al_keep;
+        avg_h[al_slot[0]]       <= al_avg;
+        started_h[al_slot[0]]   <= 1'b0;
       end
 
       case ({
@@ -280,15 +432,21 @@ module kkp_sbuf_fv (
     if (dj_abort) assume (!dx_rdy);
     if (dj_done) assume (dec_busy && !dj_start && (wo || dw_vld || dx_vld));
     if (it_done) assume (it_run && !it_start && !it_abort);
+    if (we_vld) assume (we_rdy);
   end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   logic [16:0] dec_len;
+  logic [ 1:0] step_open;
 
-  assign dec_len = 17'd279 * ((dj_iters == 4'd0) ? 17'd1 : {13'd0, dj_iters})
-                 + (dj_final ? 17'd520 : 17'd821);
+  assign dec_len = 17'(PASS_ITER) * ((dj_iters == 4'd0) ? 17'd1 : {13'd0, dj_iters})
+                 + (dj_final ? 17'(PASS_FIN_FIXED) : 17'(PASS_DEC_FIXED));
+
+  // keep sectors whose store step has not ended, as the harness saw them
+  // allocated
+  assign step_open = keep_h & owned & (u_order.step_pend | u_order.step_run);
 
   // A slot is past due while its deadline counter is zero and it still waits
   // for or runs a pass that may be ended.
@@ -334,10 +492,35 @@ module kkp_sbuf_fv (
       if (dj_start) begin
         assert (!u_sched.sl_run[dj_slot[0]] || u_sched.sl_left[dj_slot[0]] >= dec_len);
       end
+      // sweeps in command order: none while an older keep step is open
+      if (sw_start) begin
+        assert ($countones(u_order.step_run) == 1);
+        for (int k = 0; k < SLOTS; k++) begin
+          if (u_order.step_run[k]) assert (!(other_older[k] && step_open[!k]));
+        end
+      end
+      // an avg sector's first pass waits for older keep steps and empties
+      // and for the store to be idle
+      if (dj_start && avg_h[dj_slot[0]] && !started_h[dj_slot[0]]) begin
+        assert (!(other_older[dj_slot[0]] && step_open[!dj_slot[0]]));
+        assert (!(other_older[dj_slot[0]] && mark_q[!dj_slot[0]]));
+        assert (!held_q && !sw_busy && !store_q);
+      end
+      // store port rules
+      if (sw_start || em_req) assert (!sw_busy && !(sw_start && em_req));
+      if (sg_own) assert (owned[sg_slot[0]] && keep_h[sg_slot[0]]);
+      // no store work is lost with its slot
+      if (fr_vld) assert (slot_step_done[fr_slot[0]]);
+      // the pass's shift is 0 unless the sector averages
+      if (dj_start && !avg_h[dj_slot[0]]) assert (dj_shift == 3'd0);
       // reachability of the properties above
       cover (fr_vld);
       cover (dj_abort);
       cover (it_start && dec_busy);
+      cover (sw_start);
+      cover (dj_start && dj_shift != 3'd0);
+      // a sweep of a sector that ran a decoder pass, then a combining pass
+      cover (dj_start && dj_shift != 3'd0 && swept_pass);
       // a sector is final within five cycles of its deadline
       assert (late[0] < 3'd6 && late[1] < 3'd6);
     end

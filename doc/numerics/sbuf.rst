@@ -558,15 +558,19 @@ The worst-case length of a pass runs from its start cycle (``dj_start`` or
 ``it_start``) to the cycle of its end (``dj_done`` or ``it_done``). The lengths
 are derived in one include file (``kkp_sbuf_pass.vh``) from the decoder's cycle
 counts, the build's ``LANES`` and the iters field of ``cfg_dec_cfg``. ``I`` is
-``dj_iters``, with 1 for 0. The terms are listed in the following table.
+``dj_iters``, with 1 for 0. The decoder's counts assume column data two cycles
+after the grant, and the sector buffer returns it after three because of the
+combine stage. The load therefore takes one cycle more, and so does the first
+re-read of an extrinsic write-out, whose later columns overlap in the decoder's
+pipeline. The terms are listed in the following table.
 
 =========================================================== ===============
 Term                                                        Cycles
 =========================================================== ===============
-Load, ``dj_start`` to the first edge read                   102
+Load, ``dj_start`` to the first edge read                   103
 Local iterations                                            ``279 I``
 Drain, last edge read to the last APP write                 35
-Last APP write to the first ``dx`` handshake                11
+Last APP write to the first ``dx`` handshake                12
 Extrinsic write-out, 95 more columns at one per port round  380
 Wait for the first column's turn of the port round          3
 Last APP write to the first ``dw`` handshake                8
@@ -583,13 +587,13 @@ The lengths and the release time are given in the following table.
 ================================ ================ ================
 Length                           Large build      Small build
 ================================ ================ ================
-``L_dec``, ``dj_final`` low      279 I + 821      279 I + 821
-``L_fin``, ``dj_final`` high     279 I + 520      279 I + 520
+``L_dec``, ``dj_final`` low      279 I + 823      279 I + 823
+``L_fin``, ``dj_final`` high     279 I + 521      279 I + 521
 ``L_it``, iterative pass         4,892            9,648
 Release time                     520              520
 ================================ ================ ================
 
-At the default of four local iterations ``L_dec`` is 1,937 and ``L_fin`` is 1,636.
+At the default of four local iterations ``L_dec`` is 1,939 and ``L_fin`` is 1,637.
 ``L_it`` covers the largest sector that a slot holds and the feed's latencies of
 section "Iterative detector feed". The release time covers 512 beats, the status
 word and the four cycles from a sector becoming final at the head of the release
@@ -697,6 +701,124 @@ release before the capturing sector's last sample, which is at least ``T_c``
 cycles after its allocation, so the next sector finds a free slot. The
 start rules and the running-pass rule above then apply to the new deadline.
 
+Store order
+-----------
+
+The store order (``kkp_sbuf_order``) runs beside the scheduler and decides,
+for every keep and avg sector, when it may use the averaging store. It keeps
+the slots in command order with an age matrix written at allocation, as the
+scheduler does, and holds the per-slot fields listed in the following table.
+
+=================== ==========================================================
+Field               Content
+=================== ==========================================================
+keep, avg           Descriptor bits at allocation
+kept                The sector owns the staging region
+busy                Keep sector not kept, because the region had an owner
+aligned             A fragment outcome arrived without ``fe_fail`` and
+                    ``fe_close``
+step                Keep sectors only: pending from allocation, running from
+                    ``sw_start`` to ``sw_done``, then ended
+mark                Empty-after mark of a write event, not yet applied
+used, reads, shift  Combination fixed at the first ``dj_start``
+updated, full       ``sw_updated`` and ``sw_full`` at the end of the sweep
+=================== ==========================================================
+
+A keep sector allocated in cycle ``a`` owns the staging region when no sector
+owned it in cycle ``a``. It holds the region from cycle ``a + 1``, in which
+``sg_own`` and ``sg_slot`` show it and ``sg_clr`` is high for one cycle.
+Otherwise the sector is not kept and its busy bit is set. The region is free
+from the cycle after its owner's step has ended.
+
+A slot has store work while its keep step has not ended or it carries a mark.
+The store takes one request at a time, and the store order presents one only
+after a quiet cycle, in which ``sw_busy``, ``sw_done``, ``sw_start`` and
+``em_req`` are low and neither ``sw_done`` nor ``em_req`` was high in the cycle
+before, so the store's count has settled. In a quiet cycle the first item of the
+following table that applies is taken, and its request is presented in the
+next cycle.
+
+======== ============================== =========================================
+Priority Item                           Request
+======== ============================== =========================================
+1        Held empty                     ``em_req`` with the held LBA
+2        Write event in this cycle that ``em_req`` with its LBA
+         marks no slot
+3        Step of the oldest slot with   ``sw_start`` when failed (ok clear),
+         store work, once it is final   kept and aligned. ``em_req`` with its
+         and every older avg sector is  LBA when ok. None otherwise
+         final
+3        Mark of the oldest slot with   ``em_req`` with its LBA
+         store work, once its step has
+         ended (keep) or it is final
+         (avg without keep)
+======== ============================== =========================================
+
+A step ends at its decision when it starts no sweep, and in the cycle of
+``sw_done`` otherwise. Younger slots wait behind the oldest slot with store
+work, so steps, sweeps and marked empties follow command order. A write event
+that arrives in a cycle that is not quiet, and marks no slot, is held, and
+``we_rdy`` is low while an empty is held and in the first cycle after reset.
+
+A write event for LBA ``X`` marks every slot of LBA ``X`` whose store work is
+still to come, which is a keep slot whose step has not ended and an avg slot
+without keep that is not final. A slot allocated in the event's cycle counts as
+older than the event. A slot that is done with the store takes no mark,
+because an empty placed before or after it leaves the same store, and a slot
+that the release has seen done can then never take a mark later. An empty of
+another LBA commutes with every step, so an unmarked empty is applied at once.
+
+``avg_wait`` of a slot is high while the slot holds an avg sector that has not
+started a decoder pass and an older slot has store work, an empty is held, or
+the cycle is not quiet. The scheduler keeps such a slot in DRDY but does not
+count it as ready, so it neither takes the decoder nor preempts a younger
+sector's pass. Its fit flag and deadline counter run as usual, and a slot that
+waits until its pass no longer fits becomes FINAL with the forced flag
+(section "Start rules").
+
+The scheduler takes ``dj_shift`` from ``slot_shift`` in the cycle in which it
+takes a pass, one cycle before ``dj_start``. Before a slot's first pass that is
+the shift of the store's count ``c`` in that cycle when the store holds the
+sector's LBA with ``c`` at least 1, and 0 otherwise. The first ``dj_start``
+fixes used, reads (``c + 1`` when used, 1 otherwise) and the shift from the
+same cycle, and every later pass of the slot, including a restart after
+``dj_abort``, takes the fixed shift. ``av_hold`` is high while a slot that
+started with used set is not final, and in the cycle of such a slot's first
+``dj_start``. A firmware clear that applies in the cycle in which the scheduler
+takes a first pass leaves that pass combined. This is safe because a clear
+changes only the count, and no sweep can run before the sector is final.
+
+``slot_user`` holds the user bits of the status word (Kokopu-RDC Interface
+Specification, ``m_stat_tuser``). Reads is 0 until the first ``dj_start``, so a
+sector whose only pass was abandoned still reports that pass's reads and used.
+The bits are zero for a sector without keep or avg. ``slot_step_done`` is high
+when the slot's step has ended, or it has none, and the slot carries no mark.
+The release sends a slot's status word only then, so no store work leaves with
+its slot.
+
+The latencies are listed in the following table.
+
+============================================== ===========================================
+From                                           To
+============================================== ===========================================
+Allocation in cycle ``a``                      ``sg_own``, ``sg_slot`` and ``sg_clr`` in
+                                               cycle ``a + 1``
+Decision or applied write event in quiet cycle ``sw_start`` or ``em_req`` in cycle
+``q``                                          ``q + 1``, next request in ``q + 4`` at
+                                               the earliest
+``sw_done`` in cycle ``d``                     Step ended, region free and
+                                               ``slot_step_done`` high from ``d + 1``,
+                                               next request in ``d + 3`` at the earliest
+Write event in cycle ``w``                     Marks from cycle ``w + 1``
+============================================== ===========================================
+
+The bound checker asserts that sweeps start in the command order of their
+sectors and only for the staging owner, that an avg sector's first pass never
+starts while an older keep step, an older mark, a held empty or a sweep is
+outstanding, that no request meets a running sweep, that ``sw_start`` and
+``em_req`` never come together, that the staging owner is a kept slot, and that
+no slot is released with store work.
+
 Rules
 -----
 
@@ -729,6 +851,16 @@ S10  An allocation of the last free slot pulls the oldest other sector's     yes
      deadline in to ``T_c - 520`` cycles
 S11  A capture start with no free slot makes an overrun sector               yes
 S12  Release in command order, each sector exactly once                      yes
+S13  Keep steps and marked empties run one at a time in command order, and   yes
+     a sweep only for the staging owner, failed and aligned, once every
+     older avg sector is final
+S14  An avg sector's first decoder pass waits for every older keep step and  yes
+     marked empty, a held empty and a running sweep, and the fit and
+     deadline rules still end it
+S15  Every decoder pass of a sector has the shift fixed at its first start   yes
+S16  A write event empties the store after every older keep or avg sector    yes
+     of its LBA is done with the store
+S17  No slot is released before its step has ended and its mark applied      yes
 ==== ======================================================================= =====
 
 Release budget
@@ -746,20 +878,23 @@ Step after the sector's last sample              Cycles
 ================================================ ============
 Streaming detector tail                          128
 Capture end to ``dj_start``                      9
-Two decoder passes to their first ``dx``         2,528
-(load 102, 4 x 279, drain 35, 11)
+Two decoder passes to their first ``dx``         2,532
+(load 103, 4 x 279, drain 35, 12)
 Two gaps to ``it_start`` and to ``dj_start``     12
 Two iterative passes, measured                   9,714
-Last decoder pass, stopped in local iteration 4  1,349
+Last decoder pass, stopped in local iteration 4  1,350
 Release                                          520
-Total                                            14,260
+Total                                            14,265
 Three sector times (``3 * 4,942``)               14,826
 ================================================ ============
 
-The third decoder pass starts 12,391 cycles after the last sample and needs
-``L_fin`` = 1,636 cycles, which ends 135 cycles before the deadline (14,162).
+The third decoder pass starts 12,395 cycles after the last sample and needs
+``L_fin`` = 1,637 cycles, which ends 130 cycles before the deadline (14,162).
 With both iterative passes at their worst-case length ``L_it`` the third pass
-starts 70 cycles later and still fits, with 65 cycles to spare.
+starts 70 cycles later and still fits, with 60 cycles to spare. The decoder
+steps include the combine stage's cycle in each load and first re-read. The
+iterative passes do not use the decoder's load path, so the measured figure
+stands.
 
 Iterative detector feed
 =======================
@@ -1086,12 +1221,18 @@ The bound checkers assert the following:
 Formal proof
 ============
 
-The scheduler and the release sequencer are proved together with SymbiYosys at
-two slots. The harness instantiates ``kkp_sbuf_sched`` and
-``kkp_sbuf_rel`` with LANES 4, keeps the release queue of slotted sectors in
-allocation order, and runs the release with 4 beats a sector (parameter BEATS)
-so that whole sector lifetimes fit within the depth. Every input is free apart
-from the constraints in the following table, which are what the intake, the
+The scheduler, the store order and the release sequencer are proved together
+with SymbiYosys at two slots. The harness instantiates ``kkp_sbuf_sched``,
+``kkp_sbuf_order`` and ``kkp_sbuf_rel`` with LANES 4, keeps the release queue of
+slotted sectors in allocation order, and runs the release with 4 beats a sector
+(parameter BEATS) so that whole sector lifetimes fit within the depth. The
+release starts a sector only once its store step is done, as the sector buffer
+holds its status word. The averaging store is reduced to its count, its LBA
+(the low 32 bits free), its pending clear and its timing: a sweep ends in any
+cycle after its start that the free input ``sw_end`` chooses, and a full store
+ends the step at once. The keep and avg bits of every descriptor, the write
+events and the firmware clear are free. Every other input is free apart from
+the constraints in the following table, which are what the intake, the
 captures, the decoder and the feed guarantee.
 
 =================== ==========================================================
@@ -1107,6 +1248,7 @@ Decoder             ``dw_vld`` and ``dx_vld`` only in a pass and not in its
                     offered, ``dx_rdy`` low with ``dj_abort``
 Feed                ``it_done`` only in a running pass, not in its start or
                     abort cycle
+Write events        Only while ``we_rdy`` is high
 =================== ==========================================================
 
 The properties are immediate assertions in the harness. They are listed in the
@@ -1134,19 +1276,35 @@ A decoder pass starts with ``left`` at least its length     a_dec_start_ready
 A sector is final within five cycles of its deadline        a_final_by_deadline
 The feed stops within three cycles of its sector becoming   a_feed_on_final
 final
+Sweeps start in the command order of their keep sectors,    a_sweep_order,
+one at a time                                               a_sweep_one
+An avg sector's first pass starts with no older keep step   a_wait_rule,
+or mark, no held empty and the store quiet in the cycle     a_dec_start_wait
+before
+No store request during a sweep, never a sweep and an       a_port_idle,
+empty together                                              a_port_one
+The staging owner is a held keep slot                       a_owner_kept
+No slot is released with store work                         a_release_done
+A pass of a sector without avg has shift 0                  a_plain_shift,
+                                                            a_dec_shift
 =========================================================== ==================
 
 The results are given in the following table. The cover task shows that a
-release, a decoder abort and a feed pass beside a decoder pass are reached, so the
-bounded check is not vacuous.
+release, a decoder abort, a feed pass beside a decoder pass, a sweep, a
+combining pass, and a combining pass after the sweep of a sector that ran a
+decoder pass are reached, so the bounded check is not vacuous.
 
 =========== =============================== ======================================
 Task        Method                          Result
 =========== =============================== ======================================
-bmc         Bounded model check, depth 24   Pass (``make formal-sbuf-bmc``)
-cover       Reachability, depth 40          All three reached by step 9
-                                            (``make formal-sbuf-cover``)
-prove       Unbounded, IC3 (PDR)            Pass, every property
+bmc         Bounded model check, depth 24   Pass, in about 70 seconds
+                                            (``make formal-sbuf-bmc``)
+cover       Reachability, depth 40          All six reached, the combining pass
+                                            after a decoded sector's sweep at
+                                            step 13 (``make formal-sbuf-cover``)
+prove       Unbounded, IC3 (PDR)            Not run since the store order joined
+                                            the harness. It passed every property
+                                            of the scheduler and release before
                                             (``make formal-sbuf-prove``)
 bound       Unbounded, IC3 (PDR), release   Pass, both properties, in about a
             alone at full size              second (``make formal-sbuf-bound``)
@@ -1163,5 +1321,5 @@ even where the property fails.
 ``make formal``, which CI runs, is the bounded task, the cover task and the bound
 task. The bounded task finds a counterexample of up to 24 cycles in a few minutes.
 The unbounded task (``make formal-prove``) proves the properties in every reachable
-state of the harness, at two slots and 4 beats a sector, and runs for about half
-an hour, so it runs outside CI.
+state of the harness, at two slots and 4 beats a sector. Without the store order
+it ran for about half an hour, so it runs outside CI.

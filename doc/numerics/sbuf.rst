@@ -718,7 +718,7 @@ busy                Keep sector not kept, because the region had an owner
 aligned             A fragment outcome arrived without ``fe_fail`` and
                     ``fe_close``
 step                Keep sectors only: pending from allocation, running from
-                    ``sw_start`` to ``sw_done``, then ended
+                    the decision for a sweep to ``sw_done``, then ended
 mark                Empty-after mark of a write event, not yet applied
 used, reads, shift  Combination fixed at the first ``dj_start``
 updated, full       ``sw_updated`` and ``sw_full`` at the end of the sweep

@@ -769,8 +769,9 @@ module tb_kkp_sbuf;
     bit [7:0] u;
     u = '0;
     if (!sect[s].slotted || !(sect[s].keep || sect[s].avg)) return u;
-    if (sect[s].passes > 0) u[3:0] = sect[s].used ? 4'(1 + sect[s].reads_at) : 4'd1;
-    u[4] = sect[s].used && sect[s].passes > 0;
+    // a pass counts from its start, also when it was abandoned
+    if (sect[s].first_seen) u[3:0] = sect[s].used ? 4'(1 + sect[s].reads_at) : 4'd1;
+    u[4] = sect[s].used;
     u[5] = sect[s].updated;
     u[6] = sect[s].full;
     u[7] = sect[s].keep && !sect[s].owner;
@@ -1769,7 +1770,7 @@ module tb_kkp_sbuf;
           end else if (sect[rel_sid].keep || sect[rel_sid].avg) begin
             checks++;
             if (sb_stat_user[4]) n_used++;
-            if (sect[rel_sid].avg && !sb_stat_user[4] && sect[rel_sid].passes > 0) n_unused_avg++;
+            if (sect[rel_sid].avg && !sb_stat_user[4] && sect[rel_sid].first_seen) n_unused_avg++;
             if (sb_stat_user[5]) n_updated++;
             if (sb_stat_user[6]) n_full++;
             if (sb_stat_user[7]) n_busy++;

@@ -22,6 +22,7 @@ module kkp_ldpc #(
     input  wire [      31:0] dj_lba,
     input  wire [       3:0] dj_iters,
     input  wire              dj_final,
+    input  wire [       2:0] dj_shift,
     input  wire              dj_abort,
     output wire              dj_done,
     output wire              dj_ok,
@@ -31,6 +32,7 @@ module kkp_ldpc #(
     // Channel LLR reads
     output wire              dl_req,
     output wire [       6:0] dl_col,
+    output wire              dl_own,
     input  wire              dl_gnt,
     input  wire              dl_vld,
     input  wire [Z*CH_W-1:0] dl_data,
@@ -76,6 +78,7 @@ module kkp_ldpc #(
   reg  [31:0] job_lba;
   reg  [ 3:0] job_iters;
   reg         job_final;
+  reg  [ 2:0] job_shift;
   reg         job_ok;
   reg         job_xmode;
   reg  [ 3:0] job_used;
@@ -105,6 +108,7 @@ module kkp_ldpc #(
       job_lba   <= 32'd0;
       job_iters <= 4'd1;
       job_final <= 1'b0;
+      job_shift <= 3'd0;
       job_ok    <= 1'b0;
       job_xmode <= 1'b0;
       job_used  <= 4'd0;
@@ -121,6 +125,7 @@ module kkp_ldpc #(
         job_lba   <= dj_lba;
         job_iters <= (dj_iters == 4'd0) ? 4'd1 : dj_iters;
         job_final <= dj_final;
+        job_shift <= dj_shift;
       end else if (kill) begin
         state <= ST_IDLE;
       end else begin
@@ -191,6 +196,7 @@ module kkp_ldpc #(
       ((req_col >= INFO_COLS) || (cred_w < AHEAD));
   assign dl_req = req_load || req_out;
   assign dl_col = req_col[COL_W-1:0];
+  assign dl_own = (state == ST_OUT);
   assign grant = dl_req && dl_gnt;
   assign owed_next = owed + {{(CNT_W - 1) {1'b0}}, grant} - {{(CNT_W - 1) {1'b0}}, dl_vld};
   assign beat_take = dl_vld && (discard == {CNT_W{1'b0}}) && !kill;
@@ -342,6 +348,7 @@ module kkp_ldpc #(
       .dc_kill   (kill),
       .dc_init   (out_init),
       .dc_lba    (job_lba),
+      .dc_shift  (job_shift),
       .dc_vld_s3 (out_vld_s3),
       .dc_col_s3 (out_col_s3),
       .dc_app_s3 (app_s3),

@@ -9,6 +9,7 @@ module kkp_ldpc_chk #(
     input logic              clk,
     input logic              rst_n,
     input logic              dj_start,
+    input logic [       2:0] dj_shift,
     input logic              dj_abort,
     input logic              running,
     input logic              dj_done,
@@ -18,6 +19,7 @@ module kkp_ldpc_chk #(
     input logic              dl_req,
     input logic              dl_gnt,
     input logic [       6:0] dl_col,
+    input logic              dl_own,
     input logic              dl_vld,
     input logic [       7:0] owed,
     input logic              dw_vld,
@@ -43,6 +45,10 @@ module kkp_ldpc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> !running || dj_abort)
   else $error("kkp_ldpc: dj_start while a pass runs");
 
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dj_start |-> dj_shift <= 3'd4)
+  else $error("kkp_ldpc: dj_shift past 4");
+
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dj_done |=> !dj_done)
   else $error("kkp_ldpc: dj_done longer than one cycle");
@@ -63,7 +69,7 @@ module kkp_ldpc_chk #(
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       dl_req && !dl_gnt && !dj_abort |=> dl_req && $stable(
-      dl_col
+      {dl_col, dl_own}
   ))
   else $error("kkp_ldpc: dl_req dropped before its grant");
 
@@ -119,6 +125,7 @@ bind kkp_ldpc kkp_ldpc_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .dj_start     (dj_start),
+    .dj_shift     (dj_shift),
     .dj_abort     (dj_abort),
     .running      (running),
     .dj_done      (dj_done),
@@ -128,6 +135,7 @@ bind kkp_ldpc kkp_ldpc_chk #(
     .dl_req       (dl_req),
     .dl_gnt       (dl_gnt),
     .dl_col       (dl_col),
+    .dl_own       (dl_own),
     .dl_vld       (dl_vld),
     .owed         (owed),
     .dw_vld       (dw_vld),

@@ -13,6 +13,7 @@ module kkp_ldpc_out #(
     input  wire               dc_kill,
     input  wire               dc_init,
     input  wire [       31:0] dc_lba,
+    input  wire [        2:0] dc_shift,
     // Unrotated APP and channel LLRs, stage 3
     input  wire               dc_vld_s3,
     input  wire [  COL_W-1:0] dc_col_s3,
@@ -40,8 +41,18 @@ module kkp_ldpc_out #(
   localparam integer CRC_COL_I = KKP_INFO_COLS - 1;
   localparam integer EXT_LO_I = -DC_EXT_MAX;
   localparam [COL_W-1:0] CRC_COL = CRC_COL_I[COL_W-1:0];
-  localparam signed [APP_W:0] EXT_HI = $signed(DC_EXT_MAX[APP_W:0]);
-  localparam signed [APP_W:0] EXT_LO = $signed(EXT_LO_I[APP_W:0]);
+  // The scaled APP is saturated to NEAR_W bits before the channel LLR is
+  // taken off. Every value past that range still clamps the same way, and the
+  // subtractor stays as narrow as with no scaling.
+  localparam integer SHIFT_MAX = 7;
+  localparam integer WIDE_W = APP_W + SHIFT_MAX;
+  localparam integer NEAR_W = CH_W + 1;
+  localparam integer NEAR_MAX = (1 << (NEAR_W - 1)) - 1;
+  localparam integer NEAR_MIN = -(1 << (NEAR_W - 1));
+  localparam signed [WIDE_W-1:0] WIDE_HI = $signed(NEAR_MAX[WIDE_W-1:0]);
+  localparam signed [WIDE_W-1:0] WIDE_LO = $signed(NEAR_MIN[WIDE_W-1:0]);
+  localparam signed [NEAR_W:0] EXT_HI = $signed(DC_EXT_MAX[NEAR_W:0]);
+  localparam signed [NEAR_W:0] EXT_LO = $signed(EXT_LO_I[NEAR_W:0]);
 
   // ===========================================================================
   // Scrambler over GF(2)
@@ -96,7 +107,9 @@ module kkp_ldpc_out #(
   wire       [ SCR_W-1:0] scr_next;
   reg        [Z*CH_W-1:0] ext;
   reg        [     Z-1:0] hard;
-  reg signed [   APP_W:0] diff;
+  reg signed [WIDE_W-1:0] scaled;
+  reg signed [NEAR_W-1:0] near;
+  reg signed [  NEAR_W:0] diff;
   integer                 row;
 
   genvar m;
@@ -112,8 +125,17 @@ module kkp_ldpc_out #(
 
   always @(*) begin
     for (row = 0; row < Z; row = row + 1) begin
-      diff = $signed({dc_app_s3[row*APP_W+APP_W-1], dc_app_s3[row*APP_W+:APP_W]}) -
-          $signed({{(APP_W + 1 - CH_W) {dc_ch_s3[row*CH_W+CH_W-1]}}, dc_ch_s3[row*CH_W+:CH_W]});
+      scaled = $signed({{SHIFT_MAX{dc_app_s3[row*APP_W+APP_W-1]}}, dc_app_s3[row*APP_W+:APP_W]}) <<<
+          dc_shift;
+      if (scaled > WIDE_HI) begin
+        near = WIDE_HI[NEAR_W-1:0];
+      end else if (scaled < WIDE_LO) begin
+        near = WIDE_LO[NEAR_W-1:0];
+      end else begin
+        near = scaled[NEAR_W-1:0];
+      end
+      diff = $signed({near[NEAR_W-1], near}) -
+          $signed({{(NEAR_W + 1 - CH_W) {dc_ch_s3[row*CH_W+CH_W-1]}}, dc_ch_s3[row*CH_W+:CH_W]});
       if (diff > EXT_HI) begin
         ext[row*CH_W+:CH_W] = EXT_HI[CH_W-1:0];
       end else if (diff < EXT_LO) begin

@@ -9,14 +9,17 @@
 extern "C" {
 #endif
 
-int ldpc_chan_llr(int n);
+int ldpc_load_llr(int n);
 int ldpc_case_lba(void);
 
 static kkp_code_t       mdl_code;
 static int              mdl_loaded;
 static kkp_dec_result_t mdl_res;
 
-/* Runs the model on the current case; -1 when its code table fails to load */
+/* Runs the model on the current case's load image; -1 when its code table
+ * fails to load. The model's extrinsics are taken against the loaded values
+ * with no scaling, so they apply only to a pass that loads its own channel
+ * LLRs with dj_shift 0. */
 int ldpc_mdl_decode(int iters)
 {
     static int8_t llr[KKP_CW_BITS];
@@ -29,7 +32,7 @@ int ldpc_mdl_decode(int iters)
         mdl_loaded = 1;
     }
     for (n = 0; n < KKP_CW_BITS; n++)
-        llr[n] = (int8_t)ldpc_chan_llr(n);
+        llr[n] = (int8_t)ldpc_load_llr(n);
     kkp_ldpc_decode(&mdl_code, llr, (uint32_t)ldpc_case_lba(), iters, &mdl_res);
     return 0;
 }

@@ -30,6 +30,7 @@ extern "C" {
 static uint8_t  tx_info[IN_BITS];   /* descrambled information bits */
 static uint8_t  tx_cw[CW_BITS];     /* transmitted codeword         */
 static int      chan[CW_BITS];      /* channel LLRs, -32 to 31      */
+static int      load[CW_BITS];      /* what the loads return        */
 static uint32_t case_lba;
 
 static int      app[CW_BITS];
@@ -44,6 +45,8 @@ static int      res_stopped;
 static int      res_crc_ok;
 static int      res_unsat;
 static int      res_used;
+static int      res_sat;            /* bits whose scaled APP saturates */
+static int      res_clamp;          /* extrinsics at the clamp         */
 
 /* ---------------------------------------------------------------------------
  * Random numbers
@@ -208,7 +211,35 @@ int ldpc_case(int seed, int snr_centi_db, int erase_start, int erase_len, int lb
     for (i = erase_start; i < erase_start + erase_len && i < CW_BITS; i++)
         if (i >= 0)
             chan[i] = 0;
+    memcpy(load, chan, sizeof load);
     return 0;
+}
+
+/* ---------------------------------------------------------------------------
+ * Load image of a combining pass. Mode 1 gives any 6-bit word, mode 2 moves
+ * each channel LLR by up to plus or minus spread and wraps it into 6 bits,
+ * and mode 0 returns the channel LLRs themselves.
+ * ------------------------------------------------------------------------- */
+void ldpc_load_words(int seed, int mode, int spread)
+{
+    int i;
+
+    rng_state = 0x10AD000000000000ull ^ (uint64_t)(uint32_t)seed;
+    for (i = 0; i < CW_BITS; i++) {
+        int v = chan[i];
+
+        if (mode == 1)
+            v = (int)(rng_next() & 63) - 32;
+        else if (mode == 2 && spread > 0)
+            v = ((v + (int)(rng_next() % (uint64_t)(2 * spread + 1)) - spread + 32) & 63) - 32;
+        load[i] = v;
+    }
+}
+
+/* 1 when every load returns the slot's own channel LLR */
+int ldpc_load_plain(void)
+{
+    return memcmp(load, chan, sizeof load) == 0;
 }
 
 /* Word w (32 bits) of channel column col as the port carries it */
@@ -227,9 +258,22 @@ int ldpc_llr_word(int col, int w)
     return (int)word;
 }
 
-int ldpc_chan_llr(int n)
+int ldpc_load_word(int col, int w)
 {
-    return chan[n];
+    uint32_t word = 0;
+    int b;
+
+    for (b = 0; b < 32; b++) {
+        int bit = w * 32 + b;
+
+        word |= (uint32_t)((load[col * Z + bit / 6] >> (bit % 6)) & 1) << b;
+    }
+    return (int)word;
+}
+
+int ldpc_load_llr(int n)
+{
+    return load[n];
 }
 
 int ldpc_case_lba(void)
@@ -271,7 +315,9 @@ static int norm(int x)
     return (3 * x + 2) >> 2;
 }
 
-int ldpc_ref_decode(int iters, int final_pass)
+/* The pass loads the load image; its extrinsics are taken against the
+ * slot's own channel LLRs, ext = clamp((APP << shift) - chan). */
+int ldpc_ref_decode(int iters, int final_pass, int shift)
 {
     static uint8_t scr[IN_BITS];
     static uint8_t hard[CW_BITS];
@@ -285,7 +331,7 @@ int ldpc_ref_decode(int iters, int final_pass)
     if (iters <= 0)
         iters = 1;
     for (i = 0; i < CW_BITS; i++)
-        app[i] = chan[i];
+        app[i] = load[i];
     res_stopped = 0;
     res_used = iters;
 
@@ -375,15 +421,23 @@ int ldpc_ref_decode(int iters, int final_pass)
     /* A pass that runs out of iterations on a codeword has converged too */
     res_unsat = res_stopped ? 0 : syndrome_weight(hard);
     res_ok = res_unsat == 0;
-    for (i = 0; i < CW_BITS; i++)
-        ext[i] = clampi(app[i] - chan[i], EXT_MAX);
+    res_sat = 0;
+    res_clamp = 0;
+    for (i = 0; i < CW_BITS; i++) {
+        long scaled = (long)app[i] * (1L << shift);
+
+        ext[i] = clampi((int)(scaled - chan[i]), EXT_MAX);
+        res_sat += scaled > 63 || scaled < -64;
+        res_clamp += ext[i] == EXT_MAX || ext[i] == -EXT_MAX;
+    }
     (void)final_pass;
     return res_ok;
 }
 
 /* 0 ok, 1 crc_ok, 2 unsat, 3 iterations used, 4 decoded equals sent,
  * 5 syndrome weight of the final hard decisions by the full H product,
- * 6 stopped by the clean-layer rule */
+ * 6 stopped by the clean-layer rule, 7 bits whose scaled APP lies outside
+ * -64 to 63, 8 extrinsics at plus or minus 31 */
 int ldpc_ref_result(int which)
 {
     static uint8_t hard[CW_BITS];
@@ -400,6 +454,8 @@ int ldpc_ref_result(int which)
             hard[i] = app[i] >= 0;
         return syndrome_weight(hard);
     case 6: return res_stopped;
+    case 7: return res_sat;
+    case 8: return res_clamp;
     default: return -1;
     }
 }

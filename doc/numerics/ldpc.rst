@@ -128,6 +128,7 @@ Quantity          Bits     Range             Meaning
 ================= ======== ================= ===========================================
 APP               8 signed -127 to 127       A posteriori LLR of a codeword bit (-32 to
                                              31 straight after the load)
+s                 3        0 to 4            Extrinsic scaling shift of the pass
 v                 8 signed -127 to 127       Variable-to-check message
 m                 5        0 to 31           ``min(|v|, 31)``
 min1, min2        5        0 to 31           Smallest and second smallest m of a row
@@ -154,7 +155,10 @@ Layer update
 Load
 ----
 
-At the start of a pass every APP is set to its channel LLR, sign-extended. The
+At the start of a pass every APP is set to the value that the load of its column
+returns, sign-extended. That value is the slot's channel LLR or, in a pass that
+combines stored reads, the combination that the chapter Kokopu-RDC Sector Buffer
+specifies for soft averaging. The decoder treats every 6-bit word alike. The
 layer states of section 4.3 hold nothing from earlier passes.
 
 Edge processing
@@ -263,11 +267,23 @@ Extrinsic LLRs
 --------------
 
 After a pass with ``dj_final`` low that was not stopped, the decoder writes an
-extrinsic LLR for every codeword bit: ``ext = clamp(APP - channel LLR)`` to -31 to
-31, with the final APP and the channel LLR of the same bit, in the layout of
-``dl_data``. The write-out comes ahead of the unsatisfied-check count, so it is also
-made for a pass that turns out to have converged. Those LLRs are never read,
-because a converged sector is final.
+extrinsic LLR for every codeword bit:
+
+``ext = clamp((APP << s) - L)`` to -31 to 31,
+
+with the final APP, the pass's ``dj_shift`` as s and L the slot's own channel LLR
+of the same bit, in the layout of ``dl_data``. L is read again during the
+write-out by requests with ``dl_own`` high, so it is the slot's own LLR even when
+the load of a combining pass returned another value. The loads of such a pass
+carry the sum of the combined reads divided by 2^s, and the shift restores the
+scale of the sum before the read's own LLR is taken off. With s = 0 the rule is
+``clamp(APP - L)``. The write-out comes ahead of the unsatisfied-check count, so
+it is also made for a pass that turns out to have converged. Those LLRs are never
+read, because a converged sector is final.
+
+The decoder saturates ``APP << s`` to -64 to 63 before it subtracts L. Any value
+beyond that range gives the same clamped result, because L lies in -32 to 31, so
+the subtractor is no wider than without the shift.
 
 Result fields
 -------------
@@ -302,6 +318,7 @@ dj_slot         in     2      Slot of the pass (not used by the decoder)
 dj_lba          in     32     LBA of the sector, low 32 bits
 dj_iters        in     4      Maximum local iterations
 dj_final        in     1      Final pass, no extrinsic write-out
+dj_shift        in     3      Extrinsic scaling shift s, 0 to 4 (section 6.3, asserted)
 dj_abort        in     1      End the running pass at once
 dj_done         out    1      Pass complete, result valid (one cycle)
 dj_ok           out    1      Result field, section 6.4
@@ -310,6 +327,8 @@ dj_unsat        out    12     Result field
 dj_iters_used   out    4      Result field
 dl_req          out    1      LLR column request
 dl_col          out    7      Requested column
+dl_own          out    1      Valid with dl_req: high for a write-out re-read of the
+                              slot's own column, low for a load
 dl_gnt          in     1      Ready: a request is taken with dl_req
 dl_vld          in     1      Requested column returned
 dl_data         in     2304   Channel LLRs, row ``r`` at ``[6r +: 6]``
@@ -335,13 +354,17 @@ while a pass runs without an abort is an error (asserted).
 LLR column reads
 ----------------
 
-``dl_req`` and ``dl_col`` are held until taken in a cycle with ``dl_gnt`` high. The
-decoder requests columns 0 to 95 in order at the start of a pass, and again after a
-pass with ``dj_final`` low that was not stopped, to form the extrinsic LLRs. Each
-taken request returns its column with ``dl_vld`` one or more cycles later, in
-request order, and the decoder accepts a return in every cycle. During the load the number of requests
-outstanding is not limited. During the extrinsic write-out the decoder holds at most
-16 columns between request and ``dx`` handshake.
+``dl_req``, ``dl_col`` and ``dl_own`` are held until taken in a cycle with
+``dl_gnt`` high. The decoder requests columns 0 to 95 in order at the start of a
+pass with ``dl_own`` low (the loads), and again after a pass with ``dj_final`` low
+that was not stopped with ``dl_own`` high, to form the extrinsic LLRs. The sector
+buffer returns each taken request's column with ``dl_vld`` exactly three cycles
+after its grant. The decoder itself needs only that returns come in request order,
+one or more cycles after the grant, and it accepts a return in every cycle.
+During the load the number of requests outstanding is not limited. During the
+extrinsic write-out the decoder holds at most 16 columns between request and
+``dx`` handshake, which covers the loop from grant to ``dx`` handshake, so the
+return latency does not slow the write-out.
 
 Write-out
 ---------
@@ -373,8 +396,9 @@ Load time
 The first request is raised in the cycle after ``dj_start``. Each returned column is
 written to the APP store in the cycle after its ``dl_vld``, and the first read of
 layer 0 is issued 4 cycles after the last column's ``dl_vld``. With a request taken
-in every cycle and data returned two cycles after its grant, the first read comes
-102 cycles after the ``dj_start`` cycle.
+in every cycle and data returned three cycles after its grant, the first read comes
+103 cycles after the ``dj_start`` cycle. Each further cycle of return latency adds
+one cycle.
 
 Local iteration
 ---------------
@@ -408,14 +432,14 @@ Pass end
 --------
 
 The cycles from the last APP write of a pass to its ``dj_done`` are listed in the
-following table, for a sector buffer that grants every request, returns data two
+following table, for a sector buffer that grants every request, returns data three
 cycles after the grant and holds both ready signals high.
 
 ================================================ ==========================
 Step                                             Cycles
 ================================================ ==========================
 Last APP write to the first ``dw`` handshake     8
-Last APP write to the first ``dx`` handshake     11
+Last APP write to the first ``dx`` handshake     12
 Decoded columns, one per cycle                   86
 Extrinsic columns, one per cycle                 96
 Last ``dx`` handshake to the sweep start         2
@@ -424,8 +448,36 @@ Last handshake of a stopped pass to dj_done      2
 ================================================ ==========================
 
 A stopped pass thus ends 95 cycles after its stopping layer's last write, and a
-pass that was not stopped, with extrinsic write-out, 396 cycles after its last
+pass that was not stopped, with extrinsic write-out, 397 cycles after its last
 write. A slower sector buffer lengthens only the write-out.
+
+Against a return latency of two cycles, the third cycle lengthens the load by one
+cycle (102 to 103 from ``dj_start`` to the first read) and delays the first ``dx``
+handshake by one cycle (11 to 12 after the last APP write). A pass with extrinsic
+write-out is therefore two cycles longer and any other pass one cycle longer. The
+decoded columns, the rate of the extrinsic columns, the drain and the sweep do not
+change.
+
+Write-out rate
+--------------
+
+The rate of the extrinsic columns under the port rules of the sector buffer is
+listed in the following table, for a pass whose 96 columns all wait on the port,
+from the first to the last ``dx`` handshake. The figures are the same at a return
+latency of two and of three cycles.
+
+=========================================================== ==========
+Port rule                                                   Cycles
+=========================================================== ==========
+Every grant and ready high                                  96
+Slot port alone: each ``dx`` write takes the next cycle     186
+Port round of four cycles shared with the detector feed     381 (95 x 4 + 1)
+=========================================================== ==========
+
+Every figure of this section is measured by ``make test-ldpc_dec``. The test
+fails when the load time or a step of the pass-end table differs from these
+figures, when the extrinsic columns of the round take more than 381 cycles, or
+when either port rule gives a slower write-out at three cycles than at two.
 
 Register fields
 ===============

@@ -461,10 +461,9 @@ change.
 Write-out rate
 --------------
 
-The rate of the extrinsic columns under the port rules of the sector buffer is
-listed in the following table, for a pass whose 96 columns all wait on the port,
-from the first to the last ``dx`` handshake. The figures are the same at a return
-latency of two and of three cycles.
+The cycles from the first to the last ``dx`` handshake of a pass's 96 extrinsic
+columns under the port rules of the sector buffer are listed in the following
+table. The figures are the same at a return latency of two and of three cycles.
 
 =========================================================== ==========
 Port rule                                                   Cycles

@@ -157,9 +157,9 @@ Load
 
 At the start of a pass every APP is set to the value that the load of its column
 returns, sign-extended. That value is the slot's channel LLR or, in a pass that
-combines stored reads, the combination that the chapter Kokopu-RDC Sector Buffer
-specifies for soft averaging. The decoder treats every 6-bit word alike. The
-layer states of section 4.3 hold nothing from earlier passes.
+combines stored reads, their combination (Kokopu-RDC Numerics: Sector Buffer,
+section "Combination"). The decoder treats every 6-bit word alike. The layer
+states of section 4.3 hold nothing from earlier passes.
 
 Edge processing
 ---------------

@@ -469,6 +469,14 @@ task automatic test_illegal();
   run_all_fragments();
   wait_quiet();
 
+  // A count-zero command behind a read whose status leaves before its gate
+  // falls stays outstanding until its dispatch
+  send_rw(0, 1, 1, 0, 0, 0, 48'hF000);
+  send_rw(0, 1, 0, 0, 0, 0, 48'hF100);
+  wait_words_taken();
+  gate_fragment(0, 300);
+  wait_quiet();
+
   reg_expect(KKP_R_IRQ_STAT, 32'h13, "IRQ_STAT after illegal commands and gates");
   check_eq("irq", irq, 1);
   check_error_counters();

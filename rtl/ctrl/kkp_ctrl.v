@@ -121,6 +121,7 @@ module kkp_ctrl #(
   wire         ord_write;
   wire [  8:0] ord_count;
   wire         ord_pop;
+  wire         ord_zero_done;
 
   wire         abort_req;
   wire [ 31:0] timeout_cycles;
@@ -293,6 +294,7 @@ module kkp_ctrl #(
       .ord_write        (ord_write),
       .ord_count        (ord_count),
       .ord_pop          (ord_pop),
+      .ord_zero_done    (ord_zero_done),
       .abort_req        (abort_req),
       .timeout_cycles   (timeout_cycles),
       .ev_gate_rw       (ev_gate_rw),
@@ -320,6 +322,7 @@ module kkp_ctrl #(
       .ord_write    (ord_write),
       .ord_count    (ord_count),
       .ord_pop      (ord_pop),
+      .ord_zero_done(ord_zero_done),
       .sb_stat_vld  (sb_stat_vld),
       .sb_stat_rdy  (sb_stat_rdy),
       .sb_stat_data (sb_stat_data),

@@ -45,6 +45,7 @@ module kkp_ctrl_cmd #(
     output wire         ord_write,
     output wire [  8:0] ord_count,
     input  wire         ord_pop,
+    output wire         ord_zero_done,
     // Firmware controls
     input  wire         abort_req,
     input  wire [ 31:0] timeout_cycles,
@@ -458,6 +459,25 @@ module kkp_ctrl_cmd #(
   always @(posedge clk) begin
     if (can_dispatch) begin
       disp_q <= cmdq_out;
+    end
+  end
+
+  // Count-zero commands dispatched and still in the status order. Such a
+  // command leaves the order only after its dispatch, so that the command
+  // queue never holds more entries than the order.
+  reg  [QLEVEL_W-1:0] zero_done_q;
+  wire                zero_disp;
+  wire                zero_pop;
+
+  assign zero_disp = disp_busy_q && (disp_count == 9'd0);
+  assign zero_pop = ord_pop && (ord_count == 9'd0);
+  assign ord_zero_done = (zero_done_q != {QLEVEL_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_done_q <= {QLEVEL_W{1'b0}};
+    end else if (zero_disp != zero_pop) begin
+      zero_done_q <= zero_disp ? zero_done_q + 1'b1 : zero_done_q - 1'b1;
     end
   end
 

@@ -10,6 +10,7 @@ module kkp_ctrl_stat (
     input  wire         ord_write,
     input  wire [  8:0] ord_count,
     output wire         ord_pop,
+    input  wire         ord_zero_done,
     // Sector statuses
     input  wire         sb_stat_vld,
     output wire         sb_stat_rdy,
@@ -64,8 +65,8 @@ module kkp_ctrl_stat (
   assign take_data   = ord_write ? wr_stat_data : sb_stat_data;
   assign head_last   = (taken_q + 9'd1) == ord_count;
 
-  // A command of count zero has no sector and leaves the order at once
-  assign ord_pop     = (ord_vld && (ord_count == 9'd0)) || (take && head_last);
+  // A command of count zero has no sector and leaves the order once dispatched
+  assign ord_pop     = (ord_vld && (ord_count == 9'd0) && ord_zero_done) || (take && head_last);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -39,6 +39,7 @@ module tb_kkp_ctrl;
   wire          m_stat_tvalid;
   logic         m_stat_tready = 1'b0;
   wire  [ 63:0] m_stat_tdata;
+  wire  [  7:0] m_stat_tuser;
   logic         rd_gate = 1'b0;
   logic         wr_gate = 1'b0;
   logic         servo_gate = 1'b0;
@@ -48,10 +49,15 @@ module tb_kkp_ctrl;
   wire  [255:0] ctl_zone;
   wire          ctl_fd_vld;
   logic         ctl_fd_rdy = 1'b0;
-  wire  [ 63:0] ctl_fd_data;
+  wire  [ 79:0] ctl_fd_data;
   logic         sb_stat_vld = 1'b0;
   wire          sb_stat_rdy;
   logic [ 63:0] sb_stat_data = '0;
+  logic [  7:0] sb_stat_user = '0;
+  wire          av_clr;
+  logic [  3:0] av_reads = '0;
+  logic [ 47:0] av_lba = '0;
+  logic         av_clr_pend = 1'b0;
   wire          ctl_wr_gate;
   wire          ctl_wr_cmd_first;
   wire          ctl_wd_vld;
@@ -98,6 +104,7 @@ module tb_kkp_ctrl;
       .m_stat_tvalid   (m_stat_tvalid),
       .m_stat_tready   (m_stat_tready),
       .m_stat_tdata    (m_stat_tdata),
+      .m_stat_tuser    (m_stat_tuser),
       .rd_gate         (rd_gate),
       .wr_gate         (wr_gate),
       .servo_gate      (servo_gate),
@@ -111,6 +118,11 @@ module tb_kkp_ctrl;
       .sb_stat_vld     (sb_stat_vld),
       .sb_stat_rdy     (sb_stat_rdy),
       .sb_stat_data    (sb_stat_data),
+      .sb_stat_user    (sb_stat_user),
+      .av_clr          (av_clr),
+      .av_reads        (av_reads),
+      .av_lba          (av_lba),
+      .av_clr_pend     (av_clr_pend),
       .ctl_wr_gate     (ctl_wr_gate),
       .ctl_wr_cmd_first(ctl_wr_cmd_first),
       .ctl_wd_vld      (ctl_wd_vld),
@@ -239,6 +251,8 @@ module tb_kkp_ctrl;
     int           ssect;
     int           sbytes;
     longint       lba;
+    bit           keep;
+    bit           avg;
     bit           illegal;
     logic [255:0] entry;
     bit           budget_known;
@@ -257,7 +271,7 @@ module tb_kkp_ctrl;
   int stat_cmd = 0;
   int stat_sector = 0;
   logic [15:0] servo_expect[$];
-  logic [63:0] fd_expect[$];
+  logic [79:0] fd_expect[$];
   logic [63:0] wd_expect[$];
   bit fd_budget_known[$];
   bit wd_budget_known[$];
@@ -273,14 +287,21 @@ module tb_kkp_ctrl;
   int read_statuses = 0;
   int write_statuses = 0;
   int descriptors = 0;
+  int wevents = 0;
+  int keep_descriptors = 0;
+  int avg_descriptors = 0;
+  int user_statuses = 0;
+  int model_wevents = 0;
 
   function automatic int split_target(cmd_t c);
     return (c.ssect < c.count) ? c.ssect : c.count - 1;
   endfunction
 
+  // keep and avg are fields of a read only, and limit it to one sector
   function automatic bit cmd_illegal(cmd_t c);
     return !zone_valid[c.zone] || c.count == 0 || c.count > 256 ||
-        (c.split && (c.ssect >= c.count || c.sbytes < 256 || c.sbytes > 4352));
+        (c.split && (c.ssect >= c.count || c.sbytes < 256 || c.sbytes > 4352)) ||
+        (!c.write && (c.keep || c.avg) && c.count != 1);
   endfunction
 
   // A command becomes active when the previous one has ended
@@ -301,10 +322,15 @@ module tb_kkp_ctrl;
     end
   endfunction
 
-  function automatic logic [63:0] descriptor(cmd_t c, int k, bit second, bit split, bit nocap);
-    logic [63:0] d;
+  function automatic logic [79:0] descriptor(cmd_t c, int k, bit second, bit split, bit nocap);
+    logic [79:0] d;
+    logic [47:0] lba;
+    lba = 48'(c.lba + k);
     d = '0;
-    d[31:0] = 32'(c.lba + k);
+    d[31:0] = lba[31:0];
+    d[79:64] = lba[47:32];
+    d[56] = !c.write && c.keep;
+    d[57] = !c.write && c.avg;
     d[44:32] = split ? c.sbytes[12:0] : 13'd0;
     d[45] = split;
     d[46] = second;
@@ -317,9 +343,23 @@ module tb_kkp_ctrl;
     return d;
   endfunction
 
-  function automatic void push_expect(bit write, logic [63:0] d, bit budget_known);
+  // Write event: the sector's full LBA and the wevent bit, nothing else
+  function automatic logic [79:0] write_event(cmd_t c, int k);
+    logic [79:0] d;
+    logic [47:0] lba;
+    lba = 48'(c.lba + k);
+    d = '0;
+    d[31:0] = lba[31:0];
+    d[58] = 1'b1;
+    d[79:64] = lba[47:32];
+    return d;
+  endfunction
+
+  function automatic void push_expect(bit write, logic [79:0] d, bit budget_known);
     if (write) begin
-      wd_expect.push_back(d);
+      // The write port carries 64 bits, with no LBA bits 47:32
+      if (d[58:56] != 0) $fatal(1, "write descriptor model with read fields");
+      wd_expect.push_back(d[63:0]);
       wd_budget_known.push_back(budget_known);
     end else begin
       fd_expect.push_back(d);
@@ -372,6 +412,15 @@ module tb_kkp_ctrl;
     s[43:32] = ok ? 12'd0 : 12'(h);
     s[31:0] = lba;
     return s;
+  endfunction
+
+  // User field the read path model gives a sector, never zero, so that a
+  // status merged with the wrong user field or with none is seen
+  function automatic logic [7:0] sector_user(bit write, logic [31:0] lba);
+    logic [31:0] h;
+    if (write) return 8'd0;
+    h = (lba ^ 32'h5A17_C3E9) * 32'h85EB_CA6B;
+    return (h[31:24] == 8'd0) ? 8'h80 : h[31:24];
   endfunction
 
   // ===========================================================================
@@ -445,7 +494,7 @@ module tb_kkp_ctrl;
   bit after_reset = 0;
 
   function automatic logic [63:0] rw_word(bit write, int zone, int count, bit split, int ssect,
-                                          int sbytes);
+                                          int sbytes, bit keep = 0, bit avg = 0);
     logic [63:0] w;
     w = '0;
     w[63:60] = write ? KKP_OP_WRITE : KKP_OP_READ;
@@ -454,12 +503,14 @@ module tb_kkp_ctrl;
     w[44] = split;
     w[43:36] = ssect[7:0];
     w[35:23] = sbytes[12:0];
+    w[KKP_C_KEEP] = keep;
+    w[KKP_C_AVG] = avg;
     return w;
   endfunction
 
   task automatic send_rw(bit write, int zone, int count, bit split, int ssect, int sbytes,
-                         longint lba);
-    word_q.push_back(rw_word(write, zone, count, split, ssect, sbytes));
+                         longint lba, bit keep = 0, bit avg = 0);
+    word_q.push_back(rw_word(write, zone, count, split, ssect, sbytes, keep, avg));
     word_q.push_back({16'd0, lba[47:0]});
   endtask
 
@@ -512,6 +563,8 @@ module tb_kkp_ctrl;
           c.ssect = first_word[43:36];
           c.sbytes = first_word[35:23];
           c.lba = s_cmd_tdata[47:0];
+          c.keep = first_word[KKP_C_KEEP];
+          c.avg = first_word[KKP_C_AVG];
           c.illegal = 0;
           c.entry = '0;
           c.budget_known = 0;
@@ -560,6 +613,10 @@ module tb_kkp_ctrl;
       split = cmds[active].split && k == target;
       push_expect(write, descriptor(cmds[active], k, cmds[active].second, split, 0),
                   cmds[active].budget_known);
+      if (write && !cmds[active].illegal && !cmds[active].second) begin
+        push_expect(0, write_event(cmds[active], k), 1);
+        model_wevents++;
+      end
       cmds[active].first = 0;
       if (split && !cmds[active].second) begin
         cmds[active].second = 1;
@@ -662,26 +719,31 @@ module tb_kkp_ctrl;
   logic [63:0] rd_split_first;
   logic [63:0] wr_split_first;
 
-  function automatic void take_descriptor(bit write, logic [63:0] d);
-    logic [63:0] expected;
+  function automatic void take_descriptor(bit write, logic [79:0] d);
+    logic [79:0] expected;
     bit known;
     descriptors++;
     if (write ? wd_expect.size() == 0 : fd_expect.size() == 0) begin
       fail($sformatf("%s descriptor %h with none expected", write ? "write" : "read", d));
       return;
     end
-    expected = write ? wd_expect.pop_front() : fd_expect.pop_front();
+    expected = write ? {16'd0, wd_expect.pop_front()} : fd_expect.pop_front();
     known = write ? wd_budget_known.pop_front() : fd_budget_known.pop_front();
-    if (!known) begin
-      expected[54:51] = d[54:51];
-      expected[63:56] = d[63:56];
-    end
-    check_eq(write ? "write descriptor" : "read descriptor", d, expected);
+    // Budget of a zone entry never written since reset
+    if (!known) expected[54:51] = d[54:51];
+    check_eq(write ? "write descriptor" : "read descriptor low", d[63:0], expected[63:0]);
+    check_eq(write ? "write descriptor high" : "read descriptor LBA high", d[79:64],
+             expected[79:64]);
+    if (!write && d[58]) wevents++;
+    if (!write && d[56]) keep_descriptors++;
+    if (!write && d[57]) avg_descriptors++;
   endfunction
 
   // Sector completes at its last descriptor; a status follows in order
-  function automatic void sector_from(bit write, logic [63:0] d);
+  function automatic void sector_from(bit write, logic [79:0] d);
     bit hold;
+    // A write event has no sector and no status on the read side
+    if (!write && d[58]) return;
     hold = write ? wr_hold_split : rd_hold_split;
     if (d[45] && !d[46] && !d[48]) begin
       if (hold) fail("split sector started twice");
@@ -723,8 +785,8 @@ module tb_kkp_ctrl;
         sector_from(0, ctl_fd_data);
       end
       if (ctl_wd_vld && ctl_wd_rdy) begin
-        take_descriptor(1, ctl_wd_data);
-        sector_from(1, ctl_wd_data);
+        take_descriptor(1, {16'd0, ctl_wd_data});
+        sector_from(1, {16'd0, ctl_wd_data});
       end
       ctl_fd_rdy <= (rand_range(1, 100) <= fd_ready_pct);
       ctl_wd_rdy <= (rand_range(1, 100) <= fd_ready_pct);
@@ -733,7 +795,12 @@ module tb_kkp_ctrl;
       if (wr_stat_vld && wr_stat_rdy) void'(wr_sector_q.pop_front());
       if (!(sb_stat_vld && !sb_stat_rdy)) begin
         sb_stat_vld <= (rd_sector_q.size() > 0) && (rand_range(1, 100) <= 60);
-        if (rd_sector_q.size() > 0) sb_stat_data <= rd_sector_q[0];
+        if (rd_sector_q.size() > 0) begin
+          sb_stat_data <= rd_sector_q[0];
+          sb_stat_user <= sector_user(0, rd_sector_q[0][31:0]);
+        end else begin
+          sb_stat_user <= 8'(rand_word());
+        end
       end
       if (!(wr_stat_vld && !wr_stat_rdy)) begin
         wr_stat_vld <= (wr_sector_q.size() > 0) && (rand_range(1, 100) <= 60);
@@ -767,6 +834,9 @@ module tb_kkp_ctrl;
           );
           check_eq($sformatf("status of command %0d sector %0d", stat_cmd, stat_sector),
                    m_stat_tdata, expected);
+          check_eq($sformatf("user field of command %0d sector %0d", stat_cmd, stat_sector),
+                   m_stat_tuser, sector_user(cmds[stat_cmd].write, expected[31:0]));
+          if (m_stat_tuser != 8'd0) user_statuses++;
           if (!cmds[stat_cmd].write) begin
             read_statuses++;
             if (expected[59]) stat_ok++;
@@ -915,11 +985,14 @@ module tb_kkp_ctrl;
       "abort":   test_abort();
       "limit":   test_limit();
       "zone":    test_zone();
+      "avg":     test_avg();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("%s: %0d checks, %0d descriptors, %0d read and %0d write statuses, %0d errors",
              test_name, checks, descriptors, read_statuses, write_statuses, errors);
+    $display("%s: %0d write events, %0d keep and %0d avg descriptors, %0d user fields",
+             test_name, wevents, keep_descriptors, avg_descriptors, user_statuses);
     if (errors == 0 && checks >= 20) $display("TEST PASSED");
     else if (checks < 20) $error("too few checks");
     $finish;

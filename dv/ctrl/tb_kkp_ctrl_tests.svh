@@ -77,6 +77,7 @@ import "DPI-C" function int kkp_hdr_zone_w0(input int step, input int budget, in
                                            input int valid);
 import "DPI-C" function int kkp_hdr_sv_reg(input int which, input int a, input int b, input int c,
                                           input int d);
+import "DPI-C" function int kkp_hdr_avg_field(input int which, input int value);
 
 task automatic check_header();
   logic [11:0] offsets[$] = '{
@@ -86,7 +87,7 @@ task automatic check_header();
       KKP_R_DEC_CFG, KKP_R_FE_CFG, KKP_R_NP_IDX, KKP_R_NP_DATA, KKP_R_ZONE_CMD, KKP_R_ZONE_VLD0,
       KKP_R_ZONE_VLD1, KKP_R_ZONE_W0, KKP_R_STAT_SNAP, KKP_R_STAT_OK, KKP_R_STAT_FAIL,
       KKP_R_STAT_SNR, KKP_R_STAT_HIST, KKP_R_PCOMP, KKP_R_SV_SAM, KKP_R_SV_WIN, KKP_R_SV_FMT,
-      KKP_R_SV_BURST};
+      KKP_R_SV_BURST, KKP_R_AVG_STAT, KKP_R_AVG_LBA};
   logic [63:0] status;
   logic [31:0] w0;
   logic [31:0] header_w0;
@@ -95,6 +96,18 @@ task automatic check_header();
   check_eq("header write command", kkp_hdr_cmd_example(1), rw_word(1, 63, 256, 1, 255, 4352));
   check_eq("header servo command", kkp_hdr_cmd_example(2), {KKP_OP_SERVO, 16'd417, 44'd0});
   check_eq("header LBA mask", kkp_hdr_cmd_example(3), 64'h0000_FFFF_FFFF_FFFF);
+  check_eq("header averaged read", kkp_hdr_cmd_example(4), rw_word(0, 14, 1, 0, 0, 0, 1, 1));
+  check_eq("header keep read", kkp_hdr_cmd_example(5), rw_word(0, 3, 1, 1, 0, 900, 1, 0));
+  check_eq("header ID", kkp_hdr_avg_field(0, 0), {KKP_ID_CODE, KKP_RELEASE_MAJOR, KKP_RELEASE_MINOR});
+  check_eq("header store clear", kkp_hdr_avg_field(1, 0), 32'd1 << KKP_CTRL_AVG_CLR);
+  check_eq("header store reads", kkp_hdr_avg_field(2, 32'hABCD_0107), 7);
+  check_eq("header clear pending", kkp_hdr_avg_field(3, 32'hABCD_0107), 1);
+  check_eq("header store LBA high", kkp_hdr_avg_field(4, 32'hABCD_0107), 32'hABCD);
+  check_eq("header user reads", kkp_hdr_avg_field(5, 32'hB9), 9);
+  check_eq("header user used", kkp_hdr_avg_field(6, 32'h10), 1 << KKP_U_USED);
+  check_eq("header user updated", kkp_hdr_avg_field(6, 32'h20), 1 << KKP_U_UPDATED);
+  check_eq("header user full", kkp_hdr_avg_field(6, 32'h40), 1 << KKP_U_FULL);
+  check_eq("header user busy", kkp_hdr_avg_field(6, 32'h80), 1 << KKP_U_BUSY);
   status = sector_status(0, 32'h1234_5679, 0, 0);
   check_eq("header status kind", kkp_hdr_status_field(status, 0), status[63:60]);
   check_eq("header status ok", kkp_hdr_status_field(status, 1), status[59]);
@@ -128,13 +141,14 @@ task automatic test_apb();
   logic [31:0] old;
   logic [31:0] mask;
   bit err;
-  logic [11:0] unmapped[$] = '{12'h02C, 12'h030, 12'h03C, 12'h034, 12'h038, 12'h08C,
-                               12'h09C, 12'h110, 12'h200, 12'hFFC};
+  logic [11:0] unmapped[$] = '{12'h02C, 12'h03C, 12'h038, 12'h08C, 12'h09C, 12'h110, 12'h200,
+                               12'hFFC};
   logic [11:0] readonly[$] = '{KKP_R_ID, KKP_R_BUILD, KKP_R_STATUS, KKP_R_ERR_GATE,
-                               KKP_R_ZONE_VLD0, KKP_R_STAT_OK, KKP_R_STAT_HIST};
+                               KKP_R_ZONE_VLD0, KKP_R_STAT_OK, KKP_R_STAT_HIST, KKP_R_AVG_STAT,
+                               KKP_R_AVG_LBA};
 
   check_header();
-  reg_expect(KKP_R_ID, 32'h4B4B_0101, "ID");
+  reg_expect(KKP_R_ID, 32'h4B4B_0102, "ID");
   reg_expect(KKP_R_BUILD, {8'd8, 8'd4, 8'd8, 8'd2}, "BUILD");
   reg_expect(KKP_R_STATUS, 32'd0, "STATUS after reset");
   reg_expect(KKP_R_CTRL, 32'd0, "CTRL");
@@ -377,12 +391,16 @@ task automatic test_cmd();
       int zone;
       int count;
       bit split;
+      bit keep;
+      bit avg;
       zone = (rand_range(0, 8) == 8) ? 63 : rand_range(0, 7);
-      count = rand_range(1, 10);
+      keep = (rand_range(0, 5) == 0);
+      avg = (rand_range(0, 5) == 0);
+      count = ((keep || avg) && rand_range(0, 3) != 0) ? 1 : rand_range(1, 10);
       split = rand_range(0, 1);
       send_rw(rand_range(0, 1), zone, count, split, rand_range(0, count - 1),
               (rand_range(0, 3) == 0) ? ((rand_range(0, 1) == 0) ? 256 : 4352) :
-              rand_range(256, 4352), {rand_word(), rand_word()} & 48'hFFFF_FFFF_FFFF);
+              rand_range(256, 4352), {rand_word(), rand_word()} & 48'hFFFF_FFFF_FFFF, keep, avg);
       // Fewer than four servo commands wait for their gates
       if (rand_range(0, 3) == 0 && servos < SQDEPTH - 1) begin
         send_servo(rand_word());
@@ -628,5 +646,131 @@ task automatic test_zone();
   run_all_fragments();
   wait_quiet();
   check_eq("later command uses the new entry", ctl_zone[63:0], third_entry[63:0]);
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Keep and avg fields, write events, store registers and clear
+// -----------------------------------------------------------------------------
+int   av_clr_pulses = 0;
+logic av_clr_prev = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (av_clr) av_clr_pulses++;
+    if (av_clr && av_clr_prev) fail("av_clr longer than one cycle");
+  end
+  av_clr_prev <= av_clr;
+end
+
+task automatic drive_store(logic [3:0] reads, logic [47:0] lba, bit pending);
+  @(posedge clk);
+  #1;
+  av_reads = reads;
+  av_lba = lba;
+  av_clr_pend = pending;
+endtask
+
+task automatic expect_store(logic [3:0] reads, logic [47:0] lba, bit pending, string what);
+  reg_expect(KKP_R_AVG_STAT, {lba[47:32], 7'd0, pending, 4'd0, reads}, {what, " AVG_STAT"});
+  reg_expect(KKP_R_AVG_LBA, lba[31:0], {what, " AVG_LBA"});
+endtask
+
+task automatic ctrl_write_pulses(logic [31:0] value, logic [3:0] strb, int pulses, string what);
+  int pulses_before;
+  logic [31:0] data;
+  bit err;
+  pulses_before = av_clr_pulses;
+  apb_access(1, KKP_R_CTRL, value, strb, data, err);
+  check_eq({what, " error"}, err, 0);
+  repeat (3) @(posedge clk);
+  check_eq({what, " clear pulses"}, av_clr_pulses - pulses_before, pulses);
+endtask
+
+task automatic test_avg();
+  int wevents_before;
+  int keep_before;
+  int avg_before;
+  setup_zones();
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+
+  // Store registers show the sector buffer's values
+  expect_store(4'd0, 48'd0, 0, "after reset");
+  drive_store(4'd8, 48'hFFFF_FFFF_FFFF, 1);
+  expect_store(4'd8, 48'hFFFF_FFFF_FFFF, 1, "full store");
+  for (int i = 0; i < 6; i++) begin
+    logic [3:0] reads;
+    logic [47:0] lba;
+    bit pending;
+    reads = 4'(rand_range(0, 8));
+    lba = {rand_word(), rand_word()};
+    pending = rand_range(0, 1);
+    drive_store(reads, lba, pending);
+    expect_store(reads, lba, pending, $sformatf("store value %0d", i));
+  end
+  drive_store(4'd0, 48'd0, 0);
+
+  // One clear pulse for each CTRL write with bit 3, none without it
+  ctrl_write_pulses(32'h8, 4'hF, 1, "AVG_CLR");
+  ctrl_write_pulses(32'h2, 4'hF, 0, "STAT_CLR alone");
+  ctrl_write_pulses(32'h0, 4'hF, 0, "CTRL zero");
+  ctrl_write_pulses(32'hFFFF_FFF8, 4'hE, 0, "AVG_CLR with its byte strobe low");
+  ctrl_write_pulses(32'hA, 4'h1, 1, "AVG_CLR with STAT_CLR");
+  drive_store(4'd3, 48'h1234, 1);
+  ctrl_write_pulses(32'h8, 4'hF, 1, "AVG_CLR while one is pending");
+  ctrl_write_pulses(32'h8, 4'hF, 1, "second AVG_CLR");
+  reg_expect(KKP_R_CTRL, 32'd0, "CTRL reads zero");
+  drive_store(4'd0, 48'd0, 0);
+
+  // Legal keep and avg reads, the count rule, and a write that ignores both
+  wevents_before = wevents;
+  keep_before = keep_descriptors;
+  avg_before = avg_descriptors;
+  send_rw(0, 1, 1, 0, 0, 0, 48'h12_3456_7890, 1, 0);
+  send_rw(0, 2, 1, 0, 0, 0, 48'h12_3456_7890, 0, 1);
+  send_rw(0, 3, 1, 1, 0, 2000, 48'h0000_FFFF_FFFF, 1, 1);
+  send_rw(0, 4, 2, 0, 0, 0, 48'h5000, 1, 0);
+  send_rw(0, 5, 3, 1, 1, 900, 48'h6000, 0, 1);
+  send_rw(0, 1, 0, 0, 0, 0, 48'h7000, 1, 1);
+  send_rw(1, 6, 3, 1, 1, 1500, 48'h0000_FFFF_FFFE, 1, 1);
+  send_rw(0, 7, 3, 0, 0, 0, 48'h00AB_FFFF_FFFF);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+  check_eq("write events of a split write across LBA bit 32", wevents - wevents_before, 3);
+  check_eq("keep descriptors", keep_descriptors - keep_before, 1 + 2 + 2);
+  check_eq("avg descriptors", avg_descriptors - avg_before, 1 + 2 + 4);
+
+  // Illegal write with keep (no write event), a keep read of the last LBA,
+  // then a write aborted after two sectors
+  wevents_before = wevents;
+  send_rw(1, 40, 2, 0, 0, 0, 48'h8000, 1, 0);
+  send_rw(0, 7, 1, 0, 0, 0, 48'hFFFF_FFFF_FFFF, 1, 0);
+  send_rw(1, 2, 5, 0, 0, 0, 48'h9000);
+  send_rw(0, 1, 1, 0, 0, 0, 48'h9000, 0, 1);
+  wait_words_taken();
+  for (int i = 0; i < 5; i++) gate_fragment(i != 2, rand_range(3, 8));
+  fw_abort();
+  wait_quiet();
+  check_eq("write events before the abort", wevents - wevents_before, 2);
+
+  // Write events with the read descriptor port often not ready
+  fd_ready_pct = 25;
+  wevents_before = wevents;
+  send_rw(1, 3, 12, 1, 6, 3000, 48'h1_0000);
+  send_rw(0, 3, 1, 0, 0, 0, 48'h1_0006, 1, 1);
+  wait_words_taken();
+  gap_min = 3;
+  gap_max = 6;
+  run_all_fragments();
+  gap_min = 6;
+  gap_max = 20;
+  wait_quiet();
+  fd_ready_pct = 70;
+  check_eq("write events at the closest gates", wevents - wevents_before, 12);
+
+  check_eq("every write event expected", wevents, model_wevents);
+  check_eq("every status with a user field", user_statuses, read_statuses);
+  reg_expect(KKP_R_IRQ_STAT, 32'h1A, "IRQ_STAT after illegal keep and avg commands");
   check_error_counters();
 endtask

@@ -2,7 +2,7 @@
 # tests.mk : control unit tests
 # =============================================================================
 
-CTRL_TESTS := apb reset cmd illegal abort limit zone
+CTRL_TESTS := apb reset cmd illegal abort limit zone avg
 
 # Every test links the C register header, which the register test checks
 

@@ -48,6 +48,7 @@ module kkp_ctrl #(
     output wire         m_stat_tvalid,
     input  wire         m_stat_tready,
     output wire [ 63:0] m_stat_tdata,
+    output wire [  7:0] m_stat_tuser,
     // Gates
     input  wire         rd_gate,
     input  wire         wr_gate,
@@ -59,10 +60,16 @@ module kkp_ctrl #(
     output wire [255:0] ctl_zone,
     output wire         ctl_fd_vld,
     input  wire         ctl_fd_rdy,
-    output wire [ 63:0] ctl_fd_data,
+    output wire [ 79:0] ctl_fd_data,
     input  wire         sb_stat_vld,
     output wire         sb_stat_rdy,
     input  wire [ 63:0] sb_stat_data,
+    input  wire [  7:0] sb_stat_user,
+    // Averaging store
+    output wire         av_clr,
+    input  wire [  3:0] av_reads,
+    input  wire [ 47:0] av_lba,
+    input  wire         av_clr_pend,
     // Write path
     output wire         ctl_wr_gate,
     output wire         ctl_wr_cmd_first,
@@ -234,6 +241,7 @@ module kkp_ctrl #(
       .snr_thr          (snr_thr),
       .stat_clr         (stat_clr),
       .stat_snap        (stat_snap),
+      .av_clr           (av_clr),
       .ev_gate_rw       (ev_gate_rw),
       .ev_gate_servo    (ev_gate_servo),
       .ev_cmd_illegal   (ev_cmd_illegal),
@@ -252,6 +260,9 @@ module kkp_ctrl #(
       .snap_fail        (snap_fail),
       .snap_snr         (snap_snr),
       .snap_hist        (snap_hist),
+      .av_reads         (av_reads),
+      .av_lba           (av_lba),
+      .av_clr_pend      (av_clr_pend),
       .irq              (irq)
   );
 
@@ -326,12 +337,14 @@ module kkp_ctrl #(
       .sb_stat_vld  (sb_stat_vld),
       .sb_stat_rdy  (sb_stat_rdy),
       .sb_stat_data (sb_stat_data),
+      .sb_stat_user (sb_stat_user),
       .wr_stat_vld  (wr_stat_vld),
       .wr_stat_rdy  (wr_stat_rdy),
       .wr_stat_data (wr_stat_data),
       .m_stat_tvalid(m_stat_tvalid),
       .m_stat_tready(m_stat_tready),
       .m_stat_tdata (m_stat_tdata),
+      .m_stat_tuser (m_stat_tuser),
       .eq_mse_vld   (eq_mse_vld),
       .eq_mse       (eq_mse),
       .snr_thr      (snr_thr),

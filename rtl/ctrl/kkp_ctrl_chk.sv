@@ -14,6 +14,7 @@ module kkp_ctrl_chk (
     input logic        m_stat_tvalid,
     input logic        m_stat_tready,
     input logic [63:0] m_stat_tdata,
+    input logic [ 7:0] m_stat_tuser,
     input logic        rd_gate,
     input logic        wr_gate,
     input logic        servo_gate,
@@ -23,7 +24,7 @@ module kkp_ctrl_chk (
     input logic        ctl_wr_cmd_first,
     input logic        ctl_fd_vld,
     input logic        ctl_fd_rdy,
-    input logic [63:0] ctl_fd_data,
+    input logic [79:0] ctl_fd_data,
     input logic        ctl_wd_vld,
     input logic        ctl_wd_rdy,
     input logic [63:0] ctl_wd_data,
@@ -37,6 +38,7 @@ module kkp_ctrl_chk (
     input logic        ctl_sv_cmd_vld,
     input logic        ctl_sv_cmd_rdy,
     input logic [15:0] ctl_sv_cmd_wedge,
+    input logic        av_clr,
     input logic        irq
 );
 
@@ -53,7 +55,7 @@ module kkp_ctrl_chk (
 
   a_reset_closed :
   assert property (@(posedge clk) !rst_n && reset_held |-> !s_cmd_tready && !m_stat_tvalid && !ctl_fd_vld &&
-                   !ctl_wd_vld && !sb_stat_rdy && !wr_stat_rdy && !ctl_sv_cmd_vld)
+                   !ctl_wd_vld && !sb_stat_rdy && !wr_stat_rdy && !ctl_sv_cmd_vld && !av_clr)
   else $error("kkp_ctrl: port open while clk is in reset");
 
   a_apb_reset_closed :
@@ -67,6 +69,8 @@ module kkp_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_stat_tvalid && !m_stat_tready |=> m_stat_tvalid && $stable(
       m_stat_tdata
+  ) && $stable(
+      m_stat_tuser
   ))
   else $error("kkp_ctrl: m_stat changed before it was taken");
 
@@ -111,6 +115,23 @@ module kkp_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_stat_vld && wr_stat_rdy |-> wr_stat_data[63:60] == 4'h2)
   else $error("kkp_ctrl: write status of another kind");
+
+  a_write_status_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_stat_tvalid && m_stat_tdata[63:60] == 4'h2 |-> m_stat_tuser == 8'd0)
+  else $error("kkp_ctrl: write status with a user field");
+
+  // ---------------------------------------------------------------------------
+  // Write events and the store clear
+  // ---------------------------------------------------------------------------
+  a_wevent_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_fd_vld && ctl_fd_data[58] |-> ctl_fd_data[63:59] == 5'd0 && ctl_fd_data[57:32] == 26'd0)
+  else $error("kkp_ctrl: write event with fields other than its LBA");
+
+  a_avg_clr_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) av_clr |=> !av_clr)
+  else $error("kkp_ctrl: store clear longer than one cycle");
 
   // ---------------------------------------------------------------------------
   // Gates
@@ -169,6 +190,7 @@ bind kkp_ctrl kkp_ctrl_chk u_kkp_ctrl_chk (
     .m_stat_tvalid   (m_stat_tvalid),
     .m_stat_tready   (m_stat_tready),
     .m_stat_tdata    (m_stat_tdata),
+    .m_stat_tuser    (m_stat_tuser),
     .rd_gate         (rd_gate),
     .wr_gate         (wr_gate),
     .servo_gate      (servo_gate),
@@ -192,5 +214,6 @@ bind kkp_ctrl kkp_ctrl_chk u_kkp_ctrl_chk (
     .ctl_sv_cmd_vld  (ctl_sv_cmd_vld),
     .ctl_sv_cmd_rdy  (ctl_sv_cmd_rdy),
     .ctl_sv_cmd_wedge(ctl_sv_cmd_wedge),
+    .av_clr          (av_clr),
     .irq             (irq)
 );

@@ -22,7 +22,7 @@ module kkp_ctrl_cmd #(
     output reg  [255:0] ctl_zone,
     output wire         ctl_fd_vld,
     input  wire         ctl_fd_rdy,
-    output wire [ 63:0] ctl_fd_data,
+    output wire [ 79:0] ctl_fd_data,
     // Write path
     output reg          ctl_wr_gate,
     output reg          ctl_wr_cmd_first,
@@ -72,7 +72,7 @@ module kkp_ctrl_cmd #(
 
   localparam integer QLEVEL_W = $clog2(QDEPTH + 1);
   localparam integer SLEVEL_W = $clog2(SQDEPTH + 1);
-  localparam integer CMD_W = 86;
+  localparam integer CMD_W = 88;
   localparam integer ORD_W = 10;
   localparam [QLEVEL_W:0] QLIMIT = QDEPTH[QLEVEL_W:0];
   localparam [SLEVEL_W:0] SLIMIT = SQDEPTH[SLEVEL_W:0];
@@ -91,7 +91,13 @@ module kkp_ctrl_cmd #(
   localparam integer D_ABORTED = 50;
   localparam integer D_BUDGET_LSB = 51;
   localparam integer D_CMD_FIRST = 55;
-  localparam integer D_RSVD_LSB = 56;
+  localparam integer D_KEEP = 56;
+  localparam integer D_AVG = 57;
+  localparam integer D_WEVENT = 58;
+  localparam integer D_RSVD_LSB = 59;
+  localparam integer D_LBA_HI_LSB = 64;
+  localparam integer FD_W = 80;
+  localparam integer WD_W = 64;
 
   // ===========================================================================
   // Command parser
@@ -139,7 +145,8 @@ module kkp_ctrl_cmd #(
   assign cmdq_push = take && second_q;
   assign svq_push = take && !second_q && word_servo;
 
-  // Queued command: write, zone, count, split, split sector, split bytes, LBA
+  // Queued command: write, zone, count, split, split sector, split bytes,
+  // keep, avg, LBA
   assign cmdq_in = {
     (first_q[KKP_C_OP_LSB+:4] == KKP_OP_WRITE),
     first_q[KKP_C_ZONE_LSB+:6],
@@ -147,6 +154,8 @@ module kkp_ctrl_cmd #(
     first_q[KKP_C_SPLIT],
     first_q[KKP_C_SSECT_LSB+:8],
     first_q[KKP_C_SBYTE_LSB+:13],
+    first_q[KKP_C_KEEP],
+    first_q[KKP_C_AVG],
     s_cmd_tdata[47:0]
   };
 
@@ -235,7 +244,7 @@ module kkp_ctrl_cmd #(
   // ===========================================================================
   reg                 disp_busy_q;
   reg                 disp_abort_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // zone is read at the queue head, and statuses carry 32 LBA bits
+  /* verilator lint_off UNUSEDSIGNAL */  // zone is read at the queue head
   reg  [   CMD_W-1:0] disp_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                 abort_pending_q;
@@ -250,7 +259,9 @@ module kkp_ctrl_cmd #(
   reg                 cur_split_q;
   reg  [         7:0] cur_ssect_q;
   reg  [        12:0] cur_sbytes_q;
-  reg  [        31:0] cur_lba_q;
+  reg                 cur_keep_q;
+  reg                 cur_avg_q;
+  reg  [        47:0] cur_lba_q;
   reg  [         3:0] cur_budget_q;
   reg  [         8:0] cur_sector_q;
   reg                 cur_second_q;
@@ -262,6 +273,8 @@ module kkp_ctrl_cmd #(
   wire                disp_split;
   wire [         7:0] disp_ssect;
   wire [        12:0] disp_sbytes;
+  wire                disp_keep;
+  wire                disp_avg;
   wire                disp_illegal;
 
   assign can_dispatch = cmdq_vld && !cur_valid_q && !disp_busy_q && !abort_pending_q;
@@ -269,16 +282,21 @@ module kkp_ctrl_cmd #(
   assign zone_req = can_dispatch;
   assign zone_idx = cmdq_out[CMD_W-2-:6];
 
-  assign disp_write = disp_q[85];
-  assign disp_count = disp_q[78:70];
-  assign disp_split = disp_q[69];
-  assign disp_ssect = disp_q[68:61];
-  assign disp_sbytes = disp_q[60:48];
+  assign disp_write = disp_q[87];
+  assign disp_count = disp_q[80:72];
+  assign disp_split = disp_q[71];
+  assign disp_ssect = disp_q[70:63];
+  assign disp_sbytes = disp_q[62:50];
+
+  // A write ignores keep and avg
+  assign disp_keep = disp_q[49] && !disp_write;
+  assign disp_avg = disp_q[48] && !disp_write;
 
   assign disp_illegal = !zone_ok || (disp_count == 9'd0) || (disp_count > 9'd256) ||
       (disp_split && (({1'b0, disp_ssect} >= disp_count) ||
                       (disp_sbytes < KKP_SPLIT_MIN[12:0]) ||
-                      (disp_sbytes > KKP_SPLIT_MAX[12:0])));
+                      (disp_sbytes > KKP_SPLIT_MAX[12:0]))) ||
+      ((disp_keep || disp_avg) && (disp_count != 9'd1));
 
   // ===========================================================================
   // Active command and fragments
@@ -306,7 +324,12 @@ module kkp_ctrl_cmd #(
   wire        fd_in_rdy;
   wire        wd_in_rdy;
   wire        desc_rdy;
-  wire [63:0] desc;
+  wire [47:0] desc_lba;
+  wire [79:0] desc;
+  wire        wevent_push;
+  wire [79:0] wevent;
+  wire        fdq_push;
+  wire [79:0] fdq_in;
   wire        cur_end;
 
   assign split_target = ({1'b0, cur_ssect_q} < cur_count_q) ? {1'b0, cur_ssect_q} : cur_count_q - 9'd1;
@@ -331,7 +354,9 @@ module kkp_ctrl_cmd #(
   // split sector only when the first fragment was already taken.
   assign last_sector_step = cur_abort_q || !split_here || cur_second_q;
 
-  assign desc[31:0] = cur_lba_q + {23'd0, cur_sector_q};
+  assign desc_lba = cur_lba_q + {39'd0, cur_sector_q};
+
+  assign desc[31:0] = desc_lba[31:0];
   assign desc[D_SBYTES_LSB+:13] = (split_here && (!cur_abort_q || cur_second_q)) ? cur_sbytes_q : 13'd0;
   assign desc[D_SPLIT] = split_here && (!cur_abort_q || cur_second_q);
   assign desc[D_SECOND] = cur_second_q;
@@ -341,7 +366,25 @@ module kkp_ctrl_cmd #(
   assign desc[D_ABORTED] = cur_abort_q;
   assign desc[D_BUDGET_LSB+:4] = cur_budget_q;
   assign desc[D_CMD_FIRST] = cur_first_q;
-  assign desc[63:D_RSVD_LSB] = {(64 - D_RSVD_LSB) {1'b0}};
+  assign desc[D_KEEP] = cur_keep_q;
+  assign desc[D_AVG] = cur_avg_q;
+  assign desc[D_WEVENT] = 1'b0;
+  assign desc[D_LBA_HI_LSB-1:D_RSVD_LSB] = {(D_LBA_HI_LSB - D_RSVD_LSB) {1'b0}};
+  assign desc[FD_W-1:D_LBA_HI_LSB] = desc_lba[47:32];
+
+  // Write event to the sector buffer at the first fragment of each sector of
+  // a legal write, so that the averaging store sees rewrites in command order
+  assign wevent_push = wr_claim && !cur_illegal_q && !cur_second_q;
+  assign wevent = {
+    desc_lba[47:32],
+    {(D_LBA_HI_LSB - D_WEVENT - 1) {1'b0}},
+    1'b1,
+    {(D_WEVENT - 32) {1'b0}},
+    desc_lba[31:0]
+  };
+
+  assign fdq_push = (desc_push && !cur_write_q) || wevent_push;
+  assign fdq_in = cur_write_q ? wevent : desc;
 
   assign cur_end = cur_valid_q && !frags_left && !in_frag;
 
@@ -378,7 +421,9 @@ module kkp_ctrl_cmd #(
       cur_split_q       <= 1'b0;
       cur_ssect_q       <= 8'd0;
       cur_sbytes_q      <= 13'd0;
-      cur_lba_q         <= 32'd0;
+      cur_keep_q        <= 1'b0;
+      cur_avg_q         <= 1'b0;
+      cur_lba_q         <= 48'd0;
       cur_budget_q      <= 4'd0;
       cur_sector_q      <= 9'd0;
       cur_second_q      <= 1'b0;
@@ -411,7 +456,9 @@ module kkp_ctrl_cmd #(
         cur_split_q    <= disp_split;
         cur_ssect_q    <= disp_ssect;
         cur_sbytes_q   <= disp_sbytes;
-        cur_lba_q      <= disp_q[31:0];
+        cur_keep_q     <= disp_keep;
+        cur_avg_q      <= disp_avg;
+        cur_lba_q      <= disp_q[47:0];
         cur_budget_q   <= zone_rdata[KKP_Z_BUDGET_LSB+:4];
         cur_sector_q   <= 9'd0;
         cur_second_q   <= 1'b0;
@@ -504,14 +551,14 @@ module kkp_ctrl_cmd #(
   // Descriptor queues
   // ===========================================================================
   kkp_fifo #(
-      .WIDTH(64),
+      .WIDTH(FD_W),
       .DEPTH(4)
   ) u_fdq (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_vld  (desc_push && !cur_write_q),
+      .in_vld  (fdq_push),
       .in_rdy  (fd_in_rdy),
-      .in_data (desc),
+      .in_data (fdq_in),
       .out_vld (ctl_fd_vld),
       .out_rdy (ctl_fd_rdy),
       .out_data(ctl_fd_data),
@@ -519,14 +566,14 @@ module kkp_ctrl_cmd #(
   );
 
   kkp_fifo #(
-      .WIDTH(64),
+      .WIDTH(WD_W),
       .DEPTH(4)
   ) u_wdq (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_vld  (desc_push && cur_write_q),
       .in_rdy  (wd_in_rdy),
-      .in_data (desc),
+      .in_data (desc[WD_W-1:0]),
       .out_vld (ctl_wd_vld),
       .out_rdy (ctl_wd_rdy),
       .out_data(ctl_wd_data),

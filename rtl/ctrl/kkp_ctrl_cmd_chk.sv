@@ -13,7 +13,12 @@ module kkp_ctrl_cmd_chk #(
     input logic       svq_push,
     input logic       svq_in_rdy,
     input logic       claim,
+    input logic       wevent_push,
+    input logic       fdq_push,
     input logic       cur_write_q,
+    input logic       cur_illegal_q,
+    input logic       cur_keep_q,
+    input logic       cur_avg_q,
     input logic       fd_in_rdy,
     input logic       wd_in_rdy,
     input logic       cur_valid_q,
@@ -39,6 +44,27 @@ module kkp_ctrl_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       claim |-> (cur_write_q ? wd_in_rdy : fd_in_rdy))
   else $error("kkp_ctrl: descriptor queue full at a fragment start");
+
+  // Write events share the read descriptor queue under the same rule
+  a_wevent_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wevent_push |-> fd_in_rdy)
+  else $error("kkp_ctrl: read descriptor queue full at a write event");
+
+  a_wevent_legal_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wevent_push |-> cur_write_q && !cur_illegal_q)
+  else $error("kkp_ctrl: write event outside a legal write");
+
+  // Keep and avg reach the sector buffer only on a single-sector read or
+  // with the illegal flag
+  a_keep_avg_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fdq_push && !cur_write_q && (cur_keep_q || cur_avg_q) |-> cur_count_q == 9'd1 || cur_illegal_q)
+  else $error("kkp_ctrl: keep or avg on a read of several sectors");
+
+  a_keep_avg_read :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_write_q |-> !cur_keep_q && !cur_avg_q)
+  else $error("kkp_ctrl: keep or avg held by a write");
 
   // One command in dispatch or active at a time
   a_single_active :
@@ -67,7 +93,12 @@ bind kkp_ctrl_cmd kkp_ctrl_cmd_chk #(
     .svq_push      (svq_push),
     .svq_in_rdy    (svq_in_rdy),
     .claim         (claim),
+    .wevent_push   (wevent_push),
+    .fdq_push      (fdq_push),
     .cur_write_q   (cur_write_q),
+    .cur_illegal_q (cur_illegal_q),
+    .cur_keep_q    (cur_keep_q),
+    .cur_avg_q     (cur_avg_q),
     .fd_in_rdy     (fd_in_rdy),
     .wd_in_rdy     (wd_in_rdy),
     .cur_valid_q   (cur_valid_q),

@@ -64,6 +64,7 @@ module kkp_ctrl_regs #(
     output reg  [ 15:0] snr_thr,
     output reg          stat_clr,
     output reg          stat_snap,
+    output reg          av_clr,
     // Events and state
     input  wire         ev_gate_rw,
     input  wire         ev_gate_servo,
@@ -84,6 +85,10 @@ module kkp_ctrl_regs #(
     input  wire [ 31:0] snap_fail,
     input  wire [ 31:0] snap_snr,
     input  wire [511:0] snap_hist,
+    // Averaging store
+    input  wire [  3:0] av_reads,
+    input  wire [ 47:0] av_lba,
+    input  wire         av_clr_pend,
     // Interrupt
     output reg          irq
 );
@@ -102,10 +107,6 @@ module kkp_ctrl_regs #(
   localparam integer IRQ_TIMEOUT = 2;
   localparam integer IRQ_ABORT = 3;
   localparam integer IRQ_FAIL = 4;
-
-  localparam integer CTRL_ABORT = 0;
-  localparam integer CTRL_STAT_CLR = 1;
-  localparam integer CTRL_ERR_CLR = 2;
 
   localparam [1:0] ACC_IDLE = 2'd0;
   localparam [1:0] ACC_EXEC = 2'd1;
@@ -296,6 +297,13 @@ module kkp_ctrl_regs #(
       KKP_R_ERR_CMD:   rvalue = {err_opcode_q, err_cmd_q};
       KKP_R_ERR_ABORT: rvalue = {err_timeout_q, err_aborted_q};
       KKP_R_SNR_THR:   rvalue = {16'd0, snr_thr};
+      KKP_R_AVG_STAT: begin
+        rvalue                      = 32'd0;
+        rvalue[KKP_AS_READS_LSB+:4] = av_reads;
+        rvalue[KKP_AS_CLR_PEND]     = av_clr_pend;
+        rvalue[KKP_AS_LBA_LSB+:16]  = av_lba[47:32];
+      end
+      KKP_R_AVG_LBA:   rvalue = av_lba[31:0];
       KKP_R_TA_THR:    rvalue = cfg_ta_thr;
       KKP_R_TA_GUARD:  rvalue = cfg_ta_guard;
       KKP_R_SM_CFG:    rvalue = cfg_sm_cfg;
@@ -371,6 +379,7 @@ module kkp_ctrl_regs #(
       abort_req       <= 1'b0;
       stat_clr        <= 1'b0;
       stat_snap       <= 1'b0;
+      av_clr          <= 1'b0;
       zone_cmd_idx_q  <= 6'd0;
       zone_cmd_read_q <= 1'b0;
       for (word = 0; word < 8; word = word + 1) begin
@@ -381,6 +390,7 @@ module kkp_ctrl_regs #(
       abort_req <= 1'b0;
       stat_clr  <= 1'b0;
       stat_snap <= 1'b0;
+      av_clr    <= 1'b0;
       if (exec_write) begin
         case ({
           acc_word_q, 2'b00
@@ -412,8 +422,9 @@ module kkp_ctrl_regs #(
           KKP_R_TIMEOUT: timeout_cycles <= merge(timeout_cycles, wbits, byte_mask);
           KKP_R_SNR_THR: snr_thr <= (snr_thr & ~byte_mask[15:0]) | wbits[15:0];
           KKP_R_CTRL: begin
-            abort_req <= wbits[CTRL_ABORT];
-            stat_clr  <= wbits[CTRL_STAT_CLR];
+            abort_req <= wbits[KKP_CTRL_ABORT];
+            stat_clr  <= wbits[KKP_CTRL_STAT_CLR];
+            av_clr    <= wbits[KKP_CTRL_AVG_CLR];
           end
           KKP_R_ZONE_CMD: begin
             zone_cmd_idx_q  <= wbits[5:0];
@@ -448,7 +459,7 @@ module kkp_ctrl_regs #(
   wire [31:0] irq_clr;
   wire [31:0] irq_stat_next;
 
-  assign err_clr = exec_write && (acc_word_q == KKP_R_CTRL[11:2]) && wbits[CTRL_ERR_CLR];
+  assign err_clr = exec_write && (acc_word_q == KKP_R_CTRL[11:2]) && wbits[KKP_CTRL_ERR_CLR];
 
   function [15:0] bump;
     input [15:0] count;

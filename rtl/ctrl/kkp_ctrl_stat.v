@@ -15,12 +15,14 @@ module kkp_ctrl_stat (
     input  wire         sb_stat_vld,
     output wire         sb_stat_rdy,
     input  wire [ 63:0] sb_stat_data,
+    input  wire [  7:0] sb_stat_user,
     input  wire         wr_stat_vld,
     output wire         wr_stat_rdy,
     input  wire [ 63:0] wr_stat_data,
     output wire         m_stat_tvalid,
     input  wire         m_stat_tready,
     output wire [ 63:0] m_stat_tdata,
+    output wire [  7:0] m_stat_tuser,
     // Equalizer error power
     input  wire         eq_mse_vld,
     input  wire [ 15:0] eq_mse,
@@ -51,6 +53,7 @@ module kkp_ctrl_stat (
   wire        take_wr;
   wire        take;
   wire [63:0] take_data;
+  wire [ 7:0] take_user;
   wire        head_last;
   /* verilator lint_off UNUSEDSIGNAL */  // output pair level is not needed
   wire [ 1:0] out_level;
@@ -63,6 +66,7 @@ module kkp_ctrl_stat (
   assign take_wr     = wr_stat_vld && wr_stat_rdy;
   assign take        = take_rd || take_wr;
   assign take_data   = ord_write ? wr_stat_data : sb_stat_data;
+  assign take_user   = ord_write ? 8'd0 : sb_stat_user;
   assign head_last   = (taken_q + 9'd1) == ord_count;
 
   // A command of count zero has no sector and leaves the order once dispatched
@@ -78,17 +82,17 @@ module kkp_ctrl_stat (
 
   // Output register pair, so that no ready passes straight through
   kkp_fifo #(
-      .WIDTH(64),
+      .WIDTH(72),
       .DEPTH(2)
   ) u_out (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_vld  (take),
       .in_rdy  (out_in_rdy),
-      .in_data (take_data),
+      .in_data ({take_user, take_data}),
       .out_vld (m_stat_tvalid),
       .out_rdy (m_stat_tready),
-      .out_data(m_stat_tdata),
+      .out_data({m_stat_tuser, m_stat_tdata}),
       .level   (out_level)
   );
 

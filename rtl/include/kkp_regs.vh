@@ -10,7 +10,7 @@
 // ---------------------------------------------------------------------------
 localparam [15:0] KKP_ID_CODE       = 16'h4B4B;
 localparam [7:0]  KKP_RELEASE_MAJOR = 8'd1;
-localparam [7:0]  KKP_RELEASE_MINOR = 8'd1;
+localparam [7:0]  KKP_RELEASE_MINOR = 8'd2;
 
 // ---------------------------------------------------------------------------
 // Register addresses (byte offsets, 32-bit registers)
@@ -26,6 +26,8 @@ localparam [11:0] KKP_R_ERR_GATE    = 12'h01C;
 localparam [11:0] KKP_R_ERR_CMD     = 12'h020;
 localparam [11:0] KKP_R_ERR_ABORT   = 12'h024;
 localparam [11:0] KKP_R_SNR_THR     = 12'h028;
+localparam [11:0] KKP_R_AVG_STAT    = 12'h030;
+localparam [11:0] KKP_R_AVG_LBA     = 12'h034;
 
 localparam [11:0] KKP_R_TA_THR      = 12'h040;
 localparam [11:0] KKP_R_TA_GUARD    = 12'h044;
@@ -82,6 +84,8 @@ localparam integer KKP_C_COUNT_LSB  = 45;  // [53:45] 1 to 256
 localparam integer KKP_C_SPLIT      = 44;  // [44]
 localparam integer KKP_C_SSECT_LSB  = 36;  // [43:36]
 localparam integer KKP_C_SBYTE_LSB  = 23;  // [35:23]
+localparam integer KKP_C_KEEP       = 22;  // read only
+localparam integer KKP_C_AVG        = 21;  // read only
 localparam integer KKP_C_WEDGE_LSB  = 44;  // [59:44] servo wedge number
 
 // ---------------------------------------------------------------------------
@@ -106,6 +110,25 @@ localparam integer KKP_F_ILLEGAL    = 6;
 localparam integer KKP_F_ABORTED    = 7;
 localparam integer KKP_F_WFAULT     = 8;
 localparam integer KKP_FLAGS        = 10;
+
+// ---------------------------------------------------------------------------
+// Averaging store status and the status word's user field
+// ---------------------------------------------------------------------------
+localparam integer KKP_CTRL_ABORT     = 0;   // CTRL bits, write only
+localparam integer KKP_CTRL_STAT_CLR  = 1;
+localparam integer KKP_CTRL_ERR_CLR   = 2;
+localparam integer KKP_CTRL_AVG_CLR   = 3;
+localparam integer KKP_AS_READS_LSB   = 0;   // AVG_STAT[3:0]   reads in the store
+localparam integer KKP_AS_CLR_PEND    = 8;   // AVG_STAT[8]     clear pending
+localparam integer KKP_AS_LBA_LSB     = 16;  // AVG_STAT[31:16] store LBA bits 47:32
+localparam integer KKP_AVG_READS_MAX  = 8;   // reads the store can hold
+
+localparam integer KKP_U_READS_LSB    = 0;   // [3:0] reads combined
+localparam integer KKP_U_USED         = 4;
+localparam integer KKP_U_UPDATED      = 5;
+localparam integer KKP_U_FULL         = 6;
+localparam integer KKP_U_BUSY         = 7;
+localparam integer KKP_U_W            = 8;
 
 // ---------------------------------------------------------------------------
 // Servo registers and result word

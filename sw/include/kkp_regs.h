@@ -21,6 +21,8 @@
 #define KKP_R_ERR_CMD         0x020u
 #define KKP_R_ERR_ABORT       0x024u
 #define KKP_R_SNR_THR         0x028u
+#define KKP_R_AVG_STAT        0x030u
+#define KKP_R_AVG_LBA         0x034u
 
 #define KKP_R_TA_THR          0x040u
 #define KKP_R_TA_GUARD        0x044u
@@ -56,7 +58,7 @@
 /* ---------------------------------------------------------------------------
  * Register fields
  * --------------------------------------------------------------------------- */
-#define KKP_ID_VALUE          0x4B4B0101u   /* release 1.1 */
+#define KKP_ID_VALUE          0x4B4B0102u   /* release 1.2 */
 #define KKP_ID_CODE(v)        (((v) >> 16) & 0xFFFFu)
 #define KKP_ID_MAJOR(v)       (((v) >> 8) & 0xFFu)
 #define KKP_ID_MINOR(v)       (((v) >> 0) & 0xFFu)
@@ -69,6 +71,7 @@
 #define KKP_CTRL_ABORT        (1u << 0)
 #define KKP_CTRL_STAT_CLR     (1u << 1)
 #define KKP_CTRL_ERR_CLR      (1u << 2)
+#define KKP_CTRL_AVG_CLR      (1u << 3)
 
 #define KKP_STATUS_OUTSTANDING(v) (((v) >> 0) & 0xFu)
 #define KKP_STATUS_QUEUED(v)      (((v) >> 4) & 0xFu)
@@ -91,6 +94,11 @@
 
 #define KKP_ZONE_CMD_IDX_MASK 0x3Fu
 #define KKP_ZONE_CMD_READ     (1u << 8)
+
+#define KKP_AVG_STAT_READS(v)    (((v) >> 0) & 0xFu)      /* 0 when the store is empty */
+#define KKP_AVG_STAT_CLR_PEND     (1u << 8)
+#define KKP_AVG_STAT_LBA_HI(v)   (((v) >> 16) & 0xFFFFu)  /* store LBA bits 47:32 */
+#define KKP_AVG_READS_MAX        8u
 
 #define KKP_STAT_SNR_LAST(v)  ((int16_t)((v) & 0xFFFFu))          /* LSB 1/16 dB */
 #define KKP_STAT_SNR_MIN(v)   ((int16_t)(((v) >> 16) & 0xFFFFu))  /* 0x7FFF when none */
@@ -142,6 +150,8 @@
 #define KKP_C_SPLIT_SHIFT     44u
 #define KKP_C_SSECT_SHIFT     36u
 #define KKP_C_SBYTE_SHIFT     23u
+#define KKP_C_KEEP            (1ull << 22)  /* read only, count 1 */
+#define KKP_C_AVG             (1ull << 21)  /* read only, count 1 */
 #define KKP_C_WEDGE_SHIFT     44u
 #define KKP_C_LBA_MASK        0x0000FFFFFFFFFFFFull
 
@@ -183,6 +193,13 @@
 #define KKP_F_ILLEGAL         (1u << 6)
 #define KKP_F_ABORTED         (1u << 7)
 #define KKP_F_WFAULT          (1u << 8)
+
+/* User field (m_stat_tuser) of a keep or avg read, zero for every other sector */
+#define KKP_U_READS(u)        ((uint32_t)((u) & 0xFu))   /* reads combined in the decoder loads */
+#define KKP_U_USED            (1u << 4)
+#define KKP_U_UPDATED         (1u << 5)
+#define KKP_U_FULL            (1u << 6)
+#define KKP_U_BUSY            (1u << 7)
 
 /* ---------------------------------------------------------------------------
  * Servo result words

@@ -45,6 +45,7 @@ module kkp_top #(
     output wire                           m_stat_tvalid,
     input  wire                           m_stat_tready,
     output wire [63:0]                    m_stat_tdata,
+    output wire [7:0]                     m_stat_tuser,
 
     // read data
     output wire                           m_rdata_tvalid,
@@ -112,10 +113,15 @@ module kkp_top #(
   wire [255:0]                 ctl_zone;
   wire                         ctl_fd_vld;
   wire                         ctl_fd_rdy;
-  wire [63:0]                  ctl_fd_data;
+  wire [79:0]                  ctl_fd_data;
   wire                         sb_stat_vld;
   wire                         sb_stat_rdy;
   wire [63:0]                  sb_stat_data;
+  wire [7:0]                   sb_stat_user;
+  wire                         av_clr;
+  wire [3:0]                   av_reads;
+  wire [47:0]                  av_lba;
+  wire                         av_clr_pend;
   wire                         ctl_wr_gate;
   wire                         ctl_wr_cmd_first;
   wire                         ctl_wd_vld;
@@ -249,6 +255,7 @@ module kkp_top #(
   wire [31:0]                  dj_lba;
   wire [3:0]                   dj_iters;
   wire                         dj_final;
+  wire [2:0]                   dj_shift;
   wire                         dj_abort;
   wire                         dj_done;
   wire                         dj_ok;
@@ -257,6 +264,7 @@ module kkp_top #(
   wire [3:0]                   dj_iters_used;
   wire                         dl_req;
   wire [6:0]                   dl_col;
+  wire                         dl_own;
   wire                         dl_gnt;
   wire                         dl_vld;
   wire [2303:0]                dl_data;
@@ -314,6 +322,7 @@ module kkp_top #(
       .m_stat_tvalid   (m_stat_tvalid),
       .m_stat_tready   (m_stat_tready),
       .m_stat_tdata    (m_stat_tdata),
+      .m_stat_tuser    (m_stat_tuser),
       .rd_gate         (rd_gate),
       .wr_gate         (wr_gate),
       .servo_gate      (servo_gate),
@@ -327,6 +336,11 @@ module kkp_top #(
       .sb_stat_vld     (sb_stat_vld),
       .sb_stat_rdy     (sb_stat_rdy),
       .sb_stat_data    (sb_stat_data),
+      .sb_stat_user    (sb_stat_user),
+      .av_clr          (av_clr),
+      .av_reads        (av_reads),
+      .av_lba          (av_lba),
+      .av_clr_pend     (av_clr_pend),
       .ctl_wr_gate     (ctl_wr_gate),
       .ctl_wr_cmd_first(ctl_wr_cmd_first),
       .ctl_wd_vld      (ctl_wd_vld),
@@ -711,6 +725,7 @@ module kkp_top #(
       .dj_lba        (dj_lba),
       .dj_iters      (dj_iters),
       .dj_final      (dj_final),
+      .dj_shift      (dj_shift),
       .dj_abort      (dj_abort),
       .dj_done       (dj_done),
       .dj_ok         (dj_ok),
@@ -718,6 +733,7 @@ module kkp_top #(
       .dj_unsat      (dj_unsat),
       .dl_req        (dl_req),
       .dl_col        (dl_col),
+      .dl_own        (dl_own),
       .dl_gnt        (dl_gnt),
       .dl_vld        (dl_vld),
       .dl_data       (dl_data),
@@ -735,7 +751,12 @@ module kkp_top #(
       .m_rdata_tlast (m_rdata_tlast),
       .sb_stat_vld   (sb_stat_vld),
       .sb_stat_rdy   (sb_stat_rdy),
-      .sb_stat_data  (sb_stat_data)
+      .sb_stat_data  (sb_stat_data),
+      .sb_stat_user  (sb_stat_user),
+      .av_clr        (av_clr),
+      .av_reads      (av_reads),
+      .av_lba        (av_lba),
+      .av_clr_pend   (av_clr_pend)
   );
 
   kkp_ldpc #(
@@ -748,6 +769,7 @@ module kkp_top #(
       .dj_lba       (dj_lba),
       .dj_iters     (dj_iters),
       .dj_final     (dj_final),
+      .dj_shift     (dj_shift),
       .dj_abort     (dj_abort),
       .dj_done      (dj_done),
       .dj_ok        (dj_ok),
@@ -756,6 +778,7 @@ module kkp_top #(
       .dj_iters_used(dj_iters_used),
       .dl_req       (dl_req),
       .dl_col       (dl_col),
+      .dl_own       (dl_own),
       .dl_gnt       (dl_gnt),
       .dl_vld       (dl_vld),
       .dl_data      (dl_data),

@@ -1371,7 +1371,7 @@ module tb_kkp_top #(
 
     reg_read(KKP_R_ID, id_value);
     $display("[tb] ID 0x%08h", id_value);
-    if (id_value !== 32'h4B4B_0101) tb_fail($sformatf("ID 0x%08h, expected 0x4B4B0101", id_value));
+    if (id_value !== 32'h4B4B_0102) tb_fail($sformatf("ID 0x%08h, expected 0x4B4B0102", id_value));
     reg_expect(KKP_R_BUILD, {8'd8, 8'(SLOTS), 8'(LANES), 8'(READERS)});
     reg_unmapped(12'h300);
 

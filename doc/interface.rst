@@ -340,7 +340,9 @@ not 1, 2 or 3 is taken as a one-word command and dropped. It is counted in
 ``ERR_CMD`` and sets ``IRQ_STAT.CMD``. No status word is sent for it.
 
 A read or write is outstanding from the cycle its second word is taken until its
-last status word has left on ``m_stat``. At most eight reads and writes (QDEPTH,
+last status word has left on ``m_stat``. A read or write of count zero has no status
+word, and is outstanding until it has been dispatched and the last status word of
+every earlier command has been merged. At most eight reads and writes (QDEPTH,
 reported in ``BUILD``) may be outstanding. Within that limit, and while fewer than
 four servo commands wait for their servo gates, ``s_cmd_tready`` is never low. The
 second word of a ninth outstanding read or write is held off, at most until the

@@ -162,8 +162,9 @@ zone entry of the active command is driven on ``ctl_zone`` (256 bits) from its
 dispatch until the next dispatch.
 
 With each rise of ``ctl_rd_gate``, and for every read sector that will have no
-fragment, ``kkp_ctrl`` pushes a 64-bit descriptor to ``kkp_sbuf`` (``ctl_fd_vld``,
-``ctl_fd_rdy``, ``ctl_fd_data``). The descriptors stay in command order.
+fragment, ``kkp_ctrl`` pushes an 80-bit descriptor to ``kkp_sbuf`` (``ctl_fd_vld``,
+``ctl_fd_rdy``, ``ctl_fd_data``). The descriptors stay in command order. Their
+fields are listed in the following table.
 
 ========= ============ ============================================================
 Bits      Field        Meaning
@@ -178,8 +179,24 @@ Bits      Field        Meaning
 50        aborted      Report the sector with the aborted flag
 54:51     budget       Global-iteration budget of the zone
 55        cmd_first    First fragment of a command
-63:56     reserved     Written as zero and ignored
+56        keep         The command's keep field
+57        avg          The command's avg field
+58        wevent       Write event (below), no sector
+63:59     reserved     Written as zero and ignored
+79:64     lba_high     Bits 47:32 of the sector's LBA
 ========= ============ ============================================================
+
+The LBA of sector ``k`` is the command's 48-bit LBA plus ``k``, carried into
+``lba_high``. The keep and avg bits are those of the command, also on the
+descriptors of an illegal or aborted sector, and are zero for a write.
+
+At the rise of ``ctl_wr_gate`` for the first fragment of each sector of a legal
+write, ``kkp_ctrl`` also pushes a write event on this port. It has ``wevent``
+set, the sector's LBA in bits 31:0 and 79:64, and every other bit zero.
+``kkp_sbuf`` takes it with no slot, no release entry and no fragment, and uses it
+only to order the emptying of the averaging store after a rewrite (Kokopu-RDC
+Numerics: Sector Buffer). An illegal write sends no write event, and neither does
+a write sector aborted before its first gate.
 
 The descriptor carries no sector time. The sector buffer forms it in whole cycles
 from the zone entry on ``ctl_zone``, as the Kokopu-RDC Numerics: Sector Buffer
@@ -190,7 +207,9 @@ Read status
 
 ``kkp_sbuf`` hands each read sector's status word to ``kkp_ctrl`` after its last
 data beat (``sb_stat_vld``, ``sb_stat_rdy``, ``sb_stat_data``), and ``kkp_ctrl``
-merges them with write statuses onto ``m_stat`` in command order.
+merges them with write statuses onto ``m_stat`` in command order. The 8-bit user
+field ``sb_stat_user`` is valid with ``sb_stat_vld`` and travels with its status
+word to ``m_stat_tuser``, which is zero with every write status.
 
 Descriptor queues
 -----------------
@@ -198,7 +217,9 @@ Descriptor queues
 Each descriptor port has a four-entry queue in ``kkp_ctrl``. A descriptor pushed
 at a gate rise must find room in it, so ``kkp_sbuf`` and ``kkp_wr`` each take a
 descriptor before four more fragments of their kind have started, and a bound
-assertion checks it. Abort descriptors wait for room. A descriptor with
+assertion checks it. Write events count as read fragments in this rule. Reads
+and writes are never dispatched together, so the read port is pushed at most once
+in a cycle. Abort descriptors wait for room. A descriptor with
 ``nocap`` and ``second`` set closes a split sector whose first fragment was taken
 before an abort, and that sector is reported aborted.
 
@@ -253,6 +274,11 @@ on). The fields inside are defined by the unit that uses them, in its numerics
 chapter. Each is a register that takes a new value in the cycle after the APB
 write completes on the ``clk`` side. The soft detector's table is written through
 ``cfg_np_wr``, ``cfg_np_idx`` and ``cfg_np_data``.
+
+A write of one to ``CTRL.AVG_CLR`` gives a one-cycle pulse on ``av_clr`` to
+``kkp_sbuf``. The sector buffer returns the averaging store's state as registers
+(``av_reads`` of 4 bits, ``av_lba`` of 48 bits and ``av_clr_pend``), which
+``AVG_STAT`` and ``AVG_LBA`` read as they stand at the access.
 
 Decoder job interface
 ---------------------

@@ -71,7 +71,7 @@ sd_sof             in     1              First LLR group of a fragment
 sd_eof             in     1              Last LLR group of a fragment
 ctl_fd_vld         in     1              Descriptor valid
 ctl_fd_rdy         out    1              Descriptor ready
-ctl_fd_data        in     64             Descriptor
+ctl_fd_data        in     80             Descriptor
 ctl_zone           in     256            Zone entry of the active command, step in bits 23:0
 cfg_dec_cfg        in     32             Decoder configuration register
 dj_start           out    1              Start a decoder pass (pulse)
@@ -79,6 +79,7 @@ dj_slot            out    2              Slot of the pass
 dj_lba             out    32             LBA of the sector
 dj_iters           out    4              Local iterations of the pass
 dj_final           out    1              Final pass, no extrinsic write-out
+dj_shift           out    3              Shift ``s`` of a combining pass, 0 otherwise
 dj_abort           out    1              End the pass at once (pulse)
 dj_done            in     1              Pass complete (pulse)
 dj_ok              in     1              Syndrome satisfied
@@ -86,6 +87,7 @@ dj_crc_ok          in     1              CRC passed
 dj_unsat           in     12             Unsatisfied checks of the pass's hard decisions
 dl_req             in     1              LLR column read request
 dl_col             in     7              Column, 0 to 95
+dl_own             in     1              Request for the slot's own column (write-out)
 dl_gnt             out    1              Request granted
 dl_vld             out    1              Column data valid
 dl_data            out    2304           Column, row ``r`` at ``[6r +: 6]``
@@ -104,6 +106,11 @@ m_rdata_tlast      out    1              Last beat of a sector
 sb_stat_vld        out    1              Status word valid
 sb_stat_rdy        in     1              Status word ready
 sb_stat_data       out    64             Status word
+sb_stat_user       out    8              Status user bits, valid with ``sb_stat_vld``
+av_clr             in     1              Clear the averaging store (pulse)
+av_reads           out    4              Reads in the averaging store
+av_lba             out    48             LBA of the averaging store
+av_clr_pend        out    1              Store clear pending
 it_pk_vld          out    1              Iterative detector input group valid
 it_pk_cnt          out    4              Bauds in the group
 it_pk_smp          out    LANES*8        Stored equalized samples
@@ -263,7 +270,9 @@ column is written to the slot's LLR RAM when the first LLR of a later column
 arrives, or at the end of the sector's capture. A column that is written has zeros
 in every row that no LLR reached. The register carries over from the first
 fragment of a split sector to its second, so the column that holds the split point
-is written once, with the rows of both fragments.
+is written once, with the rows of both fragments. A column written to the slot of
+the staging region's owner is written to the staging region in the same cycle
+(section "Soft averaging").
 
 Written columns and zero columns
 --------------------------------
@@ -307,8 +316,10 @@ Descriptor intake
 -----------------
 
 Descriptors arrive on ``ctl_fd_*`` in command order, one for each fragment and one
-for each sector that has no fragment. The fields used are lba, split_bytes, split,
-second, discard, nocap, illegal, aborted and budget. Descriptors enter a queue of two
+for each sector that has no fragment, and one write event for the first fragment
+of each write sector. The fields used are lba, split_bytes, split, second,
+discard, nocap, illegal, aborted, budget, keep (bit 56), avg (bit 57), wevent (bit
+58) and the LBA bits 47:32 (bits 79:64). Descriptors enter a queue of two
 entries, and ``ctl_fd_rdy`` is a register that is high while that queue has room
 for one more. The intake takes the head of the queue one cycle after its handshake
 at the earliest, and one descriptor per cycle unless a queue it needs is full. The
@@ -328,12 +339,19 @@ Second fragment                              Queue the fragment for the sector o
                                              fragment (dropped if that one was)
 Second fragment with nocap                   Close the split sector without its second fragment
 Second fragment with no split pending        Queue a dropped fragment
+Write event                                  Pass the 48-bit LBA to the store order. No slot,
+                                             fragment or release entry
 ============================================ ====================================================
 
 An overrun sector is not captured. Its fragments are dropped and it is released
 with the overrun flag. The illegal and aborted bits of a descriptor are copied into
 the sector's flags. A sector with the illegal, aborted or overrun flag is never
 decoded and its data beats are zero.
+
+An allocation passes the sector's keep and avg bits and its 48-bit LBA to the store
+order, which takes the staging decision in the same cycle (section "Soft
+averaging"). A write event is taken only while the store order can hold it, and
+waits at the head of the descriptor queue otherwise.
 
 A split sector waits for its second fragment. When any descriptor other than a
 second fragment arrives instead, the intake first closes the pending split sector,
@@ -412,7 +430,12 @@ Column loads
 
 The decoder requests LLR columns of the pass's slot with ``dl_req`` and ``dl_col``.
 A request is taken in a cycle with ``dl_req`` and ``dl_gnt`` high, and its column
-is presented on ``dl_data`` with ``dl_vld`` two cycles later, in request order.
+is presented on ``dl_data`` with ``dl_vld`` three cycles later, in request order.
+``dl_own`` qualifies the request. It is low for the loads at the start of a pass,
+which return the combination of section "Soft averaging" when ``dj_shift`` is not
+zero, and high for the write-out re-reads, which always return the slot's own
+column.
+
 ``dl_gnt`` does not depend on ``dl_req``. It is low outside a pass, in the cycle
 after an extrinsic column is taken, in the cycle after an iterative column is
 taken for the same slot, and in the cycles of the port round that are not its own
@@ -985,7 +1008,9 @@ on ``m_rdata``, with ``m_rdata_tlast`` on the last, then one status word on
 ``64*(k mod 6)`` to ``64*(k mod 6) + 63``. Beats of a sector without a decoder
 result are zero. Beats leave at one per cycle while ``m_rdata_tready`` is high.
 
-The status word is presented in the cycle after the last beat is taken. When the
+The status word is presented in the cycle after the last beat is taken, or, for a
+slotted sector whose store step has not yet ended, in the cycle after it ends.
+``sb_stat_user`` is presented with it. When the
 next sector is final, its first beat is presented two cycles after the status word
 is taken if its beats are zero, and four cycles after if they are read from the
 decoded region. A sector that becomes final at the head of the release queue
@@ -1025,10 +1050,11 @@ LLR group in cycle ``u``                       Placed in the assembly register a
                                                ``u + 3``
 Last LLR group of a sector in cycle ``u``      Sector final or queued at end of ``u + 5``
                                                (``u + 6`` across a column start)
-Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 2``
+Column request granted in cycle ``t``          ``dl_vld`` in cycle ``t + 3``
 Decoded or extrinsic handshake in cycle ``t``  RAM written at end of ``t + 1``
 ``dj_done`` in cycle ``e``                     Sector final from cycle ``e + 1``
-Last beat taken in cycle ``t``                 ``sb_stat_vld`` in cycle ``t + 1``
+Last beat taken in cycle ``t``, store step     ``sb_stat_vld`` in cycle ``t + 1``
+ended
 Status word taken in cycle ``t``               Slot free from cycle ``t + 1``
 Descriptor accepted in cycle ``t``             Slot marked busy from cycle ``t + 2``, and
                                                excluded from allocation from ``t + 1``
@@ -1051,13 +1077,150 @@ Iterative column request granted in cycle      ``ir_vld`` in cycle ``t + 2``
 Iterative column taken in cycle ``t``          RAM written at end of ``t + 1``
 ============================================== ===========================================
 
+Soft averaging
+==============
+
+Store and staging region
+------------------------
+
+The averaging store and the staging region sit beside the slots and outside the
+slot pool. Both are one-port RAMs behind ``kkp_ram_sp``, listed in the following
+table.
+
+================ ==================== ===== ========================= ============================
+Region           Word                 Words Module (RAM instance)     Clients
+================ ==================== ===== ========================= ============================
+Store            384 sums of 9 bits   96    ``kkp_sbuf_store``        Decoder loads read, sweeps
+                                            (``u_store.u_ram``)       read and write
+Staging          one LLR column       96    ``kkp_sbuf_stage``        LLR capture writes, sweeps
+                                            (``u_stage.u_ram``)       read
+================ ==================== ===== ========================= ============================
+
+Row ``r`` of a store word is the signed sum ``S[q]`` at bits ``[9r +: 9]``, for
+codeword position ``q = 384k + r`` of column ``k``. The store also holds its
+48-bit LBA and the read count ``c`` (0 to 8) in registers, and the staging region
+a written flag per column. A clk reset sets ``c`` and the LBA to zero, clears the
+written flags, frees the staging region and drops a pending clear. RAM contents
+are not reset. A store column is read only while ``c`` is not zero, and a staging
+column whose flag is clear reads as zero.
+
+Staging
+-------
+
+A keep sector takes the staging region when the descriptor of its first fragment
+is accepted and the region is free. The written flags are cleared then. Every
+column that the LLR capture then writes to the sector's slot is written to the
+staging region in the same cycle, with the same index and data, and sets its
+flag. Extrinsic and iterative-detector column writes never reach the staging
+region, so it holds the streaming LLRs exactly. A keep sector that finds the
+region taken is not kept (tuser busy). An overrun keep sector has no slot and is
+not kept, and its busy bit is clear.
+
+Store steps
+-----------
+
+Each keep sector has one store step, made in command order among the keep
+sectors. The step of a sector starts when the sector is final, every older avg
+sector is final, every older store step has ended and no sweep runs. The step is
+chosen as follows, with ``X`` the sector's LBA.
+
+=============================================== =============================================
+Sector                                          Step
+=============================================== =============================================
+Kept, failed, a fragment aligned, ``c = 8`` and Full. The store is unchanged
+the store's LBA equal to ``X``
+Kept, failed, a fragment aligned, otherwise     Sweep. The sector reports updated
+Converged (ok set), kept or not                 ``c = 0`` when ``c > 0`` and the LBA is ``X``
+Any other                                       None
+=============================================== =============================================
+
+A sweep reads each column ``k`` of the staging region and of the store and
+writes the store column back, two cycles of the store's port per column, in
+column order. With ``E`` true when ``c = 0`` or the store's LBA differs from
+``X``, every position becomes
+
+``S'[q] = (E ? 0 : S[q]) + G[q]``
+
+with ``G[q]`` the staging LLR (zero in a column whose flag is clear), as a 9-bit
+signed sum. At most eight reads of -32 to 31 are summed, so no saturation is
+needed. At the end of the sweep the store takes LBA ``X`` and ``c`` becomes 1 when
+``E`` and ``c + 1`` otherwise. The staging region is free once the step has ended,
+or at once when the step is none.
+
+Combination
+-----------
+
+At the start of an avg sector's first decoder pass the store is used when ``c >
+0`` and the store's LBA equals the sector's. With ``n = c + 1`` reads combined
+the shift is ``s = ceil(log2 n)``, given in the following table, and ``s = 0``
+when the store is not used. The sector's descriptor keeps the used bit, ``n``
+and ``s`` for all of its passes, and ``dj_shift`` carries ``s``.
+
+=============== ===== ===== ===== ===== ===== ===== ===== =====
+``c``           1     2     3     4     5     6     7     8
+=============== ===== ===== ===== ===== ===== ===== ===== =====
+``n``           2     3     4     5     6     7     8     9
+``s``           1     2     2     3     3     3     3     4
+=============== ===== ===== ===== ===== ===== ===== ===== =====
+
+Every load of a pass with ``s > 0`` (a request with ``dl_own`` low) returns, at
+each position, with ``L`` the slot's channel LLR (zero in a column whose flag is
+clear),
+
+``v = S[q] + L`` (10 bits, signed), ``r = (v + 2^(s-1)) >> s`` (arithmetic shift,
+so rounding is half up), and the loaded value is ``r`` clamped to -31 to 31.
+
+A request with ``dl_own`` high, and every request of a pass with ``s = 0``,
+returns ``L`` unchanged, as in release 1.0. The decoder's extrinsic write-out
+after a non-final pass is ``clamp((APP << s) - L, -31, 31)`` with ``L`` re-read
+with ``dl_own`` high (Kokopu-RDC Numerics: LDPC Decoder, section "Extrinsic
+LLRs"). The iterative detector is unchanged and replaces ``L`` in the slot, so
+the next pass combines the store with this read's newer channel LLRs.
+
+The store is read in the grant cycle ``t`` together with the slot's LLR RAM, and
+the combination is one more register stage, so ``dl_vld`` rises in cycle
+``t + 3`` for every request, combining or not.
+
+Waits and empties
+-----------------
+
+An avg sector's first decoder pass starts only when every older keep sector's
+store step has ended, every older empty of a rewritten LBA has been applied and
+no sweep runs. The sector stays ready meanwhile and the scheduler serves other
+sectors by its usual rules. Its deadline runs as usual, so a sector held past it
+is final with the forced flag.
+
+A write sector of a legal write command reaches the sector buffer as a write
+event with its LBA ``X``. Every allocated slot whose sector is keep or avg with
+LBA ``X`` is then marked. A marked slot applies ``c = 0`` (when ``c > 0`` and the
+store's LBA is ``X``) once its own store step has ended, or once it is final for
+an avg sector without keep. With no marked slot the empty is applied at once, or
+held until the running sweep ends, and a further write event waits in the
+descriptor queue while one empty is held. An avg sector's first pass also waits
+while an older slot carries a mark that has not been applied or an empty is held.
+
+A firmware clear is pending while a sweep runs, or while an avg sector that used
+the store has started a pass and is not final (including the cycle of that
+start). It sets ``c = 0`` in the first cycle in which neither holds. A second
+clear while one is pending merges with it.
+
+Status
+------
+
+``sb_stat_user`` carries each slotted sector's ``m_stat_tuser`` (Kokopu-RDC
+Interface Specification, section "Status words") and is zero for slotless
+sectors and for sectors without keep or avg. The status word of a keep sector
+waits until its store step has ended. Every older sector is final by the time
+this sector's release starts, so the step waits at most for one older sweep and
+ends well within the 512 data beats while ``m_rdata`` is not held.
+
 Assertions
 ==========
 
 The bound checkers assert the following:
 
 * every handshake holds its valid and data until taken, and column data returns
-  exactly two cycles after its grant,
+  exactly three cycles after its grant,
 * the capture never writes past a slot's regions, nor into a slot that is not
   capturing,
 * a slot is never allocated twice, and no two clients use one slot RAM in one cycle,

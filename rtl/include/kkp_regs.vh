@@ -112,9 +112,9 @@ localparam integer KKP_F_WFAULT     = 8;
 localparam integer KKP_FLAGS        = 10;
 
 // ---------------------------------------------------------------------------
-// Averaging store status and the status word's user field
+// CTRL bits, averaging store status and the status user field
 // ---------------------------------------------------------------------------
-localparam integer KKP_CTRL_ABORT     = 0;   // CTRL bits, write only
+localparam integer KKP_CTRL_ABORT     = 0;   // write only
 localparam integer KKP_CTRL_STAT_CLR  = 1;
 localparam integer KKP_CTRL_ERR_CLR   = 2;
 localparam integer KKP_CTRL_AVG_CLR   = 3;

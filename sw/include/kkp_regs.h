@@ -95,10 +95,10 @@
 #define KKP_ZONE_CMD_IDX_MASK 0x3Fu
 #define KKP_ZONE_CMD_READ     (1u << 8)
 
-#define KKP_AVG_STAT_READS(v)    (((v) >> 0) & 0xFu)      /* 0 when the store is empty */
+#define KKP_AVG_STAT_READS(v)     (((v) >> 0) & 0xFu)      /* 0 when the store is empty */
 #define KKP_AVG_STAT_CLR_PEND     (1u << 8)
-#define KKP_AVG_STAT_LBA_HI(v)   (((v) >> 16) & 0xFFFFu)  /* store LBA bits 47:32 */
-#define KKP_AVG_READS_MAX        8u
+#define KKP_AVG_STAT_LBA_HI(v)    (((v) >> 16) & 0xFFFFu)  /* store LBA bits 47:32 */
+#define KKP_AVG_READS_MAX         8u
 
 #define KKP_STAT_SNR_LAST(v)  ((int16_t)((v) & 0xFFFFu))          /* LSB 1/16 dB */
 #define KKP_STAT_SNR_MIN(v)   ((int16_t)(((v) >> 16) & 0xFFFFu))  /* 0x7FFF when none */

@@ -36,10 +36,12 @@
  *       valid makes them illegal: they keep the zone port of the command
  *       before them, a write still takes its beats and drives no NRZ, and
  *       every sector reports failed with the illegal flag.
- *   read zone=N count=C [split=S@B] [lba=L]
+ *   read zone=N count=C [split=S@B] [lba=L] [keep] [avg]
  *   write zone=N count=C [split=S@B] [lba=L]
  *       The default LBA is N * 65536. User data is a fixed function of the
- *       LBA and the data seed.
+ *       LBA and the data seed. keep and avg set bits 22 and 21 of the first
+ *       command word (see "Soft averaging" below). A read with either of
+ *       them and a count other than 1 is illegal. A write takes neither.
  *   write zone=N count=C [split=S@B] [lba=L] stop=F
  *   read zone=N count=C [split=S@B] [lba=L] stop=F
  *       A command whose fragments from F on get no gate, so that an abort or
@@ -147,6 +149,15 @@
  *       Precompensation code of a transition, indexed by 2 * (transition on
  *       the bit before) + (transition on the bit after); default 0,0,1,2.
  *       Also an APB write of PCOMP with the same table.
+ *   avg clear
+ *       An APB write of CTRL with AVG_CLR (bit 3) set. A "reg 0x008=V" line
+ *       with bit 3 of V set is a clear as well.
+ *   avg stat
+ *       APB reads of AVG_STAT and AVG_LBA. Their expected values are the
+ *       store as the model holds it when each read is taken with
+ *       kkp_model_next, after the testbench's soft-averaging reports so far.
+ *       Give them after "wait status" unless the case reports every event
+ *       in time.
  */
 #ifndef KKP_MODEL_H
 #define KKP_MODEL_H
@@ -418,6 +429,128 @@ void kkp_model_watch(void *model, int streams);
  * when kkp_model_step is called once per clk cycle from the first cycle after
  * rst_n is released. */
 int kkp_model_exp_stream(void *model, int stream, unsigned int *rec);
+
+/* ---------------------------------------------------------------------------
+ * Soft averaging
+ * ---------------------------------------------------------------------------
+ *
+ * Sectors are capture sectors as for kkp_model_it_info. A keep or avg read
+ * has count 1, so each such sector is one command. The store moves in the
+ * model only at the events below, which the block's schedule decides and the
+ * testbench reports in the order the block shows them. Write sectors of legal
+ * writes empty the store by the specification's order rules, which fix them
+ * against every report, so they need none. Every report returns -1 with
+ * kkp_model_error set when it breaks a rule of the specification that the
+ * model can check, and the testbench must fail the test then.
+ *
+ * A keep sector's status word, beats and detector passes are known as for any
+ * read. An avg sector that can run a pass is decoded only at its
+ * kkp_model_avg_start, on the store as it then stands, so its status word and
+ * beats stay unknown until then (kkp_model_exp_stat returns 0).
+ */
+
+/* m_stat_tuser fields */
+#define KKP_AVG_READS   0x0F /* reads combined, 0 when no decoder pass ran  */
+#define KKP_AVG_USED    0x10 /* the loads combined the store                */
+#define KKP_AVG_UPDATED 0x20 /* a sweep added this keep sector's read       */
+#define KKP_AVG_FULL    0x40 /* store held 8 reads of the LBA, unchanged    */
+#define KKP_AVG_BUSY    0x80 /* not kept, the staging region was held        */
+
+/* Words of a store column (row r at [9r +: 9]) and of an LLR column (row r
+ * at [6r +: 6]), both two's complement, as bit vectors of 3,456 and 2,304
+ * bits. */
+#define KKP_STORE_WORDS 108
+#define KKP_COL_WORDS   72
+
+/* Fields of capture sector n: keep and avg bits, the full 48-bit LBA.
+ * Returns 1, 0 while the sector is not fed, -1 for an illegal read's sector
+ * (which has no capture number) or a number past the script. */
+int kkp_model_avg_info(void *model, long long sector, int *keep, int *avg, long long *lba);
+
+/* Report: keep sector n got a buffer slot at its capture start and took the
+ * staging region (kept 1), or found it held by an older keep sector that had
+ * not ended its store step (kept 0, busy). Needed for every keep sector with
+ * a slot before its store step; an overrun keep sector has no slot and no
+ * report. Errors: kept 1 while the previous owner is not final, kept 0 with
+ * no older owner, a sector that is not keep, a second report. */
+int kkp_model_avg_kept(void *model, long long sector, int kept);
+
+/* Report: the block made keep or avg sector n final after count global
+ * iterations, with the forced flag as given (the meaning of
+ * kkp_model_exp_choose). Call it when the sector becomes final in the block,
+ * before any later report, because the store step and the clear hold depend
+ * on it. A sector without a pass by nature (sync failure, overrun) needs no
+ * report. kkp_model_exp_choose of the sector later must give the same count
+ * and flag, or returns -1; called without this report it makes it. Returns
+ * 1, 0 while the model has not captured the sector, -1 on an error (count
+ * beyond the sector's run, an avg sector with a count above 0 that was never
+ * started, a second report that differs). */
+int kkp_model_avg_final(void *model, long long sector, int count, int forced);
+
+/* Report: avg sector n started its first decoder pass (dj_start), n = -1
+ * naming the oldest avg sector not yet started or final. The model makes
+ * every older store step and write empty, takes used, reads and shift from
+ * the store as it stands and runs the sector's global iterations on it.
+ * Errors: an older keep sector's step cannot be made yet (its final, its
+ * kept report or its sweep report is missing), the sector is not avg, or it
+ * was started or made final before. */
+int kkp_model_avg_start(void *model, long long sector);
+
+/* Report: the store began a step with sw_start and sw_lba = lba. Returns 1
+ * when the model's next store step sweeps the staged read into the store
+ * (updated), 2 when the store held 8 reads of that LBA and stays unchanged
+ * (full), -1 when the next step in command order is not the step of a failed
+ * owner with an aligned fragment of that LBA. After a return of 1 the
+ * store's columns, count and LBA below are those that the sweep writes. */
+int kkp_model_avg_sweep(void *model, long long lba);
+
+/* Report: a firmware clear took effect (the count became 0 by AVG_CLR).
+ * writes is the number of CTRL writes with AVG_CLR that had completed on the
+ * APB by then, counted from the start of the test, so that merged clears are
+ * applied once. Errors: no clear outstanding, writes beyond those handed out,
+ * or an avg sector that combined the store has started and is not yet
+ * reported final (the clear must be held). */
+int kkp_model_avg_clear(void *model, int writes);
+
+/* Store as the reports so far leave it: reads in the store (c), its 48-bit
+ * LBA, and 1 in pending while a clear write handed out by kkp_model_next
+ * has not been reported applied. Returns 1. */
+int kkp_model_avg_state(void *model, int *reads, long long *lba, int *pending);
+
+/* Column k (0 to 95) of the store sums as the reports so far leave it.
+ * Returns 1, or -1 for a column out of range. */
+int kkp_model_avg_store_col(void *model, int column, unsigned int *data);
+
+/* Averaging of capture sector n as its slot's descriptor holds it: used,
+ * reads combined (0 when no decoder pass ran, as in tuser) and the shift s
+ * of its loads and write-outs (dj_shift). Returns 1 when known, 0 while an
+ * avg sector waits for its start or a sector for its final count, -1 for a
+ * sector that does not exist. */
+int kkp_model_avg_sector(void *model, long long sector, int *used, int *reads, int *shift);
+
+/* Columns of decoder pass p (1 to passes of the unforced run) of capture
+ * sector n, for any decoded read sector:
+ *   load  the column returned for a load at the start of the pass (dl_own
+ *         low): the combination for an avg sector that uses the store, the
+ *         slot's channel LLRs otherwise.
+ *   chan  the slot's own channel LLRs during the pass (dl_own high, zero in
+ *         an unwritten column): the streaming detector's for pass 1, those of
+ *         detector pass p - 1 after.
+ *   ext   the extrinsic write-out of the pass, sat6((APP << s) - chan). It
+ *         exists for a pass below the budget that did not stop early (a
+ *         pass that converges on its final decisions also writes it out).
+ * Returns 1 with data, 0 while the sector is not decoded, -1 when there is
+ * no such pass or write-out. */
+int kkp_model_avg_load(void *model, long long sector, int pass, int column, unsigned int *data);
+int kkp_model_avg_chan(void *model, long long sector, int pass, int column, unsigned int *data);
+int kkp_model_avg_ext(void *model, long long sector, int pass, int column, unsigned int *data);
+
+/* m_stat_tuser expected with the status word at the head of the status
+ * queue (the next kkp_model_exp_stat word): 0 for write sectors and for reads
+ * with neither keep nor avg. Call it before kkp_model_exp_stat takes the
+ * word, and after kkp_model_exp_choose. Returns 1 with tuser, 0 while the
+ * head word or its store step is not known yet. */
+int kkp_model_exp_tuser(void *model, int *tuser);
 
 #ifdef __cplusplus
 }

@@ -52,6 +52,34 @@ package kkp_tb_pkg;
                                                input int frag, input int start,
                                                output bit [63:0] rec);
 
+  import "DPI-C" function int kkp_model_avg_info(input chandle m, input longint sector,
+                                                 output int keep, output int avg,
+                                                 output longint lba);
+  import "DPI-C" function int kkp_model_avg_kept(input chandle m, input longint sector,
+                                                 input int kept);
+  import "DPI-C" function int kkp_model_avg_final(input chandle m, input longint sector,
+                                                  input int count, input int forced);
+  import "DPI-C" function int kkp_model_avg_start(input chandle m, input longint sector);
+  import "DPI-C" function int kkp_model_avg_sweep(input chandle m, input longint lba);
+  import "DPI-C" function int kkp_model_avg_clear(input chandle m, input int writes);
+  import "DPI-C" function int kkp_model_avg_state(input chandle m, output int reads,
+                                                  output longint lba, output int pending);
+  import "DPI-C" function int kkp_model_avg_store_col(input chandle m, input int column,
+                                                      output bit [3455:0] data);
+  import "DPI-C" function int kkp_model_avg_sector(input chandle m, input longint sector,
+                                                   output int used, output int reads,
+                                                   output int shift);
+  import "DPI-C" function int kkp_model_avg_load(input chandle m, input longint sector,
+                                                 input int pass, input int column,
+                                                 output bit [2303:0] data);
+  import "DPI-C" function int kkp_model_avg_chan(input chandle m, input longint sector,
+                                                 input int pass, input int column,
+                                                 output bit [2303:0] data);
+  import "DPI-C" function int kkp_model_avg_ext(input chandle m, input longint sector,
+                                                input int pass, input int column,
+                                                output bit [2303:0] data);
+  import "DPI-C" function int kkp_model_exp_tuser(input chandle m, output int tuser);
+
   localparam int ACT_APB_WRITE = 1;
   localparam int ACT_APB_READ  = 2;
   localparam int ACT_APB_PEEK  = 3;
@@ -327,6 +355,11 @@ package kkp_tb_pkg;
                      word[59], word[57:48], word[47:44], word[43:32], word[31:0]);
   endfunction
 
+  function automatic string tuser_text(input bit [7:0] tuser);
+    return $sformatf("reads=%0d%s%s%s%s", tuser[3:0], tuser[4] ? " used" : "",
+                     tuser[5] ? " updated" : "", tuser[6] ? " full" : "", tuser[7] ? " busy" : "");
+  endfunction
+
   // ==========================================================================
   // CRC-32 of a sector's user data
   // ==========================================================================
@@ -381,7 +414,7 @@ package kkp_tb_pkg;
     longint    crc_checked;
 
     // Observed words that arrived before the model queued their expectation
-    bit [63:0] pend_stat  [$];
+    bit [71:0] pend_stat  [$];  // {tuser, word}
     bit [64:0] pend_rdata [$];
     bit [64:0] pend_servo [$];  // {tlast, word}
     bit [55:0] pend_nrz   [$];  // {write fragment, pcomp, data}
@@ -399,6 +432,8 @@ package kkp_tb_pkg;
     bit [31:0] sect_lba;
     longint    data_unpredicted;
     longint    stat_unpredicted;
+    longint    tuser_seen;
+    longint    tuser_errors;
 
     // Received data against the written data, per completed sector
     bit        writeback;
@@ -490,8 +525,8 @@ package kkp_tb_pkg;
     // ------------------------------------------------------------------------
     int read_stat_index;
 
-    function void got_stat(input bit [63:0] word);
-      pend_stat.push_back(word);
+    function void got_stat(input bit [63:0] word, input bit [7:0] tuser);
+      pend_stat.push_back({tuser, word});
       stat_seen++;
       match_stat();
     endfunction
@@ -500,12 +535,14 @@ package kkp_tb_pkg;
       longint    exp_word;
       longint    exp_mask;
       bit [63:0] got;
+      bit [7:0]  got_user;
+      int        exp_user;
       longint    sector;
       int        budget;
       int        passes;
       int        rc;
       while (pend_stat.size() != 0) begin
-        got = pend_stat[0];
+        got = pend_stat[0][63:0];
         if (got[63:60] == 4'h1) begin
           if (kkp_model_exp_read_info(model, sector, budget, passes) == 0) return;
           rc = kkp_model_exp_choose(model, int'(got[47:44]), int'(got[48+KKP_F_FORCED_BIT]));
@@ -516,8 +553,16 @@ package kkp_tb_pkg;
           check_iter_rules(got, sector, budget, passes);
           match_rdata();
         end
+        if (kkp_model_exp_tuser(model, exp_user) == 0) return;
         if (kkp_model_exp_stat(model, exp_word, exp_mask) == 0) return;
-        got = pend_stat.pop_front();
+        {got_user, got} = pend_stat.pop_front();
+        tuser_seen++;
+        if (got_user !== exp_user[7:0]) begin
+          tuser_errors++;
+          fail($sformatf("m_stat_tuser of LBA %0d: expected 0x%02h (%s), seen 0x%02h (%s)",
+                         got[31:0], exp_user[7:0], tuser_text(exp_user[7:0]), got_user,
+                         tuser_text(got_user)));
+        end
         if (exp_mask != -1) stat_unpredicted++;
         if ((got & exp_mask) !== (exp_word & exp_mask)) begin
           fail($sformatf("m_stat word %0d: expected %s (mask %h), seen %s",
@@ -740,6 +785,8 @@ package kkp_tb_pkg;
       $display("[%s] status %0d (ok %0d, failed %0d), beats %0d, servo %0d, nrz %0d, ok CRCs %0d, errors %0d",
                name, stat_seen, sectors_ok, sectors_failed, beats_seen, servo_seen, nrz_seen,
                crc_checked, errors);
+      $display("[%s] m_stat_tuser: %0d compared with the model, %0d mismatches", name, tuser_seen,
+               tuser_errors);
       if (nrz_cut_words != 0)
         $display("[%s] %0d NRZ words of faulted write fragments not driven", name, nrz_cut_words);
       if (writeback)

@@ -22,6 +22,7 @@ module kkp_top_chk #(
     input wire        m_stat_tvalid,
     input wire        m_stat_tready,
     input wire [63:0] m_stat_tdata,
+    input wire [7:0]  m_stat_tuser,
     input wire        m_rdata_tvalid,
     input wire        m_rdata_tready,
     input wire [63:0] m_rdata_tdata,
@@ -286,10 +287,17 @@ module kkp_top_chk #(
   end
 
   a_stat_hold : assert property (@(posedge clk) disable iff (!rst_n)
-      m_stat_tvalid && !m_stat_tready |=> m_stat_tvalid && $stable(m_stat_tdata))
+      m_stat_tvalid && !m_stat_tready |=> m_stat_tvalid && $stable({m_stat_tuser, m_stat_tdata}))
   else begin
     chk_errors++;
     $error("m_stat dropped or changed before it was taken");
+  end
+
+  a_stat_user_write : assert property (@(posedge clk) disable iff (!rst_n)
+      m_stat_tvalid && m_stat_tdata[63:60] == 4'h2 |-> m_stat_tuser == 8'h00)
+  else begin
+    chk_errors++;
+    $error("write status with m_stat_tuser 0x%02h", $sampled(m_stat_tuser));
   end
 
   a_rdata_hold : assert property (@(posedge clk) disable iff (!rst_n)
@@ -406,6 +414,7 @@ bind kkp_top kkp_top_chk #(
     .m_stat_tvalid (m_stat_tvalid),
     .m_stat_tready (m_stat_tready),
     .m_stat_tdata  (m_stat_tdata),
+    .m_stat_tuser  (m_stat_tuser),
     .m_rdata_tvalid(m_rdata_tvalid),
     .m_rdata_tready(m_rdata_tready),
     .m_rdata_tdata (m_rdata_tdata),

@@ -65,6 +65,7 @@ module tb_kkp_top #(
   wire             m_stat_tvalid;
   reg              m_stat_tready;
   wire [63:0]      m_stat_tdata;
+  wire [7:0]       m_stat_tuser;
   wire             m_rdata_tvalid;
   reg              m_rdata_tready;
   wire [63:0]      m_rdata_tdata;
@@ -118,6 +119,7 @@ module tb_kkp_top #(
       .m_stat_tvalid (m_stat_tvalid),
       .m_stat_tready (m_stat_tready),
       .m_stat_tdata  (m_stat_tdata),
+      .m_stat_tuser  (m_stat_tuser),
       .m_rdata_tvalid(m_rdata_tvalid),
       .m_rdata_tready(m_rdata_tready),
       .m_rdata_tdata (m_rdata_tdata),
@@ -616,6 +618,13 @@ module tb_kkp_top #(
     path_gate <= u_dut.rd_gate === 1'b1;
   end
 
+`ifndef KKP_TB_GATES
+  // A write event shares the descriptor port and takes no slot
+  function automatic bit fd_wevent();
+    return u_dut.ctl_fd_data[58] === 1'b1;
+  endfunction
+`endif
+
   function automatic void occupancy_clear();
     path_worst = 0;
     occupied = 0;
@@ -629,7 +638,7 @@ module tb_kkp_top #(
       occupancy_clear();
 `ifndef KKP_TB_GATES
     end else if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
-                 u_dut.ctl_fd_data[46] === 1'b0) begin
+                 u_dut.ctl_fd_data[46] === 1'b0 && !fd_wevent()) begin
       bit [31:0] lba;
       lba             = u_dut.ctl_fd_data[31:0];
       fd_sectime[lba] = sector_cycles_floor(u_dut.ctl_zone[23:0]);
@@ -868,6 +877,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_rst.svh"
 `include "tb_kkp_top_cov.svh"
 `include "tb_kkp_top_corner.svh"
+`include "tb_kkp_top_avg.svh"
 
   // ==========================================================================
   // Receivers
@@ -882,10 +892,11 @@ module tb_kkp_top #(
         progress();
       end
       if (m_stat_tvalid === 1'b1 && m_stat_tready) begin
-        sb.got_stat(m_stat_tdata);
+        sb.got_stat(m_stat_tdata, m_stat_tuser);
         cov_status.sample(m_stat_tdata);
+        avg_stat_taken(m_stat_tdata, m_stat_tuser);
         if (m_stat_tdata[63:60] == 4'h1) check_read_schedule(m_stat_tdata);
-        check_spec_status(m_stat_tdata);
+        check_spec_status(m_stat_tdata, m_stat_tuser);
         stat_taken++;
         progress();
       end
@@ -920,7 +931,9 @@ module tb_kkp_top #(
     while (kkp_model_next(model, kind, a, b) != 0) begin
       case (kind)
         ACT_APB_WRITE: begin
+          if (a[11:0] == KKP_R_CTRL && b[3]) avg_clear_wait();
           reg_write(a[11:0], b[31:0]);
+          if (a[11:0] == KKP_R_CTRL && b[3]) avg_clear_after();
           if (a[11:0] == KKP_R_ZONE_CMD && !b[8]) zone_check(b[5:0]);
         end
         ACT_APB_READ:  reg_expect(a[11:0], b[31:0]);
@@ -958,14 +971,17 @@ module tb_kkp_top #(
   // --------------------------------------------------------------------------
   // Outcomes the specification fixes
   // --------------------------------------------------------------------------
-  // A case line "expect lba=N ok=B flags=0xF [mask=0xM [iter=K]]" gives the
-  // status a read or write sector must report, from the rules of the
-  // specification.
+  // A case line "expect lba=N ok=B flags=0xF [mask=0xM] [iter=K] [user=0xU]"
+  // gives the status a read or write sector must report, from the rules of
+  // the specification.
   // It is checked on top of the model's prediction and never goes to the
   // model. ok=2 leaves the ok bit open, mask selects the flags that are
-  // fixed, and iter fixes the global iterations.
-  bit [21:0] spec_status [bit [31:0]];  // {ok decided, ok, mask, flags}
-  int        spec_iter   [bit [31:0]];
+  // fixed, iter fixes the global iterations and user fixes m_stat_tuser.
+  // Lines for one LBA apply to its status words in order, so that the
+  // retries of a sector each get their own.
+  bit [21:0] spec_status [bit [31:0]][$];  // {ok decided, ok, mask, flags}
+  int        spec_iter   [bit [31:0]][$];  // -1 when not fixed
+  int        spec_user   [bit [31:0]][$];  // -1 when not fixed
   int        spec_seen;
 
   task automatic take_expect(input string path, input int number, input string line);
@@ -975,7 +991,10 @@ module tb_kkp_top #(
     int mask;
     int fields;
     int iter;
+    int user;
     mask = 10'h3FF;
+    iter = -1;
+    user = -1;
 
     // One simulator's $sscanf gives -1 rather than a count when the text ends
     // before the format, so the optional fields are parsed on their own.
@@ -984,30 +1003,38 @@ module tb_kkp_top #(
       if (line.substr(i, i + 5) == " mask=") begin
         if ($sscanf(line.substr(i + 1, line.len() - 1), "mask=0x%h", mask) != 1) fields = 0;
       end else if (line.substr(i, i + 5) == " iter=") begin
-        fields = ($sscanf(line.substr(i + 1, line.len() - 1), "iter=%d", iter) == 1) ? 5 : 0;
+        if ($sscanf(line.substr(i + 1, line.len() - 1), "iter=%d", iter) != 1) fields = 0;
+      end else if (line.substr(i, i + 5) == " user=") begin
+        if ($sscanf(line.substr(i + 1, line.len() - 1), "user=0x%h", user) != 1) fields = 0;
       end
     end
     if (fields < 3) begin
       tb_fail($sformatf("%s:%0d: cannot parse '%s'", path, number, line));
       return;
     end
-    spec_status[lba] = {ok != 2, ok[0], mask[9:0], flags[9:0]};
-    if (fields == 5) spec_iter[lba] = iter;
+    spec_status[lba].push_back({ok != 2, ok[0], mask[9:0], flags[9:0]});
+    spec_iter[lba].push_back(iter);
+    spec_user[lba].push_back(user);
   endtask
 
-  function automatic void check_spec_status(input bit [63:0] word);
+  function automatic void check_spec_status(input bit [63:0] word, input bit [7:0] tuser);
     bit [21:0] rule;
-    if (!spec_status.exists(word[31:0])) return;
-    rule = spec_status[word[31:0]];
+    int        iter;
+    int        user;
+    if (!spec_status.exists(word[31:0]) || spec_status[word[31:0]].size() == 0) return;
+    rule = spec_status[word[31:0]].pop_front();
+    iter = spec_iter[word[31:0]].pop_front();
+    user = spec_user[word[31:0]].pop_front();
     if ((rule[21] && word[59] !== rule[20]) || (word[57:48] & rule[19:10]) !== (rule[9:0] & rule[19:10]))
       tb_fail($sformatf("LBA %0d: the specification gives %sflags=0x%03h (mask 0x%03h), seen %s",
                         word[31:0], rule[21] ? $sformatf("ok=%0d ", rule[20]) : "", rule[9:0],
                         rule[19:10], stat_text(word)));
-    if (spec_iter.exists(word[31:0]) && int'(word[47:44]) != spec_iter[word[31:0]])
+    if (iter >= 0 && int'(word[47:44]) != iter)
       tb_fail($sformatf("LBA %0d: the specification gives %0d global iterations, seen %s", word[31:0],
-                        spec_iter[word[31:0]], stat_text(word)));
-    spec_iter.delete(word[31:0]);
-    spec_status.delete(word[31:0]);
+                        iter, stat_text(word)));
+    if (user >= 0 && tuser !== user[7:0])
+      tb_fail($sformatf("LBA %0d: the specification gives m_stat_tuser 0x%02h (%s), seen 0x%02h (%s)",
+                        word[31:0], user[7:0], tuser_text(user[7:0]), tuser, tuser_text(tuser)));
     spec_seen++;
   endfunction
 
@@ -1186,12 +1213,17 @@ module tb_kkp_top #(
   task automatic episode_close(input bit cut);
     if (!cut)
       foreach (spec_status[lba])
-        tb_fail($sformatf("LBA %0d: no status seen for its expected outcome", lba));
+        if (spec_status[lba].size() != 0)
+          tb_fail($sformatf("LBA %0d: no status seen for %0d expected outcomes", lba,
+                            spec_status[lba].size()));
     if (spec_seen != 0)
       $display("[tb] %0d sector outcomes checked against the specification's rules", spec_seen);
     spec_status.delete();
+    spec_iter.delete();
+    spec_user.delete();
     spec_seen = 0;
     streams_close(cut);
+    avg_episode_close(cut);
     sb.close(cut);
     sb.report();
     sb_errors += sb.errors;
@@ -1371,7 +1403,7 @@ module tb_kkp_top #(
 
     reg_read(KKP_R_ID, id_value);
     $display("[tb] ID 0x%08h", id_value);
-    if (id_value !== 32'h4B4B_0101) tb_fail($sformatf("ID 0x%08h, expected 0x4B4B0101", id_value));
+    if (id_value !== 32'h4B4B_0102) tb_fail($sformatf("ID 0x%08h, expected 0x4B4B0102", id_value));
     reg_expect(KKP_R_BUILD, {8'd8, 8'(SLOTS), 8'(LANES), 8'(READERS)});
     reg_unmapped(12'h300);
 
@@ -1382,7 +1414,7 @@ module tb_kkp_top #(
       end
       begin
         if (rst_clk_at >= 0) begin
-          while (!u_servo.reset_request &&
+          while (!u_servo.reset_request && !avg_reset_request &&
                  (kkp_model_cycle(model) < rst_clk_at ||
                   (!passes_running(rst_need_passes) && !timeline_done)))
             @(posedge clk);
@@ -1430,6 +1462,7 @@ module tb_kkp_top #(
         end
       join
     end
+    avg_regs_check();
     episode_close(1'b0);
     write_close();
     gate_errors_check();
@@ -1501,6 +1534,7 @@ module tb_kkp_top #(
     errors += reset_cases_missed();
     errors += cover_cases_missed();
     errors += corner_cases_missed();
+    errors += avg_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -68,7 +68,7 @@
 `ifndef KKP_TB_GATES
       if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
           u_dut.ctl_fd_data[46] === 1'b0 && u_dut.ctl_fd_data[47] === 1'b0 &&
-          u_dut.ctl_fd_data[48] === 1'b0) begin
+          u_dut.ctl_fd_data[48] === 1'b0 && !fd_wevent()) begin
         lba           = u_dut.ctl_fd_data[31:0];
         ovr_rule[lba] = ovr_slots >= SLOTS;
         if (ovr_slots < SLOTS) ovr_slots++;

@@ -98,7 +98,7 @@
 `ifndef KKP_TB_GATES
       // Slots
       if (u_dut.ctl_fd_vld === 1'b1 && u_dut.ctl_fd_rdy === 1'b1 &&
-          u_dut.ctl_fd_data[46] === 1'b0) begin
+          u_dut.ctl_fd_data[46] === 1'b0 && !fd_wevent()) begin
         lba = u_dut.ctl_fd_data[31:0];
         if (sched_trace)
           $display("[tb] %0d: descriptor of LBA %0d accepted, flags 0x%02h", cycle, lba,

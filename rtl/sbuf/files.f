@@ -14,3 +14,6 @@ kkp_sbuf_store.v
 kkp_sbuf_comb.v
 kkp_sbuf_order.v
 kkp_sbuf.v
+kkp_sbuf_stage.v
+kkp_sbuf_store.v
+kkp_sbuf_comb.v

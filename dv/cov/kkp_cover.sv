@@ -20,6 +20,7 @@ module kkp_cover #(
     input wire        m_stat_tvalid,
     input wire        m_stat_tready,
     input wire [63:0] m_stat_tdata,
+    input wire [ 7:0] m_stat_tuser,
     input wire        m_servo_tvalid,
     input wire        m_servo_tready,
     input wire [63:0] m_servo_tdata,
@@ -144,6 +145,45 @@ module kkp_cover #(
   end
 
   cov_illegal_then_ok : cover property (@(posedge clk) stat_take && stat_ok && illegal_seen);
+
+  // --------------------------------------------------------------------------
+  // Soft averaging at the ports
+  // --------------------------------------------------------------------------
+  wire cmd_keep = s_cmd_tdata[22];
+  wire cmd_avg = s_cmd_tdata[21];
+  wire ctrl_write = psel && penable && pwrite && paddr == KKP_R_CTRL;
+
+  cov_keep_cmd : cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_READ && cmd_keep);
+  cov_avg_cmd : cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_READ && cmd_avg);
+  cov_keep_avg_cmd :
+  cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_READ && cmd_keep && cmd_avg);
+  cov_avg_count_2 :
+  cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_READ && (cmd_keep || cmd_avg)
+                  && cmd_count == 9'd2);
+  cov_avg_split :
+  cover property (@(posedge clk) cmd_first && cmd_op == KKP_OP_READ && (cmd_keep || cmd_avg)
+                  && cmd_split);
+
+  cov_avg_alone : cover property (@(posedge clk) stat_take && stat_read && m_stat_tuser[4:0] == 5'h01);
+  cov_avg_used : cover property (@(posedge clk) stat_take && m_stat_tuser[4]);
+  cov_avg_store_1 : cover property (@(posedge clk) stat_take && m_stat_tuser[4:0] == 5'h12);
+  cov_avg_store_3 : cover property (@(posedge clk) stat_take && m_stat_tuser[4:0] == 5'h14);
+  cov_avg_store_8 : cover property (@(posedge clk) stat_take && m_stat_tuser[4:0] == 5'h19);
+  cov_avg_used_ok : cover property (@(posedge clk) stat_take && m_stat_tuser[4] && stat_ok);
+  cov_avg_used_failed : cover property (@(posedge clk) stat_take && m_stat_tuser[4] && !stat_ok);
+  cov_avg_no_pass :
+  cover property (@(posedge clk) stat_take && stat_read && stat_iters == 4'd0
+                  && (stat_flags[KKP_F_SYNCFAIL] || stat_flags[KKP_F_ABORTED]));
+  cov_keep_updated : cover property (@(posedge clk) stat_take && m_stat_tuser[5]);
+  cov_keep_full : cover property (@(posedge clk) stat_take && m_stat_tuser[6]);
+  cov_keep_busy : cover property (@(posedge clk) stat_take && m_stat_tuser[7]);
+  cov_keep_forced :
+  cover property (@(posedge clk) stat_take && m_stat_tuser[5] && stat_flags[KKP_F_FORCED]);
+  cov_avg_recovered :
+  cover property (@(posedge clk) stat_take && m_stat_tuser != 8'h00 && stat_flags[KKP_F_RECOVERED]);
+  cov_avg_truncated :
+  cover property (@(posedge clk) stat_take && m_stat_tuser != 8'h00 && stat_flags[KKP_F_TRUNCATED]);
+  cov_avg_clr_write : cover property (@(posedge pclk) ctrl_write && pwdata[3]);
 
   // --------------------------------------------------------------------------
   // Servo results
@@ -356,6 +396,7 @@ bind kkp_top kkp_cover #(
     .m_stat_tvalid (m_stat_tvalid),
     .m_stat_tready (m_stat_tready),
     .m_stat_tdata  (m_stat_tdata),
+    .m_stat_tuser  (m_stat_tuser),
     .m_servo_tvalid(m_servo_tvalid),
     .m_servo_tready(m_servo_tready),
     .m_servo_tdata (m_servo_tdata),
@@ -364,4 +405,143 @@ bind kkp_top kkp_cover #(
     .rd_gate       (rd_gate),
     .eq_cnt        (eq_cnt),
     .ld_cnt        (ld_cnt)
+);
+
+// ============================================================================
+// Soft averaging inside the sector buffer
+// ============================================================================
+// Store steps, clears and empties at the ports of the averaging store
+module kkp_cover_store (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ld_rd,
+    input wire        sw_start,
+    input wire [47:0] sw_lba,
+    input wire        sw_busy,
+    input wire        sw_done,
+    input wire        sw_updated,
+    input wire        sw_full,
+    input wire        em_req,
+    input wire [47:0] em_lba,
+    input wire        av_clr,
+    input wire        av_hold,
+    input wire [ 3:0] av_reads,
+    input wire [47:0] av_lba,
+    input wire        av_clr_pend
+);
+
+  // Sampled without reset, so that the cycle a reset falls in still sees
+  // the state before it
+  reg rst_q;
+  reg busy_q;
+  reg hold_q;
+  reg reads_q;
+
+  always @(posedge clk) begin
+    rst_q   <= rst_n;
+    busy_q  <= sw_busy;
+    hold_q  <= av_hold;
+    reads_q <= av_reads != 4'd0;
+  end
+
+  wire em_match = em_req && av_reads != 4'd0 && av_lba == em_lba;
+
+  cov_sweep_updated : cover property (@(posedge clk) sw_done && sw_updated);
+  cov_sweep_full : cover property (@(posedge clk) sw_done && sw_full);
+  cov_sweep_other_lba :
+  cover property (@(posedge clk) sw_start && av_reads != 4'd0 && av_lba != sw_lba);
+  cov_store_8 : cover property (@(posedge clk) av_reads == 4'd8);
+  cov_load_store_8 : cover property (@(posedge clk) ld_rd && av_reads == 4'd8);
+  cov_empty_match : cover property (@(posedge clk) em_match);
+  cov_empty_no_match : cover property (@(posedge clk) em_req && !em_match);
+  cov_clr_in_sweep : cover property (@(posedge clk) av_clr && sw_busy);
+  cov_clr_in_avg : cover property (@(posedge clk) av_clr && av_hold && !sw_busy);
+  cov_clr_merged : cover property (@(posedge clk) av_clr && av_clr_pend);
+  cov_clr_idle : cover property (@(posedge clk) av_clr && !sw_busy && !av_hold);
+  cov_rst_in_sweep : cover property (@(posedge clk) rst_q && !rst_n && busy_q);
+  cov_rst_in_avg : cover property (@(posedge clk) rst_q && !rst_n && hold_q);
+  cov_rst_store_held : cover property (@(posedge clk) rst_q && !rst_n && reads_q);
+
+endmodule
+
+// Staging decisions and the wait of an avg sector's first pass
+module kkp_cover_order #(
+    parameter integer SLOTS = 4
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             al_vld,
+    input wire             al_keep,
+    input wire             al_avg,
+    input wire             sg_own,
+    input wire [SLOTS-1:0] avg_wait,
+    input wire             we_vld
+);
+
+  cov_keep_staging_free : cover property (@(posedge clk) al_vld && al_keep && !sg_own);
+  cov_keep_staging_busy : cover property (@(posedge clk) al_vld && al_keep && sg_own);
+  cov_avg_alloc : cover property (@(posedge clk) al_vld && al_avg);
+  cov_avg_waits : cover property (@(posedge clk) avg_wait != '0);
+  cov_write_event : cover property (@(posedge clk) we_vld);
+
+endmodule
+
+// A combining pass that starts while the formatter holds a release
+module kkp_cover_sbuf (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       dj_start,
+    input wire [2:0] dj_shift,
+    input wire       m_rdata_tvalid,
+    input wire       m_rdata_tready
+);
+
+  cov_comb_start_held :
+  cover property (@(posedge clk) dj_start && dj_shift != 3'd0 && m_rdata_tvalid && !m_rdata_tready);
+  cov_shift_1 : cover property (@(posedge clk) dj_start && dj_shift == 3'd1);
+  cov_shift_2 : cover property (@(posedge clk) dj_start && dj_shift == 3'd2);
+  cov_shift_3 : cover property (@(posedge clk) dj_start && dj_shift == 3'd3);
+  cov_shift_4 : cover property (@(posedge clk) dj_start && dj_shift == 3'd4);
+
+endmodule
+
+bind kkp_sbuf_store kkp_cover_store u_cover_store (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ld_rd      (ld_rd),
+    .sw_start   (sw_start),
+    .sw_lba     (sw_lba),
+    .sw_busy    (sw_busy),
+    .sw_done    (sw_done),
+    .sw_updated (sw_updated),
+    .sw_full    (sw_full),
+    .em_req     (em_req),
+    .em_lba     (em_lba),
+    .av_clr     (av_clr),
+    .av_hold    (av_hold),
+    .av_reads   (av_reads),
+    .av_lba     (av_lba),
+    .av_clr_pend(av_clr_pend)
+);
+
+bind kkp_sbuf_order kkp_cover_order #(
+    .SLOTS(SLOTS)
+) u_cover_order (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .al_vld  (al_vld),
+    .al_keep (al_keep),
+    .al_avg  (al_avg),
+    .sg_own  (sg_own),
+    .avg_wait(avg_wait),
+    .we_vld  (we_vld)
+);
+
+bind kkp_sbuf kkp_cover_sbuf u_cover_sbuf (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dj_start      (dj_start),
+    .dj_shift      (dj_shift),
+    .m_rdata_tvalid(m_rdata_tvalid),
+    .m_rdata_tready(m_rdata_tready)
 );

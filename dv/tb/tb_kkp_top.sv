@@ -1059,7 +1059,8 @@ module tb_kkp_top #(
         continue;
       end
       if (writer) begin
-        if (line.len() > 5 && line.substr(0, 4) == "read ") line = {"write ", line.substr(5, line.len() - 1)};
+        if (line.len() > 5 && line.substr(0, 4) == "read ")
+          line = without_avg({"write ", line.substr(5, line.len() - 1)});
         else if (line.len() > 8 && line.substr(0, 8) == "asperity ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "gate ") continue;
         else if (line.len() > 4 && line.substr(0, 4) == "late ") continue;

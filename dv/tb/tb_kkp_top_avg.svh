@@ -9,7 +9,7 @@
   // that does not aim at it. The other settings steer the stimulus.
   int need_avg_used;     // avg sectors whose loads combined the store
   int need_updated;      // keep sectors added to the store
-  int need_full;         // keep sectors that met a full store
+  int need_store_full;         // keep sectors that met a full store
   int need_busy;         // keep sectors not kept, staging busy
   int need_sweeps;       // sweeps whose every column was compared
   int need_empty;        // write events that emptied a store of their LBA
@@ -25,15 +25,16 @@
   int need_stall_avg;    // combining passes started while a release is held
   int clr_in_sweep;      // column of a sweep at which the first clear is written, -1 none
   bit clr_in_avg;        // a clear written after the first pass of a combining sector
-  int rst_in_sweep;      // clk reset this many cycles into a sweep, -1 none
+  int rst_in_sweep;      // clk reset this many cycles into a sweep onto reads held, -1 none
   int rst_in_avg;        // clk reset this many cycles into a combining pass, -1 none
   int stall_sector;      // read sector whose release is held, -1 none
   int stall_cycles;
+  string stall_text;      // stall_release=SECTOR,CYCLES
 
   initial begin
     if (!$value$plusargs("need_avg_used=%d", need_avg_used)) need_avg_used = 0;
     if (!$value$plusargs("need_updated=%d", need_updated)) need_updated = 0;
-    if (!$value$plusargs("need_full=%d", need_full)) need_full = 0;
+    if (!$value$plusargs("need_store_full=%d", need_store_full)) need_store_full = 0;
     if (!$value$plusargs("need_busy=%d", need_busy)) need_busy = 0;
     if (!$value$plusargs("need_sweeps=%d", need_sweeps)) need_sweeps = 0;
     if (!$value$plusargs("need_empty=%d", need_empty)) need_empty = 0;
@@ -51,7 +52,9 @@
     clr_in_avg = $test$plusargs("clr_in_avg");
     if (!$value$plusargs("rst_in_sweep=%d", rst_in_sweep)) rst_in_sweep = -1;
     if (!$value$plusargs("rst_in_avg=%d", rst_in_avg)) rst_in_avg = -1;
-    if (!$value$plusargs("stall_release=%d,%d", stall_sector, stall_cycles)) stall_sector = -1;
+    stall_sector = -1;
+    if ($value$plusargs("stall_release=%s", stall_text))
+      if ($sscanf(stall_text, "%d,%d", stall_sector, stall_cycles) != 2) stall_sector = -1;
   end
 
   // ==========================================================================
@@ -59,7 +62,7 @@
   // ==========================================================================
   int     seen_avg_used;
   int     seen_updated;
-  int     seen_full;
+  int     seen_store_full;
   int     seen_busy;
   int     seen_sweeps;
   int     seen_empty;
@@ -89,6 +92,28 @@
   function automatic void avg_fail(input string text);
     avg_errors++;
     tb_fail(text);
+  endfunction
+
+  // ==========================================================================
+  // Reads of the writer copy
+  // ==========================================================================
+  // A write takes neither keep nor avg, so the writer copy drops the tokens
+  function automatic string without_avg(input string line);
+    string text;
+    string word;
+    int    start;
+    text  = "";
+    start = 0;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] == " ") begin
+        if (i > start) begin
+          word = line.substr(start, i - 1);
+          if (word != "keep" && word != "avg") text = text.len() == 0 ? word : {text, " ", word};
+        end
+        start = i + 1;
+      end
+    end
+    return text;
   endfunction
 
   // ==========================================================================
@@ -165,7 +190,7 @@
       if (need_avg_iters != 0 && int'(word[47:44]) >= need_avg_iters) seen_avg_iters++;
     end
     if (tuser[5]) seen_updated++;
-    if (tuser[6]) seen_full++;
+    if (tuser[6]) seen_store_full++;
     if (tuser[7]) seen_busy++;
     if (tuser[5] && word[48+KKP_F_FORCED_BIT]) seen_keep_forced++;
     if (keep || avg)
@@ -641,7 +666,8 @@
   // clk reset in mid-sweep or in a combining pass
   always @(posedge clk) begin
     if (rst_n === 1'b1 && model != null && !avg_reset_request) begin
-      if (rst_in_sweep >= 0 && sweep_open && sweep_rc == 1 && cycle - sweep_start_at >= rst_in_sweep)
+      if (rst_in_sweep >= 0 && sweep_open && sweep_rc == 1 && cycle - sweep_start_at >= rst_in_sweep &&
+          u_dut.u_sbuf.u_store.av_reads != 4'd0)
         avg_reset_request = 1'b1;
       if (rst_in_avg >= 0 && pass_open && pass_comb && cycle - pass_start_at >= rst_in_avg)
         avg_reset_request = 1'b1;
@@ -741,7 +767,7 @@
     errors = 0;
     errors += need_one("an avg sector that combined the store", seen_avg_used, need_avg_used);
     errors += need_one("a keep sector added to the store", seen_updated, need_updated);
-    errors += need_one("a keep sector that met a full store", seen_full, need_full);
+    errors += need_one("a keep sector that met a full store", seen_store_full, need_store_full);
     errors += need_one("a keep sector not kept, staging busy", seen_busy, need_busy);
     errors += need_one("a sweep with every column compared", seen_sweeps, need_sweeps);
     errors += need_one("a write event that emptied the store", seen_empty, need_empty);

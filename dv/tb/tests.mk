@@ -432,3 +432,67 @@ $(eval $(call tb_test,tb_servo_rro_rst_mid_large,large,tb_servo_rro_rst,143,+rst
 $(eval $(call tb_test,tb_servo_rro_rst_mid_small,small,tb_servo_rro_rst,144,+rst_clk_at=1000000000 +rst_clk_wedge=340 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=1))
 $(eval $(call tb_test,tb_servo_rro_rst_end_large,large,tb_servo_rro_rst,145,+rst_clk_at=1000000000 +rst_clk_wedge=215 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=2))
 $(eval $(call tb_test,tb_servo_rro_rst_end_small,small,tb_servo_rro_rst,146,+rst_clk_at=1000000000 +rst_clk_wedge=410 +case2=$(TB_CASES)/tb_servo_rro_rst_after.cmd +servo_min=3 +rro_gap=2))
+
+# -----------------------------------------------------------------------------
+# Soft averaging of retries
+# -----------------------------------------------------------------------------
+# Every decoder load, write-out re-read and extrinsic column, every store
+# column a sweep writes, every m_stat_tuser and the AVG_STAT and AVG_LBA
+# registers are compared with the model, and every test below fails unless
+# its case was reached (the need_* counts).
+
+# A sector that fails single reads, recovered by keep, then avg with keep,
+# at the fourth read
+$(eval $(call tb_test,tb_avg_retry_large,large,tb_avg_retry,401,+need_avg_used=3 +need_updated=3 +need_sweeps=3))
+$(eval $(call tb_test,tb_avg_retry_small,small,tb_avg_retry,402,+need_avg_used=3 +need_updated=3 +need_sweeps=3))
+
+# Avg with an empty store and with another LBA in it, keep of converging
+# sectors, and two keep reads back to back with the staging region busy
+$(eval $(call tb_test,tb_avg_store_large,large,tb_avg_store,403,+need_updated=2 +need_busy=1 +need_sweeps=2))
+$(eval $(call tb_test,tb_avg_store_small,small,tb_avg_store,404,+need_updated=2 +need_busy=1 +need_sweeps=2))
+
+# Eight kept reads, a ninth that finds the store full, and an avg read of
+# nine reads
+$(eval $(call tb_test,tb_avg_full_large,large,tb_avg_full,405,+need_updated=8 +need_store_full=1 +need_sweeps=8 +need_comb_reads=100))
+$(eval $(call tb_test,tb_avg_full_small,small,tb_avg_full,406,+need_updated=8 +need_store_full=1 +need_sweeps=8 +need_comb_reads=100))
+
+# Design review SA-1: a rewrite empties the store, so an avg read at high SNR
+# returns the new data
+$(eval $(call tb_test,tb_avg_sa1_large,large,tb_avg_sa1,407,+need_updated=3 +need_empty=1 +loopback=1))
+$(eval $(call tb_test,tb_avg_sa1_small,small,tb_avg_sa1,408,+need_updated=3 +need_empty=1 +loopback=1))
+
+# SA-2: avg sectors of three global iterations on stores of one, three and
+# eight reads, every extrinsic column of their write-outs compared
+$(eval $(call tb_test,tb_avg_sa2_large,large,tb_avg_sa2,409,+need_comb_reads=10A +need_avg_iters=3 +need_avg_ext=576))
+$(eval $(call tb_test,tb_avg_sa2_small,small,tb_avg_sa2,410,+need_comb_reads=10A +need_avg_iters=3 +need_avg_ext=576))
+
+# SA-3: four kept reads, one of them forced by a full buffer, the store
+# compared after each sweep
+$(eval $(call tb_test,tb_avg_sa3_large,large,tb_avg_sa3,411,+need_updated=4 +need_sweeps=4 +need_keep_forced=1))
+$(eval $(call tb_test,tb_avg_sa3_small,small,tb_avg_sa3,412,+need_updated=4 +need_sweeps=4 +need_keep_forced=1))
+
+# SA-4 (large build): keep K, avg A and normal N1 with m_rdata held for
+# 5,000 cycles from K's first beat, A combining while it is held
+$(eval $(call tb_test,tb_avg_sa4_large,large,tb_avg_sa4,413,+stall_release=0,5000 +need_stall_avg=1 +need_avg_used=1))
+
+# SA-5: a clear in mid-sweep and a clear between two passes of an avg sector
+$(eval $(call tb_test,tb_avg_sa5_large,large,tb_avg_sa5,414,+clr_in_sweep=40 +clr_in_avg +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_avg_used=1))
+$(eval $(call tb_test,tb_avg_sa5_small,small,tb_avg_sa5,415,+clr_in_sweep=40 +clr_in_avg +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_avg_used=1))
+
+# Sync failure, SM2 recovery, an asperity, a split and a read-gate drop on
+# keep and avg sectors; an abort and reads of count 2 with keep or avg
+$(eval $(call tb_test,tb_avg_impair_large,large,tb_avg_impair,416,+need_updated=3 +need_avg_used=2))
+$(eval $(call tb_test,tb_avg_impair_small,small,tb_avg_impair,417,+need_updated=3 +need_avg_used=2))
+$(eval $(call tb_test,tb_avg_abort_large,large,tb_avg_abort,418,+need_updated=1 +expect_err_cmd=3))
+$(eval $(call tb_test,tb_avg_abort_small,small,tb_avg_abort,419,+need_updated=1 +expect_err_cmd=3))
+
+# A clk reset in mid-sweep and in a combining decoder pass, each followed by
+# a command word in the first cycle after it
+$(eval $(call tb_test,tb_avg_rst_sweep_large,large,tb_avg_rst,420,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1))
+$(eval $(call tb_test,tb_avg_rst_sweep_small,small,tb_avg_rst,421,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1))
+$(eval $(call tb_test,tb_avg_rst_avg_large,large,tb_avg_rst,422,+rst_clk_at=1000000000 +rst_in_avg=200 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_avg=1))
+$(eval $(call tb_test,tb_avg_rst_avg_small,small,tb_avg_rst,423,+rst_clk_at=1000000000 +rst_in_avg=200 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_avg=1))
+
+# A normal 32-sector read between a kept read and its retry (outside CI)
+$(eval $(call tb_test,tb_avg_b2b32_large_long,large,tb_avg_b2b32,424,+need_avg_used=1 +stall=200000))
+$(eval $(call tb_test,tb_avg_b2b32_small_long,small,tb_avg_b2b32,425,+need_avg_used=1 +stall=200000))

@@ -1,0 +1,42 @@
+# Keep and avg sectors with the read impairments: both sync marks erased
+# (no decoder pass and no store step), SM1 erased and the sector aligned
+# from SM2, an asperity in the data, a split sector and a read gate that
+# drops in the data
+channel density=2.0 snr=24 jitter=2% seed=409
+zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091
+asperity sector=0 start=96 len=1200 amp=6
+read zone=14 count=1 lba=49000 keep
+wait status
+avg stat
+asperity sector=0 start=96 len=1200 amp=6
+read zone=14 count=1 lba=49000 avg
+wait status
+asperity sector=0 start=96 len=64 amp=6
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=49100 keep
+wait status
+avg stat
+asperity sector=0 start=96 len=64 amp=6
+asperity sector=0 start=8000 len=300 amp=6
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=49100 avg keep
+wait status
+avg stat
+burst sector=0 start=600 len=16000 snr=BURST frag=0
+burst sector=0 start=600 len=22000 snr=BURST frag=1
+read zone=14 count=1 split=0@1874 lba=49200 keep
+wait status
+burst sector=0 start=600 len=16000 snr=BURST frag=0
+burst sector=0 start=600 len=22000 snr=BURST frag=1
+read zone=14 count=1 split=0@1874 lba=49200 avg keep
+wait status
+avg stat
+gate drop sector=0 at=30000
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=49300 keep
+wait status
+gate drop sector=0 at=34000
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=49300 avg
+wait status
+avg stat

@@ -1,0 +1,26 @@
+# Four kept reads of LBA 46000, the second ended by forced termination: it is
+# followed at once by failing sectors that fill the buffer, so its deadline
+# is pulled in. Every sweep's store columns are compared with the model.
+channel density=2.0 snr=24 jitter=2% seed=406
+zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=46000 keep
+wait status
+avg stat
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=46000 keep
+burst sector=0 start=2000 len=8000 snr=10
+burst sector=1 start=2000 len=8000 snr=10
+burst sector=2 start=2000 len=8000 snr=10
+burst sector=3 start=2000 len=8000 snr=10
+read zone=14 count=4 lba=46100
+wait status
+avg stat
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=46000 keep
+wait status
+avg stat
+burst sector=0 start=600 len=36000 snr=BURST
+read zone=14 count=1 lba=46000 keep
+wait status
+avg stat

@@ -325,6 +325,7 @@
   int       pass_number;
   longint   pass_start_at;
   bit       pass_comb;
+  int       comb_first_done;  // first passes of combining sectors that did not converge
 
   function automatic void pass_started();
     longint n;
@@ -366,6 +367,7 @@
     if (pass_open && pass_sector >= 0 && done) begin
       sec_passes[pass_sector]++;
       sec_last_ok[pass_sector] = u_dut.dj_ok === 1'b1;
+      if (pass_comb && pass_number == 1 && u_dut.dj_ok !== 1'b1) comb_first_done++;
     end
     pass_open = 1'b0;
   endfunction
@@ -647,9 +649,11 @@
       activity = $sformatf("AVG_CLR waits for column %0d of a sweep", clr_in_sweep);
       while (!(sweep_open && sweep_rc == 1 && sweep_writes >= clr_in_sweep)) @(posedge clk);
     end else if (clr_in_avg && !clr_avg_used) begin
+      int done_so_far;
       clr_avg_used = 1'b1;
       activity = "AVG_CLR waits for the first pass of a combining sector to end";
-      while (!(u_dut.dj_done === 1'b1 && pass_open && pass_comb && pass_number == 1)) @(posedge clk);
+      done_so_far = comb_first_done;
+      while (comb_first_done == done_so_far) @(posedge clk);
     end
   endtask
 

@@ -78,12 +78,17 @@ typedef struct {
     int     crc_ok;
     int     unsat;
     int     iters;
+    int     stopped;   /* syndrome stop taken, so no write-out      */
     uint8_t info[KKP_INFO_BITS];   /* descrambled information bits */
     int8_t  ext[KKP_CW_BITS];      /* extrinsic LLRs of a failed pass */
 } kkp_dec_result_t;
 
 void kkp_ldpc_decode(const kkp_code_t *code, const int8_t *llr, uint32_t lba, int iters,
                      kkp_dec_result_t *res);
+
+/* A pass on loaded LLRs whose extrinsics are sat6((APP << shift) - own) */
+void kkp_ldpc_decode_own(const kkp_code_t *code, const int8_t *load, const int8_t *own,
+                         int shift, uint32_t lba, int iters, kkp_dec_result_t *res);
 
 int kkp_code_load(kkp_code_t *code, char *err, size_t errlen);
 int kkp_code_check(const kkp_code_t *code, char *err, size_t errlen);

@@ -111,22 +111,95 @@ static void detector_pass(it_sector_t *s, int pass, const int8_t *ext, int8_t *c
 }
 
 /* ---------------------------------------------------------------------------
+ * Combination
+ * ------------------------------------------------------------------------- */
+int it_shift(int reads)
+{
+    if (reads <= 0)
+        return 0;
+    if (reads == 1)
+        return 1;
+    if (reads <= 3)
+        return 2;
+    if (reads <= 7)
+        return 3;
+    return 4;
+}
+
+int it_combine(int sum, int llr, int shift)
+{
+    int value = sum + llr;
+    int rounded;
+
+    if (shift == 0)
+        return llr;
+
+    /* floor division, as an arithmetic right shift */
+    value += 1 << (shift - 1);
+    rounded = value >= 0 ? value >> shift : -((-value + (1 << shift) - 1) >> shift);
+    return rounded > 31 ? 31 : rounded < -31 ? -31 : rounded;
+}
+
+static int8_t *copy_llr(const int8_t *llr)
+{
+    int8_t *copy = (int8_t *)malloc(KKP_CW_BITS);
+
+    memcpy(copy, llr, KKP_CW_BITS);
+    return copy;
+}
+
+void it_none(it_sector_t *s)
+{
+    free(s->res);
+    s->res = (it_result_t *)calloc(1, sizeof *s->res);
+    s->passes = 0;
+    keep_result(s, 0, NULL);
+}
+
+void it_free_columns(it_sector_t *s)
+{
+    int k;
+
+    for (k = 0; k <= IT_PASSES_MAX; k++) {
+        free(s->pass_chan[k]);
+        free(s->pass_load[k]);
+        free(s->pass_ext[k]);
+        s->pass_chan[k] = NULL;
+        s->pass_load[k] = NULL;
+        s->pass_ext[k] = NULL;
+    }
+}
+
+/* ---------------------------------------------------------------------------
  * Global-iteration loop
  * ------------------------------------------------------------------------- */
 void it_run(const kkp_code_t *code, it_sector_t *s, const int8_t *llr0)
 {
     static kkp_dec_result_t dec;
     int8_t *channel = (int8_t *)malloc(KKP_CW_BITS);
+    int8_t *load = (int8_t *)malloc(KKP_CW_BITS);
     int budget = s->budget < 1 ? 1 : s->budget > IT_PASSES_MAX ? IT_PASSES_MAX : s->budget;
+    int shift = s->store ? s->shift : 0;
     int k;
+    int n;
 
     s->res = (it_result_t *)calloc((size_t)budget + 1, sizeof *s->res);
     keep_result(s, 0, NULL);
     memcpy(channel, llr0, KKP_CW_BITS);
     s->passes = budget;
     for (k = 1; k <= budget; k++) {
-        kkp_ldpc_decode(code, channel, s->lba, s->iters, &dec);
+        s->pass_chan[k] = copy_llr(channel);
+        if (shift > 0) {
+            for (n = 0; n < KKP_CW_BITS; n++)
+                load[n] = (int8_t)it_combine(s->store[n], channel[n], shift);
+            s->pass_load[k] = copy_llr(load);
+        } else {
+            memcpy(load, channel, KKP_CW_BITS);
+        }
+        kkp_ldpc_decode_own(code, load, channel, shift, s->lba, s->iters, &dec);
         keep_result(s, k, &dec);
+        if (k < budget && !dec.stopped)
+            s->pass_ext[k] = copy_llr(dec.ext);
 
         /* A pass that converges on its final decisions has written its
          * extrinsics first, so the block may have begun a detector pass on
@@ -142,6 +215,7 @@ void it_run(const kkp_code_t *code, it_sector_t *s, const int8_t *llr0)
         detector_pass(s, k, dec.ext, channel);
     }
     free(channel);
+    free(load);
 }
 
 void it_sector_free(it_sector_t *s)
@@ -162,6 +236,7 @@ void it_sector_free(it_sector_t *s)
             s->it_llr[j][f] = NULL;
             s->it_prior[j][f] = NULL;
         }
+    it_free_columns(s);
     free(s->res);
     s->res = NULL;
 }

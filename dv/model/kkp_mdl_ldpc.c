@@ -30,6 +30,12 @@ static int normalize(int x)
 void kkp_ldpc_decode(const kkp_code_t *code, const int8_t *llr, uint32_t lba, int iters,
                      kkp_dec_result_t *res)
 {
+    kkp_ldpc_decode_own(code, llr, llr, 0, lba, iters, res);
+}
+
+void kkp_ldpc_decode_own(const kkp_code_t *code, const int8_t *llr, const int8_t *own,
+                         int shift, uint32_t lba, int iters, kkp_dec_result_t *res)
+{
     static int app[KKP_CW_BITS];
     static uint8_t n1[KKP_ROWS][KKP_Z];
     static uint8_t n2[KKP_ROWS][KKP_Z];
@@ -140,6 +146,9 @@ void kkp_ldpc_decode(const kkp_code_t *code, const int8_t *llr, uint32_t lba, in
     res->ok = converged || res->unsat == 0;
     res->crc_ok = crc == received;
     res->iters = used;
+    res->stopped = converged;
+
+    /* the scaled APP is wide enough for a shift of 4, so only the result saturates */
     for (n = 0; n < KKP_CW_BITS; n++)
-        res->ext[n] = (int8_t)clamp_sym(app[n] - llr[n], EXT_MAX);
+        res->ext[n] = (int8_t)clamp_sym(app[n] * (1 << shift) - own[n], EXT_MAX);
 }

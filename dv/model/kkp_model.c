@@ -55,6 +55,11 @@ static const uint32_t np_reset[9] = {
 #define ACT_STAT_FAIL 101
 #define ACT_STAT_HIST 102
 #define ACT_STAT_SNR  103
+#define ACT_AVG_STAT  104
+#define ACT_AVG_LBA   105
+#define REG_AVG_STAT  0x030
+#define REG_AVG_LBA   0x034
+#define CTRL_AVG_CLR  0x8
 #define REG_CTRL      0x008
 
 #define IMPAIR_BURST  3
@@ -67,6 +72,9 @@ static const uint32_t np_reset[9] = {
 #define CMD_READ      1
 #define CMD_WRITE     2
 #define CMD_SERVO     3
+
+#define ITEM_READ     1
+#define ITEM_WRITE    2
 
 /* ---------------------------------------------------------------------------
  * Growable queues
@@ -196,7 +204,36 @@ typedef struct {
     int8_t  *llr;
     long long frag_seq[2];
     it_sector_t *it;
+
+    /* soft averaging */
+    int      keep;
+    int      avg;
+    uint64_t lba48;
+    int      aligned;      /* fragments aligned                          */
+    int      kept;         /* -1 not reported, 0 busy, 1 staging owner   */
+    int      final_known;
+    int      final_count;
+    int      final_forced;
+    int      started;      /* first decoder pass of an avg sector        */
+    int      used;
+    int      reads;        /* c when the first pass started              */
+    int      shift;
+    int      step_done;
+    int      updated;
+    int      full;
+    it_sector_t *hold;     /* avg sector waiting for its first pass      */
 } cap_sector_t;
+
+/* An event of the store order: a keep or avg sector, or a write sector */
+typedef struct {
+    int       kind;
+    int       command;
+    int       sector;      /* within the command                          */
+    long long cap;         /* capture sector of a read                    */
+    uint64_t  lba;
+    int       happened;    /* write gate seen on the time line            */
+    int       done;        /* write empty made                            */
+} avg_item_t;
 
 typedef struct {
     int      sector;     /* index into the capture sectors, -1 discarded */
@@ -260,6 +297,8 @@ typedef struct {
     impair_t      *impair;
     rd_cfg_t       regs;
     int            stop;      /* fragments that get a gate, -1 for all */
+    int            keep;
+    int            avg;
     size_t         cap_base;  /* first capture sector of a legal read */
     size_t         frag_base; /* first capture fragment of a read */
     size_t         frag_count;
@@ -370,9 +409,22 @@ struct kkp_model {
     kkp_medium_t  *medium;
     long long      medium_reads;
     int            wdata_held;
+
+    int16_t        store_sum[KKP_CW_BITS];
+    uint64_t       store_lba;
+    int            store_reads;
+    int            clr_handed;
+    int            clr_applied;
+    int            items;
+    avg_item_t    *item;
+    int            mark_command;
+    int            mark_frag;
 };
 
 typedef struct kkp_model model_t;
+
+static void avg_progress(model_t *m);
+static void avg_mark_write(model_t *m, int command, int frag);
 
 static int fail(model_t *m, const char *fmt, ...)
 {
@@ -443,6 +495,7 @@ void *kkp_model_new(int readers, int lanes, int slots)
     /* zone port after reset: step 8,388,608, budget 1 */
     m->zone_port[0] = 8388608u | (1u << 24);
     memcpy(m->active_regs.zone, m->zone_port, sizeof m->zone_port);
+    m->mark_command = -1;
     return m;
 }
 
@@ -486,6 +539,10 @@ void kkp_model_free(void *model)
             it_sector_free(cs->it);
             free(cs->it);
         }
+        if (cs->hold) {
+            it_sector_free(cs->hold);
+            free(cs->hold);
+        }
     }
     for (k = 0; (size_t)k < m->cap_frag.tail; k++) {
         free(((cap_frag_t *)m->cap_frag.data)[k].smp);
@@ -493,6 +550,7 @@ void kkp_model_free(void *model)
     }
     queue_free(&m->cap_sector);
     queue_free(&m->cap_frag);
+    free(m->item);
     rd_free(m->rd);
     kkp_medium_free(m->medium);
     free(m);
@@ -1179,6 +1237,10 @@ static void expect_read(model_t *m, const command_t *c)
             cs.stat_seq = queue_seq(&m->stat);
             cs.beat_seq = queue_seq(&m->rdata);
             cs.llr = (int8_t *)calloc(KKP_CW_BITS, 1);
+            cs.keep = c->keep;
+            cs.avg = c->avg;
+            cs.lba48 = (c->lba + (uint64_t)sector) & 0xFFFFFFFFFFFFull;
+            cs.kept = -1;
             queue_push(&m->cap_sector, &cs);
             memset(&e, 0, sizeof e);
             memset(&b, 0, sizeof b);
@@ -1433,6 +1495,18 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             if (kind == CMD_READ && c.split && c.stop == c.split_sector + 1)
                 return fail(m, "a read cannot stop inside its split sector");
         }
+        if (kind == CMD_READ) {
+            int k;
+
+            for (k = 1; k < t->count; k++) {
+                if (t->value[k] || t->used[k])
+                    continue;
+                if (strcmp(t->key[k], "keep") == 0)
+                    c.keep = t->used[k] = 1;
+                else if (strcmp(t->key[k], "avg") == 0)
+                    c.avg = t->used[k] = 1;
+            }
+        }
         if (leftover(m, t, 1) != 0)
             return -1;
         if (!m->code_ok)
@@ -1440,13 +1514,15 @@ static int do_command(model_t *m, tokens_t *t, int kind)
 
         c.illegal = !zone_valid(&m->zone[c.zone]) || c.count == 0 || c.count > 256 ||
                     (c.split && (c.split_sector >= c.count || c.split_bytes < KKP_SPLIT_MIN ||
-                                 c.split_bytes > KKP_SPLIT_MAX));
+                                 c.split_bytes > KKP_SPLIT_MAX)) ||
+                    ((c.keep || c.avg) && c.count != 1);
         c.ratio = m->zone[c.zone].loaded ? m->zone[c.zone].ratio : m->last_ratio;
         if (c.ratio < 0.5 || c.ratio > 0.99)
             c.ratio = m->last_ratio;
         word = ((uint64_t)kind << 60) | ((uint64_t)c.zone << 54) | ((uint64_t)c.count << 45) |
                ((uint64_t)c.split << 44) | ((uint64_t)c.split_sector << 36) |
-               ((uint64_t)c.split_bytes << 23);
+               ((uint64_t)c.split_bytes << 23) | ((uint64_t)c.keep << 22) |
+               ((uint64_t)c.avg << 21);
     }
 
     /* The zone port takes every valid entry, an invalid one leaves it. */
@@ -1485,6 +1561,26 @@ static int do_command(model_t *m, tokens_t *t, int kind)
 
     if (kind == CMD_WRITE)
         expect_write(m, &c);
+
+    /* store order: keep and avg reads, and the sectors of legal writes */
+    if (kind != CMD_SERVO && !c.illegal) {
+        int sector;
+
+        for (sector = 0; sector < c.count; sector++) {
+            avg_item_t item;
+
+            if (stopped(&c, sector) || (kind == CMD_READ && !c.keep && !c.avg))
+                continue;
+            memset(&item, 0, sizeof item);
+            item.kind = kind == CMD_READ ? ITEM_READ : ITEM_WRITE;
+            item.command = c.index;
+            item.sector = sector;
+            item.cap = kind == CMD_READ ? (long long)(c.cap_base + (size_t)sector) : -1;
+            item.lba = (c.lba + (uint64_t)sector) & 0xFFFFFFFFFFFFull;
+            m->item = (avg_item_t *)realloc(m->item, (size_t)(m->items + 1) * sizeof *m->item);
+            m->item[m->items++] = item;
+        }
+    }
     return 0;
 }
 
@@ -1631,6 +1727,31 @@ static int do_reg(model_t *m, tokens_t *t)
     return 0;
 }
 
+/* "avg clear" and "avg stat" */
+static int do_avg(model_t *m, tokens_t *t)
+{
+    action_t act;
+
+    if (t->count != 2 || t->value[1] ||
+        (strcmp(t->key[1], "clear") != 0 && strcmp(t->key[1], "stat") != 0))
+        return fail(m, "avg takes 'clear' or 'stat'");
+    act.b = 0;
+    if (strcmp(t->key[1], "clear") == 0) {
+        act.kind = KKP_ACT_APB_WRITE;
+        act.a = REG_CTRL;
+        act.b = CTRL_AVG_CLR;
+        queue_push(&m->actions, &act);
+        return 0;
+    }
+    act.kind = ACT_AVG_STAT;
+    act.a = REG_AVG_STAT;
+    queue_push(&m->actions, &act);
+    act.kind = ACT_AVG_LBA;
+    act.a = REG_AVG_LBA;
+    queue_push(&m->actions, &act);
+    return 0;
+}
+
 static int do_precomp(model_t *m, tokens_t *t)
 {
     double table[4];
@@ -1704,6 +1825,8 @@ int kkp_model_line(void *model, const char *line)
         rc = do_reg(m, &t);
     else if (strcmp(t.key[0], "precomp") == 0)
         rc = do_precomp(m, &t);
+    else if (strcmp(t.key[0], "avg") == 0)
+        rc = do_avg(m, &t);
     else
         rc = fail(m, "unknown command '%s'", t.key[0]);
     return rc;
@@ -1743,6 +1866,18 @@ int kkp_model_next(void *model, int *kind, long long *a, long long *b)
     *kind = act.kind;
     *a = act.a;
     *b = act.b;
+
+    if (act.kind == KKP_ACT_APB_WRITE && act.a == REG_CTRL && (act.b & CTRL_AVG_CLR))
+        m->clr_handed++;
+    if (act.kind == ACT_AVG_STAT || act.kind == ACT_AVG_LBA) {
+        avg_progress(m);
+        *kind = KKP_ACT_APB_READ;
+        if (act.kind == ACT_AVG_STAT)
+            *b = (long long)m->store_reads | ((long long)(m->clr_handed > m->clr_applied) << 8) |
+                 (long long)(((m->store_lba >> 32) & 0xFFFFu) << 16);
+        else
+            *b = (long long)(m->store_lba & 0xFFFFFFFFu);
+    }
 
     /* a program without a testbench gets the mark when it takes the action */
     if (act.kind == KKP_ACT_STAT_SNAP || act.kind == KKP_ACT_STAT_CLEAR)
@@ -1836,6 +1971,12 @@ int kkp_model_exp_stat(void *model, long long *word, long long *mask)
         return 0;
     *word = e.word;
     *mask = e.mask;
+    if (e.sector >= 0) {
+        cap_sector_t *cs = (cap_sector_t *)queue_at(&m->cap_sector, (size_t)e.sector);
+
+        if (cs && cs->it)
+            it_free_columns(cs->it);
+    }
     if (((unsigned long long)e.word >> 60) == KKP_ST_READ) {
         if ((e.word >> 59) & 1)
             m->stat_ok++;
@@ -1889,10 +2030,17 @@ int kkp_model_exp_choose(void *model, int count, int forced)
     const expect_t *head = (const expect_t *)queue_head(&m->stat);
     const cap_sector_t *cs;
 
+    if (head && !head->ready && head->sector >= 0) {
+        cs = (const cap_sector_t *)queue_at(&m->cap_sector, (size_t)head->sector);
+        if (cs && cs->hold && count == 0)
+            return kkp_model_avg_final(m, head->sector, count, forced);
+    }
     if (!head || !head->ready)
         return 0;
     cs = head->sector < 0 ? NULL : (const cap_sector_t *)queue_at(&m->cap_sector,
                                                                    (size_t)head->sector);
+    if (cs && (cs->keep || cs->avg))
+        return kkp_model_avg_final(m, head->sector, count, forced);
     if (!cs || !cs->it)
         return count == 0 && !forced ? 1 : -1;
     if (count < 0 || count > cs->it->passes)
@@ -2533,10 +2681,14 @@ static void finalize(model_t *m, cap_sector_t *cs)
             memcpy(it->np, fr->np, sizeof it->np);
         }
     }
-    cs->it = it;
-
     /* An overrun sector passes the read chain up to the sector buffer, which
      * drops it, so none of its capture flags are reported. */
+    if (!cs->overrun && !(cs->flags & (1 << KKP_F_SYNCFAIL)) && cs->avg) {
+        cs->hold = it;
+        avg_progress(m);
+        return;
+    }
+    cs->it = it;
     if (cs->overrun) {
         it->res = (it_result_t *)calloc(1, sizeof *it->res);
         it->passes = 0;
@@ -2551,8 +2703,18 @@ static void finalize(model_t *m, cap_sector_t *cs)
         it_run(&m->code, it, cs->llr);
     }
     expect_result(m, cs, it->passes, 0);
-    free(cs->llr);
-    cs->llr = NULL;
+    if (it->passes == 0) {
+        cs->final_known = 1;
+        cs->final_count = 0;
+        cs->final_forced = 0;
+    }
+
+    /* a keep sector's streaming LLRs are what the staging region holds */
+    if (!cs->keep) {
+        free(cs->llr);
+        cs->llr = NULL;
+    }
+    avg_progress(m);
 }
 
 static void frag_check(model_t *m, cap_frag_t *f)
@@ -2566,6 +2728,8 @@ static void frag_check(model_t *m, cap_frag_t *f)
         return;
     if (f->outcome == 2)
         cs->flags |= 1 << KKP_F_SYNCFAIL;
+    if (f->outcome == 1)
+        cs->aligned++;
     if (f->outcome == 1 && f->recovered)
         cs->flags |= 1 << KKP_F_RECOVERED;
     if (f->outcome == 1 && !f->placed_last)
@@ -2809,6 +2973,7 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
             int due = (int)floor((last - f->start) / 8.0) + 1;
 
             *gates |= KKP_GATE_WR;
+            avg_mark_write(m, s->cmd->index, frag);
             if (due > f->write_words)
                 due = f->write_words;
             if (f->start <= last && due > s->words_taken) {
@@ -2847,4 +3012,539 @@ double kkp_model_true_pos(void *model, int reader, int lane)
     if (reader < 0 || reader >= MAX_READERS || lane < 0 || lane >= MAX_LANES)
         return -1.0e9;
     return m->true_pos[reader][lane];
+}
+
+/* ---------------------------------------------------------------------------
+ * Soft averaging
+ * ------------------------------------------------------------------------- */
+static cap_sector_t *avg_sector(model_t *m, long long sector)
+{
+    if (sector < 0)
+        return NULL;
+    return (cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
+}
+
+static int avg_item_of(const model_t *m, long long sector)
+{
+    int k;
+
+    for (k = 0; k < m->items; k++)
+        if (m->item[k].kind == ITEM_READ && m->item[k].cap == sector)
+            return k;
+    return -1;
+}
+
+/* An item that a later command's illegality removed from the store order */
+static int avg_item_gone(const model_t *m, const avg_item_t *item)
+{
+    return m->command[item->command].illegal;
+}
+
+static int avg_ok(const cap_sector_t *cs)
+{
+    return (int)((it_word(cs->it, cs->final_count, cs->final_forced) >> 59) & 1);
+}
+
+/* The step a final keep sector makes: 0 nothing, 1 converged empty, 2 sweep
+ * or full (the store decides at sw_start), -1 while its kept report is due */
+static int avg_step_kind(const cap_sector_t *cs)
+{
+    if (avg_ok(cs))
+        return 1;
+    if (cs->overrun || cs->aligned == 0)
+        return 0;
+    if (cs->kept < 0)
+        return -1;
+    return cs->kept ? 2 : 0;
+}
+
+/* Why item k cannot be passed by a younger keep step or avg start, or NULL */
+static const char *avg_pending(model_t *m, int k, int for_start)
+{
+    const avg_item_t *item = &m->item[k];
+    const cap_sector_t *cs;
+
+    if (avg_item_gone(m, item))
+        return NULL;
+    if (item->kind == ITEM_WRITE)
+        return item->done ? NULL : "its write empty is not made";
+    cs = avg_sector(m, item->cap);
+    if (!cs)
+        return "it is not captured";
+    if (cs->avg && !cs->final_known && !(for_start && cs->started))
+        return for_start ? "it has neither started nor ended" : "it is not final";
+    if (cs->keep && !cs->step_done) {
+        if (!cs->final_known)
+            return "it is not final";
+        if (!cs->it)
+            return "it is not decoded";
+        if (avg_step_kind(cs) < 0)
+            return "its kept report is missing";
+        return avg_step_kind(cs) == 2 ? "its sweep is not reported" : "an older step is pending";
+    }
+    return NULL;
+}
+
+static void avg_empty(model_t *m, uint64_t lba)
+{
+    if (m->store_reads > 0 && m->store_lba == lba)
+        m->store_reads = 0;
+}
+
+/* Make every write empty and every keep step without a sweep whose turn has
+ * come. Each of them commutes with a clear, so the moment does not matter. */
+static void avg_progress(model_t *m)
+{
+    int progress = 1;
+
+    while (progress) {
+        int k;
+
+        progress = 0;
+        for (k = 0; k < m->items; k++) {
+            avg_item_t *item = &m->item[k];
+            cap_sector_t *cs;
+            int j;
+            int ready = 1;
+
+            if (avg_item_gone(m, item))
+                continue;
+            if (item->kind == ITEM_WRITE) {
+                if (item->done || !item->happened)
+                    continue;
+
+                /* held behind every older keep or avg sector of its LBA */
+                for (j = 0; j < k && ready; j++) {
+                    const avg_item_t *older = &m->item[j];
+                    const cap_sector_t *os;
+
+                    if (older->kind != ITEM_READ || older->lba != item->lba ||
+                        avg_item_gone(m, older))
+                        continue;
+                    os = avg_sector(m, older->cap);
+                    if (!os)
+                        continue;
+                    if ((os->keep && !os->step_done) || (!os->keep && !os->final_known))
+                        ready = 0;
+                }
+                if (ready) {
+                    avg_empty(m, item->lba);
+                    item->done = 1;
+                    progress = 1;
+                }
+                continue;
+            }
+
+            cs = avg_sector(m, item->cap);
+            if (!cs || !cs->keep || cs->step_done || !cs->final_known || !cs->it)
+                continue;
+            for (j = 0; j < k && ready; j++)
+                if (avg_pending(m, j, 0))
+                    ready = 0;
+            if (!ready)
+                continue;
+            switch (avg_step_kind(cs)) {
+            case 0:
+                cs->step_done = 1;
+                progress = 1;
+                break;
+            case 1:
+                avg_empty(m, cs->lba48);
+                cs->step_done = 1;
+                progress = 1;
+                break;
+            default:
+                break;
+            }
+        }
+    }
+}
+
+static void avg_mark_write(model_t *m, int command, int frag)
+{
+    const command_t *c = &m->command[command];
+    int k;
+
+    if (command == m->mark_command && frag == m->mark_frag)
+        return;
+    m->mark_command = command;
+    m->mark_frag = frag;
+    for (k = 0; k < m->items; k++) {
+        avg_item_t *item = &m->item[k];
+
+        if (item->kind == ITEM_WRITE && item->command == command &&
+            first_frag_of(c, item->sector) == frag)
+            item->happened = 1;
+    }
+}
+
+int kkp_model_avg_info(void *model, long long sector, int *keep, int *avg, long long *lba)
+{
+    model_t *m = (model_t *)model;
+    const cap_sector_t *cs;
+
+    if (sector < 0)
+        return -1;
+    cs = avg_sector(m, sector);
+    if (!cs)
+        return (size_t)sector < queue_seq(&m->cap_sector) ? 0 : -1;
+    *keep = cs->keep;
+    *avg = cs->avg;
+    *lba = (long long)cs->lba48;
+    return 1;
+}
+
+int kkp_model_avg_kept(void *model, long long sector, int kept)
+{
+    model_t *m = (model_t *)model;
+    cap_sector_t *cs = avg_sector(m, sector);
+    int k = avg_item_of(m, sector);
+    int j;
+
+    if (!cs || k < 0 || !cs->keep)
+        return fail(m, "sector %lld is not a keep sector", sector);
+    if (cs->overrun)
+        return fail(m, "sector %lld is an overrun and has no slot", sector);
+    if (cs->kept >= 0)
+        return cs->kept == (kept != 0) ? 1 : fail(m, "sector %lld kept reported twice", sector);
+
+    /* the last older sector that took the staging region */
+    avg_progress(m);
+    for (j = k - 1; j >= 0; j--) {
+        const cap_sector_t *os;
+
+        if (m->item[j].kind != ITEM_READ || avg_item_gone(m, &m->item[j]))
+            continue;
+        os = avg_sector(m, m->item[j].cap);
+        if (os && os->keep && os->kept == 1) {
+            if (kept && !os->step_done)
+                return fail(m, "sector %lld took the staging region before the store step of "
+                               "its owner, sector %lld, ended",
+                            sector, m->item[j].cap);
+            break;
+        }
+    }
+    if (!kept && j < 0)
+        return fail(m, "sector %lld found the staging region busy with no older owner", sector);
+    cs->kept = kept != 0;
+    avg_progress(m);
+    return 1;
+}
+
+int kkp_model_avg_final(void *model, long long sector, int count, int forced)
+{
+    model_t *m = (model_t *)model;
+    cap_sector_t *cs = avg_sector(m, sector);
+
+    if (!cs || (!cs->keep && !cs->avg))
+        return fail(m, "sector %lld is not a keep or avg sector", sector);
+    if (!cs->it && !cs->hold)
+        return 0;
+    if (cs->final_known) {
+        if (count == cs->final_count && (forced != 0) == cs->final_forced)
+            return 1;
+        return fail(m, "sector %lld final after %d iterations%s, reported %d%s", sector,
+                    cs->final_count, cs->final_forced ? " forced" : "", count,
+                    forced ? " forced" : "");
+    }
+    if (cs->hold) {
+        if (count != 0)
+            return fail(m, "avg sector %lld ends after %d iterations without a first pass",
+                        sector, count);
+        it_none(cs->hold);
+        cs->it = cs->hold;
+        cs->hold = NULL;
+    } else if (count < 0 || count > cs->it->passes) {
+        return fail(m, "sector %lld cannot end after %d iterations (%d in its run)", sector,
+                    count, cs->it->passes);
+    }
+    cs->final_known = 1;
+    cs->final_count = count;
+    cs->final_forced = forced != 0;
+    expect_result(m, cs, count, forced != 0);
+    avg_progress(m);
+    return 1;
+}
+
+int kkp_model_avg_start(void *model, long long sector)
+{
+    model_t *m = (model_t *)model;
+    cap_sector_t *cs;
+    it_sector_t *it;
+    int k;
+    int j;
+
+    if (sector < 0) {
+        for (k = 0; k < m->items; k++) {
+            const cap_sector_t *os;
+
+            if (m->item[k].kind != ITEM_READ || avg_item_gone(m, &m->item[k]))
+                continue;
+            os = avg_sector(m, m->item[k].cap);
+            if (!os || (os->avg && !os->started && !os->final_known))
+                break;
+        }
+        if (k == m->items)
+            return fail(m, "no avg sector waits for its first pass");
+        sector = m->item[k].cap;
+    }
+    cs = avg_sector(m, sector);
+    k = avg_item_of(m, sector);
+    if (!cs || k < 0 || !cs->avg)
+        return fail(m, "sector %lld is not an avg sector", sector);
+    if (cs->started || cs->final_known)
+        return fail(m, "avg sector %lld started or ended before", sector);
+    if (!cs->hold)
+        return 0;
+
+    avg_progress(m);
+    for (j = 0; j < k; j++) {
+        const char *why = avg_pending(m, j, 1);
+
+        if (why)
+            return fail(m, "avg sector %lld started while an older %s of LBA %llu waits: %s",
+                        sector, m->item[j].kind == ITEM_READ ? "sector" : "write",
+                        (unsigned long long)m->item[j].lba, why);
+    }
+
+    /* the slot's descriptor fixes these for every pass */
+    cs->started = 1;
+    cs->used = m->store_reads > 0 && m->store_lba == cs->lba48;
+    cs->reads = cs->used ? m->store_reads : 0;
+    cs->shift = cs->used ? it_shift(m->store_reads) : 0;
+    it = cs->hold;
+    cs->hold = NULL;
+    it->store = cs->used ? m->store_sum : NULL;
+    it->shift = cs->shift;
+    it_run(&m->code, it, cs->llr);
+    it->store = NULL;
+    cs->it = it;
+    expect_result(m, cs, it->passes, 0);
+    if (!cs->keep) {
+        free(cs->llr);
+        cs->llr = NULL;
+    }
+    avg_progress(m);
+    return 1;
+}
+
+int kkp_model_avg_sweep(void *model, long long lba)
+{
+    model_t *m = (model_t *)model;
+    cap_sector_t *cs = NULL;
+    int k;
+    int j;
+    int fresh;
+    int n;
+
+    avg_progress(m);
+    for (k = 0; k < m->items; k++) {
+        if (m->item[k].kind != ITEM_READ || avg_item_gone(m, &m->item[k]))
+            continue;
+        cs = avg_sector(m, m->item[k].cap);
+        if (cs && cs->keep && !cs->step_done)
+            break;
+    }
+    if (k == m->items || !cs)
+        return fail(m, "sweep of LBA %llu with no keep step pending", (unsigned long long)lba);
+    for (j = 0; j < k; j++) {
+        const char *why = avg_pending(m, j, 0);
+
+        if (why)
+            return fail(m, "sweep of sector %lld while an older %s of LBA %llu waits: %s",
+                        m->item[k].cap, m->item[j].kind == ITEM_READ ? "sector" : "write",
+                        (unsigned long long)m->item[j].lba, why);
+    }
+    if (!cs->final_known || !cs->it)
+        return fail(m, "sweep of sector %lld, which is not final", m->item[k].cap);
+    if (avg_step_kind(cs) != 2)
+        return fail(m, "sweep of sector %lld, which %s", m->item[k].cap,
+                    avg_step_kind(cs) < 0 ? "has no kept report" :
+                    avg_ok(cs) ? "converged" : "is not a failed owner with an aligned fragment");
+    if ((uint64_t)lba != cs->lba48)
+        return fail(m, "sweep of LBA %llu, the next keep step is sector %lld of LBA %llu",
+                    (unsigned long long)lba, m->item[k].cap, (unsigned long long)cs->lba48);
+
+    cs->step_done = 1;
+    if (m->store_reads == 8 && m->store_lba == cs->lba48) {
+        cs->full = 1;
+        avg_progress(m);
+        return 2;
+    }
+    fresh = m->store_reads == 0 || m->store_lba != cs->lba48;
+    for (n = 0; n < KKP_CW_BITS; n++)
+        m->store_sum[n] = (int16_t)((fresh ? 0 : m->store_sum[n]) + cs->llr[n]);
+    m->store_lba = cs->lba48;
+    m->store_reads = fresh ? 1 : m->store_reads + 1;
+    cs->updated = 1;
+    avg_progress(m);
+    return 1;
+}
+
+int kkp_model_avg_clear(void *model, int writes)
+{
+    model_t *m = (model_t *)model;
+    int k;
+
+    if (writes <= m->clr_applied || writes > m->clr_handed)
+        return fail(m, "clear after %d AVG_CLR writes, %d handed out and %d applied", writes,
+                    m->clr_handed, m->clr_applied);
+    for (k = 0; k < m->items; k++) {
+        const cap_sector_t *cs;
+
+        if (m->item[k].kind != ITEM_READ)
+            continue;
+        cs = avg_sector(m, m->item[k].cap);
+        if (cs && cs->started && cs->used && !cs->final_known)
+            return fail(m, "clear while avg sector %lld combines the store and is not final",
+                        m->item[k].cap);
+    }
+    avg_progress(m);
+    m->store_reads = 0;
+    m->clr_applied = writes;
+    return 1;
+}
+
+int kkp_model_avg_state(void *model, int *reads, long long *lba, int *pending)
+{
+    model_t *m = (model_t *)model;
+
+    avg_progress(m);
+    *reads = m->store_reads;
+    *lba = (long long)m->store_lba;
+    *pending = m->clr_handed > m->clr_applied;
+    return 1;
+}
+
+static void pack(unsigned int *data, int words, const int *values, int width)
+{
+    int r;
+
+    memset(data, 0, (size_t)words * sizeof *data);
+    for (r = 0; r < KKP_Z; r++) {
+        unsigned int v = (unsigned int)values[r] & ((1u << width) - 1u);
+        int bit;
+
+        for (bit = 0; bit < width; bit++)
+            if ((v >> bit) & 1u)
+                data[(width * r + bit) / 32] |= 1u << ((width * r + bit) % 32);
+    }
+}
+
+int kkp_model_avg_store_col(void *model, int column, unsigned int *data)
+{
+    model_t *m = (model_t *)model;
+    int values[KKP_Z];
+    int r;
+
+    if (column < 0 || column >= KKP_COLS)
+        return -1;
+    avg_progress(m);
+    for (r = 0; r < KKP_Z; r++)
+        values[r] = m->store_sum[KKP_Z * column + r];
+    pack(data, KKP_STORE_WORDS, values, 9);
+    return 1;
+}
+
+int kkp_model_avg_sector(void *model, long long sector, int *used, int *reads, int *shift)
+{
+    model_t *m = (model_t *)model;
+    const cap_sector_t *cs = avg_sector(m, sector);
+
+    if (!cs)
+        return sector >= 0 && (size_t)sector < queue_seq(&m->cap_sector) ? 0 : -1;
+    if (!cs->it)
+        return 0;
+    *used = cs->used;
+    *shift = cs->shift;
+    *reads = cs->it->passes == 0 || (cs->final_known && cs->final_count == 0)
+                 ? 0
+                 : cs->used ? 1 + cs->reads : 1;
+    return 1;
+}
+
+int kkp_model_avg_result(void *model, long long sector, int count, long long *word, int *passes)
+{
+    model_t *m = (model_t *)model;
+    const cap_sector_t *cs = avg_sector(m, sector);
+
+    if (!cs)
+        return sector >= 0 && (size_t)sector < queue_seq(&m->cap_sector) ? 0 : -1;
+    if (!cs->it)
+        return 0;
+    if (count < 0 || count > cs->it->passes)
+        return -1;
+    *word = it_word(cs->it, count, 0);
+    *passes = cs->it->passes;
+    return 1;
+}
+
+static int avg_column(model_t *m, long long sector, int pass, int column, unsigned int *data,
+                      int which)
+{
+    const cap_sector_t *cs = avg_sector(m, sector);
+    const int8_t *llr;
+    int values[KKP_Z];
+    int r;
+
+    if (!cs)
+        return sector >= 0 && (size_t)sector < queue_seq(&m->cap_sector) ? 0 : -1;
+    if (!cs->it)
+        return cs->overrun || (cs->flags & (1 << KKP_F_SYNCFAIL)) ? -1 : 0;
+    if (pass < 1 || pass > cs->it->passes || pass > IT_PASSES_MAX || column < 0 ||
+        column >= KKP_COLS)
+        return -1;
+    llr = which == 0 ? (cs->it->pass_load[pass] ? cs->it->pass_load[pass]
+                                                : cs->it->pass_chan[pass])
+        : which == 1 ? cs->it->pass_chan[pass]
+                     : cs->it->pass_ext[pass];
+    if (!llr)
+        return -1;
+    for (r = 0; r < KKP_Z; r++)
+        values[r] = llr[KKP_Z * column + r];
+    pack(data, KKP_COL_WORDS, values, 6);
+    return 1;
+}
+
+int kkp_model_avg_load(void *model, long long sector, int pass, int column, unsigned int *data)
+{
+    return avg_column((model_t *)model, sector, pass, column, data, 0);
+}
+
+int kkp_model_avg_chan(void *model, long long sector, int pass, int column, unsigned int *data)
+{
+    return avg_column((model_t *)model, sector, pass, column, data, 1);
+}
+
+int kkp_model_avg_ext(void *model, long long sector, int pass, int column, unsigned int *data)
+{
+    return avg_column((model_t *)model, sector, pass, column, data, 2);
+}
+
+int kkp_model_exp_tuser(void *model, int *tuser)
+{
+    model_t *m = (model_t *)model;
+    const expect_t *head = (const expect_t *)queue_head(&m->stat);
+    const cap_sector_t *cs;
+    int reads;
+
+    if (!head || !head->ready)
+        return 0;
+    cs = avg_sector(m, head->sector);
+    if (!cs || (!cs->keep && !cs->avg)) {
+        *tuser = 0;
+        return 1;
+    }
+    if (!cs->final_known || !cs->it)
+        return 0;
+    avg_progress(m);
+    if (cs->keep && !cs->overrun && cs->kept < 0)
+        return fail(m, "sector %lld has no kept report", head->sector);
+    if (cs->keep && !cs->step_done)
+        return 0;
+    reads = cs->final_count == 0 ? 0 : cs->used ? 1 + cs->reads : 1;
+    *tuser = reads | (cs->used && cs->final_count > 0 ? KKP_AVG_USED : 0) |
+             (cs->updated ? KKP_AVG_UPDATED : 0) | (cs->full ? KKP_AVG_FULL : 0) |
+             (cs->keep && !cs->overrun && cs->kept == 0 ? KKP_AVG_BUSY : 0);
+    return 1;
 }

@@ -491,9 +491,11 @@ int kkp_model_avg_final(void *model, long long sector, int count, int forced);
  * naming the oldest avg sector not yet started or final. The model makes
  * every older store step and write empty, takes used, reads and shift from
  * the store as it stands and runs the sector's global iterations on it.
- * Errors: an older keep sector's step cannot be made yet (its final, its
- * kept report or its sweep report is missing), the sector is not avg, or it
- * was started or made final before. */
+ * Returns 1, or 0 while the model has not captured the sector (report it
+ * again on a later cycle). Errors: an older keep sector's step cannot be
+ * made yet (its final, its kept report or its sweep report is missing), an
+ * older write empty is held, the sector is not avg, or it was started or
+ * made final before. Within one cycle, report finals before starts. */
 int kkp_model_avg_start(void *model, long long sector);
 
 /* Report: the store began a step with sw_start and sw_lba = lba. Returns 1
@@ -528,6 +530,13 @@ int kkp_model_avg_store_col(void *model, int column, unsigned int *data);
  * sector that does not exist. */
 int kkp_model_avg_sector(void *model, long long sector, int *used, int *reads, int *shift);
 
+/* Status word of capture sector n after count global iterations (forced
+ * flag clear), and the passes of its unforced run, so that the testbench can
+ * check the outcome the block reports at a sector's final. Returns 1 when the
+ * sector is decoded, 0 while it is not, -1 for a count beyond its run or a
+ * sector that does not exist. */
+int kkp_model_avg_result(void *model, long long sector, int count, long long *word, int *passes);
+
 /* Columns of decoder pass p (1 to passes of the unforced run) of capture
  * sector n, for any decoded read sector:
  *   load  the column returned for a load at the start of the pass (dl_own
@@ -549,7 +558,8 @@ int kkp_model_avg_ext(void *model, long long sector, int pass, int column, unsig
  * queue (the next kkp_model_exp_stat word): 0 for write sectors and for reads
  * with neither keep nor avg. Call it before kkp_model_exp_stat takes the
  * word, and after kkp_model_exp_choose. Returns 1 with tuser, 0 while the
- * head word or its store step is not known yet. */
+ * head word, its final count or its store step is not known yet, -1 when a
+ * keep sector's kept report is missing. */
 int kkp_model_exp_tuser(void *model, int *tuser);
 
 #ifdef __cplusplus

@@ -1,0 +1,7 @@
+# A kept read, an averaged read of it that a firmware clear meets, and a kept
+# read of another LBA that a clear reaches before its sweep
+channel density=2.0 snr=18.5 jitter=2% seed=4301
+zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091
+read zone=14 count=1 lba=700 keep
+read zone=14 count=1 lba=700 avg
+read zone=14 count=1 lba=701 keep

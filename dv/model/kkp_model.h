@@ -463,8 +463,8 @@ int kkp_model_exp_stream(void *model, int stream, unsigned int *rec);
 #define KKP_COL_WORDS   72
 
 /* Fields of capture sector n: keep and avg bits, the full 48-bit LBA.
- * Returns 1, 0 while the sector is not fed, -1 for an illegal read's sector
- * (which has no capture number) or a number past the script. */
+ * Returns 1, or -1 for a number beyond the capture sectors fed (the sectors
+ * of illegal and aborted reads have no capture number). */
 int kkp_model_avg_info(void *model, long long sector, int *keep, int *avg, long long *lba);
 
 /* Report: keep sector n got a buffer slot at its capture start and took the
@@ -495,7 +495,9 @@ int kkp_model_avg_final(void *model, long long sector, int count, int forced);
  * again on a later cycle). Errors: an older keep sector's step cannot be
  * made yet (its final, its kept report or its sweep report is missing), an
  * older write empty is held, the sector is not avg, or it was started or
- * made final before. Within one cycle, report finals before starts. */
+ * made final before. Within one cycle, report finals before starts. An avg
+ * sector that lost sync or overran runs no pass and has no start, and
+ * kkp_model_avg_sector gives 1 for it once it is captured. */
 int kkp_model_avg_start(void *model, long long sector);
 
 /* Report: the store began a step with sw_start and sw_lba = lba. Returns 1
@@ -508,7 +510,7 @@ int kkp_model_avg_sweep(void *model, long long lba);
 
 /* Report: a firmware clear took effect (the count became 0 by AVG_CLR).
  * writes is the number of CTRL writes with AVG_CLR that had completed on the
- * APB by then, counted from the start of the test, so that merged clears are
+ * APB by then, counted from kkp_model_new, so that merged clears are
  * applied once. Errors: no clear outstanding, writes beyond those handed out,
  * or an avg sector that combined the store has started and is not yet
  * reported final (the clear must be held). */

@@ -53,3 +53,21 @@ test-$(1):
 endef
 
 $(foreach test,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULE,$(test))))
+
+# -----------------------------------------------------------------------------
+# Sector failure rate of averaged retries (outside CI)
+# -----------------------------------------------------------------------------
+# Each sector is read up to eight times, every read kept and combined with the
+# store, until one converges. A sector fails at k reads when none of its first
+# k reads converged.
+AVG_SFR_SNRS   ?= 18.0 19.0
+AVG_SFR_TRIALS ?= 1000
+AVG_SFR_JOBS   ?= 4
+AVG_SFR_SEED   ?= 9001
+
+.PHONY: avg-sfr
+avg-sfr: $(MODEL_BIN)/model_avg_sfr
+	@mkdir -p $(MODEL_RUN)/avg_sfr
+	$(MODEL_BIN)/model_avg_sfr $(addprefix snr=,$(AVG_SFR_SNRS)) trials=$(AVG_SFR_TRIALS) \
+	  jobs=$(AVG_SFR_JOBS) seed=$(AVG_SFR_SEED) > $(MODEL_RUN)/avg_sfr/table.txt
+	@cat $(MODEL_RUN)/avg_sfr/table.txt

@@ -35,6 +35,7 @@ typedef struct {
     long long   words[4];           /* APB reads of the last "avg stat" */
     int         nwords;
     long long   held_empty;         /* write empty held behind a keep step, -1 none */
+    int         writeouts[5];       /* write-outs checked, by shift */
 } bench_t;
 
 static int reference_shift(int reads)
@@ -275,6 +276,7 @@ static void check_passes(bench_t *b, long long sector, int passes, int shift)
             exact++;
             bad_ext += ext[n] != clamp31(dec.ext[n] * (1 << shift) - chan[n]);
         }
+        b->writeouts[shift]++;
         CHECK(exact > KKP_CW_BITS / 8 && bad_ext == 0,
               "sector %lld pass %d: %d write-outs differ from sat6((APP << %d) - L), %d checked",
               sector, pass, bad_ext, shift, exact);
@@ -445,9 +447,9 @@ static void rules(void)
 /* ---------------------------------------------------------------------------
  * Cases
  * ------------------------------------------------------------------------- */
-enum { R_FULL, R_SHIFT4, R_SHIFT2, R_FORCED, R_MOVED, R_AVGKEEP, R_REACHED, R_SYNC, R_CONVERGED };
+enum { R_FULL, R_SHIFT4, R_SHIFT2, R_FORCED, R_MOVED, R_AVGKEEP, R_REACHED, R_SYNC, R_CONVERGED, R_WRITEOUT };
 
-#define STORE_SECTORS 17
+#define STORE_SECTORS 18
 
 /* Store steps in order: eight sweeps, full, another LBA, combinations of two,
  * eight and one read, and a forced keep sector (SA-3) */
@@ -473,6 +475,11 @@ static void case_store(const char *root, int *reached)
         reached[R_AVGKEEP] += s == STORE_SECTORS - 1 && (b.tuser[s] & KKP_AVG_USED) &&
                               (b.tuser[s] & KKP_AVG_UPDATED);
     }
+
+    /* SA-2: write-outs of sectors combining one, two or three, and eight reads */
+    printf("write-outs checked by shift: %d %d %d %d %d\n", b.writeouts[0], b.writeouts[1],
+           b.writeouts[2], b.writeouts[3], b.writeouts[4]);
+    reached[R_WRITEOUT] += b.writeouts[1] > 0 && b.writeouts[2] > 0 && b.writeouts[4] > 0;
 
     /* SA-4: every step above was made before any status word was taken */
     stat_read(&b);
@@ -630,13 +637,14 @@ int main(int argc, char **argv)
     case_busy(root, reached);
 
     printf("reached: full %d, shift 4 %d, shift 2 %d, forced keep %d, new LBA %d, avg keep %d, "
-           "order cases %d, sync failures %d, converged keep %d\n",
+           "order cases %d, sync failures %d, converged keep %d, write-outs %d\n",
            reached[R_FULL], reached[R_SHIFT4], reached[R_SHIFT2], reached[R_FORCED],
            reached[R_MOVED], reached[R_AVGKEEP], reached[R_REACHED], reached[R_SYNC],
-           reached[R_CONVERGED]);
+           reached[R_CONVERGED], reached[R_WRITEOUT]);
     CHECK(reached[R_FULL] >= 1 && reached[R_SHIFT4] == 1 && reached[R_SHIFT2] == 1 &&
               reached[R_FORCED] == 1 && reached[R_MOVED] == 1 && reached[R_AVGKEEP] == 1 &&
-              reached[R_REACHED] == 3 && reached[R_CONVERGED] == 1,
+              reached[R_REACHED] == 3 && reached[R_CONVERGED] == 1 &&
+              reached[R_WRITEOUT] == 1,
           "a case was not reached");
     return test_finish("model_avg");
 }

@@ -463,8 +463,8 @@ int kkp_model_exp_stream(void *model, int stream, unsigned int *rec);
 #define KKP_COL_WORDS   72
 
 /* Fields of capture sector n: keep and avg bits, the full 48-bit LBA.
- * Returns 1, 0 while the sector is not fed, -1 for an illegal read's sector
- * (which has no capture number) or a number past the script. */
+ * Returns 1, or -1 for a number beyond the capture sectors fed (the sectors
+ * of illegal and aborted reads have no capture number). */
 int kkp_model_avg_info(void *model, long long sector, int *keep, int *avg, long long *lba);
 
 /* Report: keep sector n got a buffer slot at its capture start and took the
@@ -491,9 +491,13 @@ int kkp_model_avg_final(void *model, long long sector, int count, int forced);
  * naming the oldest avg sector not yet started or final. The model makes
  * every older store step and write empty, takes used, reads and shift from
  * the store as it stands and runs the sector's global iterations on it.
- * Errors: an older keep sector's step cannot be made yet (its final, its
- * kept report or its sweep report is missing), the sector is not avg, or it
- * was started or made final before. */
+ * Returns 1, or 0 while the model has not captured the sector (report it
+ * again on a later cycle). Errors: an older keep sector's step cannot be
+ * made yet (its final, its kept report or its sweep report is missing), an
+ * older write empty is held, the sector is not avg, or it was started or
+ * made final before. Within one cycle, report finals before starts. An avg
+ * sector that lost sync or overran runs no pass and has no start, and
+ * kkp_model_avg_sector gives 1 for it once it is captured. */
 int kkp_model_avg_start(void *model, long long sector);
 
 /* Report: the store began a step with sw_start and sw_lba = lba. Returns 1
@@ -506,7 +510,7 @@ int kkp_model_avg_sweep(void *model, long long lba);
 
 /* Report: a firmware clear took effect (the count became 0 by AVG_CLR).
  * writes is the number of CTRL writes with AVG_CLR that had completed on the
- * APB by then, counted from the start of the test, so that merged clears are
+ * APB by then, counted from kkp_model_new, so that merged clears are
  * applied once. Errors: no clear outstanding, writes beyond those handed out,
  * or an avg sector that combined the store has started and is not yet
  * reported final (the clear must be held). */
@@ -527,6 +531,13 @@ int kkp_model_avg_store_col(void *model, int column, unsigned int *data);
  * avg sector waits for its start or a sector for its final count, -1 for a
  * sector that does not exist. */
 int kkp_model_avg_sector(void *model, long long sector, int *used, int *reads, int *shift);
+
+/* Status word of capture sector n after count global iterations (forced
+ * flag clear), and the passes of its unforced run, so that the testbench can
+ * check the outcome the block reports at a sector's final. Returns 1 when the
+ * sector is decoded, 0 while it is not, -1 for a count beyond its run or a
+ * sector that does not exist. */
+int kkp_model_avg_result(void *model, long long sector, int count, long long *word, int *passes);
 
 /* Columns of decoder pass p (1 to passes of the unforced run) of capture
  * sector n, for any decoded read sector:
@@ -549,7 +560,8 @@ int kkp_model_avg_ext(void *model, long long sector, int pass, int column, unsig
  * queue (the next kkp_model_exp_stat word): 0 for write sectors and for reads
  * with neither keep nor avg. Call it before kkp_model_exp_stat takes the
  * word, and after kkp_model_exp_choose. Returns 1 with tuser, 0 while the
- * head word or its store step is not known yet. */
+ * head word, its final count or its store step is not known yet, -1 when a
+ * keep sector's kept report is missing. */
 int kkp_model_exp_tuser(void *model, int *tuser);
 
 #ifdef __cplusplus

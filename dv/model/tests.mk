@@ -10,7 +10,7 @@ MODEL_SRC    := $(MODEL_DIR)/kkp_mdl_wr.c $(MODEL_DIR)/kkp_mdl_code.c \
                 $(MODEL_DIR)/kkp_model.c
 MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
-MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd \
+MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd model_avg \
                 model_readchain model_ldpc_dec model_customer model_timing \
                 model_channel model_acq model_acq_image model_servo model_iter model_rro
 MODEL_BIN    := $(abspath $(BUILD))/model
@@ -53,3 +53,21 @@ test-$(1):
 endef
 
 $(foreach test,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULE,$(test))))
+
+# -----------------------------------------------------------------------------
+# Sector failure rate of averaged retries (outside CI)
+# -----------------------------------------------------------------------------
+# Each sector is read up to eight times, every read kept and combined with the
+# store, until one converges. A sector fails at k reads when none of its first
+# k reads converged.
+AVG_SFR_SNRS   ?= 18.0 19.0
+AVG_SFR_TRIALS ?= 1000
+AVG_SFR_JOBS   ?= 4
+AVG_SFR_SEED   ?= 9001
+
+.PHONY: avg-sfr
+avg-sfr: $(MODEL_BIN)/model_avg_sfr
+	@mkdir -p $(MODEL_RUN)/avg_sfr
+	$(MODEL_BIN)/model_avg_sfr $(addprefix snr=,$(AVG_SFR_SNRS)) trials=$(AVG_SFR_TRIALS) \
+	  jobs=$(AVG_SFR_JOBS) seed=$(AVG_SFR_SEED) > $(MODEL_RUN)/avg_sfr/table.txt
+	@cat $(MODEL_RUN)/avg_sfr/table.txt

@@ -8,7 +8,7 @@ wait status
 read zone=14 count=2 lba=49600 keep
 read zone=14 count=2 lba=49700 avg
 read zone=14 count=2 lba=49800 avg keep
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=49900 keep
 wait status
 avg stat

@@ -12,31 +12,31 @@ asperity sector=0 start=96 len=1200 amp=6
 read zone=14 count=1 lba=49000 avg
 wait status
 asperity sector=0 start=96 len=64 amp=6
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=49100 keep
 wait status
 avg stat
 asperity sector=0 start=96 len=64 amp=6
 asperity sector=0 start=8000 len=300 amp=6
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=49100 avg keep
 wait status
 avg stat
-burst sector=0 start=600 len=16000 snr=BURST frag=0
-burst sector=0 start=600 len=22000 snr=BURST frag=1
+burst sector=0 start=600 len=16000 snr=17 frag=0
+burst sector=0 start=600 len=22000 snr=17 frag=1
 read zone=14 count=1 split=0@1874 lba=49200 keep
 wait status
-burst sector=0 start=600 len=16000 snr=BURST frag=0
-burst sector=0 start=600 len=22000 snr=BURST frag=1
+burst sector=0 start=600 len=16000 snr=17 frag=0
+burst sector=0 start=600 len=22000 snr=17 frag=1
 read zone=14 count=1 split=0@1874 lba=49200 avg keep
 wait status
 avg stat
 gate drop sector=0 at=30000
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=49300 keep
 wait status
 gate drop sector=0 at=34000
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=49300 avg
 wait status
 avg stat

@@ -2,13 +2,13 @@
 # data, and an avg read at high SNR must return the new data decoded alone
 channel density=2.0 snr=24 jitter=2% seed=404 data=404
 zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=44000 keep
 wait status
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=44000 keep
 wait status
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=44000 keep
 wait status
 avg stat

@@ -7,7 +7,7 @@ zone 14 ratio=0.9375 target=gpr3 budget=3 freeze=1 seed0=-0.0532,0.1156,-0.4574,
 read zone=14 count=1 lba=42000 avg
 wait status
 avg stat
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=42100 keep
 wait status
 avg stat
@@ -18,9 +18,16 @@ avg stat
 read zone=14 count=1 lba=42100 keep
 wait status
 avg stat
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=42300 keep
-burst sector=0 start=600 len=36000 snr=BURST
+burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=42400 keep
 wait status
 avg stat
+expect lba=42000 ok=1 flags=0x000 user=0x01
+expect lba=42100 ok=0 flags=0x000 mask=0x3fb user=0x21
+expect lba=42000 ok=1 flags=0x000 user=0x01
+expect lba=42200 ok=1 flags=0x000 user=0x01
+expect lba=42100 ok=1 flags=0x000 user=0x01
+expect lba=42300 ok=0 flags=0x000 mask=0x3fb user=0x21
+expect lba=42400 ok=0 flags=0x000 mask=0x3fb user=0x81

@@ -16,7 +16,8 @@
   int need_keep_forced;  // forced keep sectors added to the store
   int need_avg_ext;      // extrinsic columns compared in combining passes
   int need_comb_reads;   // mask of store counts met by a combining sector
-  int need_avg_iters;    // combining sectors that ran this many global iterations
+  int need_avg_iters;    // global iterations that combining sectors must run
+  int need_avg_long;     // combining sectors that ran need_avg_iters
   int need_clr_sweep;    // AVG_CLR written while a sweep runs
   int need_clr_avg;      // AVG_CLR written between two passes of a combining sector
   int need_clr_pend;     // AVG_STAT reads with the clear pending
@@ -42,6 +43,7 @@
     if (!$value$plusargs("need_avg_ext=%d", need_avg_ext)) need_avg_ext = 0;
     if (!$value$plusargs("need_comb_reads=%h", need_comb_reads)) need_comb_reads = 0;
     if (!$value$plusargs("need_avg_iters=%d", need_avg_iters)) need_avg_iters = 0;
+    if (!$value$plusargs("need_avg_long=%d", need_avg_long)) need_avg_long = 0;
     if (!$value$plusargs("need_clr_sweep=%d", need_clr_sweep)) need_clr_sweep = 0;
     if (!$value$plusargs("need_clr_avg=%d", need_clr_avg)) need_clr_avg = 0;
     if (!$value$plusargs("need_clr_pend=%d", need_clr_pend)) need_clr_pend = 0;
@@ -780,7 +782,7 @@
     errors += need_one("an extrinsic column of a combining pass compared", int'(seen_avg_ext),
                        need_avg_ext);
     errors += need_one($sformatf("a combining sector with %0d global iterations", need_avg_iters),
-                       seen_avg_iters, need_avg_iters != 0 ? 1 : 0);
+                       seen_avg_iters, need_avg_long);
     errors += need_one("AVG_CLR written with a sweep running", seen_clr_sweep, need_clr_sweep);
     errors += need_one("AVG_CLR written between passes of a combining sector", seen_clr_avg,
                        need_clr_avg);

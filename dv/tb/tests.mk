@@ -463,8 +463,8 @@ $(eval $(call tb_test,tb_avg_sa1_small,small,tb_avg_sa1,408,+need_updated=3 +nee
 
 # SA-2: avg sectors of three global iterations on stores of one, three and
 # eight reads, every extrinsic column of their write-outs compared
-$(eval $(call tb_test,tb_avg_sa2_large,large,tb_avg_sa2,409,+need_comb_reads=10A +need_avg_iters=3 +need_avg_ext=576))
-$(eval $(call tb_test,tb_avg_sa2_small,small,tb_avg_sa2,410,+need_comb_reads=10A +need_avg_iters=3 +need_avg_ext=576))
+$(eval $(call tb_test,tb_avg_sa2_large,large,tb_avg_sa2,409,+need_comb_reads=10A +need_avg_iters=3 +need_avg_long=3 +need_avg_ext=576))
+$(eval $(call tb_test,tb_avg_sa2_small,small,tb_avg_sa2,410,+need_comb_reads=10A +need_avg_iters=3 +need_avg_long=3 +need_avg_ext=576))
 
 # SA-3: four kept reads, one of them forced by a full buffer, the store
 # compared after each sweep

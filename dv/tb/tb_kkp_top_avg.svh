@@ -30,7 +30,6 @@
   int rst_in_avg;        // clk reset this many cycles into a combining pass, -1 none
   int stall_sector;      // read sector whose release is held, -1 none
   int stall_cycles;
-  string stall_text;      // stall_release=SECTOR,CYCLES
 
   initial begin
     if (!$value$plusargs("need_avg_used=%d", need_avg_used)) need_avg_used = 0;
@@ -54,9 +53,8 @@
     clr_in_avg = $test$plusargs("clr_in_avg");
     if (!$value$plusargs("rst_in_sweep=%d", rst_in_sweep)) rst_in_sweep = -1;
     if (!$value$plusargs("rst_in_avg=%d", rst_in_avg)) rst_in_avg = -1;
-    stall_sector = -1;
-    if ($value$plusargs("stall_release=%s", stall_text))
-      if ($sscanf(stall_text, "%d,%d", stall_sector, stall_cycles) != 2) stall_sector = -1;
+    if (!$value$plusargs("stall_sector=%d", stall_sector)) stall_sector = -1;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 5000;
   end
 
   // ==========================================================================

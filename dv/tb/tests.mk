@@ -473,7 +473,7 @@ $(eval $(call tb_test,tb_avg_sa3_small,small,tb_avg_sa3,412,+need_updated=4 +nee
 
 # SA-4 (large build): keep K, avg A and normal N1 with m_rdata held for
 # 5,000 cycles from K's first beat, A combining while it is held
-$(eval $(call tb_test,tb_avg_sa4_large,large,tb_avg_sa4,413,+stall_release=0,5000 +need_stall_avg=1 +need_avg_used=1))
+$(eval $(call tb_test,tb_avg_sa4_large,large,tb_avg_sa4,413,+stall_sector=0 +stall_cycles=5000 +need_stall_avg=1 +need_avg_used=1))
 
 # SA-5: a clear in mid-sweep and a clear between two passes of an avg sector
 $(eval $(call tb_test,tb_avg_sa5_large,large,tb_avg_sa5,414,+clr_in_sweep=40 +clr_in_avg +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_avg_used=1))

@@ -14,6 +14,7 @@
   int need_sweeps;       // sweeps whose every column was compared
   int need_empty;        // write events that emptied a store of their LBA
   int need_keep_forced;  // forced keep sectors added to the store
+  int need_swept_nopass; // keep sectors swept without a decoder pass
   int need_avg_ext;      // extrinsic columns compared in combining passes
   int need_comb_reads;   // mask of store counts met by a combining sector
   int need_avg_iters;    // global iterations that combining sectors must run
@@ -39,6 +40,7 @@
     if (!$value$plusargs("need_sweeps=%d", need_sweeps)) need_sweeps = 0;
     if (!$value$plusargs("need_empty=%d", need_empty)) need_empty = 0;
     if (!$value$plusargs("need_keep_forced=%d", need_keep_forced)) need_keep_forced = 0;
+    if (!$value$plusargs("need_swept_nopass=%d", need_swept_nopass)) need_swept_nopass = 0;
     if (!$value$plusargs("need_avg_ext=%d", need_avg_ext)) need_avg_ext = 0;
     if (!$value$plusargs("need_comb_reads=%h", need_comb_reads)) need_comb_reads = 0;
     if (!$value$plusargs("need_avg_iters=%d", need_avg_iters)) need_avg_iters = 0;
@@ -67,6 +69,7 @@
   int     seen_sweeps;
   int     seen_empty;
   int     seen_keep_forced;
+  int     seen_swept_nopass;
   longint seen_avg_ext;
   int     seen_comb_reads;
   int     seen_avg_iters;
@@ -193,6 +196,7 @@
     if (tuser[6]) seen_store_full++;
     if (tuser[7]) seen_busy++;
     if (tuser[5] && word[48+KKP_F_FORCED_BIT]) seen_keep_forced++;
+    if (tuser[5] && !passed) seen_swept_nopass++;
     if (keep || avg)
       $display("[tb] %0d: LBA %0d %s%s: %s, tuser %s", cycle, word[31:0], keep ? "keep" : "",
                avg ? (keep ? " avg" : "avg") : "", word[59] ? "ok" : "failed", tuser_text(tuser));
@@ -209,6 +213,7 @@
 
   int     slot_sector [SLOTS];
   bit     slot_aligned [SLOTS];
+  bit     slot_syncfail [SLOTS];  // a fragment lost both marks, so no pass can run
   bit     slot_final_q [SLOTS];
   longint alloc_next;
   int     kept_slot;
@@ -374,7 +379,8 @@
 
   // Final of a keep or avg sector, with the forced flag of the status word:
   // the sector ended below its budget without converging, or before its
-  // first pass though a fragment was aligned
+  // first pass though a fragment was aligned. A sector with a fragment that
+  // lost sync runs no pass by nature and is not reported.
   function automatic void slot_made_final(input int slot);
     longint n;
     int     count;
@@ -383,7 +389,7 @@
     n = slot_sector[slot];
     if (n < 0 || !(sec_keep[n] || sec_avg[n])) return;
     count = sec_passes[n];
-    if (count == 0 && !slot_aligned[slot]) return;
+    if (count == 0 && (!slot_aligned[slot] || slot_syncfail[slot])) return;
     forced = count == 0 ? 1'b1 :
              !sec_last_ok[n] && n < avg_cap_budget.size() && count < avg_cap_budget[n];
     rc = kkp_model_avg_final(model, n, count, forced);
@@ -470,6 +476,7 @@
     foreach (slot_sector[s]) begin
       slot_sector[s]  = -1;
       slot_aligned[s] = 1'b0;
+      slot_syncfail[s] = 1'b0;
       slot_final_q[s] = 1'b0;
     end
     alloc_next  = 0;
@@ -538,6 +545,7 @@
         n    = sector_of_lba(u_dut.u_sbuf.u_order.al_lba);
         slot_sector[slot]  = n;
         slot_aligned[slot] = 1'b0;
+        slot_syncfail[slot] = 1'b0;
         slot_final_q[slot] = 1'b0;
         if (n < 0) begin
           avg_fail($sformatf("slot %0d allocated to LBA %0d, which is no capture sector", slot,
@@ -560,6 +568,8 @@
       if (u_dut.u_sbuf.u_order.fe_vld === 1'b1 && u_dut.u_sbuf.u_order.fe_fail === 1'b0 &&
           u_dut.u_sbuf.u_order.fe_close === 1'b0)
         slot_aligned[u_dut.u_sbuf.u_order.fe_slot] = 1'b1;
+      if (u_dut.u_sbuf.u_order.fe_vld === 1'b1 && u_dut.u_sbuf.u_order.fe_fail === 1'b1)
+        slot_syncfail[u_dut.u_sbuf.u_order.fe_slot] = 1'b1;
 
       // Decoder passes
       if (u_dut.dj_abort === 1'b1) pass_ended(1'b0);
@@ -777,6 +787,8 @@
     errors += need_one("a write event that emptied the store", seen_empty, need_empty);
     errors += need_one("a forced keep sector added to the store", seen_keep_forced,
                        need_keep_forced);
+    errors += need_one("a keep sector swept without a decoder pass", seen_swept_nopass,
+                       need_swept_nopass);
     errors += need_one("an extrinsic column of a combining pass compared", int'(seen_avg_ext),
                        need_avg_ext);
     errors += need_one($sformatf("a combining sector with %0d global iterations", need_avg_iters),

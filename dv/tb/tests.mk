@@ -481,10 +481,10 @@ $(eval $(call tb_test,tb_avg_sa5_small,small,tb_avg_sa5,415,+clr_in_sweep=40 +cl
 
 # Sync failure, SM2 recovery, an asperity, a split and a read-gate drop on
 # keep and avg sectors; an abort and reads of count 2 with keep or avg
-$(eval $(call tb_test,tb_avg_impair_large,large,tb_avg_impair,416,+need_updated=3 +need_avg_used=2))
-$(eval $(call tb_test,tb_avg_impair_small,small,tb_avg_impair,417,+need_updated=3 +need_avg_used=2))
-$(eval $(call tb_test,tb_avg_abort_large,large,tb_avg_abort,418,+need_updated=1 +expect_err_cmd=3))
-$(eval $(call tb_test,tb_avg_abort_small,small,tb_avg_abort,419,+need_updated=1 +expect_err_cmd=3))
+$(eval $(call tb_test,tb_avg_impair_large,large,tb_avg_impair,416,+need_updated=5 +need_avg_used=3 +need_swept_nopass=1))
+$(eval $(call tb_test,tb_avg_impair_small,small,tb_avg_impair,417,+need_updated=5 +need_avg_used=3 +need_swept_nopass=1))
+$(eval $(call tb_test,tb_avg_abort_large,large,tb_avg_abort,418,+need_updated=2 +need_avg_used=1 +expect_err_cmd=3))
+$(eval $(call tb_test,tb_avg_abort_small,small,tb_avg_abort,419,+need_updated=2 +need_avg_used=1 +expect_err_cmd=3))
 
 # A clk reset in mid-sweep and in a combining decoder pass, each followed by
 # a command word in the first cycle after it

@@ -753,7 +753,12 @@ package kkp_tb_pkg;
       int     missing;
       match_all();
       if (pend_stat.size() != 0) fail($sformatf("%0d m_stat words not predicted", pend_stat.size()));
-      if (pend_rdata.size() != 0)
+      // Beats of a sector whose status word a reset of clk cut off cannot
+      // be compared, because the model fixes a sector's beats by its status
+      if (pend_rdata.size() != 0 && cut && pend_stat.size() == 0)
+        $display("[%s] %0d m_rdata beats of a sector cut by the reset, not compared", name,
+                 pend_rdata.size());
+      else if (pend_rdata.size() != 0)
         fail($sformatf("%0d m_rdata beats not predicted", pend_rdata.size()));
       if (pend_servo.size() != 0)
         fail($sformatf("%0d m_servo words not predicted", pend_servo.size()));

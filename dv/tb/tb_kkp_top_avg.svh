@@ -128,10 +128,14 @@
   int       avg_cap_budget [$];
   bit       avg_cmd_second;
   bit [63:0] avg_cmd_first;
+  int       avg_rd_index;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       avg_cmd_second = 1'b0;
+      avg_rd_flags.delete();
+      avg_cap_budget.delete();
+      avg_rd_index = 0;
     end else if (s_cmd_tvalid && s_cmd_tready === 1'b1) begin
       if (avg_cmd_second) begin
         avg_cmd_second = 1'b0;
@@ -153,7 +157,6 @@
   // ==========================================================================
   // The model compares every bit in the scoreboard. These rules follow from
   // the field definitions alone.
-  int avg_rd_index;
   int avg_comb_hist [10];
 
   function automatic void avg_stat_taken(input bit [63:0] word, input bit [7:0] tuser);

@@ -25,6 +25,7 @@
   int need_rst_sweep;    // clk resets in mid-sweep
   int need_rst_avg;      // clk resets in a combining pass
   int need_stall_avg;    // combining passes started while a release is held
+  int need_cmd_first;    // command words offered in the first cycle after a clk reset
   int clr_in_sweep;      // column of a sweep at which the first clear is written, -1 none
   bit clr_in_avg;        // a clear written after the first pass of a combining sector
   int rst_in_sweep;      // clk reset this many cycles into a sweep onto reads held, -1 none
@@ -51,6 +52,7 @@
     if (!$value$plusargs("need_rst_sweep=%d", need_rst_sweep)) need_rst_sweep = 0;
     if (!$value$plusargs("need_rst_avg=%d", need_rst_avg)) need_rst_avg = 0;
     if (!$value$plusargs("need_stall_avg=%d", need_stall_avg)) need_stall_avg = 0;
+    if (!$value$plusargs("need_cmd_first=%d", need_cmd_first)) need_cmd_first = 0;
     if (!$value$plusargs("clr_in_sweep=%d", clr_in_sweep)) clr_in_sweep = -1;
     clr_in_avg = $test$plusargs("clr_in_avg");
     if (!$value$plusargs("rst_in_sweep=%d", rst_in_sweep)) rst_in_sweep = -1;
@@ -79,6 +81,7 @@
   int     seen_rst_sweep;
   int     seen_rst_avg;
   int     seen_stall_avg;
+  int     seen_cmd_first;
   longint avg_loads;      // load columns compared
   longint avg_chans;      // write-out re-reads compared
   longint avg_exts;       // extrinsic columns compared
@@ -711,6 +714,17 @@
 `endif
 
   // ==========================================================================
+  // Command word in the first cycle after a clk reset
+  // ==========================================================================
+  bit rst_seen_q;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && rst_seen_q === 1'b0 && cycle > 100 && s_cmd_tvalid === 1'b1)
+      seen_cmd_first++;
+    rst_seen_q = rst_n;
+  end
+
+  // ==========================================================================
   // Held release
   // ==========================================================================
   // m_rdata_tready is held low for stall_cycles from the first beat offered
@@ -804,6 +818,8 @@
     errors += need_one("a clk reset in a combining pass", seen_rst_avg, need_rst_avg);
     errors += need_one("a combining pass started while a release was held", seen_stall_avg,
                        need_stall_avg);
+    errors += need_one("a command word offered in the first cycle after a clk reset",
+                       seen_cmd_first, need_cmd_first);
     if (need_comb_reads != 0) begin
       $display("[tb] case reached: store counts met by combining sectors, mask 0x%03h, the test needs 0x%03h",
                seen_comb_reads, need_comb_reads);

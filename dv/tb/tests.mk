@@ -488,10 +488,10 @@ $(eval $(call tb_test,tb_avg_abort_small,small,tb_avg_abort,419,+need_updated=2 
 
 # A clk reset in mid-sweep and in a combining decoder pass, each followed by
 # a command word in the first cycle after it
-$(eval $(call tb_test,tb_avg_rst_sweep_large,large,tb_avg_rst,420,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1))
-$(eval $(call tb_test,tb_avg_rst_sweep_small,small,tb_avg_rst,421,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1))
-$(eval $(call tb_test,tb_avg_rst_avg_large,large,tb_avg_rst,422,+rst_clk_at=1000000000 +rst_in_avg=200 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_avg=1))
-$(eval $(call tb_test,tb_avg_rst_avg_small,small,tb_avg_rst,423,+rst_clk_at=1000000000 +rst_in_avg=200 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_avg=1))
+$(eval $(call tb_test,tb_avg_rst_sweep_large,large,tb_avg_rst,420,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1 +need_cmd_first=1))
+$(eval $(call tb_test,tb_avg_rst_sweep_small,small,tb_avg_rst,421,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1 +need_cmd_first=1))
+$(eval $(call tb_test,tb_avg_rst_avg_large,large,tb_avg_rst,422,+rst_clk_at=1000000000 +rst_in_avg=200 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_avg=1 +need_cmd_first=1))
+$(eval $(call tb_test,tb_avg_rst_avg_small,small,tb_avg_rst,423,+rst_clk_at=1000000000 +rst_in_avg=200 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_avg=1 +need_cmd_first=1))
 
 # A normal 32-sector read between a kept read and its retry (outside CI)
 $(eval $(call tb_test,tb_avg_b2b32_large_long,large,tb_avg_b2b32,424,+need_avg_used=1 +stall=200000))

@@ -330,7 +330,11 @@
   // --------------------------------------------------------------------------
   // Decoder passes
   // --------------------------------------------------------------------------
+  // Loads return in grant order, also after their pass was abandoned, so
+  // each grant keeps the sector and pass it was made for
   bit [7:0] grant_q [$];  // {dl_own, dl_col}
+  longint   grant_sector [$];
+  int       grant_pass [$];
   bit       pass_open;
   longint   pass_sector;
   int       pass_number;
@@ -349,7 +353,6 @@
     pass_sector   = n;
     pass_start_at = cycle;
     pass_comb     = u_dut.dj_shift != 3'd0;
-    grant_q.delete();
     if (n < 0) begin
       avg_fail($sformatf("decoder pass on slot %0d, which holds no capture sector", u_dut.dj_slot));
       return;
@@ -500,6 +503,8 @@
     obs_col.delete();
     obs_data.delete();
     grant_q.delete();
+    grant_sector.delete();
+    grant_pass.delete();
     pass_open  = 1'b0;
     sweep_rc   = 0;
     sweep_open = 1'b0;
@@ -581,17 +586,23 @@
       if (u_dut.dj_abort === 1'b1) pass_ended(1'b0);
       if (u_dut.dj_done === 1'b1) pass_ended(1'b1);
       if (u_dut.dj_start === 1'b1) pass_started();
-      if (pass_open && u_dut.dl_req === 1'b1 && u_dut.dl_gnt === 1'b1)
+      if (u_dut.dl_req === 1'b1 && u_dut.dl_gnt === 1'b1) begin
         grant_q.push_back({u_dut.dl_own, u_dut.dl_col});
+        grant_sector.push_back(pass_open ? pass_sector : -1);
+        grant_pass.push_back(pass_number);
+      end
       if (u_dut.dl_vld === 1'b1) begin
         if (grant_q.size() == 0) begin
-          if (pass_open) avg_fail("dl_vld with no granted load outstanding");
+          avg_fail("dl_vld with no granted load outstanding");
         end else begin
           bit [7:0] grant;
-          grant = grant_q.pop_front();
-          if (pass_open && pass_sector >= 0)
-            obs_push(grant[7] ? OBS_CHAN : OBS_LOAD, pass_sector, pass_number, int'(grant[6:0]),
-                     u_dut.dl_data);
+          longint   sector;
+          int       pass;
+          grant  = grant_q.pop_front();
+          sector = grant_sector.pop_front();
+          pass   = grant_pass.pop_front();
+          if (sector >= 0)
+            obs_push(grant[7] ? OBS_CHAN : OBS_LOAD, sector, pass, int'(grant[6:0]), u_dut.dl_data);
         end
       end
       if (pass_open && pass_sector >= 0 && u_dut.dx_vld === 1'b1 && u_dut.dx_rdy === 1'b1)

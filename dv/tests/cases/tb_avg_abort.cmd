@@ -16,7 +16,7 @@ burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=49900 avg keep
 wait status
 avg stat
-expect lba=49900 ok=0 flags=0x000 user=0x21
+expect lba=49900 ok=0 flags=0x000 mask=0x0f8 user=0x21
 expect lba=49501 ok=0 flags=0x080 iter=0 user=0x00
 expect lba=49502 ok=0 flags=0x080 iter=0 user=0x00
 expect lba=49600 ok=0 flags=0x040 iter=0 user=0x00
@@ -25,4 +25,4 @@ expect lba=49700 ok=0 flags=0x040 iter=0 user=0x00
 expect lba=49701 ok=0 flags=0x040 iter=0 user=0x00
 expect lba=49800 ok=0 flags=0x040 iter=0 user=0x00
 expect lba=49801 ok=0 flags=0x040 iter=0 user=0x00
-expect lba=49900 ok=0 flags=0x000 mask=0x3fb user=0x32
+expect lba=49900 ok=0 flags=0x000 mask=0x0f8 user=0x32

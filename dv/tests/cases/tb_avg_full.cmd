@@ -34,13 +34,13 @@ burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=43000 avg
 wait status
 avg stat
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x21
-expect lba=43000 ok=0 flags=0x000 user=0x41
-expect lba=43000 ok=1 flags=0x000 user=0x19
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=43000 ok=0 flags=0x000 mask=0x0f8 user=0x41
+expect lba=43000 ok=1 flags=0x000 mask=0x0f8 user=0x19

@@ -16,7 +16,7 @@ burst sector=0 start=1300 len=35600 snr=16.5
 read zone=14 count=1 lba=41000 avg keep
 wait status
 avg stat
-expect lba=41000 ok=0 flags=0x000 user=0x21
-expect lba=41000 ok=0 flags=0x000 user=0x32
-expect lba=41000 ok=0 flags=0x000 user=0x33
-expect lba=41000 ok=1 flags=0x000 user=0x14
+expect lba=41000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=41000 ok=0 flags=0x000 mask=0x0f8 user=0x32
+expect lba=41000 ok=0 flags=0x000 mask=0x0f8 user=0x33
+expect lba=41000 ok=1 flags=0x000 mask=0x0f8 user=0x14

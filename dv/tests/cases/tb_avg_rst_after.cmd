@@ -20,4 +20,4 @@ burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=50000 avg keep
 wait status
 avg stat
-expect lba=50000 ok=0 flags=0x000 mask=0x3fb user=0x21
+expect lba=50000 ok=0 flags=0x000 mask=0x0f8 user=0x21

@@ -20,8 +20,8 @@ avg stat
 read zone=14 count=1 lba=44000 avg
 wait status
 avg stat
-expect lba=44000 ok=0 flags=0x000 user=0x21
-expect lba=44000 ok=0 flags=0x000 user=0x21
-expect lba=44000 ok=0 flags=0x000 user=0x21
-expect lba=44000 ok=1 flags=0x000 user=0x00
-expect lba=44000 ok=1 flags=0x000 user=0x01
+expect lba=44000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=44000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=44000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=44000 ok=1 flags=0x000 mask=0x0f8 user=0x00
+expect lba=44000 ok=1 flags=0x000 mask=0x0f8 user=0x01

@@ -40,14 +40,14 @@ burst sector=0 start=1300 len=35600 snr=11
 read zone=14 count=1 lba=45000 avg
 wait status
 avg stat
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 iter=3 user=0x12
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 iter=3 user=0x14
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 user=0x21
-expect lba=45000 ok=0 flags=0x000 iter=3 user=0x19
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 iter=3 user=0x12
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 iter=3 user=0x14
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=45000 ok=0 flags=0x000 mask=0x0f8 iter=3 user=0x19

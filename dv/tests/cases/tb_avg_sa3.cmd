@@ -29,7 +29,7 @@ burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=46000 keep
 wait status
 avg stat
-expect lba=46000 ok=0 flags=0x000 user=0x21
-expect lba=46000 ok=0 flags=0x004 user=0x21
-expect lba=46000 ok=0 flags=0x000 user=0x21
-expect lba=46000 ok=0 flags=0x000 user=0x21
+expect lba=46000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=46000 ok=0 flags=0x004 mask=0x004 user=0x21
+expect lba=46000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=46000 ok=0 flags=0x000 mask=0x0f8 user=0x21

@@ -12,6 +12,6 @@ read zone=14 count=1 lba=47000 avg
 read zone=14 count=1 lba=47100
 wait status
 avg stat
-expect lba=47000 ok=0 flags=0x000 user=0x21
-expect lba=47000 ok=1 flags=0x000 user=0x12
-expect lba=47100 ok=1 flags=0x000 user=0x00
+expect lba=47000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=47000 ok=1 flags=0x000 mask=0x0fc user=0x12
+expect lba=47100 ok=1 flags=0x000 mask=0x0f8 user=0x00

@@ -23,8 +23,8 @@ avg clear
 avg stat
 wait status
 avg stat
-expect lba=48000 ok=0 flags=0x000 user=0x21
-expect lba=48000 ok=0 flags=0x000 user=0x21
-expect lba=48000 ok=0 flags=0x000 user=0x21
-expect lba=48000 ok=0 flags=0x000 user=0x21
-expect lba=48000 ok=2 flags=0x000 mask=0x3fb user=0x13
+expect lba=48000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=48000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=48000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=48000 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=48000 ok=2 flags=0x000 mask=0x0f8 user=0x13

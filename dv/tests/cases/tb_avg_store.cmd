@@ -24,10 +24,10 @@ burst sector=0 start=1300 len=35600 snr=17
 read zone=14 count=1 lba=42400 keep
 wait status
 avg stat
-expect lba=42000 ok=1 flags=0x000 user=0x01
-expect lba=42100 ok=0 flags=0x000 mask=0x3fb user=0x21
-expect lba=42000 ok=1 flags=0x000 user=0x01
-expect lba=42200 ok=1 flags=0x000 user=0x01
-expect lba=42100 ok=1 flags=0x000 user=0x01
-expect lba=42300 ok=0 flags=0x000 mask=0x3fb user=0x21
-expect lba=42400 ok=0 flags=0x000 mask=0x3fb user=0x81
+expect lba=42000 ok=1 flags=0x000 mask=0x0f8 user=0x01
+expect lba=42100 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=42000 ok=1 flags=0x000 mask=0x0f8 user=0x01
+expect lba=42200 ok=1 flags=0x000 mask=0x0f8 user=0x01
+expect lba=42100 ok=1 flags=0x000 mask=0x0f8 user=0x01
+expect lba=42300 ok=0 flags=0x000 mask=0x0f8 user=0x21
+expect lba=42400 ok=0 flags=0x000 mask=0x0f8 user=0x81

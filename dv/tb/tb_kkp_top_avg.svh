@@ -22,12 +22,13 @@
   int need_clr_sweep;    // AVG_CLR written while a sweep runs
   int need_clr_avg;      // AVG_CLR written between two passes of a combining sector
   int need_clr_pend;     // AVG_STAT reads with the clear pending
+  int need_clr_merged;   // AVG_CLR written while a clear is pending
   int need_rst_sweep;    // clk resets in mid-sweep
   int need_rst_avg;      // clk resets in a combining pass
   int need_stall_avg;    // combining passes started while a release is held
   int need_cmd_first;    // command words offered in the first cycle after a clk reset
-  int clr_in_sweep;      // column of a sweep at which the first clear is written, -1 none
-  bit clr_in_avg;        // a clear written after the first pass of a combining sector
+  int    clr_in_sweep;   // column of a sweep at which a clear marked S is written
+  string clr_waits;      // per clear of the script: S sweep, A between passes, N at once
   int rst_in_sweep;      // clk reset this many cycles into a sweep onto reads held, -1 none
   int rst_in_avg;        // clk reset this many cycles into a combining pass, -1 none
   int stall_sector;      // read sector whose release is held, -1 none
@@ -49,12 +50,13 @@
     if (!$value$plusargs("need_clr_sweep=%d", need_clr_sweep)) need_clr_sweep = 0;
     if (!$value$plusargs("need_clr_avg=%d", need_clr_avg)) need_clr_avg = 0;
     if (!$value$plusargs("need_clr_pend=%d", need_clr_pend)) need_clr_pend = 0;
+    if (!$value$plusargs("need_clr_merged=%d", need_clr_merged)) need_clr_merged = 0;
     if (!$value$plusargs("need_rst_sweep=%d", need_rst_sweep)) need_rst_sweep = 0;
     if (!$value$plusargs("need_rst_avg=%d", need_rst_avg)) need_rst_avg = 0;
     if (!$value$plusargs("need_stall_avg=%d", need_stall_avg)) need_stall_avg = 0;
     if (!$value$plusargs("need_cmd_first=%d", need_cmd_first)) need_cmd_first = 0;
-    if (!$value$plusargs("clr_in_sweep=%d", clr_in_sweep)) clr_in_sweep = -1;
-    clr_in_avg = $test$plusargs("clr_in_avg");
+    if (!$value$plusargs("clr_in_sweep=%d", clr_in_sweep)) clr_in_sweep = 40;
+    if (!$value$plusargs("clr_waits=%s", clr_waits)) clr_waits = "";
     if (!$value$plusargs("rst_in_sweep=%d", rst_in_sweep)) rst_in_sweep = -1;
     if (!$value$plusargs("rst_in_avg=%d", rst_in_avg)) rst_in_avg = -1;
     if (!$value$plusargs("stall_sector=%d", stall_sector)) stall_sector = -1;
@@ -78,6 +80,7 @@
   int     seen_clr_sweep;
   int     seen_clr_avg;
   int     seen_clr_pend;
+  int     seen_clr_merged;
   int     seen_rst_sweep;
   int     seen_rst_avg;
   int     seen_stall_avg;
@@ -642,6 +645,7 @@
           $display("[tb] %0d: AVG_CLR with a sweep running, %0d columns written", cycle,
                    sweep_writes);
         end
+        if (u_dut.u_sbuf.u_store.av_clr_pend === 1'b1) seen_clr_merged++;
         if (u_dut.u_sbuf.u_store.av_hold === 1'b1 && !pass_open) begin
           seen_clr_avg++;
           $display("[tb] %0d: AVG_CLR between two passes of a combining sector", cycle);
@@ -663,19 +667,20 @@
   // ==========================================================================
   // Stimulus steered by the block's state
   // ==========================================================================
-  // A firmware clear of the script waits for a sweep at the given column, or
-  // for the end of a combining sector's first pass, once each
-  bit clr_sweep_used;
-  bit clr_avg_used;
+  // A firmware clear of the script waits for a sweep at the given column
+  // (S), for the end of a combining sector's first pass (A) or for nothing
+  // (N or no letter), by its order in the script
+  int clr_index;
 
   task automatic avg_clear_wait();
-    if (clr_in_sweep >= 0 && !clr_sweep_used) begin
-      clr_sweep_used = 1'b1;
+    byte kind;
+    kind = clr_index < clr_waits.len() ? clr_waits[clr_index] : "N";
+    clr_index++;
+    if (kind == "S") begin
       activity = $sformatf("AVG_CLR waits for column %0d of a sweep", clr_in_sweep);
       while (!(sweep_open && sweep_rc == 1 && sweep_writes >= clr_in_sweep)) @(posedge clk);
-    end else if (clr_in_avg && !clr_avg_used) begin
+    end else if (kind == "A") begin
       int done_so_far;
-      clr_avg_used = 1'b1;
       activity = "AVG_CLR waits for the first pass of a combining sector to end";
       done_so_far = comb_first_done;
       while (comb_first_done == done_so_far) @(posedge clk);
@@ -823,6 +828,7 @@
     errors += need_one("AVG_CLR written between passes of a combining sector", seen_clr_avg,
                        need_clr_avg);
     errors += need_one("AVG_STAT read with the clear pending", seen_clr_pend, need_clr_pend);
+    errors += need_one("AVG_CLR written with a clear pending", seen_clr_merged, need_clr_merged);
     errors += need_one("a clk reset in mid-sweep", seen_rst_sweep, need_rst_sweep);
     errors += need_one("a clk reset in a combining pass", seen_rst_avg, need_rst_avg);
     errors += need_one("a combining pass started while a release was held", seen_stall_avg,

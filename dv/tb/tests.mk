@@ -453,8 +453,8 @@ $(eval $(call tb_test,tb_avg_store_small,small,tb_avg_store,404,+need_updated=2 
 
 # Eight kept reads, a ninth that finds the store full, and an avg read of
 # nine reads
-$(eval $(call tb_test,tb_avg_full_large,large,tb_avg_full,405,+need_updated=8 +need_store_full=1 +need_sweeps=8 +need_comb_reads=100))
-$(eval $(call tb_test,tb_avg_full_small,small,tb_avg_full,406,+need_updated=8 +need_store_full=1 +need_sweeps=8 +need_comb_reads=100))
+$(eval $(call tb_test,tb_avg_full_large,large,tb_avg_full,405,+need_updated=8 +need_store_full=1 +need_sweeps=8 +need_comb_reads=120))
+$(eval $(call tb_test,tb_avg_full_small,small,tb_avg_full,406,+need_updated=8 +need_store_full=1 +need_sweeps=8 +need_comb_reads=120))
 
 # Design review SA-1: a rewrite empties the store, so an avg read at high SNR
 # returns the new data
@@ -475,9 +475,10 @@ $(eval $(call tb_test,tb_avg_sa3_small,small,tb_avg_sa3,412,+need_updated=4 +nee
 # 5,000 cycles from K's first beat, A combining while it is held
 $(eval $(call tb_test,tb_avg_sa4_large,large,tb_avg_sa4,413,+stall_sector=0 +stall_cycles=5000 +need_stall_avg=1 +need_avg_used=1))
 
-# SA-5: a clear in mid-sweep and a clear between two passes of an avg sector
-$(eval $(call tb_test,tb_avg_sa5_large,large,tb_avg_sa5,414,+clr_in_sweep=40 +clr_in_avg +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_avg_used=1))
-$(eval $(call tb_test,tb_avg_sa5_small,small,tb_avg_sa5,415,+clr_in_sweep=40 +clr_in_avg +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_avg_used=1))
+# SA-5: a clear in mid-sweep, a second one merged with it, a clear between
+# two passes of an avg sector, and one with the store idle
+$(eval $(call tb_test,tb_avg_sa5_large,large,tb_avg_sa5,414,+clr_in_sweep=40 +clr_waits=SNAN +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_clr_merged=1 +need_avg_used=1))
+$(eval $(call tb_test,tb_avg_sa5_small,small,tb_avg_sa5,415,+clr_in_sweep=40 +clr_waits=SNAN +need_clr_sweep=1 +need_clr_avg=1 +need_clr_pend=1 +need_clr_merged=1 +need_avg_used=1))
 
 # Sync failure, SM2 recovery, an asperity, a split and a read-gate drop on
 # keep and avg sectors; an abort and reads of count 2 with keep or avg

@@ -59,6 +59,13 @@ export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 # Hold repair after the clock tree where the flow's own repair stops short
 export POST_CTS_TCL        = $(KKP_ROOT)/syn/kkp_hold.tcl
 
+# The sector buffer's wider floorplan with the averaging store loses up to
+# 24 ps of hold slack from global route to the routed parasitics, so its hold
+# repair keeps a margin (ps).
+ifeq ($(KKP_UNIT_TOP),kkp_sbuf)
+export HOLD_SLACK_MARGIN   = 50
+endif
+
 # Asynchronous pins untimed during the floorplan repair only
 export PRE_FLOORPLAN_TCL   = $(KKP_ROOT)/syn/kkp_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL  = $(KKP_ROOT)/syn/kkp_floorplan_post.tcl

@@ -297,4 +297,21 @@ FR-2   low      A command's last fragment is a split tail of fewer No change. Th
                 bauds, and their error, taken with the new
                 command's target, enters the old fragment's error
                 power.
+SA-1   high     The store holds eight reads of X, the host         A write sector whose LBA the store holds empties    tb_avg_sa1_large, tb_avg_sa1_small,
+                rewrites X, and an avg retry of X converges to the the store in command order, after every older keep  order_mix_s4
+                old codeword, whose CRC, seeded by the LBA alone,  or avg sector of that LBA is final and swept, and
+                passes, so stale data is released as good.         younger avg sectors wait for it.
+SA-2   high     With the store combined, the extrinsic APP less    The extrinsic write-out of a combining pass is      tb_avg_sa2_large, tb_avg_sa2_small,
+                the slot's LLR has the wrong sign where both reads clamp((APP << s) - L, -31, 31), with L re-read from ldpc_dec
+                agree, and APP less the combined value drops the   the slot (dl_own). For s = 0 it is the release 1.0
+                earlier reads from the priors.                     rule.
+SA-3   medium   Keeping the slot's final LLRs counts earlier reads Only streaming LLRs are kept. The capture mirrors a tb_avg_sa3_large, tb_avg_sa3_small,
+                twice through the priors, and after forced         keep sector's columns into a staging region, and    sbuf_avg_large
+                termination or an abort the slot holds extrinsics. the sweep adds that region to the store.
+SA-4   medium   A sweep that waits for the keep sector's release   A sweep starts when its sector and every older avg  tb_avg_sa4_large
+                lets a stalled m_rdata hold an avg sector past its sector are final, in command order, independent of
+                last pass start.                                   the release.
+SA-5   low      A clear in mid-sweep leaves a count of one over    A clear is held while a sweep runs or while a       tb_avg_sa5_large, tb_avg_sa5_small,
+                sums of several reads, and a clear between two     combining avg sector is not final, and              store_directed
+                passes mixes combined and lone passes.             AVG_STAT.CLR_PEND shows it.
 ====== ======== ================================================== =================================================== =====================================

@@ -969,3 +969,68 @@ Plusarg                   Case counted                                         T
                           state, then ``pready`` checked until the first pclk
                           edge (a flag)
 ========================= ==================================================== ==============================
+
+Soft averaging
+==============
+
+Every top-level test compares the averaging traffic with the model as well as
+the streams above. The monitors take each decoder load and each write-out
+re-read on ``dl_vld`` (split by ``dl_own``), each extrinsic column on
+``dx_vld`` and the ``dj_shift`` of each pass, every store column that a sweep
+writes at the store RAM's wrapper (``u_sbuf.u_store.u_ram``) together with the
+step's updated and full outcome and the store's count and LBA after it,
+``m_stat_tuser`` with every status word, and ``AVG_STAT`` and ``AVG_LBA`` at
+each ``avg stat`` line and at the end of the test. The model cannot see the
+block's schedule, so the testbench reports the events it depends on (staging
+taken or busy, a sector final with its iterations and forced flag, a first pass
+started, a sweep started, a clear applied at the fall of the pending bit), and
+the model checks each report against the ordering rules before it predicts the
+columns that follow. An avg sector is decoded by the model at its first pass
+start, on the store as it stands then.
+
+The tests are listed in the following table. Each runs in both builds except
+tb_avg_sa4, which the review places in the large build.
+
+========================= ====================================================== =====================================
+Test                      Stimulus                                               Counted cases
+========================= ====================================================== =====================================
+tb_avg_retry              A sector under a noise burst fails single reads and is Three combining passes, three updates
+                          retried with keep, then avg and keep, converging at
+                          the fourth read, which empties the store
+tb_avg_store              Avg with an empty store and with another LBA in it, a  Two updates, one busy, two sweeps
+                          converging keep sector and two keep reads back to
+                          back
+tb_avg_full               Eight failing keep reads, a ninth that finds the store Eight updates, one full step, nine
+                          full, avg reads on six and nine reads                  reads combined
+tb_avg_sa1                Keep reads of X, a rewrite of X, an avg read of X at   Three updates, one write empty
+                          high SNR that returns the new data
+tb_avg_sa2                Avg sectors of three global iterations on stores of    576 extrinsic columns compared
+                          one, three and eight reads
+tb_avg_sa3                Four kept reads, the second ended by forced            Four sweeps, one forced keep sector
+                          termination
+tb_avg_sa4                Keep K, avg A and normal N1 with ``m_rdata`` held for  A combining while K's release is held
+                          5,000 cycles from K's first beat
+tb_avg_sa5                Clears in mid-sweep, while pending, between two passes Each clear kind reached
+                          of a combining sector and with the store idle
+tb_avg_impair             Keep and avg sectors with both marks lost, SM2         Five updates, a sweep without a pass
+                          recovery, an asperity, a split and a read-gate drop
+tb_avg_abort              An abort behind a kept read, keep and avg reads of     Two updates, three illegal commands
+                          count 2, an avg retry after them
+tb_avg_rst_sweep          A clk reset in a sweep, then a command in the first    Reset in a sweep, first-cycle command
+                          cycle after it
+tb_avg_rst_avg            A clk reset in a combining pass, then a command in the Reset in a pass, first-cycle command
+                          first cycle after it
+tb_avg_b2b32 (long)       A normal 32-sector read between a kept read and its    Every normal sector's tuser zero
+                          retry
+========================= ====================================================== =====================================
+
+The sector buffer's unit testbench runs the same rules at its own ports
+(``sbuf_avg``, ``sbuf_avg_reset``), with an independent store model of its own.
+The store, staging region and combination stage are tested alone against a
+reference in the testbench (``store_directed``, ``store_rand``,
+``store_rand_s43``, ``store_reset``), and the store order alone against a
+reference of the order rules (``order_mix_s4``, ``order_mix_s2``,
+``order_reset_s4``). The decoder's testbench covers ``dj_shift`` from 0 to 4
+over load images that differ from the slot's own LLRs, and ``dl_own`` on every
+request (``ldpc_dec``). Control's ``ctrl_avg`` covers the command fields, the
+write events, the registers and the clear.

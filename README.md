@@ -5,7 +5,9 @@ of one or two readers are corrected in the front end, resampled to the baud rate
 interpolated timing recovery, equalized, detected by a streaming 16-state soft
 detector and decoded by global iterations of an iterative soft detector and a
 layered QC-LDPC decoder, then released in command order to the disk formatter
-within three sector times. A servo demodulator turns each servo wedge into a PES
+within three sector times. Firmware can retry a failing sector with soft
+averaging, which adds the streaming LLRs of up to eight kept reads of the sector
+to those of the retry. A servo demodulator turns each servo wedge into a PES
 and track-ID word, followed by a word of repeatable-runout values where the
 wedges carry them. The write path encodes formatter data into precompensated NRZ
 words. Firmware programs the block over APB4, and the formatter sends 64-bit
@@ -51,6 +53,12 @@ commands on an AXI4-Stream.
   with early stop,
   preemption of younger decoder passes, forced termination when the buffer fills,
   and in-order release of 512 beats and a status word per sector.
+- Soft averaging of retries: reads with keep copy their streaming LLRs to a
+  staging region and add them to an averaging store of 384 x 96 sums when they
+  fail, and reads with avg decode the sum with their own LLRs, scaled back by a
+  shift chosen by the number of reads, with the decoder's extrinsics rescaled
+  for the iterative detector. A rewrite of the stored sector empties the store,
+  and the status of each such sector comes on `m_stat_tuser`.
 - Layered normalized min-sum decoder for the 10 x 96 quasi-cyclic code with
   Z = 384, one circulant per cycle, syndrome stop, descrambling and CRC check.
 - Write path with CRC-32 seeded by the LBA, scrambler, LDPC encoder, framer with
@@ -86,6 +94,7 @@ make formal        # scheduler and release: bounded proof (depth 24), cover, rel
 make test-long     # longer regressions, outside CI
 make formal-prove  # unbounded proof of the same properties, outside CI
 make slip          # timing slips and cold-start rms error of the bit-true model, outside CI
+make avg-sfr       # sector failure rate of averaged retries in the bit-true model, outside CI
 make loss          # implementation loss against the floating-point model, outside CI
 make loss-stages   # the loss attributed stage by stage, outside CI
 make synth         # synthesis and timing of both builds, outside CI
@@ -101,33 +110,32 @@ runs are in `tools/README.rst`. Synthesis and layout are described in
 
 ## Release
 
-The ID register reads 0x4B4B0101, release 1.1 in its major and minor fields, and
-the register header gives the same number. Release 1.1 adds the repeatable-runout
-fields of the servo demodulator to release 1.0 (registers `SV_RRO`, `SV_RWIN` and
-`SV_RMARK`, the RRO word and `m_servo_tlast`). With the fields disabled, which is
-their reset state, the servo words and their timing are those of release 1.0,
-apart from `m_servo_tlast` on every PES word and the type bit. Release 1.1 also
-splits the timing-recovery estimator into modules, takes a reader's acquisition
-gain and DC from its strongest clean window when the guaranteed windows are
-lost, and forms the small build's FIR in one cycle, which brings the small
-build's timing-loop path to 13 cycles.
+The ID register reads 0x4B4B0102, release 1.2 in its major and minor fields, and
+the register header gives the same number. Release 1.2 adds soft averaging of
+retries to release 1.1: the keep and avg fields of a read command, the averaging
+store and staging region in the sector buffer, the combination on the decoder's
+load path with the rescaled extrinsics of an averaged sector, the registers
+`AVG_STAT` and `AVG_LBA`, the `CTRL.AVG_CLR` action and the `m_stat_tuser`
+output (Kokopu-RDC Interface Specification, section Soft averaging). A read
+without keep or avg behaves as in release 1.1 at every port, apart from a zero
+`m_stat_tuser`. Inside the block the decoder's load data now arrives three
+cycles after the grant in place of two, which lengthens each decoder pass by one
+cycle and a pass with an extrinsic write-out by two, so a sector of three global
+iterations at 2.5 Gb/s now ends its third pass 130 cycles before its deadline
+(135 before). Release 1.1 added the repeatable-runout fields of the servo
+demodulator and the timing-recovery changes described in the figures below.
 
-The sign-off runs of release 1.1 are CI (`.ci/run`), both block syntheses
-(`synth-large`, `synth-small`), the loop stages of both block netlists
-(`synth-loop-top-large`, `synth-loop-top-small`), the gate-level test and reset
-runs of both block netlists (`gl-large`, `gl-small`), and the synthesis, layout
-and equivalence of every unit whose RTL changed (itr, eq, servo and ctrl, figures
-below). The other units' RTL is unchanged since their layouts and proofs of
-release 1.0, which stand. The loss run (`make loss`) was not made again: it runs
-the large build's model on a channel without asperities, where neither the
-estimator's new rule nor the small build's FIR acts, so its figures are taken to
-hold by that reasoning alone. Some targets are still missed and are listed under
-the known issues with their best figures: the acquisition target on the nominal
-medium and its slips, acquisition with an asperity over the preamble on that
-medium, acquisition with both readers flagged over the guaranteed windows, the
-small build near ratio one, the small build's loop latency when the bits around
-a changed sample leave zero detector weights, and full-size layouts of sdet and
-ldpc. None of the known issues is a data corruption or a hang.
+The sign-off runs of release 1.2 are CI (`.ci/run`), both block syntheses
+(`synth-large`, `synth-small`), the gate-level test and reset runs of both block
+netlists (`gl-large`, `gl-small`), the unbounded scheduler proof
+(`formal-prove`), and the synthesis, layout and equivalence of the units whose
+RTL changed: sbuf whole, ctrl, and ldpc at its reduced size (figures below).
+The other units' RTL is unchanged since their layouts and proofs of release 1.1
+or 1.0, which stand. The loop stages of the block netlists (`synth-loops`) and
+the loss run (`make loss`) were not made again: no loop's RTL changed, and the
+loss run's reads carry neither keep nor avg. The misses listed under the known
+issues are those of release 1.1, with the soft-averaging items added at the end.
+None of the known issues is a data corruption or a hang.
 
 ## Measured results
 
@@ -195,6 +203,8 @@ table.
 | PES error against the true position, sweep over a full track, worst / rms, large and small build (before the mark-window change; the test holds 0.1 track) | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Write of 256 sectors, every NRZ word and precompensation code compared with the model, large / small | 1,186,330 words each, no mismatch, in 1,271,576 / 2,540,463 cycles | `test-tb_wr256_large_long`, `test-tb_wr256_small_long` |
 | Latest first write-data beat after the write gate | 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` |
+| Sector failure rate of retries with soft averaging, bit-true model on the nominal medium with 2% jitter, budget 3, each sector read up to eight times with independent noise, every read kept and the retries averaged, 1,000 sectors a point: failed after 1 / 2 / 4 / 8 reads | 18.0 dB: 1,000 / 738 / 324 / 89; 19.0 dB: 1,000 / 326 / 68 / 4 (of these, 33 and 1 lost both sync marks on their eighth read) | `avg-sfr` |
+| Extrinsic columns of averaged sectors compared bit for bit with the model, stores of one, three and eight reads, three global iterations | 576 columns a build, no mismatch | `test-tb_avg_sa2_large`, `test-tb_avg_sa2_small` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,966 blocks, 96.0% of 1,778 branches (limit 90%), 69 of 69 cover points, over 157 top-level runs | `coverage` |
 | Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the scheduler and release RTL as it stands (the register include it reads has since gained only constants they do not use) | `formal`, `formal-prove` |
@@ -433,9 +443,10 @@ without failing.
   models. The floating-point model has no asperities, DC, gain or baseline
   loops, LMS, skew, split sectors, scheduler, servo or write path.
 - **Release margin at 2.5 Gb/s.** A sector that needs three global iterations is
-  released at 2.95 of 3 sector times. Its third pass ends 135 cycles before the
-  deadline, or 65 cycles if both iterative passes run at their worst-case
-  length.
+  released at 2.95 of 3 sector times. Its third pass ends 130 cycles before the
+  deadline, or 60 cycles if both iterative passes run at their worst-case
+  length (135 and 65 in release 1.1, before the combination stage on the
+  decoder's load path).
 - **Small build: one global iteration in back-to-back reads.** With two slots,
   each new sector pulls the older sector's deadline in to one sector time less the
   release time, which is less than an iterative pass, so a hard sector followed at
@@ -486,6 +497,31 @@ without failing.
   ended three earlier attempts at the large build on a shared machine of 23 GB.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
+- **Averaged sector behind a failing keep read.** An avg read issued right
+  behind a keep read of the same sector waits until the keep sector is final
+  and swept (Kokopu-RDC Architecture, section 12.1). When the keep sector uses
+  its whole budget, the avg sector starts its passes about one sector time
+  before its own deadline (`tb_avg_sa4_large`, whose avg read converges in
+  that time), so a retry that needs several global iterations is better issued
+  a revolution later.
+- **Clear in the cycle a combining pass is taken.** The scheduler takes a
+  pass one cycle before `dj_start`, and the avg sector's use of the store and
+  its shift are fixed in that cycle. A firmware clear that takes effect in
+  exactly that cycle empties the store while the sector still combines the
+  sums that it held, so `AVG_STAT` reads zero during that sector's passes
+  instead of the clear being held until the sector is final. The decoded data
+  are those of a clear written one cycle later. No test reaches the cycle.
+- **Status wait of a keep sector.** The release holds a keep sector's status
+  word until its store step has ended, but every step ends within the 512
+  data beats, so no test reaches the wait, and a mutant that removes it
+  survives the tests (an assertion in the release's checker covers it).
+- **Sector buffer top.** `kkp_sbuf.v` holds 624 lines of logic after the
+  column ports moved to their own module (664 before the averaging store),
+  above the house guide of about 600.
+- **Independence of the unit references.** The store order's unit testbench
+  (`order_*`) and the control testbench check against references written from
+  the specification by the engineer who wrote the RTL. The top-level tests use
+  the separate bit-true model.
 - **Nominal medium.** The requirements name Lorentzian transitions. The block's
   top-level tests, the slip run and the loss run use the perpendicular medium, an
   arctangent step whose slope is a Lorentzian with PW50 equal to the user density

@@ -2575,7 +2575,8 @@ static void session_start(model_t *m, const command_t *c)
         }
         at += bits + cfg->gap;
     }
-    qsort(s->trans, (size_t)s->trans_count, sizeof *s->trans, cmp_trans);
+    if (s->trans_count > 0)
+        qsort(s->trans, (size_t)s->trans_count, sizeof *s->trans, cmp_trans);
     s->end = at + cfg->lag;
     if (c->stop >= 0)
         s->end = stop_end;
@@ -2910,7 +2911,8 @@ int kkp_model_step(void *model, int accepted, unsigned int *adc, int *gates)
                 for (k = 0; k < s->bursts; k++)
                     if (pos >= s->burst[k].start && pos < s->burst[k].start + s->burst[k].length)
                         volts += s->burst[k].amplitude * kkp_rng_gauss(&m->rng);
-                m->true_pos[reader][lane] = pos - s->frag[current_frag(s, s->pos)].start;
+                if (s->frags > 0)
+                    m->true_pos[reader][lane] = pos - s->frag[current_frag(s, s->pos)].start;
             }
             volts += kkp_chan_sigma(cfg, ratio, reader) * kkp_rng_gauss(&m->rng);
             value = kkp_chan_adc(volts) & 0xFF;

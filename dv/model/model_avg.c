@@ -32,6 +32,7 @@ typedef struct {
     int         tuser[MAX_SECTORS];  /* expected tuser of each capture sector */
     uint64_t    last_beats[KKP_BEATS];
     long long   last_word;
+    long long   stat_words[8];      /* first status words drained */
     long long   words[4];           /* APB reads of the last "avg stat" */
     int         nwords;
     long long   held_empty;         /* write empty held behind a keep step, -1 none */
@@ -397,6 +398,8 @@ static void drain(bench_t *b, int count, const int *other_tuser)
               "status %d (sector %lld): tuser 0x%02x, expected 0x%02x", k, id, user, want);
         CHECK(kkp_model_exp_stat(b->m, &word, &mask) == 1, "status %d", k);
         b->last_word = word;
+        if (k < 8)
+            b->stat_words[k] = word;
         for (n = 0; ((unsigned long long)word >> 60) == KKP_ST_READ && n < KKP_BEATS; n++) {
             CHECK(kkp_model_exp_rdata(b->m, &beat, &last, &known) == 1, "status %d beat %d", k,
                   n);
@@ -447,7 +450,7 @@ static void rules(void)
 /* ---------------------------------------------------------------------------
  * Cases
  * ------------------------------------------------------------------------- */
-enum { R_FULL, R_SHIFT4, R_SHIFT2, R_FORCED, R_MOVED, R_AVGKEEP, R_REACHED, R_SYNC, R_CONVERGED, R_WRITEOUT };
+enum { R_FULL, R_SHIFT4, R_SHIFT2, R_FORCED, R_MOVED, R_AVGKEEP, R_REACHED, R_SYNC, R_CONVERGED, R_WRITEOUT, R_ABORTED };
 
 #define STORE_SECTORS 18
 
@@ -625,6 +628,42 @@ static void case_busy(const char *root, int *reached)
     bench_stop(&b);
 }
 
+/* Keep and avg reads of one sector ended by aborts before their gates: the
+ * store keeps its one read and the later avg read combines it */
+static void case_abort(const char *root, int *reached)
+{
+    static bench_t b;
+    static const int none[5] = {0, 0, 0, 0, 0};
+    long long lba;
+    int keep;
+    int avg;
+    int k;
+
+    bench_start(&b, root);
+    bench_case(&b, "model_avg_abort.cmd");
+    play(&b);
+    process(&b, 0, -1, 0, 1);
+    CHECK(b.ref.reads == 1 && (b.tuser[0] & KKP_AVG_UPDATED), "the kept read did not reach the store");
+    process(&b, 1, -1, 0, 1);
+    CHECK(b.tuser[1] == (2 | KKP_AVG_USED), "avg read after the aborts: tuser 0x%02x", b.tuser[1]);
+    CHECK(kkp_model_avg_info(b.m, 2, &keep, &avg, &lba) != 1, "an aborted sector was captured");
+    stat_read(&b);
+    CHECK(b.words[0] == 1 && b.words[1] == 800, "AVG_STAT 0x%llx AVG_LBA %lld after the aborts",
+          b.words[0], b.words[1]);
+
+    /* capture sectors 0 and 1 give statuses 0 and 4, the aborted ones lie between */
+    drain(&b, 5, none);
+    for (k = 1; k < 4; k++) {
+        long long word = b.stat_words[k];
+
+        CHECK((word >> 60) == KKP_ST_READ && ((word >> 48) & 0x3FF) == 1 << KKP_F_ABORTED &&
+                  ((word >> 32) & 0xFFFF) == 0 && (word & 0xFFFFFFFFll) == 800,
+              "status %d: 0x%016llx, expected LBA 800 aborted with no iterations", k, word);
+        reached[R_ABORTED] += ((word >> 48) & 0x3FF) == 1 << KKP_F_ABORTED;
+    }
+    bench_stop(&b);
+}
+
 int main(int argc, char **argv)
 {
     const char *root = argc > 1 ? argv[1] : ".";
@@ -635,16 +674,17 @@ int main(int argc, char **argv)
     case_write(root, reached);
     case_clear(root, reached);
     case_busy(root, reached);
+    case_abort(root, reached);
 
     printf("reached: full %d, shift 4 %d, shift 2 %d, forced keep %d, new LBA %d, avg keep %d, "
-           "order cases %d, sync failures %d, converged keep %d, write-outs %d\n",
+           "order cases %d, sync failures %d, converged keep %d, write-outs %d, aborted %d\n",
            reached[R_FULL], reached[R_SHIFT4], reached[R_SHIFT2], reached[R_FORCED],
            reached[R_MOVED], reached[R_AVGKEEP], reached[R_REACHED], reached[R_SYNC],
-           reached[R_CONVERGED], reached[R_WRITEOUT]);
+           reached[R_CONVERGED], reached[R_WRITEOUT], reached[R_ABORTED]);
     CHECK(reached[R_FULL] >= 1 && reached[R_SHIFT4] == 1 && reached[R_SHIFT2] == 1 &&
               reached[R_FORCED] == 1 && reached[R_MOVED] == 1 && reached[R_AVGKEEP] == 1 &&
               reached[R_REACHED] == 3 && reached[R_CONVERGED] == 1 &&
-              reached[R_WRITEOUT] == 1,
+              reached[R_WRITEOUT] == 1 && reached[R_ABORTED] == 3,
           "a case was not reached");
     return test_finish("model_avg");
 }

@@ -27,6 +27,8 @@
   int need_rst_avg;      // clk resets in a combining pass
   int need_stall_avg;    // combining passes started while a release is held
   int need_cmd_first;    // command words offered in the first cycle after a clk reset
+  int need_abort_keep;   // keep sectors ended by an abort before their first gate
+  int need_abort_avg;    // avg sectors ended by an abort before their first gate
   int    clr_in_sweep;   // column of a sweep at which a clear marked S is written
   string clr_waits;      // per clear of the script: S sweep, A between passes, N at once
   int rst_in_sweep;      // clk reset this many cycles into a sweep onto reads held, -1 none
@@ -55,6 +57,8 @@
     if (!$value$plusargs("need_rst_avg=%d", need_rst_avg)) need_rst_avg = 0;
     if (!$value$plusargs("need_stall_avg=%d", need_stall_avg)) need_stall_avg = 0;
     if (!$value$plusargs("need_cmd_first=%d", need_cmd_first)) need_cmd_first = 0;
+    if (!$value$plusargs("need_abort_keep=%d", need_abort_keep)) need_abort_keep = 0;
+    if (!$value$plusargs("need_abort_avg=%d", need_abort_avg)) need_abort_avg = 0;
     if (!$value$plusargs("clr_in_sweep=%d", clr_in_sweep)) clr_in_sweep = 40;
     if (!$value$plusargs("clr_waits=%s", clr_waits)) clr_waits = "";
     if (!$value$plusargs("rst_in_sweep=%d", rst_in_sweep)) rst_in_sweep = -1;
@@ -85,6 +89,8 @@
   int     seen_rst_avg;
   int     seen_stall_avg;
   int     seen_cmd_first;
+  int     seen_abort_keep;
+  int     seen_abort_avg;
   longint avg_loads;      // load columns compared
   longint avg_chans;      // write-out re-reads compared
   longint avg_exts;       // extrinsic columns compared
@@ -195,6 +201,19 @@
     if (word[59] && tuser[6:5] != 2'b00)
       avg_fail($sformatf("LBA %0d converged but reports a store step, m_stat_tuser 0x%02h",
                          word[31:0], tuser));
+
+    // An aborted sector runs no pass. A split sector aborted after its first
+    // fragment may still have been kept and swept, so bits 7:5 are left to
+    // the model and to the case's own expectations.
+    if ((keep || avg) && word[48+KKP_F_ABORTED_BIT]) begin
+      if (tuser[4:0] !== 5'd0 || word[59] || word[47:32] != 16'd0)
+        avg_fail($sformatf("LBA %0d aborted: %s, m_stat_tuser 0x%02h, expected no pass",
+                           word[31:0], stat_text(word), tuser));
+      else begin
+        if (keep) seen_abort_keep++;
+        if (avg) seen_abort_avg++;
+      end
+    end
     if (tuser[4]) begin
       seen_avg_used++;
       avg_comb_hist[tuser[3:0]]++;
@@ -835,6 +854,8 @@
                        need_stall_avg);
     errors += need_one("a command word offered in the first cycle after a clk reset",
                        seen_cmd_first, need_cmd_first);
+    errors += need_one("an aborted keep sector", seen_abort_keep, need_abort_keep);
+    errors += need_one("an aborted avg sector", seen_abort_avg, need_abort_avg);
     if (need_comb_reads != 0) begin
       $display("[tb] case reached: store counts met by combining sectors, mask 0x%03h, the test needs 0x%03h",
                seen_comb_reads, need_comb_reads);

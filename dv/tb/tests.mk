@@ -487,6 +487,11 @@ $(eval $(call tb_test,tb_avg_impair_small,small,tb_avg_impair,417,+need_updated=
 $(eval $(call tb_test,tb_avg_abort_large,large,tb_avg_abort,418,+need_updated=2 +need_avg_used=1 +expect_err_cmd=3))
 $(eval $(call tb_test,tb_avg_abort_small,small,tb_avg_abort,419,+need_updated=2 +need_avg_used=1 +expect_err_cmd=3))
 
+# Aborts before the first gate of keep, avg and avg keep reads of a kept
+# sector, one read active and three queued
+$(eval $(call tb_test,tb_avg_abort_kept_large,large,tb_avg_abort_kept,426,+need_updated=2 +need_avg_used=1 +need_abort_keep=3 +need_abort_avg=2))
+$(eval $(call tb_test,tb_avg_abort_kept_small,small,tb_avg_abort_kept,427,+need_updated=2 +need_avg_used=1 +need_abort_keep=3 +need_abort_avg=2))
+
 # A clk reset in mid-sweep and in a combining decoder pass, each followed by
 # a command word in the first cycle after it
 $(eval $(call tb_test,tb_avg_rst_sweep_large,large,tb_avg_rst,420,+rst_clk_at=1000000000 +rst_in_sweep=60 +case2=$(TB_CASES)/tb_avg_rst_after.cmd +need_rst_sweep=1 +need_cmd_first=1))

@@ -628,12 +628,12 @@ static void case_busy(const char *root, int *reached)
     bench_stop(&b);
 }
 
-/* Keep and avg reads of one sector ended by aborts before their gates: the
- * store keeps its one read and the later avg read combines it */
+/* Keep, avg and plain reads of one sector ended by aborts before their
+ * gates: the store keeps its one read and the later avg read combines it */
 static void case_abort(const char *root, int *reached)
 {
     static bench_t b;
-    static const int none[5] = {0, 0, 0, 0, 0};
+    static const int none[6] = {0, 0, 0, 0, 0, 0};
     long long lba;
     int keep;
     int avg;
@@ -651,14 +651,18 @@ static void case_abort(const char *root, int *reached)
     CHECK(b.words[0] == 1 && b.words[1] == 800, "AVG_STAT 0x%llx AVG_LBA %lld after the aborts",
           b.words[0], b.words[1]);
 
-    /* capture sectors 0 and 1 give statuses 0 and 4, the aborted ones lie between */
-    drain(&b, 5, none);
-    for (k = 1; k < 4; k++) {
+    /* capture sectors 0 and 1 give statuses 0 and 4 */
+    drain(&b, 6, none);
+    for (k = 1; k < 6; k++) {
         long long word = b.stat_words[k];
+        long long want = k < 4 ? 800 : 801;
+
+        if (k == 4)
+            continue;
 
         CHECK((word >> 60) == KKP_ST_READ && ((word >> 48) & 0x3FF) == 1 << KKP_F_ABORTED &&
-                  ((word >> 32) & 0xFFFF) == 0 && (word & 0xFFFFFFFFll) == 800,
-              "status %d: 0x%016llx, expected LBA 800 aborted with no iterations", k, word);
+                  ((word >> 32) & 0xFFFF) == 0 && (word & 0xFFFFFFFFll) == want,
+              "status %d: 0x%016llx, expected LBA %lld aborted with no iterations", k, word, want);
         reached[R_ABORTED] += ((word >> 48) & 0x3FF) == 1 << KKP_F_ABORTED;
     }
     bench_stop(&b);
@@ -684,7 +688,7 @@ int main(int argc, char **argv)
     CHECK(reached[R_FULL] >= 1 && reached[R_SHIFT4] == 1 && reached[R_SHIFT2] == 1 &&
               reached[R_FORCED] == 1 && reached[R_MOVED] == 1 && reached[R_AVGKEEP] == 1 &&
               reached[R_REACHED] == 3 && reached[R_CONVERGED] == 1 &&
-              reached[R_WRITEOUT] == 1 && reached[R_ABORTED] == 3,
+              reached[R_WRITEOUT] == 1 && reached[R_ABORTED] == 4,
           "a case was not reached");
     return test_finish("model_avg");
 }

@@ -1016,6 +1016,9 @@ tb_avg_impair             Keep and avg sectors with both marks lost, SM2        
                           recovery, an asperity, a split and a read-gate drop
 tb_avg_abort              An abort behind a kept read, keep and avg reads of     Two updates, three illegal commands
                           count 2, an avg retry after them
+tb_avg_abort_kept         Aborts on keep, avg and avg keep reads of a kept       Three aborted keep and two aborted avg
+                          sector, active or queued before their first gate,      sectors, two updates
+                          then an avg keep retry that must find one read
 tb_avg_rst_sweep          A clk reset in a sweep, then a command in the first    Reset in a sweep, first-cycle command
                           cycle after it
 tb_avg_rst_avg            A clk reset in a combining pass, then a command in the Reset in a pass, first-cycle command

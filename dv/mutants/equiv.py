@@ -5,6 +5,7 @@
 """The mutated module is compared with the original by eqy, with the mutant's
 file as the only difference. Exit 0 only on a proof."""
 import argparse
+import re
 import pathlib
 import subprocess
 import sys
@@ -12,6 +13,24 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 from run import load  # noqa: E402
+
+
+def needed(source):
+    """Files of the unit's folder that define the modules the top instantiates,
+    followed through their own instances."""
+    defined = {}
+    for path in sorted(source.parent.glob("*.v")):
+        for name in re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M):
+            defined[name] = path
+    files, todo = [], [source]
+    while todo:
+        text = todo.pop().read_text()
+        for name in re.findall(r"^\s*(kkp_\w+)\s*(?:#|\w+\s*\()", text, re.M):
+            path = defined.get(name)
+            if path and path != source and path not in files:
+                files.append(path)
+                todo.append(path)
+    return files
 
 
 def main():
@@ -40,7 +59,7 @@ def main():
 
     top = source.stem
     include = ROOT / "rtl" / "include"
-    others = " ".join(str(p) for p in sorted(source.parent.glob("*.v")) if p != source)
+    others = " ".join(str(p) for p in needed(source))
     config = "\n".join([
         "[gold]",
         f"read_verilog -I{include} -I{source.parent} gold.v {others}",

@@ -515,6 +515,15 @@ without failing.
   word until its store step has ended, but every step ends within the 512
   data beats, so no test reaches the wait, and a mutant that removes it
   survives the tests (an assertion in the release's checker covers it).
+- **Reads field after an abandoned pass.** When a keep or avg sector's only
+  decoder pass is started, abandoned for an older sector and never restarted
+  before the sector is ended, the block reports the reads of the started pass
+  in `m_stat_tuser`, as the specification gives it, while the model gives 0.
+  No test reaches the case.
+- **Split keep sector closed by an abort.** A split keep or avg sector whose
+  first fragment was taken before an abort is closed and reported aborted, and
+  a kept first fragment that was aligned is swept. No test aborts between the
+  two fragments of such a sector.
 - **Sector buffer top.** `kkp_sbuf.v` holds 624 lines of logic after the
   column ports moved to their own module (664 before the averaging store),
   above the house guide of about 600.

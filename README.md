@@ -521,9 +521,9 @@ without failing.
   in `m_stat_tuser`, as the specification gives it, while the model gives 0.
   No test reaches the case.
 - **Split keep sector closed by an abort.** A split keep or avg sector whose
-  first fragment was taken before an abort is closed and reported aborted, and
-  a kept first fragment that was aligned is swept. No test aborts between the
-  two fragments of such a sector.
+  first fragment was taken before an abort is closed and reported aborted. By
+  the specification's rule an aligned first fragment that was kept is then
+  swept, but no test aborts between the two fragments of such a sector.
 - **Sector buffer top.** `kkp_sbuf.v` holds 624 lines of logic after the
   column ports moved to their own module (664 before the averaging store),
   above the house guide of about 600.

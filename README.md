@@ -236,15 +236,17 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 196,249 | +77 to +326 ps | `synth-UNIT` |
-| Whole block, large build | 2,393,967 | 578,599 | +69 ps | `synth-large` |
-| Whole block, small build | 2,059,133 | 444,915 | +33 ps | `synth-small` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 253,596 | +77 to +326 ps | `synth-UNIT` |
+| sbuf with the averaging store, ldpc with the scaled extrinsics, ctrl with the averaging fields (in the row above) | 223,566 / 294,468 / 19,219 | 253,596 / 91,587 / 4,520 | +148 / +231 / +146 ps | `synth-sbuf`, `synth-ldpc`, `synth-ctrl` |
+| Whole block, large build | 2,490,734 | 637,768 | +113 ps | `synth-large` |
+| Whole block, small build | 2,108,984 | 498,187 | +101 ps | `synth-small` |
 
 In both builds the worst path runs inside the acquisition estimator, from its
-window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t0_a6`, 70 cells)
+window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t1_a6`, 74 cells)
 in the large build and from a weight sum into a product of one of its fits
-(`u_itr.u_est.u_set.fs1_a7` to `g_fit[0].u_fit.pb_f1`, 54 cells) in the small
-one. Neither synthesis warns of a net that is read and never driven.
+(`u_itr.u_est.u_set.fs1_a7` to `g_fit[1].u_fit.pb_f1`, 57 cells) in the small
+one. Neither synthesis gives a warning. The block syntheses took 436 s and
+370 s of synthesis time.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists (`synth-loop-top-large`, `synth-loop-top-small`, summarized by

@@ -249,7 +249,7 @@ one. Neither synthesis gives a warning. The block syntheses took 436 s and
 370 s of synthesis time.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
-netlists (`synth-loop-top-large`, `synth-loop-top-small`, summarized by
+netlists of release 1.1, whose loop RTL is unchanged (`synth-loop-top-large`, `synth-loop-top-small`, summarized by
 `synth-loops`): the worst timing-recovery stage (the integrator and step of the
 large build) arrives at 2,661 ps, and the worst stage of any loop (the loop
 detector's decisions and outputs of the large build) at 2,741 ps. In the small

@@ -276,18 +276,18 @@ Port clock).
 | eq (`pnr-eq`) | 129,669 | 18,315 | 54% | +205 / +33 | +301 / +8 | 0 | 0 | 348 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
-| sbuf, whole at SLOTS=4 (`pnr-sbuf`) | 205,567 | 211,111 | 52% | +81 / +15 | +202 / +1 | 0 | 0 | 1,662 |
+| sbuf, whole at SLOTS=4, with the averaging store (`pnr-sbuf`) | 396,312 | 278,899 | 53% | +74 / +13 | +207 / +34 | 0 | 0 | 1,523 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 19,855 | 4,520 | 53% | +97 / +19 | +234 / +10 | 0 | 0 | 139 |
+| ctrl (`pnr-ctrl`) | 22,231 | 4,805 | 53% | +93 / +23 | +225 / +11 | 0 | 0 | 97 |
 | wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
 | servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 117 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
-| ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 102,159 | 29,615 | 53% | +48 / +19 | +204 / +5 | 0 | 0 | 480 |
+| ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 106,453 | 30,068 | 53% | +41 / +31 | +198 / +6 | 0 | 0 | 302 |
 
 Every row above is of the RTL as it stands and was laid out with the port
 clock. Every unit above met setup and hold at both corners with every net routed
-and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (16,693
-in sbuf, below), and at most 64 of them behind a unit's input ports (servo), not
+and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (99,785
+in sbuf, whose layout keeps a hold margin of 50 ps, below), and at most 64 of them behind a unit's input ports (servo), not
 counting those at the inputs of itr's kept modules. itd, which had grown from
 42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
 after layout.
@@ -301,10 +301,14 @@ eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
 limit in global route's timing repair, and its reduced form is the whole decoder,
 its column output stage and FIFOs included, at a lift of Z=96 in place of 384
 (161 macros), the lift being a parameter of its top. Both reduced forms met every
-goal. The sector buffer is laid out whole at four slots (1,132 macros). Under the
+goal. The sector buffer is laid out whole at four slots (1,204 macros, of which 72
+hold the averaging store and staging region). Its hold paths into the
+iterative detector feed and the load data missed by up to 15 ps in a trial
+layout with the new RAMs, so its layout keeps a hold margin of 50 ps
+(`syn/config.mk`), which brings the hold buffers to 99,785. Under the
 earlier budget it had no layout that met timing, whole or at two slots, because
 its outputs lost the clock tree's latency of up to 822 ps. With the port clock it
-reached GDS in 1,662 s and met every goal.
+meets every goal, and with the averaging store it reached GDS in 1,523 s.
 
 The routed netlists were checked against the RTL as it stands by equivalence
 (`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
@@ -317,18 +321,18 @@ part, each with the other parts as black boxes. The estimator is one part, with
 its own modules (window sums, lead reader, gain, window sets, fits and loads)
 flattened in it. Every part passed (`eq-itr`, 359 s in all, on the layout of
 the RTL with the reference-window rule for the estimator's gain and DC), where
-the flat routed itr had ended without an answer twice at 2,400 s. sbuf passed whole, at four slots (`eq-sbuf`, 102 s). The reduced forms
+the flat routed itr had ended without an answer twice at 2,400 s. sbuf passed whole, at four slots, with the averaging store (`eq-sbuf`, 362 s). The reduced forms
 of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
-(`eq-sdet-engine`, `eq-ldpc-z96`, 64 s). Each unit was checked after its own
+(`eq-sdet-engine`, 64 s, and `eq-ldpc-z96`, 65 s, on the decoder with the scaled extrinsics). Each unit was checked after its own
 layout, not in one run of `make equiv`.
 
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,743 cycles in the large build and 42,824 in the small one, the same counts as
-the RTL (`gl-test-large` 728 s, `gl-test-small` 477 s). Started from X, both
-netlists left reset with every valid, ready, interrupt and gate output known from
-the first cycle after the clk reset (`gl-reset-large` 57 s, `gl-reset-small`
-35 s). These are the netlists of the synthesis table above, simulated without
+the RTL with the same testbench (`gl-test-large` 522 s, `gl-test-small`
+1,482 s, on a loaded machine). Started from X, both netlists left reset with
+every valid, ready, interrupt and gate output known from the first cycle after
+the clk reset (`gl-reset-large` 113 s, `gl-reset-small` 59 s). These are the netlists of the synthesis table above, simulated without
 delays. The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front

@@ -207,7 +207,7 @@ table.
 | Extrinsic columns of averaged sectors compared bit for bit with the model, stores of one, three and eight reads, three global iterations | 576 columns a build, no mismatch | `test-tb_avg_sa2_large`, `test-tb_avg_sa2_small` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 94.8% of 1,966 blocks, 96.0% of 1,778 branches (limit 90%), 69 of 69 cover points, over 157 top-level runs | `coverage` |
-| Scheduler and release properties at two slots | bounded to depth 24 and covered (CI); proved unbounded (PASS) in 58 minutes 48 seconds on one core of a shared machine, on the scheduler and release RTL as it stands (the register include it reads has since gained only constants they do not use) | `formal`, `formal-prove` |
+| Scheduler, store order and release properties at two slots, with free keep and avg fields on the descriptors and a reduced store model | bounded to depth 24 and covered, including a sweep and a combining pass (CI); proved unbounded (PASS) in 21 minutes 53 seconds on one core of a shared machine, on the RTL as it stands | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 34 one-line faults: 30 drawn across the eleven units and 4 from the servo demodulator's RRO lines (the control unit's new lines hold none of the script's operators) | 30 killed by their tests, 3 proved equivalent, 1 waived (`dv/mutants/waivers.tsv`) | `mutants` |
 | CI in a fresh clone with an empty HOME, on eight cores | passed in 19 minutes, 297 tests passing and the 27 known failures listed below | `.ci/run` (`make ci`) |
@@ -489,7 +489,7 @@ without failing.
   field, and firmware should use an RRO value only with its flags clear.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
   sector. CI runs the bounded check (depth 24) and the cover task, and the
-  unbounded proof runs outside CI (`formal-prove`, about an hour).
+  unbounded proof runs outside CI (`formal-prove`, about 22 minutes).
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
   forms (one engine, and the whole decoder at a quarter of the lift), so seven of
   sdet's engines and the decoder at its full lift have no layout.

@@ -297,6 +297,18 @@ FR-2   low      A command's last fragment is a split tail of fewer No change. Th
                 bauds, and their error, taken with the new
                 command's target, enters the old fragment's error
                 power.
+====== ======== ================================================== =================================================== =====================================
+
+Review of soft averaging
+========================
+
+Soft averaging of retries, a change of the architecture after release 1.0, was
+reviewed in the same way before its design work, and each finding held for the
+plan as written. The findings are listed in the following table.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
 SA-1   high     The store holds eight reads of X, the host         A write sector whose LBA the store holds empties    tb_avg_sa1_large, tb_avg_sa1_small,
                 rewrites X, and an avg retry of X converges to the the store in command order, after every older keep  order_mix_s4
                 old codeword, whose CRC, seeded by the LBA alone,  or avg sector of that LBA is final and swept, and

@@ -17,9 +17,12 @@ TESTS += float_selftest float_hard
 # -----------------------------------------------------------------------------
 # Bit-true driver and model library
 # -----------------------------------------------------------------------------
+# Both self-tests build the driver from their own make, so each build writes a
+# file of its own and renames it into place, and a test never runs a half
+# written driver.
 $(FLOAT_DRIVER): $(FLOAT_DIR)/loss_driver.c $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 	@mkdir -p $(FLOAT_BIN)
-	gcc $(FLOAT_CFLAGS) -o $@ $< $(FLOAT_MODEL_SRC) -lm
+	gcc $(FLOAT_CFLAGS) -o $@.$$$$ $< $(FLOAT_MODEL_SRC) -lm && mv -f $@.$$$$ $@
 
 $(FLOAT_LIB): $(FLOAT_MODEL_SRC) $(FLOAT_MODEL_HDR)
 	@mkdir -p $(FLOAT_BIN)

@@ -55,7 +55,8 @@ sent for a dropped command. While ``rst_n`` is low the block accepts nothing:
 ``m_nrz_valid`` and ``m_servo_tvalid`` are low and the gates are ignored. A
 servo wedge in flight and the servo output queue are dropped, so a wedge whose PES
 word has left before the reset has no RRO word, and the first word on ``m_servo``
-after the reset is a PES word.
+after the reset is a PES word. A gate that is high when ``rst_n`` is released
+counts as a rise that no command expects.
 
 An APB access made while the ``clk`` side is in reset completes with ``pslverr``
 high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most eight
@@ -229,8 +230,9 @@ not below count or split_bytes is outside 256 to 4,352, and a read is illegal
 when keep or avg is set and count is not 1. In a write, keep and avg are
 reserved. An illegal command is
 still dispatched in turn and takes exactly its fragments (count, plus one when
-split is set). Its samples or write data are discarded, no NRZ is driven, and each
-of its sectors reports failed with the illegal-command flag.
+split is set and count is not zero). Its samples or write data are discarded, no
+NRZ is driven, and each of its sectors reports failed with the illegal-command
+flag.
 
 In the C model and the testbench, commands are written as text, one per line:
 
@@ -275,7 +277,8 @@ The flags are listed in the following table.
 Bit  Flag           Set when
 ==== ============== ================================================================
 0    recovered      SM1 was missed and the data was aligned from SM2
-1    truncated      The read gate fell before the end of the fragment
+1    truncated      The fragment's last data bit was never detected (the read gate
+                    fell early, or bauds were lost)
 2    forced         The scheduler ended the sector before its budget was used
 3    overrun        No slot was free when the sector's capture started
 4    sync_fail      Both sync marks were missed in a fragment
@@ -302,14 +305,14 @@ Bits Field    Meaning
               had not been swept
 ==== ======== =====================================================================
 
-A read sector's status word is taken within three sector times of the cycle
-that carries the sector's last sample on ``adc_smp``, when ``m_rdata_tready``
-and ``m_stat_tready`` stay high and the zone's ratio is at most 0.9375 (2.5 Gb/s
-in the large build, 1.25 Gb/s in the small build). Above that ratio the
-scheduler's deadline still applies, but the bound is not promised. The sector
-time is the number of whole ``clk`` cycles that an unsplit sector of 37,072
-bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2
-LANES))``, which is 4,942 cycles at ratio 0.9375 in the large build.
+A read sector's status word is taken within three sector times of the last cycle
+in which the read gate of the sector's last fragment is high, when
+``m_rdata_tready`` and ``m_stat_tready`` stay high and the zone's ratio is at most
+0.9375 (2.5 Gb/s in the large build, 1.25 Gb/s in the small build). Above that
+ratio the scheduler's deadline still applies, but the bound is not promised. The
+sector time is the number of whole ``clk`` cycles that an unsplit sector of 37,072
+bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2 LANES))``,
+which is 4,942 cycles at ratio 0.9375 in the large build.
 
 The scheduler starts a global iteration only when its worst-case length fits
 before that bound less the release time and an allowance for the read path's
@@ -324,10 +327,10 @@ Servo result words
 
 Each servo command yields a PES word on ``m_servo``, and a second word, the RRO
 word, when the repeatable-runout fields are enabled for that command
-(``SV_RRO.ENABLE`` as latched when the command is taken). ``m_servo_tlast`` is
-high on the last word of each wedge, which is the PES word with the fields
-disabled and the RRO word with them enabled. Bit 7 of every word is its type, 0
-for a PES word and 1 for an RRO word.
+(``SV_RRO.ENABLE`` as sampled when the demodulator takes the command at its servo
+gate). ``m_servo_tlast`` is high on the last word of each wedge, which is the PES
+word with the fields disabled and the RRO word with them enabled. Bit 7 of every
+word is its type, 0 for a PES word and 1 for an RRO word.
 
 The PES word is laid out as follows.
 
@@ -439,13 +442,13 @@ at dispatch, so a zone-table write made while the command waits in the queue
 counts. An illegal command is counted in ``ERR_CMD`` and sets ``IRQ_STAT.CMD``.
 
 An illegal command is dispatched in turn and takes exactly its fragments (count,
-plus one when split is set, also for a count above 256). Its gates are passed as
-for a legal command, its samples and write data arrive and are discarded, and no
-NRZ is driven. Each of its sectors reports failed with the illegal flag, with
-iterations and unsat zero. An illegal command whose zone entry is not valid leaves
-the read path's zone port at the previous command's entry, so the read path never
-runs on an illegal step. After a reset of ``clk`` that port holds a default entry
-with step 8,388,608, budget 1 and every other field zero.
+plus one when split is set and count is not zero, also for a count above 256). Its
+gates are passed as for a legal command, its samples and write data arrive and are
+discarded, and no NRZ is driven. Each of its sectors reports failed with the
+illegal flag, with iterations and unsat zero. An illegal command whose zone entry
+is not valid leaves the read path's zone port at the previous command's entry, so
+the read path never runs on an illegal step. After a reset of ``clk`` that port
+holds a default entry with step 8,388,608, budget 1 and every other field zero.
 
 Abort and timeout
 -----------------
@@ -456,8 +459,11 @@ command has waited ``TIMEOUT`` consecutive ``clk`` cycles for its next fragment.
 The wait is counted from dispatch and from the fall of each fragment's gate, and
 restarts at each fragment. When the path has room for it, the first aborted
 descriptor of a timeout is offered at the rising ``clk`` edge that comes
-``TIMEOUT`` + 3 edges after the first edge at which the gate is sampled low. The
-timeout is counted in ``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
+``TIMEOUT`` + 3 edges after the first edge at which the gate is sampled low. A
+gate first sampled high at edge ``TIMEOUT`` after that first low edge (or after
+dispatch) takes its fragment, and no timeout fires. A gate first sampled high at
+the next edge still takes its fragment, and the timeout aborts the sectors after
+it. The timeout is counted in ``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
 
 An abort fails every sector that has not yet been started, of the active command
 and of every read and write queued at that moment, in command order. A sector has
@@ -468,8 +474,10 @@ aborted sector reports failed with the aborted flag (and the illegal flag too if
 its command was illegal), with iterations and unsat zero, and yields its 512 data
 beats of zero on ``m_rdata`` if it is a read sector. The aborted sectors are
 counted in ``ERR_ABORT``. When the last of them has been handed to the read and
-write paths, ``IRQ_STAT.ABORT`` is set. Commands taken after the abort are not
-affected, and run normally once the aborted ones have been handed over.
+write paths, ``IRQ_STAT.ABORT`` is set. An abort is in progress until
+``IRQ_STAT.ABORT`` is set, and the formatter raises its next gate only after
+that. Commands taken after the abort are not affected, and run normally once the
+aborted ones have been handed over.
 
 An aborted write sector is consumed in full. The formatter supplies all 512
 beats of every aborted write sector on ``s_wdata`` (beats already taken count),
@@ -716,12 +724,12 @@ Registers
 Register map
 ------------
 
-Registers are 32 bits wide at word-aligned byte addresses, and the two low
-address bits are ignored. Writes honour ``pstrb`` byte by byte, also for the
-registers whose writes act (a byte not strobed writes zeros). ``pprot`` is
-ignored. A read or write of an address not in the map completes with ``pslverr``
-high, ``prdata`` zero and no effect. A write to a read-only register is ignored
-without an error. Bits not listed read as zero.
+Registers are 32 bits wide at word-aligned byte addresses, and the two low address
+bits are ignored. Writes honour ``pstrb`` byte by byte: a byte not strobed keeps
+its value, except in ``CTRL``, ``IRQ_STAT`` and ``ZONE_CMD``, where it writes
+zeros. ``pprot`` is ignored. A read or write of an address not in the map
+completes with ``pslverr`` high, ``prdata`` zero and no effect. A write to a
+read-only register is ignored without an error. Bits not listed read as zero.
 
 The registers are listed in the following table. Access RW is read and write, RO
 is read-only, W1C is write one to clear and WO reads as zero.
@@ -843,8 +851,8 @@ Configuration registers
 -----------------------
 
 The configuration registers from ``TA_THR`` to ``FE_CFG`` are passed whole to the
-units that use them, which define their fields in their numerics chapters. They
-reset to zero. A write of ``NP_DATA`` stores the value and writes it, at the index
+units that use them, which define their fields in their numerics chapters. A
+write of ``NP_DATA`` stores the value and writes it, at the index
 held in ``NP_IDX``, into the soft detector's table in the following cycle. The
 table cannot be read back, and ``NP_DATA`` reads the last value written.
 
@@ -866,8 +874,10 @@ adds one to ``STAT_OK`` or ``STAT_FAIL`` by its ok bit, and one to the histogram
 word selected by its iterations field. Write statuses are not counted.
 
 The SNR margin is taken from the equalizer's mean squared error ``E`` (16 bits,
-unsigned) of each sector's last fragment. Its error power in dB is found without
-a divide, and it agrees with 10 log10 ``E`` within 0.45 dB.
+unsigned) of each read fragment, those of illegal commands included, when the
+fragment ends, which can be after its sector's status word has left. Its error
+power in dB is found without a divide, and it agrees with 10 log10 ``E`` within
+0.45 dB.
 
 * ``L`` is the position of the highest one in ``E``, or 0 when ``E`` is 0 or 1.
 * ``F`` is bits 14 to 11 of ``E`` shifted left by 15 - ``L``, that is the four

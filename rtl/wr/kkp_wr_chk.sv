@@ -5,6 +5,7 @@
 module kkp_wr_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        ctl_wr_gate,
     input logic        ctl_wd_vld,
     input logic        ctl_wd_rdy,
     input logic [63:0] ctl_wd_data,
@@ -127,6 +128,18 @@ module kkp_wr_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Fragment start
+  // ---------------------------------------------------------------------------
+  a_nrz_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ctl_wr_gate
+  ) |-> !m_nrz_valid ##1 !m_nrz_valid)
+  else begin
+    chk_errors++;
+    $error("kkp_wr: NRZ word valid before the third cycle of the write gate");
+  end
+
+  // ---------------------------------------------------------------------------
   // Sector length on the formatter side
   // ---------------------------------------------------------------------------
   logic [ 8:0] beat_q;
@@ -238,6 +251,7 @@ endmodule
 bind kkp_wr kkp_wr_chk u_kkp_wr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .ctl_wr_gate   (ctl_wr_gate),
     .ctl_wd_vld    (ctl_wd_vld),
     .ctl_wd_rdy    (ctl_wd_rdy),
     .ctl_wd_data   (ctl_wd_data),

@@ -148,6 +148,12 @@ module kkp_wr_frm #(
   wire frame_start = desc_take && d_framed && on_time;
   wire late_fault = desc_take && d_framed && !on_time;
 
+  // A descriptor taken in the first gate cycle waits a cycle, so every
+  // fragment starts at the end of the second gate cycle. Starting at once
+  // would want the first codeword byte before the formatter lead has it.
+  reg  start_wait_q;
+  wire start_defer = frame_start && (age_q == 2'd0);
+
   assign wr_lba_push = desc_take && d_first;
   assign wr_lba_data = ctl_wd_data[31:0];
 
@@ -287,6 +293,8 @@ module kkp_wr_frm #(
   wire emit_pop = emit && cur_data && (boff_q == 3'd7);
   wire drop_pop = dropping && head_ok;
   wire drop_done = (state_q == FS_DROP) && drained_q;
+  wire frag_open = (frame_start && !start_defer) || (start_wait_q && !frame_fault);
+  wire [7:0] start_table = start_wait_q ? table_q : cfg_pcomp_table;
 
   assign word_pop = emit_pop || drop_pop;
   assign wr_fault = frame_fault || late_fault;
@@ -313,6 +321,7 @@ module kkp_wr_frm #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= FS_IDLE;
+      start_wait_q   <= 1'b0;
       sect_lba_q     <= 32'd0;
       sect_illegal_q <= 1'b0;
       sect_aborted_q <= 1'b0;
@@ -363,17 +372,19 @@ module kkp_wr_frm #(
       end
 
       // output word
-      if (frame_start) begin
+      start_wait_q <= start_defer;
+      if (frag_open) begin
         out_vld_q   <= 1'b1;
         out_data_q  <= PATTERN;
-        out_pcomp_q <= pcomp_code(PATTERN, 2'b00, PATTERN[0], cfg_pcomp_table);
+        out_pcomp_q <= pcomp_code(PATTERN, 2'b00, PATTERN[0], start_table);
         hist_q      <= PATTERN[7:6];
         field_q     <= FD_PRE;
         left_q      <= PRE_BYTES - 13'd1;
       end else if (frame_fault) begin
-        out_vld_q <= 1'b0;
+        out_vld_q    <= 1'b0;
         sect_fault_q <= 1'b1;
-        state_q <= FS_DROP;
+        state_q      <= FS_DROP;
+        field_q      <= FD_END;
       end else if (emit) begin
         out_vld_q   <= 1'b1;
         out_data_q  <= cur_byte;

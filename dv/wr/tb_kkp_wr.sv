@@ -44,7 +44,9 @@ module tb_kkp_wr;
     K_ABORT2,   // split, first fragment written, second aborted
     K_FAULT,    // write gate falls early in fragment fault_frag
     K_UNDER,    // data withheld until the fragment runs dry
-    K_LATE      // gate rises while the framer still waits on dropped sectors
+    K_LATE,     // gate rises while the framer still waits on dropped sectors
+    K_LEAD,     // first beat taken at the latest lead after the gate
+    K_LEAD_OUT  // first beat taken one cycle after the latest lead
   } kind_t;
 
   typedef struct {
@@ -55,6 +57,7 @@ module tb_kkp_wr;
     int     fault_word;  // words taken before the gate falls
     int     codes_word;  // precompensation table, code 0 in bits 1:0
     bit     hold;        // the formatter holds its beats until released
+    int     desc_wait;   // gate cycles before the descriptor is offered
     longint status;
   } sector_t;
 
@@ -69,6 +72,11 @@ module tb_kkp_wr;
   } frag_t;
 
   localparam int SECT_BYTES = 4608;
+
+  // Latest first beat after the edge at which the gate rises, and the words
+  // a fragment then writes when its first beat is one cycle later
+  localparam int LEAD_LIMIT = 17;
+  localparam int LEAD_OUT_WORDS = 19;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -146,7 +154,16 @@ module tb_kkp_wr;
   int stats_seen;
   int frags_done;
   logic [63:0] wd_queue[$];
+  longint wd_offer_at;  // first cycle in which a queued descriptor is offered
   longint checked_words;
+
+  // held first beat of a lead sector
+  int lead_sector;
+  longint lead_gate;  // edge at which the gate rose
+  longint lead_edge;  // edge at which the beat is to be taken
+  longint lead_taken;  // edge at which it was taken
+  longint desc_taken;  // edge at which the sector's descriptor was taken
+  int lead_checked;
 
   function automatic int rnd(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -212,11 +229,13 @@ module tb_kkp_wr;
       st.fault_frag = fault_frag[s];
       st.fault_word = 0;
       st.hold = (st.kind == K_UNDER);
+      st.desc_wait = 0;
       st.codes_word = codes_word;
       if (kkp_model_exp_stat(mdl, word, mask) != 1) $fatal(1, "reference model gave no status");
       case (st.kind)
         K_ABORT, K_ABORT2:        st.status = {4'h2, 1'b0, 1'b0, 10'h080, 16'd0, st.lba[31:0]};
         K_FAULT, K_UNDER, K_LATE: st.status = {4'h2, 1'b0, 1'b0, 10'h100, 16'd0, st.lba[31:0]};
+        K_LEAD_OUT:               st.status = {4'h2, 1'b0, 1'b0, 10'h100, 16'd0, st.lba[31:0]};
         default:                  st.status = word;
       endcase
       beat_sector_start.push_back(longint'(beats.size()));
@@ -235,7 +254,8 @@ module tb_kkp_wr;
         fr.words = 26 + bytes;
         fr.last = (f == nfrag - 1);
         fr.gate = !(st.kind == K_ABORT || (st.kind == K_ABORT2 && f == 1));
-        fr.framed = (st.kind == K_NORMAL) || (st.kind == K_ABORT2 && f == 0) ||
+        fr.framed = (st.kind inside {K_NORMAL, K_LEAD, K_LEAD_OUT}) ||
+            (st.kind == K_ABORT2 && f == 0) ||
             ((st.kind == K_FAULT || st.kind == K_UNDER) && f <= st.fault_frag);
         if (st.kind == K_FAULT && f == st.fault_frag) st.fault_word = rnd(1, fr.words - 2);
         frag.push_back(fr);
@@ -271,11 +291,17 @@ module tb_kkp_wr;
     longint mark;
     for (int b = 0; b < beats.size(); b++) begin
       int s = b / 512;
-      if (b % 512 == 0 && sect[s].hold && release_sector < s) begin
+      if (b % 512 == 0 && sect[s].kind inside {K_LEAD, K_LEAD_OUT}) begin
+        // offered in the cycle before the edge the case asks for
+        s_wdata_tvalid <= 1'b0;
+        while (lead_sector != s && epoch == my_epoch) @(negedge clk);
+        if (cycle >= lead_edge) fail($sformatf("sector %0d: gate rose too late for its lead", s));
+        while (cycle < lead_edge - 1 && epoch == my_epoch) @(negedge clk);
+      end else if (b % 512 == 0 && sect[s].hold && release_sector < s) begin
         s_wdata_tvalid <= 1'b0;
         while (release_sector < s && epoch == my_epoch) @(negedge clk);
       end
-      if (rnd(1, 100) <= gap_pct) begin
+      if (!(sect[s].kind inside {K_LEAD, K_LEAD_OUT}) && rnd(1, 100) <= gap_pct) begin
         s_wdata_tvalid <= 1'b0;
         repeat (rnd(1, 4)) @(negedge clk);
       end
@@ -290,9 +316,14 @@ module tb_kkp_wr;
     s_wdata_tvalid <= 1'b0;
   endtask
 
-  // Transfers are counted at the clock edge; the formatter waits on the count
+  // Transfers are counted at the clock edge; the formatter waits on the count.
+  // The cycle count moves at the same edge, so it still holds the one before.
   always @(posedge clk) begin
-    if (rst_n && s_wdata_tvalid && s_wdata_tready) beats_taken++;
+    if (rst_n && s_wdata_tvalid && s_wdata_tready) begin
+      if (lead_sector >= 0 && beats_taken == beat_sector_start[lead_sector]) lead_taken = cycle + 1;
+      beats_taken++;
+    end
+    if (rst_n && ctl_wd_vld && ctl_wd_rdy && lead_sector >= 0) desc_taken = cycle + 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -306,6 +337,7 @@ module tb_kkp_wr;
     for (int f = 0; f < frag.size(); f++) begin
       frag_t   fr = frag[f];
       sector_t st = sect[fr.sector];
+      bit      lead = (st.kind inside {K_LEAD, K_LEAD_OUT});
 
       if (!fr.gate) begin
         push_descriptor(f);
@@ -317,27 +349,52 @@ module tb_kkp_wr;
       // Data of an aborted or starved sector may still be on its way, and the
       // framer takes the next gate only once it has dropped them.
       if (!fr.second && fr.sector > 0 && st.kind != K_LATE &&
-          sect[fr.sector-1].kind inside {K_ILLEGAL, K_ABORT, K_ABORT2, K_LATE}) begin
+          sect[fr.sector-1].kind inside {K_ILLEGAL, K_ABORT, K_ABORT2, K_LATE, K_LEAD_OUT}) begin
         while (stats_seen < fr.sector && epoch == my_epoch) @(negedge clk);
       end
       // The formatter has the first beats of a sector in before its gate
-      if (!fr.second && !(st.kind inside {K_UNDER, K_LATE})) begin
+      if (!fr.second && !(st.kind inside {K_UNDER, K_LATE}) && !lead) begin
         while (beats_taken < beat_sector_start[fr.sector] + 64 && epoch == my_epoch) begin
           @(negedge clk);
         end
       end
+      // A lead sector's gate waits until the encoder has finished the sectors before
+      if (lead) begin
+        while (beats_taken < beat_sector_start[fr.sector] && epoch == my_epoch) @(negedge clk);
+        repeat (200) @(negedge clk);
+      end
       repeat (rnd(4, fr.second ? 120 : 30)) @(negedge clk);
       if (epoch != my_epoch) return;
       cfg_pcomp <= {24'd0, 8'(st.codes_word)};
+
+      // A lead sector's descriptor is queued a cycle ahead, so that it is
+      // offered exactly desc_wait cycles after the gate rises.
+      if (lead) begin
+        wd_offer_at = cycle + 1 + longint'(st.desc_wait);
+        push_descriptor(f);
+        nrz_full = 1;
+      end
       @(negedge clk);
       if (epoch != my_epoch) return;
       nrz_frag  = fr.framed ? f : -1;
       nrz_count = 0;
-      nrz_full  = (st.kind == K_UNDER);
+      nrz_full  = (st.kind inside {K_UNDER, K_LEAD, K_LEAD_OUT});
       ctl_wr_gate <= 1'b1;
-      push_descriptor(f);
+      if (lead) begin
+        // The gate stands for the register of kkp_ctrl set at the edge just past
+        lead_gate   = cycle;
+        lead_edge   = cycle + ((st.kind == K_LEAD) ? LEAD_LIMIT : LEAD_LIMIT + 1);
+        lead_taken  = -1;
+        desc_taken  = -1;
+        lead_sector = fr.sector;
+      end else begin
+        push_descriptor(f);
+      end
 
-      if (st.kind == K_UNDER && fr.framed) begin
+      if (st.kind == K_LEAD_OUT) begin
+        // the fragment faults after its first words and the rest are dropped
+        repeat (LEAD_LIMIT + 200) @(negedge clk);
+      end else if (st.kind == K_UNDER && fr.framed) begin
         // the data come while the gate is still high, too late to be written
         repeat (rnd(60, 200)) @(negedge clk);
         release_sector = fr.sector;
@@ -360,7 +417,7 @@ module tb_kkp_wr;
       ctl_wr_gate <= 1'b0;
       nrz_full = 0;
       if (fr.framed) begin
-        if (st.kind == K_NORMAL || (st.kind == K_ABORT2 && fr.second == 0)) begin
+        if (st.kind inside {K_NORMAL, K_LEAD} || (st.kind == K_ABORT2 && fr.second == 0)) begin
           if (nrz_count != fr.words)
             fail($sformatf("fragment %0d: %0d NRZ words of %0d", f, nrz_count, fr.words));
         end else if (st.kind == K_FAULT && nrz_count != st.fault_word) begin
@@ -371,7 +428,34 @@ module tb_kkp_wr;
         end else if (st.kind == K_UNDER && nrz_count > 20) begin
           fail($sformatf(
                "fragment %0d: %0d words written although its data were withheld", f, nrz_count));
+        end else if (st.kind == K_LEAD_OUT && nrz_count != LEAD_OUT_WORDS) begin
+          fail($sformatf(
+               "fragment %0d: %0d NRZ words with a late first beat, %0d expected",
+               f,
+               nrz_count,
+               LEAD_OUT_WORDS
+               ));
         end
+      end
+      if (lead) begin
+        if (lead_taken != lead_edge) begin
+          fail($sformatf(
+               "sector %0d: first beat taken %0d cycles after the gate, the case asks for %0d",
+               fr.sector,
+               lead_taken - lead_gate,
+               lead_edge - lead_gate
+               ));
+        end
+        if (desc_taken != lead_gate + 1 + longint'(st.desc_wait)) begin
+          fail($sformatf(
+               "sector %0d: descriptor taken %0d cycles after the gate, offered after %0d",
+               fr.sector,
+               desc_taken - lead_gate,
+               1 + st.desc_wait
+               ));
+        end
+        lead_sector = -1;
+        lead_checked++;
       end
       @(negedge clk);
       if (epoch != my_epoch) return;
@@ -385,7 +469,7 @@ module tb_kkp_wr;
     if (!rst_n) begin
       ctl_wd_vld <= 1'b0;
     end else if (!ctl_wd_vld || ctl_wd_taken) begin
-      if (wd_queue.size() > 0) begin
+      if (wd_queue.size() > 0 && cycle >= wd_offer_at) begin
         ctl_wd_vld  <= 1'b1;
         ctl_wd_data <= wd_queue.pop_front();
       end else begin
@@ -513,6 +597,20 @@ module tb_kkp_wr;
     add_command(2, random_lba(), 0, 0, kinds, frags, 1'b0);
   endtask
 
+  // First beats at the latest lead and one cycle later, each with its
+  // descriptor offered in the first and in the second cycle of the gate
+  task automatic build_lead();
+    kind_t kinds[$];
+    int frags[$];
+    int first;
+    kinds = '{K_LEAD, K_LEAD_OUT, K_LEAD, K_LEAD_OUT, K_NORMAL};
+    frags = '{0, 0, 0, 0, 0};
+    first = sect.size();
+    add_command(5, random_lba(), 0, 0, kinds, frags, 1'b0);
+    sect[first+2].desc_wait = 1;
+    sect[first+3].desc_wait = 1;
+  endtask
+
   task automatic clear_run();
     sect.delete();
     frag.delete();
@@ -521,6 +619,9 @@ module tb_kkp_wr;
     beat_last.delete();
     beat_sector_start.delete();
     wd_queue.delete();
+    wd_offer_at = 0;
+    lead_sector = -1;
+    lead_checked = 0;
     nrz_frag = -1;
     nrz_count = 0;
     nrz_full = 0;
@@ -568,6 +669,7 @@ module tb_kkp_wr;
     if (!$value$plusargs("reps=%d", reps)) reps = 1;
     for (int rep = 0; rep < reps; rep++) begin
       if (mode == "errors") build_errors();
+      else if (mode == "lead") build_lead();
       else build_basic();
     end
 
@@ -641,6 +743,9 @@ module tb_kkp_wr;
       fail($sformatf("%0d status words of %0d", stats_seen, sect.size()));
     end
     if (checked_words == 0) fail("no NRZ word was compared");
+    if (mode == "lead" && lead_checked != 4 * reps) begin
+      fail($sformatf("%0d lead sectors reached of %0d", lead_checked, 4 * reps));
+    end
     $display("tb_kkp_wr: mode %s, %0d sectors, %0d NRZ words compared, %0d cycles", mode,
              sect.size(), checked_words, cycle);
     kkp_model_free(mdl);

@@ -45,6 +45,16 @@ wr_slow_C    := $(WR_MODEL_C)
 wr_slow_ARGS := +mode=basic +ready=35 +gap=75 +cycles=300000
 wr_slow_SEED := 5
 
+# First beats at the latest lead after the gate and one cycle later, with the
+# descriptor offered in the first or the second gate cycle
+TESTS += wr_lead
+wr_lead_F    := dv/wr/wr.f
+wr_lead_TOP  := tb_kkp_wr
+wr_lead_DUT  := kkp_wr
+wr_lead_C    := $(WR_MODEL_C)
+wr_lead_ARGS := +mode=lead +ready=100 +gap=0 +cycles=150000
+wr_lead_SEED := 6
+
 # Regression outside CI: more sectors and both scenario sets on other seeds
 TESTS += wr_basic_long
 wr_basic_long_F    := dv/wr/wr.f

@@ -262,12 +262,12 @@ Write gate timing
 -----------------
 
 The write gate starts each fragment. The framer takes a framed fragment's
-descriptor in the first or second cycle in which ``ctl_wr_gate`` is high, and
-``m_nrz_valid`` rises with the fragment's first word in the cycle after. The
-first word is therefore valid no later than the third cycle in which
-``ctl_wr_gate`` is high (the fourth after ``wr_gate`` rises at the top), and each
-following word is valid in the cycle after the previous one is taken, as long as
-the buffer holds the data. The serializer paces the fragment with
+descriptor in the first or second cycle in which ``ctl_wr_gate`` is high. In
+either case the fragment starts at the end of the second cycle, and
+``m_nrz_valid`` rises with its first word in the third cycle in which
+``ctl_wr_gate`` is high (the fourth in which ``wr_gate`` is high at the top).
+Each following word is valid in the cycle after the previous one is taken, as
+long as the buffer holds the data. The serializer paces the fragment with
 ``m_nrz_ready``.
 
 A fragment ends with a write fault in these cases:
@@ -285,13 +285,21 @@ further NRZ is driven for the sector (also not for the second fragment of a
 split sector), and the rest of its words are dropped. A word transferred in the
 cycle the fault is seen is counted as written. The sector reports write_fault.
 
-A fragment needs its first codeword byte 20 words after it starts, and the
-encoder completes a sector about 70 cycles after its last beat. The formatter
-must therefore have supplied every beat of the earlier sectors, and the first
-beats of the fragment's own sector, a little ahead of the gate. The unit tests
-raise a sector's first gate only once its first 64 beats have been taken. After
-an illegal or aborted sector they also wait for its status, so that the framer
-is free when the gate rises.
+A beat taken on ``s_wdata`` reaches the framer's word queue three cycles
+later. The first codeword byte is word 20 of a fragment, and word 19, the last
+byte of SM1, is also held until that byte is in the queue, because the
+precompensation code of its last bit depends on the first data bit. The first
+beat of a sector must therefore be taken no later than 17 cycles after the edge
+at which ``ctl_wr_gate`` rises for the sector's first fragment. With a first
+beat taken one cycle later and a serializer that takes a word in every cycle,
+``m_nrz_valid`` is low after word 18 and the fragment faults. The encoder
+holds the formatter off for about 70 cycles after the last beat of each sector,
+so the last beat of the sector before must come at least that much earlier.
+
+Except where a test holds a sector's data back on purpose, the unit tests raise
+a sector's first gate only once its first 64 beats have been taken. After an
+illegal or aborted sector they also wait for its status, so that the framer is
+free when the gate rises.
 
 Status word
 -----------
@@ -375,6 +383,10 @@ wr_errors         An illegal command with a split sector, an abort that cuts   p
                   gate that rises while two aborted sectors wait for data
 wr_reset          Reset in the second sector, then a descriptor, a gate and    pass
                   data offered in the first cycle after it, two sectors
+wr_lead           First beat taken 17 cycles after the gate rises (written)    pass
+                  and 18 cycles after (write fault, 19 words), each with the
+                  descriptor offered in the first and in the second gate
+                  cycle, serializer ready in every gate cycle, no gaps
 wr_basic_long     wr_basic eight times over, another seed (outside CI)         pass
 wr_errors_long    wr_errors eight times over, another seed (outside CI)        pass
 ================= ============================================================ ======

@@ -799,6 +799,7 @@ module tb_kkp_top #(
   // Accepted words, counted per command for the model and the drain
   bit        cmd_second;
   bit [63:0] cmd_first;
+  longint    wr_cmd_at = -1;  // edge that took the second word of the last write
 
   function automatic void watch_commands();
     if (rst_n !== 1'b1) begin
@@ -817,6 +818,7 @@ module tb_kkp_top #(
         cmd_second = 1'b0;
         cov_command.sample(cmd_first);
         cmds_accepted++;
+        if (cmd_op(cmd_first) == 2) wr_cmd_at = cycle;
         stat_due += cmd_count(cmd_first);
         if (cmd_op(cmd_first) == 1) begin
           for (int f = 0; f < read_frags(cmd_first); f++)

@@ -238,44 +238,62 @@ applied as a transition shift, and every legal sector must return every user
 bit. Each test runs in both builds (suffixes ``_large`` and ``_small``). The tests
 are listed in the following table.
 
-================= ============================================================ ===========================
-Test              Stimulus                                                     Checked against
-================= ============================================================ ===========================
-tb_wr_32          32 sectors with split=9@1874 and a precompensation table     Model, every word
-                  with every code, formatter beats in 60% of cycles,
-                  serializer ahead at random
-tb_wr_lead        First beat of sector 3 taken 17 cycles after its gate, the   Model, sector written
-                  latest lead allowed, serializer ready in every cycle
-tb_wr_late        As tb_wr_lead, one cycle later                               Sector 3 write_fault
-tb_wr_illegal     Illegal writes (split offset, invalid zone, split sector     Model and the rules for
-                  beyond the count) between legal ones, with read-back         illegal commands
-tb_wr_abort       Gates stop after the first part of a split sector, then      Model, aborted flags,
-                  CTRL.ABORT, the next write after the aborted statuses, and   read-back
-                  read-back of every written sector
-tb_wr_abort_next  As tb_wr_abort, next write sent at once against the          Known failure, shows the
-                  formatter rule (large build only)                            fault
-tb_wr_timeout     Gates stop after two sectors, the next-fragment timeout      Model, aborted flags,
-                  ends the write, then a new write and its read-back           read-back
-tb_wr_mixed       Reads and writes interleaved, one read of a written sector   Model, status order
-tb_wr_rst_clk     Reset of clk in the second sector's fragment, a command      Model, write-back
-                  word in the first cycle after it, an illegal write, a new
-                  write and its read-back
-tb_wr_rst_pclk    Reset of pclk in the second sector's fragment, an APB        Model, write-back
-                  access in the first cycle after it, read-back of four
-                  sectors
-tb_loop_split     Four sectors with split=2@1874 written and read back at      Every user bit
-                  30 dB with 0.04-bit precompensation shifts
-tb_loop_32        32 sectors with split=9@1874 written and read back as        Every user bit
-                  tb_loop_split (``_long``, outside CI)
-tb_stats          Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
-                  reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
-                  being read, a full statistics read at the end
-tb_stats_sm2      As tb_stats at 26 dB, where the warm sector whose first      Model, and the recovered
-                  sync mark the asperity wipes out must be recovered from SM2  flag of that sector
-                  (small build)
-tb_zone_short     A one-fragment read whose gate falls 72 bits after it        Model, every stream
-                  rises, with a read of another zone queued behind it
-================= ============================================================ ===========================
+=================== ============================================================ ===========================
+Test                Stimulus                                                     Checked against
+=================== ============================================================ ===========================
+tb_wr_32            32 sectors with split=9@1874 and a precompensation table     Model, every word
+                    with every code, formatter beats in 60% of cycles,
+                    serializer ahead at random
+tb_wr_lead          First beat of sector 3 taken 17 cycles after its gate, the   Model, sector written
+                    latest lead allowed, serializer ready in every cycle from
+                    the fourth cycle of the gate
+tb_wr_late          As tb_wr_lead, one cycle later                               Sector 3 write_fault
+tb_wr_lead_e0       One sector of zone 4 with PCOMP at reset, command taken 31   Model, every word in a row
+                    cycles (61 in the small build) before its gate, serializer   (known failure)
+                    ready in every cycle, first beat taken 17 cycles after E0
+tb_wr_late_e0       As tb_wr_lead_e0, first beat 18 cycles after E0              write_fault
+tb_wr_lead_e0_cmd4  As tb_wr_lead_e0, command taken four cycles before its gate  As tb_wr_lead_e0
+tb_wr_lead_e0_gate  As tb_wr_lead_e0, command taken 531 cycles (1,060) before    As tb_wr_lead_e0
+                    its gate, serializer ready only from the cycle after E0
+tb_wr_illegal       Illegal writes (split offset, invalid zone, split sector     Model and the rules for
+                    beyond the count) between legal ones, with read-back         illegal commands
+tb_wr_abort         Gates stop after the first part of a split sector, then      Model, aborted flags,
+                    CTRL.ABORT, the next write after the aborted statuses, and   read-back
+                    read-back of every written sector
+tb_wr_abort_next    As tb_wr_abort, next write sent at once against the          Known failure, shows the
+                    formatter rule (large build only)                            fault
+tb_wr_timeout       Gates stop after two sectors, the next-fragment timeout      Model, aborted flags,
+                    ends the write, then a new write and its read-back           read-back
+tb_wr_mixed         Reads and writes interleaved, one read of a written sector   Model, status order
+tb_wr_rst_clk       Reset of clk in the second sector's fragment, a command      Model, write-back
+                    word in the first cycle after it, an illegal write, a new
+                    write and its read-back
+tb_wr_rst_pclk      Reset of pclk in the second sector's fragment, an APB        Model, write-back
+                    access in the first cycle after it, read-back of four
+                    sectors
+tb_loop_split       Four sectors with split=2@1874 written and read back at      Every user bit
+                    30 dB with 0.04-bit precompensation shifts
+tb_loop_32          32 sectors with split=9@1874 written and read back as        Every user bit
+                    tb_loop_split (``_long``, outside CI)
+tb_stats            Illegal, good, recovered, sync-failed and decode-failed      Model, every statistics
+                    reads, CTRL.STAT_CLEAR and STAT_SNAP while sectors are       register
+                    being read, a full statistics read at the end
+tb_stats_sm2        As tb_stats at 26 dB, where the warm sector whose first      Model, and the recovered
+                    sync mark the asperity wipes out must be recovered from SM2  flag of that sector
+                    (small build)
+tb_zone_short       A one-fragment read whose gate falls 72 bits after it        Model, every stream
+                    rises, with a read of another zone queued behind it
+=================== ============================================================ ===========================
+
+The ``_e0`` tests measure their case at the ports. E0 is the first rising
+``clk`` edge that samples ``wr_gate`` high for the sector, and the command counts
+as taken N cycles before its gate when the edge that takes its second word is
+E0 - N. Each test fails unless its first beat is taken at exactly the edge that
+it names, the other 511 beats are offered in the cycles that follow without a
+gap, and ``m_nrz_ready`` is high at every edge from the command to the gate's
+fall (for ``tb_wr_lead_e0_gate``, low up to E0 and high at every edge after it).
+Where the sector must be written, its 4,634 NRZ words must also be taken in
+consecutive cycles.
 
 The statistics tests hold ``m_stat`` while they write ``STAT_SNAP`` or
 ``CTRL.STAT_CLEAR``, so that the model counts exactly the status words that passed

@@ -126,6 +126,22 @@ $(eval $(call tb_test,tb_wr_lead_small,small,tb_wr_lead,46,+nrz_full +late_lead=
 $(eval $(call tb_test,tb_wr_late_large,large,tb_wr_late,47,+nrz_full +late_lead=-18))
 $(eval $(call tb_test,tb_wr_late_small,small,tb_wr_late,48,+nrz_full +late_lead=-18))
 
+# The same lead with a serializer ready in every cycle, before the gate too,
+# and the command taken about 30 cycles (60 in the small build) ahead of the
+# gate, then four cycles ahead, and a serializer ready only from the cycle
+# after the gate is seen high with the command taken long before. Each holds
+# the command, the first beat, the beats after it and the serializer to the
+# intended edges at the ports.
+TB_E0 := +lead_ports +late_lead=-17 +nrz_keep
+$(eval $(call tb_test,tb_wr_lead_e0_large,large,tb_wr_lead_e0,81,$(TB_E0) +nrz_always))
+$(eval $(call tb_test,tb_wr_lead_e0_small,small,tb_wr_lead_e0,82,$(TB_E0) +nrz_always))
+$(eval $(call tb_test,tb_wr_late_e0_large,large,tb_wr_late_e0,83,+lead_ports +late_lead=-18 +nrz_always))
+$(eval $(call tb_test,tb_wr_late_e0_small,small,tb_wr_late_e0,84,+lead_ports +late_lead=-18 +nrz_always))
+$(eval $(call tb_test,tb_wr_lead_e0_cmd4_large,large,tb_wr_lead_e0_cmd4_large,85,$(TB_E0) +nrz_always +cmd_lead=4))
+$(eval $(call tb_test,tb_wr_lead_e0_cmd4_small,small,tb_wr_lead_e0_cmd4_small,86,$(TB_E0) +nrz_always +cmd_lead=4))
+$(eval $(call tb_test,tb_wr_lead_e0_gate_large,large,tb_wr_lead_e0_gate,87,$(TB_E0) +nrz_gate))
+$(eval $(call tb_test,tb_wr_lead_e0_gate_small,small,tb_wr_lead_e0_gate,88,$(TB_E0) +nrz_gate))
+
 # Abort and timeout in the middle of a write, illegal writes, and reads and
 # writes interleaved
 $(eval $(call tb_test,tb_wr_abort_large,large,tb_wr_abort,49,+writeback +loopback=4 +bp_wdata=80 +bp_nrz=50))

@@ -19,16 +19,5 @@ XFAIL += tb_wr_abort_next_large
 # takes the case at 26 dB.
 XFAIL += tb_stats_small
 
-# A write sector whose first beat is taken 17 cycles after the first edge that
-# samples its gate high, the latest the interface specification (Dispatch and
-# fragments) allows, faults when the serializer is ready before the third cycle
-# of the gate. The first NRZ word is then taken two cycles after the gate is
-# seen high, m_nrz_valid falls after 19 words, before the first codeword byte,
-# and the sector reports write_fault. tb_wr_lead, whose serializer waits for the
-# fourth cycle of the gate, passes.
-XFAIL += tb_wr_lead_e0_large tb_wr_lead_e0_small
-XFAIL += tb_wr_lead_e0_cmd4_large tb_wr_lead_e0_cmd4_small
-XFAIL += tb_wr_lead_e0_gate_large tb_wr_lead_e0_gate_small
-
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -249,7 +249,7 @@ tb_wr_lead          First beat of sector 3 taken 17 cycles after its gate, the  
                     the fourth cycle of the gate
 tb_wr_late          As tb_wr_lead, one cycle later                               Sector 3 write_fault
 tb_wr_lead_e0       One sector of zone 4 with PCOMP at reset, command taken 31   Model, every word in a row
-                    cycles (61 in the small build) before its gate, serializer   (known failure)
+                    cycles (61 in the small build) before its gate, serializer
                     ready in every cycle, first beat taken 17 cycles after E0
 tb_wr_late_e0       As tb_wr_lead_e0, first beat 18 cycles after E0              write_fault
 tb_wr_lead_e0_cmd4  As tb_wr_lead_e0, command taken four cycles before its gate  As tb_wr_lead_e0

@@ -202,7 +202,7 @@ table.
 | RRO values decided otherwise than recorded at 50 ADC LSB rms noise (readback 65 to 80), 12-bit values, 600 wedges, large / small | read 257 and write 254 values wrong in 513 decoded fields, 151 fields with a wrong value under a holding parity / read 246 and write 271 in 511, 151 (74 / 73 RRO marks and 13 / 16 servo marks missed) | `test-servo_rro_lowsnr_large`, `test-servo_rro_lowsnr_small` |
 | PES error against the true position, sweep over a full track, worst / rms, large and small build (before the mark-window change; the test holds 0.1 track) | 0.051 / 0.018 and 0.033 / 0.015 track | `test-tb_servo_sweep_large`, `test-tb_servo_sweep_small` |
 | Write of 256 sectors, every NRZ word and precompensation code compared with the model, large / small | 1,186,330 words each, no mismatch, in 1,271,628 / 2,540,516 cycles (the testbench now reads the averaging registers at the end) | `test-tb_wr256_large_long`, `test-tb_wr256_small_long` |
-| Latest first write-data beat after the write gate, serializer ready from the gate's fourth edge / from its third edge or before | 17 cycles (18 faults) / below 17 cycles (17 faults, a known issue) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` / `test-tb_wr_lead_e0_large`, `test-tb_wr_late_e0_large` |
+| Latest first write-data beat after the write gate, serializer ready from the gate's fourth edge / in every cycle | 17 cycles (18 faults) / 17 cycles (18 faults) | `test-tb_wr_lead_large`, `test-tb_wr_late_large` / `test-tb_wr_lead_e0_large`, `test-tb_wr_late_e0_large` |
 | Sector failure rate of retries with soft averaging, bit-true model on the nominal medium with 2% jitter, budget 3, each sector read up to eight times with independent noise, every read kept and the retries averaged, 1,000 sectors a point: failed after 1 / 2 / 4 / 8 reads | 18.0 dB: 1,000 / 738 / 324 / 89; 19.0 dB: 1,000 / 326 / 68 / 4 (of these, 33 and 1 lost both sync marks on their eighth read) | `avg-sfr` |
 | Extrinsic columns of averaged sectors compared bit for bit with the model, stores of one, three and eight reads, three global iterations | 576 columns a build, no mismatch | `test-tb_avg_sa2_large`, `test-tb_avg_sa2_small` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
@@ -469,13 +469,6 @@ without failing.
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
   keeps within both, and the feed's checkers report a violation.
-- **Write data 17 cycles after the gate with an early serializer.** When
-  `m_nrz_ready` is high at the third edge that samples a write gate high, the
-  first NRZ word is taken at that edge. A sector whose first beat is then taken
-  17 cycles after the gate's first edge stops after 19 NRZ words and reports
-  write_fault, against the Kokopu-RDC Interface Specification (Dispatch and
-  fragments). This holds in both builds with the command taken four cycles,
-  about 30 cycles and about 500 cycles ahead of the gate (`tb_wr_lead_e0_*`).
 - **Write formatter rules.** A sector's first write-data beat must be taken no
   later than 17 cycles after its write gate. After an abort of a write the next
   write gate may rise only after the last aborted status has left (Kokopu-RDC

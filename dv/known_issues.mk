@@ -19,5 +19,11 @@ XFAIL += tb_wr_abort_next_large
 # takes the case at 26 dB.
 XFAIL += tb_stats_small
 
+# The control unit testbench instantiates kkp_ctrl without the block's reset
+# values, so the configuration and servo registers read zero after power-up
+# and after a clk reset, where the register table of the interface
+# specification (Registers) gives non-zero values.
+XFAIL += ctrl_regs
+
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -83,6 +83,19 @@ int kkp_hdr_avg_field(int which, int value) {
   }
 }
 
+/* Reset values the header gives, and the offsets of their registers */
+int kkp_hdr_reset_value(int which) {
+  switch (which) {
+    case 0:  return (int)KKP_SV_RRO_RESET;
+    case 1:  return (int)KKP_SV_RWIN_RESET;
+    case 2:  return (int)KKP_SV_RMARK_RESET;
+    case 3:  return (int)KKP_ID_VALUE;
+    case 4:  return (int)KKP_R_SV_RRO;
+    case 5:  return (int)KKP_R_SV_RWIN;
+    default: return (int)KKP_R_SV_RMARK;
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -986,6 +986,7 @@ module tb_kkp_ctrl;
       "limit":   test_limit();
       "zone":    test_zone();
       "avg":     test_avg();
+      "regs":    test_regs();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 

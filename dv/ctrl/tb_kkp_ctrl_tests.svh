@@ -156,7 +156,6 @@ task automatic test_apb();
 
   // Configuration registers and their outputs
   for (int i = 0; i < 17; i++) begin
-    reg_expect(CFG_ADDR[i], 32'd0, "configuration reset value");
     value = rand_word();
     reg_write(CFG_ADDR[i], value);
     reg_expect(CFG_ADDR[i], value, "configuration read-back");
@@ -772,5 +771,182 @@ task automatic test_avg();
   check_eq("every write event expected", wevents, model_wevents);
   check_eq("every status with a user field", user_statuses, read_statuses);
   reg_expect(KKP_R_IRQ_STAT, 32'h1A, "IRQ_STAT after illegal keep and avg commands");
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Reset values of the register table
+// -----------------------------------------------------------------------------
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] value;
+  string       name;
+} reset_row_t;
+
+// Values as the register table of the interface specification gives them,
+// BUILD for this testbench's parameters
+function automatic void reset_table(ref reset_row_t rows[$]);
+  rows = '{
+      '{12'h000, 32'h4B4B_0102, "ID"},
+      '{12'h004, 32'h0804_0802, "BUILD"},
+      '{12'h008, 32'h0000_0000, "CTRL"},
+      '{12'h00C, 32'h0000_0000, "STATUS"},
+      '{12'h010, 32'h0000_0000, "IRQ_STAT"},
+      '{12'h014, 32'h0000_0000, "IRQ_EN"},
+      '{12'h018, 32'h0000_0000, "TIMEOUT"},
+      '{12'h01C, 32'h0000_0000, "ERR_GATE"},
+      '{12'h020, 32'h0000_0000, "ERR_CMD"},
+      '{12'h024, 32'h0000_0000, "ERR_ABORT"},
+      '{12'h028, 32'h0000_0000, "SNR_THR"},
+      '{12'h030, 32'h0000_0000, "AVG_STAT"},
+      '{12'h034, 32'h0000_0000, "AVG_LBA"},
+      '{12'h040, 32'h0000_02BC, "TA_THR"},
+      '{12'h044, 32'h0000_1020, "TA_GUARD"},
+      '{12'h048, 32'h0000_2002, "SM_CFG"},
+      '{12'h04C, 32'h0A02_8096, "SM_WIN"},
+      '{12'h050, 32'hF006_9944, "LOOP_GAIN"},
+      '{12'h054, 32'h0000_0000, "LMS_GAIN"},
+      '{12'h058, 32'h0000_0000, "SKEW"},
+      '{12'h05C, 32'h0000_0004, "DEC_CFG"},
+      '{12'h060, 32'h0030_0000, "FE_CFG"},
+      '{12'h064, 32'h0000_0090, "PCOMP"},
+      '{12'h068, 32'h0000_0000, "NP_IDX"},
+      '{12'h06C, 32'h0000_0000, "NP_DATA"},
+      '{12'h070, 32'h0960_46F8, "SV_SAM"},
+      '{12'h074, 32'h01FF_017F, "SV_WIN"},
+      '{12'h078, 32'h1004_0110, "SV_FMT"},
+      '{12'h07C, 32'h0504_0111, "SV_BURST"},
+      '{12'h080, 32'h0000_0000, "ZONE_CMD"},
+      '{12'h084, 32'h0000_0000, "ZONE_VLD0"},
+      '{12'h088, 32'h0000_0000, "ZONE_VLD1"},
+      '{12'h090, 32'h04B0_0C00, "SV_RRO"},
+      '{12'h094, 32'h02A0_0280, "SV_RWIN"},
+      '{12'h098, 32'h0000_00E4, "SV_RMARK"},
+      '{12'h0C0, 32'h0000_0000, "STAT_SNAP"},
+      '{12'h0C4, 32'h0000_0000, "STAT_OK"},
+      '{12'h0C8, 32'h0000_0000, "STAT_FAIL"},
+      '{12'h0CC, 32'h7FFF_0000, "STAT_SNR"}
+  };
+  for (int w = 0; w < 8; w++) rows.push_back('{12'h0A0 + 12'(4 * w), 32'd0, $sformatf("ZONE_W%0d", w)});
+  for (int b = 0; b < 16; b++)
+    rows.push_back('{12'h0D0 + 12'(4 * b), 32'd0, $sformatf("STAT_HIST[%0d]", b)});
+endfunction
+
+function automatic logic [31:0] reset_value(logic [11:0] addr);
+  reset_row_t rows[$];
+  reset_table(rows);
+  foreach (rows[i]) if (rows[i].addr == addr) return rows[i].value;
+  $fatal(1, "no reset value for %h", addr);
+endfunction
+
+// Every register, and every configuration output, at its reset value
+task automatic check_reset_table(string when);
+  reset_row_t rows[$];
+  reset_table(rows);
+  foreach (rows[i]) reg_expect(rows[i].addr, rows[i].value, {rows[i].name, " ", when});
+  for (int i = 0; i < 17; i++)
+    check_eq($sformatf("cfg output %0d %s", i, when), cfg_word[i], reset_value(CFG_ADDR[i]));
+endtask
+
+// Every writable register away from its reset value
+task automatic write_off_reset();
+  reset_row_t rows[$];
+  logic [31:0] value;
+  reset_table(rows);
+  foreach (rows[i]) begin
+    if (rows[i].addr inside {[12'h040 : 12'h07C], [12'h090 : 12'h098]}) begin
+      value = rand_word();
+      if (value == rows[i].value) value = ~value;
+      reg_write(rows[i].addr, value);
+    end
+  end
+  // A timeout far beyond any gap of the traffic
+  reg_write(KKP_R_TIMEOUT, rand_word() | 32'h0100_0000);
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+  reg_write(KKP_R_SNR_THR, 32'h0000_1357);
+endtask
+
+import "DPI-C" function int kkp_hdr_reset_value(input int which);
+
+task automatic test_regs();
+  logic [31:0] data;
+  bit err;
+  logic [15:0] mse_values[$];
+
+  // Power-up reset, and the header's reset values
+  check_reset_table("after power-up");
+  check_eq("header SV_RRO reset", kkp_hdr_reset_value(0), reset_value(12'h090));
+  check_eq("header SV_RWIN reset", kkp_hdr_reset_value(1), reset_value(12'h094));
+  check_eq("header SV_RMARK reset", kkp_hdr_reset_value(2), reset_value(12'h098));
+  check_eq("header ID", kkp_hdr_reset_value(3), reset_value(12'h000));
+  check_eq("header SV_RRO offset", kkp_hdr_reset_value(4), 12'h090);
+  check_eq("header SV_RWIN offset", kkp_hdr_reset_value(5), 12'h094);
+  check_eq("header SV_RMARK offset", kkp_hdr_reset_value(6), 12'h098);
+
+  // Registers, counters and statistics away from their reset values
+  setup_zones();
+  write_off_reset();
+  gate_fragment(0, 5);
+  servo_wedge(5);
+  word_q.push_back(64'hF000_0000_0000_0000);
+  send_rw(0, 40, 1, 0, 0, 0, 48'h1000);
+  send_rw(0, 1, 3, 1, 1, 900, 48'h2000);
+  wait_words_taken();
+  run_all_fragments();
+  mse_values.push_back(16'h0123);
+  drive_mse(16'h0123);
+  wait_quiet();
+  send_rw(1, 2, 4, 0, 0, 0, 48'h3000);
+  wait_words_taken();
+  gate_fragment(1, 5);
+  fw_abort();
+  wait_quiet();
+  check_error_counters();
+  check_statistics(16'h1357, mse_values);
+  reg_read(KKP_R_IRQ_STAT, data);
+  check_eq("IRQ_STAT before the reset", data != 0, 1);
+
+  // Channel reset in mid-traffic: a read active with its gate high and a
+  // write queued
+  send_rw(0, 3, 4, 0, 0, 0, 48'h4000);
+  send_rw(1, 4, 2, 0, 0, 0, 48'h5000);
+  wait_words_taken();
+  gate_fragment(0, 6);
+  fork
+    gate_fragment(0, 200);
+    begin
+      repeat (2) @(posedge clk);
+      reg_expect(KKP_R_STATUS, 32'h0001_0012, "STATUS before the clk reset");
+      repeat (50) @(posedge clk);
+      #1;
+      check_eq("read gate high at the clk reset", rd_gate, 1);
+      rst_n = 0;
+    end
+  join
+  model_reset_clk();
+  repeat (10) @(posedge clk);
+
+  // Access in the first cycle after the reset ends, then the table
+  fork
+    begin
+      @(posedge pclk);
+      #2;
+      rst_n = 1;
+    end
+    begin
+      @(posedge pclk);
+      apb_access(0, 12'h050, 0, 0, data, err);
+    end
+  join
+  $display("first APB access after the clk reset: PSLVERR=%0b", err);
+  if (!err) check_eq("LOOP_GAIN in the first access after the clk reset", data, 32'hF006_9944);
+  check_reset_table("after the clk reset");
+
+  // The block runs on after the reset
+  setup_zones();
+  send_rw(0, 5, 2, 0, 0, 0, 48'h6000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
   check_error_counters();
 endtask

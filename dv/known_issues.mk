@@ -25,5 +25,11 @@ XFAIL += tb_stats_small
 # specification (Registers) gives non-zero values.
 XFAIL += ctrl_regs
 
+# rd_gate and wr_gate rising at the same clk edge with no command are counted
+# once in ERR_GATE [15:0], where the interface specification (Dispatch and
+# fragments) counts each edge. Four such pairs read 4 for 8, and two with
+# servo_gate as well read 2 for 4. The servo half counts right.
+XFAIL += tb_gate_pair_large tb_gate_pair_small
+
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

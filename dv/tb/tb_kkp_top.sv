@@ -869,6 +869,7 @@ module tb_kkp_top #(
       nrz_hint   <= 1'b0;
     end
     if (stray_servo_on) servo_gate <= 1'b1;
+    stray_edge(adc_run && rst_n === 1'b1 && model != null);
     adc_vld <= 1'b1;
     wdata_edge();
   end
@@ -878,6 +879,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_cov.svh"
 `include "tb_kkp_top_corner.svh"
 `include "tb_kkp_top_avg.svh"
+`include "tb_kkp_top_stray.svh"
 
   // ==========================================================================
   // Receivers
@@ -1467,6 +1469,7 @@ module tb_kkp_top #(
     episode_close(1'b0);
     write_close();
     gate_errors_check();
+    stray_gates_check();
     corner_regs_check();
 
     // Closing line

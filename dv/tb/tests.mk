@@ -502,3 +502,24 @@ $(eval $(call tb_test,tb_avg_rst_avg_small,small,tb_avg_rst,423,+rst_clk_at=1000
 # A normal 32-sector read between a kept read and its retry (outside CI)
 $(eval $(call tb_test,tb_avg_b2b32_large_long,large,tb_avg_b2b32,424,+need_avg_used=1 +stall=200000))
 $(eval $(call tb_test,tb_avg_b2b32_small_long,small,tb_avg_b2b32,425,+need_avg_used=1 +stall=200000))
+
+# -----------------------------------------------------------------------------
+# Stray gate rises in one cycle
+# -----------------------------------------------------------------------------
+# rd_gate and wr_gate first sampled high at the same edge with no command,
+# four times 40 cycles apart, each falling 6 to 15 cycles later, then twice
+# with servo_gate as well: ERR_GATE [15:0] must grow by eight and then by
+# four, [31:16] by two, and IRQ_STAT.GATE be set each time. Every test below
+# fails unless the ports showed each planned meeting of rises.
+$(eval $(call tb_test,tb_gate_pair_large,large,tb_gate_pair,151,+stray_idle=rw:4/rws:2))
+$(eval $(call tb_test,tb_gate_pair_small,small,tb_gate_pair,152,+stray_idle=rw:4/rws:2))
+
+# wr_gate, then wr_gate and servo_gate, rising with a read's gates, then
+# servo_gate meeting a stray rd_gate or wr_gate with no command
+$(eval $(call tb_test,tb_gate_meet_rd_large,large,tb_gate_meet_rd,153,+stray_on_rd=w:1/ws:1 +stray_idle=rs:2/ws:2))
+$(eval $(call tb_test,tb_gate_meet_rd_small,small,tb_gate_meet_rd,154,+stray_on_rd=w:1/ws:1 +stray_idle=rs:2/ws:2))
+
+# rd_gate, then rd_gate and servo_gate, rising with a write's gates
+$(eval $(call tb_test,tb_gate_meet_wr_large,large,tb_gate_meet_wr,155,+stray_on_wr=r:1/rs:1))
+$(eval $(call tb_test,tb_gate_meet_wr_small,small,tb_gate_meet_wr,156,+stray_on_wr=r:1/rs:1))
+

@@ -1409,6 +1409,7 @@ module tb_kkp_top #(
     if (id_value !== 32'h4B4B_0102) tb_fail($sformatf("ID 0x%08h, expected 0x4B4B0102", id_value));
     reg_expect(KKP_R_BUILD, {8'd8, 8'(SLOTS), 8'(LANES), 8'(READERS)});
     reg_unmapped(12'h300);
+    if (reset_regs) reset_regs_check("after power-up");
 
     fork
       begin
@@ -1458,8 +1459,13 @@ module tb_kkp_top #(
       if (rst_ports) ports_first_cycle();
       cmd_nogap = 1'b1;
       fork
-        first_access_after_clk_reset();
         begin
+          first_access_after_clk_reset();
+          if (reset_regs) reset_regs_check("after the clk reset");
+          reset_regs_done = 1'b1;
+        end
+        begin
+          if (reset_regs) wait (reset_regs_done);
           run_actions();
           episode_wait_done();
         end

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_kkp_top_rst.svh : accesses in the first cycle after a reset
+// tb_kkp_top_rst.svh : first accesses and register values after a reset
 // ============================================================================
 
   // ==========================================================================
@@ -7,10 +7,12 @@
   // ==========================================================================
   bit pclk_first;   // first APB access after the pclk reset in its first cycle
   bit rst_ports;    // every stream port offered in the first cycle after rst_n
+  bit reset_regs;   // every register against the register table after each reset
 
   initial begin
     pclk_first = $test$plusargs("pclk_first");
     rst_ports  = $test$plusargs("rst_ports");
+    reset_regs = $test$plusargs("reset_regs");
   end
 
   // ==========================================================================
@@ -107,6 +109,114 @@
   endtask
 
   // ==========================================================================
+  // Register reset values
+  // ==========================================================================
+  // Values as the register table of the interface specification gives them,
+  // BUILD for the build under test
+  typedef struct {
+    bit [11:0] addr;
+    bit [31:0] value;
+    string     name;
+  } reset_row_t;
+
+  function automatic void reset_table(ref reset_row_t rows[$]);
+    rows = '{
+        '{12'h000, 32'h4B4B_0102, "ID"},
+        '{12'h004, {8'd8, 8'(SLOTS), 8'(LANES), 8'(READERS)}, "BUILD"},
+        '{12'h008, 32'h0000_0000, "CTRL"},
+        '{12'h00C, 32'h0000_0000, "STATUS"},
+        '{12'h010, 32'h0000_0000, "IRQ_STAT"},
+        '{12'h014, 32'h0000_0000, "IRQ_EN"},
+        '{12'h018, 32'h0000_0000, "TIMEOUT"},
+        '{12'h01C, 32'h0000_0000, "ERR_GATE"},
+        '{12'h020, 32'h0000_0000, "ERR_CMD"},
+        '{12'h024, 32'h0000_0000, "ERR_ABORT"},
+        '{12'h028, 32'h0000_0000, "SNR_THR"},
+        '{12'h030, 32'h0000_0000, "AVG_STAT"},
+        '{12'h034, 32'h0000_0000, "AVG_LBA"},
+        '{12'h040, 32'h0000_02BC, "TA_THR"},
+        '{12'h044, 32'h0000_1020, "TA_GUARD"},
+        '{12'h048, 32'h0000_2002, "SM_CFG"},
+        '{12'h04C, 32'h0A02_8096, "SM_WIN"},
+        '{12'h050, 32'hF006_9944, "LOOP_GAIN"},
+        '{12'h054, 32'h0000_0000, "LMS_GAIN"},
+        '{12'h058, 32'h0000_0000, "SKEW"},
+        '{12'h05C, 32'h0000_0004, "DEC_CFG"},
+        '{12'h060, 32'h0030_0000, "FE_CFG"},
+        '{12'h064, 32'h0000_0090, "PCOMP"},
+        '{12'h068, 32'h0000_0000, "NP_IDX"},
+        '{12'h06C, 32'h0000_0000, "NP_DATA"},
+        '{12'h070, 32'h0960_46F8, "SV_SAM"},
+        '{12'h074, 32'h01FF_017F, "SV_WIN"},
+        '{12'h078, 32'h1004_0110, "SV_FMT"},
+        '{12'h07C, 32'h0504_0111, "SV_BURST"},
+        '{12'h080, 32'h0000_0000, "ZONE_CMD"},
+        '{12'h084, 32'h0000_0000, "ZONE_VLD0"},
+        '{12'h088, 32'h0000_0000, "ZONE_VLD1"},
+        '{12'h090, 32'h04B0_0C00, "SV_RRO"},
+        '{12'h094, 32'h02A0_0280, "SV_RWIN"},
+        '{12'h098, 32'h0000_00E4, "SV_RMARK"},
+        '{12'h0C0, 32'h0000_0000, "STAT_SNAP"},
+        '{12'h0C4, 32'h0000_0000, "STAT_OK"},
+        '{12'h0C8, 32'h0000_0000, "STAT_FAIL"},
+        '{12'h0CC, 32'h7FFF_0000, "STAT_SNR"}
+    };
+    for (int w = 0; w < 8; w++)
+      rows.push_back('{12'h0A0 + 12'(4 * w), 32'h0, $sformatf("ZONE_W%0d", w)});
+    for (int b = 0; b < 16; b++)
+      rows.push_back('{12'h0D0 + 12'(4 * b), 32'h0, $sformatf("STAT_HIST[%0d]", b)});
+  endfunction
+
+  int reset_regs_checked;
+  int reset_regs_away;    // registers away from their reset value before the clk reset
+  bit reset_regs_done;
+
+  task automatic reset_regs_check(input string when);
+    reset_row_t rows[$];
+    bit [31:0]  data;
+    int         wrong;
+    reset_table(rows);
+    wrong = 0;
+    foreach (rows[i]) begin
+      reg_read(rows[i].addr, data);
+      if (data !== rows[i].value) begin
+        wrong++;
+        tb_fail($sformatf("%s %s: 0x%08h, the register table gives 0x%08h", rows[i].name, when, data,
+                          rows[i].value));
+      end
+    end
+    $display("[tb] %0d registers read %s, %0d away from the register table", rows.size(), when,
+             wrong);
+    reset_regs_checked++;
+  endtask
+
+  // Registers away from their reset values before the clk reset, read from
+  // the first write gate on, when the case has made all its register writes.
+  // Every writable register but NP_DATA must be among them.
+  function automatic bit reset_regs_writable(input bit [11:0] addr);
+    return addr inside {12'h014, 12'h018, 12'h028, [12'h040 : 12'h068], [12'h070 : 12'h07C],
+                        [12'h090 : 12'h098]};
+  endfunction
+
+  initial begin
+    reset_row_t rows[$];
+    bit [31:0]  data;
+    #1;
+    if (reset_regs) begin
+      wait (wr_gate === 1'b1);
+      reset_table(rows);
+      foreach (rows[i]) begin
+        reg_read(rows[i].addr, data);
+        if (data !== rows[i].value) reset_regs_away++;
+        else if (reset_regs_writable(rows[i].addr))
+          tb_fail($sformatf("%s still at its reset value before the clk reset", rows[i].name));
+      end
+      $display("[tb] %0d registers away from their reset value before the clk reset",
+               reset_regs_away);
+    end
+  end
+
+  // ==========================================================================
   // Cases reached
   // ==========================================================================
   function automatic int reset_cases_missed();
@@ -118,6 +228,11 @@
     end
     if (rst_ports && ports_first_hits == 0) begin
       tb_fail("the stream ports were not all offered in the first cycle after the clk reset");
+      missed++;
+    end
+    if (reset_regs && reset_regs_checked < 2) begin
+      tb_fail($sformatf("registers checked after %0d resets, the test needs power-up and a clk reset",
+                        reset_regs_checked));
       missed++;
     end
     return missed;

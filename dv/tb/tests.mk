@@ -523,3 +523,12 @@ $(eval $(call tb_test,tb_gate_meet_rd_small,small,tb_gate_meet_rd,154,+stray_on_
 $(eval $(call tb_test,tb_gate_meet_wr_large,large,tb_gate_meet_wr,155,+stray_on_wr=r:1/rs:1))
 $(eval $(call tb_test,tb_gate_meet_wr_small,small,tb_gate_meet_wr,156,+stray_on_wr=r:1/rs:1))
 
+# -----------------------------------------------------------------------------
+# Register reset values
+# -----------------------------------------------------------------------------
+# Every register read against the register table after the power-up reset
+# and after a clk reset in the second sector of a write, with every writable
+# register but NP_DATA, the error counters and the statistics moved away from
+# their reset values before it
+$(eval $(call tb_test,tb_reg_reset_large,large,tb_reg_reset,157,+reset_regs +rst_clk_at=21000 +case2=$(TB_CASES)/tb_reg_reset_after.cmd +need_reset_gate=1 +stray_servo_at=9000))
+$(eval $(call tb_test,tb_reg_reset_small,small,tb_reg_reset,158,+reset_regs +rst_clk_at=38000 +case2=$(TB_CASES)/tb_reg_reset_after.cmd +need_reset_gate=1 +stray_servo_at=14000))

@@ -438,6 +438,19 @@ tb_read256 (``_long``)    A read of 256 sectors back to back                    
 tb_zone_busy              Zone 14 written in the first sector of a read of zone  A write met an active read of its
                           14 while a second read of zone 14 waits in the queue,  zone, and a queued command of it
                           then a third read
+tb_reg_reset              Registers, counters and statistics moved away from     Every register against the register
+                          their reset values, then a reset of clk alone in the   table after power-up and after the
+                          second sector of a write, then a read of two sectors   clk reset, every writable register
+                                                                                 but NP_DATA away before it
+tb_gate_pair              With no command, rd_gate and wr_gate first sampled     ERR_GATE and IRQ_STAT.GATE after
+                          high at one edge four times 40 cycles apart, each      each batch, every meeting of rises
+                          falling 6 to 15 cycles later, then twice with          seen at the ports
+                          servo_gate as well
+tb_gate_meet_rd           wr_gate rising with a read's first fragment gate,      As tb_gate_pair
+                          wr_gate and servo_gate with its second, then
+                          servo_gate with rd_gate and with wr_gate, no command
+tb_gate_meet_wr           rd_gate rising with a write's first fragment gate,     As tb_gate_pair
+                          rd_gate and servo_gate with its second
 ========================= ====================================================== ====================================
 
 The slot rule is that of the interface specification (section "Status order").
@@ -456,6 +469,15 @@ target shows, in the equalizer stream. The model gives a queued command the
 new entry when its case line says so (``queued=1``), and the testbench checks
 that the command was queued when the write completed. Run with the old entry
 predicted for the queued read, the test fails on the equalizer stream.
+
+The expected register values of tb_reg_reset are typed from the register table
+of the interface specification. The tb_gate tests count every stray rise as the
+interface specification (section "Dispatch and fragments") does, also when
+several meet at one edge, and a rise that meets the active command's own gate
+must leave that command's fragment as the model predicts it. The control unit
+test ``ctrl_regs`` reads every register and configuration output against the
+register table after power-up and after a clk reset in a read fragment, and
+checks the register header's reset values against the same table.
 
 In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup

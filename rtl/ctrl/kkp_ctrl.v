@@ -136,7 +136,7 @@ module kkp_ctrl #(
   wire         stat_clr;
   wire         stat_snap;
 
-  wire         ev_gate_rw;
+  wire [  1:0] ev_gate_rw;
   wire         ev_gate_servo;
   wire         ev_cmd_illegal;
   wire         ev_opcode;

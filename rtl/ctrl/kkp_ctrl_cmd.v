@@ -50,7 +50,7 @@ module kkp_ctrl_cmd #(
     input  wire         abort_req,
     input  wire [ 31:0] timeout_cycles,
     // Events and state for the register file
-    output reg          ev_gate_rw,
+    output reg  [  1:0] ev_gate_rw,
     output reg          ev_gate_servo,
     output reg          ev_cmd_illegal,
     output reg          ev_opcode,
@@ -537,13 +537,13 @@ module kkp_ctrl_cmd #(
       ctl_rd_cmd_first <= 1'b0;
       ctl_wr_gate      <= 1'b0;
       ctl_wr_cmd_first <= 1'b0;
-      ev_gate_rw       <= 1'b0;
+      ev_gate_rw       <= 2'd0;
     end else begin
       ctl_rd_gate      <= rd_gate && (ctl_rd_gate || rd_claim);
       ctl_rd_cmd_first <= rd_gate && (rd_claim ? cur_first_q : ctl_rd_cmd_first);
       ctl_wr_gate      <= wr_gate && (ctl_wr_gate || wr_claim);
       ctl_wr_cmd_first <= wr_gate && (wr_claim ? cur_first_q : ctl_wr_cmd_first);
-      ev_gate_rw       <= (rd_rise && !rd_claim) || (wr_rise && !wr_claim);
+      ev_gate_rw       <= {1'b0, rd_rise && !rd_claim} + {1'b0, wr_rise && !wr_claim};
     end
   end
 

@@ -66,7 +66,7 @@ module kkp_ctrl_regs #(
     output reg          stat_snap,
     output reg          av_clr,
     // Events and state
-    input  wire         ev_gate_rw,
+    input  wire [  1:0] ev_gate_rw,
     input  wire         ev_gate_servo,
     input  wire         ev_cmd_illegal,
     input  wire         ev_opcode,
@@ -461,17 +461,21 @@ module kkp_ctrl_regs #(
 
   assign err_clr = exec_write && (acc_word_q == KKP_R_CTRL[11:2]) && wbits[KKP_CTRL_ERR_CLR];
 
+  // Adds up to two events, because the read and write gates can both rise
+  // with no command in one cycle
   function [15:0] bump;
     input [15:0] count;
-    input event_in;
+    input [1:0] events;
+    reg [16:0] sum;
     begin
-      bump = (event_in && (count != 16'hFFFF)) ? count + 16'd1 : count;
+      sum  = {1'b0, count} + {15'd0, events};
+      bump = sum[16] ? 16'hFFFF : sum[15:0];
     end
   endfunction
 
   always @(*) begin
     irq_set              = 32'd0;
-    irq_set[IRQ_GATE]    = ev_gate_rw || ev_gate_servo;
+    irq_set[IRQ_GATE]    = (ev_gate_rw != 2'd0) || ev_gate_servo;
     irq_set[IRQ_CMD]     = ev_cmd_illegal || ev_opcode;
     irq_set[IRQ_TIMEOUT] = ev_timeout;
     irq_set[IRQ_ABORT]   = ev_abort_done;
@@ -500,11 +504,11 @@ module kkp_ctrl_regs #(
         err_timeout_q    <= 16'd0;
       end else begin
         err_gate_rw_q    <= bump(err_gate_rw_q, ev_gate_rw);
-        err_gate_servo_q <= bump(err_gate_servo_q, ev_gate_servo);
-        err_cmd_q        <= bump(err_cmd_q, ev_cmd_illegal);
-        err_opcode_q     <= bump(err_opcode_q, ev_opcode);
-        err_aborted_q    <= bump(err_aborted_q, ev_aborted_sector);
-        err_timeout_q    <= bump(err_timeout_q, ev_timeout);
+        err_gate_servo_q <= bump(err_gate_servo_q, {1'b0, ev_gate_servo});
+        err_cmd_q        <= bump(err_cmd_q, {1'b0, ev_cmd_illegal});
+        err_opcode_q     <= bump(err_opcode_q, {1'b0, ev_opcode});
+        err_aborted_q    <= bump(err_aborted_q, {1'b0, ev_aborted_sector});
+        err_timeout_q    <= bump(err_timeout_q, {1'b0, ev_timeout});
       end
       irq_stat_q <= irq_stat_next;
       irq        <= |(irq_stat_next & irq_en_q);

@@ -73,27 +73,6 @@ module kkp_top #(
 );
 
   // ==========================================================================
-  // Register reset values
-  // ==========================================================================
-  localparam [31:0] RST_TA_THR        = 32'h0000_02BC;
-  localparam [31:0] RST_TA_GUARD      = 32'h0000_1020;
-  localparam [31:0] RST_SM_CFG        = 32'h0000_2002;
-  localparam [31:0] RST_SM_WIN        = 32'h0A02_8096;
-  localparam [31:0] RST_LOOP_GAIN     = 32'hF006_9944;
-  localparam [31:0] RST_LMS_GAIN      = 32'h0000_0000;
-  localparam [31:0] RST_SKEW          = 32'h0000_0000;
-  localparam [31:0] RST_DEC_CFG       = 32'h0000_0004;
-  localparam [31:0] RST_FE_CFG        = 32'h0030_0000;
-  localparam [31:0] RST_PCOMP         = 32'h0000_0090;
-  localparam [31:0] RST_SV_SAM        = 32'h0960_46F8;
-  localparam [31:0] RST_SV_WIN        = 32'h01FF_017F;
-  localparam [31:0] RST_SV_FMT        = 32'h1004_0110;
-  localparam [31:0] RST_SV_BURST      = 32'h0504_0111;
-  localparam [31:0] RST_SV_RRO        = 32'h04B0_0C00;
-  localparam [31:0] RST_SV_RWIN       = 32'h02A0_0280;
-  localparam [31:0] RST_SV_RMARK      = 32'h0000_00E4;
-
-  // ==========================================================================
   // Reset
   // ==========================================================================
   wire rst_n_sync;
@@ -281,26 +260,9 @@ module kkp_top #(
   // Control
   // ==========================================================================
   kkp_ctrl #(
-      .READERS      (READERS),
-      .LANES        (LANES),
-      .SLOTS        (SLOTS),
-      .RST_TA_THR   (RST_TA_THR),
-      .RST_TA_GUARD (RST_TA_GUARD),
-      .RST_SM_CFG   (RST_SM_CFG),
-      .RST_SM_WIN   (RST_SM_WIN),
-      .RST_LOOP_GAIN(RST_LOOP_GAIN),
-      .RST_LMS_GAIN (RST_LMS_GAIN),
-      .RST_SKEW     (RST_SKEW),
-      .RST_DEC_CFG  (RST_DEC_CFG),
-      .RST_FE_CFG   (RST_FE_CFG),
-      .RST_PCOMP    (RST_PCOMP),
-      .RST_SV_SAM   (RST_SV_SAM),
-      .RST_SV_WIN   (RST_SV_WIN),
-      .RST_SV_FMT   (RST_SV_FMT),
-      .RST_SV_BURST (RST_SV_BURST),
-      .RST_SV_RRO   (RST_SV_RRO),
-      .RST_SV_RWIN  (RST_SV_RWIN),
-      .RST_SV_RMARK (RST_SV_RMARK)
+      .READERS(READERS),
+      .LANES  (LANES),
+      .SLOTS  (SLOTS)
   ) u_ctrl (
       .clk             (clk),
       .rst_n           (rst_n_sync),

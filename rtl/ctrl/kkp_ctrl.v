@@ -3,28 +3,11 @@
 // ============================================================================
 
 module kkp_ctrl #(
-    parameter integer        READERS       = 2,
-    parameter integer        LANES         = 8,
-    parameter integer        SLOTS         = 4,
-    parameter integer        QDEPTH        = 8,
-    parameter integer        SQDEPTH       = 4,
-    parameter         [31:0] RST_TA_THR    = 32'd0,
-    parameter         [31:0] RST_TA_GUARD  = 32'd0,
-    parameter         [31:0] RST_SM_CFG    = 32'd0,
-    parameter         [31:0] RST_SM_WIN    = 32'd0,
-    parameter         [31:0] RST_LOOP_GAIN = 32'd0,
-    parameter         [31:0] RST_LMS_GAIN  = 32'd0,
-    parameter         [31:0] RST_SKEW      = 32'd0,
-    parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0,
-    parameter         [31:0] RST_SV_SAM    = 32'd0,
-    parameter         [31:0] RST_SV_WIN    = 32'd0,
-    parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0,
-    parameter         [31:0] RST_SV_RRO    = 32'd0,
-    parameter         [31:0] RST_SV_RWIN   = 32'd0,
-    parameter         [31:0] RST_SV_RMARK  = 32'd0
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8,
+    parameter integer SLOTS   = 4,
+    parameter integer QDEPTH  = 8,
+    parameter integer SQDEPTH = 4
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -184,27 +167,10 @@ module kkp_ctrl #(
   // Register file and zone table
   // ===========================================================================
   kkp_ctrl_regs #(
-      .READERS      (READERS),
-      .LANES        (LANES),
-      .SLOTS        (SLOTS),
-      .QDEPTH       (QDEPTH),
-      .RST_TA_THR   (RST_TA_THR),
-      .RST_TA_GUARD (RST_TA_GUARD),
-      .RST_SM_CFG   (RST_SM_CFG),
-      .RST_SM_WIN   (RST_SM_WIN),
-      .RST_LOOP_GAIN(RST_LOOP_GAIN),
-      .RST_LMS_GAIN (RST_LMS_GAIN),
-      .RST_SKEW     (RST_SKEW),
-      .RST_DEC_CFG  (RST_DEC_CFG),
-      .RST_FE_CFG   (RST_FE_CFG),
-      .RST_PCOMP    (RST_PCOMP),
-      .RST_SV_SAM   (RST_SV_SAM),
-      .RST_SV_WIN   (RST_SV_WIN),
-      .RST_SV_FMT   (RST_SV_FMT),
-      .RST_SV_BURST (RST_SV_BURST),
-      .RST_SV_RRO   (RST_SV_RRO),
-      .RST_SV_RWIN  (RST_SV_RWIN),
-      .RST_SV_RMARK (RST_SV_RMARK)
+      .READERS(READERS),
+      .LANES  (LANES),
+      .SLOTS  (SLOTS),
+      .QDEPTH (QDEPTH)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -3,27 +3,10 @@
 // ============================================================================
 
 module kkp_ctrl_regs #(
-    parameter integer        READERS       = 2,
-    parameter integer        LANES         = 8,
-    parameter integer        SLOTS         = 4,
-    parameter integer        QDEPTH        = 8,
-    parameter         [31:0] RST_TA_THR    = 32'd0,
-    parameter         [31:0] RST_TA_GUARD  = 32'd0,
-    parameter         [31:0] RST_SM_CFG    = 32'd0,
-    parameter         [31:0] RST_SM_WIN    = 32'd0,
-    parameter         [31:0] RST_LOOP_GAIN = 32'd0,
-    parameter         [31:0] RST_LMS_GAIN  = 32'd0,
-    parameter         [31:0] RST_SKEW      = 32'd0,
-    parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0,
-    parameter         [31:0] RST_SV_SAM    = 32'd0,
-    parameter         [31:0] RST_SV_WIN    = 32'd0,
-    parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0,
-    parameter         [31:0] RST_SV_RRO    = 32'd0,
-    parameter         [31:0] RST_SV_RWIN   = 32'd0,
-    parameter         [31:0] RST_SV_RMARK  = 32'd0
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8,
+    parameter integer SLOTS   = 4,
+    parameter integer QDEPTH  = 8
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -353,25 +336,25 @@ module kkp_ctrl_regs #(
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_ta_thr      <= RST_TA_THR;
-      cfg_ta_guard    <= RST_TA_GUARD;
-      cfg_sm_cfg      <= RST_SM_CFG;
-      cfg_sm_win      <= RST_SM_WIN;
-      cfg_loop_gain   <= RST_LOOP_GAIN;
-      cfg_lms_gain    <= RST_LMS_GAIN;
-      cfg_skew        <= RST_SKEW;
-      cfg_dec_cfg     <= RST_DEC_CFG;
-      cfg_fe_cfg      <= RST_FE_CFG;
-      cfg_pcomp       <= RST_PCOMP;
+      cfg_ta_thr      <= KKP_RST_TA_THR;
+      cfg_ta_guard    <= KKP_RST_TA_GUARD;
+      cfg_sm_cfg      <= KKP_RST_SM_CFG;
+      cfg_sm_win      <= KKP_RST_SM_WIN;
+      cfg_loop_gain   <= KKP_RST_LOOP_GAIN;
+      cfg_lms_gain    <= KKP_RST_LMS_GAIN;
+      cfg_skew        <= KKP_RST_SKEW;
+      cfg_dec_cfg     <= KKP_RST_DEC_CFG;
+      cfg_fe_cfg      <= KKP_RST_FE_CFG;
+      cfg_pcomp       <= KKP_RST_PCOMP;
       cfg_np_idx      <= 32'd0;
       cfg_np_data     <= 32'd0;
-      cfg_sv_sam      <= RST_SV_SAM;
-      cfg_sv_win      <= RST_SV_WIN;
-      cfg_sv_fmt      <= RST_SV_FMT;
-      cfg_sv_burst    <= RST_SV_BURST;
-      cfg_sv_rro      <= RST_SV_RRO;
-      cfg_sv_rwin     <= RST_SV_RWIN;
-      cfg_sv_rmark    <= RST_SV_RMARK;
+      cfg_sv_sam      <= KKP_RST_SV_SAM;
+      cfg_sv_win      <= KKP_RST_SV_WIN;
+      cfg_sv_fmt      <= KKP_RST_SV_FMT;
+      cfg_sv_burst    <= KKP_RST_SV_BURST;
+      cfg_sv_rro      <= KKP_RST_SV_RRO;
+      cfg_sv_rwin     <= KKP_RST_SV_RWIN;
+      cfg_sv_rmark    <= KKP_RST_SV_RMARK;
       cfg_np_wr       <= 1'b0;
       irq_en_q        <= 32'd0;
       timeout_cycles  <= 32'd0;

@@ -61,6 +61,27 @@ localparam [11:0] KKP_R_STAT_SNR    = 12'h0CC;
 localparam [11:0] KKP_R_STAT_HIST   = 12'h0D0; // 16 bins at 0x0D0 to 0x10C
 
 // ---------------------------------------------------------------------------
+// Configuration register reset values
+// ---------------------------------------------------------------------------
+localparam [31:0] KKP_RST_TA_THR    = 32'h0000_02BC;
+localparam [31:0] KKP_RST_TA_GUARD  = 32'h0000_1020;
+localparam [31:0] KKP_RST_SM_CFG    = 32'h0000_2002;
+localparam [31:0] KKP_RST_SM_WIN    = 32'h0A02_8096;
+localparam [31:0] KKP_RST_LOOP_GAIN = 32'hF006_9944;
+localparam [31:0] KKP_RST_LMS_GAIN  = 32'h0000_0000;
+localparam [31:0] KKP_RST_SKEW      = 32'h0000_0000;
+localparam [31:0] KKP_RST_DEC_CFG   = 32'h0000_0004;
+localparam [31:0] KKP_RST_FE_CFG    = 32'h0030_0000;
+localparam [31:0] KKP_RST_PCOMP     = 32'h0000_0090;
+localparam [31:0] KKP_RST_SV_SAM    = 32'h0960_46F8;
+localparam [31:0] KKP_RST_SV_WIN    = 32'h01FF_017F;
+localparam [31:0] KKP_RST_SV_FMT    = 32'h1004_0110;
+localparam [31:0] KKP_RST_SV_BURST  = 32'h0504_0111;
+localparam [31:0] KKP_RST_SV_RRO    = 32'h04B0_0C00;
+localparam [31:0] KKP_RST_SV_RWIN   = 32'h02A0_0280;
+localparam [31:0] KKP_RST_SV_RMARK  = 32'h0000_00E4;
+
+// ---------------------------------------------------------------------------
 // Zone entry (256 bits, eight 32-bit words)
 // ---------------------------------------------------------------------------
 localparam integer KKP_ZONE_BITS    = 256;

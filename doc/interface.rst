@@ -844,9 +844,10 @@ Configuration registers
 
 The configuration registers from ``TA_THR`` to ``FE_CFG`` are passed whole to the
 units that use them, which define their fields in their numerics chapters. They
-reset to zero. A write of ``NP_DATA`` stores the value and writes it, at the index
-held in ``NP_IDX``, into the soft detector's table in the following cycle. The
-table cannot be read back, and ``NP_DATA`` reads the last value written.
+reset to the values of the register map. A write of ``NP_DATA`` stores the value
+and writes it, at the index held in ``NP_IDX``, into the soft detector's table in
+the following cycle. The table cannot be read back, and ``NP_DATA`` reads the last
+value written.
 
 The servo registers from ``SV_SAM`` to ``SV_BURST`` and from ``SV_RRO`` to
 ``SV_RMARK`` are passed whole to the servo demodulator in the same way. Their fields and limits are given in the

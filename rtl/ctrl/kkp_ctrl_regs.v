@@ -3,27 +3,10 @@
 // ============================================================================
 
 module kkp_ctrl_regs #(
-    parameter integer        READERS       = 2,
-    parameter integer        LANES         = 8,
-    parameter integer        SLOTS         = 4,
-    parameter integer        QDEPTH        = 8,
-    parameter         [31:0] RST_TA_THR    = 32'd0,
-    parameter         [31:0] RST_TA_GUARD  = 32'd0,
-    parameter         [31:0] RST_SM_CFG    = 32'd0,
-    parameter         [31:0] RST_SM_WIN    = 32'd0,
-    parameter         [31:0] RST_LOOP_GAIN = 32'd0,
-    parameter         [31:0] RST_LMS_GAIN  = 32'd0,
-    parameter         [31:0] RST_SKEW      = 32'd0,
-    parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0,
-    parameter         [31:0] RST_SV_SAM    = 32'd0,
-    parameter         [31:0] RST_SV_WIN    = 32'd0,
-    parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0,
-    parameter         [31:0] RST_SV_RRO    = 32'd0,
-    parameter         [31:0] RST_SV_RWIN   = 32'd0,
-    parameter         [31:0] RST_SV_RMARK  = 32'd0
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8,
+    parameter integer SLOTS   = 4,
+    parameter integer QDEPTH  = 8
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -66,7 +49,7 @@ module kkp_ctrl_regs #(
     output reg          stat_snap,
     output reg          av_clr,
     // Events and state
-    input  wire         ev_gate_rw,
+    input  wire [  1:0] ev_gate_rw,
     input  wire         ev_gate_servo,
     input  wire         ev_cmd_illegal,
     input  wire         ev_opcode,
@@ -353,25 +336,25 @@ module kkp_ctrl_regs #(
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_ta_thr      <= RST_TA_THR;
-      cfg_ta_guard    <= RST_TA_GUARD;
-      cfg_sm_cfg      <= RST_SM_CFG;
-      cfg_sm_win      <= RST_SM_WIN;
-      cfg_loop_gain   <= RST_LOOP_GAIN;
-      cfg_lms_gain    <= RST_LMS_GAIN;
-      cfg_skew        <= RST_SKEW;
-      cfg_dec_cfg     <= RST_DEC_CFG;
-      cfg_fe_cfg      <= RST_FE_CFG;
-      cfg_pcomp       <= RST_PCOMP;
+      cfg_ta_thr      <= KKP_RST_TA_THR;
+      cfg_ta_guard    <= KKP_RST_TA_GUARD;
+      cfg_sm_cfg      <= KKP_RST_SM_CFG;
+      cfg_sm_win      <= KKP_RST_SM_WIN;
+      cfg_loop_gain   <= KKP_RST_LOOP_GAIN;
+      cfg_lms_gain    <= KKP_RST_LMS_GAIN;
+      cfg_skew        <= KKP_RST_SKEW;
+      cfg_dec_cfg     <= KKP_RST_DEC_CFG;
+      cfg_fe_cfg      <= KKP_RST_FE_CFG;
+      cfg_pcomp       <= KKP_RST_PCOMP;
       cfg_np_idx      <= 32'd0;
       cfg_np_data     <= 32'd0;
-      cfg_sv_sam      <= RST_SV_SAM;
-      cfg_sv_win      <= RST_SV_WIN;
-      cfg_sv_fmt      <= RST_SV_FMT;
-      cfg_sv_burst    <= RST_SV_BURST;
-      cfg_sv_rro      <= RST_SV_RRO;
-      cfg_sv_rwin     <= RST_SV_RWIN;
-      cfg_sv_rmark    <= RST_SV_RMARK;
+      cfg_sv_sam      <= KKP_RST_SV_SAM;
+      cfg_sv_win      <= KKP_RST_SV_WIN;
+      cfg_sv_fmt      <= KKP_RST_SV_FMT;
+      cfg_sv_burst    <= KKP_RST_SV_BURST;
+      cfg_sv_rro      <= KKP_RST_SV_RRO;
+      cfg_sv_rwin     <= KKP_RST_SV_RWIN;
+      cfg_sv_rmark    <= KKP_RST_SV_RMARK;
       cfg_np_wr       <= 1'b0;
       irq_en_q        <= 32'd0;
       timeout_cycles  <= 32'd0;
@@ -461,17 +444,21 @@ module kkp_ctrl_regs #(
 
   assign err_clr = exec_write && (acc_word_q == KKP_R_CTRL[11:2]) && wbits[KKP_CTRL_ERR_CLR];
 
+  // Adds up to two events, because the read and write gates can both rise
+  // with no command in one cycle
   function [15:0] bump;
     input [15:0] count;
-    input event_in;
+    input [1:0] events;
+    reg [16:0] sum;
     begin
-      bump = (event_in && (count != 16'hFFFF)) ? count + 16'd1 : count;
+      sum  = {1'b0, count} + {15'd0, events};
+      bump = sum[16] ? 16'hFFFF : sum[15:0];
     end
   endfunction
 
   always @(*) begin
     irq_set              = 32'd0;
-    irq_set[IRQ_GATE]    = ev_gate_rw || ev_gate_servo;
+    irq_set[IRQ_GATE]    = (ev_gate_rw != 2'd0) || ev_gate_servo;
     irq_set[IRQ_CMD]     = ev_cmd_illegal || ev_opcode;
     irq_set[IRQ_TIMEOUT] = ev_timeout;
     irq_set[IRQ_ABORT]   = ev_abort_done;
@@ -500,11 +487,11 @@ module kkp_ctrl_regs #(
         err_timeout_q    <= 16'd0;
       end else begin
         err_gate_rw_q    <= bump(err_gate_rw_q, ev_gate_rw);
-        err_gate_servo_q <= bump(err_gate_servo_q, ev_gate_servo);
-        err_cmd_q        <= bump(err_cmd_q, ev_cmd_illegal);
-        err_opcode_q     <= bump(err_opcode_q, ev_opcode);
-        err_aborted_q    <= bump(err_aborted_q, ev_aborted_sector);
-        err_timeout_q    <= bump(err_timeout_q, ev_timeout);
+        err_gate_servo_q <= bump(err_gate_servo_q, {1'b0, ev_gate_servo});
+        err_cmd_q        <= bump(err_cmd_q, {1'b0, ev_cmd_illegal});
+        err_opcode_q     <= bump(err_opcode_q, {1'b0, ev_opcode});
+        err_aborted_q    <= bump(err_aborted_q, {1'b0, ev_aborted_sector});
+        err_timeout_q    <= bump(err_timeout_q, {1'b0, ev_timeout});
       end
       irq_stat_q <= irq_stat_next;
       irq        <= |(irq_stat_next & irq_en_q);

@@ -987,6 +987,7 @@ module tb_kkp_ctrl;
       "zone":    test_zone();
       "avg":     test_avg();
       "regs":    test_regs();
+      "gates":   test_gates();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -950,3 +950,108 @@ task automatic test_regs();
   wait_quiet();
   check_error_counters();
 endtask
+
+// -----------------------------------------------------------------------------
+// Stray gates rising together, and ERR_GATE at its limit
+// -----------------------------------------------------------------------------
+// Expected counts saturate as the error counters do
+localparam int ERR_MAX = 16'hFFFF;
+
+int err_rw_expected = 0;
+int err_servo_expected = 0;
+
+task automatic stray_group(bit rd, bit wr, bit servo, int length, int gap);
+  @(posedge clk);
+  #1;
+  rd_gate = rd;
+  wr_gate = wr;
+  servo_gate = servo;
+  @(posedge clk);
+  #1;
+  checks++;
+  if (ctl_rd_gate || ctl_wr_gate || ctl_sv_gate) fail("stray gate passed on");
+  repeat (length - 1) @(posedge clk);
+  #1;
+  rd_gate = 0;
+  wr_gate = 0;
+  servo_gate = 0;
+  err_rw_expected = (err_rw_expected + rd + wr > ERR_MAX) ? ERR_MAX : err_rw_expected + rd + wr;
+  err_servo_expected = (err_servo_expected + servo > ERR_MAX) ? ERR_MAX : err_servo_expected + servo;
+  repeat (gap) @(posedge clk);
+endtask
+
+task automatic expect_gate_errors(string when);
+  logic [31:0] data;
+  reg_expect(KKP_R_ERR_GATE, {16'(err_servo_expected), 16'(err_rw_expected)}, {"ERR_GATE ", when});
+  reg_read(KKP_R_IRQ_STAT, data);
+  check_eq({"IRQ_STAT.GATE ", when}, data[0], 1);
+  reg_write(KKP_R_IRQ_STAT, 32'h1);
+endtask
+
+task automatic test_gates();
+  setup_zones();
+
+  // No command: pairs, then with the servo gate
+  for (int i = 0; i < 4; i++) stray_group(1, 1, 0, rand_range(6, 15), 40);
+  expect_gate_errors("after four pairs");
+  for (int i = 0; i < 2; i++) stray_group(1, 1, 1, rand_range(6, 15), 40);
+  expect_gate_errors("after two pairs with the servo gate");
+
+  // A read active: only wr_gate is stray, and the read takes its fragment
+  send_rw(0, 1, 2, 0, 0, 0, 48'h7000);
+  wait_words_taken();
+  for (int k = 0; k < 2; k++) begin
+    fork
+      gate_fragment(0, 20);
+      begin
+        @(posedge clk);
+        #1;
+        wr_gate = 1;
+        repeat (8) @(posedge clk);
+        checks++;
+        if (ctl_wr_gate) fail("stray write gate passed during a read");
+        #1;
+        wr_gate = 0;
+      end
+    join
+    err_rw_expected++;
+  end
+  wait_quiet();
+  expect_gate_errors("after write gates with a read's gates");
+
+  // A write active: only rd_gate is stray
+  send_rw(1, 2, 1, 0, 0, 0, 48'h7100);
+  wait_words_taken();
+  fork
+    gate_fragment(1, 20);
+    begin
+      @(posedge clk);
+      #1;
+      rd_gate = 1;
+      repeat (8) @(posedge clk);
+      checks++;
+      if (ctl_rd_gate) fail("stray read gate passed during a write");
+      #1;
+      rd_gate = 0;
+    end
+  join
+  err_rw_expected++;
+  wait_quiet();
+  expect_gate_errors("after a read gate with a write's gate");
+
+  // Up to 0xFFFE, then pairs that would pass the limit
+  if (err_rw_expected % 2 != 0) stray_group(1, 0, 0, 1, 4);
+  while (err_rw_expected < ERR_MAX - 1) stray_group(1, 1, 0, 1, 2);
+  reg_expect(KKP_R_ERR_GATE, {16'(err_servo_expected), 16'hFFFE}, "ERR_GATE one below its limit");
+  stray_group(1, 1, 0, 1, 4);
+  expect_gate_errors("after a pair at 0xFFFE");
+  stray_group(1, 1, 1, 1, 4);
+  expect_gate_errors("after a pair at the limit");
+  check_eq("ERR_GATE [15:0] held", err_rw_expected, ERR_MAX);
+
+  // Counter clear
+  reg_write(KKP_R_CTRL, 32'h4);
+  err_rw_expected = 0;
+  err_servo_expected = 0;
+  reg_expect(KKP_R_ERR_GATE, 32'h0, "ERR_GATE after ERR_CLR");
+endtask

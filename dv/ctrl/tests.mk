@@ -2,7 +2,7 @@
 # tests.mk : control unit tests
 # =============================================================================
 
-CTRL_TESTS := apb reset cmd illegal abort limit zone avg regs
+CTRL_TESTS := apb reset cmd illegal abort limit zone avg regs gates
 
 # Every test links the C register header, which the register test checks
 

@@ -19,17 +19,5 @@ XFAIL += tb_wr_abort_next_large
 # takes the case at 26 dB.
 XFAIL += tb_stats_small
 
-# The control unit testbench instantiates kkp_ctrl without the block's reset
-# values, so the configuration and servo registers read zero after power-up
-# and after a clk reset, where the register table of the interface
-# specification (Registers) gives non-zero values.
-XFAIL += ctrl_regs
-
-# rd_gate and wr_gate rising at the same clk edge with no command are counted
-# once in ERR_GATE [15:0], where the interface specification (Dispatch and
-# fragments) counts each edge. Four such pairs read 4 for 8, and two with
-# servo_gate as well read 2 for 4. The servo half counts right.
-XFAIL += tb_gate_pair_large tb_gate_pair_small
-
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

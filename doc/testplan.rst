@@ -478,6 +478,9 @@ must leave that command's fragment as the model predicts it. The control unit
 test ``ctrl_regs`` reads every register and configuration output against the
 register table after power-up and after a clk reset in a read fragment, and
 checks the register header's reset values against the same table.
+``ctrl_gates`` runs the same meetings of stray gates at the unit's ports and
+then brings ``ERR_GATE`` [15:0] to 0xFFFE, where two more pairs must leave it
+at 0xFFFF.
 
 In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup

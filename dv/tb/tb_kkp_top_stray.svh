@@ -137,8 +137,12 @@
   // Checks
   // ==========================================================================
   function automatic string stray_set_text(input bit [2:0] gates);
-    return $sformatf("%s%s%s", gates[STRAY_RD] ? " rd_gate" : "", gates[STRAY_WR] ? " wr_gate" : "",
-                     gates[STRAY_SV] ? " servo_gate" : "");
+    string text;
+    text = "";
+    if (gates[STRAY_RD]) text = {text, " rd_gate"};
+    if (gates[STRAY_WR]) text = {text, " wr_gate"};
+    if (gates[STRAY_SV]) text = {text, " servo_gate"};
+    return text;
   endfunction
 
   // ERR_GATE must have grown by the stray rises since the last reading, and

@@ -47,6 +47,7 @@ module tb_kkp_ctrl;
   wire          ctl_rd_gate;
   wire          ctl_rd_cmd_first;
   wire  [255:0] ctl_zone;
+  wire  [ 23:0] ctl_ratio;
   wire          ctl_fd_vld;
   logic         ctl_fd_rdy = 1'b0;
   wire  [ 79:0] ctl_fd_data;
@@ -112,6 +113,7 @@ module tb_kkp_ctrl;
       .ctl_rd_gate     (ctl_rd_gate),
       .ctl_rd_cmd_first(ctl_rd_cmd_first),
       .ctl_zone        (ctl_zone),
+      .ctl_ratio       (ctl_ratio),
       .ctl_fd_vld      (ctl_fd_vld),
       .ctl_fd_rdy      (ctl_fd_rdy),
       .ctl_fd_data     (ctl_fd_data),
@@ -221,6 +223,11 @@ module tb_kkp_ctrl;
   bit           zone_known                 [64];
   bit           zone_valid                 [64];
   logic [255:0] model_ctl_zone = ZONE_IDLE;
+
+  // Ratio the control unit keeps with a legal entry, floor(2^46 / step)
+  function automatic logic [23:0] zone_ratio(logic [23:0] step);
+    return 24'((longint'(1) << 46) / longint'(step));
+  endfunction
 
   function automatic bit entry_legal(logic [255:0] entry);
     return entry[KKP_Z_VALID] && entry[23:0] >= KKP_STEP_MIN && entry[23:0] <= KKP_STEP_MAX &&
@@ -648,6 +655,10 @@ module tb_kkp_ctrl;
     if (expect_claim) begin
       for (int q = 0; q < 4; q++)
       check_eq($sformatf("ctl_zone word %0d", q), ctl_zone[q*64+:64], model_ctl_zone[q*64+:64]);
+      checks++;
+      if (ctl_ratio !== zone_ratio(model_ctl_zone[23:0]))
+        fail($sformatf("ctl_ratio %h, expected %h for step %0d", ctl_ratio,
+                       zone_ratio(model_ctl_zone[23:0]), model_ctl_zone[23:0]));
     end
     repeat (length - 1) @(posedge clk);
     #1;

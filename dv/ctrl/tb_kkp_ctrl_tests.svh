@@ -584,8 +584,10 @@ task automatic test_limit();
   // Servo command taken at once and served at the next servo gate
   send_servo(417);
   waited = 0;
+  // Sampled after the edge's updates, so that a word taken at an edge is gone
   while (word_q.size() != 0 || s_cmd_tvalid) begin
     @(posedge clk);
+    #1;
     waited++;
   end
   check_eq("servo command taken within two cycles", waited <= 2, 1);

@@ -1,2 +1,3 @@
 kkp_ctrl_chk.sv
 kkp_ctrl_cmd_chk.sv
+kkp_ctrl_ratio_chk.sv

@@ -58,6 +58,7 @@ module kkp_ctrl #(
     output wire         ctl_rd_gate,
     output wire         ctl_rd_cmd_first,
     output wire [255:0] ctl_zone,
+    output wire [ 23:0] ctl_ratio,
     output wire         ctl_fd_vld,
     input  wire         ctl_fd_rdy,
     output wire [ 79:0] ctl_fd_data,
@@ -123,6 +124,7 @@ module kkp_ctrl #(
   wire [  5:0] zone_idx;
   wire [255:0] zone_rdata;
   wire         zone_ok;
+  wire [ 23:0] zone_ratio;
 
   wire         ord_vld;
   wire         ord_write;
@@ -216,6 +218,7 @@ module kkp_ctrl #(
       .zone_idx         (zone_idx),
       .zone_rdata       (zone_rdata),
       .zone_ok          (zone_ok),
+      .zone_ratio       (zone_ratio),
       .cfg_ta_thr       (cfg_ta_thr),
       .cfg_ta_guard     (cfg_ta_guard),
       .cfg_sm_cfg       (cfg_sm_cfg),
@@ -284,6 +287,7 @@ module kkp_ctrl #(
       .ctl_rd_gate      (ctl_rd_gate),
       .ctl_rd_cmd_first (ctl_rd_cmd_first),
       .ctl_zone         (ctl_zone),
+      .ctl_ratio        (ctl_ratio),
       .ctl_fd_vld       (ctl_fd_vld),
       .ctl_fd_rdy       (ctl_fd_rdy),
       .ctl_fd_data      (ctl_fd_data),
@@ -301,6 +305,7 @@ module kkp_ctrl #(
       .zone_idx         (zone_idx),
       .zone_rdata       (zone_rdata),
       .zone_ok          (zone_ok),
+      .zone_ratio       (zone_ratio),
       .ord_vld          (ord_vld),
       .ord_write        (ord_write),
       .ord_count        (ord_count),

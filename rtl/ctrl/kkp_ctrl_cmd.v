@@ -20,6 +20,7 @@ module kkp_ctrl_cmd #(
     output reg          ctl_rd_gate,
     output reg          ctl_rd_cmd_first,
     output reg  [255:0] ctl_zone,
+    output reg  [ 23:0] ctl_ratio,
     output wire         ctl_fd_vld,
     input  wire         ctl_fd_rdy,
     output wire [ 79:0] ctl_fd_data,
@@ -40,6 +41,7 @@ module kkp_ctrl_cmd #(
     output wire [  5:0] zone_idx,
     input  wire [255:0] zone_rdata,
     input  wire         zone_ok,
+    input  wire [ 23:0] zone_ratio,
     // Status order to the status merge
     output wire         ord_vld,
     output wire         ord_write,
@@ -429,6 +431,7 @@ module kkp_ctrl_cmd #(
       cur_second_q      <= 1'b0;
       cur_first_q       <= 1'b0;
       ctl_zone          <= ZONE_IDLE;
+      ctl_ratio         <= KKP_RATIO_MIN;
       ev_cmd_illegal    <= 1'b0;
       ev_timeout        <= 1'b0;
       ev_abort_done     <= 1'b0;
@@ -465,7 +468,8 @@ module kkp_ctrl_cmd #(
         cur_first_q    <= 1'b1;
         ev_cmd_illegal <= disp_illegal;
         if (zone_ok) begin
-          ctl_zone <= zone_rdata;
+          ctl_zone  <= zone_rdata;
+          ctl_ratio <= zone_ratio;
         end
       end
 

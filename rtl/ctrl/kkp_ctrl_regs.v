@@ -37,6 +37,7 @@ module kkp_ctrl_regs #(
     input  wire [  5:0] zone_idx,
     output wire [255:0] zone_rdata,
     output reg          zone_ok,
+    output wire [ 23:0] zone_ratio,
     // Configuration to the units
     output reg  [ 31:0] cfg_ta_thr,
     output reg  [ 31:0] cfg_ta_guard,
@@ -108,24 +109,26 @@ module kkp_ctrl_regs #(
   localparam integer IRQ_ABORT = 3;
   localparam integer IRQ_FAIL = 4;
 
-  localparam [1:0] ACC_IDLE = 2'd0;
-  localparam [1:0] ACC_EXEC = 2'd1;
-  localparam [1:0] ACC_ZONE = 2'd2;
-  localparam [1:0] ACC_ZREAD = 2'd3;
+  localparam integer ACC_W = 3;
+  localparam [ACC_W-1:0] ACC_IDLE = 3'd0;
+  localparam [ACC_W-1:0] ACC_EXEC = 3'd1;
+  localparam [ACC_W-1:0] ACC_ZONE = 3'd2;
+  localparam [ACC_W-1:0] ACC_ZREAD = 3'd3;
+  localparam [ACC_W-1:0] ACC_RATIO = 3'd4;
 
   // ===========================================================================
   // Access sequencing
   // ===========================================================================
-  reg  [ 1:0] acc_state_q;
-  reg         acc_write_q;
-  reg  [ 9:0] acc_word_q;
-  reg  [31:0] acc_wdata_q;
-  reg  [ 3:0] acc_strb_q;
+  reg  [ACC_W-1:0] acc_state_q;
+  reg              acc_write_q;
+  reg  [      9:0] acc_word_q;
+  reg  [     31:0] acc_wdata_q;
+  reg  [      3:0] acc_strb_q;
 
-  wire [31:0] byte_mask;
-  wire [31:0] wbits;
-  reg         hit;
-  reg  [31:0] rvalue;
+  wire [     31:0] byte_mask;
+  wire [     31:0] wbits;
+  reg              hit;
+  reg  [     31:0] rvalue;
 
   assign byte_mask = {
     {8{acc_strb_q[3]}}, {8{acc_strb_q[2]}}, {8{acc_strb_q[1]}}, {8{acc_strb_q[0]}}
@@ -194,6 +197,34 @@ module kkp_ctrl_regs #(
       .rdata(zone_rdata)
   );
 
+  // Ratio of each entry, formed before the entry is stored
+  wire                   ratio_start;
+  wire                   ratio_done;
+  wire [KKP_RATIO_W-1:0] ratio_value;
+
+  assign ratio_start = zone_cmd_write && !wbits[8];
+
+  kkp_ctrl_ratio u_ratio (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(ratio_start),
+      .step (zone_w_q[0][KKP_Z_STEP_LSB+:KKP_STEP_W]),
+      .done (ratio_done),
+      .ratio(ratio_value)
+  );
+
+  kkp_ram_sp #(
+      .WIDTH(KKP_RATIO_W),
+      .DEPTH(64)
+  ) u_ratio_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ratio_value),
+      .rdata(zone_ratio)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zone_ok      <= 1'b0;
@@ -225,12 +256,19 @@ module kkp_ctrl_regs #(
           end
         end
         ACC_EXEC: begin
-          if (zone_cmd_write) begin
+          if (ratio_start) begin
+            acc_state_q <= ACC_RATIO;
+          end else if (zone_cmd_write) begin
             acc_state_q <= ACC_ZONE;
           end else begin
             acc_state_q <= ACC_IDLE;
             reg_done    <= 1'b1;
             reg_rsp     <= {!hit, acc_write_q ? 32'd0 : rvalue};
+          end
+        end
+        ACC_RATIO: begin
+          if (ratio_done) begin
+            acc_state_q <= ACC_ZONE;
           end
         end
         ACC_ZONE: begin

@@ -111,6 +111,7 @@ module kkp_top #(
   wire                         ctl_rd_gate;
   wire                         ctl_rd_cmd_first;
   wire [255:0]                 ctl_zone;
+  wire [23:0]                  ctl_ratio;
   wire                         ctl_fd_vld;
   wire                         ctl_fd_rdy;
   wire [79:0]                  ctl_fd_data;
@@ -330,6 +331,7 @@ module kkp_top #(
       .ctl_rd_gate     (ctl_rd_gate),
       .ctl_rd_cmd_first(ctl_rd_cmd_first),
       .ctl_zone        (ctl_zone),
+      .ctl_ratio       (ctl_ratio),
       .ctl_fd_vld      (ctl_fd_vld),
       .ctl_fd_rdy      (ctl_fd_rdy),
       .ctl_fd_data     (ctl_fd_data),
@@ -482,6 +484,7 @@ module kkp_top #(
       .clk            (clk),
       .rst_n          (rst_n_sync),
       .ctl_zone       (ctl_zone),
+      .ctl_ratio      (ctl_ratio),
       .cfg_loop_gain  (cfg_loop_gain),
       .cfg_skew       (cfg_skew),
       .cfg_fe_cfg     (cfg_fe_cfg),

@@ -18,6 +18,7 @@ module itr_chain #(
     input  logic [               31:0] cfg_loop_gain,
     input  logic [               31:0] cfg_skew,
     input  logic [              255:0] zone,
+    input  logic [               23:0] ratio,
     input  logic                       sm_track,
     input  logic                       sm_align
 );
@@ -100,6 +101,7 @@ module itr_chain #(
       .clk            (clk),
       .rst_n          (rst_n),
       .ctl_zone       (zone),
+      .ctl_ratio      (ratio),
       .cfg_loop_gain  (cfg_loop_gain),
       .cfg_skew       (cfg_skew),
       .cfg_fe_cfg     (cfg_fe_cfg),

@@ -7,7 +7,6 @@
 ../../rtl/fe/kkp_fe_dly.v
 ../../rtl/fe/kkp_fe_corr.v
 ../../rtl/itr/kkp_itr.v
-../../rtl/itr/kkp_itr_div.v
 ../../rtl/itr/kkp_itr_est.v
 ../../rtl/itr/kkp_itr_est_win.v
 ../../rtl/itr/kkp_itr_est_lead.v

@@ -60,6 +60,11 @@ module tb_kkp_itr #(
   logic sm_track = 1'b0;
   logic [31:0] cfg_ta_thr, cfg_ta_guard, cfg_fe_cfg, cfg_loop_gain, cfg_skew;
   logic [255:0] zone;
+  logic [ 23:0] zone_ratio;
+
+  // The control unit keeps floor(2^46 / step) with each zone entry and drives
+  // it with the entry
+  assign zone_ratio = zone[23:0] == 24'd0 ? 24'd0 : 24'((longint'(1) << 46) / longint'(zone[23:0]));
 
   itr_chain #(
       .READERS(READERS),
@@ -77,6 +82,7 @@ module tb_kkp_itr #(
       .cfg_loop_gain(cfg_loop_gain),
       .cfg_skew     (cfg_skew),
       .zone         (zone),
+      .ratio        (zone_ratio),
       .sm_track     (sm_track),
       .sm_align     (sm_track)
   );
@@ -97,6 +103,7 @@ module tb_kkp_itr #(
       .cfg_loop_gain(cfg_loop_gain),
       .cfg_skew     (cfg_skew),
       .zone         (zone),
+      .ratio        (zone_ratio),
       .sm_track     (sm_track),
       .sm_align     (sm_track)
   );

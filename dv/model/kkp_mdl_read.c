@@ -159,8 +159,6 @@ struct rd_chain {
 
     /* timing recovery */
     acq_t      acq;
-    int64_t    div_step;      /* step the divider last started on */
-    int        div_age;       /* cycles since it started */
     int64_t    P;
     int64_t    L;
     int64_t    b[RD_READERS]; /* skew offsets */
@@ -337,7 +335,6 @@ rd_chain_t *rd_new(int readers, int lanes)
     rd->S = ONE22 + (1 << 14);
     rd->Sr = 1ll << 23;
     rd->Sf = 1ll << 23;
-    rd->div_step = -1;
     rd->acq.pos = 3 * ONE22;
     rd->acq.s_load = ONE22 + (1 << 14);
     rd->hist_era = 1;
@@ -849,14 +846,6 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
     int r;
     int k;
 
-    /* divider restarts on a step change */
-    if (step != rd->div_step) {
-        rd->div_step = step;
-        rd->div_age = 0;
-    } else if (rd->div_age < 1000) {
-        rd->div_age++;
-    }
-
     if (blk->sof) {
         /* nominal loads */
         memset(a->i_sum, 0, sizeof a->i_sum);
@@ -881,8 +870,8 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->lead = 0;
         a->centre = 0;
         a->start = block_cycle * rd->lanes;
-        /* no estimate while the ratio is not valid */
-        a->active = step != 0 && rd->div_age >= 26;
+        /* the ratio comes with the zone entry, formed when the entry was written */
+        a->active = step != 0;
         if (a->active) {
             a->ratio = ((1ll << 46) / step) & 0xFFFFFF;
             a->wd = rd->readers > 1 ? asr((int64_t)skew * step + (1ll << 27), 28) : 0;

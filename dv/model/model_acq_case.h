@@ -96,13 +96,6 @@ static void run_case(const acq_case_t *c)
     }
     rd_acq(rd, &acq);
 
-    if (c->late_step) {
-        CHECK(!acq.done && !acq.dc_ok[0] && !acq.gain_ok[0] && acq.pos == 3 * (1ll << 22) &&
-                  acq.integ_load == 0 && acq.s_load == step,
-              "%s: estimate made while the ratio was not valid", c->name);
-        rd_free(rd);
-        return;
-    }
     CHECK(acq.done, "%s: estimate not complete", c->name);
     CHECK(acq.first == c->first && acq.last == c->last, "%s: set %d..%d (0x%03x), expected %d..%d",
           c->name, acq.first, acq.last, acq.set, c->first, c->last);

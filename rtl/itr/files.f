@@ -1,6 +1,5 @@
 +incdir+../include
 kkp_itr.v
-kkp_itr_div.v
 kkp_itr_est.v
 kkp_itr_est_win.v
 kkp_itr_est_lead.v

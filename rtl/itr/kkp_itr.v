@@ -10,6 +10,7 @@ module kkp_itr #(
     input  wire                        rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // the zone entry and registers arrive whole and the unit reads only its fields
     input  wire [               255:0] ctl_zone,
+    input  wire [                23:0] ctl_ratio,
     input  wire [                31:0] cfg_loop_gain,
     input  wire [                31:0] cfg_skew,
     input  wire [                31:0] cfg_fe_cfg,
@@ -53,19 +54,8 @@ module kkp_itr #(
   wire [23:0] step = ctl_zone[23:0];
 
   // --------------------------------------------------------------------------
-  // Ratio and acquisition estimator
+  // Acquisition estimator
   // --------------------------------------------------------------------------
-  wire [23:0] ratio;
-  wire        ratio_ok;
-
-  kkp_itr_div u_div (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .step    (step),
-      .ratio   (ratio),
-      .ratio_ok(ratio_ok)
-  );
-
   wire [        26:0] acq_pos;
   wire [        27:0] acq_integ;
   wire                acq_integ_ok;
@@ -83,8 +73,7 @@ module kkp_itr #(
       .clk        (clk),
       .rst_n      (rst_n),
       .step       (step),
-      .ratio      (ratio),
-      .ratio_ok   (ratio_ok),
+      .ratio      (ctl_ratio),
       .skew       (cfg_skew[8:0]),
       .ta_gb      (cfg_ta_guard[12:8]),
       .pref       (cfg_fe_cfg[24:16]),

@@ -17,7 +17,8 @@ module kkp_itr_chk #(
     input logic        fe_raw_sof,
     input logic        in_block,
     input logic [23:0] step_frag,
-    input logic        ratio_ok,
+    input logic [23:0] est_step,
+    input logic [23:0] est_ratio,
     input logic        est_started,
     input logic        est_rdy,
     input logic        est_ok,
@@ -43,11 +44,34 @@ module kkp_itr_chk #(
   assert property (bd_eof |-> !bd_sof || bd_cnt != 4'd0);
 
   // --------------------------------------------------------------------------
-  // Acquisition: the zone step has settled when a fragment starts, and the
-  // estimate of a fragment is complete before its first block is resampled
+  // Acquisition: step and ratio
   // --------------------------------------------------------------------------
-  a_ratio_settled :
-  assert property (fe_raw_sof |-> ratio_ok);
+  // The window grid and the basis increment are registered twice from the
+  // step and ratio, so both must hold for two cycles before the raw tap's sof
+  logic [23:0] step_q1;
+  logic [23:0] step_q2;
+  logic [23:0] ratio_q1;
+  logic [23:0] ratio_q2;
+
+  always_ff @(posedge clk) begin
+    step_q1  <= est_step;
+    step_q2  <= step_q1;
+    ratio_q1 <= est_ratio;
+    ratio_q2 <= ratio_q1;
+  end
+
+  a_zone_steady :
+  assert property (fe_raw_sof |-> est_step == step_q1 && step_q1 == step_q2 &&
+                   est_ratio == ratio_q1 && ratio_q1 == ratio_q2);
+
+  localparam logic [48:0] RATIO_ONE = 49'h4000_0000_0000;
+
+  // The ratio is floor(2^46 / step)
+  a_ratio_step :
+  assert property (fe_raw_sof |-> 49'(est_ratio) * 49'(est_step) <= RATIO_ONE &&
+                   (49'(est_ratio) + 49'd1) * 49'(est_step) > RATIO_ONE);
+
+  // The estimate of a fragment is complete before its first block is resampled
   a_est_in_time :
   assert property (fe_sof_next |-> !(est_started && !est_rdy && est_ok));
 
@@ -93,7 +117,8 @@ bind kkp_itr kkp_itr_chk #(
     .fe_raw_sof (fe_raw_sof),
     .in_block   (in_block),
     .step_frag  (step_frag),
-    .ratio_ok   (ratio_ok),
+    .est_step   (u_est.step_e),
+    .est_ratio  (u_est.ratio_e),
     .est_started(u_est.started),
     .est_rdy    (u_est.acq_rdy),
     .est_ok     (u_est.est_ok),

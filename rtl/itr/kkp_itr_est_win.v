@@ -12,7 +12,6 @@ module kkp_itr_est_win #(
     /* verilator lint_off UNUSEDSIGNAL */  // the preamble frequency is a quarter of the ratio
     input  wire [               23:0] ratio,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       ratio_ok,
     input  wire [                8:0] skew,
     input  wire [                4:0] ta_gb,
     input  wire [READERS*LANES*8-1:0] raw_smp,
@@ -135,7 +134,7 @@ module kkp_itr_est_win #(
     end else begin
       index <= index_add[IDX_W] ? IDX_MAX : index_add[IDX_W-1:0];
       phase <= phase_now + inc_block;
-      if (raw_sof) est_ok <= ratio_ok;
+      if (raw_sof) est_ok <= 1'b1;
     end
   end
 

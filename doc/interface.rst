@@ -407,9 +407,10 @@ the next gate.
   rises.
 * When a read command uses a zone whose step differs from the previous
   command's, its first read gate rises at least 32 ``clk`` cycles after the
-  previous command's last gate falls. The timing-recovery estimator needs the new
-  step for 26 cycles before the gate (Kokopu-RDC Numerics: Timing Recovery,
-  section "Ratio"). A fragment that comes earlier gets no acquisition loads.
+  previous command's last gate falls. The timing-recovery estimator takes the
+  new step and its ratio from the zone entry at dispatch (Kokopu-RDC Numerics:
+  Timing Recovery, section "Ratio"), and a read that keeps these rules is
+  acquired on its own preamble.
 * The first beat of a write sector is taken on ``s_wdata`` no later than 17
   ``clk`` cycles after the first rising edge at which ``wr_gate`` is sampled high
   for the sector's first fragment, and the sector's other beats are offered in
@@ -836,8 +837,10 @@ the entry and decides its validity by the rules of `Zone table`_. A write with
 operation 1 loads the entry into ``ZONE_W0`` to ``ZONE_W7``, where bit 31 of
 ``ZONE_W0`` then reads as the entry's validity and not as its stored valid bit.
 In both cases the APB access completes only when the table has been written or
-read, a few cycles after the write of ``ZONE_CMD``. An entry never written since
-power-up reads back an undefined value.
+read. A read completes a few cycles after the write of ``ZONE_CMD``, and a write
+24 ``clk`` cycles later than a read, because the ratio of the entry's step is
+formed before the entry is stored (Kokopu-RDC Numerics: Timing Recovery, section
+"Ratio"). An entry never written since power-up reads back an undefined value.
 
 Configuration registers
 -----------------------

@@ -55,14 +55,19 @@ the NCO).
 Ratio
 =====
 
-The estimator needs the ratio ``1/step``. A sequential divider computes
+The estimator needs the ratio ``1/step``. The control unit computes
 
 ``ratio = floor(2^46 / step)``   (24 bits, LSB 2^-24)
 
-and restarts whenever the step changes, and after a reset. Its result is valid
-26 cycles after the change. A fragment whose raw tap ``sof`` comes while the
-ratio is not valid gets no acquisition loads, so the step must settle at least
-26 cycles before the read gate rises. A checker asserts it.
+when firmware writes a zone entry, keeps it with the entry and drives it on
+``ctl_ratio`` together with the entry on ``ctl_zone``, so both change only at a
+dispatch. After a reset the port holds the default entry's step of 2^23 with a
+ratio of 2^23. The window starts and the basis increment are registered twice
+from ``step`` and ``ratio``, so both must hold from two cycles before the raw
+tap's ``sof``. A dispatch comes at least five cycles before that ``sof`` when
+the formatter keeps the timing rules of the Kokopu-RDC Interface Specification
+(section "Dispatch and fragments"). Checkers assert that the two values hold and
+that ``ratio`` belongs to ``step``.
 
 The estimator takes ``step`` and ``ratio`` as they stand in the cycle of the raw
 tap's ``sof`` and holds them until the fragment's loads are complete, because
@@ -749,7 +754,7 @@ at the fragment's first block, so every block of a fragment, its tail included,
 is resampled at that fragment's step, and so are the skew offsets, which follow
 ``S``. Between fragments ``Sf`` follows ``Sr``, so the skew offsets of a
 fragment's first block and of its position load already use its step. Only the
-ratio divider and the estimator read ``step`` directly.
+estimator reads ``step`` directly.
 
 Interpolator
 ============

@@ -73,8 +73,7 @@ servo_SYN_PARAMS= LANES=8
 # black boxes, as UNIT.top. The netlists are then joined into the unit's
 # netlist, which is timed whole and laid out with the modules kept, their ports
 # untouched and every copy of a module alike (pnr_keep_modules.tcl).
-itr_SYN_PARTS          = kkp_itr_div kkp_itr_est kkp_itr_nco kkp_itr_mm
-kkp_itr_div_SYN_PARAMS =
+itr_SYN_PARTS          = kkp_itr_est kkp_itr_nco kkp_itr_mm
 kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8
 kkp_itr_nco_SYN_PARAMS = LANES=8
 kkp_itr_mm_SYN_PARAMS  = LANES=8

@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Variable expect: one word per kept module, the module and the parameters
-# that it was built with (kkp_itr_est:LANES=8,READERS=2, or kkp_itr_div: for
-# none). The top netlist names each instance of a kept module with the
+# that it was built with (kkp_itr_est:LANES=8,READERS=2, or the module and a
+# colon for none). The top netlist names each instance of a kept module with the
 # parameters of its RTL instance. Each set must equal the one that the module
 # was built with, and is then taken off, because the module's own netlist has
 # none. Any other set stops the run.

@@ -12,6 +12,9 @@
   // cycles. stray_on_rd groups rise with the gates of the episode's first
   // read fragments, one group a fragment, and stray_on_wr groups with those
   // of its first write fragments.
+  // The testbench's own read-end times and write-fragment count see a stray
+  // rd_gate or wr_gate as a fragment, so a case with played groups holds
+  // reads only or writes only.
   localparam int STRAY_RD       = 0;
   localparam int STRAY_WR       = 1;
   localparam int STRAY_SV       = 2;

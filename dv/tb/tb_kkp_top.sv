@@ -871,6 +871,7 @@ module tb_kkp_top #(
       nrz_hint   <= 1'b0;
     end
     if (stray_servo_on) servo_gate <= 1'b1;
+    stray_edge(adc_run && rst_n === 1'b1 && model != null);
     adc_vld <= 1'b1;
     wdata_edge();
   end
@@ -880,6 +881,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_cov.svh"
 `include "tb_kkp_top_corner.svh"
 `include "tb_kkp_top_avg.svh"
+`include "tb_kkp_top_stray.svh"
 
   // ==========================================================================
   // Receivers
@@ -1409,6 +1411,7 @@ module tb_kkp_top #(
     if (id_value !== 32'h4B4B_0102) tb_fail($sformatf("ID 0x%08h, expected 0x4B4B0102", id_value));
     reg_expect(KKP_R_BUILD, {8'd8, 8'(SLOTS), 8'(LANES), 8'(READERS)});
     reg_unmapped(12'h300);
+    if (reset_regs) reset_regs_check("after power-up");
 
     fork
       begin
@@ -1458,8 +1461,13 @@ module tb_kkp_top #(
       if (rst_ports) ports_first_cycle();
       cmd_nogap = 1'b1;
       fork
-        first_access_after_clk_reset();
         begin
+          first_access_after_clk_reset();
+          if (reset_regs) reset_regs_check("after the clk reset");
+          reset_regs_done = 1'b1;
+        end
+        begin
+          if (reset_regs) wait (reset_regs_done);
           run_actions();
           episode_wait_done();
         end
@@ -1469,6 +1477,7 @@ module tb_kkp_top #(
     episode_close(1'b0);
     write_close();
     gate_errors_check();
+    stray_gates_check();
     corner_regs_check();
 
     // Closing line

@@ -3,28 +3,11 @@
 // ============================================================================
 
 module kkp_ctrl #(
-    parameter integer        READERS       = 2,
-    parameter integer        LANES         = 8,
-    parameter integer        SLOTS         = 4,
-    parameter integer        QDEPTH        = 8,
-    parameter integer        SQDEPTH       = 4,
-    parameter         [31:0] RST_TA_THR    = 32'd0,
-    parameter         [31:0] RST_TA_GUARD  = 32'd0,
-    parameter         [31:0] RST_SM_CFG    = 32'd0,
-    parameter         [31:0] RST_SM_WIN    = 32'd0,
-    parameter         [31:0] RST_LOOP_GAIN = 32'd0,
-    parameter         [31:0] RST_LMS_GAIN  = 32'd0,
-    parameter         [31:0] RST_SKEW      = 32'd0,
-    parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0,
-    parameter         [31:0] RST_SV_SAM    = 32'd0,
-    parameter         [31:0] RST_SV_WIN    = 32'd0,
-    parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0,
-    parameter         [31:0] RST_SV_RRO    = 32'd0,
-    parameter         [31:0] RST_SV_RWIN   = 32'd0,
-    parameter         [31:0] RST_SV_RMARK  = 32'd0
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8,
+    parameter integer SLOTS   = 4,
+    parameter integer QDEPTH  = 8,
+    parameter integer SQDEPTH = 4
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -58,6 +41,7 @@ module kkp_ctrl #(
     output wire         ctl_rd_gate,
     output wire         ctl_rd_cmd_first,
     output wire [255:0] ctl_zone,
+    output wire [ 23:0] ctl_ratio,
     output wire         ctl_fd_vld,
     input  wire         ctl_fd_rdy,
     output wire [ 79:0] ctl_fd_data,
@@ -123,6 +107,7 @@ module kkp_ctrl #(
   wire [  5:0] zone_idx;
   wire [255:0] zone_rdata;
   wire         zone_ok;
+  wire [ 23:0] zone_ratio;
 
   wire         ord_vld;
   wire         ord_write;
@@ -136,7 +121,7 @@ module kkp_ctrl #(
   wire         stat_clr;
   wire         stat_snap;
 
-  wire         ev_gate_rw;
+  wire [  1:0] ev_gate_rw;
   wire         ev_gate_servo;
   wire         ev_cmd_illegal;
   wire         ev_opcode;
@@ -184,27 +169,10 @@ module kkp_ctrl #(
   // Register file and zone table
   // ===========================================================================
   kkp_ctrl_regs #(
-      .READERS      (READERS),
-      .LANES        (LANES),
-      .SLOTS        (SLOTS),
-      .QDEPTH       (QDEPTH),
-      .RST_TA_THR   (RST_TA_THR),
-      .RST_TA_GUARD (RST_TA_GUARD),
-      .RST_SM_CFG   (RST_SM_CFG),
-      .RST_SM_WIN   (RST_SM_WIN),
-      .RST_LOOP_GAIN(RST_LOOP_GAIN),
-      .RST_LMS_GAIN (RST_LMS_GAIN),
-      .RST_SKEW     (RST_SKEW),
-      .RST_DEC_CFG  (RST_DEC_CFG),
-      .RST_FE_CFG   (RST_FE_CFG),
-      .RST_PCOMP    (RST_PCOMP),
-      .RST_SV_SAM   (RST_SV_SAM),
-      .RST_SV_WIN   (RST_SV_WIN),
-      .RST_SV_FMT   (RST_SV_FMT),
-      .RST_SV_BURST (RST_SV_BURST),
-      .RST_SV_RRO   (RST_SV_RRO),
-      .RST_SV_RWIN  (RST_SV_RWIN),
-      .RST_SV_RMARK (RST_SV_RMARK)
+      .READERS(READERS),
+      .LANES  (LANES),
+      .SLOTS  (SLOTS),
+      .QDEPTH (QDEPTH)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -216,6 +184,7 @@ module kkp_ctrl #(
       .zone_idx         (zone_idx),
       .zone_rdata       (zone_rdata),
       .zone_ok          (zone_ok),
+      .zone_ratio       (zone_ratio),
       .cfg_ta_thr       (cfg_ta_thr),
       .cfg_ta_guard     (cfg_ta_guard),
       .cfg_sm_cfg       (cfg_sm_cfg),
@@ -284,6 +253,7 @@ module kkp_ctrl #(
       .ctl_rd_gate      (ctl_rd_gate),
       .ctl_rd_cmd_first (ctl_rd_cmd_first),
       .ctl_zone         (ctl_zone),
+      .ctl_ratio        (ctl_ratio),
       .ctl_fd_vld       (ctl_fd_vld),
       .ctl_fd_rdy       (ctl_fd_rdy),
       .ctl_fd_data      (ctl_fd_data),
@@ -301,6 +271,7 @@ module kkp_ctrl #(
       .zone_idx         (zone_idx),
       .zone_rdata       (zone_rdata),
       .zone_ok          (zone_ok),
+      .zone_ratio       (zone_ratio),
       .ord_vld          (ord_vld),
       .ord_write        (ord_write),
       .ord_count        (ord_count),

@@ -20,6 +20,7 @@ module kkp_ctrl_cmd #(
     output reg          ctl_rd_gate,
     output reg          ctl_rd_cmd_first,
     output reg  [255:0] ctl_zone,
+    output reg  [ 23:0] ctl_ratio,
     output wire         ctl_fd_vld,
     input  wire         ctl_fd_rdy,
     output wire [ 79:0] ctl_fd_data,
@@ -40,6 +41,7 @@ module kkp_ctrl_cmd #(
     output wire [  5:0] zone_idx,
     input  wire [255:0] zone_rdata,
     input  wire         zone_ok,
+    input  wire [ 23:0] zone_ratio,
     // Status order to the status merge
     output wire         ord_vld,
     output wire         ord_write,
@@ -50,7 +52,7 @@ module kkp_ctrl_cmd #(
     input  wire         abort_req,
     input  wire [ 31:0] timeout_cycles,
     // Events and state for the register file
-    output reg          ev_gate_rw,
+    output reg  [  1:0] ev_gate_rw,
     output reg          ev_gate_servo,
     output reg          ev_cmd_illegal,
     output reg          ev_opcode,
@@ -429,6 +431,7 @@ module kkp_ctrl_cmd #(
       cur_second_q      <= 1'b0;
       cur_first_q       <= 1'b0;
       ctl_zone          <= ZONE_IDLE;
+      ctl_ratio         <= KKP_RATIO_MIN;
       ev_cmd_illegal    <= 1'b0;
       ev_timeout        <= 1'b0;
       ev_abort_done     <= 1'b0;
@@ -465,7 +468,8 @@ module kkp_ctrl_cmd #(
         cur_first_q    <= 1'b1;
         ev_cmd_illegal <= disp_illegal;
         if (zone_ok) begin
-          ctl_zone <= zone_rdata;
+          ctl_zone  <= zone_rdata;
+          ctl_ratio <= zone_ratio;
         end
       end
 
@@ -537,13 +541,13 @@ module kkp_ctrl_cmd #(
       ctl_rd_cmd_first <= 1'b0;
       ctl_wr_gate      <= 1'b0;
       ctl_wr_cmd_first <= 1'b0;
-      ev_gate_rw       <= 1'b0;
+      ev_gate_rw       <= 2'd0;
     end else begin
       ctl_rd_gate      <= rd_gate && (ctl_rd_gate || rd_claim);
       ctl_rd_cmd_first <= rd_gate && (rd_claim ? cur_first_q : ctl_rd_cmd_first);
       ctl_wr_gate      <= wr_gate && (ctl_wr_gate || wr_claim);
       ctl_wr_cmd_first <= wr_gate && (wr_claim ? cur_first_q : ctl_wr_cmd_first);
-      ev_gate_rw       <= (rd_rise && !rd_claim) || (wr_rise && !wr_claim);
+      ev_gate_rw       <= {1'b0, rd_rise && !rd_claim} + {1'b0, wr_rise && !wr_claim};
     end
   end
 

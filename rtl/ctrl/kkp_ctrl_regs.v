@@ -3,27 +3,10 @@
 // ============================================================================
 
 module kkp_ctrl_regs #(
-    parameter integer        READERS       = 2,
-    parameter integer        LANES         = 8,
-    parameter integer        SLOTS         = 4,
-    parameter integer        QDEPTH        = 8,
-    parameter         [31:0] RST_TA_THR    = 32'd0,
-    parameter         [31:0] RST_TA_GUARD  = 32'd0,
-    parameter         [31:0] RST_SM_CFG    = 32'd0,
-    parameter         [31:0] RST_SM_WIN    = 32'd0,
-    parameter         [31:0] RST_LOOP_GAIN = 32'd0,
-    parameter         [31:0] RST_LMS_GAIN  = 32'd0,
-    parameter         [31:0] RST_SKEW      = 32'd0,
-    parameter         [31:0] RST_DEC_CFG   = 32'd0,
-    parameter         [31:0] RST_FE_CFG    = 32'd0,
-    parameter         [31:0] RST_PCOMP     = 32'd0,
-    parameter         [31:0] RST_SV_SAM    = 32'd0,
-    parameter         [31:0] RST_SV_WIN    = 32'd0,
-    parameter         [31:0] RST_SV_FMT    = 32'd0,
-    parameter         [31:0] RST_SV_BURST  = 32'd0,
-    parameter         [31:0] RST_SV_RRO    = 32'd0,
-    parameter         [31:0] RST_SV_RWIN   = 32'd0,
-    parameter         [31:0] RST_SV_RMARK  = 32'd0
+    parameter integer READERS = 2,
+    parameter integer LANES   = 8,
+    parameter integer SLOTS   = 4,
+    parameter integer QDEPTH  = 8
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -37,6 +20,7 @@ module kkp_ctrl_regs #(
     input  wire [  5:0] zone_idx,
     output wire [255:0] zone_rdata,
     output reg          zone_ok,
+    output wire [ 23:0] zone_ratio,
     // Configuration to the units
     output reg  [ 31:0] cfg_ta_thr,
     output reg  [ 31:0] cfg_ta_guard,
@@ -66,7 +50,7 @@ module kkp_ctrl_regs #(
     output reg          stat_snap,
     output reg          av_clr,
     // Events and state
-    input  wire         ev_gate_rw,
+    input  wire [  1:0] ev_gate_rw,
     input  wire         ev_gate_servo,
     input  wire         ev_cmd_illegal,
     input  wire         ev_opcode,
@@ -108,24 +92,26 @@ module kkp_ctrl_regs #(
   localparam integer IRQ_ABORT = 3;
   localparam integer IRQ_FAIL = 4;
 
-  localparam [1:0] ACC_IDLE = 2'd0;
-  localparam [1:0] ACC_EXEC = 2'd1;
-  localparam [1:0] ACC_ZONE = 2'd2;
-  localparam [1:0] ACC_ZREAD = 2'd3;
+  localparam integer ACC_W = 3;
+  localparam [ACC_W-1:0] ACC_IDLE = 3'd0;
+  localparam [ACC_W-1:0] ACC_EXEC = 3'd1;
+  localparam [ACC_W-1:0] ACC_ZONE = 3'd2;
+  localparam [ACC_W-1:0] ACC_ZREAD = 3'd3;
+  localparam [ACC_W-1:0] ACC_RATIO = 3'd4;
 
   // ===========================================================================
   // Access sequencing
   // ===========================================================================
-  reg  [ 1:0] acc_state_q;
-  reg         acc_write_q;
-  reg  [ 9:0] acc_word_q;
-  reg  [31:0] acc_wdata_q;
-  reg  [ 3:0] acc_strb_q;
+  reg  [ACC_W-1:0] acc_state_q;
+  reg              acc_write_q;
+  reg  [      9:0] acc_word_q;
+  reg  [     31:0] acc_wdata_q;
+  reg  [      3:0] acc_strb_q;
 
-  wire [31:0] byte_mask;
-  wire [31:0] wbits;
-  reg         hit;
-  reg  [31:0] rvalue;
+  wire [     31:0] byte_mask;
+  wire [     31:0] wbits;
+  reg              hit;
+  reg  [     31:0] rvalue;
 
   assign byte_mask = {
     {8{acc_strb_q[3]}}, {8{acc_strb_q[2]}}, {8{acc_strb_q[1]}}, {8{acc_strb_q[0]}}
@@ -194,6 +180,34 @@ module kkp_ctrl_regs #(
       .rdata(zone_rdata)
   );
 
+  // Ratio of each entry, formed before the entry is stored
+  wire                   ratio_start;
+  wire                   ratio_done;
+  wire [KKP_RATIO_W-1:0] ratio_value;
+
+  assign ratio_start = zone_cmd_write && !wbits[8];
+
+  kkp_ctrl_ratio u_ratio (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(ratio_start),
+      .step (zone_w_q[0][KKP_Z_STEP_LSB+:KKP_STEP_W]),
+      .done (ratio_done),
+      .ratio(ratio_value)
+  );
+
+  kkp_ram_sp #(
+      .WIDTH(KKP_RATIO_W),
+      .DEPTH(64)
+  ) u_ratio_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ratio_value),
+      .rdata(zone_ratio)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zone_ok      <= 1'b0;
@@ -225,12 +239,19 @@ module kkp_ctrl_regs #(
           end
         end
         ACC_EXEC: begin
-          if (zone_cmd_write) begin
+          if (ratio_start) begin
+            acc_state_q <= ACC_RATIO;
+          end else if (zone_cmd_write) begin
             acc_state_q <= ACC_ZONE;
           end else begin
             acc_state_q <= ACC_IDLE;
             reg_done    <= 1'b1;
             reg_rsp     <= {!hit, acc_write_q ? 32'd0 : rvalue};
+          end
+        end
+        ACC_RATIO: begin
+          if (ratio_done) begin
+            acc_state_q <= ACC_ZONE;
           end
         end
         ACC_ZONE: begin
@@ -353,25 +374,25 @@ module kkp_ctrl_regs #(
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_ta_thr      <= RST_TA_THR;
-      cfg_ta_guard    <= RST_TA_GUARD;
-      cfg_sm_cfg      <= RST_SM_CFG;
-      cfg_sm_win      <= RST_SM_WIN;
-      cfg_loop_gain   <= RST_LOOP_GAIN;
-      cfg_lms_gain    <= RST_LMS_GAIN;
-      cfg_skew        <= RST_SKEW;
-      cfg_dec_cfg     <= RST_DEC_CFG;
-      cfg_fe_cfg      <= RST_FE_CFG;
-      cfg_pcomp       <= RST_PCOMP;
+      cfg_ta_thr      <= KKP_RST_TA_THR;
+      cfg_ta_guard    <= KKP_RST_TA_GUARD;
+      cfg_sm_cfg      <= KKP_RST_SM_CFG;
+      cfg_sm_win      <= KKP_RST_SM_WIN;
+      cfg_loop_gain   <= KKP_RST_LOOP_GAIN;
+      cfg_lms_gain    <= KKP_RST_LMS_GAIN;
+      cfg_skew        <= KKP_RST_SKEW;
+      cfg_dec_cfg     <= KKP_RST_DEC_CFG;
+      cfg_fe_cfg      <= KKP_RST_FE_CFG;
+      cfg_pcomp       <= KKP_RST_PCOMP;
       cfg_np_idx      <= 32'd0;
       cfg_np_data     <= 32'd0;
-      cfg_sv_sam      <= RST_SV_SAM;
-      cfg_sv_win      <= RST_SV_WIN;
-      cfg_sv_fmt      <= RST_SV_FMT;
-      cfg_sv_burst    <= RST_SV_BURST;
-      cfg_sv_rro      <= RST_SV_RRO;
-      cfg_sv_rwin     <= RST_SV_RWIN;
-      cfg_sv_rmark    <= RST_SV_RMARK;
+      cfg_sv_sam      <= KKP_RST_SV_SAM;
+      cfg_sv_win      <= KKP_RST_SV_WIN;
+      cfg_sv_fmt      <= KKP_RST_SV_FMT;
+      cfg_sv_burst    <= KKP_RST_SV_BURST;
+      cfg_sv_rro      <= KKP_RST_SV_RRO;
+      cfg_sv_rwin     <= KKP_RST_SV_RWIN;
+      cfg_sv_rmark    <= KKP_RST_SV_RMARK;
       cfg_np_wr       <= 1'b0;
       irq_en_q        <= 32'd0;
       timeout_cycles  <= 32'd0;
@@ -461,17 +482,21 @@ module kkp_ctrl_regs #(
 
   assign err_clr = exec_write && (acc_word_q == KKP_R_CTRL[11:2]) && wbits[KKP_CTRL_ERR_CLR];
 
+  // Adds up to two events, because the read and write gates can both rise
+  // with no command in one cycle
   function [15:0] bump;
     input [15:0] count;
-    input event_in;
+    input [1:0] events;
+    reg [16:0] sum;
     begin
-      bump = (event_in && (count != 16'hFFFF)) ? count + 16'd1 : count;
+      sum  = {1'b0, count} + {15'd0, events};
+      bump = sum[16] ? 16'hFFFF : sum[15:0];
     end
   endfunction
 
   always @(*) begin
     irq_set              = 32'd0;
-    irq_set[IRQ_GATE]    = ev_gate_rw || ev_gate_servo;
+    irq_set[IRQ_GATE]    = (ev_gate_rw != 2'd0) || ev_gate_servo;
     irq_set[IRQ_CMD]     = ev_cmd_illegal || ev_opcode;
     irq_set[IRQ_TIMEOUT] = ev_timeout;
     irq_set[IRQ_ABORT]   = ev_abort_done;
@@ -500,11 +525,11 @@ module kkp_ctrl_regs #(
         err_timeout_q    <= 16'd0;
       end else begin
         err_gate_rw_q    <= bump(err_gate_rw_q, ev_gate_rw);
-        err_gate_servo_q <= bump(err_gate_servo_q, ev_gate_servo);
-        err_cmd_q        <= bump(err_cmd_q, ev_cmd_illegal);
-        err_opcode_q     <= bump(err_opcode_q, ev_opcode);
-        err_aborted_q    <= bump(err_aborted_q, ev_aborted_sector);
-        err_timeout_q    <= bump(err_timeout_q, ev_timeout);
+        err_gate_servo_q <= bump(err_gate_servo_q, {1'b0, ev_gate_servo});
+        err_cmd_q        <= bump(err_cmd_q, {1'b0, ev_cmd_illegal});
+        err_opcode_q     <= bump(err_opcode_q, {1'b0, ev_opcode});
+        err_aborted_q    <= bump(err_aborted_q, {1'b0, ev_aborted_sector});
+        err_timeout_q    <= bump(err_timeout_q, {1'b0, ev_timeout});
       end
       irq_stat_q <= irq_stat_next;
       irq        <= |(irq_stat_next & irq_en_q);

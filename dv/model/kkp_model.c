@@ -297,6 +297,7 @@ typedef struct {
     impair_t      *impair;
     rd_cfg_t       regs;
     int            stop;      /* fragments that get a gate, -1 for all */
+    int            take;      /* cycles from the command to its first gate, 0 for idle */
     int            keep;
     int            avg;
     size_t         cap_base;  /* first capture sector of a legal read */
@@ -1495,6 +1496,11 @@ static int do_command(model_t *m, tokens_t *t, int kind)
             if (kind == CMD_READ && c.split && c.stop == c.split_sector + 1)
                 return fail(m, "a read cannot stop inside its split sector");
         }
+        if ((text = find(t, "take"))) {
+            if (parse_int(m, text, 1, 4096, &number) != 0)
+                return -1;
+            c.take = (int)number;
+        }
         if (kind == CMD_READ) {
             int k;
 
@@ -2467,6 +2473,7 @@ static void session_start(model_t *m, const command_t *c)
     const kkp_chan_cfg_t *cfg = &c->chan;
     double at = 0.0;
     double stop_end = 0.0;
+    double fraction;
     int played = 0;
     int sector;
 
@@ -2480,6 +2487,7 @@ static void session_start(model_t *m, const command_t *c)
     s->pos = -cfg->idle - kkp_rng_uniform(&m->rng);
     s->level[0] = s->level[1] = -1.0;
     m->last_ratio = c->ratio;
+    fraction = -cfg->idle - s->pos;
 
     if (c->kind == CMD_SERVO) {
         s->servo_lead = 32;
@@ -2577,6 +2585,15 @@ static void session_start(model_t *m, const command_t *c)
     }
     if (s->trans_count > 0)
         qsort(s->trans, (size_t)s->trans_count, sizeof *s->trans, cmp_trans);
+
+    /* Start so that the first gate plays in the step take - 1 after this one.
+     * The random fraction is kept below one step, so that cycle is exact. */
+    if (c->take > 0 && s->frags > 0) {
+        double per_step = m->lanes * s->advance;
+
+        s->pos = s->frag[0].gate_on - (c->take - 1) * per_step +
+                 fraction * (per_step < 1.0 ? per_step : 1.0);
+    }
     s->end = at + cfg->lag;
     if (c->stop >= 0)
         s->end = stop_end;

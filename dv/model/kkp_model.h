@@ -36,12 +36,19 @@
  *       valid makes them illegal: they keep the zone port of the command
  *       before them, a write still takes its beats and drives no NRZ, and
  *       every sector reports failed with the illegal flag.
- *   read zone=N count=C [split=S@B] [lba=L] [keep] [avg]
- *   write zone=N count=C [split=S@B] [lba=L]
+ *   read zone=N count=C [split=S@B] [lba=L] [keep] [avg] [take=T]
+ *   write zone=N count=C [split=S@B] [lba=L] [take=T]
  *       The default LBA is N * 65536. User data is a fixed function of the
  *       LBA and the data seed. keep and avg set bits 22 and 21 of the first
  *       command word (see "Soft averaging" below). A read with either of
  *       them and a count other than 1 is illegal. A write takes neither.
+ *       take places the first gate T steps (1 to 4,096) after the step in
+ *       which accepted first counts the command, in place of the channel's
+ *       idle span. A testbench that drives each step's gates at the edge
+ *       where it counted the command then has the gate sampled high T
+ *       cycles after the edge that took the last command word. This holds
+ *       only when the command starts at once, with no earlier command
+ *       still playing.
  *   write zone=N count=C [split=S@B] [lba=L] stop=F
  *   read zone=N count=C [split=S@B] [lba=L] stop=F
  *       A command whose fragments from F on get no gate, so that an abort or

@@ -878,6 +878,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_cov.svh"
 `include "tb_kkp_top_corner.svh"
 `include "tb_kkp_top_avg.svh"
+`include "tb_kkp_top_take.svh"
 
   // ==========================================================================
   // Receivers
@@ -1039,25 +1040,36 @@ module tb_kkp_top #(
   endfunction
 
   // Feeds one file's lines to the model. The writer copy takes every read
-  // as a write of the same sectors and leaves out the read impairments.
-  task automatic feed_file(input chandle target, input string path, input bit writer = 1'b0);
+  // as a write of the same sectors and leaves out the read impairments. A
+  // line "reset clk" ends a part of the file, and only the lines of the
+  // given part are fed.
+  task automatic feed_file(input chandle target, input string path, input bit writer = 1'b0,
+                           input int part = 0);
     int    fd;
     string line;
     int    number;
+    int    at_part;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_fail($sformatf("cannot open case file %s", path));
       return;
     end
-    number = 0;
+    number  = 0;
+    at_part = 0;
     while ($fgets(line, fd) > 0) begin
       number++;
       line = trim(line);
       if (line.len() == 0 || line[0] == "#") continue;
+      if (line == "reset clk") begin
+        at_part++;
+        continue;
+      end
+      if (at_part != part) continue;
       if (line.len() > 7 && line.substr(0, 6) == "expect ") begin
         if (!writer) take_expect(path, number, line);
         continue;
       end
+      if (!writer) take_line(line);
       if (writer) begin
         if (line.len() > 5 && line.substr(0, 4) == "read ")
           line = without_avg({"write ", line.substr(5, line.len() - 1)});
@@ -1079,7 +1091,7 @@ module tb_kkp_top #(
   // A write command of the writer copy queues its user beats, 512 per sector,
   // and its command words carry the LBA and count. A command whose beats do
   // not come out whole is left out, so its sectors have no written data.
-  task automatic load_written(input string path, input bit with_setup);
+  task automatic load_written(input string path, input bit with_setup, input int part = 0);
     chandle    writer;
     int        kind;
     longint    a;
@@ -1099,7 +1111,7 @@ module tb_kkp_top #(
       return;
     end
     if (with_setup && setup_path != "") feed_file(writer, {srcdir, "/", setup_path}, 1'b1);
-    feed_file(writer, path, 1'b1);
+    feed_file(writer, path, 1'b1, part);
     second = 1'b0;
     while (kkp_model_next(writer, kind, a, b) != 0) begin
       if (kind != ACT_CMD) continue;
@@ -1137,16 +1149,17 @@ module tb_kkp_top #(
   // (adc_run set by the caller), as its stream predictions require. The
   // episode after a clk reset carries its own settings, so that its first
   // action is a command word.
-  task automatic episode_open(input string path, input bit with_setup);
+  task automatic episode_open(input string path, input bit with_setup, input int part = 0);
     episode++;
+    take_episode_open();
     adc_run = 1'b0;
     if (model != null) kkp_model_free(model);
     model = kkp_model_new(READERS, LANES, SLOTS);
     if (model == null)
       $fatal(1, "[tb] reference model refused the build %0d/%0d/%0d", READERS, LANES, SLOTS);
     if (with_setup && setup_path != "") feed_file(model, {srcdir, "/", setup_path});
-    feed_file(model, path);
-    load_written(path, with_setup);
+    feed_file(model, path, 1'b0, part);
+    load_written(path, with_setup, part);
     sb            = new($sformatf("episode %0d", episode));
     sb.writeback  = writeback;
     cmds_accepted = 0;
@@ -1169,7 +1182,7 @@ module tb_kkp_top #(
     frags_left    = 0;
     rd_released   = 0;
     wdata_run     = 1'b1;
-    $display("[tb] episode %0d: %s", episode, path);
+    $display("[tb] episode %0d: %s%s", episode, path, part != 0 ? $sformatf(", part %0d", part) : "");
   endtask
 
   task automatic episode_wait_done();
@@ -1463,6 +1476,8 @@ module tb_kkp_top #(
         end
       join
     end
+    for (int part = 1; part < case_parts({srcdir, "/", case_path}); part++)
+      episode_after_reset({srcdir, "/", case_path}, part);
     avg_regs_check();
     episode_close(1'b0);
     write_close();
@@ -1536,6 +1551,7 @@ module tb_kkp_top #(
     errors += cover_cases_missed();
     errors += corner_cases_missed();
     errors += avg_cases_missed();
+    errors += take_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

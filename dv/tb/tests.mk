@@ -173,6 +173,22 @@ $(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
 $(eval $(call tb_test,tb_zone_short_step_large,large,tb_zone_short_step,66))
 $(eval $(call tb_test,tb_zone_short_step_small,small,tb_zone_short_step,67))
 
+# Reads taken 4 to 40 cycles before their first gate, each after a command at
+# another step, read back from the block's NRZ, at each disk speed
+$(eval $(call tb_test,tb_zone_take_slow_large,large,tb_zone_take_slow,431,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_slow_small,small,tb_zone_take_slow,432,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_nominal_large,large,tb_zone_take_nominal,433,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_nominal_small,small,tb_zone_take_nominal,434,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_fast_large,large,tb_zone_take_fast,435,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_fast_small,small,tb_zone_take_fast,436,+writeback +loopback=11 +need_take=11))
+# The same, each read the first command after a reset of clk
+$(eval $(call tb_test,tb_zone_take_rst_slow_large,large,tb_zone_take_rst_slow,437,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_slow_small,small,tb_zone_take_rst_slow,438,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_nominal_large,large,tb_zone_take_rst_nominal,439,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_nominal_small,small,tb_zone_take_rst_nominal,440,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_fast_large,large,tb_zone_take_rst_fast,441,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_fast_small,small,tb_zone_take_rst_fast,442,+writeback +need_take=11))
+
 # -----------------------------------------------------------------------------
 # Global iterations and the scheduler
 # -----------------------------------------------------------------------------

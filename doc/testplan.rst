@@ -438,6 +438,14 @@ tb_read256 (``_long``)    A read of 256 sectors back to back                    
 tb_zone_busy              Zone 14 written in the first sector of a read of zone  A write met an active read of its
                           14 while a second read of zone 14 waits in the queue,  zone, and a queued command of it
                           then a third read
+tb_zone_take              Reads of one zone 5 sector (ratio 0.9375) taken 4, 5,  Each spacing met at the ports, the
+                          8, 12, 16, 20, 24, 25, 26, 32 and 40 cycles before     32-cycle rule kept, every read ok
+                          their first gate, each after a write of zone 6 (ratio  with flags 0 and every user bit
+                          0.5) aborted before its gate, read back from the
+                          block's NRZ without noise
+tb_zone_take_rst          The same spacings, each read the first command after   As tb_zone_take
+                          a reset of clk, with the sector from the model's own
+                          write path
 ========================= ====================================================== ====================================
 
 The slot rule is that of the interface specification (section "Status order").
@@ -456,6 +464,18 @@ target shows, in the equalizer stream. The model gives a queued command the
 new entry when its case line says so (``queued=1``), and the testbench checks
 that the command was queued when the write completed. Run with the old entry
 predicted for the queued read, the test fails on the equalizer stream.
+
+The tb_zone_take tests hold both formatter rules of the interface specification
+(section "Dispatch and fragments") while the zone step changes. Every read
+follows a command at another step, or a reset of clk after which the zone port
+holds the default entry, and its first read gate rises 4 to 40 cycles after the
+read is taken. The spacing is counted from the edge that takes the read's second
+command word to the first edge that samples ``rd_gate`` high, and the reference
+model places the gate with the take field of its read line. Each test runs at
+one disk speed, given by its suffix: ``_slow`` (-0.5%), ``_nominal`` (0) or
+``_fast`` (+0.5%). A reset test is one case file in parts separated by
+``reset clk`` lines. Each part runs as an episode of its own after the reset,
+with the register settings loaded again.
 
 In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup
@@ -965,6 +985,10 @@ Plusarg                   Case counted                                         T
 ``need_conv_wo``          An iterative pass cut within 16 cycles of the        tb_conv_wo
                           ``dj_done`` of a converged pass that wrote out its
                           extrinsics
+``need_take``             A read after a change of the zone step whose gate    tb_zone_take, tb_zone_take_rst
+                          is sampled high exactly the case's take cycles after
+                          its second command word, and at least 32 cycles
+                          after the last gate fell
 ``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
                           state, then ``pready`` checked until the first pclk
                           edge (a flag)

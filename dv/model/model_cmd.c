@@ -306,6 +306,55 @@ static void requeued_write(void)
     kkp_model_free(m);
 }
 
+/* ---------------------------------------------------------------------------
+ * First gate a set number of steps after the command is counted
+ * ------------------------------------------------------------------------- */
+static void take(void)
+{
+    static const int builds[2][3] = {{1, 4, 2}, {2, 8, 4}};
+    static const char *ratios[3] = {"0.5", "0.9375", "0.99"};
+    static const char *offsets[3] = {"-0.5%", "0", "0.5%"};
+    static const int takes[5] = {1, 4, 24, 26, 40};
+    unsigned int adc[4];
+    char line[160];
+    void *m;
+    int b;
+    int r;
+    int o;
+    int t;
+    int k;
+
+    for (b = 0; b < 2; b++)
+        for (r = 0; r < 3; r++)
+            for (o = 0; o < 3; o++)
+                for (t = 0; t < 5; t++) {
+                    int kind = (r + o + t) % 2 ? KKP_GATE_WR : KKP_GATE_RD;
+                    int gates = 0;
+
+                    m = kkp_model_new(builds[b][0], builds[b][1], builds[b][2]);
+                    snprintf(line, sizeof line, "channel offset=%s seed=%d", offsets[o], 7 + t);
+                    kkp_model_line(m, line);
+                    snprintf(line, sizeof line, "zone 2 ratio=%s target=pr2 budget=1", ratios[r]);
+                    kkp_model_line(m, line);
+                    snprintf(line, sizeof line, "%s zone=2 count=1 take=%d",
+                             kind == KKP_GATE_RD ? "read" : "write", takes[t]);
+                    CHECK(kkp_model_line(m, line) == 0, "'%s' rejected", line);
+                    for (k = 0; k < 40; k++)
+                        kkp_model_step(m, 0, adc, &gates);
+                    for (k = 0; k < 100 && !(gates & kind); k++)
+                        kkp_model_step(m, 1, adc, &gates);
+                    CHECK(k == takes[t], "%s at build %d, ratio %s, offset %s: gate in step %d",
+                          line, b, ratios[r], offsets[o], k);
+                    kkp_model_free(m);
+                }
+
+    m = kkp_model_new(1, 4, 2);
+    kkp_model_line(m, "zone 2 ratio=0.75 target=pr2 budget=1");
+    CHECK(kkp_model_line(m, "read zone=2 count=1 take=0") != 0, "take=0 taken");
+    CHECK(kkp_model_line(m, "read zone=2 count=1 take=4097") != 0, "take=4097 taken");
+    kkp_model_free(m);
+}
+
 int main(int argc, char **argv)
 {
     const char *root = argc > 1 ? argv[1] : ".";
@@ -315,5 +364,6 @@ int main(int argc, char **argv)
     errors();
     requeued();
     requeued_write();
+    take();
     return test_finish("model_cmd");
 }

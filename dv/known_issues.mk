@@ -19,20 +19,5 @@ XFAIL += tb_wr_abort_next_large
 # takes the case at 26 dB.
 XFAIL += tb_stats_small
 
-# Reads of zone 5 taken 4 to 24 cycles before their first gate, after a
-# command at another step or after a clk reset, fail in both builds at every
-# disk speed with sync_fail, with SM2 recovery or with about 700 unsatisfied
-# checks, and a_ratio_settled of the timing-recovery checker fires. The zone
-# step reaches the read path only at dispatch, and its ratio and the rest of
-# the read path settle too late for the gate. Both formatter rules of the
-# interface specification (Dispatch and fragments) are kept. From 25 cycles
-# on every read returns the sector.
-XFAIL += tb_zone_take_slow_large tb_zone_take_slow_small
-XFAIL += tb_zone_take_nominal_large tb_zone_take_nominal_small
-XFAIL += tb_zone_take_fast_large tb_zone_take_fast_small
-XFAIL += tb_zone_take_rst_slow_large tb_zone_take_rst_slow_small
-XFAIL += tb_zone_take_rst_nominal_large tb_zone_take_rst_nominal_small
-XFAIL += tb_zone_take_rst_fast_large tb_zone_take_rst_fast_small
-
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

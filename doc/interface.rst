@@ -837,10 +837,11 @@ the entry and decides its validity by the rules of `Zone table`_. A write with
 operation 1 loads the entry into ``ZONE_W0`` to ``ZONE_W7``, where bit 31 of
 ``ZONE_W0`` then reads as the entry's validity and not as its stored valid bit.
 In both cases the APB access completes only when the table has been written or
-read. A read completes a few cycles after the write of ``ZONE_CMD``, and a write
-24 ``clk`` cycles later than a read, because the ratio of the entry's step is
-formed before the entry is stored (Kokopu-RDC Numerics: Timing Recovery, section
-"Ratio"). An entry never written since power-up reads back an undefined value.
+read. On the ``clk`` side a read takes 4 ``clk`` cycles and a write 28, where
+other registers take 2, because the ratio of the entry's step is formed before
+the entry and its ratio are stored together (Kokopu-RDC Numerics: Timing
+Recovery, section "Ratio"). An entry never written since power-up reads back an
+undefined value.
 
 Configuration registers
 -----------------------

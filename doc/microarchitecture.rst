@@ -162,8 +162,8 @@ zone entry of the active command is driven on ``ctl_zone`` (256 bits) from its
 dispatch until the next dispatch, and its ratio ``floor(2^46 / step)`` on
 ``ctl_ratio`` (24 bits, LSB 2^-24) with it. The ratio is formed when firmware
 writes the entry and is stored beside it, so the read path has both in the cycle
-after the dispatch. The default entry held after a reset of ``clk`` comes with a
-ratio of 2^23.
+after the dispatch. A command whose entry is not valid leaves both as they were,
+and the default entry held after a reset of ``clk`` comes with a ratio of 2^23.
 
 With each rise of ``ctl_rd_gate``, and for every read sector that will have no
 fragment, ``kkp_ctrl`` pushes an 80-bit descriptor to ``kkp_sbuf`` (``ctl_fd_vld``,

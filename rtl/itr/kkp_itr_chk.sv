@@ -17,6 +17,8 @@ module kkp_itr_chk #(
     input logic        fe_raw_sof,
     input logic        in_block,
     input logic [23:0] step_frag,
+    input logic [23:0] zone_step,
+    input logic [23:0] zone_ratio,
     input logic [23:0] est_step,
     input logic [23:0] est_ratio,
     input logic        est_started,
@@ -63,6 +65,11 @@ module kkp_itr_chk #(
   a_zone_steady :
   assert property (fe_raw_sof |-> est_step == step_q1 && step_q1 == step_q2 &&
                    est_ratio == ratio_q1 && ratio_q1 == ratio_q2);
+
+  // The values in the estimator are the fragment's own, and not those still
+  // held for the previous fragment's loads
+  a_zone_own :
+  assert property (fe_raw_sof |-> est_step == zone_step && est_ratio == zone_ratio);
 
   localparam logic [48:0] RATIO_ONE = 49'h4000_0000_0000;
 
@@ -117,6 +124,8 @@ bind kkp_itr kkp_itr_chk #(
     .fe_raw_sof (fe_raw_sof),
     .in_block   (in_block),
     .step_frag  (step_frag),
+    .zone_step  (step),
+    .zone_ratio (ctl_ratio),
     .est_step   (u_est.step_e),
     .est_ratio  (u_est.ratio_e),
     .est_started(u_est.started),

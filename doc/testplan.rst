@@ -446,6 +446,9 @@ tb_zone_take              Reads of one zone 5 sector (ratio 0.9375) taken 4, 5, 
 tb_zone_take_rst          The same spacings, each read the first command after   As tb_zone_take
                           a reset of clk, with the sector from the model's own
                           write path
+tb_rgate_drop_pre         A read whose gate falls 64 bits into its preamble,     The read's spacing met at the ports,
+                          aborted, then a read at another step taken 4 cycles    the second read ok with flags 0
+                          before its gate and at least 32 after the fall
 ========================= ====================================================== ====================================
 
 The slot rule is that of the interface specification (section "Status order").
@@ -985,8 +988,8 @@ Plusarg                   Case counted                                         T
 ``need_conv_wo``          An iterative pass cut within 16 cycles of the        tb_conv_wo
                           ``dj_done`` of a converged pass that wrote out its
                           extrinsics
-``need_take``             A read after a change of the zone step whose gate    tb_zone_take, tb_zone_take_rst
-                          is sampled high exactly the case's take cycles after
+``need_take``             A read after a change of the zone step whose gate    tb_zone_take, tb_zone_take_rst,
+                          is sampled high exactly the case's take cycles after tb_rgate_drop_pre
                           its second command word, and at least 32 cycles
                           after the last gate fell
 ``pready_powerup``        The bridge's ready register high in the initial      pready_powerup

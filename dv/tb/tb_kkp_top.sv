@@ -935,7 +935,7 @@ module tb_kkp_top #(
           if (a[11:0] == KKP_R_CTRL && b[3]) avg_clear_wait();
           reg_write(a[11:0], b[31:0]);
           if (a[11:0] == KKP_R_CTRL && b[3]) avg_clear_after();
-          if (a[11:0] == KKP_R_ZONE_CMD && !b[8]) zone_check(b[5:0]);
+          if (a[11:0] == KKP_R_ZONE_CMD && !b[8] && !zone_unchecked) zone_check(b[5:0]);
         end
         ACT_APB_READ:  reg_expect(a[11:0], b[31:0]);
         ACT_APB_PEEK: begin

@@ -6,11 +6,20 @@
   // Settings
   // ==========================================================================
   // need_take is the number of reads that must keep their case's take field
-  // exactly and come after a change of the zone step.
+  // exactly and come after a change of the zone step. need_take_load is the
+  // number of those whose second command word is taken within LOAD_WINDOW
+  // cycles of a completed ZONE_CMD write. zone_unchecked leaves out the
+  // validity read after each zone write, which would delay the next command.
+  localparam int LOAD_WINDOW = 16;
+
   int need_take;
+  int need_take_load;
+  bit zone_unchecked;
 
   initial begin
     if (!$value$plusargs("need_take=%d", need_take)) need_take = 0;
+    if (!$value$plusargs("need_take_load=%d", need_take_load)) need_take_load = 0;
+    zone_unchecked = $test$plusargs("zone_unchecked");
   end
 
   // ==========================================================================
@@ -61,6 +70,9 @@
   bit        take_wr_before;
   int        take_kept;
   int        take_reads;
+  int        take_load_kept;
+  longint    take_zone_done;    // clk cycle of the last completed ZONE_CMD write
+  longint    take_since_load;
   int        take_spacing [$];  // per read sector in command order, -1 when not measured
   longint    take_pushed;       // read sectors taken into take_spacing
   longint    take_popped;
@@ -78,6 +90,7 @@
       take_step        = zone_table[take_first[59:54]][23:0];
       take_step_before = take_prev_step;
       take_changed     = take_step != take_prev_step;
+      take_since_load  = cycle - take_zone_done;
       if (take_read && want > 0) take_reads++;
     end
     if (cmd_op(take_first) == 1) begin
@@ -89,6 +102,13 @@
     // An illegal command leaves the zone port as it was
     if (read_legal(take_first)) take_prev_step = zone_table[take_first[59:54]][23:0];
   endfunction
+
+  initial take_zone_done = -1000;
+
+  always @(posedge pclk)
+    if (presetn === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
+        pwrite === 1'b1 && paddr == KKP_R_ZONE_CMD)
+      take_zone_done = cycle;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
@@ -114,9 +134,9 @@
         take_waiting = 1'b0;
         if (take_read && take_sector >= take_popped && take_sector - take_popped < take_spacing.size())
           take_spacing[take_sector-take_popped] = int'(spacing);
-        $display("[tb] %s LBA %0d: gate sampled high %0d cycles after the second command word (case %0d), step %0d after %0d, %0d cycles after the last gate fell",
+        $display("[tb] %s LBA %0d: gate sampled high %0d cycles after the second command word (case %0d), step %0d after %0d, %0d cycles after the last gate fell, %0d after the last zone write",
                  take_read ? "read" : "write", take_lba, spacing, take_expected, take_step,
-                 take_step_before, after_fall);
+                 take_step_before, after_fall, take_since_load);
         if (take_expected > 0) begin
           if (spacing != take_expected)
             tb_fail($sformatf("LBA %0d: gate sampled high %0d cycles after the command, the case asks for %0d",
@@ -126,8 +146,10 @@
           else if (take_read && take_changed && after_fall < STEP_GAP)
             tb_fail($sformatf("LBA %0d: the gate rises %0d cycles after the last gate fell, the case breaks the rule of %0d after a step change",
                               take_lba, after_fall, STEP_GAP));
-          else if (take_read && take_changed)
+          else if (take_read && take_changed) begin
             take_kept++;
+            if (take_since_load <= LOAD_WINDOW) take_load_kept++;
+          end
         end
       end
 
@@ -164,15 +186,27 @@
   // Cases reached
   // ==========================================================================
   function automatic int take_cases_missed();
-    if (need_take == 0) return 0;
-    $display("[tb] case reached: %0d reads kept their spacing after a step change, %0d asked, the test needs %0d",
-             take_kept, take_reads, need_take);
-    if (take_kept < need_take) begin
-      tb_fail($sformatf("%0d reads kept their spacing after a step change, the test needs %0d", take_kept,
-                        need_take));
-      return 1;
+    int missed;
+    missed = 0;
+    if (need_take != 0) begin
+      $display("[tb] case reached: %0d reads kept their spacing after a step change, %0d asked, the test needs %0d",
+               take_kept, take_reads, need_take);
+      if (take_kept < need_take) begin
+        tb_fail($sformatf("%0d reads kept their spacing after a step change, the test needs %0d",
+                          take_kept, need_take));
+        missed++;
+      end
     end
-    return 0;
+    if (need_take_load != 0) begin
+      $display("[tb] case reached: %0d of them taken within %0d cycles of a zone write, the test needs %0d",
+               take_load_kept, LOAD_WINDOW, need_take_load);
+      if (take_load_kept < need_take_load) begin
+        tb_fail($sformatf("%0d reads taken within %0d cycles of a zone write, the test needs %0d",
+                          take_load_kept, LOAD_WINDOW, need_take_load));
+        missed++;
+      end
+    end
+    return missed;
   endfunction
 
   // ==========================================================================

@@ -181,6 +181,10 @@ $(eval $(call tb_test,tb_zone_take_nominal_large,large,tb_zone_take_nominal,433,
 $(eval $(call tb_test,tb_zone_take_nominal_small,small,tb_zone_take_nominal,434,+writeback +loopback=11 +need_take=11))
 $(eval $(call tb_test,tb_zone_take_fast_large,large,tb_zone_take_fast,435,+writeback +loopback=11 +need_take=11))
 $(eval $(call tb_test,tb_zone_take_fast_small,small,tb_zone_take_fast,436,+writeback +loopback=11 +need_take=11))
+# Reads taken 4 cycles before their gate at once after a zone write that
+# changes the step of their entry
+$(eval $(call tb_test,tb_zone_take_load_large,large,tb_zone_take_load,443,+writeback +loopback=3 +need_take=3 +need_take_load=3 +cmd_gap=0 +zone_unchecked))
+$(eval $(call tb_test,tb_zone_take_load_small,small,tb_zone_take_load,444,+writeback +loopback=3 +need_take=3 +need_take_load=3 +cmd_gap=0 +zone_unchecked))
 # The same, each read the first command after a reset of clk
 $(eval $(call tb_test,tb_zone_take_rst_slow_large,large,tb_zone_take_rst_slow,437,+writeback +need_take=11))
 $(eval $(call tb_test,tb_zone_take_rst_slow_small,small,tb_zone_take_rst_slow,438,+writeback +need_take=11))

@@ -446,6 +446,9 @@ tb_zone_take              Reads of one zone 5 sector (ratio 0.9375) taken 4, 5, 
 tb_zone_take_rst          The same spacings, each read the first command after   As tb_zone_take
                           a reset of clk, with the sector from the model's own
                           write path
+tb_zone_take_load         Reads taken 4 cycles before their first gate, each     As tb_zone_take, and each read taken
+                          3 cycles after a zone write that moves its zone from   within 16 cycles of the zone write
+                          ratio 0.5 to 0.9375, at the three disk speeds
 ========================= ====================================================== ====================================
 
 The slot rule is that of the interface specification (section "Status order").
@@ -476,6 +479,10 @@ one disk speed, given by its suffix: ``_slow`` (-0.5%), ``_nominal`` (0) or
 ``_fast`` (+0.5%). A reset test is one case file in parts separated by
 ``reset clk`` lines. Each part runs as an episode of its own after the reset,
 with the register settings loaded again.
+
+In tb_zone_take_load the testbench leaves out its validity read after each zone
+write (``zone_unchecked``) and sends the read at once, so that the read path
+must take the ratio that the zone write formed.
 
 In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup
@@ -989,6 +996,8 @@ Plusarg                   Case counted                                         T
                           is sampled high exactly the case's take cycles after
                           its second command word, and at least 32 cycles
                           after the last gate fell
+``need_take_load``        Such a read whose second command word is taken       tb_zone_take_load
+                          within 16 cycles of a completed ``ZONE_CMD`` write
 ``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
                           state, then ``pready`` checked until the first pclk
                           edge (a flag)

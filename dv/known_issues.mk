@@ -26,7 +26,7 @@ XFAIL += tb_stats_small
 # increment start on that step (a_zone_own fires), the soft detector's
 # checker finds the fragments closer than its latency, and every stream from
 # the front end on differs from the model. The large build fails the second
-# read with 335 unsatisfied checks. With the same step for both reads the
+# read with 293 unsatisfied checks. With the same step for both reads the
 # streams still differ and the soft detector's checker fires, though the
 # second read returns its sector, so the zone step is not the only cause.
 XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small

@@ -46,8 +46,8 @@ $(eval $(call tb_test,tb_split32_small_long,small,tb_split32,29,+stall=200000 +r
 $(eval $(call tb_test,tb_rgate_drop_large,large,tb_rgate_drop,24))
 $(eval $(call tb_test,tb_rgate_drop_small,small,tb_rgate_drop,35))
 # A read gate that falls in the preamble, then a read at another step soon after
-$(eval $(call tb_test,tb_rgate_drop_pre_large,large,tb_rgate_drop_pre,443,+need_take=1))
-$(eval $(call tb_test,tb_rgate_drop_pre_small,small,tb_rgate_drop_pre,444,+need_take=1))
+$(eval $(call tb_test,tb_rgate_drop_pre_large,large,tb_rgate_drop_pre,445,+need_take=1))
+$(eval $(call tb_test,tb_rgate_drop_pre_small,small,tb_rgate_drop_pre,446,+need_take=1))
 $(eval $(call tb_test,tb_asperity_sm1_large,large,tb_asperity_sm1,25))
 $(eval $(call tb_test,tb_asperity_sm1_small,small,tb_asperity_sm1,36))
 $(eval $(call tb_test,tb_illegal_read_large,large,tb_illegal_read,26))

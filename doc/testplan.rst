@@ -469,6 +469,20 @@ tb_gate_meet_rd           wr_gate rising with a read's first fragment gate,     
                           servo_gate with rd_gate and with wr_gate, no command
 tb_gate_meet_wr           rd_gate rising with a write's first fragment gate,     As tb_gate_pair
                           rd_gate and servo_gate with its second
+tb_zone_take              Reads of one zone 5 sector (ratio 0.9375) taken 4, 5,  Each spacing met at the ports, the
+                          8, 12, 16, 20, 24, 25, 26, 32 and 40 cycles before     32-cycle rule kept, every read ok
+                          their first gate, each after a write of zone 6 (ratio  with flags 0 and every user bit
+                          0.5) aborted before its gate, read back from the
+                          block's NRZ without noise
+tb_zone_take_rst          The same spacings, each read the first command after   As tb_zone_take
+                          a reset of clk, with the sector from the model's own
+                          write path
+tb_zone_take_load         Reads taken 4 cycles before their first gate, each     As tb_zone_take, and each read taken
+                          3 cycles after a zone write that moves its zone from   within 16 cycles of the zone write
+                          ratio 0.5 to 0.9375, at the three disk speeds
+tb_rgate_drop_pre         A read whose gate falls 64 bits into its preamble,     The read's spacing met at the ports,
+                          aborted, then a read at another step taken 4 cycles    the second read ok with flags 0
+                          before its gate and at least 32 after the fall
 ========================= ====================================================== ====================================
 
 The slot rule is that of the interface specification (section "Status order").
@@ -499,6 +513,22 @@ checks the register header's reset values against the same table.
 ``ctrl_gates`` runs the same meetings of stray gates at the unit's ports and
 then brings ``ERR_GATE`` [15:0] to 0xFFFE, where two more pairs must leave it
 at 0xFFFF.
+
+The tb_zone_take tests hold both formatter rules of the interface specification
+(section "Dispatch and fragments") while the zone step changes. Every read
+follows a command at another step, or a reset of clk after which the zone port
+holds the default entry, and its first read gate rises 4 to 40 cycles after the
+read is taken. The spacing is counted from the edge that takes the read's second
+command word to the first edge that samples ``rd_gate`` high, and the reference
+model places the gate with the take field of its read line. Each test runs at
+one disk speed, given by its suffix: ``_slow`` (-0.5%), ``_nominal`` (0) or
+``_fast`` (+0.5%). A reset test is one case file in parts separated by
+``reset clk`` lines. Each part runs as an episode of its own after the reset,
+with the register settings loaded again.
+
+In tb_zone_take_load the testbench leaves out its validity read after each zone
+write (``zone_unchecked``) and sends the read at once, so that the read path
+must take the ratio that the zone write formed.
 
 In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup
@@ -1008,6 +1038,12 @@ Plusarg                   Case counted                                         T
 ``need_conv_wo``          An iterative pass cut within 16 cycles of the        tb_conv_wo
                           ``dj_done`` of a converged pass that wrote out its
                           extrinsics
+``need_take``             A read after a change of the zone step whose gate    tb_zone_take, tb_zone_take_rst,
+                          is sampled high exactly the case's take cycles after tb_rgate_drop_pre
+                          its second command word, and at least 32 cycles
+                          after the last gate fell
+``need_take_load``        Such a read whose second command word is taken       tb_zone_take_load
+                          within 16 cycles of a completed ``ZONE_CMD`` write
 ``pready_powerup``        The bridge's ready register high in the initial      pready_powerup
                           state, then ``pready`` checked until the first pclk
                           edge (a flag)

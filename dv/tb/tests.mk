@@ -45,6 +45,9 @@ $(eval $(call tb_test,tb_split32_large_long,large,tb_split32,23,+stall=200000 +r
 $(eval $(call tb_test,tb_split32_small_long,small,tb_split32,29,+stall=200000 +release_check))
 $(eval $(call tb_test,tb_rgate_drop_large,large,tb_rgate_drop,24))
 $(eval $(call tb_test,tb_rgate_drop_small,small,tb_rgate_drop,35))
+# A read gate that falls in the preamble, then a read at another step soon after
+$(eval $(call tb_test,tb_rgate_drop_pre_large,large,tb_rgate_drop_pre,445,+need_take=1))
+$(eval $(call tb_test,tb_rgate_drop_pre_small,small,tb_rgate_drop_pre,446,+need_take=1))
 $(eval $(call tb_test,tb_asperity_sm1_large,large,tb_asperity_sm1,25))
 $(eval $(call tb_test,tb_asperity_sm1_small,small,tb_asperity_sm1,36))
 $(eval $(call tb_test,tb_illegal_read_large,large,tb_illegal_read,26))
@@ -188,6 +191,26 @@ $(eval $(call tb_test,tb_zone_short_small,small,tb_zone_short,65))
 # while the first fragment's estimate is still in computation
 $(eval $(call tb_test,tb_zone_short_step_large,large,tb_zone_short_step,66))
 $(eval $(call tb_test,tb_zone_short_step_small,small,tb_zone_short_step,67))
+
+# Reads taken 4 to 40 cycles before their first gate, each after a command at
+# another step, read back from the block's NRZ, at each disk speed
+$(eval $(call tb_test,tb_zone_take_slow_large,large,tb_zone_take_slow,431,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_slow_small,small,tb_zone_take_slow,432,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_nominal_large,large,tb_zone_take_nominal,433,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_nominal_small,small,tb_zone_take_nominal,434,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_fast_large,large,tb_zone_take_fast,435,+writeback +loopback=11 +need_take=11))
+$(eval $(call tb_test,tb_zone_take_fast_small,small,tb_zone_take_fast,436,+writeback +loopback=11 +need_take=11))
+# Reads taken 4 cycles before their gate at once after a zone write that
+# changes the step of their entry
+$(eval $(call tb_test,tb_zone_take_load_large,large,tb_zone_take_load,443,+writeback +loopback=3 +need_take=3 +need_take_load=3 +cmd_gap=0 +zone_unchecked))
+$(eval $(call tb_test,tb_zone_take_load_small,small,tb_zone_take_load,444,+writeback +loopback=3 +need_take=3 +need_take_load=3 +cmd_gap=0 +zone_unchecked))
+# The same, each read the first command after a reset of clk
+$(eval $(call tb_test,tb_zone_take_rst_slow_large,large,tb_zone_take_rst_slow,437,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_slow_small,small,tb_zone_take_rst_slow,438,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_nominal_large,large,tb_zone_take_rst_nominal,439,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_nominal_small,small,tb_zone_take_rst_nominal,440,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_fast_large,large,tb_zone_take_rst_fast,441,+writeback +need_take=11))
+$(eval $(call tb_test,tb_zone_take_rst_fast_small,small,tb_zone_take_rst_fast,442,+writeback +need_take=11))
 
 # -----------------------------------------------------------------------------
 # Global iterations and the scheduler

@@ -327,3 +327,38 @@ SA-5   low      A clear in mid-sweep leaves a count of one over    A clear is he
                 sums of several reads, and a clear between two     combining avg sector is not final, and              store_directed
                 passes mixes combined and lone passes.             AVG_STAT.CLR_PEND shows it.
 ====== ======== ================================================== =================================================== =====================================
+
+Review of the zone ratio
+========================
+
+Forming the estimator's ratio when a zone entry is written, in place of a
+divider in the read path that restarted at each step change, changes the
+architecture, and it was reviewed in the same way. The reviewer had the
+requirements and the changed text of the timing-recovery, microarchitecture and
+interface chapters. The findings are listed in the following table.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+ZR-1   high     A clk reset inside the 24 division cycles of a     No change. An access in flight at a clk reset       ctrl_zone_rst
+                ZONE_CMD write leaves the entry unstored, and the  completes with pslverr and no effect (Interface
+                text says the access completes only when the table Specification, Reset of clk alone), and the entry
+                has been written, so pready never rises.           and its ratio are written together in one cycle.
+ZR-2   medium   A dispatch reads entry E in the cycle the divider  Step and ratio share the table's port and address   ctrl_zone_meet
+                stores the new E, and the outcome is not given.    and are written in one cycle. A write and a
+                                                                   dispatch in one cycle are ordered dispatch first.
+ZR-3   low      A clk reset clears ratios kept in reset flops      The ratio array is not reset, like the entries.     ctrl_zone_rst_read
+                beside a table that survives the reset, so a read  The reset clears every valid bit, so a read of the
+                of an old entry gets a ratio of another step.      entry is illegal until it is written again.
+ZR-4   low      An illegal command with step 0, an unwritten entry Only a dispatch with a valid entry loads ctl_zone   ctrl_illegal, tb_illegal_read_large
+                or a servo command loads a ratio unrelated to its  and ctl_ratio. An unwritten entry is never valid.
+                step onto the port.                                Stated in the microarchitecture.
+ZR-5   high     A read gate cut inside the preamble and the next   Not fixed. The estimator's held step and the        tb_rgate_drop_pre_large,
+                read at another step within the rules: the         registered window starts of the cut fragment meet   tb_rgate_drop_pre_small (failing,
+                estimator still holds the cut fragment's step, and the next fragment, and the streams also differ      known issue)
+                the next fragment's windows start on it.           with one step for both reads.
+ZR-6   low      The 32-cycle rule for a new step keeps no stated   The rule is kept for the formatter and no longer    tb_zone_take (both rules kept)
+                reason once the ratio comes with the entry.        cites the divider.
+ZR-7   low      The ZONE_CMD completion time is "a few cycles",    Exact clk-side times given: 4 cycles for a read     ctrl_zone_time
+                which no test can check.                           back, 28 for a write, 2 for other registers.
+====== ======== ================================================== =================================================== =====================================

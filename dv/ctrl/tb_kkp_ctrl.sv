@@ -996,6 +996,7 @@ module tb_kkp_ctrl;
       "abort":   test_abort();
       "limit":   test_limit();
       "zone":    test_zone();
+      "zone_time": test_zone_time();
       "avg":     test_avg();
       "regs":    test_regs();
       "gates":   test_gates();

@@ -1057,3 +1057,156 @@ task automatic test_gates();
   err_servo_expected = 0;
   reg_expect(KKP_R_ERR_GATE, 32'h0, "ERR_GATE after ERR_CLR");
 endtask
+
+// -----------------------------------------------------------------------------
+// Zone table access times
+// -----------------------------------------------------------------------------
+localparam int ZONE_READ_CYCLES = 4;
+localparam int ZONE_WRITE_CYCLES = 28;
+localparam int REG_CYCLES = 2;
+localparam int STEP_LOW = 4236671;
+localparam int STEP_HIGH = 8388608;
+
+typedef enum int {
+  PCLK_SAME,
+  PCLK_INVERTED,
+  PCLK_HALF
+} pclk_mode_t;
+
+typedef struct {
+  int entry;
+  int step;
+  bit valid;
+  int budget;
+} zone_case_t;
+
+logic clk_half = 1'b0;
+int   access_edges = 0;
+
+always @(posedge clk) clk_half = ~clk_half;
+
+// Access phase in clk edges that sample psel and penable high
+always @(posedge clk) if (psel && penable) access_edges <= access_edges + 1;
+
+// pclk is driven from clk so that the crossing takes the same number of clk
+// cycles in every access, and a difference of two spans is the difference of
+// their clk-side times.
+task automatic pclk_from_clk(pclk_mode_t mode);
+  case (mode)
+    PCLK_SAME:     force pclk = clk;
+    PCLK_INVERTED: force pclk = ~clk;
+    default:       force pclk = clk_half;
+  endcase
+  repeat (8) @(posedge clk);
+endtask
+
+task automatic timed_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata, output int span);
+  int edges_at_start;
+  bit err;
+  edges_at_start = access_edges;
+  apb_access(write, addr, wdata, 4'hF, rdata, err);
+  span = access_edges - edges_at_start;
+  check_eq($sformatf("%s of %h error", write ? "write" : "read", addr), err, 0);
+endtask
+
+task automatic expect_span(string what, int span, int reference, int extra);
+  checks++;
+  if (span != reference + extra)
+    fail($sformatf("%s: access phase %0d clk cycles, expected %0d (ordinary register %0d + %0d)",
+                   what, span, reference + extra, reference, extra));
+endtask
+
+task automatic test_zone_time();
+  pclk_mode_t modes[3] = '{PCLK_SAME, PCLK_INVERTED, PCLK_HALF};
+  zone_case_t cases[$] = '{
+      '{0, STEP_LOW, 1, 1},
+      '{63, STEP_HIGH, 1, 15},
+      '{17, 6000000, 1, 7},
+      '{41, STEP_LOW - 1, 1, 3},
+      '{42, STEP_HIGH + 1, 1, 3},
+      '{30, 24'hFF_FFFF, 1, 3},
+      '{33, 5000000, 0, 3},
+      '{50, 5000000, 1, 0}
+  };
+  logic [31:0] data;
+  logic [31:0] value;
+  logic [255:0] entry;
+  logic [63:0] valid_bits;
+  int reg_span;
+  int span;
+  int write_spans[$];
+  int read_spans[$];
+
+  foreach (modes[m]) begin
+    string mode;
+    mode = modes[m].name();
+    write_spans.delete();
+    read_spans.delete();
+
+    // The switch can leave a runt pclk pulse, so the first access is not timed
+    pclk_from_clk(modes[m]);
+    reg_read(KKP_R_ID, data);
+
+    // Ordinary registers
+    value = rand_word();
+    timed_access(1, KKP_R_SKEW, value, data, reg_span);
+    check_eq("cfg_skew after a timed write", cfg_word[6], value);
+    timed_access(0, KKP_R_SKEW, 0, data, span);
+    check_eq("SKEW read-back", data, value);
+    expect_span({mode, " SKEW read"}, span, reg_span, 0);
+    timed_access(1, KKP_R_ZONE_W0 + 12'hC, 32'h0123_4567, data, span);
+    expect_span({mode, " ZONE_W3 write"}, span, reg_span, 0);
+    timed_access(0, KKP_R_ZONE_CMD, 0, data, span);
+    expect_span({mode, " ZONE_CMD read"}, span, reg_span, 0);
+    $display("%s: ordinary register access phase %0d clk cycles", mode, reg_span);
+
+    foreach (cases[i]) begin
+      int index;
+      bit legal;
+      index = (cases[i].entry + 11 * m) % 64;
+      entry = make_entry(cases[i].valid, cases[i].step, cases[i].budget, 200 + i);
+      legal = cases[i].valid && cases[i].step >= STEP_LOW && cases[i].step <= STEP_HIGH &&
+          cases[i].budget != 0;
+
+      // Write, then spoil the staging registers
+      for (int w = 0; w < 8; w++) reg_write(KKP_R_ZONE_W0 + 12'(4 * w), entry[w*32+:32]);
+      timed_access(1, KKP_R_ZONE_CMD, 32'(index), data, span);
+      write_spans.push_back(span);
+      expect_span($sformatf("%s entry %0d step %0d ZONE_CMD write", mode, index,
+                            cases[i].step), span, reg_span, ZONE_WRITE_CYCLES - REG_CYCLES);
+      zone_words[index] = entry;
+      zone_known[index] = 1;
+      zone_valid[index] = legal;
+      for (int w = 0; w < 8; w++) reg_write(KKP_R_ZONE_W0 + 12'(4 * w), ~entry[w*32+:32]);
+
+      // Read back
+      timed_access(1, KKP_R_ZONE_CMD, 32'h100 | 32'(index), data, span);
+      read_spans.push_back(span);
+      expect_span($sformatf("%s entry %0d step %0d ZONE_CMD read back", mode, index,
+                            cases[i].step), span, reg_span, ZONE_READ_CYCLES - REG_CYCLES);
+      for (int w = 0; w < 8; w++) begin
+        value = entry[w*32+:32];
+        if (w == 0) value[31] = legal;
+        reg_expect(KKP_R_ZONE_W0 + 12'(4 * w), value, $sformatf("entry %0d word %0d", index, w));
+      end
+    end
+
+    $display("%s: ZONE_CMD write %0d to %0d clk cycles (expected %0d), read back %0d to %0d (expected %0d)",
+             mode, write_spans.min()[0], write_spans.max()[0],
+             reg_span + ZONE_WRITE_CYCLES - REG_CYCLES, read_spans.min()[0], read_spans.max()[0],
+             reg_span + ZONE_READ_CYCLES - REG_CYCLES);
+
+    reg_read(KKP_R_ZONE_VLD0, valid_bits[31:0]);
+    reg_read(KKP_R_ZONE_VLD1, valid_bits[63:32]);
+    foreach (cases[i]) begin
+      int index;
+      index = (cases[i].entry + 11 * m) % 64;
+      check_eq($sformatf("entry %0d valid", index), valid_bits[index], zone_valid[index]);
+    end
+  end
+
+  release pclk;
+  repeat (40) @(posedge clk);
+  reg_expect(KKP_R_SKEW, cfg_word[6], "SKEW with free-running pclk");
+endtask

@@ -2,7 +2,7 @@
 # tests.mk : control unit tests
 # =============================================================================
 
-CTRL_TESTS := apb reset cmd illegal abort limit zone avg regs gates
+CTRL_TESTS := apb reset cmd illegal abort limit zone avg regs gates zone_time
 
 # Every test links the C register header, which the register test checks
 

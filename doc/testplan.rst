@@ -72,6 +72,8 @@ PES latency                         48 cycles after last burst sample  tb_servo_
 RRO word latency (specification)    48 cycles after the RRO field's    tb_servo_rro_latency_large,
                                     last sample                        tb_servo_rro_latency_small,
                                                                        servo_rro_large, servo_rro_small
+Zone-table access (specification)   ZONE_CMD read back 4 and write 28  ctrl_zone_time, as APB access phases
+                                    clk cycles, other registers 2      against an ordinary register's
 Acquisition                         lock in 128 bits, rms error < 4%   itr_acq_pos, itr_acq_neg,
                                     at +0.5% and -0.5%                 itr_acq_pos_small,
                                                                        itr_acq_neg_small, itr_eq_acq_*,
@@ -95,6 +97,23 @@ Fixed-point loss                    0.3 dB at sector failure 1e-2      make loss
                                                                        itself
 LDPC local iteration                under 300 cycles                   ldpc_dec
 =================================== ================================== ====================================
+
+The ports of ``kkp_ctrl`` do not show when an APB access starts on the ``clk``
+side, so ctrl_zone_time times the APB access phase instead. Its span is the
+number of ``clk`` edges that sample ``psel`` and ``penable`` high, with ``pclk``
+driven from ``clk`` in phase, inverted and at half rate. The crossing then takes
+the same number of cycles in every access, and the clk-side times of the
+Kokopu-RDC Interface Specification (section "Zone table access") give the
+expected spans. A ``ZONE_CMD`` read back must take exactly 2 cycles more than an
+ordinary register and a ``ZONE_CMD`` write 26 more. The ordinary accesses are a
+write and a read of SKEW, a write of ZONE_W3 and a read of ZONE_CMD, and their
+spans must be equal. In each clock setting eight entries are written and read
+back, at the steps 4,236,671, 8,388,608, 6,000,000 and 5,000,000 and at the
+invalid steps 4,236,670, 8,388,609 and 16,777,215, with one entry whose valid bit
+is clear and one whose budget is zero. Every read back is compared with the
+entry written, with bit 31 of ZONE_W0 as its validity. The span of an ordinary
+access is printed but not checked, because the specification gives the crossing
+only approximately.
 
 Timing recovery on the nominal medium
 =====================================

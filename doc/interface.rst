@@ -39,8 +39,10 @@ own clock inside the block.
 Registers, the zone table, the command queues and the statistics are all in the
 ``clk`` domain. Each APB access is carried to the ``clk`` domain by a request and
 acknowledge handshake and completes there, and ``pready`` stays low until the
-answer is back. An access takes about three ``pclk`` cycles plus three ``clk``
-cycles. The bridge assumes that ``pclk`` is no faster than ``clk``.
+answer is back. The access phase of a register other than ``ZONE_CMD`` takes
+about two ``pclk`` cycles plus ten ``clk`` cycles (12 cycles when the two clocks
+are equal), and the zone-table accesses take longer (see `Zone table access`_).
+The bridge assumes that ``pclk`` is no faster than ``clk``.
 
 Reset of clk alone
 ------------------

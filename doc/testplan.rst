@@ -534,6 +534,54 @@ In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup
 (section "Corner cases at the ports").
 
+Zone-table writes at the control unit
+=====================================
+
+A zone-table write holds its APB access while the ratio of the entry's step is
+formed, 28 ``clk`` cycles on the ``clk`` side, so a reset of ``clk`` or a
+dispatch can meet it. The control unit testbench drives these meetings at the
+unit's ports. Every timed access starts at one phase of ``clk`` against
+``pclk``, so that an offset in ``clk`` cycles names the same cycle of the access
+in every run. The expected ratio is the testbench's own floor(2^46 / step). The
+tests are listed in the following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks
+========================= ====================================================== ====================================
+ctrl_zone_rst             A ZONE_CMD write (operation 0) with a reset of clk     Reset asserted with ``pready`` low
+                          asserted in one cycle of the access, one run for each  in every run, ``pslverr`` high,
+                          cycle from the setup edge to the last with ``pready``  every entry not valid, the entry
+                          low. Then another value written to the entry, read     read back whole (old or new), then
+                          back with operation 1 and read by a command            the value, validity, ``ctl_zone``
+                                                                                 and ``ctl_ratio``
+ctrl_zone_race            A ZONE_CMD write to an entry while a read of it waits  Old or new entry with its own ratio,
+                          behind a read whose gate falls from 6 cycles before    never mixed, old before the access
+                          the setup edge to 5 cycles after ``pready``, one run   and new after ``pready``, never old
+                          for each cycle                                         after new, both seen, port steady
+                                                                                 while the read is active
+ctrl_zone_rst_read        An entry written and read by a command, a reset of     Default entry (step 8,388,608,
+                          clk, a read of two sectors naming the entry, then the  budget 1) and ratio 2^23 during the
+                          entry written again and read                           illegal read, illegal statuses,
+                                                                                 ERR_CMD, IRQ_STAT.CMD, entry kept
+                                                                                 but not valid, then the new entry
+                                                                                 and its ratio
+========================= ====================================================== ====================================
+
+ctrl_zone_rst first times a zone write and a read-back against a plain register.
+They must take 26 and 2 ``clk`` cycles more, within one ``pclk`` and one ``clk``
+period of crossing jitter. The interface specification keeps the entries over a
+reset of ``clk`` and does not say whether an interrupted write leaves the old or
+the new content behind the cleared valid bit, so either is accepted, but only
+whole. In this testbench the access is pending for 47 ``clk`` cycles after its
+setup edge, and the resets asserted in cycles 37 to 47 complete it without
+``pslverr``. The test is listed in the known issues.
+
+ctrl_zone_race places a dispatch and the write's completion in one cycle
+somewhere in its sweep. A dispatch ordered first keeps the old entry, so the
+test accepts a single change from old to new at any offset, but no new entry
+before the access starts or earlier than 24 cycles after its setup edge (28
+``clk`` cycles less the four in which the dispatch may follow the fall).
+
 Cover points
 ============
 

@@ -989,17 +989,20 @@ module tb_kkp_ctrl;
     repeat (10) @(posedge pclk);
 
     case (test_name)
-      "apb":     test_apb();
-      "reset":   test_reset();
-      "cmd":     test_cmd();
-      "illegal": test_illegal();
-      "abort":   test_abort();
-      "limit":   test_limit();
-      "zone":    test_zone();
-      "avg":     test_avg();
-      "regs":    test_regs();
-      "gates":   test_gates();
-      default:   fail($sformatf("unknown test %s", test_name));
+      "apb":           test_apb();
+      "reset":         test_reset();
+      "cmd":           test_cmd();
+      "illegal":       test_illegal();
+      "abort":         test_abort();
+      "limit":         test_limit();
+      "zone":          test_zone();
+      "avg":           test_avg();
+      "regs":          test_regs();
+      "gates":         test_gates();
+      "zone_rst":      test_zone_rst();
+      "zone_race":     test_zone_race();
+      "zone_rst_read": test_zone_rst_read();
+      default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("%s: %0d checks, %0d descriptors, %0d read and %0d write statuses, %0d errors",

@@ -1057,3 +1057,393 @@ task automatic test_gates();
   err_servo_expected = 0;
   reg_expect(KKP_R_ERR_GATE, 32'h0, "ERR_GATE after ERR_CLR");
 endtask
+
+// -----------------------------------------------------------------------------
+// Zone-table writes against a clk reset and a dispatch
+// -----------------------------------------------------------------------------
+// Clock periods of this testbench, which meet in phase every 60 time units
+localparam int CLK_PERIOD = 6;
+localparam int PCLK_PERIOD = 20;
+localparam int PHASE_PERIOD = 60;
+localparam int PHASE_PCLK = 10;
+
+// Port default after a clk reset: step 8,388,608, budget 1, ratio 2^23
+localparam logic [255:0] ZONE_DEFAULT = {224'd0, 8'h01, 24'd8388608};
+localparam logic [23:0] RATIO_DEFAULT = 24'h80_0000;
+
+logic [255:0] held_zone;
+logic [ 23:0] held_ratio;
+bit           hold_zone = 0;
+
+always @(posedge clk) begin
+  if (hold_zone && rst_n && (ctl_zone !== held_zone || ctl_ratio !== held_ratio))
+    fail("ctl_zone or ctl_ratio changed while its command was active");
+end
+
+// Start every timed access at one phase of clk against pclk, so that an
+// offset in clk cycles names the same cycle of the access in every run.
+task automatic align_clocks();
+  do @(posedge pclk); while (($time - PHASE_PCLK) % PHASE_PERIOD != 0);
+endtask
+
+// clk cycles after the setup edge in which the access is still pending
+task automatic measure_access(input logic [11:0] addr, input logic [31:0] value,
+                              output int pending_cycles);
+  logic [31:0] data;
+  bit err;
+  bit done;
+  done = 0;
+  pending_cycles = 0;
+  align_clocks();
+  fork
+    begin
+      apb_access(1, addr, value, 4'hF, data, err);
+      done = 1;
+    end
+    begin
+      @(posedge pclk);
+      forever begin
+        @(posedge clk);
+        #1;
+        if (done || !psel || pready) break;
+        pending_cycles++;
+      end
+    end
+  join
+  check_eq($sformatf("timed write of %h PSLVERR", addr), err, 0);
+endtask
+
+function automatic bit within_crossing(int cycles, int expected);
+  int error;
+  error = (cycles - expected) * CLK_PERIOD;
+  return error <= PCLK_PERIOD + CLK_PERIOD && error >= -(PCLK_PERIOD + CLK_PERIOD);
+endfunction
+
+task automatic clk_reset_pulse();
+  rst_n = 0;
+  model_reset_clk();
+  repeat (4) @(posedge clk);
+  #1;
+  rst_n = 1;
+endtask
+
+// The clk side takes accesses again 8 clk plus 3 pclk cycles after the release
+task automatic wait_clk_ready();
+  repeat (10) @(posedge clk);
+  repeat (4) @(posedge pclk);
+endtask
+
+task automatic zone_read_back(int index, output logic [255:0] entry);
+  logic [31:0] word;
+  reg_write(KKP_R_ZONE_CMD, 32'h100 | index);
+  for (int w = 0; w < 8; w++) begin
+    reg_read(KKP_R_ZONE_W0 + 12'(4 * w), word);
+    entry[w*32+:32] = word;
+  end
+endtask
+
+function automatic logic [255:0] as_read_back(logic [255:0] entry, bit valid);
+  logic [255:0] shown;
+  shown = entry;
+  shown[KKP_Z_VALID] = valid;
+  return shown;
+endfunction
+
+task automatic expect_zone_port(logic [255:0] entry, string what);
+  for (int q = 0; q < 4; q++)
+    check_eq($sformatf("%s ctl_zone word %0d", what, q), ctl_zone[q*64+:64], entry[q*64+:64]);
+  check_eq({what, " ctl_ratio"}, ctl_ratio, zone_ratio(entry[23:0]));
+endtask
+
+task automatic test_zone_rst();
+  logic [31:0] data;
+  logic [255:0] old_entry;
+  logic [255:0] new_entry;
+  logic [255:0] last_entry;
+  logic [255:0] shown;
+  int plain_cycles;
+  int write_cycles;
+  int read_cycles;
+  int span;
+  int setup_cycle;
+  int ready_cycle;
+  int kept_old;
+  int kept_new;
+  int steps[$];
+  bit err;
+  bit pending;
+
+  // Access times against a plain register
+  measure_access(KKP_R_SNR_THR, 32'h0000_0042, plain_cycles);
+  old_entry = make_entry(1, 6000000, 5, 1);
+  for (int w = 0; w < 8; w++) reg_write(KKP_R_ZONE_W0 + 12'(4 * w), old_entry[w*32+:32]);
+  measure_access(KKP_R_ZONE_CMD, 32'd2, write_cycles);
+  zone_words[2] = old_entry;
+  zone_known[2] = 1;
+  zone_valid[2] = 1;
+  measure_access(KKP_R_ZONE_CMD, 32'h102, read_cycles);
+  $display("pending clk cycles: register %0d, zone write %0d, zone read-back %0d", plain_cycles,
+           write_cycles, read_cycles);
+
+  // 26 and 2 clk cycles more than a plain register, within one pclk and one
+  // clk period of crossing jitter
+  check_eq("zone write time", within_crossing(write_cycles - plain_cycles, 26), 1);
+  check_eq("zone read-back time", within_crossing(read_cycles - plain_cycles, 2), 1);
+  span = write_cycles;
+  check_eq("zone write spans its 28 clk-side cycles", span >= 28, 1);
+
+  steps = '{KKP_STEP_MIN, KKP_STEP_MAX, KKP_STEP_MAX - 1, 6990507};
+  kept_old = 0;
+  kept_new = 0;
+  for (int offset = 1; offset <= span; offset++) begin
+    int zone;
+    int step;
+    zone = (5 + 7 * offset) % 64;
+    step = (offset <= steps.size()) ? steps[offset-1] : rand_range(KKP_STEP_MIN, KKP_STEP_MAX);
+    old_entry = make_entry(1, rand_range(KKP_STEP_MIN, KKP_STEP_MAX), rand_range(1, 15), offset);
+    new_entry = make_entry(1, rand_range(KKP_STEP_MIN, KKP_STEP_MAX), rand_range(1, 15), offset);
+    last_entry = make_entry(1, step, rand_range(1, 15), offset + 1000);
+    zone_write(zone, old_entry);
+    for (int w = 0; w < 8; w++) reg_write(KKP_R_ZONE_W0 + 12'(4 * w), new_entry[w*32+:32]);
+
+    // Reset asserted offset clk cycles after the setup edge
+    align_clocks();
+    pending = 0;
+    fork
+      apb_access(1, KKP_R_ZONE_CMD, 32'(zone), 4'hF, data, err);
+      begin
+        @(posedge pclk);
+        setup_cycle = cycle;
+        repeat (offset) @(posedge clk);
+        #1;
+        pending = psel && !pready;
+        clk_reset_pulse();
+      end
+      begin
+        wait (psel && penable && pready);
+        ready_cycle = cycle;
+      end
+    join
+    if (!pending) fail($sformatf("reset in cycle %0d fell after the zone write completed", offset));
+    check_eq($sformatf("zone write with a reset in cycle %0d PSLVERR", offset), err, 1);
+    wait_clk_ready();
+
+    // Every entry not valid, the entry itself old or new but whole
+    check_zone_valid_regs();
+    zone_read_back(zone, shown);
+    checks++;
+    if (shown === as_read_back(old_entry, 0)) kept_old++;
+    else if (shown === as_read_back(new_entry, 0)) kept_new++;
+    else fail($sformatf("entry %0d after a reset in cycle %0d: %h", zone, offset, shown));
+    $display("reset in cycle %0d: pready in cycle %0d, PSLVERR %0b, entry kept %s", offset,
+             ready_cycle - setup_cycle, err, shown === as_read_back(new_entry, 0) ? "new" : "old");
+
+    // A new value, its read-back and a read dispatched on it
+    zone_write(zone, last_entry);
+    check_zone_valid_regs();
+    zone_read_back(zone, shown);
+    for (int w = 0; w < 8; w++)
+      check_eq($sformatf("entry %0d word %0d after the reset", zone, w), shown[w*32+:32],
+               last_entry[w*32+:32]);
+    check_eq("step read back", shown[23:0], step);
+    send_rw(0, zone, 1, 0, 0, 0, 48'h7_0000 + offset);
+    wait_words_taken();
+    run_all_fragments();
+    wait_quiet();
+    expect_zone_port(last_entry, $sformatf("reset in cycle %0d", offset));
+    check_eq("ctl_ratio against the step", ctl_ratio, 24'((64'd1 << 46) / step));
+  end
+  $display("resets in %0d cycles of a zone write: entry kept old %0d, new %0d", span, kept_old,
+           kept_new);
+  check_error_counters();
+endtask
+
+task automatic test_zone_race();
+  localparam int ZONE = 21;
+  localparam int OTHER = 22;
+  logic [255:0] old_entry;
+  logic [255:0] new_entry;
+  logic [255:0] seen_entry;
+  logic [ 23:0] seen_ratio;
+  logic [ 31:0] data;
+  int setup_cycle;
+  int ready_cycle;
+  int fall_cycle;
+  int offset;
+  int last_old;
+  int first_new;
+  int old_count;
+  int new_count;
+  bit err;
+  bit is_old;
+  bit is_new;
+
+  zone_write(OTHER, make_entry(1, 7500000, 3, 2200));
+
+  // A read at another step waits 32 cycles after the previous gate
+  gap_min = 40;
+  gap_max = 40;
+  last_old = -1000;
+  first_new = 1000;
+  old_count = 0;
+  new_count = 0;
+
+  for (int length = 3; length < 120; length++) begin
+    old_entry = make_entry(1, rand_range(KKP_STEP_MIN, KKP_STEP_MAX), rand_range(1, 7), length);
+    new_entry = make_entry(1, rand_range(KKP_STEP_MIN, KKP_STEP_MAX), rand_range(8, 15), length);
+    if (new_entry[23:0] == old_entry[23:0]) new_entry[23:0] = old_entry[23:0] ^ 24'h1;
+    zone_write(ZONE, old_entry);
+    for (int w = 0; w < 8; w++) reg_write(KKP_R_ZONE_W0 + 12'(4 * w), new_entry[w*32+:32]);
+    send_rw(0, OTHER, 1, 0, 0, 0, 48'h8_0000 + 2 * length);
+    send_rw(0, ZONE, 1, 0, 0, 0, 48'h8_0001 + 2 * length);
+    wait_words_taken();
+
+    // The first read's gate falls length + 1 clk cycles after the aligned
+    // edge, and the zone write starts three pclk cycles after it
+    align_clocks();
+    fork
+      begin
+        repeat (2) @(posedge pclk);
+        apb_access(1, KKP_R_ZONE_CMD, ZONE, 4'hF, data, err);
+        zone_words[ZONE] = new_entry;
+        zone_valid[ZONE] = 1;
+      end
+      gate_fragment(0, length);
+      begin
+        wait (psel);
+        setup_cycle = cycle;
+        wait (psel && penable && pready);
+        ready_cycle = cycle;
+      end
+      begin
+        wait (rd_gate);
+        wait (!rd_gate);
+        fall_cycle = cycle;
+        // Dispatch is done before a gate four low cycles later may be passed
+        repeat (5) @(posedge clk);
+        #1;
+        held_zone  = ctl_zone;
+        held_ratio = ctl_ratio;
+        hold_zone  = 1;
+      end
+    join
+    check_eq("zone write during a dispatch PSLVERR", err, 0);
+
+    // Old or new pair, never mixed
+    seen_entry = held_zone;
+    seen_ratio = held_ratio;
+    is_old = seen_entry === old_entry && seen_ratio === zone_ratio(old_entry[23:0]);
+    is_new = seen_entry === new_entry && seen_ratio === zone_ratio(new_entry[23:0]);
+    offset = fall_cycle - setup_cycle;
+    checks++;
+    if (!is_old && !is_new)
+      fail($sformatf("gate fall at %0d: step %0d with ratio %h, old step %0d, new step %0d",
+                     offset, seen_entry[23:0], seen_ratio, old_entry[23:0], new_entry[23:0]));
+
+    // Dispatch first in a shared cycle, so the new pair only once the write
+    // can have completed, and for good once it was seen
+    checks++;
+    if (is_new && offset <= 0) fail($sformatf("new entry for a gate fall at %0d", offset));
+    checks++;
+    if (is_old && fall_cycle > ready_cycle)
+      fail($sformatf("old entry for a gate fall %0d cycles after pready", fall_cycle - ready_cycle));
+    checks++;
+    if (is_old && new_count > 0)
+      fail($sformatf("old entry at %0d after the new one at %0d", offset, first_new));
+    if (is_old) begin
+      old_count++;
+      last_old = offset;
+    end else if (is_new) begin
+      new_count++;
+      if (offset < first_new) first_new = offset;
+    end
+
+    // Run the queued read on the pair it took
+    if (is_old || is_new) begin
+      cmds[active].entry = seen_entry;
+      model_ctl_zone = seen_entry;
+    end
+    gate_fragment(0, 5);
+    wait_quiet();
+    hold_zone = 0;
+    if (fall_cycle > ready_cycle + 4) break;
+  end
+  gap_min = 6;
+  gap_max = 20;
+
+  $display("gate falls against the zone write: %0d old, last at %0d, %0d new, first at %0d",
+           old_count, last_old, new_count, first_new);
+  check_eq("old pair seen", old_count > 0, 1);
+  check_eq("new pair seen", new_count > 0, 1);
+  check_eq("sweep reaches past pready", fall_cycle > ready_cycle + 4, 1);
+  // The clk side needs 28 cycles, and the dispatch follows the fall by at
+  // most four
+  check_eq("new pair no earlier than the write's clk-side time", first_new >= 24, 1);
+  check_error_counters();
+endtask
+
+task automatic test_zone_rst_read();
+  localparam int ZONE = 9;
+  logic [255:0] first_entry;
+  logic [255:0] second_entry;
+  logic [255:0] shown;
+  logic [ 31:0] data;
+
+  first_entry  = make_entry(1, 5500000, 6, 901);
+  second_entry = make_entry(1, 4600000, 11, 902);
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+  zone_write(ZONE, first_entry);
+  send_rw(0, ZONE, 2, 0, 0, 0, 48'h9_0000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+  expect_zone_port(first_entry, "before the reset");
+  check_eq("ratio of step 5,500,000", ctl_ratio, 24'd12794317);
+
+  // Reset of clk, and the port at its default
+  @(posedge clk);
+  #1;
+  clk_reset_pulse();
+  wait_clk_ready();
+  for (int q = 0; q < 4; q++)
+    check_eq($sformatf("default ctl_zone word %0d", q), ctl_zone[q*64+:64], ZONE_DEFAULT[q*64+:64]);
+  check_eq("default ctl_ratio", ctl_ratio, RATIO_DEFAULT);
+  check_zone_valid_regs();
+  zone_read_back(ZONE, shown);
+  for (int w = 0; w < 8; w++)
+    check_eq($sformatf("kept entry word %0d", w), shown[w*32+:32],
+             as_read_back(first_entry, 0) [w*32+:32]);
+
+  // A read naming the entry is illegal and leaves the default
+  send_rw(0, ZONE, 2, 0, 0, 0, 48'hA_0000);
+  wait_words_taken();
+  for (int k = 0; k < 2; k++) begin
+    fork
+      gate_fragment(0, 8);
+      begin
+        repeat (4) @(posedge clk);
+        #1;
+        for (int q = 0; q < 4; q++)
+          check_eq($sformatf("ctl_zone word %0d in the illegal read", q), ctl_zone[q*64+:64],
+                   ZONE_DEFAULT[q*64+:64]);
+        check_eq("ctl_ratio in the illegal read", ctl_ratio, RATIO_DEFAULT);
+      end
+    join
+  end
+  wait_quiet();
+  check_eq("ctl_ratio after the illegal read", ctl_ratio, RATIO_DEFAULT);
+  reg_read(KKP_R_IRQ_STAT, data);
+  check_eq("IRQ_STAT.CMD after the illegal read", data[1], 1);
+  check_error_counters();
+
+  // Written again, the entry is read with its own ratio
+  zone_write(ZONE, second_entry);
+  check_zone_valid_regs();
+  send_rw(0, ZONE, 1, 0, 0, 0, 48'hB_0000);
+  wait_words_taken();
+  run_all_fragments();
+  wait_quiet();
+  expect_zone_port(second_entry, "after the entry is written again");
+  check_eq("ratio of step 4,600,000", ctl_ratio, 24'd15297553);
+  check_error_counters();
+endtask

@@ -118,24 +118,29 @@ load path with the rescaled extrinsics of an averaged sector, the registers
 `AVG_STAT` and `AVG_LBA`, the `CTRL.AVG_CLR` action and the `m_stat_tuser`
 output (Kokopu-RDC Interface Specification, section Soft averaging). A read
 without keep or avg behaves as in release 1.1 at every port, apart from a zero
-`m_stat_tuser`. Inside the block the decoder's load data now arrives three
+`m_stat_tuser`. A `ZONE_CMD` write completes 24 `clk` cycles later than in
+release 1.1, because the ratio of the entry's step is formed there and kept with
+the entry, and the first NRZ word of a write fragment comes in the third cycle
+of its gate whichever cycle its descriptor arrives in. Inside the block the decoder's load data now arrives three
 cycles after the grant in place of two, which lengthens each decoder pass by one
 cycle and a pass with an extrinsic write-out by two, so a sector of three global
 iterations at 2.5 Gb/s now ends its third pass 130 cycles before its deadline
 (135 before). Release 1.1 added the repeatable-runout fields of the servo
 demodulator and the timing-recovery changes described in the figures below.
 
-The sign-off runs of release 1.2 are CI (`.ci/run`), both block syntheses
-(`synth-large`, `synth-small`), the gate-level test and reset runs of both block
-netlists (`gl-large`, `gl-small`), the unbounded scheduler proof
-(`formal-prove`), and the synthesis, layout and equivalence of the units whose
-RTL changed: sbuf whole, ctrl, and ldpc at its reduced size (figures below).
-The other units' RTL is unchanged since their layouts and proofs of release 1.1
-or 1.0, which stand. The loop stages of the block netlists (`synth-loops`) and
-the loss run (`make loss`) were not made again: no loop's RTL changed, and the
-loss run's reads carry neither keep nor avg. The misses listed under the known
-issues are those of release 1.1, with the soft-averaging items added at the end.
-None of the known issues is a data corruption or a hang.
+The sign-off runs on the RTL as it stands are CI (`.ci/run`), both block
+syntheses (`synth-large`, `synth-small`), the gate-level test and reset runs of
+both block netlists (`gl-large`, `gl-small`), and the synthesis, layout and
+equivalence of itr, ctrl and wr, the units whose RTL changed after the first
+sign-off of release 1.2 (figures below). sbuf and ldpc were laid out and proved
+on the RTL of release 1.2 and the other units on that of release 1.1 or 1.0,
+and their RTL is unchanged since. The unbounded scheduler proof
+(`formal-prove`) ran on the scheduler and release of release 1.2, which are
+unchanged. The loop stages of the block netlists (`synth-loops`) and the loss
+run (`make loss`) were not made again. No loop's RTL changed. The misses listed
+under the known issues are those of release 1.1, with the soft-averaging items
+and later findings added. None of the known issues is a data corruption or a
+hang.
 
 ## Measured results
 
@@ -237,16 +242,17 @@ constraints and every path.
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
 | Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 253,596 | +77 to +326 ps | `synth-UNIT` |
-| sbuf with the averaging store, ldpc with the scaled extrinsics, ctrl with the averaging fields (in the row above) | 223,566 / 294,468 / 19,219 | 253,596 / 91,587 / 4,520 | +148 / +231 / +146 ps | `synth-sbuf`, `synth-ldpc`, `synth-ctrl` |
-| Whole block, large build | 2,490,734 | 637,768 | +113 ps | `synth-large` |
-| Whole block, small build | 2,108,984 | 498,187 | +101 ps | `synth-small` |
+| sbuf with the averaging store, ldpc with the scaled extrinsics (in the row above) | 223,566 / 294,468 | 253,596 / 91,587 | +148 / +231 ps | `synth-sbuf`, `synth-ldpc` |
+| itr built by parts, ctrl with the zone ratios and the block's reset values, wr (in the row above) | 181,530 / 25,052 / 38,722 | 25,415 / 5,415 / 7,845 | +77 / +149 / +228 ps | `synth-itr`, `synth-ctrl`, `synth-wr` |
+| Whole block, large build | 2,495,691 | 638,655 | +73 ps | `synth-large` |
+| Whole block, small build | 2,168,293 | 505,976 | +33 ps | `synth-small` |
 
 In both builds the worst path runs inside the acquisition estimator, from its
-window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t1_a6`, 74 cells)
+window sets into the moments (`u_itr.u_est.u_set.set_a3` to `s1_a6`, 60 cells)
 in the large build and from a weight sum into a product of one of its fits
-(`u_itr.u_est.u_set.fs1_a7` to `g_fit[1].u_fit.pb_f1`, 57 cells) in the small
-one. Neither synthesis gives a warning. The block syntheses took 436 s and
-370 s of synthesis time.
+(`u_itr.u_est.u_set.fs1_a7` to `g_fit[0].u_fit.pb_f1`, 54 cells) in the small
+one. Neither synthesis gives a warning. The block syntheses took 355 s and
+305 s of synthesis time on four threads.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists of release 1.1, whose loop RTL is unchanged (`synth-loop-top-large`, `synth-loop-top-small`, summarized by
@@ -271,15 +277,15 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 195,415 | 26,480 | 52% | +243 / +9 | +317 / +7 | 0 | 0 | 388 |
+| itr, built by parts (`pnr-itr`) | 194,298 | 26,368 | 52% | +237 / +27 | +309 / +7 | 0 | 0 | 736 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
 | eq (`pnr-eq`) | 129,669 | 18,315 | 54% | +205 / +33 | +301 / +8 | 0 | 0 | 348 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
 | sbuf, whole at SLOTS=4, with the averaging store (`pnr-sbuf`) | 396,312 | 278,899 | 53% | +74 / +13 | +207 / +34 | 0 | 0 | 1,523 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 22,231 | 4,805 | 53% | +93 / +23 | +225 / +11 | 0 | 0 | 97 |
-| wr (`pnr-wr`) | 40,622 | 8,130 | 52% | +168 / +28 | +275 / +12 | 0 | 0 | 297 |
+| ctrl (`pnr-ctrl`) | 28,702 | 5,752 | 53% | +102 / +21 | +229 / +11 | 0 | 0 | 106 |
+| wr (`pnr-wr`) | 42,792 | 8,205 | 52% | +164 / +41 | +269 / +10 | 0 | 0 | 171 |
 | servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 117 |
 | sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
 | ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 106,453 | 30,068 | 53% | +41 / +31 | +198 / +6 | 0 | 0 | 302 |
@@ -287,8 +293,7 @@ Port clock).
 Every row above is of the RTL as it stands and was laid out with the port
 clock. Every unit above met setup and hold at both corners with every net routed
 and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (99,785
-in sbuf, whose layout keeps a hold margin of 50 ps, below), and at most 64 of them behind a unit's input ports (servo), not
-counting those at the inputs of itr's kept modules. itd, which had grown from
+in sbuf, whose layout keeps a hold margin of 50 ps, below). itd, which had grown from
 42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
 after layout.
 
@@ -315,13 +320,13 @@ The routed netlists were checked against the RTL as it stands by equivalence
 servo passed, each with the netlist bound to every value that an unknown of the
 RTL could take, which shows that every power-up of the netlist behaves as some
 power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
-are not checked there. itr is synthesized and laid out in parts (its ratio
-divider, estimator, NCO and loop error modules, and its top) and proved part by
-part, each with the other parts as black boxes. The estimator is one part, with
-its own modules (window sums, lead reader, gain, window sets, fits and loads)
-flattened in it. Every part passed (`eq-itr`, 359 s in all, on the layout of
-the RTL with the reference-window rule for the estimator's gain and DC), where
-the flat routed itr had ended without an answer twice at 2,400 s. sbuf passed whole, at four slots, with the averaging store (`eq-sbuf`, 362 s). The reduced forms
+are not checked there. itr is synthesized and laid out in parts (its estimator,
+NCO and loop error modules, and its top) and proved part by part, each with the
+other parts as black boxes. The estimator is one part, with its own modules
+(window sums, lead reader, gain, window sets, fits and loads) flattened in it.
+Every part passed (`eq-itr`, 288 s in all), where the flat routed itr had ended
+without an answer twice at 2,400 s. ctrl (`eq-ctrl`, 10 s) and wr (`eq-wr`,
+25 s) were proved on their new layouts. sbuf passed whole, at four slots, with the averaging store (`eq-sbuf`, 362 s). The reduced forms
 of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
 (`eq-sdet-engine`, 64 s, and `eq-ldpc-z96`, 65 s, on the decoder with the scaled extrinsics). Each unit was checked after its own
 layout, not in one run of `make equiv`.

@@ -335,16 +335,17 @@ registers. ``wr_stat_vld`` and ``ctl_wd_rdy`` pass a few gates after their
 registers.
 
 Synthesis of ``kkp_wr`` alone with the project's unit settings (ASAP7, slow
-corner, RAM wrapper mapped to register-file macros) gave the figures listed in
-the following table. They are estimates before layout, and no layout was run.
+corner, RAM wrapper mapped to register-file macros, ``make synth-wr``) gave the
+figures listed in the following table. The unit's layout (``make pnr-wr``) met
+setup and hold at both corners with 42,792 cells.
 
 ================================= ==========================================
 Figure                            Value
 ================================= ==========================================
-Cells                             38,971, of them 6,840 registers
-Area                              8,134 um2
-Worst register-to-register slack  378 ps (seed advance)
-Worst slack, ports included       216 ps (``wr_stat_data`` to its port budget)
+Cells                             38,722, of them 6,841 registers
+Area                              7,845 um2
+Worst register-to-register slack  596 ps (encoder pointer to a column)
+Worst slack, ports included       228 ps (``wr_stat_data`` to its port budget)
 ================================= ==========================================
 
 Reset

@@ -8,17 +8,6 @@
 # first sector faults. tb_wr_abort_cmd keeps the rule and passes.
 XFAIL += tb_wr_abort_next_large
 
-# The warm sector of the small build with an asperity over preamble bits 96 to
-# 159 expects recovery from SM2, but in this noise realization SM2 is decided
-# with four errors, over the threshold of two, so the sector fails sync as the
-# specification says. The timing loop stays locked. The case's stimulus must
-# be changed to one that reaches SM2 within the threshold. The sector failed
-# sync with the seeds 211, 221, 223, 227, 229, 233, 239 and 241 at 24 dB, with
-# the asperity at preamble bits 112 to 159 and 124 to 159, and at 128 to 159
-# with 4 Vpk, and is recovered at 25, 26, 27 and 30 dB. tb_stats_sm2_small
-# takes the case at 26 dB.
-XFAIL += tb_stats_small
-
 # A read gate that falls 64 bits into the preamble, followed by a read at
 # another step taken four cycles before its gate and 47 (large) or 32 (small)
 # cycles after the fall: the next fragment starts while the estimator still

@@ -408,14 +408,6 @@ without failing.
   names as a further improvement. At 21 dB, near a sector failure rate of 1e-2, 1 of the large
   build's 9 failures and 2 of the small build's 20 were slips. The acquisition
   design is the third one, and these are its best figures.
-- **Statistics case of the small build.** The warm sector with an asperity
-  over preamble bits 96 to 159 fails sync where the case expects recovery from
-  SM2 (`tb_stats_small`). The timing loop stays locked, but SM2 is decided with
-  four errors in this noise realization, over the threshold of two. The model
-  and the RTL fail sync with every one of eight noise seeds at 24 dB and with
-  three shorter asperity placements, and recover the sector from 25 dB on. The
-  recovery from SM2 in a warm small-build sector is tested at 26 dB
-  (`tb_stats_sm2_small`).
 - **Data-dependent loop latency.** The timing loop's path takes at most 13
   cycles in the small build and 12 in the large one at ratio 0.5, and the
   difference tests give at most 14 (`itr_eq_latency_diff_*`). A changed baud

@@ -17,6 +17,7 @@ module tb_kkp_top #(
   localparam integer ADC_W       = READERS * LANES * 8;
   localparam integer CLK_HALF    = 1500;   // 333.33 MHz
   localparam integer PCLK_PERIOD = 10007;  // near 100 MHz, drifts against clk
+  localparam integer PCLK_PHASE  = 1234;
 
   // ==========================================================================
   // Clocks and resets
@@ -31,12 +32,18 @@ module tb_kkp_top #(
     forever #(CLK_HALF) clk = ~clk;
   end
 
+  // Period and start delay of pclk in ps, both settable by plusargs
+  int pclk_period;
+  int pclk_phase;
+
   initial begin
+    if (!$value$plusargs("pclk_period=%d", pclk_period)) pclk_period = PCLK_PERIOD;
+    if (!$value$plusargs("pclk_phase=%d", pclk_phase)) pclk_phase = PCLK_PHASE;
     pclk = 1'b0;
-    #(1234);
+    #(pclk_phase);
     forever begin
-      #(PCLK_PERIOD / 2) pclk = 1'b1;
-      #(PCLK_PERIOD - PCLK_PERIOD / 2) pclk = 1'b0;
+      #(pclk_period / 2) pclk = 1'b1;
+      #(pclk_period - pclk_period / 2) pclk = 1'b0;
     end
   end
 
@@ -883,6 +890,7 @@ module tb_kkp_top #(
 `include "tb_kkp_top_avg.svh"
 `include "tb_kkp_top_stray.svh"
 `include "tb_kkp_top_take.svh"
+`include "tb_kkp_top_apb.svh"
 
   // ==========================================================================
   // Receivers
@@ -1343,10 +1351,10 @@ module tb_kkp_top #(
       apb_access(1'b1, KKP_R_IRQ_EN, 32'h0000_0015, data, result);
       begin
         repeat (3) @(posedge pclk);
-        #(PCLK_PERIOD / 3);
+        #(pclk_period / 3);
         presetn = 1'b0;
         repeat (rst_pclk_len) @(posedge pclk);
-        #(PCLK_PERIOD / 4);
+        #(pclk_period / 4);
         presetn = 1'b1;
       end
     join
@@ -1411,7 +1419,7 @@ module tb_kkp_top #(
 
     // Resets leave in an order that differs from one seed to the next
     repeat (8) @(posedge pclk);
-    #(PCLK_PERIOD / 5);
+    #(pclk_period / 5);
     presetn = 1'b1;
     repeat (tb_seed % 5 + 3) @(posedge clk);
     @(negedge clk);
@@ -1425,6 +1433,7 @@ module tb_kkp_top #(
     reg_expect(KKP_R_BUILD, {8'd8, 8'(SLOTS), 8'(LANES), 8'(READERS)});
     reg_unmapped(12'h300);
     if (reset_regs) reset_regs_check("after power-up");
+    if (apb_cut) apb_cut_run();
 
     fork
       begin
@@ -1563,6 +1572,7 @@ module tb_kkp_top #(
     errors += corner_cases_missed();
     errors += avg_cases_missed();
     errors += take_cases_missed();
+    errors += apb_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -323,6 +323,14 @@ $(eval $(call tb_test,tb_wr_rst_pclk_first_small,small,tb_wr_rst,74,+writeback +
 $(eval $(call tb_test,tb_rst_clk_ports_large,large,tb_wr_rst,75,+writeback +loopback=2 +rst_clk_at=7000 +rst_ports +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
 $(eval $(call tb_test,tb_rst_clk_ports_small,small,tb_wr_rst,76,+writeback +loopback=2 +rst_clk_at=14000 +rst_ports +case2=$(TB_CASES)/tb_wr_rst_after.cmd))
 
+# An ordinary write (TIMEOUT) and read (ID), a ZONE_CMD write and a ZONE_CMD
+# load, each cut by a reset of clk in every clk cycle from its setup phase to
+# the last before pready, with pclk at 3.0 ns and at 12 ns
+$(eval $(call tb_test,tb_apb_cut_large,large,tb_apb_cut,171,+apb_cut +pclk_period=3000 +pclk_phase=1234))
+$(eval $(call tb_test,tb_apb_cut_small,small,tb_apb_cut,172,+apb_cut +pclk_period=3000 +pclk_phase=2611))
+$(eval $(call tb_test,tb_apb_cut_slow_large,large,tb_apb_cut,173,+apb_cut +pclk_period=12000 +pclk_phase=4321))
+$(eval $(call tb_test,tb_apb_cut_slow_small,small,tb_apb_cut,174,+apb_cut +pclk_period=12000 +pclk_phase=777))
+
 # -----------------------------------------------------------------------------
 # Cover points of the test plan at their limits
 # -----------------------------------------------------------------------------

@@ -114,7 +114,8 @@
     fork
       apb_access(write, addr, wdata, rdata, result);
       begin
-        wait (psel === 1'b1);
+        // The previous access may still show its access phase in this instant
+        wait (psel === 1'b1 && penable === 1'b0);
         if (offset < 0) begin
           fork
             forever begin

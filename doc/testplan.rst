@@ -502,6 +502,13 @@ tb_zone_take_load         Reads taken 4 cycles before their first gate, each    
 tb_rgate_drop_pre         A read whose gate falls 64 bits into its preamble,     The read's spacing met at the ports,
                           aborted, then a read at another step taken 4 cycles    the second read ok with flags 0
                           before its gate and at least 32 after the fall
+tb_apb_cut                No traffic. A TIMEOUT write, an ID read, a ZONE_CMD    ``pslverr`` high and ``prdata`` zero
+                          write and a ZONE_CMD load, each cut by a reset of clk  for every cut access. After each
+                          in every clk cycle from its setup phase to the last    reset TIMEOUT and the zone staging
+                          before ``pready``, held 2 to 12 cycles. ``pclk`` and   read zero and the entry reads not
+                          ``clk`` both at 3.0 ns, at a fixed phase per build     valid, then an access of the same
+                                                                                 kind completes normally
+tb_apb_cut_slow           As tb_apb_cut, with ``pclk`` at 12 ns                  As tb_apb_cut
 ========================= ====================================================== ====================================
 
 The slot rule is that of the interface specification (section "Status order").
@@ -552,6 +559,20 @@ must take the ratio that the zone write formed.
 In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup
 (section "Corner cases at the ports").
+
+In the tb_apb_cut tests each kind of access first runs undisturbed, and the
+``clk`` edges from the ``pclk`` edge that drives its setup phase to the rise of
+``pready`` give its offsets. Offset 0 is 1 ps after the setup phase is driven,
+and offset k is 500 ps after the k-th ``clk`` edge. The last offset is the last
+one that still falls before ``pready`` rises. ``rst_n`` is released at a falling
+``clk`` edge, and the checks start eight ``clk`` and three ``pclk`` cycles later,
+when the interface specification (section "Reset of clk alone") has the ``clk``
+side ready again. Every cut is followed by an undisturbed access of its kind,
+which must complete without ``pslverr`` and with the expected data, and whose
+length also extends the offsets. A cut ZONE_CMD write may leave the entry as it
+was or as written, but only whole, and a load after the reset must show it not
+valid. The phase of ``pclk`` is set by ``+pclk_phase`` (the delay in ps before
+its first half period) and its period by ``+pclk_period``.
 
 Zone-table writes at the control unit
 =====================================
@@ -919,6 +940,8 @@ Plusarg                    Case counted                                         
                                                                                 tb_wr_rst_pclk
 ``need_reset_older``       Such a reset before the status word of that earlier  tb_rst_clk, tb_rst_pclk
                            fragment's sector has been taken
+``apb_cut``                A reset of clk falling with the access in flight at  tb_apb_cut, tb_apb_cut_slow
+                           every offset of each access kind (a flag)
 ``need_servo_cut``         A clk reset after a servo gate whose word has not    tb_servo_rst,
                            been offered                                         tb_servo_rst_pipe
 ``servo_late``             A servo gate that finds two results held             tb_servo_late,

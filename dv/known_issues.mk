@@ -30,5 +30,10 @@ XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
 # each reset.
 XFAIL += ctrl_zone_rst
 
+# An APB access cut by a reset of clk in its last cycles before pready (8 to 10
+# of 10 with equal clocks, 13 to 24 of 24 with pclk at 12 ns) completes with
+# pslverr low, against the interface specification (Reset of clk alone).
+XFAIL += tb_apb_cut_large tb_apb_cut_small tb_apb_cut_slow_large tb_apb_cut_slow_small
+
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -18,15 +18,15 @@
   localparam int APB_ZONE_WR    = 2;
   localparam int APB_ZONE_LD    = 3;
 
-  localparam int       APB_CUT_MAX   = 160;           // offsets per kind
-  localparam int       APB_CUT_DELAY = CLK_HALF / 3;  // fall after the clk edge, ps
-  localparam int       APB_HOLD_MIN  = 2;
-  localparam int       APB_HOLD_MAX  = 12;
-  localparam int       APB_READY_CLK = 8;             // clk side ready after the release
-  localparam int       APB_READY_PCLK = 3;
-  localparam bit [5:0] APB_WR_ENTRY  = 6'd21;
-  localparam bit [5:0] APB_LD_ENTRY  = 6'd42;
-  localparam bit [31:0] APB_ID_VALUE = 32'h4B4B_0102;
+  localparam int        APB_CUT_MAX    = 160;           // offsets per kind
+  localparam int        APB_CUT_DELAY  = CLK_HALF / 3;  // fall after the clk edge, ps
+  localparam int        APB_HOLD_MIN   = 2;
+  localparam int        APB_HOLD_MAX   = 12;
+  localparam int        APB_READY_CLK  = 8;             // clk side ready after the release
+  localparam int        APB_READY_PCLK = 3;
+  localparam bit [5:0]  APB_WR_ENTRY   = 6'd21;
+  localparam bit [5:0]  APB_LD_ENTRY   = 6'd42;
+  localparam bit [31:0] APB_ID_VALUE   = 32'h4B4B_0102;
 
   string apb_kind_name[APB_KINDS] = '{"TIMEOUT write", "ID read", "ZONE_CMD write", "ZONE_CMD load"};
 

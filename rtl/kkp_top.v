@@ -266,6 +266,7 @@ module kkp_top #(
       .SLOTS  (SLOTS)
   ) u_ctrl (
       .clk             (clk),
+      .arst_n          (rst_n),
       .rst_n           (rst_n_sync),
       .pclk            (pclk),
       .presetn         (presetn),

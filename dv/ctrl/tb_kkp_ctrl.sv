@@ -86,6 +86,7 @@ module tb_kkp_ctrl;
       .SQDEPTH(SQDEPTH)
   ) u_dut (
       .clk             (clk),
+      .arst_n          (rst_n),
       .rst_n           (rst_n),
       .pclk            (pclk),
       .presetn         (presetn),

@@ -9,6 +9,7 @@ module kkp_cdc_hs #(
 ) (
     // Source side
     input  wire             src_clk,
+    input  wire             src_arst_n,
     input  wire             src_rst_n,
     input  wire             src_vld,
     output wire             src_rdy,
@@ -16,8 +17,10 @@ module kkp_cdc_hs #(
     output reg              src_done,
     output reg              src_err,
     output reg  [RSP_W-1:0] src_rsp,
+    output wire             src_lost,
     // Destination side
     input  wire             dst_clk,
+    input  wire             dst_arst_n,
     input  wire             dst_rst_n,
     output wire             dst_start,
     output wire [REQ_W-1:0] dst_data,
@@ -47,6 +50,10 @@ module kkp_cdc_hs #(
   reg                armed_q;
   reg  [  RSP_W-1:0] rsp_q;
 
+  wire               lost_arst_n;
+  wire               lost_rst_n;
+  reg                lost_q;
+
   kkp_cdc_sync #(
       .WIDTH(3)
   ) u_sync_src (
@@ -55,6 +62,29 @@ module kkp_cdc_hs #(
       .d    ({ack_q, (busy_q | ack_q), armed_q}),
       .q    ({ack_src, hold_src, up_src})
   );
+
+  // Destination reset since the request was taken
+  // An acknowledge that left the destination just before its reset can reach
+  // the source ahead of the cleared armed state. The flag is set as the reset
+  // asserts, from the raw resets because the synchronized ones are flops, and
+  // turns that acknowledge into an error. Its release is synchronous to src_clk.
+  assign lost_arst_n = src_arst_n & dst_arst_n;
+
+  kkp_rst_sync u_lost_rst (
+      .clk   (src_clk),
+      .arst_n(lost_arst_n),
+      .rst_n (lost_rst_n)
+  );
+
+  always @(posedge src_clk or negedge lost_rst_n) begin
+    if (!lost_rst_n) begin
+      lost_q <= 1'b1;
+    end else if (src_vld && src_rdy) begin
+      lost_q <= 1'b0;
+    end
+  end
+
+  assign src_lost = lost_q;
 
   // A source reset may leave a request in the destination's synchronizer.
   // The quiet count lets it arrive, and hold_src then shows it, before the
@@ -98,6 +128,7 @@ module kkp_cdc_hs #(
           end else if (ack_src) begin
             req_q       <= 1'b0;
             src_done    <= 1'b1;
+            src_err     <= lost_q;
             src_state_q <= SRC_IDLE;
           end
         end

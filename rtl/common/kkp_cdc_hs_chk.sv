@@ -10,8 +10,11 @@ module kkp_cdc_hs_chk #(
     input logic             src_vld,
     input logic             src_rdy,
     input logic             src_done,
+    input logic             src_err,
+    input logic             src_lost,
     input logic [      1:0] src_state_q,
     input logic             dst_clk,
+    input logic             dst_arst_n,
     input logic             dst_rst_n,
     input logic             dst_start,
     input logic             dst_done,
@@ -28,6 +31,32 @@ module kkp_cdc_hs_chk #(
   a_src_closed :
   assert property (@(posedge src_clk) !src_rst_n && reset_held |-> !src_rdy && !src_done)
   else $error("kkp_cdc_hs: source open in reset");
+
+  // Destination resets since the last request was taken. A random start state
+  // can hold the flag's reset low with no edge, so it is set only at the first
+  // source edge, and the checks start at the second.
+  logic src_started = 1'b0;
+  always @(posedge src_clk) src_started <= 1'b1;
+
+  int unsigned dst_resets = 0;
+  int unsigned take_resets = 0;
+  always @(negedge dst_arst_n) dst_resets <= dst_resets + 1;
+  always @(posedge src_clk) begin
+    if (src_vld && src_rdy) take_resets <= $sampled(dst_resets);
+  end
+
+  a_lost_in_reset :
+  assert property (@(posedge src_clk) src_started && !dst_arst_n |-> src_lost)
+  else $error("kkp_cdc_hs: destination in reset without the lost flag");
+
+  a_lost_until_taken :
+  assert property (@(posedge src_clk) src_started && dst_resets != take_resets |-> src_lost)
+  else $error("kkp_cdc_hs: lost flag cleared with no request taken");
+
+  a_err_after_reset :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      src_done && $past(dst_resets) != take_resets |-> src_err)
+  else $error("kkp_cdc_hs: completion without error after a destination reset");
 
   a_src_done_answers :
   assert property (@(posedge src_clk) disable iff (!src_rst_n) src_done |-> $past(
@@ -58,8 +87,11 @@ bind kkp_cdc_hs kkp_cdc_hs_chk #(
     .src_vld    (src_vld),
     .src_rdy    (src_rdy),
     .src_done   (src_done),
+    .src_err    (src_err),
+    .src_lost   (src_lost),
     .src_state_q(src_state_q),
     .dst_clk    (dst_clk),
+    .dst_arst_n (dst_arst_n),
     .dst_rst_n  (dst_rst_n),
     .dst_start  (dst_start),
     .dst_done   (dst_done),

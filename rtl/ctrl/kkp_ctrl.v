@@ -10,6 +10,7 @@ module kkp_ctrl #(
     parameter integer SQDEPTH = 4
 ) (
     input  wire         clk,
+    input  wire         arst_n,
     input  wire         rst_n,
     // APB4
     input  wire         pclk,
@@ -158,6 +159,7 @@ module kkp_ctrl #(
       .pready   (pready),
       .pslverr  (pslverr),
       .clk      (clk),
+      .arst_n   (arst_n),
       .rst_n    (rst_n),
       .reg_start(reg_start),
       .reg_req  (reg_req),

@@ -24,6 +24,7 @@ module kkp_ctrl_apb (
     output reg         pslverr,
     // Channel side
     input  wire        clk,
+    input  wire        arst_n,
     input  wire        rst_n,
     output wire        reg_start,
     output wire [46:0] reg_req,
@@ -42,7 +43,9 @@ module kkp_ctrl_apb (
   wire        hs_rdy;
   wire        hs_done;
   wire        hs_err;
+  wire        hs_lost;
   wire [32:0] hs_rsp;
+  wire        access_err;
   wire [46:0] request;
 
   kkp_rst_sync u_prst (
@@ -59,21 +62,27 @@ module kkp_ctrl_apb (
       .REQ_W(47),
       .RSP_W(33)
   ) u_hs (
-      .src_clk  (pclk),
-      .src_rst_n(prst_n),
-      .src_vld  (hs_vld),
-      .src_rdy  (hs_rdy),
-      .src_data (request),
-      .src_done (hs_done),
-      .src_err  (hs_err),
-      .src_rsp  (hs_rsp),
-      .dst_clk  (clk),
-      .dst_rst_n(rst_n),
-      .dst_start(reg_start),
-      .dst_data (reg_req),
-      .dst_done (reg_done),
-      .dst_rsp  (reg_rsp)
+      .src_clk   (pclk),
+      .src_arst_n(presetn),
+      .src_rst_n (prst_n),
+      .src_vld   (hs_vld),
+      .src_rdy   (hs_rdy),
+      .src_data  (request),
+      .src_done  (hs_done),
+      .src_err   (hs_err),
+      .src_rsp   (hs_rsp),
+      .src_lost  (hs_lost),
+      .dst_clk   (clk),
+      .dst_arst_n(arst_n),
+      .dst_rst_n (rst_n),
+      .dst_start (reg_start),
+      .dst_data  (reg_req),
+      .dst_done  (reg_done),
+      .dst_rsp   (reg_rsp)
   );
+
+  // A clk reset between the completion and pready also fails the access
+  assign access_err = hs_err || hs_lost || hs_rsp[32];
 
   always @(posedge pclk or negedge prst_n) begin
     if (!prst_n) begin
@@ -94,8 +103,8 @@ module kkp_ctrl_apb (
           if (hs_done) begin
             state_q  <= APB_DONE;
             pready_q <= 1'b1;
-            pslverr  <= hs_err || hs_rsp[32];
-            prdata   <= (hs_err || hs_rsp[32]) ? 32'd0 : hs_rsp[31:0];
+            pslverr  <= access_err;
+            prdata   <= access_err ? 32'd0 : hs_rsp[31:0];
           end
         end
         default: begin

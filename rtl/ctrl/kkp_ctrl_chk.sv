@@ -10,6 +10,8 @@ module kkp_ctrl_chk (
     input logic        psel,
     input logic        penable,
     input logic        pready,
+    input logic        pslverr,
+    input logic [31:0] prdata,
     input logic        s_cmd_tready,
     input logic        m_stat_tvalid,
     input logic        m_stat_tready,
@@ -99,6 +101,29 @@ module kkp_ctrl_chk (
   assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable)
   else $error("kkp_ctrl: pready outside an access phase");
 
+  // ---------------------------------------------------------------------------
+  // Access in flight at a clk reset
+  // ---------------------------------------------------------------------------
+  // Counted from the setup edge to the edge at which pready rises
+  int unsigned clk_resets = 0;
+  int unsigned setup_resets = 0;
+  logic        setup_in_reset = 1'b0;
+
+  always @(negedge rst_n) clk_resets <= clk_resets + 1;
+
+  always @(posedge pclk) begin
+    if (psel && !penable) begin
+      setup_resets   <= $sampled(clk_resets);
+      setup_in_reset <= !$sampled(rst_n);
+    end
+  end
+
+  a_apb_cut_error :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && penable && pready && (setup_in_reset || $past(clk_resets) != setup_resets)
+      |-> pslverr && prdata == 32'd0)
+  else $error("kkp_ctrl: access in flight at a clk reset completed without pslverr");
+
   a_apb_ready_pulse :
   assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready)
   else $error("kkp_ctrl: pready longer than one cycle");
@@ -186,6 +211,8 @@ bind kkp_ctrl kkp_ctrl_chk u_kkp_ctrl_chk (
     .psel            (psel),
     .penable         (penable),
     .pready          (pready),
+    .pslverr         (pslverr),
+    .prdata          (prdata),
     .s_cmd_tready    (s_cmd_tready),
     .m_stat_tvalid   (m_stat_tvalid),
     .m_stat_tready   (m_stat_tready),

@@ -60,7 +60,7 @@ ldpc_SYN_TOP   = kkp_ldpc
 ldpc_SYN_PARAMS= SLOT_W=2
 ctrl_SYN_TOP   = kkp_ctrl
 ctrl_SYN_PARAMS= READERS=2 LANES=8 SLOTS=4
-ctrl_SYN_RESETS= presetn
+ctrl_SYN_RESETS= presetn arst_n
 wr_SYN_TOP     = kkp_wr
 wr_SYN_PARAMS  =
 servo_SYN_TOP  = kkp_servo

@@ -340,9 +340,9 @@ interface chapters. The findings are listed in the following table.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-ZR-1   high     A clk reset inside the 24 division cycles of a     No change. An access in flight at a clk reset       ctrl_zone_rst (failing for a reset
-                ZONE_CMD write leaves the entry unstored, and the  completes with pslverr and no effect (Interface      after the clk side has stored the
-                text says the access completes only when the table Specification, Reset of clk alone), and the entry   entry, known issue)
+ZR-1   high     A clk reset inside the 24 division cycles of a     No change. An access in flight at a clk reset       ctrl_zone_rst
+                ZONE_CMD write leaves the entry unstored, and the  completes with pslverr and no effect (Interface
+                text says the access completes only when the table Specification, Reset of clk alone), and the entry
                 has been written, so pready never rises.           and its ratio are written together in one cycle.
 ZR-2   medium   A dispatch reads entry E in the cycle the divider  Step and ratio share the table's port and address   ctrl_zone_race
                 stores the new E, and the outcome is not given.    and are written in one cycle. A write and a

@@ -591,9 +591,11 @@ They must take 26 and 2 ``clk`` cycles more, within one ``pclk`` and one ``clk``
 period of crossing jitter. The interface specification keeps the entries over a
 reset of ``clk`` and does not say whether an interrupted write leaves the old or
 the new content behind the cleared valid bit, so either is accepted, but only
-whole. In this testbench the access is pending for 47 ``clk`` cycles after its
-setup edge, and the resets asserted in cycles 37 to 47 complete it without
-``pslverr``. The test is listed in the known issues.
+whole. Each reset falls 2 time units after a ``clk`` edge, where no ``pclk``
+edge falls, so that it is never in the time step of the edge that raises
+``pready``. The access is then pending for 46 ``clk`` cycles after its setup
+edge, and the resets in the last 10 of them come after the ``clk`` side has
+stored the entry, while its answer crosses back to ``pclk``.
 
 ctrl_zone_race places a dispatch and the write's completion in one cycle
 somewhere in its sweep. A dispatch ordered first keeps the old entry, so the

@@ -20,15 +20,5 @@ XFAIL += tb_wr_abort_next_large
 # second read returns its sector, so the zone step is not the only cause.
 XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
 
-# A ZONE_CMD write (operation 0) with a reset of clk asserted 37 to 47 clk
-# cycles after its setup edge, while pready is still low, completes with
-# pslverr low. The interface specification (Reset of clk alone) has every
-# access in flight when rst_n falls complete with pslverr. From cycle 33 on
-# the entry reads back with the written value, so these resets come after the
-# clk side has stored it, while its answer crosses back to pclk. Resets in
-# cycles 1 to 36 complete with pslverr, and every entry reads not valid after
-# each reset.
-XFAIL += ctrl_zone_rst
-
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -1220,6 +1220,10 @@ localparam int PCLK_PERIOD = 20;
 localparam int PHASE_PERIOD = 60;
 localparam int PHASE_PCLK = 10;
 
+// Resets and samples fall 2 time units after a clk edge, where no pclk edge
+// falls, so that a reset never shares a time step with the edge of pready.
+localparam int RESET_DELAY = 2;
+
 // Port default after a clk reset: step 8,388,608, budget 1, ratio 2^23
 localparam logic [255:0] ZONE_DEFAULT = {224'd0, 8'h01, 24'd8388608};
 localparam logic [23:0] RATIO_DEFAULT = 24'h80_0000;
@@ -1257,7 +1261,7 @@ task automatic measure_access(input logic [11:0] addr, input logic [31:0] value,
       @(posedge pclk);
       forever begin
         @(posedge clk);
-        #1;
+        #RESET_DELAY;
         if (done || !psel || pready) break;
         pending_cycles++;
       end
@@ -1368,7 +1372,7 @@ task automatic test_zone_rst();
         @(posedge pclk);
         setup_cycle = cycle;
         repeat (offset) @(posedge clk);
-        #1;
+        #RESET_DELAY;
         pending = psel && !pready;
         clk_reset_pulse();
       end

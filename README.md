@@ -477,13 +477,6 @@ without failing.
   review finding ZR-5). With one step for both reads the streams still differ
   and the soft detector's fragment-spacing checker fires, though the sector is
   returned, so the held step is not the only cause. The cause is not found.
-- **clk reset while an APB answer crosses back.** A reset of `clk` that falls
-  after the `clk` side has completed a `ZONE_CMD` write, while its answer is
-  still crossing back to `pclk`, lets the access complete with `pslverr` low,
-  where the Interface Specification (Reset of clk alone) gives `pslverr` for
-  every access in flight. The entry then reads not valid, as after any reset.
-  In the control unit testbench this is the last 11 of the write's 47 `clk`
-  cycles with `pready` low (`ctrl_zone_rst`). Other registers were not tried.
 - **Write formatter rules.** A sector's first write-data beat must be taken no
   later than 17 cycles after its write gate. After an abort of a write the next
   write gate may rise only after the last aborted status has left (Kokopu-RDC

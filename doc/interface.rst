@@ -64,8 +64,8 @@ An APB access made while the ``clk`` side is in reset completes with ``pslverr``
 high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most eight
 ``clk`` cycles plus three ``pclk`` cycles after ``rst_n`` is released, and an
 access that starts before then also completes with ``pslverr`` and no effect.
-An access in flight when ``rst_n`` falls completes with ``pslverr``. Whatever it
-did is undone by the reset.
+An access whose ``pready`` has not risen when ``rst_n`` falls completes with
+``pslverr`` high and ``prdata`` zero, and whatever it did is undone by the reset.
 
 ``s_cmd_tready`` rises within four ``clk`` cycles after ``rst_n`` is released. A
 command word offered from the first cycle waits for it and is not lost.

@@ -8,7 +8,9 @@ Units
 =====
 
 The block is built from eleven units under ``kkp_top``. Every unit runs on ``clk``
-with the synchronized ``rst_n``. The common library (``kkp_ram_*``, ``kkp_cdc_*``,
+with the synchronized ``rst_n``. The control unit also takes ``rst_n`` before its
+synchronizer (``arst_n``), so that the APB bridge sees a reset of ``clk`` as it
+asserts. The common library (``kkp_ram_*``, ``kkp_cdc_*``,
 ``kkp_rst_sync``, ``kkp_fifo``) is not counted as a unit.
 
 The units and their module names are listed in the following table.

@@ -61,8 +61,8 @@ after the reset is a PES word. A gate that is high when ``rst_n`` is released
 counts as a rise that no command expects.
 
 An APB access made while the ``clk`` side is in reset completes with ``pslverr``
-high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most eight
-``clk`` cycles plus three ``pclk`` cycles after ``rst_n`` is released, and an
+high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most three
+``clk`` cycles plus six ``pclk`` cycles after ``rst_n`` is released, and an
 access that starts before then also completes with ``pslverr`` and no effect.
 An access whose ``pready`` has not risen when ``rst_n`` falls completes with
 ``pslverr`` high and ``prdata`` zero, and whatever it did is undone by the reset.

@@ -47,7 +47,6 @@ module tb_kkp_cdc_hs;
       .RSP_W(RSP_W)
   ) u_dut (
       .src_clk   (src_clk),
-      .src_arst_n(src_arst_n),
       .src_rst_n (src_rst_n),
       .src_vld   (src_vld),
       .src_rdy   (src_rdy),
@@ -369,6 +368,56 @@ module tb_kkp_cdc_hs;
   int err_before;
   int reached_class[3] = '{0, 0, 0};
 
+  // ---------------------------------------------------------------------------
+  // Request soon after a short destination reset
+  // ---------------------------------------------------------------------------
+  // A reset at each destination phase, then one request issued a number of
+  // source cycles after the release. A request taken before the destination
+  // is ready again must fail without running. A request taken later than 3
+  // destination plus 6 source cycles after the release must complete.
+  localparam realtime READY_TIME = 3 * 12.0 + 6 * 34.0;
+
+  int after_sent_failed = 0;
+  int after_completed = 0;
+  realtime after_latest_fail = 0.0;
+
+  task automatic sweep_after(realtime hold_time);
+    realtime release_at;
+    auto_req = 0;
+    fixed_wait = 0;
+    wait (!outstanding && !src_vld);
+    for (int phase = 0; phase < 17; phase++) begin
+      for (int gap = 0; gap < 10; gap++) begin
+        repeat (30) @(posedge src_clk);
+        do @(posedge src_clk); while ($realtime - PHASE_PERIOD * $floor($realtime / PHASE_PERIOD) != ISSUE_PHASE);
+        repeat (phase) @(posedge dst_clk);
+        #2 dst_arst_n = 1'b0;
+        #(hold_time) dst_arst_n = 1'b1;
+        release_at = $realtime;
+        repeat (gap) @(posedge src_clk);
+        #1 issue_req = 1;
+        wait (!issue_req);
+        @(posedge src_clk);
+        wait (!outstanding && !src_vld);
+        if (done_err) begin
+          if (done_edge_time > done_take_time) after_sent_failed++;
+          if (done_take_time - release_at > after_latest_fail)
+            after_latest_fail = done_take_time - release_at;
+          if (done_take_time - release_at > READY_TIME) begin
+            $error("request taken %0t after the release failed", done_take_time - release_at);
+            errors++;
+          end
+        end else begin
+          after_completed++;
+        end
+      end
+    end
+    repeat (50) @(posedge src_clk);
+    check_no_effect();
+    fixed_wait = -1;
+    auto_req = 1;
+  endtask
+
   initial begin
     #1 src_arst_n = 1'b0;
     dst_arst_n = 1'b0;
@@ -414,6 +463,16 @@ module tb_kkp_cdc_hs;
 
     // Destination reset at every destination cycle of a handshake, with the
     // request in the destination's synchronizer, executing, or acknowledged
+    // Short destination resets and a request soon after
+    sweep_after(4.0);
+    sweep_after(16.0);
+    sweep_after(40.0);
+    $display("after a reset: %0d completed, %0d sent and failed, latest failure taken %0t after the release",
+             after_completed, after_sent_failed, after_latest_fail);
+    if (after_completed == 0 || after_sent_failed == 0) begin
+      $error("after a reset: a request that completes and one sent that fails must both be reached");
+      errors++;
+    end
     sweep_cut(0, reached_class);
     sweep_cut(3, reached_class);
     $display("sweep: resets with the request crossing %0d, executing %0d, acknowledged %0d",

@@ -1284,10 +1284,10 @@ task automatic clk_reset_pulse();
   rst_n = 1;
 endtask
 
-// The clk side takes accesses again 8 clk plus 3 pclk cycles after the release
+// The clk side takes accesses again 3 clk plus 6 pclk cycles after the release
 task automatic wait_clk_ready();
-  repeat (10) @(posedge clk);
-  repeat (4) @(posedge pclk);
+  repeat (4) @(posedge clk);
+  repeat (7) @(posedge pclk);
 endtask
 
 task automatic zone_read_back(int index, output logic [255:0] entry);

@@ -1317,7 +1317,7 @@ module tb_kkp_top #(
     cov_reset.sample(2);
     $display("[tb] first APB access after the clk reset: %s",
              result == APB_OK ? "completed" : "PSLVERR");
-    // The clk side is ready within 8 clk and 3 pclk cycles, so one or two
+    // The clk side is ready within 3 clk and 6 pclk cycles, so one or two
     // retries are enough
     for (int retry = 0; retry < 3 && result == APB_SLVERR; retry++)
       apb_access(1'b0, KKP_R_ID, 32'h0, data, result);

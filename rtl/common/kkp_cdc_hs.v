@@ -9,7 +9,6 @@ module kkp_cdc_hs #(
 ) (
     // Source side
     input  wire             src_clk,
-    input  wire             src_arst_n,
     input  wire             src_rst_n,
     input  wire             src_vld,
     output wire             src_rdy,
@@ -50,9 +49,8 @@ module kkp_cdc_hs #(
   reg                armed_q;
   reg  [  RSP_W-1:0] rsp_q;
 
-  wire               lost_arst_n;
-  wire               lost_rst_n;
-  reg                lost_q;
+  wire               dst_rst_src_n;
+  wire               req_next;
 
   kkp_cdc_sync #(
       .WIDTH(3)
@@ -63,28 +61,17 @@ module kkp_cdc_hs #(
       .q    ({ack_src, hold_src, up_src})
   );
 
-  // Destination reset since the request was taken
-  // An acknowledge that left the destination just before its reset can reach
-  // the source ahead of the cleared armed state. The flag is set as the reset
-  // asserts, from the raw resets because the synchronized ones are flops, and
-  // turns that acknowledge into an error. Its release is synchronous to src_clk.
-  assign lost_arst_n = src_arst_n & dst_arst_n;
-
-  kkp_rst_sync u_lost_rst (
+  // Destination reset seen on the source clock, from the raw reset because
+  // the synchronized one is a flop that a random start can leave high
+  kkp_rst_sync u_dst_rst_src (
       .clk   (src_clk),
-      .arst_n(lost_arst_n),
-      .rst_n (lost_rst_n)
+      .arst_n(dst_arst_n),
+      .rst_n (dst_rst_src_n)
   );
 
-  always @(posedge src_clk or negedge lost_rst_n) begin
-    if (!lost_rst_n) begin
-      lost_q <= 1'b1;
-    end else if (src_vld && src_rdy) begin
-      lost_q <= 1'b0;
-    end
-  end
-
-  assign src_lost = lost_q;
+  // The flag falls asynchronously, so src_err and the bridge's pslverr can
+  // sample it as it changes. Either value is right for a reset at that edge.
+  assign src_lost = !dst_rst_src_n;
 
   // A source reset may leave a request in the destination's synchronizer.
   // The quiet count lets it arrive, and hold_src then shows it, before the
@@ -95,7 +82,6 @@ module kkp_cdc_hs #(
     if (!src_rst_n) begin
       src_state_q <= SRC_OFF;
       src_quiet_q <= {QUIET_W{1'b0}};
-      req_q       <= 1'b0;
       src_done    <= 1'b0;
       src_err     <= 1'b0;
     end else begin
@@ -111,7 +97,6 @@ module kkp_cdc_hs #(
         SRC_IDLE: begin
           if (src_vld && src_rdy) begin
             if (up_src) begin
-              req_q       <= 1'b1;
               src_state_q <= SRC_WAIT;
             end else begin
               src_done <= 1'b1;
@@ -121,18 +106,33 @@ module kkp_cdc_hs #(
         end
         default: begin
           if (!up_src) begin
-            req_q       <= 1'b0;
             src_done    <= 1'b1;
             src_err     <= 1'b1;
             src_state_q <= SRC_IDLE;
           end else if (ack_src) begin
-            req_q       <= 1'b0;
             src_done    <= 1'b1;
-            src_err     <= lost_q;
+            src_err     <= src_lost;
             src_state_q <= SRC_IDLE;
           end
         end
       endcase
+    end
+  end
+
+  // Request line
+  // A destination reset holds the line high until its release has crossed to
+  // the source, so the destination cannot arm while up_src still shows its
+  // state from before the reset. A request taken in that time is never
+  // started, and fails when the cleared armed state arrives. A source reset
+  // drops the line at its first edge, through the state held in SRC_OFF.
+  assign req_next = (src_state_q == SRC_IDLE) ? (src_vld && src_rdy && up_src) :
+      (src_state_q != SRC_OFF) && up_src && !ack_src;
+
+  always @(posedge src_clk or negedge dst_rst_src_n) begin
+    if (!dst_rst_src_n) begin
+      req_q <= 1'b1;
+    end else begin
+      req_q <= req_next;
     end
   end
 

@@ -13,6 +13,7 @@ module kkp_cdc_hs_chk #(
     input logic             src_err,
     input logic             src_lost,
     input logic [      1:0] src_state_q,
+    input logic             req_q,
     input logic             dst_clk,
     input logic             dst_arst_n,
     input logic             dst_rst_n,
@@ -49,9 +50,13 @@ module kkp_cdc_hs_chk #(
   assert property (@(posedge src_clk) src_started && !dst_arst_n |-> src_lost)
   else $error("kkp_cdc_hs: destination in reset without the lost flag");
 
-  a_lost_until_taken :
-  assert property (@(posedge src_clk) src_started && dst_resets != take_resets |-> src_lost)
-  else $error("kkp_cdc_hs: lost flag cleared with no request taken");
+  a_lost_after_release :
+  assert property (@(posedge src_clk) src_started && $rose(dst_arst_n) |-> src_lost)
+  else $error("kkp_cdc_hs: lost flag released before its synchronizer");
+
+  a_line_held :
+  assert property (@(posedge src_clk) src_started && src_lost |-> req_q)
+  else $error("kkp_cdc_hs: request line low while a destination reset is seen");
 
   a_err_after_reset :
   assert property (@(posedge src_clk) disable iff (!src_rst_n)
@@ -90,6 +95,7 @@ bind kkp_cdc_hs kkp_cdc_hs_chk #(
     .src_err    (src_err),
     .src_lost   (src_lost),
     .src_state_q(src_state_q),
+    .req_q      (req_q),
     .dst_clk    (dst_clk),
     .dst_arst_n (dst_arst_n),
     .dst_rst_n  (dst_rst_n),

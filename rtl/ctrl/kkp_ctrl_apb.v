@@ -63,7 +63,6 @@ module kkp_ctrl_apb (
       .RSP_W(33)
   ) u_hs (
       .src_clk   (pclk),
-      .src_arst_n(presetn),
       .src_rst_n (prst_n),
       .src_vld   (hs_vld),
       .src_rdy   (hs_rdy),

@@ -19,9 +19,9 @@ module kkp_ctrl_apb (
     /* verilator lint_off UNUSEDSIGNAL */  // APB4 protection is accepted and ignored
     input  wire [ 2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [31:0] prdata,
+    output wire [31:0] prdata,
     output wire        pready,
-    output reg         pslverr,
+    output wire        pslverr,
     // Channel side
     input  wire        clk,
     input  wire        arst_n,
@@ -39,6 +39,8 @@ module kkp_ctrl_apb (
   wire        prst_n;
   reg  [ 1:0] state_q;
   reg         pready_q;
+  reg         fail_q;
+  reg  [31:0] rdata_q;
   wire        hs_vld;
   wire        hs_rdy;
   wire        hs_done;
@@ -87,11 +89,10 @@ module kkp_ctrl_apb (
     if (!prst_n) begin
       state_q  <= APB_IDLE;
       pready_q <= 1'b0;
-      pslverr  <= 1'b0;
-      prdata   <= 32'd0;
+      fail_q   <= 1'b0;
+      rdata_q  <= 32'd0;
     end else begin
       pready_q <= 1'b0;
-      pslverr  <= 1'b0;
       case (state_q)
         APB_IDLE: begin
           if (hs_vld && hs_rdy) begin
@@ -102,8 +103,8 @@ module kkp_ctrl_apb (
           if (hs_done) begin
             state_q  <= APB_DONE;
             pready_q <= 1'b1;
-            pslverr  <= access_err;
-            prdata   <= access_err ? 32'd0 : hs_rsp[31:0];
+            fail_q   <= access_err;
+            rdata_q  <= hs_rsp[31:0];
           end
         end
         default: begin
@@ -112,6 +113,11 @@ module kkp_ctrl_apb (
       endcase
     end
   end
+
+  // hs_lost rises asynchronously, so fail_q is the only register that samples
+  // it, and pslverr and prdata are both formed from it to keep them in step.
+  assign pslverr = pready && fail_q;
+  assign prdata  = fail_q ? 32'd0 : rdata_q;
 
   // Ready is masked by the reset level, not only cleared at its edge, so it is
   // low during a reset that began with the synchronizer output already low.

@@ -124,6 +124,10 @@ module kkp_ctrl_chk (
       |-> pslverr && prdata == 32'd0)
   else $error("kkp_ctrl: access in flight at a clk reset completed without pslverr");
 
+  a_apb_err_zero :
+  assert property (@(posedge pclk) disable iff (!presetn) pready && pslverr |-> prdata == 32'd0)
+  else $error("kkp_ctrl: pslverr with read data");
+
   a_apb_ready_pulse :
   assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready)
   else $error("kkp_ctrl: pready longer than one cycle");

@@ -603,6 +603,32 @@ test accepts a single change from old to new at any offset, but no new entry
 before the access starts or earlier than 24 cycles after its setup edge (28
 ``clk`` cycles less the four in which the dispatch may follow the fall).
 
+APB handshake at a reset of clk
+===============================
+
+The clock-crossing handshake of the APB bridge is tested alone by
+``common_cdc``, with source and destination periods of 34 and 12 time units.
+Every completion is checked against the times of the destination resets. A
+completion without an error must have no reset between its take and the edge
+that registers it, and a request that failed must not have started after the
+last reset before its failure. The reset cases are listed in the following
+table.
+
+========================= ====================================================== ====================================
+Case                      Stimulus                                               Checks
+========================= ====================================================== ====================================
+Reset in a handshake      A destination reset 2 time units after each            The request fails, in every cycle.
+                          destination edge from the take to the completion,      Each cycle reached, and the request
+                          held 1 to 5 cycles, with the consumer answering at     in the synchronizer, executing and
+                          once and after 3 cycles                                acknowledged each reached
+Request after a short     A reset of 4, 16 or 40 time units at each of the 17    No failed request starts. A request
+reset                     destination phases, then a request issued 0 to 9       taken later than 3 destination plus
+                          source cycles after the release                        6 source cycles after the release
+                                                                                 completes. A completion and a
+                                                                                 request sent and then failed are
+                                                                                 both reached
+========================= ====================================================== ====================================
+
 Cover points
 ============
 

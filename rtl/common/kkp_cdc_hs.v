@@ -69,8 +69,8 @@ module kkp_cdc_hs #(
       .rst_n (dst_rst_src_n)
   );
 
-  // The flag falls asynchronously, so src_err and the bridge's pslverr can
-  // sample it as it changes. Either value is right for a reset at that edge.
+  // The flag rises asynchronously, so src_err and the bridge's error register
+  // can sample it as it changes. Either value is right for a reset at that edge.
   assign src_lost = !dst_rst_src_n;
 
   // A source reset may leave a request in the destination's synchronizer.

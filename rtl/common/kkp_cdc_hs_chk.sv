@@ -34,8 +34,8 @@ module kkp_cdc_hs_chk #(
   else $error("kkp_cdc_hs: source open in reset");
 
   // Destination resets since the last request was taken. A random start state
-  // can hold the flag's reset low with no edge, so it is set only at the first
-  // source edge, and the checks start at the second.
+  // can meet a raw reset that is low with no edge, so the flag and the line are
+  // set only at the first source edge, and the checks start at the second.
   logic src_started = 1'b0;
   always @(posedge src_clk) src_started <= 1'b1;
 

@@ -16,8 +16,10 @@ module kkp_cdc_hs #(
     output reg              src_done,
     output reg              src_err,
     output reg  [RSP_W-1:0] src_rsp,
+    output wire             src_lost,
     // Destination side
     input  wire             dst_clk,
+    input  wire             dst_arst_n,
     input  wire             dst_rst_n,
     output wire             dst_start,
     output wire [REQ_W-1:0] dst_data,
@@ -47,6 +49,9 @@ module kkp_cdc_hs #(
   reg                armed_q;
   reg  [  RSP_W-1:0] rsp_q;
 
+  wire               dst_rst_src_n;
+  wire               req_next;
+
   kkp_cdc_sync #(
       .WIDTH(3)
   ) u_sync_src (
@@ -55,6 +60,18 @@ module kkp_cdc_hs #(
       .d    ({ack_q, (busy_q | ack_q), armed_q}),
       .q    ({ack_src, hold_src, up_src})
   );
+
+  // Destination reset seen on the source clock, from the raw reset because
+  // the synchronized one is a flop that a random start can leave high
+  kkp_rst_sync u_dst_rst_src (
+      .clk   (src_clk),
+      .arst_n(dst_arst_n),
+      .rst_n (dst_rst_src_n)
+  );
+
+  // The flag rises asynchronously, so src_err and the bridge's error register
+  // can sample it as it changes. Either value is right for a reset at that edge.
+  assign src_lost = !dst_rst_src_n;
 
   // A source reset may leave a request in the destination's synchronizer.
   // The quiet count lets it arrive, and hold_src then shows it, before the
@@ -65,7 +82,6 @@ module kkp_cdc_hs #(
     if (!src_rst_n) begin
       src_state_q <= SRC_OFF;
       src_quiet_q <= {QUIET_W{1'b0}};
-      req_q       <= 1'b0;
       src_done    <= 1'b0;
       src_err     <= 1'b0;
     end else begin
@@ -81,7 +97,6 @@ module kkp_cdc_hs #(
         SRC_IDLE: begin
           if (src_vld && src_rdy) begin
             if (up_src) begin
-              req_q       <= 1'b1;
               src_state_q <= SRC_WAIT;
             end else begin
               src_done <= 1'b1;
@@ -91,17 +106,33 @@ module kkp_cdc_hs #(
         end
         default: begin
           if (!up_src) begin
-            req_q       <= 1'b0;
             src_done    <= 1'b1;
             src_err     <= 1'b1;
             src_state_q <= SRC_IDLE;
           end else if (ack_src) begin
-            req_q       <= 1'b0;
             src_done    <= 1'b1;
+            src_err     <= src_lost;
             src_state_q <= SRC_IDLE;
           end
         end
       endcase
+    end
+  end
+
+  // Request line
+  // A destination reset holds the line high until its release has crossed to
+  // the source, so the destination cannot arm while up_src still shows its
+  // state from before the reset. A request taken in that time is never
+  // started, and fails when the cleared armed state arrives. A source reset
+  // drops the line at its first edge, through the state held in SRC_OFF.
+  assign req_next = (src_state_q == SRC_IDLE) ? (src_vld && src_rdy && up_src) :
+      (src_state_q != SRC_OFF) && up_src && !ack_src;
+
+  always @(posedge src_clk or negedge dst_rst_src_n) begin
+    if (!dst_rst_src_n) begin
+      req_q <= 1'b1;
+    end else begin
+      req_q <= req_next;
     end
   end
 

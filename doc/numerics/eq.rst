@@ -170,7 +170,7 @@ command's samples are still in the front end's delay line.
 
 A cycle in which ``ctl_rd_gate`` is high, ``ctl_rd_gate`` was low in the
 previous cycle and ``ctl_rd_cmd_first`` is high pushes the command entry of that
-cycle's ``ctl_zone`` into a two-entry queue at the end of the cycle. The
+cycle's ``ctl_zone`` into the command queue at the end of the cycle. The
 previous gate is taken as low in the first cycle after reset. The entry holds:
 
 * ``seed[0][k] = ctl_zone[64+8k +: 8]`` and, in the large build,
@@ -189,13 +189,28 @@ loads from it, at the end of cycle ``t``:
 The FIR coefficients of the cycle with ``bd_sof`` and ``bd_sof_cmd`` (section on
 the FIR) are the popped entry's seeds. A push and a pop in the same cycle are
 both made, the pop taking the entry that was oldest before the push. The queue
-is empty after reset. A pop from an empty queue loads an all-zero entry, and a
-push into a full queue is dropped. Both are errors that the unit's checker
-asserts. A first fragment reaches the unit at most 96 cycles (large build) or
-144 cycles (small build) after its gate rises, so the queue covers a command
-whose first fragment is shorter than that and is followed at once by the next
-command. No three commands may have their first gates rise within one such
-span.
+is empty after reset. A pop from an empty queue loads an all-zero entry. A push
+finds room only when fewer than ``Q`` entries are held at the start of its
+cycle, whether or not an entry is popped in that cycle, and is dropped
+otherwise. Both are errors that the unit's checker asserts.
+
+The queue depth ``Q`` is given in the following table. The ``bd_sof`` of a
+command's first fragment comes ``DLY + 13`` cycles after its gate rises, where
+``DLY`` is the front end's delay line (Kokopu-RDC Numerics: Front End), or in a
+later cycle of the same fragment when timing recovery places its first baud
+beyond the first block. First gates rise at least five cycles apart, and a
+fragment whose ``bd_sof`` is late holds off the next gate by at least as long,
+so at most ``floor((DLY + 13) / 5) + 1`` entries are held at once, counting the
+cycle of a push and a pop.
+
+======== ===== ============= =====
+Build    DLY   ``DLY + 13``  Q
+======== ===== ============= =====
+Small    144   157           32
+Large    96    109           22
+======== ===== ============= =====
+
+The oldest entry is kept in a register, and the others in a FIFO behind it.
 
 Any LMS update that would apply at the end of cycle ``t`` is replaced by the
 load. Gradients from the decision stream cycles ``t-1`` to ``t+F+2`` are

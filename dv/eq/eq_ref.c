@@ -21,7 +21,7 @@ extern "C" {
 #define MSE_WIN   2048
 #define FRAC      10    /* accumulator bits below the tap and target LSBs */
 #define ACC_W     26
-#define QDEPTH    2
+#define QMAX      32    /* entries of the small build's command queue */
 
 typedef struct {
     int seed[MAXR][TAPS];
@@ -49,8 +49,8 @@ typedef struct {
 
     /* command entries taken at the first gate */
     int gate_q;
-    int qcount;
-    eq_entry_t q[QDEPTH];
+    int qcount, qdepth;
+    eq_entry_t q[QMAX];
     int q_overflow, q_underflow;
 
     /* outputs of the cycle */
@@ -169,6 +169,7 @@ void *eq_ref_new(int readers, int lanes)
     m->readers = readers;
     m->lanes = lanes;
     m->fir_lat = readers == 1 ? 1 : 2;
+    m->qdepth = lanes == 8 ? 22 : 32;
     m->discard_through = -100;
     return m;
 }
@@ -236,7 +237,10 @@ void eq_ref_finish(void *h)
     int push = m->gate && !m->gate_q && m->cmd_first;
     eq_entry_t head, in;
 
-    /* command entry queue: the pop takes the oldest entry before the push */
+    /* command entry queue: the pop takes the oldest entry before the push,
+     * and a push finds room only when fewer than qdepth entries are held at
+     * the start of the cycle */
+    int room = m->qcount < m->qdepth;
     memset(&head, 0, sizeof(head));
     if (load && m->qcount > 0)
         head = m->q[0];
@@ -248,7 +252,7 @@ void eq_ref_finish(void *h)
         m->qcount--;
     }
     if (push) {
-        if (m->qcount < QDEPTH) m->q[m->qcount++] = in;
+        if (room) m->q[m->qcount++] = in;
         else m->q_overflow++;
     }
     m->gate_q = m->gate;

@@ -1,3 +1,5 @@
+-F ../../rtl/common/files.f
+-F ../../rtl/common/chk.f
 -F ../../rtl/eq/files.f
 -F ../../rtl/eq/chk.f
 -F ../../rtl/ldet/files.f

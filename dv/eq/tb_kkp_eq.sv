@@ -75,6 +75,12 @@ module tb_kkp_eq_core #(
   // ---------------------------------------------------------------------------
   localparam int LAG = READERS == 1 ? 4 : 5;
 
+  // Gate to baud stream through the front end's delay line and timing
+  // recovery, and the command queue depth that it needs
+  localparam int DLY = 384 / LANES + 48;
+  localparam int GATE_TO_BAUD = DLY + 13;
+  localparam int CMD_DEPTH = GATE_TO_BAUD / 5 + 1;
+
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
   logic [                 3:0] bd_cnt = '0;
@@ -166,6 +172,12 @@ module tb_kkp_eq_core #(
   int           gate_low;
   int           cmd_planned;
   int           queue_peak;
+  // Bursts of short fragments, each due exactly as late as the front end
+  // and timing recovery can make it
+  bit           burst_mode;
+  int           burst_left;
+  bit           burst_all_cmd;
+  int           bursts_full;
   // Target convergence: decisions through a known target, wrong seed
   bit           target_mode;
   int           true_g     [3];
@@ -240,6 +252,32 @@ module tb_kkp_eq_core #(
     end
   endtask
 
+  // Burst gates: high for one cycle and low for four, so first gates rise
+  // five cycles apart, with pauses between the bursts
+  task automatic drive_gate_burst();
+    if (ctl_rd_gate) begin
+      ctl_rd_gate = 1'b0;
+      gate_low = (burst_left > 0) ? 3 : rnd(40, 300);
+    end else if (gate_low > 0) begin
+      gate_low--;
+    end else begin
+      plan_t p;
+      if (burst_left == 0) begin
+        burst_left = rnd(CMD_DEPTH - 2, CMD_DEPTH + 12);
+        burst_all_cmd = ($urandom % 2) == 0;
+      end
+      burst_left--;
+      ctl_rd_gate = 1'b1;
+      p.cmd = burst_all_cmd || ($urandom % 4) != 0;
+      p.due = cycles + GATE_TO_BAUD;
+      ctl_rd_cmd_first = p.cmd;
+      if (p.cmd) cmd_planned++;
+      if (cmd_planned > queue_peak) queue_peak = cmd_planned;
+      if (cmd_planned == CMD_DEPTH) bursts_full++;
+      plans.push_back(p);
+    end
+  endtask
+
   // Drive one cycle of inputs and feed the model
   task automatic drive_cycle();
     int cnt;
@@ -247,14 +285,15 @@ module tb_kkp_eq_core #(
     bd_sof     = 1'b0;
     bd_sof_cmd = 1'b0;
     bd_eof     = 1'b0;
-    drive_gate();
+    if (burst_mode) drive_gate_burst();
+    else drive_gate();
     if (!in_frag) begin
       if (gap_left > 0) begin
         gap_left--;
       end else if (plans.size() > 0 && plans[0].due <= cycles) begin
         in_frag    = 1'b1;
         first_baud = 1'b1;
-        frag_left  = target_mode ? 3000 : rnd(20, 900);
+        frag_left  = target_mode ? 3000 : burst_mode ? rnd(1, LANES) : rnd(20, 900);
         amp        = (rnd(0, 2) == 0) ? 512 : ((rnd(0, 1) != 0) ? 200 : 60);
         era_rate   = (rnd(0, 3) == 0 && !target_mode) ? 20 : 0;
         if (($urandom % 8) == 0) new_gain();
@@ -263,6 +302,8 @@ module tb_kkp_eq_core #(
     if (in_frag) begin
       cnt = target_mode ? LANES : (first_baud || ($urandom % 6) != 0) ? rnd(1, LANES) : 0;
       if (cnt > frag_left) cnt = frag_left;
+      // a burst fragment is a single cycle, so the next one starts when due
+      if (burst_mode) frag_left = cnt;
       if (first_baud && cnt > 0) begin
         bd_sof = 1'b1;
         bd_sof_cmd = plans[0].cmd;
@@ -274,7 +315,7 @@ module tb_kkp_eq_core #(
       if (frag_left == 0) begin
         bd_eof   = 1'b1;
         in_frag  = 1'b0;
-        gap_left = (rnd(0, 3) == 0) ? 0 : rnd(1, 12);
+        gap_left = (rnd(0, 3) == 0 || burst_mode) ? 0 : rnd(1, 12);
       end
     end
     if (bd_sof_cmd) begin
@@ -282,7 +323,9 @@ module tb_kkp_eq_core #(
       if (dut.u_cmdq.head_freeze) frozen_loads++;
     end
     // the zone may change at any time, it is read only at a command's first gate
-    if (!target_mode && (($urandom % 200) == 0 || bd_sof_cmd && ($urandom % 2) == 0)) new_zone();
+    if (!target_mode && (($urandom % 200) == 0 || bd_sof_cmd && ($urandom % 2) == 0 ||
+                         burst_mode && ($urandom % 2) == 0))
+      new_zone();
 
     bd_cnt = 4'(cnt);
     cnt_seen[cnt]++;
@@ -377,6 +420,7 @@ module tb_kkp_eq_core #(
     ctl_rd_gate = 1'b0;
     ctl_rd_cmd_first = 1'b0;
     gate_low = 0;
+    burst_left = 0;
     for (int d = 0; d < LAG; d++) begin
       dly_cnt[d] = '0;
       dly_sof[d] = 1'b0;
@@ -392,6 +436,7 @@ module tb_kkp_eq_core #(
     int reset_at;
     if (!$value$plusargs("cycles=%d", total)) total = 20000;
     target_mode = $test$plusargs("target");
+    burst_mode = $test$plusargs("burst");
     true_g = '{32, 22, -6};
     reset_at = target_mode ? total + 1 : total / 2 + rnd(0, 100);
     new_zone();
@@ -449,6 +494,11 @@ module tb_kkp_eq_core #(
       errors++;
       $error("too little checked: lanes %0d, mse %0d, loads %0d, frozen %0d", lanes_checked,
              mse_reports, loads, frozen_loads);
+    end
+    if (burst_mode && (queue_peak != CMD_DEPTH || bursts_full < 3)) begin
+      errors++;
+      $error("bursts reached %0d waiting command starts (%0d times at %0d), expected %0d at least three times",
+             queue_peak, bursts_full, CMD_DEPTH, CMD_DEPTH);
     end
     $display(
         "eq R%0d L%0d: %0d cycles, %0d checks, %0d lanes, %0d mse reports, %0d loads (%0d frozen), %0d command starts waiting at most",

@@ -18,6 +18,24 @@ eq_small_C    := dv/eq/eq_ref.c
 eq_small_ARGS := +cycles=20000
 eq_small_SEED := 2
 
+# Bursts of one-cycle fragments whose first gates rise five cycles apart,
+# each reaching the baud stream as late as the read path allows
+TESTS += eq_burst_large
+eq_burst_large_F    := dv/eq/eq.f
+eq_burst_large_TOP  := tb_kkp_eq_large
+eq_burst_large_DUT  := kkp_eq
+eq_burst_large_C    := dv/eq/eq_ref.c
+eq_burst_large_ARGS := +cycles=20000 +burst
+eq_burst_large_SEED := 12
+
+TESTS += eq_burst_small
+eq_burst_small_F    := dv/eq/eq.f
+eq_burst_small_TOP  := tb_kkp_eq_small
+eq_burst_small_DUT  := kkp_eq
+eq_burst_small_C    := dv/eq/eq_ref.c
+eq_burst_small_ARGS := +cycles=20000 +burst
+eq_burst_small_SEED := 13
+
 TESTS += eqdet_loop_large
 eqdet_loop_large_F    := dv/eq/eqdet_loop.f
 eqdet_loop_large_TOP  := tb_kkp_eqdet_loop_large

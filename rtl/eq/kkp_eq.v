@@ -54,6 +54,16 @@ module kkp_eq #(
   // A single reader's FIR sums in the cycle of its products
   localparam integer FIR_STAGES = (READERS == 1) ? 1 : 2;
 
+  // ---------------------------------------------------------------------------
+  // Command queue depth
+  // ---------------------------------------------------------------------------
+  // A command's entry waits from its first gate to its first baud, DLY + 13
+  // cycles, and first gates are at least five cycles apart.
+  localparam integer DLY = KKP_DLY_SAMPLES / LANES + KKP_DLY_EXTRA;
+  localparam integer GATE_TO_BAUD = DLY + 13;
+  localparam integer CMD_DEPTH = GATE_TO_BAUD / 5 + 1;
+  localparam integer CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
+
   wire                       load_now = bd_sof & bd_sof_cmd;
   wire [READERS*TAPS*CW-1:0] lms_coef;
   wire [               23:0] lms_tgt;
@@ -66,11 +76,14 @@ module kkp_eq #(
   wire                       cmd_freeze;
   /* verilator lint_off UNUSEDSIGNAL */  // queue state for the bound checker
   wire                       cmd_push;
-  wire [                1:0] cmd_count;
+  wire                       cmd_drop;
+  wire                       cmd_head_vld;
+  wire [    CMD_COUNT_W-1:0] cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kkp_eq_cmdq #(
-      .READERS(READERS)
+      .READERS(READERS),
+      .DEPTH  (CMD_DEPTH)
   ) u_cmdq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -82,6 +95,8 @@ module kkp_eq #(
       .head_tgt        (cmd_tgt),
       .head_freeze     (cmd_freeze),
       .push            (cmd_push),
+      .drop            (cmd_drop),
+      .head_vld        (cmd_head_vld),
       .count           (cmd_count)
   );
 

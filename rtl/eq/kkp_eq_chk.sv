@@ -5,7 +5,8 @@
 module kkp_eq_chk #(
     parameter int READERS    = 2,
     parameter int LANES      = 8,
-    parameter int FIR_STAGES = 2
+    parameter int FIR_STAGES = 2,
+    parameter int CMD_DEPTH  = 22
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -23,7 +24,9 @@ module kkp_eq_chk #(
     input logic [23:0] eq_tgt,
     input logic        eq_mse_vld,
     input logic        cmd_push,
-    input logic [ 1:0] cmd_count
+    input logic        cmd_drop,
+    input logic        cmd_head_vld,
+    input logic [$clog2(CMD_DEPTH+1)-1:0] cmd_count
 );
 
   // cycles since reset, saturating, for the fixed-latency checks
@@ -96,17 +99,22 @@ module kkp_eq_chk #(
   // Command entry queue
   // ---------------------------------------------------------------------------
   a_cmd_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= 2'd2)
-  else $error("kkp_eq: command queue count above two");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= CMD_DEPTH)
+  else $error("kkp_eq: command queue count above its depth");
 
   a_cmd_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_push && cmd_count == 2'd2 |->
-                   bd_sof && bd_sof_cmd)
-  else $error("kkp_eq: command entry pushed into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> !cmd_drop)
+  else $error("kkp_eq: command entry dropped by a full queue");
 
   a_cmd_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) bd_sof && bd_sof_cmd |-> cmd_count != 2'd0)
-  else $error("kkp_eq: command load with no entry queued");
+  assert property (@(posedge clk) disable iff (!rst_n) bd_sof && bd_sof_cmd |-> cmd_head_vld)
+  else $error("kkp_eq: command load with no entry at the head");
+
+  // An entry waits in the FIFO only behind the head
+  a_cmd_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count != 0 |-> cmd_head_vld ||
+                   $past(cmd_head_vld))
+  else $error("kkp_eq: command queue head empty with entries behind it");
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -119,7 +127,8 @@ endmodule
 bind kkp_eq kkp_eq_chk #(
     .READERS   (READERS),
     .LANES     (LANES),
-    .FIR_STAGES(FIR_STAGES)
+    .FIR_STAGES(FIR_STAGES),
+    .CMD_DEPTH (CMD_DEPTH)
 ) u_kkp_eq_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -136,6 +145,8 @@ bind kkp_eq kkp_eq_chk #(
     .eq_eof    (eq_eof),
     .eq_tgt    (eq_tgt),
     .eq_mse_vld(eq_mse_vld),
-    .cmd_push  (cmd_push),
-    .cmd_count (cmd_count)
+    .cmd_push    (cmd_push),
+    .cmd_drop    (cmd_drop),
+    .cmd_head_vld(cmd_head_vld),
+    .cmd_count   (cmd_count)
 );

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module kkp_eq_cmdq #(
-    parameter integer READERS = 2
+    parameter integer READERS = 2,
+    parameter integer DEPTH   = 22
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,15 +25,19 @@ module kkp_eq_cmdq #(
     output wire                  head_freeze,
 
     // queue state, for the checker
-    output wire push,
-    output reg [1:0] count
+    output wire                       push,
+    output wire                       drop,
+    output wire                       head_vld,
+    output wire [$clog2(DEPTH+1)-1:0] count
 );
 
   `include "kkp_regs.vh"
 
   localparam integer SEED_W = READERS * 96;
   localparam integer ENTRY_W = SEED_W + 25;
-  localparam [1:0] FULL = 2'd2;
+  localparam integer REST = DEPTH - 1;
+  localparam integer COUNT_W = $clog2(DEPTH + 1);
+  localparam integer REST_W = $clog2(REST + 1);
 
   // ---------------------------------------------------------------------------
   // Entry of a command's first gate
@@ -58,53 +63,77 @@ module kkp_eq_cmdq #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Two entries, oldest in entry 0
+  // Oldest entry in a register, the rest in a FIFO
   // ---------------------------------------------------------------------------
-  reg  [ENTRY_W-1:0] entry0;
-  reg  [ENTRY_W-1:0] entry1;
-  wire               has0 = (count != 2'd0);
-  wire               take = pop & has0;
+  reg  [ENTRY_W-1:0] head_q;
+  reg                head_vld_q;
+  wire               take = pop & head_vld_q;
+  wire               head_open = ~head_vld_q | take;
+
+  wire               rest_in_rdy;
+  wire               rest_out_vld;
+  wire [ENTRY_W-1:0] rest_out;
+  wire [ REST_W-1:0] rest_level;
+  wire               rest_empty = (rest_level == {REST_W{1'b0}});
+
+  // The head refills from the FIFO, or takes the push directly when nothing
+  // older waits. Entries still on their way through the FIFO's RAM count in
+  // its level, so the order holds.
+  wire               refill = head_open & rest_out_vld;
+  wire               direct = head_open & rest_empty & push;
+  wire               rest_push = push & ~direct;
+
+  kkp_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(REST)
+  ) u_rest (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_vld  (rest_push),
+      .in_rdy  (rest_in_rdy),
+      .in_data (entry_in),
+      .out_vld (rest_out_vld),
+      .out_rdy (refill),
+      .out_data(rest_out),
+      .level   (rest_level)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gate_q <= 1'b0;
-      count  <= 2'd0;
+      gate_q     <= 1'b0;
+      head_vld_q <= 1'b0;
     end else begin
-      gate_q <= ctl_rd_gate;
-      case ({
-        push && (count != FULL || take), take
-      })
-        2'b10:   count <= count + 2'd1;
-        2'b01:   count <= count - 2'd1;
-        default: count <= count;
-      endcase
+      gate_q     <= ctl_rd_gate;
+      head_vld_q <= refill | direct | (head_vld_q & ~take);
     end
   end
 
-  // A push into a full queue is dropped unless a pop frees entry 1 in the
-  // same cycle, and a pop from an empty queue leaves it empty.
   always @(posedge clk) begin
-    case (count)
-      2'd0: begin
-        if (push) entry0 <= entry_in;
-      end
-      2'd1: begin
-        if (take && push) entry0 <= entry_in;
-        else if (push) entry1 <= entry_in;
-      end
-      default: begin
-        if (take) begin
-          entry0 <= entry1;
-          if (push) entry1 <= entry_in;
-        end
-      end
-    endcase
+    if (refill) begin
+      head_q <= rest_out;
+    end else if (direct) begin
+      head_q <= entry_in;
+    end
   end
 
-  wire [ENTRY_W-1:0] head = has0 ? entry0 : {ENTRY_W{1'b0}};
+  // A pop from an empty queue loads an all-zero entry
+  wire [ENTRY_W-1:0] head = head_vld_q ? head_q : {ENTRY_W{1'b0}};
 
   assign head_seed   = head[SEED_W-1:0];
   assign head_tgt    = head[SEED_W+:24];
   assign head_freeze = head[ENTRY_W-1];
+
+  assign head_vld    = head_vld_q;
+
+  generate
+    if (COUNT_W > REST_W) begin : g_count_wide
+      assign count = {{(COUNT_W - 1) {1'b0}}, head_vld_q} +
+          {{(COUNT_W - REST_W) {1'b0}}, rest_level};
+    end else begin : g_count_same
+      assign count = {{(COUNT_W - 1) {1'b0}}, head_vld_q} + rest_level;
+    end
+  endgenerate
+
+  assign drop        = rest_push & ~rest_in_rdy;
 
 endmodule

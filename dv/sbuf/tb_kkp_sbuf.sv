@@ -17,13 +17,15 @@ module tb_kkp_sbuf;
 `endif
 
   localparam int CW = 36864;
-  localparam int MAXS = 48;
-  localparam int MAXF = 96;
+  localparam int MAXS = 224;
+  localparam int MAXF = 256;
   localparam int SD_LAT = (LANES == 8) ? 128 : 148;  // soft-detector latency
   localparam int DL_LEN = 256;
   localparam int Z = 384;
   localparam int INFO = 86;
   localparam int REL_TIME = 520;
+  // slotless sectors that do not merge, two more than the release queue holds
+  localparam int CTL_RUNS = 34;
   // lag of the last packed group behind the last sample, allowed in the deadline
   localparam int PATH_LAG = 2 * 192 / LANES + 48 + 48;
   // worst-case pass lengths of the scheduler, from the cycle counts of the
@@ -279,6 +281,8 @@ module tb_kkp_sbuf;
     bit        rel_done;
     int        mirrored;
     int        cap_cols;
+    // bauds of a fragment cut in its preamble, one packed group
+    int        short_len;
   } sector_t;
 
   sector_t                sect   [MAXS];
@@ -330,6 +334,7 @@ module tb_kkp_sbuf;
 
   function automatic int new_sector(input int kind);
     int s;
+    if (nsect == MAXS) $fatal(1, "more than %0d sectors planned", MAXS);
     s                 = nsect++;
     sect[s]           = '{default: 0};
     sect[s].kind      = kind;
@@ -429,7 +434,7 @@ module tb_kkp_sbuf;
     sect[s].aborted = 1;
     sect[s].pre_wait = -2;
     // slotless sectors that do not merge, enough to fill the release queue
-    for (int k = 0; k < 18; k++) begin
+    for (int k = 0; k < CTL_RUNS; k++) begin
       s = new_sector(K_NOCAP);
       if (k % 2 == 0) sect[s].aborted = 1;
       else sect[s].illegal = 1;
@@ -1892,6 +1897,185 @@ module tb_kkp_sbuf;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Runs of fragments cut in their preambles
+  // ---------------------------------------------------------------------------
+  // The control unit offers a fragment's descriptor in the cycle its gate
+  // reaches the read path, and the fragment's packed group follows through
+  // the delay line, timing recovery, the equalizer, the loop detector and the
+  // gearbox.
+  localparam int DESC_TO_PK = (LANES == 8) ? 96 + 18 + 2 : 144 + 18 + 1;
+  localparam int OUTSTANDING = 8;
+
+  typedef struct {
+    int s;
+    int at;
+    bit frag;
+  } plan_desc_t;
+
+  plan_desc_t plan_q   [$];
+  int         pk_s     [$];
+  int         pk_at    [$];
+  int         life_q   [$];
+  int         cmd_last [$];
+  int         frag_peak;
+  int         entry_peak;
+  int         cut_frags;
+
+  // one packed group, cut in the preamble, with its sync failure two cycles
+  // later as the sync-mark detector reports it
+  task automatic burst_group(input int s);
+    int                   len;
+    int                   fid;
+    int                   q;
+    bit                   dropped;
+    sdrec_t               r;
+    bit     [LANES*8-1:0] smp;
+    bit     [  LANES-1:0] era;
+    bit     [LANES*9-1:0] half;
+
+    dropped = !sect[s].slotted;
+    len = sect[s].short_len;
+    if (!dropped) sect[s].stored[0] = len;
+    if (nfrag == MAXF) $fatal(1, "more than %0d fragments planned", MAXF);
+    fid = nfrag++;
+    frag[fid] = '{sid: dropped ? -1 : s, f: 0, n: CW, p: 0, a: sect[s].lead[0] + 160,
+                  outc: OUT_FAIL, out_cycle: cyc + 2};
+    r = '{default: 0};
+    r.vld = 1;
+    r.cnt = len;
+    r.sof = 1;
+    r.eof = 1;
+    r.fid = fid;
+    r.b0 = 0;
+    smp = '0;
+    era = $urandom;
+    half = '0;
+    for (int l = 0; l < LANES; l++) begin
+      smp[l*8+:8] = $urandom;
+      r.llr[l*6+:6] = (l < len) ? (rec_bit(s, 0, l, q) ? 6'd9 : -6'sd9) : 6'($urandom);
+      if (l < len) half[l*9+:9] = {era[l], smp[l*8+:8]};
+    end
+    if (!dropped) begin
+      exp_smp[s][0] = {{(LANES * 9) {1'b0}}, half};
+      sect[s].eof_cyc = cyc;
+      set_deadline(s, longint'(cyc) + 3 + 3 * sect[s].sectime - REL_TIME - PATH_LAG);
+    end
+    sm_at.push_back(cyc + 2);
+    sm_kind.push_back(OUT_FAIL);
+    sm_idx.push_back(0);
+    cycle(1, 4'(len), smp, era, 1'b1, 1'b1, r, hash32(sect[s].lba, 77));
+  endtask
+
+  // a read of cut sectors, five cycles apart from gate to gate, then an
+  // abort of the sectors left; returns the cycle of its last descriptor
+  function automatic int plan_command(input int start, input int cut, input int aborted);
+    int s;
+    int at;
+    at = start;
+    next_lba += 1000;
+    for (int k = 0; k < cut; k++) begin
+      s = new_sector(K_CAP);
+      sect[s].outc[0] = OUT_FAIL;
+      sect[s].short_len = $urandom_range(1, LANES);
+      at = start + 5 * k;
+      plan_q.push_back('{s: s, at: at, frag: 1});
+      pk_s.push_back(s);
+      pk_at.push_back(at + DESC_TO_PK);
+      cut_frags++;
+    end
+    for (int k = 0; k < aborted; k++) begin
+      s = new_sector(K_NOCAP);
+      sect[s].aborted = 1;
+      at++;
+      plan_q.push_back('{s: s, at: at, frag: 0});
+    end
+    cmd_last.push_back(s);
+    return at;
+  endfunction
+
+  // release entries the sectors waiting for release need at least: slotless
+  // sectors merge only with equal flags and consecutive addresses
+  function automatic int entries_needed();
+    int n;
+    int a;
+    int b;
+    n = 0;
+    for (int k = 0; k < rel_order.size(); k++) begin
+      a = rel_order[k];
+      if (k > 0) begin
+        b = rel_order[k-1];
+        if (!sect[a].slotted && !sect[b].slotted && sect[a].aborted == sect[b].aborted &&
+            sect[a].illegal == sect[b].illegal && sect[a].overrun == sect[b].overrun &&
+            sect[a].lba == sect[b].lba + 1)
+          continue;
+      end
+      n++;
+    end
+    return n;
+  endfunction
+
+  task automatic run_burst(input int long_run, input int commands);
+    int next_at;
+    int left;
+    int open;
+    next_at = cyc + 10;
+    left    = commands;
+    void'(plan_command(next_at, long_run, 0));
+    next_at += 5 * long_run;
+    while (left > 0 || plan_q.size() > 0 || pk_s.size() > 0 || ctl_fd_vld) begin
+      // a new command while fewer than eight are outstanding
+      open = 0;
+      foreach (cmd_last[k]) if (!sect[cmd_last[k]].rel_done) open++;
+      if (left > 0 && open < OUTSTANDING && int'(cyc) >= next_at) begin
+        next_at = plan_command(cyc + 4, $urandom_range(1, 6), $urandom_range(1, 3)) + 6;
+        left--;
+      end
+
+      // descriptors in order, each held until taken
+      if (ctl_fd_vld && fd_taken) begin
+        ctl_fd_vld  = 0;
+        ctl_fd_data = $urandom;
+      end
+      if (!ctl_fd_vld && plan_q.size() > 0 && plan_q[0].at <= int'(cyc)) begin
+        plan_desc_t d;
+        d = plan_q.pop_front();
+        ctl_fd_vld  = 1;
+        ctl_fd_data = descriptor(d.s, 0, !d.frag);
+        fd_sid.push_back(d.s);
+        fd_first.push_back(d.frag ? 1 : 2);
+        fd_taken = 0;
+        if (d.frag) life_q.push_back(d.at + DESC_TO_PK + SD_LAT + 1);
+      end
+
+      // the control unit's descriptor queue holds four
+      begin
+        int waiting;
+        waiting = ctl_fd_vld ? 1 : 0;
+        foreach (plan_q[k]) if (plan_q[k].at <= int'(cyc)) waiting++;
+        if (waiting > 4) fail($sformatf("%0d descriptors wait for the sector buffer", waiting));
+      end
+
+      // fragments from their descriptor to their last LLR group
+      while (life_q.size() > 0 && life_q[0] < int'(cyc)) void'(life_q.pop_front());
+      if (life_q.size() > frag_peak) frag_peak = life_q.size();
+      if (entries_needed() > entry_peak) entry_peak = entries_needed();
+
+      if (pk_s.size() > 0 && pk_at[0] == int'(cyc)) begin
+        int s;
+        s = pk_s.pop_front();
+        void'(pk_at.pop_front());
+        foreach (fd_sid[k]) if (fd_sid[k] == s) fail($sformatf("sector %0d packed before its descriptor was taken", s));
+        burst_group(s);
+      end else begin
+        idle_cycle();
+      end
+    end
+    ctl_fd_vld = 0;
+    repeat (SD_LAT + 8) idle_cycle();
+    if (sm_at.size() != 0) fail("sync events left undriven");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
   task automatic reset_tb_state();
@@ -2000,7 +2184,7 @@ module tb_kkp_sbuf;
         // fill the release queue: read data held until descriptors are held off
         hold_rdata = 1;
         fork
-          run_plan(13, 31);
+          run_plan(13, 13 + CTL_RUNS);
           begin
             int held;
             held = 0;
@@ -2012,8 +2196,8 @@ module tb_kkp_sbuf;
             hold_rdata = 0;
           end
         join
-        wait_released(31);
-        hold_for_overrun(31);
+        wait_released(13 + CTL_RUNS);
+        hold_for_overrun(13 + CTL_RUNS);
         wait_released(nsect);
         begin
           int overruns;
@@ -2150,6 +2334,22 @@ module tb_kkp_sbuf;
         if (!sect[k].owner || !sect[k].updated || !sect[a].used || sect[a].reads_at != 1)
           fail("the read after reset was not kept alone and combined");
         else checks++;
+      end
+      "burst": begin
+        int need;
+        rdy_pct = 100;
+        run_burst(72, 18);
+        wait_released(nsect);
+        // the run must hold as many fragments as the read path can have in
+        // flight, and the commands after it more release entries than
+        // sixteen
+        need = (DESC_TO_PK + SD_LAT) / 5 + 1;
+        $display("MEASURED sbuf_burst_fragments %0d %0d", frag_peak, need);
+        $display("MEASURED sbuf_burst_release_entries %0d -", entry_peak);
+        if (frag_peak < need)
+          fail($sformatf("%0d fragments in flight at most, %0d needed", frag_peak, need));
+        if (entry_peak <= 16)
+          fail($sformatf("%0d release entries needed at most, more than 16 wanted", entry_peak));
       end
       default: fail({"unknown scenario ", scenario});
     endcase

@@ -119,6 +119,21 @@ sbuf_avg_reset_small_DUT  := kkp_sbuf
 sbuf_avg_reset_small_ARGS := +scenario=avg_reset +cycles=800000
 sbuf_avg_reset_small_SEED := 1
 
+# runs of fragments cut in their preambles, five cycles apart
+TESTS += sbuf_burst_large
+sbuf_burst_large_F    := dv/sbuf/sbuf_large.f
+sbuf_burst_large_TOP  := tb_kkp_sbuf
+sbuf_burst_large_DUT  := kkp_sbuf
+sbuf_burst_large_ARGS := +scenario=burst +cycles=400000
+sbuf_burst_large_SEED := 1
+
+TESTS += sbuf_burst_small
+sbuf_burst_small_F    := dv/sbuf/sbuf_small.f
+sbuf_burst_small_TOP  := tb_kkp_sbuf
+sbuf_burst_small_DUT  := kkp_sbuf
+sbuf_burst_small_ARGS := +scenario=burst +cycles=400000
+sbuf_burst_small_SEED := 1
+
 # iterative detector feed
 include dv/sbuf/itd_tests.mk
 

@@ -65,10 +65,14 @@ module kkp_sbuf_intake #(
   // Fragment queue entry: {close, drop, slot[1:0], second, last, split, sb[12:0]}
   // ------------------------------------------------------------------------
   localparam integer FQ_W = 20;
-  localparam integer FQ_DEPTH = 8;
-  localparam integer FQ_PW = 3;
-  localparam integer OQ_DEPTH = 16;
-  localparam integer OQ_PW = 4;
+
+  // Fragments may start five cycles apart and stay from their descriptor to
+  // their last LLR group, up to 63 at once. Eight outstanding commands need
+  // at most 26 release entries.
+  localparam integer FQ_PW = 6;
+  localparam integer FQ_DEPTH = 1 << FQ_PW;
+  localparam integer OQ_PW = 5;
+  localparam integer OQ_DEPTH = 1 << OQ_PW;
   localparam [8:0] RUN_MAX = 9'd511;
   localparam integer ST_SHIFT = 22 + $clog2(LANES);
 

@@ -2,15 +2,19 @@
 // kkp_sbuf_intake_chk.sv : intake queue assertions
 // ============================================================================
 
-module kkp_sbuf_intake_chk (
+module kkp_sbuf_intake_chk #(
+    parameter int FQ_DEPTH = 64,
+    parameter int OQ_DEPTH = 32
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        fq_push,
     input logic        fq_full,
-    input logic [ 3:0] fq_used,
+    input logic        fq_wait,
+    input logic [$clog2(FQ_DEPTH):0] fq_used,
     input logic        oq_pop,
     input logic        oq_vld,
-    input logic [ 4:0] oq_used,
+    input logic [$clog2(OQ_DEPTH):0] oq_used,
     input logic        oq_lock,
     input logic        accept,
     input logic        need_oq,
@@ -42,8 +46,13 @@ module kkp_sbuf_intake_chk (
   else $error("kkp_sbuf_intake: fragment queue overflow");
 
   a_fq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_used <= 8)
+  assert property (@(posedge clk) disable iff (!rst_n) fq_used <= FQ_DEPTH)
   else $error("kkp_sbuf_intake: fragment queue pointers apart by more than its depth");
+
+  // The control unit's descriptor queue needs every descriptor taken soon
+  a_fq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !fq_wait)
+  else $error("kkp_sbuf_intake: descriptor held by a full fragment queue");
 
   a_oq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -51,7 +60,7 @@ module kkp_sbuf_intake_chk (
   else $error("kkp_sbuf_intake: release queue overflow");
 
   a_oq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_used <= 16)
+  assert property (@(posedge clk) disable iff (!rst_n) oq_used <= OQ_DEPTH)
   else $error("kkp_sbuf_intake: release queue pointers apart by more than its depth");
 
   a_oq_pop :
@@ -66,11 +75,15 @@ module kkp_sbuf_intake_chk (
 
 endmodule
 
-bind kkp_sbuf_intake kkp_sbuf_intake_chk u_kkp_sbuf_intake_chk (
+bind kkp_sbuf_intake kkp_sbuf_intake_chk #(
+    .FQ_DEPTH(FQ_DEPTH),
+    .OQ_DEPTH(OQ_DEPTH)
+) u_kkp_sbuf_intake_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .fq_push      (fq_push),
     .fq_full      (fq_full),
+    .fq_wait      (hd_vld && fq_full && (need_fq || close_first)),
     .fq_used      (fq_used),
     .oq_pop       (oq_pop),
     .oq_vld       (oq_vld),

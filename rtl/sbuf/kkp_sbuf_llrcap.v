@@ -58,18 +58,21 @@ module kkp_sbuf_llrcap #(
   localparam integer LLR_W = 6;
   localparam integer LANE_SH = (LANES == 8) ? 3 : 2;
   localparam integer CHUNKS = 384 / LANES;
-  localparam integer SQ_DEPTH = 4;
+  // Outcomes wait from the sync-mark detector to the fragment's last LLR
+  // group, about LAT cycles, and fragments may end five cycles apart.
+  localparam integer SQ_PW = 5;
+  localparam integer SQ_DEPTH = 1 << SQ_PW;
   localparam [17:0] SM2_AT = 18'd1024;
   localparam [17:0] SM2_END = 18'd1056;
 
   // ------------------------------------------------------------------------
   // Sync outcome queue: {fail, rec, idx}
   // ------------------------------------------------------------------------
-  reg  [17:0] sq_mem                        [0:SQ_DEPTH-1];
-  reg  [ 2:0] sq_wp;
-  reg  [ 2:0] sq_rp;
-  wire        sq_vld = (sq_wp != sq_rp);
-  wire [17:0] sq_head = sq_mem[sq_rp[1:0]];
+  reg  [   17:0] sq_mem                        [0:SQ_DEPTH-1];
+  reg  [SQ_PW:0] sq_wp;
+  reg  [SQ_PW:0] sq_rp;
+  wire           sq_vld = (sq_wp != sq_rp);
+  wire [   17:0] sq_head = sq_mem[sq_rp[SQ_PW-1:0]];
   wire        sq_fail = sq_head[17];
   wire        sq_rec = sq_head[16];
   wire [15:0] sq_idx = sq_head[15:0];
@@ -78,11 +81,11 @@ module kkp_sbuf_llrcap #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_wp <= 3'd0;
-      sq_rp <= 3'd0;
+      sq_wp <= {(SQ_PW + 1) {1'b0}};
+      sq_rp <= {(SQ_PW + 1) {1'b0}};
     end else begin
       if (sq_push) begin
-        sq_mem[sq_wp[1:0]] <= {!sm_align, sm_align_rec, sm_align_idx};
+        sq_mem[sq_wp[SQ_PW-1:0]] <= {!sm_align, sm_align_rec, sm_align_idx};
         sq_wp <= sq_wp + 1'b1;
       end
       if (sq_pop) begin
@@ -159,8 +162,9 @@ module kkp_sbuf_llrcap #(
   wire aligned = sq_vld && !sq_fail;
 
   // d0 = b0 - sq_idx, registered from the next values of both
-  wire [1:0] sq_rp_nx = sq_rp[1:0] + {1'b0, sq_pop};
-  wire [15:0] sq_idx_nx = (sq_push && (sq_wp[1:0] == sq_rp_nx)) ? sm_align_idx : sq_mem[sq_rp_nx][15:0];
+  wire [SQ_PW-1:0] sq_rp_nx = sq_rp[SQ_PW-1:0] + {{(SQ_PW - 1) {1'b0}}, sq_pop};
+  wire [15:0] sq_idx_nx = (sq_push && (sq_wp[SQ_PW-1:0] == sq_rp_nx)) ? sm_align_idx :
+      sq_mem[sq_rp_nx][15:0];
   wire [15:0] bcnt_nx = (s1_vld && act_now) ? b0 + {12'd0, s1_cnt} : ctx_bcnt;
   wire [15:0] b0_nx = (sd_vld && sd_sof) ? 16'd0 : bcnt_nx;
   reg [17:0] d0;

@@ -2,15 +2,17 @@
 // kkp_sbuf_llrcap_chk.sv : LLR capture protocol assertions
 // ============================================================================
 
-module kkp_sbuf_llrcap_chk (
+module kkp_sbuf_llrcap_chk #(
+    parameter int SQ_PW = 5
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       late_sof,
     input logic       sof_now,
     input logic       sel_ok,
     input logic       sq_push,
-    input logic [2:0] sq_wp,
-    input logic [2:0] sq_rp,
+    input logic [SQ_PW:0] sq_wp,
+    input logic [SQ_PW:0] sq_rp,
     input logic       sp_vld,
     input logic       s3_vld,
     input logic [1:0] sp_slot,
@@ -28,7 +30,8 @@ module kkp_sbuf_llrcap_chk (
   else $error("kkp_sbuf_llrcap: LLR fragment start with no fragment waiting");
 
   a_sync_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_push |-> (3'(sq_wp - sq_rp) < 3'd4))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_push |-> ((SQ_PW + 1)'(sq_wp - sq_rp) < (SQ_PW + 1)'(1 << SQ_PW)))
   else $error("kkp_sbuf_llrcap: sync outcome queue overflow");
 
   a_spill_alone :
@@ -38,7 +41,9 @@ module kkp_sbuf_llrcap_chk (
 
 endmodule
 
-bind kkp_sbuf_llrcap kkp_sbuf_llrcap_chk u_kkp_sbuf_llrcap_chk (
+bind kkp_sbuf_llrcap kkp_sbuf_llrcap_chk #(
+    .SQ_PW(SQ_PW)
+) u_kkp_sbuf_llrcap_chk (
     .clk     (clk),
     .rst_n   (rst_n),
     .late_sof(late_sof),

@@ -8,24 +8,24 @@ module kkp_eq_chk #(
     parameter int FIR_STAGES = 2,
     parameter int CMD_DEPTH  = 22
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] bd_cnt,
-    input logic        bd_sof,
-    input logic        bd_sof_cmd,
-    input logic        bd_eof,
-    input logic [ 3:0] ld_cnt,
-    input logic        ld_sof,
-    input logic        ld_eof,
-    input logic [ 3:0] eq_cnt,
-    input logic        eq_sof,
-    input logic        eq_sof_cmd,
-    input logic        eq_eof,
-    input logic [23:0] eq_tgt,
-    input logic        eq_mse_vld,
-    input logic        cmd_push,
-    input logic        cmd_drop,
-    input logic        cmd_head_vld,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [                    3:0] bd_cnt,
+    input logic                           bd_sof,
+    input logic                           bd_sof_cmd,
+    input logic                           bd_eof,
+    input logic [                    3:0] ld_cnt,
+    input logic                           ld_sof,
+    input logic                           ld_eof,
+    input logic [                    3:0] eq_cnt,
+    input logic                           eq_sof,
+    input logic                           eq_sof_cmd,
+    input logic                           eq_eof,
+    input logic [                   23:0] eq_tgt,
+    input logic                           eq_mse_vld,
+    input logic                           cmd_push,
+    input logic                           cmd_drop,
+    input logic                           cmd_head_vld,
     input logic [$clog2(CMD_DEPTH+1)-1:0] cmd_count
 );
 
@@ -112,8 +112,9 @@ module kkp_eq_chk #(
 
   // An entry waits in the FIFO only behind the head
   a_cmd_head_first :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_count != 0 |-> cmd_head_vld ||
-                   $past(cmd_head_vld))
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count != 0 |-> cmd_head_vld || $past(
+      cmd_head_vld
+  ))
   else $error("kkp_eq: command queue head empty with entries behind it");
 
   a_known :
@@ -130,21 +131,21 @@ bind kkp_eq kkp_eq_chk #(
     .FIR_STAGES(FIR_STAGES),
     .CMD_DEPTH (CMD_DEPTH)
 ) u_kkp_eq_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .bd_cnt    (bd_cnt),
-    .bd_sof    (bd_sof),
-    .bd_sof_cmd(bd_sof_cmd),
-    .bd_eof    (bd_eof),
-    .ld_cnt    (ld_cnt),
-    .ld_sof    (ld_sof),
-    .ld_eof    (ld_eof),
-    .eq_cnt    (eq_cnt),
-    .eq_sof    (eq_sof),
-    .eq_sof_cmd(eq_sof_cmd),
-    .eq_eof    (eq_eof),
-    .eq_tgt    (eq_tgt),
-    .eq_mse_vld(eq_mse_vld),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bd_cnt      (bd_cnt),
+    .bd_sof      (bd_sof),
+    .bd_sof_cmd  (bd_sof_cmd),
+    .bd_eof      (bd_eof),
+    .ld_cnt      (ld_cnt),
+    .ld_sof      (ld_sof),
+    .ld_eof      (ld_eof),
+    .eq_cnt      (eq_cnt),
+    .eq_sof      (eq_sof),
+    .eq_sof_cmd  (eq_sof_cmd),
+    .eq_eof      (eq_eof),
+    .eq_tgt      (eq_tgt),
+    .eq_mse_vld  (eq_mse_vld),
     .cmd_push    (cmd_push),
     .cmd_drop    (cmd_drop),
     .cmd_head_vld(cmd_head_vld),

@@ -134,6 +134,6 @@ module kkp_eq_cmdq #(
     end
   endgenerate
 
-  assign drop        = rest_push & ~rest_in_rdy;
+  assign drop = rest_push & ~rest_in_rdy;
 
 endmodule

@@ -68,16 +68,16 @@ module kkp_sbuf_llrcap #(
   // ------------------------------------------------------------------------
   // Sync outcome queue: {fail, rec, idx}
   // ------------------------------------------------------------------------
-  reg  [   17:0] sq_mem                        [0:SQ_DEPTH-1];
+  reg  [   17:0] sq_mem                             [0:SQ_DEPTH-1];
   reg  [SQ_PW:0] sq_wp;
   reg  [SQ_PW:0] sq_rp;
   wire           sq_vld = (sq_wp != sq_rp);
   wire [   17:0] sq_head = sq_mem[sq_rp[SQ_PW-1:0]];
-  wire        sq_fail = sq_head[17];
-  wire        sq_rec = sq_head[16];
-  wire [15:0] sq_idx = sq_head[15:0];
-  wire        sq_push = sm_align || sm_fail;
-  wire        sq_pop;
+  wire           sq_fail = sq_head[17];
+  wire           sq_rec = sq_head[16];
+  wire [   15:0] sq_idx = sq_head[15:0];
+  wire           sq_push = sm_align || sm_fail;
+  wire           sq_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

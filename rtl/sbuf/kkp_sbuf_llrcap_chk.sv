@@ -5,20 +5,20 @@
 module kkp_sbuf_llrcap_chk #(
     parameter int SQ_PW = 5
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       late_sof,
-    input logic       sof_now,
-    input logic       sel_ok,
-    input logic       sq_push,
+    input logic           clk,
+    input logic           rst_n,
+    input logic           late_sof,
+    input logic           sof_now,
+    input logic           sel_ok,
+    input logic           sq_push,
     input logic [SQ_PW:0] sq_wp,
     input logic [SQ_PW:0] sq_rp,
-    input logic       sp_vld,
-    input logic       s3_vld,
-    input logic [1:0] sp_slot,
-    input logic [1:0] s3_slot,
-    input logic [6:0] sp_col,
-    input logic [6:0] s3_col
+    input logic           sp_vld,
+    input logic           s3_vld,
+    input logic [    1:0] sp_slot,
+    input logic [    1:0] s3_slot,
+    input logic [    6:0] sp_col,
+    input logic [    6:0] s3_col
 );
 
   a_sync_before_next :

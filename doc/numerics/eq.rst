@@ -210,7 +210,8 @@ Small    144   157           32
 Large    96    109           22
 ======== ===== ============= =====
 
-The oldest entry is kept in a register, and the others in a FIFO behind it.
+The oldest entry is kept in a register and the others in a FIFO behind it,
+whose 21 entries of 217 bits the large build places in register-file macros.
 
 Any LMS update that would apply at the end of cycle ``t`` is replaced by the
 load. Gradients from the decision stream cycles ``t-1`` to ``t+F+2`` are

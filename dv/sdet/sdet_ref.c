@@ -224,12 +224,10 @@ static void gamma_at(int n, int64_t *gam)
     }
 }
 
-void sdet_ref_run(int tgt)
+/* The fragment's set: the table as it stands and the target, taken at the
+ * fragment start. Writes after the latch leave the set alone. */
+void sdet_ref_latch(int tgt)
 {
-    int64_t alpha[WIN + 1][16];
-    int64_t beta[WIN + 1][16];
-    int64_t cur[16], nxt[16], gam[32];
-
     g[0] = (signed char)(tgt & 0xff);
     g[1] = (signed char)((tgt >> 8) & 0xff);
     g[2] = (signed char)((tgt >> 16) & 0xff);
@@ -242,6 +240,14 @@ void sdet_ref_run(int tgt)
     shr = tab_r;
     memcpy(run_word, tab_word, sizeof run_word);
     run_tgt = tgt;
+}
+
+/* LLRs of the current fragment with the latched set */
+void sdet_ref_run_latched(void)
+{
+    int64_t alpha[WIN + 1][16];
+    int64_t beta[WIN + 1][16];
+    int64_t cur[16], nxt[16], gam[32];
 
     for (int base = 0; base < frag_n; base += WIN) {
         /* forward: warm-up over the previous 32 bauds, then the window */
@@ -293,6 +299,12 @@ void sdet_ref_run(int tgt)
             frag_llr[n] = frag_era[n] ? 0 : (int)llr;
         }
     }
+}
+
+void sdet_ref_run(int tgt)
+{
+    sdet_ref_latch(tgt);
+    sdet_ref_run_latched();
 }
 
 /* ---------------------------------------------------------------------------

@@ -39,6 +39,8 @@ module tb_kkp_sdet;
     int data
   );
   import "DPI-C" function void sdet_ref_run(int tgt);
+  import "DPI-C" function void sdet_ref_latch(int tgt);
+  import "DPI-C" function void sdet_ref_run_latched();
   import "DPI-C" function int sdet_float_errors(int tgt);
 `ifdef KKP_SDET_MODEL
   import "DPI-C" function int sdet_model_compare();
@@ -124,6 +126,23 @@ module tb_kkp_sdet;
   longint               nonzero = 0;
   int                   model_frags = 0;
 
+  // Short-fragment runs: the reference latches its set when the DUT samples
+  // pk_sof, and table writes reach it when the DUT samples them
+  int                   short_mode = 0;
+  bit                   short_dense = 0;
+  int                   mon_pos = 0;
+  int                   win_total = 0;
+  longint               win_cyc            [64];
+  longint               sof_in = 0;
+  longint               eof_out = 0;
+  longint               max_in_flight = 0;
+  longint               deep_cycles = 0;
+  longint               wrap_reach = 0;
+  int                   frags_after_write = 0;
+  int                   tgt_changes = 0;
+  bit                   wr_since_sof = 0;
+  logic   [       23:0] last_tgt = '0;
+
   initial begin
     for (int i = 0; i < HIST; i++) h_vld[i] = 0;
     for (int s = 0; s < SNRS; s++) begin
@@ -187,8 +206,39 @@ module tb_kkp_sdet;
         h_bit[slot][l] = drv_bit[l];
         h_era[slot][l] = drv_era[l];
       end
+      if (short_mode != 0) short_sample(slot);
     end
   end
+
+  // Sampled fragment start, group and table write, in the DUT's own order
+  function automatic void short_sample(input int slot);
+    if (pk_vld && pk_sof) begin
+      if (wr_since_sof) frags_after_write++;
+      if (eq_tgt != last_tgt) tgt_changes++;
+      wr_since_sof = 0;
+      last_tgt = eq_tgt;
+      sdet_ref_latch(int'(eq_tgt));
+      sdet_ref_run_latched();
+      mon_pos = 0;
+      sof_in++;
+    end
+    if (pk_vld) begin
+      if (pk_sof || mon_pos % 32 == 0) begin
+        if (win_total >= 32 && cyc - win_cyc[(win_total-32)%64] < LAT) wrap_reach++;
+        win_cyc[win_total%64] = cyc;
+        win_total++;
+      end
+      for (int l = 0; l < LANES; l++) h_llr[slot][l] = (l < pk_cnt) ? sdet_llr(mon_pos + l) : 0;
+      mon_pos += int'(pk_cnt);
+    end
+    if (cfg_np_wr) begin
+      sdet_ref_write(int'(cfg_np_idx), int'(cfg_np_data));
+      wr_since_sof = 1;
+    end
+    if (sd_vld && sd_eof) eof_out++;
+    if (sof_in - eof_out > max_in_flight) max_in_flight = sof_in - eof_out;
+    if (sof_in - eof_out > 2) deep_cycles++;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Driver
@@ -221,7 +271,12 @@ module tb_kkp_sdet;
     cfg_np_wr   <= 1'b1;
     cfg_np_idx  <= idx;
     cfg_np_data <= data;
-    sdet_ref_write(idx, data);
+    if (short_mode == 0) sdet_ref_write(idx, data);
+  endtask
+
+  task automatic random_write();
+    if (sdet_rand(6) == 0) table_write(8 + 16 * sdet_rand(3), sdet_rand(8) | (sdet_rand(8) << 4));
+    else table_write(sdet_rand(16) | (sdet_rand(4) == 0 ? 32'h100 : 0), random_entry());
   endtask
 
   function automatic int random_entry();
@@ -256,7 +311,7 @@ module tb_kkp_sdet;
     end
 
     sdet_frag_new(n, tgt, sigma, color, spans, with_priors);
-    sdet_ref_run(tgt);
+    if (short_mode == 0) sdet_ref_run(tgt);
 `ifdef KKP_SDET_MODEL
     begin
       int diff;
@@ -309,7 +364,8 @@ module tb_kkp_sdet;
       drv_bit  <= bit_v;
       drv_era  <= erab_v;
       // a write in the group's cycle, the start cycle included, applies later
-      if (writes > 0 && sdet_rand(40) == 0) table_write(sdet_rand(9), random_entry());
+      if ((writes > 0 || short_mode != 0) && sdet_rand(short_mode != 0 ? 8 : 40) == 0)
+        table_write(sdet_rand(9), random_entry());
       pos += cnt;
       since_sof++;
       gap = gaps ? sdet_rand(3) : 0;
@@ -322,12 +378,24 @@ module tb_kkp_sdet;
       end
     end
 
-    // keep pk_sof groups LAT cycles apart and four cycles after pk_eof
-    gap = 4 + sdet_rand(6);
-    if (since_sof + gap < LAT) gap = LAT - since_sof;
-    repeat (gap) begin
-      @(posedge clk);
-      idle();
+    if (short_mode != 0) begin
+      // next pk_sof four or more cycles after pk_eof, with table writes and
+      // target changes in between
+      gap = short_dense ? 3 : 3 + ((sdet_rand(4) == 0) ? sdet_rand(40) : sdet_rand(3));
+      repeat (gap) begin
+        @(posedge clk);
+        idle();
+        if (sdet_rand(4) == 0) random_write();
+        if (sdet_rand(2) == 0) eq_tgt <= 24'(sdet_rand(1 << 24));
+      end
+    end else begin
+      // keep pk_sof groups LAT cycles apart and four cycles after pk_eof
+      gap = 4 + sdet_rand(6);
+      if (since_sof + gap < LAT) gap = LAT - since_sof;
+      repeat (gap) begin
+        @(posedge clk);
+        idle();
+      end
     end
   endtask
 
@@ -353,6 +421,7 @@ module tb_kkp_sdet;
     void'($value$plusargs("reset_mid=%d", reset_mid));
     void'($value$plusargs("cycles=%d", max_cycles));
     void'($value$plusargs("ber_ctl=%h", ber_ctl));
+    void'($value$plusargs("short=%d", short_mode));
     sdet_seed(seed);
     sdet_ref_reset();
 
@@ -375,6 +444,19 @@ module tb_kkp_sdet;
           run_fragment(4096, tgt, sigma, 0.0, 0, 0, 1, s, 0);
           float_errs[s] += sdet_float_errors(tgt);
         end
+      end
+    end else if (short_mode != 0) begin
+      // fragments of one to eight groups, now and then a long one, and in
+      // every third run of 40 only single groups four cycles apart
+      for (int f = 0; f < frags; f++) begin
+        if (f % 40 == 0) short_dense = (sdet_rand(3) == 0);
+        tgt = (sdet_rand(4) == 0) ? 32'h10_30_20 : (((sdet_rand(81) - 40) & 255) << 16) |
+            (((sdet_rand(121) - 40) & 255) << 8) | ((sdet_rand(60) + 8) & 255);
+        if (short_dense) n = 1 + sdet_rand(LANES);
+        else n = (sdet_rand(16) == 0) ? 200 + sdet_rand(800) : 1 + sdet_rand(8 * LANES);
+        sigma = 1.0 + sdet_rand(20);
+        run_fragment(n, tgt, sigma, (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(2), 0,
+                     sdet_rand(2), 0, 0);
       end
     end else begin
       for (int f = 0; f < frags; f++) begin
@@ -423,6 +505,15 @@ module tb_kkp_sdet;
     $display("sdet: %0d fragments agree with the chain model", model_frags);
 `endif
     if (nonzero == 0) fail("every LLR was zero");
+    if (short_mode != 0) begin
+      $display(
+          "sdet: short fragments=%0d in flight max=%0d cycles above two=%0d after a write=%0d new targets=%0d window reuse within LAT=%0d",
+          sof_in, max_in_flight, deep_cycles, frags_after_write, tgt_changes, wrap_reach);
+      if (deep_cycles == 0) fail("never more than two fragments in flight");
+      if (frags_after_write == 0) fail("no fragment followed a table write");
+      if (tgt_changes == 0) fail("no fragment changed the target");
+      if (LANES == 4 && wrap_reach == 0) fail("no window number came back within the latency");
+    end
     $display("sdet: LANES=%0d groups=%0d llrs=%0d nonzero=%0d queue=%0d errors=%0d", LANES,
              groups_checked, llr_checked, nonzero, queue_cycles, errors);
     if (ber_mode != 0) begin

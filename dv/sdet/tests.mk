@@ -78,3 +78,21 @@ sdet_rand_l8_long_DUT  := kkp_sdet
 sdet_rand_l8_long_C    := dv/sdet/sdet_ref.c
 sdet_rand_l8_long_ARGS := +frags=6000 +priors=1 +reset_mid=1 +seed=17 +cycles=4000000
 sdet_rand_l8_long_SEED := 17
+
+# Fragments of one to eight groups, four or more cycles apart, with table
+# writes and target changes between them
+TESTS += sdet_short_l8
+sdet_short_l8_F    := dv/sdet/sdet_l8.f
+sdet_short_l8_TOP  := tb_kkp_sdet
+sdet_short_l8_DUT  := kkp_sdet
+sdet_short_l8_C    := dv/sdet/sdet_ref.c
+sdet_short_l8_ARGS := +short=1 +frags=3000 +seed=21
+sdet_short_l8_SEED := 21
+
+TESTS += sdet_short_l4
+sdet_short_l4_F    := dv/sdet/sdet_l4.f
+sdet_short_l4_TOP  := tb_kkp_sdet
+sdet_short_l4_DUT  := kkp_sdet
+sdet_short_l4_C    := dv/sdet/sdet_ref.c
+sdet_short_l4_ARGS := +short=1 +frags=3000 +seed=22
+sdet_short_l4_SEED := 22

@@ -107,22 +107,22 @@ module tb_kkp_sdet;
   logic   [  LANES-1:0] drv_bit = '0;
   logic   [  LANES-1:0] drv_era = '0;
 
-  bit                   h_vld              [HIST];
-  int                   h_cnt              [HIST];
-  bit                   h_sof              [HIST];
-  bit                   h_eof              [HIST];
-  int                   h_snr              [HIST];
-  int                   h_llr              [HIST] [LANES];
-  bit                   h_bit              [HIST] [LANES];
-  bit                   h_era              [HIST] [LANES];
+  bit                   h_vld                 [HIST];
+  int                   h_cnt                 [HIST];
+  bit                   h_sof                 [HIST];
+  bit                   h_eof                 [HIST];
+  int                   h_snr                 [HIST];
+  int                   h_llr                 [HIST] [LANES];
+  bit                   h_bit                 [HIST] [LANES];
+  bit                   h_era                 [HIST] [LANES];
 
   longint               cyc = 0;
   int                   errors = 0;
   longint               llr_checked = 0;
   longint               groups_checked = 0;
-  longint               ber_bits           [SNRS];
-  longint               ber_errs           [SNRS];
-  longint               float_errs         [SNRS];
+  longint               ber_bits              [SNRS];
+  longint               ber_errs              [SNRS];
+  longint               float_errs            [SNRS];
   longint               nonzero = 0;
   int                   model_frags = 0;
 
@@ -132,7 +132,7 @@ module tb_kkp_sdet;
   bit                   short_dense = 0;
   int                   mon_pos = 0;
   int                   win_total = 0;
-  longint               win_cyc            [64];
+  longint               win_cyc               [  64];
   longint               sof_in = 0;
   longint               eof_out = 0;
   longint               max_in_flight = 0;
@@ -455,8 +455,8 @@ module tb_kkp_sdet;
         if (short_dense) n = 1 + sdet_rand(LANES);
         else n = (sdet_rand(16) == 0) ? 200 + sdet_rand(800) : 1 + sdet_rand(8 * LANES);
         sigma = 1.0 + sdet_rand(20);
-        run_fragment(n, tgt, sigma, (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(2), 0,
-                     sdet_rand(2), 0, 0);
+        run_fragment(n, tgt, sigma, (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(2), 0, sdet_rand(2),
+                     0, 0);
       end
     end else begin
       for (int f = 0; f < frags; f++) begin

@@ -47,7 +47,6 @@ module kkp_sdet #(
   reg  [15:0] in_pos;
   reg  [ 4:0] in_win0;
   reg  [ 4:0] next_win;
-  reg         frag_set;
 
   wire        grp = pk_vld && (pk_sof || in_act);
   wire [15:0] pos = pk_sof ? 16'd0 : in_pos;
@@ -55,7 +54,6 @@ module kkp_sdet #(
   wire [ 4:0] off = pos[4:0];
   wire [ 4:0] win0 = pk_sof ? next_win : in_win0;
   wire [ 4:0] win = win0 + blk[4:0];
-  wire        set_now = pk_sof ? !frag_set : frag_set;
   wire [ 5:0] fill = {1'b0, off} + {2'b00, pk_cnt};
   wire        blk_full = (fill == 6'd32);
 
@@ -65,12 +63,10 @@ module kkp_sdet #(
       in_pos   <= 16'd0;
       in_win0  <= 5'd0;
       next_win <= 5'd0;
-      frag_set <= 1'b0;
     end else if (grp) begin
-      in_act   <= !pk_eof;
-      in_pos   <= pos + {12'd0, pk_cnt};
-      in_win0  <= win0;
-      frag_set <= set_now;
+      in_act  <= !pk_eof;
+      in_pos  <= pos + {12'd0, pk_cnt};
+      in_win0 <= win0;
       if (pk_eof) begin
         next_win <= win + 5'd1;
       end
@@ -90,7 +86,6 @@ module kkp_sdet #(
   reg [4:0] db_win;
   reg       db_prev;
   reg [5:0] db_main;
-  reg       d_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +104,6 @@ module kkp_sdet #(
     db_win  <= win;
     db_prev <= (blk != 11'd0);
     db_main <= fill;
-    d_set   <= set_now;
   end
 
   // ===========================================================================
@@ -152,12 +146,12 @@ module kkp_sdet #(
   // ===========================================================================
   // Parameters
   // ===========================================================================
-  wire [   2*64-1:0] prm_p1;
-  wire [   2*64-1:0] prm_p2;
-  wire [   2*64-1:0] prm_bias;
-  wire [    2*3-1:0] prm_k;
-  wire [    2*3-1:0] prm_r;
-  wire [2*32*CW-1:0] prm_c;
+  wire [     63:0] prm_p1;
+  wire [     63:0] prm_p2;
+  wire [     63:0] prm_bias;
+  wire [      2:0] prm_k;
+  wire [      2:0] prm_r;
+  wire [32*CW-1:0] prm_c;
 
   kkp_sdet_prm #(
       .CW(CW)
@@ -168,7 +162,6 @@ module kkp_sdet #(
       .cfg_np_idx (cfg_np_idx),
       .cfg_np_data(cfg_np_data),
       .latch      (grp && pk_sof),
-      .latch_set  (set_now),
       .eq_tgt     (eq_tgt),
       .prm_p1     (prm_p1),
       .prm_p2     (prm_p2),
@@ -277,7 +270,6 @@ module kkp_sdet #(
           .disp_prev((da_vld && (da_win[2:0] == e)) ? da_prev : db_prev),
           .disp_main((da_vld && (da_win[2:0] == e)) ? 6'd32 : db_main),
           .disp_next((da_vld && (da_win[2:0] == e)) ? da_next : 6'd0),
-          .disp_set (d_set),
           .prm_p1   (prm_p1),
           .prm_p2   (prm_p2),
           .prm_bias (prm_bias),

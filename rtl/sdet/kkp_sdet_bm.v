@@ -19,22 +19,22 @@ module kkp_sdet_bm #(
     input wire [      7:0] in_y1,
     input wire [      7:0] in_y2,
     input wire [      5:0] in_prior,
-    input wire             in_set,
     input wire [TAG_W-1:0] in_tag,
 
-    // latched parameter sets
-    input  wire [2*64-1:0]   prm_p1,
-    input  wire [2*64-1:0]   prm_p2,
-    input  wire [2*64-1:0]   prm_bias,
-    input  wire [2*3-1:0]    prm_k,
-    input  wire [2*3-1:0]    prm_r,
-    input  wire [2*32*CW-1:0] prm_c,
+    // window set, each field read by its own stage
+    input wire [     63:0] set_p1,
+    input wire [     63:0] set_p2,
+    input wire [      2:0] set_k,
+    input wire [32*CW-1:0] set_c,
+    input wire [      2:0] set_r,
+    input wire [     63:0] set_bias,
 
     // branch metrics, four cycles after the read
     output wire             nxt_first,
     output reg              out_vld,
     output reg  [TAG_W-1:0] out_tag,
-    output reg  [32*GW-1:0] out_gamma
+    output reg  [32*GW-1:0] out_gamma,
+    output reg  [      2:0] out_shift
 );
 
   // ---------------------------------------------------------------------------
@@ -47,7 +47,6 @@ module kkp_sdet_bm #(
   reg [      7:0] y1_s1;
   reg [      7:0] y2_s1;
   reg [      5:0] prior_s1;
-  reg             set_s1;
   reg [TAG_W-1:0] tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -65,7 +64,6 @@ module kkp_sdet_bm #(
     y1_s1    <= in_y1;
     y2_s1    <= in_y2;
     prior_s1 <= in_prior;
-    set_s1   <= in_set;
     tag_s1   <= in_tag;
   end
 
@@ -78,7 +76,6 @@ module kkp_sdet_bm #(
   reg              void_s2;
   reg              clean_s2;
   reg  [      5:0] prior_s2;
-  reg              set_s2;
   reg  [      2:0] shift_k_s2;
   reg  [TAG_W-1:0] tag_s2;
   reg  [ 8*18-1:0] filt_s2;
@@ -88,8 +85,8 @@ module kkp_sdet_bm #(
   genvar p;
   generate
     for (p = 0; p < 8; p = p + 1) begin : g_filt
-      wire signed [ 7:0] p1 = prm_p1[(set_s1*64)+p*8+:8];
-      wire signed [ 7:0] p2 = prm_p2[(set_s1*64)+p*8+:8];
+      wire signed [ 7:0] p1 = set_p1[p*8+:8];
+      wire signed [ 7:0] p2 = set_p2[p*8+:8];
       wire signed [15:0] m1 = p1 * $signed(y1_s1);
       wire signed [15:0] m2 = p2 * $signed(y2_s1);
       assign filt_next[p*18+:18] = $signed(
@@ -114,8 +111,7 @@ module kkp_sdet_bm #(
     void_s2    <= void_s1;
     clean_s2   <= clean_s1;
     prior_s2   <= prior_s1;
-    set_s2     <= set_s1;
-    shift_k_s2 <= prm_k[set_s1*3+:3];
+    shift_k_s2 <= set_k;
     tag_s2     <= tag_s1;
     filt_s2    <= filt_next;
   end
@@ -127,7 +123,6 @@ module kkp_sdet_bm #(
   reg              void_s3;
   reg              clean_s3;
   reg  [      5:0] prior_s3;
-  reg              set_s3;
   reg  [      2:0] shift_r_s3;
   reg  [TAG_W-1:0] tag_s3;
   reg  [ 32*7-1:0] err_s3;
@@ -139,7 +134,7 @@ module kkp_sdet_bm #(
   genvar j;
   generate
     for (j = 0; j < 32; j = j + 1) begin : g_err
-      wire        [CW-1:0] cst = prm_c[(set_s2*32+j)*CW+:CW];
+      wire        [CW-1:0] cst = set_c[j*CW+:CW];
       wire        [  17:0] filt = filt_s2[(j%8)*18+:18];
       wire signed [  19:0] full = $signed({{2{filt[17]}}, filt}) - $signed({cst[CW-1], cst});
       wire signed [  19:0] sum = full + $signed(half_k);
@@ -162,8 +157,7 @@ module kkp_sdet_bm #(
     void_s3    <= void_s2;
     clean_s3   <= clean_s2;
     prior_s3   <= prior_s2;
-    set_s3     <= set_s2;
-    shift_r_s3 <= prm_r[set_s2*3+:3];
+    shift_r_s3 <= set_r;
     tag_s3     <= tag_s2;
     err_s3     <= err_next;
   end
@@ -184,7 +178,7 @@ module kkp_sdet_bm #(
       wire signed [ 6:0] err = err_s3[j*7+:7];
       wire        [ 5:0] mag = err[6] ? (6'd0 - err[5:0]) : err[5:0];
       wire        [11:0] sq = mag * mag;
-      wire        [ 7:0] bias = prm_bias[(set_s3*64)+(j%8)*8+:8];
+      wire        [ 7:0] bias = set_bias[(j%8)*8+:8];
       wire        [12:0] chan = clean_s3 ? ({1'b0, sq} + {5'd0, bias}) : 13'd0;
       wire               pays = ((j % 2) == 1) ? prior_neg : !prior_neg;
       wire        [12:0] bit_cost = pays ? cost : 13'd0;
@@ -204,6 +198,7 @@ module kkp_sdet_bm #(
   always @(posedge clk) begin
     out_tag   <= tag_s3;
     out_gamma <= gamma_next;
+    out_shift <= shift_r_s3;
   end
 
 endmodule

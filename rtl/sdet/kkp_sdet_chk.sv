@@ -3,8 +3,7 @@
 // ============================================================================
 
 module kkp_sdet_chk #(
-    parameter int LANES = 8,
-    parameter int LAT   = 128
+    parameter int LANES = 8
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -14,6 +13,8 @@ module kkp_sdet_chk #(
     input logic        pk_eof,
     input logic        in_act,
     input logic [15:0] in_pos,
+    input logic        da_vld,
+    input logic        db_vld,
     input logic        sd_vld,
     input logic [ 3:0] sd_cnt,
     input logic        sd_sof,
@@ -22,17 +23,14 @@ module kkp_sdet_chk #(
 
   int unsigned idle_run;
   int unsigned since_eof;
-  int unsigned since_sof;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_run  <= 0;
       since_eof <= 1000;
-      since_sof <= 1000;
     end else begin
       idle_run  <= (pk_vld || !in_act) ? 0 : idle_run + 1;
       since_eof <= (pk_vld && pk_eof) ? 1 : ((since_eof < 1000) ? since_eof + 1 : since_eof);
-      since_sof <= (pk_vld && pk_sof) ? 1 : ((since_sof < 1000) ? since_sof + 1 : since_sof);
     end
   end
 
@@ -59,14 +57,19 @@ module kkp_sdet_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pk_vld && pk_sof |-> since_eof >= 4)
   else $error("kkp_sdet: fragment start within four cycles of the previous end");
 
-  a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_vld && pk_sof |-> since_sof >= LAT)
-  else $error("kkp_sdet: fragment starts closer than the latency");
-
   a_length :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pk_vld && !pk_sof |-> in_pos <= 16'hFFFF - LANES)
   else $error("kkp_sdet: fragment longer than the position counter");
+
+  // ---------------------------------------------------------------------------
+  // Fragment set
+  // ---------------------------------------------------------------------------
+  // The engines copy the latest set in the three cycles after a dispatch.
+  a_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   da_vld || db_vld |-> !(pk_vld && pk_sof) [* 3])
+  else $error("kkp_sdet: fragment start while a dispatched window copies its set");
 
   // ---------------------------------------------------------------------------
   // LLR stream
@@ -79,8 +82,7 @@ module kkp_sdet_chk #(
 endmodule
 
 bind kkp_sdet kkp_sdet_chk #(
-    .LANES(LANES),
-    .LAT  (LAT)
+    .LANES(LANES)
 ) u_kkp_sdet_chk (
     .clk   (clk),
     .rst_n (rst_n),
@@ -90,6 +92,8 @@ bind kkp_sdet kkp_sdet_chk #(
     .pk_eof(pk_eof),
     .in_act(in_act),
     .in_pos(in_pos),
+    .da_vld(da_vld),
+    .db_vld(db_vld),
     .sd_vld(sd_vld),
     .sd_cnt(sd_cnt),
     .sd_sof(sd_sof),

@@ -25,15 +25,14 @@ module kkp_sdet_engine #(
     input wire       disp_prev,
     input wire [5:0] disp_main,
     input wire [5:0] disp_next,
-    input wire       disp_set,
 
-    // latched parameter sets
-    input wire [   2*64-1:0] prm_p1,
-    input wire [   2*64-1:0] prm_p2,
-    input wire [   2*64-1:0] prm_bias,
-    input wire [    2*3-1:0] prm_k,
-    input wire [    2*3-1:0] prm_r,
-    input wire [2*32*CW-1:0] prm_c,
+    // set of the latest fragment
+    input wire [     63:0] prm_p1,
+    input wire [     63:0] prm_p2,
+    input wire [     63:0] prm_bias,
+    input wire [      2:0] prm_k,
+    input wire [      2:0] prm_r,
+    input wire [32*CW-1:0] prm_c,
 
     // LLR group read
     input  wire               rd_en,
@@ -46,16 +45,15 @@ module kkp_sdet_engine #(
   localparam integer EW = 15;
   localparam integer MW = 17;
   localparam integer GW = 14;
-  localparam integer TAG_W = 17;
+  localparam integer TAG_W = 16;
 
   // Descriptor fields
-  localparam integer D_SET = 0;
-  localparam integer D_NEXT = 1;
-  localparam integer D_MAIN = 7;
-  localparam integer D_PREV = 13;
-  localparam integer D_WIN = 14;
-  localparam integer D_HALF = 19;
-  localparam integer DW = 20;
+  localparam integer D_NEXT = 0;
+  localparam integer D_MAIN = 6;
+  localparam integer D_PREV = 12;
+  localparam integer D_WIN = 13;
+  localparam integer D_HALF = 18;
+  localparam integer DW = 19;
 
   // Tag fields
   localparam integer T_FIRST = 0;
@@ -64,7 +62,6 @@ module kkp_sdet_engine #(
   localparam integer T_PRIOR = 7;
   localparam integer T_GEN = 13;
   localparam integer T_HALF = 15;
-  localparam integer T_SET = 16;
 
   localparam [2:0] ENGINE_ID = ENGINE[2:0];
   localparam [EW-1:0] MISSING = {6'd0, 1'b1, 8'd0};
@@ -163,7 +160,7 @@ module kkp_sdet_engine #(
   wire          b_last = b_act && (b_step == 5'd31);
   wire          c_last = c_act && (c_step == 5'd31);
   wire          can_load = !a_act || a_last;
-  wire [DW-2:0] disp_desc = {disp_win, disp_prev, disp_main, disp_next, disp_set};
+  wire [DW-2:0] disp_desc = {disp_win, disp_prev, disp_main, disp_next};
   wire          load = can_load && (pend_vld || disp_vld);
   wire [DW-2:0] load_desc = pend_vld ? pend_desc : disp_desc;
 
@@ -275,37 +272,96 @@ module kkp_sdet_engine #(
   wire void_c = ({1'b0, off_c} >= c_desc[D_MAIN+:6]);
 
   wire [TAG_W-1:0] tag_a = {
-    a_desc[D_SET], a_desc[D_HALF], a_desc[D_WIN+3+:2], a_e0[14:9], a_e0[8], off_a, (a_step == 5'd0)
+    a_desc[D_HALF], a_desc[D_WIN+3+:2], a_e0[14:9], a_e0[8], off_a, (a_step == 5'd0)
   };
   wire [TAG_W-1:0] tag_b = {
-    b_desc[D_SET], b_desc[D_HALF], b_desc[D_WIN+3+:2], b_e0[14:9], b_e0[8], off_b, (b_step == 5'd0)
+    b_desc[D_HALF], b_desc[D_WIN+3+:2], b_e0[14:9], b_e0[8], off_b, (b_step == 5'd0)
   };
   wire [TAG_W-1:0] tag_f = {
-    b_desc[D_SET], b_desc[D_HALF], b_desc[D_WIN+3+:2], f_e0[14:9], f_e0[8], off_f, (b_step == 5'd0)
+    b_desc[D_HALF], b_desc[D_WIN+3+:2], f_e0[14:9], f_e0[8], off_f, (b_step == 5'd0)
   };
   wire [TAG_W-1:0] tag_c = {
-    c_desc[D_SET], c_desc[D_HALF], c_desc[D_WIN+3+:2], c_e0[14:9], c_e0[8], off_c, (c_step == 5'd0)
+    c_desc[D_HALF], c_desc[D_WIN+3+:2], c_e0[14:9], c_e0[8], off_c, (c_step == 5'd0)
   };
+
+  // ===========================================================================
+  // Window parameter sets
+  // ===========================================================================
+  wire [63:0] a_p1;
+  wire [63:0] a_p2;
+  wire [2:0] a_k;
+  wire [32*CW-1:0] a_c;
+  wire [2:0] a_r;
+  wire [63:0] a_bias;
+  wire [63:0] b_p1;
+  wire [63:0] b_p2;
+  wire [2:0] b_k;
+  wire [32*CW-1:0] b_c;
+  wire [2:0] b_r;
+  wire [63:0] b_bias;
+  wire [63:0] c_p1;
+  wire [63:0] c_p2;
+  wire [2:0] c_k;
+  wire [32*CW-1:0] c_c;
+  wire [2:0] c_r;
+  wire [63:0] c_bias;
+
+  kkp_sdet_sets #(
+      .CW(CW)
+  ) u_sets (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .prm_p1     (prm_p1),
+      .prm_p2     (prm_p2),
+      .prm_bias   (prm_bias),
+      .prm_k      (prm_k),
+      .prm_r      (prm_r),
+      .prm_c      (prm_c),
+      .disp       (disp_vld),
+      .load       (load),
+      .load_queued(pend_vld),
+      .a_done     (a_last),
+      .b_done     (b_last),
+      .a_p1       (a_p1),
+      .a_p2       (a_p2),
+      .a_k        (a_k),
+      .a_c        (a_c),
+      .a_r        (a_r),
+      .a_bias     (a_bias),
+      .b_p1       (b_p1),
+      .b_p2       (b_p2),
+      .b_k        (b_k),
+      .b_c        (b_c),
+      .b_r        (b_r),
+      .b_bias     (b_bias),
+      .c_p1       (c_p1),
+      .c_p2       (c_p2),
+      .c_k        (c_k),
+      .c_c        (c_c),
+      .c_r        (c_r),
+      .c_bias     (c_bias)
+  );
 
   // ===========================================================================
   // Branch metrics
   // ===========================================================================
-  wire bm_a_first;
-  wire bm_b_first;
-  wire bm_f_first;
-  wire bm_c_first;
-  wire bm_a_vld;
-  wire bm_b_vld;
-  wire bm_f_vld;
-  wire bm_c_vld;
+  wire             bm_a_first;
+  wire             bm_b_first;
+  wire             bm_f_first;
+  wire             bm_c_first;
+  wire             bm_a_vld;
+  wire             bm_b_vld;
+  wire             bm_f_vld;
+  wire             bm_c_vld;
   wire [TAG_W-1:0] bm_b_tag;
   wire [TAG_W-1:0] bm_c_tag;
   wire [32*GW-1:0] bm_a_gamma;
   wire [32*GW-1:0] bm_b_gamma;
   wire [32*GW-1:0] bm_f_gamma;
   wire [32*GW-1:0] bm_c_gamma;
+  wire [      2:0] bm_c_shift;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the warm-ups need no tag
+  /* verilator lint_off PINCONNECTEMPTY */  // only the forward recursion needs R, the warm-ups no tag
   kkp_sdet_bm #(
       .GW   (GW),
       .CW   (CW),
@@ -321,18 +377,18 @@ module kkp_sdet_engine #(
       .in_y1    (a_e1[7:0]),
       .in_y2    (a_e2[7:0]),
       .in_prior (a_e0[14:9]),
-      .in_set   (a_desc[D_SET]),
       .in_tag   (tag_a),
-      .prm_p1   (prm_p1),
-      .prm_p2   (prm_p2),
-      .prm_bias (prm_bias),
-      .prm_k    (prm_k),
-      .prm_r    (prm_r),
-      .prm_c    (prm_c),
+      .set_p1   (a_p1),
+      .set_p2   (a_p2),
+      .set_k    (a_k),
+      .set_c    (a_c),
+      .set_r    (a_r),
+      .set_bias (a_bias),
       .nxt_first(bm_a_first),
       .out_vld  (bm_a_vld),
       .out_tag  (),
-      .out_gamma(bm_a_gamma)
+      .out_gamma(bm_a_gamma),
+      .out_shift()
   );
 
   kkp_sdet_bm #(
@@ -350,18 +406,18 @@ module kkp_sdet_engine #(
       .in_y1    (b_e1[7:0]),
       .in_y2    (b_e2[7:0]),
       .in_prior (b_e0[14:9]),
-      .in_set   (b_desc[D_SET]),
       .in_tag   (tag_b),
-      .prm_p1   (prm_p1),
-      .prm_p2   (prm_p2),
-      .prm_bias (prm_bias),
-      .prm_k    (prm_k),
-      .prm_r    (prm_r),
-      .prm_c    (prm_c),
+      .set_p1   (b_p1),
+      .set_p2   (b_p2),
+      .set_k    (b_k),
+      .set_c    (b_c),
+      .set_r    (b_r),
+      .set_bias (b_bias),
       .nxt_first(bm_b_first),
       .out_vld  (bm_b_vld),
       .out_tag  (bm_b_tag),
-      .out_gamma(bm_b_gamma)
+      .out_gamma(bm_b_gamma),
+      .out_shift()
   );
 
   kkp_sdet_bm #(
@@ -379,20 +435,19 @@ module kkp_sdet_engine #(
       .in_y1    (f_e1[7:0]),
       .in_y2    (f_e2[7:0]),
       .in_prior (f_e0[14:9]),
-      .in_set   (b_desc[D_SET]),
       .in_tag   (tag_f),
-      .prm_p1   (prm_p1),
-      .prm_p2   (prm_p2),
-      .prm_bias (prm_bias),
-      .prm_k    (prm_k),
-      .prm_r    (prm_r),
-      .prm_c    (prm_c),
+      .set_p1   (b_p1),
+      .set_p2   (b_p2),
+      .set_k    (b_k),
+      .set_c    (b_c),
+      .set_r    (b_r),
+      .set_bias (b_bias),
       .nxt_first(bm_f_first),
       .out_vld  (bm_f_vld),
       .out_tag  (),
-      .out_gamma(bm_f_gamma)
+      .out_gamma(bm_f_gamma),
+      .out_shift()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   kkp_sdet_bm #(
       .GW   (GW),
@@ -409,19 +464,20 @@ module kkp_sdet_engine #(
       .in_y1    (c_e1[7:0]),
       .in_y2    (c_e2[7:0]),
       .in_prior (c_e0[14:9]),
-      .in_set   (c_desc[D_SET]),
       .in_tag   (tag_c),
-      .prm_p1   (prm_p1),
-      .prm_p2   (prm_p2),
-      .prm_bias (prm_bias),
-      .prm_k    (prm_k),
-      .prm_r    (prm_r),
-      .prm_c    (prm_c),
+      .set_p1   (c_p1),
+      .set_p2   (c_p2),
+      .set_k    (c_k),
+      .set_c    (c_c),
+      .set_r    (c_r),
+      .set_bias (c_bias),
       .nxt_first(bm_c_first),
       .out_vld  (bm_c_vld),
       .out_tag  (bm_c_tag),
-      .out_gamma(bm_c_gamma)
+      .out_gamma(bm_c_gamma),
+      .out_shift(bm_c_shift)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Recursions
@@ -533,7 +589,7 @@ module kkp_sdet_engine #(
       .in_cand (fwd_cand),
       .in_ref  (fwd_ref),
       .in_prior(bm_c_tag[T_PRIOR+:6]),
-      .in_shift(prm_r[bm_c_tag[T_SET]*3+:3]),
+      .in_shift(bm_c_shift),
       .in_era  (bm_c_tag[T_ERA]),
       .in_addr ({bm_c_tag[T_GEN+:2], bm_c_tag[T_OFF+:5]}),
       .beta    (beta_rd),

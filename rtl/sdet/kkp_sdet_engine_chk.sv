@@ -1,5 +1,5 @@
 // ============================================================================
-// kkp_sdet_engine_chk.sv : engine schedule and output deadline assertions
+// kkp_sdet_engine_chk.sv : engine schedule, store and deadline assertions
 // ============================================================================
 
 module kkp_sdet_engine_chk #(
@@ -8,8 +8,28 @@ module kkp_sdet_engine_chk #(
     input logic       clk,
     input logic       rst_n,
     input logic       disp_vld,
+    input logic [4:0] disp_win,
     input logic       pend_vld,
     input logic       can_load,
+    input logic [4:0] wr_win,
+    input logic       main_blk,
+    input logic       main_head_wr,
+    input logic [1:0] main_head_gen,
+    input logic       prev_blk,
+    input logic [4:0] prev_win,
+    input logic       prev_head_wr,
+    input logic [1:0] prev_head_gen,
+    input logic       next_blk,
+    input logic [3:0] next_win,
+    input logic       next_head_wr,
+    input logic       a_last,
+    input logic       gen_a,
+    input logic       b_last,
+    input logic [1:0] gen_b,
+    input logic       c_first,
+    input logic       c_last,
+    input logic [1:0] gen_c,
+    input logic [5:0] c_main,
     input logic       llr_we,
     input logic [6:0] llr_addr,
     input logic       rd_en,
@@ -17,24 +37,89 @@ module kkp_sdet_engine_chk #(
     input logic [4:0] rd_off
 );
 
-  // One flag per output buffer entry, set by the forward recursion and
-  // cleared when the output stage takes it
+  // ---------------------------------------------------------------------------
+  // Window stores held from dispatch to the end of the phase that reads them
+  // ---------------------------------------------------------------------------
+  // Windows w and w+32 share a generation of the window and before stores,
+  // and w and w+16 one of the after store, so a write into a generation
+  // whose window has been dispatched and not yet read is a numbering wrap.
+  logic [3:0] main_busy;
+  logic [3:0] prev_busy;
+  logic [1:0] next_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_busy <= '0;
+      prev_busy <= '0;
+      next_busy <= '0;
+    end else begin
+      for (int g = 0; g < 4; g++) begin
+        main_busy[g] <= (disp_vld && disp_win[4:3] == 2'(g)) ||
+                        (main_busy[g] && !(c_last && gen_c == 2'(g)));
+        prev_busy[g] <= (disp_vld && disp_win[4:3] == 2'(g)) ||
+                        (prev_busy[g] && !(b_last && gen_b == 2'(g)));
+      end
+      for (int h = 0; h < 2; h++) begin
+        next_busy[h] <= (disp_vld && disp_win[3] == 1'(h)) ||
+                        (next_busy[h] && !(a_last && gen_a == 1'(h)));
+      end
+    end
+  end
+
+  a_main_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(main_blk && main_busy[wr_win[4:3]]) &&
+                   !(main_head_wr && main_busy[main_head_gen]))
+  else $error("kkp_sdet_engine: window bauds written over a dispatched window");
+
+  a_prev_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(prev_blk && prev_busy[prev_win[4:3]]) &&
+                   !(prev_head_wr && prev_busy[prev_head_gen]))
+  else $error("kkp_sdet_engine: bauds before a window written over a dispatched window");
+
+  a_next_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(next_blk && next_busy[next_win[3]]) &&
+                   !(next_head_wr && next_busy[wr_win[3]]))
+  else $error("kkp_sdet_engine: bauds after a window written over a dispatched window");
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+  // written: set by the forward recursion, cleared when the output stage takes
+  // the entry. unread: the same for the bauds of the window only, which the
+  // output stage must take before a later window writes the entry again.
   logic [127:0] written;
+  logic [127:0] unread;
+  logic [127:0] taken;
+  logic [  5:0] llr_need[4];
+
+  always_comb begin
+    taken = '0;
+    if (rd_en) begin
+      for (int l = 0; l < LANES; l++) taken[{rd_gen, 5'(rd_off+l)}] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '0;
+      unread  <= '0;
+      for (int g = 0; g < 4; g++) llr_need[g] <= '0;
     end else begin
-      logic [127:0] next;
-      next = written;
-      if (rd_en) begin
-        for (int l = 0; l < LANES; l++) next[{rd_gen, 5'(rd_off+l)}] = 1'b0;
-      end
+      logic [127:0] next_written;
+      logic [127:0] next_unread;
+      next_written = written & ~taken;
+      next_unread  = unread & ~taken;
       if (llr_we) begin
-        if (llr_addr[4:0] == 5'd0) next[{llr_addr[6:5], 5'd0}+:32] = '0;
-        next[llr_addr] = 1'b1;
+        if (llr_addr[4:0] == 5'd0) next_written[{llr_addr[6:5], 5'd0}+:32] = '0;
+        next_written[llr_addr] = 1'b1;
+        if ({1'b0, llr_addr[4:0]} < llr_need[llr_addr[6:5]]) next_unread[llr_addr] = 1'b1;
       end
-      written <= next;
+      if (c_first) llr_need[gen_c] <= c_main;
+      written <= next_written;
+      unread  <= next_unread;
     end
   end
 
@@ -55,19 +140,44 @@ module kkp_sdet_engine_chk #(
   ))
   else $error("kkp_sdet_engine: LLR group read before the engine wrote it");
 
+  a_llr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   llr_we |-> !(unread[llr_addr] && !taken[llr_addr]))
+  else $error("kkp_sdet_engine: LLR written over one the output stage has not taken");
+
 endmodule
 
 bind kkp_sdet_engine kkp_sdet_engine_chk #(
     .LANES(LANES)
 ) u_kkp_sdet_engine_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .disp_vld(disp_vld),
-    .pend_vld(pend_vld),
-    .can_load(can_load),
-    .llr_we  (llr_we),
-    .llr_addr(llr_addr),
-    .rd_en   (rd_en),
-    .rd_gen  (rd_gen),
-    .rd_off  (rd_off)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .disp_vld     (disp_vld),
+    .disp_win     (disp_win),
+    .pend_vld     (pend_vld),
+    .can_load     (can_load),
+    .wr_win       (wr_win),
+    .main_blk     (main_blk),
+    .main_head_wr (main_tail || main_sof),
+    .main_head_gen(main_head_gen),
+    .prev_blk     (prev_blk),
+    .prev_win     (win_up1),
+    .prev_head_wr (prev_tail || prev_sof),
+    .prev_head_gen(prev_head_gen),
+    .next_blk     (next_blk),
+    .next_win     (win_dn1),
+    .next_head_wr (next_tail),
+    .a_last       (a_last),
+    .gen_a        (gen_a),
+    .b_last       (b_last),
+    .gen_b        (gen_b),
+    .c_first      (c_act && c_step == 5'd0),
+    .c_last       (c_last),
+    .gen_c        (gen_c),
+    .c_main       (c_desc[D_MAIN+:6]),
+    .llr_we       (llr_we),
+    .llr_addr     (llr_addr),
+    .rd_en        (rd_en),
+    .rd_gen       (rd_gen),
+    .rd_off       (rd_off)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// kkp_sdet_prm.v : predictor table and per-fragment parameter sets
+// kkp_sdet_prm.v : predictor table and current fragment's set
 // ============================================================================
 
 module kkp_sdet_prm #(
@@ -17,16 +17,15 @@ module kkp_sdet_prm #(
 
     // fragment start
     input wire        latch,
-    input wire        latch_set,
     input wire [23:0] eq_tgt,
 
-    // both parameter sets
-    output reg [   2*64-1:0] prm_p1,
-    output reg [   2*64-1:0] prm_p2,
-    output reg [   2*64-1:0] prm_bias,
-    output reg [    2*3-1:0] prm_k,
-    output reg [    2*3-1:0] prm_r,
-    output reg [2*32*CW-1:0] prm_c
+    // set of the latest fragment
+    output reg [     63:0] prm_p1,
+    output reg [     63:0] prm_p2,
+    output reg [     63:0] prm_bias,
+    output reg [      2:0] prm_k,
+    output reg [      2:0] prm_r,
+    output reg [32*CW-1:0] prm_c
 );
 
   // Reset table: noise predictors and biases trained on the nominal channel
@@ -70,25 +69,27 @@ module kkp_sdet_prm #(
   end
 
   // ---------------------------------------------------------------------------
-  // Sets latched at fragment start
+  // Set latched at fragment start
   // ---------------------------------------------------------------------------
-  reg [47:0] set_tgt;
+  // The engines copy the set while they take a window, which is never later
+  // than three cycles after the fragment's pk_eof, so one set is enough.
+  reg [23:0] set_tgt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prm_p1   <= {P1_RESET, P1_RESET};
-      prm_p2   <= {P2_RESET, P2_RESET};
-      prm_bias <= {BIAS_RESET, BIAS_RESET};
-      prm_k    <= {K_RESET, K_RESET};
-      prm_r    <= {R_RESET, R_RESET};
-      set_tgt  <= 48'd0;
+      prm_p1   <= P1_RESET;
+      prm_p2   <= P2_RESET;
+      prm_bias <= BIAS_RESET;
+      prm_k    <= K_RESET;
+      prm_r    <= R_RESET;
+      set_tgt  <= 24'd0;
     end else if (latch) begin
-      prm_p1[latch_set*64+:64]   <= tab_p1;
-      prm_p2[latch_set*64+:64]   <= tab_p2;
-      prm_bias[latch_set*64+:64] <= tab_bias;
-      prm_k[latch_set*3+:3]      <= tab_k;
-      prm_r[latch_set*3+:3]      <= tab_r;
-      set_tgt[latch_set*24+:24]  <= eq_tgt;
+      prm_p1   <= tab_p1;
+      prm_p2   <= tab_p2;
+      prm_bias <= tab_bias;
+      prm_k    <= tab_k;
+      prm_r    <= tab_r;
+      set_tgt  <= eq_tgt;
     end
   end
 
@@ -98,30 +99,24 @@ module kkp_sdet_prm #(
   // Constant j is 64*d0 - P1*d1 - P2*d2 for branch j, so that a branch metric
   // needs only the sample products of its pattern.
   reg             calc_s1;
-  reg             calc_set_s1;
   reg             calc_s2;
-  reg             calc_set_s2;
   reg [32*10-1:0] ideal_s2;
   reg [32*18-1:0] prod1_s2;
   reg [32*18-1:0] prod2_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calc_s1     <= 1'b0;
-      calc_set_s1 <= 1'b0;
-      calc_s2     <= 1'b0;
-      calc_set_s2 <= 1'b0;
+      calc_s1 <= 1'b0;
+      calc_s2 <= 1'b0;
     end else begin
-      calc_s1     <= latch;
-      calc_set_s1 <= latch_set;
-      calc_s2     <= calc_s1;
-      calc_set_s2 <= calc_set_s1;
+      calc_s1 <= latch;
+      calc_s2 <= calc_s1;
     end
   end
 
-  wire signed [7:0] g0 = set_tgt[calc_set_s1*24+0+:8];
-  wire signed [7:0] g1 = set_tgt[calc_set_s1*24+8+:8];
-  wire signed [7:0] g2 = set_tgt[calc_set_s1*24+16+:8];
+  wire signed [7:0] g0 = set_tgt[7:0];
+  wire signed [7:0] g1 = set_tgt[15:8];
+  wire signed [7:0] g2 = set_tgt[23:16];
 
   wire [32*10-1:0] ideal_next;
   wire [32*18-1:0] prod1_next;
@@ -147,8 +142,8 @@ module kkp_sdet_prm #(
       wire signed [ 9:0] d0 = t0a + t1a + t2a;
       wire signed [ 9:0] d1 = t0b + t1b + t2b;
       wire signed [ 9:0] d2 = t0c + t1c + t2c;
-      wire signed [ 7:0] p1 = prm_p1[calc_set_s1*64+(j%8)*8+:8];
-      wire signed [ 7:0] p2 = prm_p2[calc_set_s1*64+(j%8)*8+:8];
+      wire signed [ 7:0] p1 = prm_p1[(j%8)*8+:8];
+      wire signed [ 7:0] p2 = prm_p2[(j%8)*8+:8];
       wire signed [17:0] m1 = p1 * d1;
       wire signed [17:0] m2 = p2 * d2;
       assign ideal_next[j*10+:10] = d0;
@@ -178,7 +173,7 @@ module kkp_sdet_prm #(
 
   always @(posedge clk) begin
     if (calc_s2) begin
-      prm_c[calc_set_s2*32*CW+:32*CW] <= const_next;
+      prm_c <= const_next;
     end
   end
 

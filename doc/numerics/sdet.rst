@@ -132,8 +132,8 @@ because the error clamp at 63 units otherwise cuts into the noise, and R should
 grow with the noise power to keep the LLRs out of saturation.
 
 The table and ``eq_tgt`` are latched in the cycle that carries ``pk_sof``, and
-the latched values serve the whole fragment. A write in that same cycle
-applies from the next fragment.
+the latched values serve the whole fragment, however many fragments are in
+flight. A write in that same cycle applies from the next fragment.
 
 Trellis and branch metric
 =========================
@@ -269,6 +269,13 @@ the fragment ends first, so up to two windows are dispatched in one cycle.
 An engine starts a window two cycles after its dispatch, or 32 cycles after its
 previous start if that is later.
 
+An engine copies the set of the window's fragment (table, shifts and the 32
+branch constants formed from the target) in the three cycles after the
+dispatch, and the copy moves with the window from its queue through the three
+recursions. Dispatches of a fragment's windows fall between the cycle after its
+``pk_sof`` and the cycle after its ``pk_eof``, so the fragment's set is still
+the latest one while it is copied.
+
 With the engine's start in cycle ``t``, its four recursions run as listed in the
 following table. Each reads its bauds four cycles ahead of its add-compare-select
 step, to form the branch metrics in a pipeline.
@@ -301,10 +308,23 @@ Bauds before        4 windows of 32 and 2 bauds    128 x 15, 8 x 15  registers
 Bauds after         2 windows of 32 and 2 bauds    64 x 15, 4 x 15   registers
 Backward metrics    2 windows of 32 steps          64 x 272          RAM
 LLRs                4 windows of 32 LLRs           128 x 6           registers
+Window sets         Queued window and 3 recursions 4 x 806           registers
 =================== ============================== ================= =========
 
 A stored baud holds its sample, its erasure flag and its prior. The two bauds
 before a fragment's first baud are stored as erased.
+
+The window and before stores and the LLR buffer hold four windows, indexed by
+bits 4:3 of the window number, and the after store holds two, indexed by bit 3,
+so window ``w+32`` takes the entries of window ``w``. It never meets a window
+still in use. An engine starts window ``w`` no later than one cycle after the
+first group of window ``w+2``, and its recursions read the stores for 96 cycles
+from the start. Windows
+enter at most one every four cycles, so window ``w+32`` enters at least 120
+cycles after that group, and writes its first LLR more than 190 cycles after the
+last group of window ``w``, whose LLRs have left by then. In the small build,
+window ``w+32`` can enter while LLRs of window ``w`` still wait for the output
+stage.
 
 Latency
 -------
@@ -328,16 +348,19 @@ Stream conditions
 The fixed latency holds when every engine starts within the bound of the table
 above. The packed stream meets it when it keeps to the following conditions.
 A full-length fragment at a legal ratio, where a group arrives about every
-other cycle or faster, keeps the first two. A fragment cut short by the read
-gate must still keep the last two.
+other cycle or faster, keeps the first two. Every fragment, one cut short by the
+read gate included, must keep the third.
 
 * every group of a fragment carries ``LANES`` bauds, except the ``pk_eof``
   group, which carries 1 to ``LANES``,
 * groups of a fragment are at most three cycles apart,
 * every fragment ends with a ``pk_eof`` group, the next ``pk_sof`` group comes
-  at least four cycles after it, and no group arrives outside a fragment,
-* two ``pk_sof`` groups are at least LAT cycles apart, because the latched
-  table and target are kept for two fragments at a time.
+  at least four cycles after it, and no group arrives outside a fragment.
+
+The number of fragments in flight is not limited. A fragment may be a single
+group, and a ``pk_sof`` group may come four cycles after every ``pk_eof``.
+Windows then enter at most one every four cycles, which the eight engines
+sustain.
 
 The iterative instance takes its packed stream from the sector buffer's
 iterative detector feed (Kokopu-RDC Sector Buffer, section "Iterative detector
@@ -346,9 +369,17 @@ in time, and it presents stored fragments of any length, so a sector cut short b
 the read gate is detected again over the bauds that were stored. Both instances
 are written through the same table port, so they hold the same table.
 
-The checkers bound to the unit assert each condition, that no window is
-dispatched to an engine whose queue of one is full, and that every LLR group
-has been written by its engine before the output stage reads it.
+The checkers bound to the unit assert each condition and the following
+invariants:
+
+* no window is dispatched to an engine whose queue of one is full,
+* no ``pk_sof`` group arrives in the cycle of a dispatch or in the two after it,
+  while the engine copies the set,
+* no window store is written over a dispatched window before the recursion
+  that reads it has ended,
+* every LLR group has been written by its engine before the output stage
+  reads it, and no LLR of a window's bauds is written over before the output
+  stage has taken it.
 
 Reset
 -----

@@ -226,6 +226,66 @@ module kkp_sdet_engine #(
   end
 
   // ===========================================================================
+  // Window parameter sets
+  // ===========================================================================
+  wire [     63:0] a_p1;
+  wire [     63:0] a_p2;
+  wire [      2:0] a_k;
+  wire [32*CW-1:0] a_c;
+  wire [      2:0] a_r;
+  wire [     63:0] a_bias;
+
+  wire [     63:0] b_p1;
+  wire [     63:0] b_p2;
+  wire [      2:0] b_k;
+  wire [32*CW-1:0] b_c;
+  wire [      2:0] b_r;
+  wire [     63:0] b_bias;
+
+  wire [     63:0] c_p1;
+  wire [     63:0] c_p2;
+  wire [      2:0] c_k;
+  wire [32*CW-1:0] c_c;
+  wire [      2:0] c_r;
+  wire [     63:0] c_bias;
+
+  kkp_sdet_sets #(
+      .CW(CW)
+  ) u_sets (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .prm_p1     (prm_p1),
+      .prm_p2     (prm_p2),
+      .prm_bias   (prm_bias),
+      .prm_k      (prm_k),
+      .prm_r      (prm_r),
+      .prm_c      (prm_c),
+      .disp       (disp_vld),
+      .load       (load),
+      .load_queued(pend_vld),
+      .a_done     (a_last),
+      .b_done     (b_last),
+      .a_p1       (a_p1),
+      .a_p2       (a_p2),
+      .a_k        (a_k),
+      .a_c        (a_c),
+      .a_r        (a_r),
+      .a_bias     (a_bias),
+      .b_p1       (b_p1),
+      .b_p2       (b_p2),
+      .b_k        (b_k),
+      .b_c        (b_c),
+      .b_r        (b_r),
+      .b_bias     (b_bias),
+      .c_p1       (c_p1),
+      .c_p2       (c_p2),
+      .c_k        (c_k),
+      .c_c        (c_c),
+      .c_r        (c_r),
+      .c_bias     (c_bias)
+  );
+
+  // ===========================================================================
   // Array reads, four cycles ahead of each recursion step
   // ===========================================================================
   wire [4:0] off_a = 5'd31 - a_step;
@@ -285,81 +345,23 @@ module kkp_sdet_engine #(
   };
 
   // ===========================================================================
-  // Window parameter sets
-  // ===========================================================================
-  wire [63:0] a_p1;
-  wire [63:0] a_p2;
-  wire [2:0] a_k;
-  wire [32*CW-1:0] a_c;
-  wire [2:0] a_r;
-  wire [63:0] a_bias;
-  wire [63:0] b_p1;
-  wire [63:0] b_p2;
-  wire [2:0] b_k;
-  wire [32*CW-1:0] b_c;
-  wire [2:0] b_r;
-  wire [63:0] b_bias;
-  wire [63:0] c_p1;
-  wire [63:0] c_p2;
-  wire [2:0] c_k;
-  wire [32*CW-1:0] c_c;
-  wire [2:0] c_r;
-  wire [63:0] c_bias;
-
-  kkp_sdet_sets #(
-      .CW(CW)
-  ) u_sets (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .prm_p1     (prm_p1),
-      .prm_p2     (prm_p2),
-      .prm_bias   (prm_bias),
-      .prm_k      (prm_k),
-      .prm_r      (prm_r),
-      .prm_c      (prm_c),
-      .disp       (disp_vld),
-      .load       (load),
-      .load_queued(pend_vld),
-      .a_done     (a_last),
-      .b_done     (b_last),
-      .a_p1       (a_p1),
-      .a_p2       (a_p2),
-      .a_k        (a_k),
-      .a_c        (a_c),
-      .a_r        (a_r),
-      .a_bias     (a_bias),
-      .b_p1       (b_p1),
-      .b_p2       (b_p2),
-      .b_k        (b_k),
-      .b_c        (b_c),
-      .b_r        (b_r),
-      .b_bias     (b_bias),
-      .c_p1       (c_p1),
-      .c_p2       (c_p2),
-      .c_k        (c_k),
-      .c_c        (c_c),
-      .c_r        (c_r),
-      .c_bias     (c_bias)
-  );
-
-  // ===========================================================================
   // Branch metrics
   // ===========================================================================
-  wire             bm_a_first;
-  wire             bm_b_first;
-  wire             bm_f_first;
-  wire             bm_c_first;
-  wire             bm_a_vld;
-  wire             bm_b_vld;
-  wire             bm_f_vld;
-  wire             bm_c_vld;
+  wire bm_a_first;
+  wire bm_b_first;
+  wire bm_f_first;
+  wire bm_c_first;
+  wire bm_a_vld;
+  wire bm_b_vld;
+  wire bm_f_vld;
+  wire bm_c_vld;
   wire [TAG_W-1:0] bm_b_tag;
   wire [TAG_W-1:0] bm_c_tag;
   wire [32*GW-1:0] bm_a_gamma;
   wire [32*GW-1:0] bm_b_gamma;
   wire [32*GW-1:0] bm_f_gamma;
   wire [32*GW-1:0] bm_c_gamma;
-  wire [      2:0] bm_c_shift;
+  wire [2:0] bm_c_shift;
 
   /* verilator lint_off PINCONNECTEMPTY */  // only the forward recursion needs R, the warm-ups no tag
   kkp_sdet_bm #(

@@ -55,7 +55,7 @@ module kkp_sdet_sets #(
   localparam integer DELAYS = 3;
 
   // ===========================================================================
-  // Move strobes, one per field group
+  // Move strobes, one stage per field group
   // ===========================================================================
   reg [DELAYS-1:0] disp_d;
   reg [DELAYS-1:0] load_d;
@@ -83,7 +83,7 @@ module kkp_sdet_sets #(
   // Queued window
   // ===========================================================================
   // Copied at every dispatch, because a window that finds the warm-up busy
-  // starts after the next fragment may have replaced the latest set.
+  // can start after the next fragment has replaced the latest set.
   reg [     63:0] q_p1;
   reg [     63:0] q_p2;
   reg [      2:0] q_k;

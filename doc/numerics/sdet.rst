@@ -270,11 +270,11 @@ An engine starts a window two cycles after its dispatch, or 32 cycles after its
 previous start if that is later.
 
 An engine copies the set of the window's fragment (table, shifts and the 32
-branch constants formed from the target) in the three cycles after the
-dispatch, and the copy moves with the window from its queue through the three
-recursions. Dispatches of a fragment's windows fall between the cycle after its
-``pk_sof`` and the cycle after its ``pk_eof``, so the fragment's set is still
-the latest one while it is copied.
+branch constants formed from the target) in the second to fourth cycles after
+the dispatch, and the copy moves with the window from its queue through the
+three recursions. A fragment's windows are dispatched between its ``pk_sof``
+and ``pk_eof`` cycles, and the next ``pk_sof`` comes at least four cycles after
+``pk_eof``, so the fragment's set is still the latest one while it is copied.
 
 With the engine's start in cycle ``t``, its four recursions run as listed in the
 following table. Each reads its bauds four cycles ahead of its add-compare-select
@@ -314,17 +314,16 @@ Window sets         Queued window and 3 recursions 4 x 806           registers
 A stored baud holds its sample, its erasure flag and its prior. The two bauds
 before a fragment's first baud are stored as erased.
 
-The window and before stores and the LLR buffer hold four windows, indexed by
-bits 4:3 of the window number, and the after store holds two, indexed by bit 3,
-so window ``w+32`` takes the entries of window ``w``. It never meets a window
-still in use. An engine starts window ``w`` no later than one cycle after the
-first group of window ``w+2``, and its recursions read the stores for 96 cycles
-from the start. Windows
-enter at most one every four cycles, so window ``w+32`` enters at least 120
-cycles after that group, and writes its first LLR more than 190 cycles after the
-last group of window ``w``, whose LLRs have left by then. In the small build,
-window ``w+32`` can enter while LLRs of window ``w`` still wait for the output
-stage.
+The window bauds, the bauds before and the LLRs are kept for four windows,
+indexed by bits 4:3 of the window number, and the bauds after for two, indexed
+by bit 3, so window ``w+32`` takes the entries of window ``w``. It never meets a
+window still in use. An engine starts window ``w`` no later than one cycle after
+the first group of window ``w+2``, and its recursions read the stores for 96
+cycles from the start. Windows enter at most one every four cycles, so window
+``w+32`` enters at least 120 cycles after that group and writes its first LLR
+more than 190 cycles after the last group of window ``w``, whose LLRs have left
+by then. In the small build, window ``w+32`` can enter while LLRs of window
+``w`` still wait for the output stage.
 
 Latency
 -------
@@ -373,8 +372,8 @@ The checkers bound to the unit assert each condition and the following
 invariants:
 
 * no window is dispatched to an engine whose queue of one is full,
-* no ``pk_sof`` group arrives in the cycle of a dispatch or in the two after it,
-  while the engine copies the set,
+* no ``pk_sof`` group arrives in the three cycles after a dispatch, while the
+  engine copies the set,
 * no window store is written over a dispatched window before the recursion
   that reads it has ended,
 * every LLR group has been written by its engine before the output stage

@@ -71,8 +71,8 @@ module kkp_sdet_prm #(
   // ---------------------------------------------------------------------------
   // Set latched at fragment start
   // ---------------------------------------------------------------------------
-  // The engines copy the set while they take a window, which is never later
-  // than three cycles after the fragment's pk_eof, so one set is enough.
+  // One set is enough, because the engines copy it for every window by the
+  // fourth cycle after the fragment's pk_eof, before the next latch.
   reg [23:0] set_tgt;
 
   always @(posedge clk or negedge rst_n) begin

@@ -446,8 +446,9 @@ module tb_kkp_sdet;
         end
       end
     end else if (short_mode != 0) begin
-      // fragments of one to eight groups, now and then a long one, and in
-      // every third run of 40 only single groups four cycles apart
+      // fragments of one to eight groups, half of them with priors, now and
+      // then a long one, and in every third run of 40 only single groups four
+      // cycles apart
       for (int f = 0; f < frags; f++) begin
         if (f % 40 == 0) short_dense = (sdet_rand(3) == 0);
         tgt = (sdet_rand(4) == 0) ? 32'h10_30_20 : (((sdet_rand(81) - 40) & 255) << 16) |
@@ -455,8 +456,8 @@ module tb_kkp_sdet;
         if (short_dense) n = 1 + sdet_rand(LANES);
         else n = (sdet_rand(16) == 0) ? 200 + sdet_rand(800) : 1 + sdet_rand(8 * LANES);
         sigma = 1.0 + sdet_rand(20);
-        run_fragment(n, tgt, sigma, (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(2), 0, sdet_rand(2),
-                     0, 0);
+        run_fragment(n, tgt, sigma, (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(2), sdet_rand(2),
+                     sdet_rand(2), 0, 0);
       end
     end else begin
       for (int f = 0; f < frags; f++) begin

@@ -2,6 +2,7 @@
  * kkp_mdl_read.c : bit-true front end, timing recovery, equalizer, detector
  * ============================================================================ */
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -74,6 +75,7 @@ typedef struct {
     int     first;
     int     sof;
     int     eof;
+    int64_t frag;          /* fragment of the block, counted from 0 after reset */
     int     era[RD_READERS][RD_LANES];
     int     x1[RD_READERS][RD_LANES];
     int     x2[RD_READERS][RD_LANES];
@@ -96,6 +98,8 @@ typedef struct {
     int64_t wr[RD_READERS][ACQ_WIN];   /* each reader's own window starts */
     int64_t wd;                        /* reader 1's move in whole samples */
     int64_t finish_at;
+    int64_t finish_cycle;  /* raw-tap cycle whose gate decides estimate or nominal */
+    int     finishing;     /* windows in, finish cycle still to come */
     int64_t ratio;
     int64_t step;
     int     done;
@@ -117,18 +121,31 @@ typedef struct {
     int64_t s_load;
 } acq_t;
 
-#define SD_MAX 40960
+#define SD_MAX    40960
+#define SD_FRAGS  64    /* soft-detector fragments in flight */
+#define LOAD_RING 64    /* load records of fragments in flight */
+#define CMDQ_SIZE 256   /* equalizer command entries in flight */
 
 typedef struct {
-    int      y[SD_MAX];
-    int      era[SD_MAX];
-    int      llr[SD_MAX];
+    int     *y;
+    int     *era;
+    int     *llr;
+    int      room;
     int      count;
     int      eof;
     int      windows;
+    int      groups;      /* LLR groups still to leave */
     int      tgt[3];
     uint32_t np[9];
 } sd_frag_t;
+
+/* Loads of the next fragment to be taken, held while none is waiting */
+typedef struct {
+    int64_t pos;
+    int64_t s_load;
+    int64_t step;
+    int     lead;
+} next_load_t;
 
 typedef struct {
     int valid;
@@ -158,7 +175,13 @@ struct rd_chain {
     rd_fe_t    fe[RD_RING];
 
     /* timing recovery */
-    acq_t      acq;
+    acq_t      rec[LOAD_RING]; /* per-fragment load records, by fragment number */
+    int64_t    rec_made;      /* raw sofs seen */
+    int64_t    rec_taken;     /* fe_sof_next seen */
+    int64_t    rec_open;      /* record whose windows are open, -1 none */
+    int64_t    frag_seq;      /* fragments started at the R stage */
+    next_load_t next;
+    rd_count_t count;
     int64_t    P;
     int64_t    L;
     int64_t    b[RD_READERS]; /* skew offsets */
@@ -176,7 +199,7 @@ struct rd_chain {
     int64_t    frag_cycle;    /* cycles since fe_sof */
     int64_t    est_integ;     /* estimate latched with the loads */
     int        est_ok;
-    int        nco_new;       /* NCO loaded, decisions still of the last fragment */
+    int        nco_new;       /* fragments taken at fe_sof_next less ld_sof seen */
     int        gerr;
     int        berr;
     int        trk;
@@ -203,8 +226,9 @@ struct rd_chain {
     int        v1;                 /* target accumulators V1, V2, LSB 2^-23 */
     int        v2;
     int        freeze;
-    uint32_t   cmdq[2][8];         /* command entries from the first gate */
-    int        cmdq_count;
+    uint32_t   cmdq[CMDQ_SIZE][8]; /* command entries from the first gate */
+    int64_t    cmdq_head;
+    int64_t    cmdq_tail;
     int        eq_gate_prev;
     int64_t    last_load;
     int        lms_pos;
@@ -254,8 +278,9 @@ struct rd_chain {
 
     /* soft detector */
     int        sd_open;
-    int        sd_slot;
-    sd_frag_t  sdf[2];
+    int64_t    sd_seq;         /* fragments latched at pk_sof */
+    int64_t    sd_last_sof;
+    sd_frag_t  sdf[SD_FRAGS];
     sd_group_t sd_group[RD_RING];
     rd_sd_t    sd[RD_RING];
 };
@@ -335,8 +360,12 @@ rd_chain_t *rd_new(int readers, int lanes)
     rd->S = ONE22 + (1 << 14);
     rd->Sr = 1ll << 23;
     rd->Sf = 1ll << 23;
-    rd->acq.pos = 3 * ONE22;
-    rd->acq.s_load = ONE22 + (1 << 14);
+    rd->rec_open = -1;
+    rd->next.pos = 3 * ONE22;
+    rd->next.s_load = ONE22 + (1 << 14);
+    rd->next.step = 1ll << 23;
+    rd->count.pk_sof_gap = 1ll << 40;
+    rd->sd_last_sof = -(1ll << 40);
     rd->hist_era = 1;
     for (k = 0; k <= RD_LANES; k++)
         rd->mul[k] = k * ONE22;
@@ -352,7 +381,24 @@ rd_chain_t *rd_new(int readers, int lanes)
 
 void rd_free(rd_chain_t *rd)
 {
+    int k;
+
+    if (!rd)
+        return;
+    for (k = 0; k < SD_FRAGS; k++) {
+        free(rd->sdf[k].y);
+        free(rd->sdf[k].era);
+        free(rd->sdf[k].llr);
+    }
     free(rd);
+}
+
+/* A queue that the interface's rules keep from overflowing has overflowed, so
+ * the model can no longer predict the streams. */
+static void rd_fatal(const char *what)
+{
+    fprintf(stderr, "kkp_mdl_read: %s\n", what);
+    abort();
 }
 
 #define AT(ring, cycle) (&(ring)[(cycle) & RING_MASK])
@@ -515,7 +561,7 @@ static void acq_swap_sums(acq_t *a)
     swap_int(a->flag[0], a->flag[1], ACQ_WIN);
 }
 
-static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg);
+static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg, acq_t *a);
 
 static void acq_vectors(const acq_t *a, int readers, int64_t mag[][ACQ_WIN],
                         int theta[][ACQ_WIN])
@@ -535,9 +581,8 @@ static void acq_vectors(const acq_t *a, int readers, int64_t mag[][ACQ_WIN],
 /* Reader 1 leads with more clean guaranteed windows, or, on a tie of one or
  * none, with the larger set that it would form by magnitude. The estimate then
  * runs on the exchanged readers, and the per-reader loads are exchanged back. */
-static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
+static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg, acq_t *a)
 {
-    acq_t *a = &rd->acq;
     int64_t mag[RD_READERS][ACQ_WIN];
     int theta[RD_READERS][ACQ_WIN];
     int guaranteed[RD_READERS] = {0};
@@ -575,7 +620,7 @@ static void acq_finish(rd_chain_t *rd, const rd_cfg_t *cfg)
 
     if (lead)
         acq_swap_sums(a);
-    acq_finish_lead(rd, cfg);
+    acq_finish_lead(rd, cfg, a);
     a->lead = lead;
     if (lead) {
         acq_swap_sums(a);
@@ -603,9 +648,8 @@ static void acq_gain_dc(acq_t *a, int r, int64_t mr, int64_t sx2, int pref)
     }
 }
 
-static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
+static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg, acq_t *a)
 {
-    acq_t *a = &rd->acq;
     int64_t mag[RD_READERS][ACQ_WIN];
     int theta[RD_READERS][ACQ_WIN];
     int in_set[RD_READERS][ACQ_WIN];
@@ -834,11 +878,35 @@ static void acq_finish_lead(rd_chain_t *rd, const rd_cfg_t *cfg)
     }
 }
 
+static acq_t *acq_rec(rd_chain_t *rd, int64_t frag)
+{
+    return &rd->rec[frag & (LOAD_RING - 1)];
+}
+
+/* Cycles from the raw-tap cycle that carries the last window sample and the
+ * last flag sample to the finish cycle, in which the raw gate is sampled */
+#define ACQ_FINISH_LAG 0
+
+/* A fragment's windows close: an estimate when its gate is still high in the
+ * finish cycle, else its nominal loads stand. */
+static void acq_close(rd_chain_t *rd, const rd_cfg_t *cfg, acq_t *a, int gate)
+{
+    a->finishing = 0;
+    a->active = 0;
+    rd->rec_open = -1;
+    if (gate) {
+        acq_finish(rd, cfg, a);
+        rd->count.estimates++;
+    } else {
+        rd->count.nominal++;
+    }
+}
+
 /* Accumulate the raw tap block of one cycle. */
 static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk,
                       int64_t block_cycle)
 {
-    acq_t *a = &rd->acq;
+    acq_t *a;
     int64_t step = zone_field(cfg->zone, 0, 24);
     int gb = (int)field(cfg->ta_guard, 8, 5);
     int skew = sext(field(cfg->skew, 0, 9), 9);
@@ -847,7 +915,23 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
     int k;
 
     if (blk->sof) {
-        /* nominal loads */
+        /* a fragment still short of its finish cycle keeps its nominal loads */
+        if (rd->rec_open >= 0) {
+            a = acq_rec(rd, rd->rec_open);
+            a->active = 0;
+            a->finishing = 0;
+            rd->rec_open = -1;
+            rd->count.nominal++;
+        }
+        if (blk->frag != rd->rec_made)
+            rd_fatal("raw tap fragment out of order");
+        if (rd->rec_made - rd->rec_taken >= LOAD_RING)
+            rd_fatal("load records overflow");
+        a = acq_rec(rd, rd->rec_made++);
+        if (rd->rec_made - rd->rec_taken > rd->count.loads_peak)
+            rd->count.loads_peak = (int)(rd->rec_made - rd->rec_taken);
+
+        /* nominal loads of the fragment's own step */
         memset(a->i_sum, 0, sizeof a->i_sum);
         memset(a->q_sum, 0, sizeof a->q_sum);
         memset(a->x_sum, 0, sizeof a->x_sum);
@@ -869,10 +953,12 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->integ_ok = 0;
         a->lead = 0;
         a->centre = 0;
+        a->finishing = 0;
         a->start = block_cycle * rd->lanes;
         /* the ratio comes with the zone entry, formed when the entry was written */
         a->active = step != 0;
         if (a->active) {
+            rd->rec_open = blk->frag;
             a->ratio = ((1ll << 46) / step) & 0xFFFFFF;
             a->wd = rd->readers > 1 ? asr((int64_t)skew * step + (1ll << 27), 28) : 0;
             for (k = 0; k < ACQ_WIN; k++) {
@@ -891,10 +977,11 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
             a->finish_at += 31 + gb;
         }
     }
-    if (!a->active)
+    if (rd->rec_open < 0)
         return;
+    a = acq_rec(rd, rd->rec_open);
 
-    for (lane = 0; lane < rd->lanes; lane++) {
+    for (lane = 0; lane < rd->lanes && a->active; lane++) {
         int64_t n = block_cycle * rd->lanes + lane - a->start;
         int64_t inc = a->ratio >> 2;
         int64_t phi = (n * inc) & 0xFFFFFF;
@@ -917,15 +1004,18 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
             }
         /* both readers' window 10 and its flags are in */
         if (n == a->finish_at) {
-            acq_finish(rd, cfg);
             a->active = 0;
+            a->finishing = 1;
+            a->finish_cycle = block_cycle + ACQ_FINISH_LAG;
         }
     }
+    if (a->finishing && block_cycle == a->finish_cycle)
+        acq_close(rd, cfg, a, blk->gate);
 }
 
 void rd_acq(const rd_chain_t *rd, rd_acq_t *out)
 {
-    const acq_t *a = &rd->acq;
+    const acq_t *a = &rd->rec[(rd->rec_made - 1) & (LOAD_RING - 1)];
 
     memset(out, 0, sizeof *out);
     out->done = a->done;
@@ -943,6 +1033,11 @@ void rd_acq(const rd_chain_t *rd, rd_acq_t *out)
     out->pos = a->pos;
     out->integ_load = a->integ_load;
     out->s_load = a->s_load;
+}
+
+void rd_counts(const rd_chain_t *rd, rd_count_t *out)
+{
+    *out = rd->count;
 }
 
 /* ---------------------------------------------------------------------------
@@ -971,6 +1066,8 @@ static void fe_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD
     fe_block_t *f1_blk;
     fe_block_t *f4_blk;
     fe_block_t *f5_blk;
+    const acq_t *d_rec;
+    const acq_t *f4_rec;
     rd_fe_t *out;
     int r;
     int l;
@@ -983,6 +1080,9 @@ static void fe_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD
     blk->gate = gate;
     blk->first = first;
     blk->sof = gate && !rd->prev_gate;
+    if (blk->sof)
+        rd->frag_seq++;
+    blk->frag = rd->frag_seq - 1;
     prev->eof = rd->prev_gate && !gate;
     rd->prev_gate = gate;
 
@@ -1006,8 +1106,9 @@ static void fe_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD
 
     /* D stage: erasure flags and DC removal, asymmetry */
     d_blk = AT(rd->blk, X - 4 - dly);
+    d_rec = acq_rec(rd, d_blk->frag);
     for (r = 0; r < rd->readers; r++) {
-        int dcq = (d_blk->sof && rd->acq.dc_ok[r]) ? rd->acq.dc[r] : (int)asr(rd->dc[r], 8);
+        int dcq = (d_blk->sof && d_rec->dc_ok[r]) ? d_rec->dc[r] : (int)asr(rd->dc[r], 8);
 
         for (l = 0; l < lanes; l++) {
             int64_t n = (X - 4 - dly) * lanes + l;
@@ -1023,8 +1124,9 @@ static void fe_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD
 
     /* F4 stage: gain */
     f4_blk = AT(rd->blk, X - 8 - dly);
+    f4_rec = acq_rec(rd, f4_blk->frag);
     for (r = 0; r < rd->readers; r++) {
-        int64_t gq = (f4_blk->sof && rd->acq.gain_ok[r]) ? rd->acq.gain[r] : (rd->g[r] >> 4);
+        int64_t gq = (f4_blk->sof && f4_rec->gain_ok[r]) ? f4_rec->gain[r] : (rd->g[r] >> 4);
 
         for (l = 0; l < lanes; l++)
             f4_blk->p[r][l] = (int64_t)f4_blk->x2[r][l] * gq;
@@ -1059,15 +1161,15 @@ static void fe_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD
                 sum += f1_blk->x1[r][l];
         dsum_next[r] = sat(sum, 20);
 
-        if (d_blk->sof && rd->acq.dc_ok[r])
-            dc_next[r] = (int64_t)rd->acq.dc[r] << 8;
+        if (d_blk->sof && d_rec->dc_ok[r])
+            dc_next[r] = (int64_t)d_rec->dc[r] << 8;
         else if (kdc != 0)
             dc_next[r] = sat(rd->dc[r] + asr(rd->dsum[r] * 256, kdc), 22);
         else
             dc_next[r] = rd->dc[r];
 
-        if (f4_blk->sof && rd->acq.gain_ok[r])
-            g_next[r] = (int64_t)rd->acq.gain[r] << 4;
+        if (f4_blk->sof && f4_rec->gain_ok[r])
+            g_next[r] = (int64_t)f4_rec->gain[r] << 4;
         else if (kg != 0)
             g_next[r] = clamp(rd->g[r] - asr((int64_t)rd->gerr * 256, kg), 0, (1 << 20) - 1);
         else
@@ -1105,6 +1207,21 @@ static void skew_next(const rd_chain_t *rd, const rd_cfg_t *cfg, int64_t *b)
         b[1] = -d;
 }
 
+/* Outside a fragment the NCO follows the oldest fragment whose raw sof has
+ * come and whose fe_sof_next has not, and holds with none. */
+static void next_refresh(rd_chain_t *rd)
+{
+    const acq_t *a;
+
+    if (rd->rec_taken >= rd->rec_made)
+        return;
+    a = acq_rec(rd, rd->rec_taken);
+    rd->next.pos = a->pos;
+    rd->next.s_load = a->s_load;
+    rd->next.step = a->step;
+    rd->next.lead = a->lead;
+}
+
 static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     int64_t X = rd->cycle;
@@ -1113,7 +1230,9 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     const rd_ld_t *ld = AT(rd->ld, X);
     const rd_sm_t *sm = AT(rd->sm, X);
     const fe_block_t *raw = AT(rd->blk, X - 4);
-    int64_t step = zone_field(cfg->zone, 0, 24);
+    const acq_t *taken = NULL;
+    int64_t s_load;
+    int new_count;
     int trk = rd->trk;
     int acq_len = (int)field(cfg->loop_gain, 28, 4);
     int kp = (int)field(cfg->loop_gain, trk ? 10 : 0, 5);
@@ -1128,8 +1247,14 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     int r;
     rd_bd_t *bd;
 
-    /* acquisition on the raw tap */
+    /* acquisition on the raw tap, then the next fragment to be taken */
     acq_block(rd, cfg, raw, X - 4);
+    next_refresh(rd);
+    if (fe->sof_next) {
+        if (rd->rec_taken >= rd->rec_made)
+            rd_fatal("fragment taken without its load record");
+        taken = acq_rec(rd, rd->rec_taken);
+    }
 
     /* interpolate the block on fe_smp now, with positions from the last cycle */
     for (r = 0; r < rd->readers; r++) {
@@ -1190,10 +1315,10 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     }
 
     /* NCO positions for the block on fe_smp in the next cycle */
-    if (fe->sof_next) {
+    if (taken) {
         pu = rd->L;
         for (k = 0; k <= lanes; k++)
-            mu[k] = k * rd->acq.s_load;
+            mu[k] = k * taken->s_load;
     } else {
         pu = rd->P;
         for (k = 0; k <= lanes; k++)
@@ -1260,14 +1385,19 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 
         /* NCO and loop registers */
         integ_before = rd->integ;
+        s_load = rd->next.s_load;
+        if (taken) {
+            rd->rec_taken++;
+            next_refresh(rd);
+        }
         rd->P = clamp(pu + mu[n] - lanes * ONE22 + prop, 0, (1ll << 27) - 1);
-        rd->L = (rd->acq.pos + rd->b[rd->acq.lead]) & ((1ll << 27) - 1);
+        rd->L = (rd->next.pos + rd->b[rd->next.lead]) & ((1ll << 27) - 1);
         skew_next(rd, cfg, rd->b);
-        if (fe->sof_next) {
-            rd->S = rd->acq.s_load;
+        if (taken) {
+            rd->S = taken->s_load;
             for (k = 0; k <= lanes; k++)
-                rd->mul[k] = k * rd->acq.s_load;
-            rd->integ = rd->acq.integ_load;
+                rd->mul[k] = k * taken->s_load;
+            rd->integ = taken->integ_load;
         } else {
             int64_t s_old = rd->S;
 
@@ -1278,7 +1408,7 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
                 if (rd->S < ONE22 + (1 << 14))
                     rd->S = ONE22 + (1 << 14);
             } else {
-                rd->S = rd->acq.s_load;
+                rd->S = s_load;
             }
             for (k = 0; k <= lanes; k++)
                 rd->mul[k] = k * s_old;
@@ -1295,27 +1425,27 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
             rd->warm_go = go && now != rd->warm_at;
             rd->frag_cycle = now + 1 > 4095 ? 4095 : now + 1;
         }
-        if (fe->sof_next) {
-            rd->est_integ = rd->acq.integ_load;
-            rd->est_ok = rd->acq.integ_ok;
-            rd->warm_at = rd->acq.centre / lanes;
+        if (taken) {
+            rd->est_integ = taken->integ_load;
+            rd->est_ok = taken->integ_ok;
+            rd->warm_at = taken->centre / lanes;
         }
+
+        /* a fragment whose own ld_sof has not come by its fe_eof gives no warm start */
+        new_count = rd->nco_new + (taken != NULL) - (ld->sof && rd->nco_new > 0);
         if (fe->eof) {
             rd->warm = integ_before;
-            rd->warm_ok = rd->sync_seen || sm->align;
+            rd->warm_ok = new_count == 0 && (sm->align || (!ld->sof && rd->sync_seen));
         }
         rd->sync_seen = ld->sof ? 0 : (rd->sync_seen || sm->align);
-        if (fe->sof_next)
-            rd->nco_new = 1;
-        else if (ld->sof)
-            rd->nco_new = 0;
+        rd->nco_new = new_count;
         rd->e_mm = sat(zsum, 24);
 
-        /* fragment step: Sf from Sr between fragments, Sr at the raw sof */
+        /* fragment step: Sf from Sr between fragments, Sr that of the next
+         * fragment to be taken */
         if (fe->sof_next || !fe->in_frag)
             rd->Sf = rd->Sr;
-        if (raw->sof)
-            rd->Sr = step;
+        rd->Sr = rd->next.step;
     }
 
     if (ld->sof) {
@@ -1356,10 +1486,9 @@ static void eq_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 
     /* a command's first fragment pops the entry of its first gate */
     memset(entry, 0, sizeof entry);
-    if (load && rd->cmdq_count > 0) {
-        memcpy(entry, rd->cmdq[0], sizeof entry);
-        memmove(rd->cmdq[0], rd->cmdq[1], sizeof rd->cmdq[0]);
-        rd->cmdq_count--;
+    if (load && rd->cmdq_head < rd->cmdq_tail) {
+        memcpy(entry, rd->cmdq[rd->cmdq_head % CMDQ_SIZE], sizeof entry);
+        rd->cmdq_head++;
     }
 
     /* FIR on the bauds arriving now */
@@ -1979,6 +2108,25 @@ static void sd_windows_upto(sd_frag_t *f, int last)
     }
 }
 
+static void sd_store(sd_frag_t *f, int y, int era)
+{
+    if (f->count >= SD_MAX)
+        return;
+    if (f->count == f->room) {
+        int room = f->room ? 2 * f->room : 1024;
+
+        f->y = (int *)realloc(f->y, (size_t)room * sizeof *f->y);
+        f->era = (int *)realloc(f->era, (size_t)room * sizeof *f->era);
+        f->llr = (int *)realloc(f->llr, (size_t)room * sizeof *f->llr);
+        if (!f->y || !f->era || !f->llr)
+            rd_fatal("out of memory");
+        f->room = room;
+    }
+    f->y[f->count] = y;
+    f->era[f->count] = era;
+    f->count++;
+}
+
 static void sdet_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
 {
     int64_t X = rd->cycle;
@@ -1991,11 +2139,18 @@ static void sdet_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
     /* groups outside a fragment are ignored */
     if (pk->vld && (pk->sof || rd->sd_open)) {
         sd_frag_t *f;
+        int busy = 0;
 
         rd->sd_open = !pk->eof;
+
+        /* each fragment keeps the table and target of its own pk_sof */
         if (pk->sof) {
-            rd->sd_slot ^= 1;
-            f = &rd->sdf[rd->sd_slot];
+            if (X - rd->sd_last_sof < rd->count.pk_sof_gap)
+                rd->count.pk_sof_gap = X - rd->sd_last_sof;
+            rd->sd_last_sof = X;
+            f = &rd->sdf[++rd->sd_seq % SD_FRAGS];
+            if (f->groups > 0)
+                rd_fatal("soft-detector fragments overflow");
             f->count = 0;
             f->eof = 0;
             f->windows = 0;
@@ -2003,21 +2158,23 @@ static void sdet_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
                 f->tgt[i] = AT(rd->eq, X)->tgt[i];
             memcpy(f->np, cfg->np, sizeof f->np);
         }
-        f = &rd->sdf[rd->sd_slot];
+        f = &rd->sdf[rd->sd_seq % SD_FRAGS];
         group = AT(rd->sd_group, X + latency);
         group->valid = 1;
-        group->slot = rd->sd_slot;
+        group->slot = (int)(rd->sd_seq % SD_FRAGS);
         group->start = f->count;
         group->cnt = pk->cnt;
         group->sof = pk->sof;
         group->eof = pk->eof;
-        for (i = 0; i < pk->cnt && f->count < SD_MAX; i++) {
-            f->y[f->count] = pk->smp[i];
-            f->era[f->count] = pk->era[i];
-            f->count++;
-        }
+        f->groups++;
+        for (i = 0; i < pk->cnt; i++)
+            sd_store(f, pk->smp[i], pk->era[i]);
         if (pk->eof)
             f->eof = 1;
+        for (i = 0; i < SD_FRAGS; i++)
+            busy += rd->sdf[i].groups > 0;
+        if (busy > rd->count.sdet_peak)
+            rd->count.sdet_peak = busy;
     }
 
     memset(sd, 0, sizeof *sd);
@@ -2033,6 +2190,7 @@ static void sdet_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         for (i = 0; i < group->cnt; i++)
             sd->llr[i] = f->llr[group->start + i];
         group->valid = 0;
+        f->groups--;
     }
 }
 
@@ -2049,9 +2207,14 @@ void rd_cycle(rd_chain_t *rd, const rd_cfg_t *cfg, int adc[RD_READERS][RD_LANES]
     eq_cycle(rd, cfg);
 
     /* the equalizer queues the command entry at a command's first gate,
-     * after this cycle's pop; a push into a full queue is dropped */
-    if (rd_gate && !rd->eq_gate_prev && cmd_first && rd->cmdq_count < 2)
-        memcpy(rd->cmdq[rd->cmdq_count++], cfg->zone, sizeof rd->cmdq[0]);
+     * after this cycle's pop */
+    if (rd_gate && !rd->eq_gate_prev && cmd_first) {
+        if (rd->cmdq_tail - rd->cmdq_head >= CMDQ_SIZE)
+            rd_fatal("equalizer command queue overflow");
+        memcpy(rd->cmdq[rd->cmdq_tail++ % CMDQ_SIZE], cfg->zone, sizeof rd->cmdq[0]);
+        if (rd->cmdq_tail - rd->cmdq_head > rd->count.eq_cmd_peak)
+            rd->count.eq_cmd_peak = (int)(rd->cmdq_tail - rd->cmdq_head);
+    }
     rd->eq_gate_prev = rd_gate;
     ld_cycle(rd);
     gbox_cycle(rd);

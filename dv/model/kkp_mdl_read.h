@@ -126,6 +126,16 @@ typedef struct {
     int64_t s_load;
 } rd_acq_t;
 
+/* Counts over the fragments run so far, for diagnostics */
+typedef struct {
+    long long estimates;     /* fragments whose loads came from an estimate */
+    long long nominal;       /* fragments left with nominal loads */
+    int       loads_peak;    /* most fragments with loads made and not yet taken */
+    int       sdet_peak;     /* most fragments with LLR groups still to leave */
+    long long pk_sof_gap;    /* fewest cycles between two pk_sof groups */
+    int       eq_cmd_peak;   /* most command entries in the equalizer queue */
+} rd_count_t;
+
 typedef struct rd_chain rd_chain_t;
 
 rd_chain_t *rd_new(int readers, int lanes);
@@ -149,6 +159,7 @@ const rd_pk_t *rd_pk(const rd_chain_t *rd);
 const rd_sm_t *rd_sm(const rd_chain_t *rd);
 const rd_sd_t *rd_sd(const rd_chain_t *rd);
 void rd_acq(const rd_chain_t *rd, rd_acq_t *out);
+void rd_counts(const rd_chain_t *rd, rd_count_t *out);
 
 /* The read chain inside a model made by kkp_model_new, for diagnostics. */
 const rd_chain_t *kkp_model_chain(void *model);

@@ -11,7 +11,7 @@ MODEL_SRC    := $(MODEL_DIR)/kkp_mdl_wr.c $(MODEL_DIR)/kkp_mdl_code.c \
 MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
 MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd model_avg \
-                model_readchain model_ldpc_dec model_customer model_timing \
+                model_readchain model_ldpc_dec model_customer model_timing model_cut_pre \
                 model_channel model_acq model_acq_image model_servo model_iter model_rro
 MODEL_BIN    := $(abspath $(BUILD))/model
 MODEL_RUN    := $(abspath $(BUILD))/test

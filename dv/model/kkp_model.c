@@ -274,6 +274,7 @@ typedef struct {
                                   4 overrun */
     kkp_asperity_t asp;
     double         drop_at;
+    int            next;       /* cycles from the fall to the next fragment's gate, 0 none */
     int            lead;
     int            fault;
     double         burst_snr;
@@ -1103,6 +1104,11 @@ static int do_impair(model_t *m, tokens_t *t, int is_drop)
     } else if (is_drop == 1) {
         if (parse_real(m, find(t, "at"), &imp.drop_at) != 0)
             return -1;
+        if ((text = find(t, "next"))) {
+            if (parse_int(m, text, 1, 4096, &number) != 0)
+                return -1;
+            imp.next = (int)number;
+        }
     } else if (is_drop == IMPAIR_OVERRUN) {
         /* the sector alone, no fields */
     } else if (is_drop == IMPAIR_BURST) {
@@ -2474,6 +2480,8 @@ static void session_start(model_t *m, const command_t *c)
     double at = 0.0;
     double stop_end = 0.0;
     double fraction;
+    double per_step;
+    double first_pos;
     int played = 0;
     int sector;
 
@@ -2488,6 +2496,13 @@ static void session_start(model_t *m, const command_t *c)
     s->level[0] = s->level[1] = -1.0;
     m->last_ratio = c->ratio;
     fraction = -cfg->idle - s->pos;
+    per_step = m->lanes * s->advance;
+
+    /* position of the command's first step, as placed at the end for take */
+    first_pos = s->pos;
+    if (c->take > 0)
+        first_pos = -cfg->lead - (c->take - 1) * per_step +
+                    fraction * (per_step < 1.0 ? per_step : 1.0);
 
     if (c->kind == CMD_SERVO) {
         s->servo_lead = 32;
@@ -2523,6 +2538,9 @@ static void session_start(model_t *m, const command_t *c)
             const impair_t *asp = impair_of(c, sector, frag, 0);
             const impair_t *burst = impair_of(c, sector, frag, IMPAIR_BURST);
             double gate_off = at + bits + cfg->lag;
+            double moved = 0.0;
+            int move = drop && drop->drop_at < bits && drop->next > 0;
+            int first_trans = s->trans_count;
 
             if (drop && drop->drop_at < bits)
                 gate_off = at + drop->drop_at;
@@ -2541,6 +2559,29 @@ static void session_start(model_t *m, const command_t *c)
                 else
                     kkp_precomp(frame, bits, m->precomp_table, code);
                 add_transitions(s, cfg, &m->rng, frame, code, bits, at);
+            }
+
+            /* The rest of the track moves up, so that the next gate rises
+             * drop->next steps after the first step with this gate low. The
+             * cut frame is recorded up to its fall and brought back to the
+             * level it started from, which a perpendicular medium would
+             * otherwise keep as an offset. A wedge that would follow it is
+             * left out. */
+            if (move) {
+                double fall = ceil((gate_off - first_pos) / per_step);
+                int k;
+                int kept = first_trans;
+
+                moved = first_pos + (fall + drop->next - 0.5) * per_step;
+                for (k = first_trans; k < s->trans_count; k++)
+                    if (s->trans[k].pos < gate_off)
+                        s->trans[kept++] = s->trans[k];
+                s->trans_count = kept;
+                if ((kept - first_trans) % 2 == 1) {
+                    s->trans[kept].pos = gate_off;
+                    s->trans[kept].amp = -1.0;
+                    s->trans_count++;
+                }
             }
             if (asp) {
                 s->asp = (kkp_asperity_t *)realloc(s->asp, (size_t)(s->asps + 1) * sizeof *s->asp);
@@ -2563,7 +2604,9 @@ static void session_start(model_t *m, const command_t *c)
                 s->burst[s->bursts].amplitude = high > base ? sqrt(high * high - base * base) : 0.0;
                 s->bursts++;
             }
-            if (frag == 0 && kkp_frag_count(split) == 2)
+            if (move)
+                at = moved + cfg->lead;
+            else if (frag == 0 && kkp_frag_count(split) == 2)
                 at += bits + servo_window(m, s, at + bits + cfg->lag);
             else if (cfg->wedge_every > 0 && (sector + 1) % cfg->wedge_every == 0 &&
                      sector + 1 < c->count)
@@ -2588,12 +2631,9 @@ static void session_start(model_t *m, const command_t *c)
 
     /* Start so that the first gate plays in the step take - 1 after this one.
      * The random fraction is kept below one step, so that cycle is exact. */
-    if (c->take > 0 && s->frags > 0) {
-        double per_step = m->lanes * s->advance;
-
+    if (c->take > 0 && s->frags > 0)
         s->pos = s->frag[0].gate_on - (c->take - 1) * per_step +
                  fraction * (per_step < 1.0 ? per_step : 1.0);
-    }
     s->end = at + cfg->lag;
     if (c->stop >= 0)
         s->end = stop_end;

@@ -129,9 +129,14 @@
  *       line is fed before the run, the last seed given holds for the whole
  *       run.
  *   asperity sector=K start=N len=N [amp=V] [frag=0|1]
- *   gate drop sector=K at=N [frag=0|1]
+ *   gate drop sector=K at=N [frag=0|1] [next=C]
  *       Impairments of the next read or write command's sector K, in bits
  *       from the fragment's first preamble bit (amp 6.0 V by default).
+ *       With next, the rest of the command's track moves up so that the
+ *       gate of the fragment after the dropped one rises C steps after the
+ *       first step in which the dropped gate is low. The dropped frame is
+ *       recorded up to its fall, and a wedge that would follow it is left
+ *       out.
  *   burst sector=K start=N len=N snr=DB [frag=0|1]
  *       Noise added over a span of the next read command's sector K, in bits
  *       from the fragment's first preamble bit, so that the total noise there

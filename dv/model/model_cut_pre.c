@@ -152,6 +152,118 @@ static void run(const char *root, const build_t *b, int same_step, int cut, int 
     kkp_model_free(m);
 }
 
+/* One read whose first RUN sectors are cut in the preamble, or one cycle after
+ * the gate rises, each next gate 4 to 6 cycles after the fall */
+#define RUN     20
+#define LBA_RUN 7000u
+
+static void run_one_command(const char *root, const build_t *b, int seed)
+{
+    static uint64_t beats[KKP_BEATS];
+    void *m = kkp_model_new(b->readers, b->lanes, b->slots);
+    char text[512];
+    unsigned int adc[4];
+    long long word;
+    long long mask;
+    long long beat;
+    long long a;
+    long long v;
+    long long fall = -1;
+    long long cycle = 0;
+    int spaced = 0;
+    int rises = 0;
+    int was_high = 0;
+    int gates;
+    int kind;
+    int last;
+    int known;
+    int flush = 0;
+    int sector;
+    int k;
+    rd_count_t count;
+
+    CHECK(m != NULL, "%s run: no model", b->name);
+    if (!m)
+        return;
+    snprintf(text, sizeof text, "%s/dv/tests/cases/tb_setup.cmd", root);
+    CHECK(kkp_model_file(m, text) == 0, "%s run: setup rejected", b->name);
+    snprintf(text, sizeof text, "channel density=2.0 snr=30 jitter=1%% offset=0.5%% seed=%d data=%d",
+             seed, seed);
+    line(m, text);
+    line(m, "zone 5 ratio=0.9375 target=gpr3 budget=2 freeze=1 seed0=-0.0532,0.1156,-0.4574,"
+            "0.5011,0.6616,-0.1714,-0.0795,0.0035,-0.0128,-0.0057,-0.0003,-0.0091");
+    for (sector = 0; sector < RUN; sector++) {
+        /* at -27 the gate is high for 5 bits, which is one cycle */
+        int cut = sector == 0 ? 8 : (sector == 5 ? 64 : (sector == 10 ? 127 : -27));
+
+        snprintf(text, sizeof text, "gate drop sector=%d at=%d next=%d", sector, cut,
+                 4 + sector % 3);
+        line(m, text);
+    }
+    snprintf(text, sizeof text, "read zone=5 count=%d lba=%u take=4", RUN + 1, LBA_RUN);
+    line(m, text);
+    kkp_model_watch(m, 0);
+    while (kkp_model_next(m, &kind, &a, &v))
+        ;
+
+    /* each gate of the run rises its own spacing after the fall before it */
+    while (cycle < MAX_CYCLES && (kkp_model_step(m, 1, adc, &gates) || flush++ < 2000)) {
+        int high = (gates & KKP_GATE_RD) != 0;
+
+        if (was_high && !high)
+            fall = cycle;
+        if (high && !was_high) {
+            if (rises >= 1 && rises <= RUN)
+                spaced += cycle - fall == 4 + (rises - 1) % 3;
+            rises++;
+        }
+        was_high = high;
+        cycle++;
+    }
+    CHECK(cycle < MAX_CYCLES, "%s run: time line did not end", b->name);
+    CHECK(rises == RUN + 1 && spaced == RUN, "%s run: %d gates, %d placed", b->name, rises,
+          spaced);
+
+    for (sector = 0; sector <= RUN; sector++) {
+        uint32_t lba = LBA_RUN + (uint32_t)sector;
+        int wrong = 0;
+
+        kkp_user_data((uint64_t)seed, lba, beats);
+        CHECK(kkp_model_exp_stat(m, &word, &mask) == 1, "%s run: sector %d has no status",
+              b->name, sector);
+        if (sector < RUN)
+            CHECK(word == ((1ll << 60) | (1ll << (48 + KKP_F_SYNCFAIL)) | lba),
+                  "%s run: cut sector %d status %016llx", b->name, sector, word);
+        else
+            CHECK((word >> 60) == 1 && ((word >> 59) & 1) && ((word >> 48) & 0x3FF) == 0 &&
+                      (uint32_t)word == lba,
+                  "%s run: last sector status %016llx", b->name, word);
+        for (k = 0; k < KKP_BEATS; k++) {
+            uint64_t want = sector < RUN ? 0 : beats[k];
+
+            if (kkp_model_exp_rdata(m, &beat, &last, &known) != 1)
+                wrong++;
+            else
+                wrong += (uint64_t)beat != want || last != (k == KKP_BEATS - 1) || !known;
+        }
+        CHECK(wrong == 0, "%s run: sector %d, %d beats wrong", b->name, sector, wrong);
+    }
+    CHECK(kkp_model_exp_stat(m, &word, &mask) == 0, "%s run: status beyond the command",
+          b->name);
+
+    /* every cut fragment in flight at once with the ones before it */
+    rd_counts(kkp_model_chain(m), &count);
+    CHECK(count.nominal == RUN && count.estimates == 1, "%s run: %lld nominal, %lld estimated",
+          b->name, count.nominal, count.estimates);
+    CHECK(count.loads_peak >= 14 && count.sdet_peak >= 14,
+          "%s run: at most %d load records and %d soft-detector fragments in flight", b->name,
+          count.loads_peak, count.sdet_peak);
+    printf("%s run of %d cut sectors: %d load records, %d soft-detector fragments in flight, "
+           "pk_sof %lld cycles apart\n",
+           b->name, RUN, count.loads_peak, count.sdet_peak, count.pk_sof_gap);
+    kkp_model_free(m);
+}
+
 int main(int argc, char **argv)
 {
     static const int cuts[3] = {8, 64, 127};
@@ -179,6 +291,7 @@ int main(int argc, char **argv)
                 run(root, &builds[bi], 0, cuts[c], other[s], 4 + index % 7, offsets[index % 3],
                     700 + index, &reach[1]);
         }
+        run_one_command(root, &builds[bi], 900 + bi);
         for (c = 0; c < 2; c++) {
             printf("%s case %c: %d runs, load records overlapped in %d, soft-detector "
                    "fragments in %d, equalizer entries in %d\n",

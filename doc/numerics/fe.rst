@@ -65,7 +65,7 @@ Large    8     96    at most 86 (``make test-itr_acq_zero``)
 ======== ===== ===== ==========================================================
 
 ``DLY`` is ``2*192/LANES + 48``. A checker asserts that no estimate is still
-being computed when the NCO takes its load.
+being computed when the front end takes the fragment's DC load.
 
 Gate and markers
 ================
@@ -182,11 +182,12 @@ Acquisition loads
 -----------------
 
 The estimator hands each reader ``acq_dc`` (14-bit signed, LSB 2^-6) with a valid
-bit, and ``acq_gain`` (16-bit, LSB 2^-12) with a valid bit. Both valid bits are
-cleared by the raw tap's ``sof`` and set, where the estimate allows, when the
-estimate of that fragment is complete. The loads take effect on the fragment's first
-cycle at F1 (DC) and at F5 (gain), so the fragment's first sample and every later
-one use them. At the same edges ``dc <= acq_dc << 8`` and ``g <= acq_gain << 4``.
+bit, and ``acq_gain`` (16-bit, LSB 2^-12) with a valid bit. Both belong to the
+fragment whose first cycle reaches F1 (DC) or F5 (gain) next, which the estimator
+keeps in its load queue (Kokopu-RDC Numerics: Timing Recovery, section "Load
+queue"), so any number of short fragments can be in the delay line. The loads
+take effect on the fragment's first cycle at F1 and at F5, so the fragment's first
+sample and every later one use them. At the same edges ``dc <= acq_dc << 8`` and ``g <= acq_gain << 4``.
 A load whose valid bit is low leaves the previous value in force.
 
 Loops

@@ -69,11 +69,13 @@ the formatter keeps the timing rules of the Kokopu-RDC Interface Specification
 (section "Dispatch and fragments"). Checkers assert that the two values hold and
 that ``ratio`` belongs to ``step``.
 
-The estimator takes ``step`` and ``ratio`` as they stand in the cycle of the raw
-tap's ``sof`` and holds them until the fragment's loads are complete, because
-the loads of a short last fragment can still be in computation when the control
-unit changes the step after the gate falls. Every ``step`` and ``ratio`` of the
-estimator's sections below is that held value.
+A fragment takes ``step`` and ``ratio`` as they stand in the cycle of the raw
+tap's ``sof`` and keeps them with its entry of the load queue (section on the
+load queue). Its window starts, basis increment, loads and NCO step use these
+values, whatever the port does later, because the control unit can change the
+step once the gate has fallen while the fragment's estimate or its loads are
+still pending. Every ``step`` and ``ratio`` of the estimator's sections below is
+the fragment's own.
 
 Acquisition estimator
 =====================
@@ -203,8 +205,8 @@ window's vector and the last flag window are in.
 Below, the subscript ``lead`` names the lead reader and ``other`` the other
 reader. In the small build reader 0 leads and there is no other reader. Every
 per-reader load goes to the reader whose windows produced it. ``lead`` is 1 when
-reader 1 leads. It is registered with the other loads, cleared by the raw tap's
-``sof`` and held until the next one. When reader 1 leads, the position load
+reader 1 leads. It is one of the fragment's loads, and it is 0 in the nominal
+loads. When reader 1 leads, the position load
 ``acq_pos`` is a position on reader 1's samples, so the NCO adds that reader's
 skew offset to it (section on the NCO).
 
@@ -463,8 +465,9 @@ of bauds. The NCO keeps it as a warm value, and blends it into the next
 fragment's frequency once the position load has been used:
 
 * at the edge that ends a cycle with ``fe_eof``, ``warm <= integ`` and
-  ``warm_ok <=`` 1 when ``sm_align`` was seen since the fragment's ``ld_sof``
-  (or is seen in that cycle), else 0,
+  ``warm_ok <=`` 1 when the fragment's own ``ld_sof`` has come, in that cycle
+  or before, and ``sm_align`` is high in that cycle or was high in a cycle after
+  the ``ld_sof``, else 0,
 * the fragment's count ``c`` is 0 in the cycle with ``fe_sof`` and rises by one
   per cycle after it,
 * a warm start applies to a fragment whose ``fe_sof`` comes without
@@ -480,6 +483,12 @@ so does a fragment after one that found no sync mark. The acquisition target is
 measured on cold starts. ``integ_est``, its valid bit and ``Sc`` are latched at
 ``fe_sof_next`` with the other loads. ``warm`` and ``warm_ok`` reset
 to 0.
+
+A fragment cut short can end on ``fe_smp`` before its first decisions reach the
+loops. Its own ``ld_sof`` has come by its ``fe_eof`` exactly when the count of
+``new`` (section on the NCO) is zero after that edge, and otherwise it gives
+``warm_ok <= 0``, so a later fragment never starts warm from a sync mark of an
+earlier one.
 
 Tracking gains
 --------------
@@ -655,17 +664,85 @@ ratio, and not the folded third harmonic.
 Timing of the loads
 -------------------
 
-The raw tap's ``sof`` resets the loads to their nominal values: both valid bits
-clear, ``acq_pos = 3 * 2^22``, ``integ_est = 0``, ``S_load = step`` and the
-multiples ``k * step``. When the estimate is complete, the computed values
-replace them, and they are held until the next ``sof``. The estimate starts
-three cycles after the last window's vector and the last flag window are in,
-once the lead is registered, and it takes 25 cycles (stages A1 to A25: the
+The finish cycle of a fragment is the raw tap cycle that carries its sample
+
+``F = max(W_0,10, W_1,10) + 31 + Gb``
+
+counted from the fragment's ``sof``, which is the cycle ``F >> log2(LANES)``
+after the ``sof`` cycle. The last sample of window 10 and of its flag window of
+both readers are in by then. The small build has ``W_1,10 = W_0,10``.
+
+The estimate of a fragment is made only when the raw tap's gate
+(``fe_raw_gate``) is high in the fragment's finish cycle. Otherwise the
+fragment's loads are the nominal loads of its own step. A raw tap ``sof`` that
+comes before a fragment's finish cycle abandons that fragment's windows, so its
+loads are nominal, and it starts the new fragment's windows. The nominal loads
+are listed in the following table.
+
+=================================== =================================
+Load                                Nominal value
+=================================== =================================
+``acq_pos``                         ``3 * 2^22``
+``integ_est``                       0, not valid
+``S_load``                          ``step``
+``mul_k``                           ``k * step``
+``Sc``                              0
+``lead``                            reader 0
+``acq_gain``, ``acq_dc``            not valid, for both readers
+=================================== =================================
+
+An estimate starts once its last window's vector is in and the lead is
+registered, three cycles later. It takes 25 cycles (stages A1 to A25: the
 window set, the moments, the three fits of five stages each side by side, the
-outlier test, the frequency and the position), which the front end's delay line
-covers (Kokopu-RDC Numerics: Front End, table of the delay line). The front end
-applies gain and DC to the fragment's first sample, and the NCO applies the
-position, integrator and step to the block that carries ``fe_sof``.
+outlier test, the frequency and the position). At the finish cycle the
+estimator copies the window flags, starts, step and ratio of the fragment, and
+with its last window vector it copies the magnitudes, angles and sums, so that
+the windows of the next fragment can be summed while the estimate runs. Two
+estimated fragments have finish cycles at least 29 cycles apart (a gate low for
+4 cycles and the 24 cycles from a ``sof`` to the earliest finish at ratio 0.99),
+and an estimate reads its copy for 25 cycles. A checker asserts that no copy is
+replaced while an estimate still reads it.
+
+Load queue
+==========
+
+Every fragment's loads are kept in arrival order from its raw tap ``sof`` until
+the fragment has used them. The queue holds for each fragment its step and
+whether an estimate was made, and four result slots hold the estimated loads.
+A fragment that has an estimate still in computation shows its nominal loads
+until the estimate is complete.
+
+The loads are used at three points, each of which takes the oldest fragment
+that has not yet passed it. The use points are listed in the following table,
+in cycles after the fragment's raw tap ``sof``.
+
+====================== ===================== ============================================
+Use                    Cycle                 Loads
+====================== ===================== ============================================
+DC of the front end    ``DLY``               ``acq_dc`` and its valid bit, both readers
+Gain of the front end  ``DLY + 4``           ``acq_gain`` and its valid bit, both readers
+NCO                    ``DLY + 6``           ``acq_pos``, ``integ_est``, ``S_load``,
+                       (``fe_sof_next``)     ``mul_k``, ``Sc``, ``lead``
+====================== ===================== ============================================
+
+The front end therefore applies the gain and DC of the fragment whose first
+sample it is, and a clear valid bit leaves its previous value standing. The NCO
+takes the fragment's position, integrator and step loads at that fragment's
+``fe_sof_next``. The queue holds 32 fragments. Raw tap ``sof`` cycles are at
+least 5 cycles apart and a fragment stays ``DLY + 6`` cycles, so at most 21
+(large build) and 31 (small build) fragments are in the queue. An estimate holds
+its result slot from its finish cycle until its ``fe_sof_next``, which is at most
+78 cycles (large) and 102 cycles (small), so with finish cycles 29 or more cycles
+apart at most three slots are held. Checkers assert that the queue and the slots
+never overflow, that every estimate is complete in the cycle in which its DC is
+used, and that the step the NCO takes for a fragment is the step captured at its
+raw tap ``sof``.
+
+Between fragments the NCO's ``Sr``, ``L`` and ``S_load``, and through ``S`` the
+skew offsets, are those of the next fragment to be taken: the oldest fragment
+whose raw tap ``sof`` has come and whose ``fe_sof_next`` has not. With no such
+fragment they hold. ``itr_acq_rdy`` is high when there is such a fragment and
+its loads are complete.
 
 NCO
 ===
@@ -681,7 +758,7 @@ Register  Width       LSB          Meaning
 P         27          2^-22        Position of the next baud in the next block
 integ     28 signed   2^-32        Loop integrator (frequency term)
 S         25          2^-22        Step in force
-Sr        24          2^-22        Zone step at the raw tap's latest ``sof``
+Sr        24          2^-22        Step of the next fragment to be taken
 Sf        24          2^-22        Zone step of the fragment on ``fe_smp``
 mul_k     28          2^-22        ``k * S`` for ``k`` from 1 to LANES
 e_mm      24 signed   ld_yg LSB    Timing error of the previous decision cycle
@@ -717,15 +794,22 @@ and at the edge:
 * ``mul_k <= k * S_load`` with ``fe_sof_next``, else ``k * S``,
 * ``L <= acq_pos + b_lead``, with ``b_lead`` equal to ``b1`` when reader 1 leads
   the estimate and to ``b0`` otherwise,
-* ``Sr <= step`` with the raw tap's ``sof``, else held,
+* ``Sr <=`` the step of the next fragment to be taken (section on the load
+  queue), held while there is none,
 * ``Sf <= Sr`` with ``fe_sof_next`` and in every cycle outside a fragment on
   ``fe_smp``, else held (held from the cycle with ``fe_sof`` to the one with
   ``fe_eof``).
 
-``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``new`` is set
-at the edge that ends a cycle with ``fe_sof_next`` and cleared at the edge that
-ends a cycle with ``ld_sof``, so that the last fragment's decisions, which reach
-the loops after the NCO has been loaded for the next one, do not move it.
+``prop`` and ``iupd`` are zero in the cycle with ``fe_sof_next``. ``new`` is
+high while a count is not zero. The count rises by one at the edge that ends a
+cycle with ``fe_sof_next`` and falls by one at the edge that ends a cycle with
+``ld_sof`` (both in one cycle leave it as it is), so it holds the fragments
+taken by the NCO whose ``ld_sof`` has not yet come. The last fragment's
+decisions, which reach the loops after the NCO has been loaded for the next one,
+therefore do not move it, however many short fragments are in flight. Every
+fragment yields at least one baud and so one ``ld_sof``, because nominal loads
+place the first baud in the fragment's first block and an estimated fragment
+lasts past its finish cycle. The count resets to 0.
 Outside a fragment ``S`` follows ``S_load``, so that the skew offsets and the
 position load of a fragment's first block use the loaded step. ``kp`` and ``ki``
 are the tracking fields when ``trk`` is set and the acquisition fields
@@ -748,13 +832,14 @@ to ``3 * 2^22``, 0, ``2^22 + 2^14``, ``k * 2^22``, 0, ``3 * 2^22``, ``2^23``,
 ``step`` is the zone step as it stands, which the control unit changes when it
 dispatches the next command, as early as the cycle after the gate of the active
 command's last fragment falls. The fragment's last samples are then still in the
-delay line. ``Sr`` keeps the step the fragment's acquisition loads were computed
-with, like the loads themselves until the next ``sof``, and ``Sf`` takes it on
-at the fragment's first block, so every block of a fragment, its tail included,
-is resampled at that fragment's step, and so are the skew offsets, which follow
-``S``. Between fragments ``Sf`` follows ``Sr``, so the skew offsets of a
-fragment's first block and of its position load already use its step. Only the
-estimator reads ``step`` directly.
+delay line, and several short fragments can be between the raw tap and
+``fe_smp``. ``Sr`` is the step that the next fragment to be taken captured at
+its raw tap ``sof``, and ``Sf`` takes it on at that fragment's first block, so
+every block of a fragment, its tail included, is resampled at that fragment's
+step, and so are the skew offsets, which follow ``S``. Between fragments ``Sf``
+follows ``Sr``, so the skew offsets of a fragment's first block and of its
+position load already use its step. Only the estimator and the load queue read
+``step`` directly, in the cycle of the raw tap's ``sof``.
 
 Interpolator
 ============
@@ -1010,6 +1095,7 @@ Port             Dir    Width                 Description
 clk              in     1                     Channel clock
 rst_n            in     1                     Reset, active low
 ctl_zone         in     256                   Zone entry of the active command
+ctl_ratio        in     24                    Ratio of the zone entry (section on the ratio)
 cfg_loop_gain    in     32                    LOOP_GAIN
 cfg_skew         in     32                    SKEW
 cfg_fe_cfg       in     32                    FE_CFG
@@ -1022,6 +1108,7 @@ fe_sof_next      in     1                     ``fe_sof`` in the next cycle
 fe_raw_smp       in     READERS*LANES*8       Raw tap samples
 fe_raw_ext       in     READERS*LANES         Raw tap extended flags
 fe_raw_sof       in     1                     Raw tap fragment start
+fe_raw_gate      in     1                     Raw tap gate
 cfg_ta_guard     in     32                    TA_GUARD (``Gb`` for the window flags)
 ld_cnt           in     4                     Decision stream (Kokopu-RDC Microarchitecture)
 ld_smp           in     LANES*8
@@ -1043,7 +1130,7 @@ itr_acq_dc       out    READERS*14            DC load per reader
 itr_acq_dc_ok    out    READERS               DC load valid
 itr_acq_gain     out    READERS*16            Gain load per reader
 itr_acq_gain_ok  out    READERS               Gain load valid
-itr_acq_rdy      out    1                     Loads of the latest fragment ready
+itr_acq_rdy      out    1                     Loads of the next fragment to be taken ready
 itr_gerr         out    12                    Gain loop error
 itr_berr         out    12                    Baseline loop error
 itr_trk          out    1                     Tracking

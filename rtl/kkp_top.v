@@ -460,6 +460,7 @@ module kkp_top #(
       .fe_raw_smp     (fe_raw_smp),
       .fe_raw_ext     (fe_raw_ext),
       .fe_raw_sof     (fe_raw_sof_r[0]),
+      .fe_raw_gate    (fe_raw_gate_r[0]),
       .ld_cnt         (ld_cnt),
       .ld_smp         (ld_smp),
       .ld_dec         (ld_dec),

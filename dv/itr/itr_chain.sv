@@ -115,6 +115,7 @@ module itr_chain #(
       .fe_raw_smp     (fe_raw_smp),
       .fe_raw_ext     (fe_raw_ext),
       .fe_raw_sof     (fe_raw_sof[0]),
+      .fe_raw_gate    (fe_raw_gate[0]),
       .ld_cnt         (ld_cnt),
       .ld_smp         (ld_smp),
       .ld_dec         (ld_dec),

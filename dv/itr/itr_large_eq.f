@@ -14,6 +14,7 @@
 ../../rtl/itr/kkp_itr_est_set.v
 ../../rtl/itr/kkp_itr_est_fits.v
 ../../rtl/itr/kkp_itr_est_load.v
+../../rtl/itr/kkp_itr_frag.v
 ../../rtl/itr/kkp_itr_fit.v
 ../../rtl/itr/kkp_itr_cordic.v
 ../../rtl/itr/kkp_itr_nco.v

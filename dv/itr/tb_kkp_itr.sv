@@ -748,8 +748,6 @@ module tb_kkp_itr #(
       if (chain_a.u_itr.u_est.acq_integ_ok != e.integ_ok) bad = 1;
       if (int'(chain_a.u_itr.u_est.acq_centre) != e.centre) bad = 1;
       if (chain_a.u_itr.u_est.acq_lead != e.lead) bad = 1;
-      for (int l = 0; l < LANES; l++)
-        if (longint'(chain_a.u_itr.u_est.acq_mul[l*28+:28]) != (l + 1) * e.step) bad = 1;
       for (int r = 0; r < READERS; r++) begin
         if (chain_a.u_itr.u_est.acq_gain_ok[r] != e.gain_ok[r]) bad = 1;
         if (chain_a.u_itr.u_est.acq_dc_ok[r] != e.dc_ok[r]) bad = 1;

@@ -7,6 +7,7 @@ kkp_itr_est_gain.v
 kkp_itr_est_set.v
 kkp_itr_est_fits.v
 kkp_itr_est_load.v
+kkp_itr_frag.v
 kkp_itr_fit.v
 kkp_itr_cordic.v
 kkp_itr_nco.v

@@ -25,6 +25,7 @@ module kkp_itr #(
     input  wire [ READERS*LANES*8-1:0] fe_raw_smp,
     input  wire [   READERS*LANES-1:0] fe_raw_ext,
     input  wire                        fe_raw_sof,
+    input  wire                        fe_raw_gate,
     input  wire [                 3:0] ld_cnt,
     input  wire [         LANES*8-1:0] ld_smp,
     input  wire [           LANES-1:0] ld_dec,
@@ -56,6 +57,61 @@ module kkp_itr #(
   // --------------------------------------------------------------------------
   // Acquisition estimator
   // --------------------------------------------------------------------------
+  localparam integer FRAG_W = 5;
+
+  wire [    FRAG_W-1:0] raw_tag;
+  wire                  fin_go;
+  wire [    FRAG_W-1:0] fin_tag;
+  wire                  res_vld;
+  wire [    FRAG_W-1:0] res_tag;
+  wire [READERS*14-1:0] res_dc;
+  wire [   READERS-1:0] res_dc_ok;
+  wire [READERS*16-1:0] res_gain;
+  wire [   READERS-1:0] res_gain_ok;
+  wire [          26:0] res_pos;
+  wire [          27:0] res_integ;
+  wire                  res_integ_ok;
+  wire [          24:0] res_step;
+  wire [          10:0] res_centre;
+  wire                  res_lead;
+
+  kkp_itr_est #(
+      .READERS(READERS),
+      .LANES  (LANES),
+      .FRAG_W (FRAG_W)
+  ) u_est (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (step),
+      .ratio       (ctl_ratio),
+      .skew        (cfg_skew[8:0]),
+      .ta_gb       (cfg_ta_guard[12:8]),
+      .pref        (cfg_fe_cfg[24:16]),
+      .raw_smp     (fe_raw_smp),
+      .raw_ext     (fe_raw_ext),
+      .raw_sof     (fe_raw_sof),
+      .raw_gate    (fe_raw_gate),
+      .raw_tag     (raw_tag),
+      .fin_go      (fin_go),
+      .fin_tag     (fin_tag),
+      .acq_rdy     (res_vld),
+      .acq_tag     (res_tag),
+      .acq_dc      (res_dc),
+      .acq_dc_ok   (res_dc_ok),
+      .acq_gain    (res_gain),
+      .acq_gain_ok (res_gain_ok),
+      .acq_pos     (res_pos),
+      .acq_integ   (res_integ),
+      .acq_integ_ok(res_integ_ok),
+      .acq_step    (res_step),
+      .acq_centre  (res_centre),
+      .acq_lead    (res_lead)
+  );
+
+  // --------------------------------------------------------------------------
+  // Load queue
+  // --------------------------------------------------------------------------
+  wire [        23:0] step_sof;
   wire [        26:0] acq_pos;
   wire [        27:0] acq_integ;
   wire                acq_integ_ok;
@@ -66,32 +122,44 @@ module kkp_itr #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                acq_lead;
 
-  kkp_itr_est #(
+  kkp_itr_frag #(
       .READERS(READERS),
-      .LANES  (LANES)
-  ) u_est (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (step),
-      .ratio      (ctl_ratio),
-      .skew       (cfg_skew[8:0]),
-      .ta_gb      (cfg_ta_guard[12:8]),
-      .pref       (cfg_fe_cfg[24:16]),
-      .raw_smp    (fe_raw_smp),
-      .raw_ext    (fe_raw_ext),
-      .raw_sof    (fe_raw_sof),
-      .acq_dc     (itr_acq_dc),
-      .acq_dc_ok  (itr_acq_dc_ok),
-      .acq_gain   (itr_acq_gain),
-      .acq_gain_ok(itr_acq_gain_ok),
-      .acq_rdy    (itr_acq_rdy),
-      .acq_pos    (acq_pos),
-      .acq_integ   (acq_integ),
-      .acq_integ_ok(acq_integ_ok),
-      .acq_step    (acq_step),
-      .acq_mul     (acq_mul),
-      .acq_centre  (acq_centre),
-      .acq_lead    (acq_lead)
+      .LANES  (LANES),
+      .FRAG_W (FRAG_W)
+  ) u_frag (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (step),
+      .raw_sof     (fe_raw_sof),
+      .raw_tag     (raw_tag),
+      .fin_go      (fin_go),
+      .fin_tag     (fin_tag),
+      .res_vld     (res_vld),
+      .res_tag     (res_tag),
+      .res_dc      (res_dc),
+      .res_dc_ok   (res_dc_ok),
+      .res_gain    (res_gain),
+      .res_gain_ok (res_gain_ok),
+      .res_pos     (res_pos),
+      .res_integ   (res_integ),
+      .res_integ_ok(res_integ_ok),
+      .res_step    (res_step),
+      .res_centre  (res_centre),
+      .res_lead    (res_lead),
+      .fe_sof_next (fe_sof_next),
+      .fe_dc       (itr_acq_dc),
+      .fe_dc_ok    (itr_acq_dc_ok),
+      .fe_gain     (itr_acq_gain),
+      .fe_gain_ok  (itr_acq_gain_ok),
+      .nco_sr      (step_sof),
+      .nco_pos     (acq_pos),
+      .nco_integ   (acq_integ),
+      .nco_integ_ok(acq_integ_ok),
+      .nco_step    (acq_step),
+      .nco_mul     (acq_mul),
+      .nco_centre  (acq_centre),
+      .nco_lead    (acq_lead),
+      .nco_rdy     (itr_acq_rdy)
   );
 
   // --------------------------------------------------------------------------
@@ -146,21 +214,18 @@ module kkp_itr #(
   end
 
   // --------------------------------------------------------------------------
-  // Step of the fragment on fe_smp: the zone step at the raw tap's sof, held
-  // from fe_sof_next to fe_eof while the zone may already be the next one's
+  // Step of the fragment on fe_smp: the step the next fragment to be taken
+  // captured at its raw sof, held from fe_sof_next to fe_eof
   // --------------------------------------------------------------------------
   reg         in_frag;
   wire        in_block = fe_sof | in_frag;
-  reg  [23:0] step_sof;
   reg  [23:0] step_frag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_sof  <= 24'h80_0000;
       step_frag <= 24'h80_0000;
-    end else begin
-      if (fe_raw_sof) step_sof <= step;
-      if (fe_sof_next || !in_block) step_frag <= step_sof;
+    end else if (fe_sof_next || !in_block) begin
+      step_frag <= step_sof;
     end
   end
 
@@ -170,8 +235,13 @@ module kkp_itr #(
   localparam integer LANE_BITS = (LANES == 8) ? 3 : 2;
   localparam [11:0] COUNT_MAX = 12'hFFF;
 
+  localparam integer TAKEN_W = 3;
+
   wire signed [27:0] integ;
-  reg                nco_new;
+  reg  [TAKEN_W-1:0] taken;
+  wire [TAKEN_W-1:0] taken_next = taken + {{(TAKEN_W - 1) {1'b0}}, fe_sof_next} -
+      {{(TAKEN_W - 1) {1'b0}}, ld_sof};
+  wire               nco_new = taken != {TAKEN_W{1'b0}};
   reg signed  [27:0] est_integ;
   reg                est_ok;
   reg         [ 7:0] warm_at;
@@ -193,7 +263,7 @@ module kkp_itr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nco_new    <= 1'b0;
+      taken      <= {TAKEN_W{1'b0}};
       est_integ  <= 28'sd0;
       est_ok     <= 1'b0;
       warm_at    <= 8'd0;
@@ -203,8 +273,7 @@ module kkp_itr #(
       warm_ok    <= 1'b0;
       sync_seen  <= 1'b0;
     end else begin
-      if (fe_sof_next) nco_new <= 1'b1;
-      else if (ld_sof) nco_new <= 1'b0;
+      taken <= taken_next;
       if (fe_sof_next) begin
         est_integ <= $signed(acq_integ);
         est_ok    <= acq_integ_ok;
@@ -212,9 +281,11 @@ module kkp_itr #(
       end
       frag_count <= (count_now == COUNT_MAX) ? COUNT_MAX : count_now + 12'd1;
       warm_go    <= go_now && !at_warm;
+      // A fragment that ends before its own decisions arrive must not take
+      // the sync mark of an earlier fragment for its own
       if (fe_eof) begin
         warm    <= integ;
-        warm_ok <= sync_seen | sm_align;
+        warm_ok <= (taken_next == {TAKEN_W{1'b0}}) && (sm_align || (sync_seen && !ld_sof));
       end
       sync_seen <= ld_sof ? 1'b0 : (sync_seen | sm_align);
     end

@@ -3,33 +3,62 @@
 // ============================================================================
 
 module kkp_itr_chk #(
-    parameter int LANES = 8
+    parameter int LANES  = 8,
+    parameter int FRAG_W = 5,
+    parameter int POST   = 25,
+    parameter int LEAD   = 4
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] bd_cnt,
-    input logic        bd_sof,
-    input logic        bd_eof,
-    input logic [ 3:0] nco_cnt,
-    input logic [24:0] nco_step,
-    input logic [27:0] integ,
-    input logic        fe_sof_next,
-    input logic        fe_raw_sof,
-    input logic        in_block,
-    input logic [23:0] step_frag,
-    input logic [23:0] zone_step,
-    input logic [23:0] zone_ratio,
-    input logic [23:0] est_step,
-    input logic [23:0] est_ratio,
-    input logic        est_started,
-    input logic        est_rdy,
-    input logic        est_ok,
-    input logic [ 3:0] ld_cnt
+    input logic                clk,
+    input logic                rst_n,
+    input logic [         3:0] bd_cnt,
+    input logic                bd_sof,
+    input logic                bd_eof,
+    input logic [         3:0] nco_cnt,
+    input logic [        24:0] nco_step,
+    input logic [        27:0] integ,
+    input logic                fe_sof_next,
+    input logic                fe_raw_sof,
+    input logic                in_block,
+    input logic [        23:0] step_frag,
+    input logic [        23:0] step_sof,
+    input logic [        23:0] zone_step,
+    input logic [        23:0] zone_ratio,
+    input logic [        23:0] cap_step,
+    input logic [        23:0] cap_ratio,
+    input logic                fin_go,
+    input logic                fin_e3,
+    input logic                last_vec,
+    input logic                last_in,
+    input logic                copy_wait,
+    input logic [  LEAD-1:0] lead_rdy,
+    input logic [  POST-1:0] post,
+    input logic                res_vld,
+    input logic                res_open,
+    input logic [         1:0] slot_next,
+    input logic [         1:0] res_slot,
+    input logic [         1:0] nco_slot,
+    input logic                nco_est,
+    input logic [  FRAG_W:0] wr_ptr,
+    input logic [  FRAG_W:0] nco_ptr,
+    input logic                dc_use,
+    input logic                gain_use,
+    input logic                dc_any,
+    input logic                gain_any,
+    input logic                dc_pend,
+    input logic                gain_pend,
+    input logic                acq_rdy,
+    input logic [        24:0] load_step,
+    input logic [LANES*28-1:0] load_mul,
+    input logic [         2:0] taken,
+    input logic                ld_sof,
+    input logic [         3:0] ld_cnt
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  localparam int DEPTH = 1 << FRAG_W;
 
   // --------------------------------------------------------------------------
   // Streams
@@ -56,31 +85,128 @@ module kkp_itr_chk #(
   logic [23:0] ratio_q2;
 
   always_ff @(posedge clk) begin
-    step_q1  <= est_step;
+    step_q1  <= zone_step;
     step_q2  <= step_q1;
-    ratio_q1 <= est_ratio;
+    ratio_q1 <= zone_ratio;
     ratio_q2 <= ratio_q1;
   end
 
   a_zone_steady :
-  assert property (fe_raw_sof |-> est_step == step_q1 && step_q1 == step_q2 &&
-                   est_ratio == ratio_q1 && ratio_q1 == ratio_q2);
-
-  // The values in the estimator are the fragment's own, and not those still
-  // held for the previous fragment's loads
-  a_zone_own :
-  assert property (fe_raw_sof |-> est_step == zone_step && est_ratio == zone_ratio);
+  assert property (fe_raw_sof |-> zone_step == step_q1 && step_q1 == step_q2 &&
+                   zone_ratio == ratio_q1 && ratio_q1 == ratio_q2);
 
   localparam logic [48:0] RATIO_ONE = 49'h4000_0000_0000;
 
   // The ratio is floor(2^46 / step)
   a_ratio_step :
-  assert property (fe_raw_sof |-> 49'(est_ratio) * 49'(est_step) <= RATIO_ONE &&
-                   (49'(est_ratio) + 49'd1) * 49'(est_step) > RATIO_ONE);
+  assert property (fe_raw_sof |-> 49'(zone_ratio) * 49'(zone_step) <= RATIO_ONE &&
+                   (49'(zone_ratio) + 49'd1) * 49'(zone_step) > RATIO_ONE);
 
-  // The estimate of a fragment is complete before its first block is resampled
-  a_est_in_time :
-  assert property (fe_sof_next |-> !(est_started && !est_rdy && est_ok));
+  // A fragment estimated at its finish was summed on its own window grid: the
+  // port still holds the step and ratio captured at its sof
+  a_zone_own :
+  assert property (fin_go |-> zone_step == cap_step && zone_ratio == cap_ratio);
+
+  // --------------------------------------------------------------------------
+  // Estimate: the flags are copied before the last vector, a finish never
+  // meets a fragment still waiting for its vectors, and a copy is never
+  // replaced while an estimate still reads it
+  // --------------------------------------------------------------------------
+  logic flags_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flags_in <= 1'b0;
+    else if (fin_go) flags_in <= 1'b0;
+    else if (fin_e3) flags_in <= 1'b1;
+  end
+
+  a_flags_first :
+  assert property (last_vec |-> flags_in);
+  a_copy_free :
+  assert property (last_in |-> lead_rdy == '0 && post[POST-2:0] == '0);
+  a_fin_free :
+  assert property (fin_go |-> !copy_wait);
+
+  // --------------------------------------------------------------------------
+  // Load queue
+  // --------------------------------------------------------------------------
+  logic [FRAG_W:0] fill;
+  assign fill = wr_ptr - nco_ptr;
+
+  a_queue_room :
+  assert property (fe_raw_sof |-> fill < (FRAG_W + 1)'(DEPTH));
+  a_queue_take :
+  assert property (fe_sof_next |-> fill != '0);
+  a_queue_fe :
+  assert property (dc_use |-> dc_any);
+  a_queue_gain :
+  assert property (gain_use |-> gain_any);
+  // Result slots held from a finish to the fragment's fe_sof_next, against
+  // an ownership model of the checker's own
+  logic [3:0] slot_own;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_own <= '0;
+    end else begin
+      if (fe_sof_next && nco_est) slot_own[nco_slot] <= 1'b0;
+      if (fin_go) slot_own[slot_next] <= 1'b1;
+    end
+  end
+
+  a_slot_free :
+  assert property (fin_go |-> !slot_own[slot_next]);
+  a_result_open :
+  assert property (res_vld |-> res_open && slot_own[res_slot]);
+
+  // The queue's own taps of the delay line agree with the front end
+  a_use_align :
+  assert property (fe_sof_next == $past(gain_use, 2));
+
+  // Every load is complete when it is used, and so was it in the cycle
+  // before, from which the loads are registered
+  a_dc_ready :
+  assert property (dc_use |-> !$past(dc_pend));
+  a_gain_ready :
+  assert property (gain_use |-> !$past(gain_pend));
+  a_nco_ready :
+  assert property (fe_sof_next |-> acq_rdy);
+
+  // The NCO takes the step multiples of the step it loads
+  logic mul_ok;
+  always_comb begin
+    mul_ok = 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      if (load_mul[k*28+:28] != 28'(load_step) * 28'(k + 1)) mul_ok = 1'b0;
+    end
+  end
+
+  a_mul_load :
+  assert property (fe_sof_next |-> mul_ok);
+
+  // The step a fragment is resampled at is the one at its own raw sof,
+  // against a queue of the checker's own
+  logic [23:0] own_step[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_step.delete();
+    end else begin
+      if (fe_sof_next) begin
+        if (own_step.size() == 0) begin
+          a_step_known :
+          assert (0)
+          else $error("fragment taken with no raw sof before it");
+        end else begin
+          a_step_own :
+          assert (step_sof == own_step[0])
+          else $error("fragment taken at step %h, captured %h", step_sof, own_step[0]);
+          void'(own_step.pop_front());
+        end
+      end
+      if (fe_raw_sof) own_step.push_back(zone_step);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // NCO: the step stays above one sample per baud and the integrator in range
@@ -94,23 +220,30 @@ module kkp_itr_chk #(
   a_step_frag :
   assert property (in_block && !fe_sof_next |=> $stable(step_frag));
 
+  // Fragments taken and not yet on the decision stream
+  a_taken_room :
+  assert property (fe_sof_next && !ld_sof |-> taken != 3'd7);
+  a_taken_any :
+  assert property (ld_sof && !fe_sof_next |-> taken != 3'd0);
+
   // --------------------------------------------------------------------------
-  // Reset: no estimate is ready in the first cycle after the reset ends
+  // Reset: no load is ready in the first cycle after the reset ends
   // --------------------------------------------------------------------------
   logic rst_q;
   always_ff @(posedge clk) begin
     rst_q <= rst_n;
     if (rst_n && !rst_q) begin
       a_rdy_reset :
-      assert (!est_rdy)
-      else $error("estimate ready in the first cycle after reset");
+      assert (!acq_rdy)
+      else $error("loads ready in the first cycle after reset");
     end
   end
 
 endmodule
 
 bind kkp_itr kkp_itr_chk #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .FRAG_W(FRAG_W)
 ) u_kkp_itr_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -124,12 +257,38 @@ bind kkp_itr kkp_itr_chk #(
     .fe_raw_sof (fe_raw_sof),
     .in_block   (in_block),
     .step_frag  (step_frag),
+    .step_sof   (step_sof),
     .zone_step  (step),
     .zone_ratio (ctl_ratio),
-    .est_step   (u_est.step_e),
-    .est_ratio  (u_est.ratio_e),
-    .est_started(u_est.started),
-    .est_rdy    (u_est.acq_rdy),
-    .est_ok     (u_est.est_ok),
+    .cap_step   (u_est.step_cap),
+    .cap_ratio  (u_est.ratio_cap),
+    .fin_go     (u_est.fin_go),
+    .fin_e3     (u_est.fin_e3),
+    .last_vec   (u_est.last_vec),
+    .last_in    (u_est.last_in),
+    .copy_wait  (u_est.s1_armed),
+    .lead_rdy   (u_est.lead_rdy),
+    .post       (u_est.post),
+    .res_vld    (res_vld),
+    .res_open   (u_frag.q_est[res_tag] && !u_frag.slot_done[u_frag.res_slot]),
+    .slot_next  (u_frag.slot_next),
+    .res_slot   (u_frag.res_slot),
+    .nco_slot   (u_frag.nco_slot),
+    .nco_est    (u_frag.q_est[u_frag.nco_at]),
+    .wr_ptr     (u_frag.wr_ptr),
+    .nco_ptr    (u_frag.nco_ptr),
+    .dc_use     (u_frag.dc_use),
+    .gain_use   (u_frag.gain_use),
+    .dc_any     (u_frag.dc_any),
+    .gain_any   (u_frag.gain_any),
+    .dc_pend    (u_frag.dc_any && u_frag.q_est[u_frag.dc_at] &&
+                 !u_frag.slot_done[u_frag.dc_slot]),
+    .gain_pend  (u_frag.gain_any && u_frag.q_est[u_frag.gain_at] &&
+                 !u_frag.slot_done[u_frag.gain_slot]),
+    .acq_rdy    (itr_acq_rdy),
+    .load_step  (acq_step),
+    .load_mul   (acq_mul),
+    .taken      (taken),
+    .ld_sof     (ld_sof),
     .ld_cnt     (ld_cnt)
 );

@@ -4,7 +4,8 @@
 
 module kkp_itr_est #(
     parameter integer READERS = 2,
-    parameter integer LANES   = 8
+    parameter integer LANES   = 8,
+    parameter integer FRAG_W  = 5
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -16,16 +17,20 @@ module kkp_itr_est #(
     input  wire [READERS*LANES*8-1:0] raw_smp,
     input  wire [  READERS*LANES-1:0] raw_ext,
     input  wire                       raw_sof,
+    input  wire                       raw_gate,
+    input  wire [         FRAG_W-1:0] raw_tag,
+    output wire                       fin_go,
+    output wire [         FRAG_W-1:0] fin_tag,
+    output reg                        acq_rdy,
+    output reg  [         FRAG_W-1:0] acq_tag,
     output reg  [     READERS*14-1:0] acq_dc,
     output reg  [        READERS-1:0] acq_dc_ok,
     output reg  [     READERS*16-1:0] acq_gain,
     output reg  [        READERS-1:0] acq_gain_ok,
-    output reg                        acq_rdy,
     output reg  [               26:0] acq_pos,
     output reg  [               27:0] acq_integ,
     output reg                        acq_integ_ok,
     output reg  [               24:0] acq_step,
-    output reg  [       LANES*28-1:0] acq_mul,
     output reg  [               10:0] acq_centre,
     output reg                        acq_lead
 );
@@ -34,52 +39,47 @@ module kkp_itr_est #(
   localparam integer LAST = 10;
   localparam integer SLOTS = 16;
   localparam integer POST = 25;
+  localparam integer LEAD = 4;
+  localparam integer IDX_W = 11;
+  localparam integer SUM_W = 13;
+  localparam integer TAG_W = 4 + FRAG_W + SUM_W;
   localparam [26:0] POS_BASE = 27'h0C0_0000;
   localparam [25:0] STEP_MIN = 26'h040_4000;
 
-  integer            l;
-  integer            r;
-  integer            k;
+  integer r;
+  integer k;
 
   // --------------------------------------------------------------------------
-  // Step and ratio held from the raw tap's sof until the loads are made
+  // Fragment on the raw tap
   // --------------------------------------------------------------------------
-  // The control unit may change the step once the gate has fallen, while a
-  // short fragment's estimate is still in computation.
-  reg                hold;
-  reg     [    23:0] step_held;
-  reg     [    23:0] ratio_held;
-  reg     [POST-1:0] post;
-  wire    [    23:0] step_e = hold ? step_held : step;
-  wire    [    23:0] ratio_e = hold ? ratio_held : ratio;
+  reg [    23:0] step_cap;
+  reg [    23:0] ratio_cap;
+  reg [FRAG_W-1:0] tag_cap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold       <= 1'b0;
-      step_held  <= 24'd0;
-      ratio_held <= 24'd0;
-    end else begin
-      if (raw_sof) begin
-        hold       <= 1'b1;
-        step_held  <= step;
-        ratio_held <= ratio;
-      end else if (post[POST-1]) begin
-        hold <= 1'b0;
-      end
+      step_cap  <= 24'h80_0000;
+      ratio_cap <= 24'h80_0000;
+      tag_cap   <= {FRAG_W{1'b0}};
+    end else if (raw_sof) begin
+      step_cap  <= step;
+      ratio_cap <= ratio;
+      tag_cap   <= raw_tag;
     end
   end
 
   // --------------------------------------------------------------------------
   // Window sums
   // --------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // slots 11 to 15 of the grid are zero
   wire [    SLOTS*11-1:0] win_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            23:0] inc;
   wire [             4:0] win_shift;
-  wire                    est_ok;
-  wire                    sof_e2;
+  wire                    fin_e3;
   wire [WINS*READERS-1:0] win_bad;
-  wire                    fdone;
   wire                    vld_e4;
+  wire [      FRAG_W-1:0] frag_e4;
   wire [             3:0] tag_e4;
   wire [  READERS*21-1:0] ci_e4;
   wire [  READERS*21-1:0] cq_e4;
@@ -87,36 +87,42 @@ module kkp_itr_est #(
 
   kkp_itr_est_win #(
       .READERS(READERS),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .FRAG_W (FRAG_W)
   ) u_win (
       .clk      (clk),
       .rst_n    (rst_n),
-      .step     (step_e),
-      .ratio    (ratio_e),
+      .step     (step),
+      .ratio    (ratio),
       .skew     (skew),
       .ta_gb    (ta_gb),
       .raw_smp  (raw_smp),
       .raw_ext  (raw_ext),
       .raw_sof  (raw_sof),
+      .raw_gate (raw_gate),
+      .raw_tag  (raw_tag),
       .win_start(win_start),
       .win_inc  (inc),
       .win_shift(win_shift),
-      .est_ok   (est_ok),
-      .sof_e2   (sof_e2),
+      .fin_go   (fin_go),
+      .fin_e3   (fin_e3),
       .win_bad  (win_bad),
-      .fdone    (fdone),
       .vld_e4   (vld_e4),
+      .frag_e4  (frag_e4),
       .tag_e4   (tag_e4),
       .ci_e4    (ci_e4),
       .cq_e4    (cq_e4),
       .x_e4     (x_e4)
   );
 
+  // The raw tap's sof never meets a finish, so the tag is the finishing one's
+  assign fin_tag = tag_cap;
+
   // --------------------------------------------------------------------------
-  // CORDIC per reader, one window at a time
+  // CORDIC per reader, one window at a time, with the window sum alongside
   // --------------------------------------------------------------------------
   wire [   READERS-1:0] cd_vld;
-  wire [ READERS*4-1:0] cd_tag;
+  wire [READERS*TAG_W-1:0] cd_tag;
   wire [READERS*23-1:0] cd_mag;
   wire [READERS*16-1:0] cd_ang;
 
@@ -124,74 +130,139 @@ module kkp_itr_est #(
   generate
     for (gr = 0; gr < READERS; gr = gr + 1) begin : g_cordic
       kkp_itr_cordic #(
-          .TAG_W(4)
+          .TAG_W(TAG_W)
       ) u_cordic (
           .clk    (clk),
           .rst_n  (rst_n),
           .in_vld (vld_e4),
-          .in_tag (tag_e4),
+          .in_tag ({x_e4[gr*SUM_W+:SUM_W], frag_e4, tag_e4}),
           .in_i   (ci_e4[gr*21+:21]),
           .in_q   (cq_e4[gr*21+:21]),
           .out_vld(cd_vld[gr]),
-          .out_tag(cd_tag[gr*4+:4]),
+          .out_tag(cd_tag[gr*TAG_W+:TAG_W]),
           .out_mag(cd_mag[gr*23+:23]),
           .out_ang(cd_ang[gr*16+:16])
       );
     end
   endgenerate
 
-  // Vectors by reader and window
-  reg [                22:0] mag     [0:READERS*SLOTS-1];
-  reg [                15:0] ang     [0:READERS*SLOTS-1];
-  reg [READERS*SLOTS*23-1:0] win_mag;
-  reg [READERS*SLOTS*16-1:0] win_ang;
+  // Vectors and sums by reader and window
+  reg [22:0] mag[0:READERS*WINS-1];
+  reg [15:0] ang[0:READERS*WINS-1];
+  reg [SUM_W-1:0] sx[0:READERS*WINS-1];
 
-  // Slots 11 to 15 of each reader hold zero, so every 4-bit window number
-  // reads a defined vector
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        if (k >= WINS) begin
-          mag[r*SLOTS+k] <= 23'd0;
-          ang[r*SLOTS+k] <= 16'd0;
-        end else if (cd_vld[r] && cd_tag[r*4+:4] == k[3:0]) begin
-          mag[r*SLOTS+k] <= cd_mag[r*23+:23];
-          ang[r*SLOTS+k] <= cd_ang[r*16+:16];
+      for (k = 0; k < WINS; k = k + 1) begin
+        if (cd_vld[r] && cd_tag[r*TAG_W+:4] == k[3:0]) begin
+          mag[r*WINS+k] <= cd_mag[r*23+:23];
+          ang[r*WINS+k] <= cd_ang[r*16+:16];
+          sx[r*WINS+k]  <= cd_tag[r*TAG_W+4+FRAG_W+:SUM_W];
         end
       end
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Copy of the fragment's windows for the estimate
+  // --------------------------------------------------------------------------
+  // The finish takes the window grid, step and ratio, which the port may
+  // change once the gate has fallen, and three cycles later the final flags.
+  // The last vector then copies the vectors and sums, so that the next
+  // fragment's windows can be summed while the estimate runs.
+  reg [WINS*IDX_W-1:0] s1_start;
+  reg [           4:0] s1_shift;
+  reg [          23:0] s1_inc;
+  reg [          23:0] s1_step;
+  reg [          23:0] s1_ratio;
+  reg [    FRAG_W-1:0] s1_tag;
+  reg                  s1_armed;
+  reg [WINS*READERS-1:0] s1_bad;
+  wire                 last_vec = s1_armed && cd_vld[0] && cd_tag[3:0] == LAST[3:0] &&
+      cd_tag[4+:FRAG_W] == s1_tag;
+  reg                  last_in;
+
+  always @(posedge clk) begin
+    if (fin_go) begin
+      s1_start <= win_start[WINS*IDX_W-1:0];
+      s1_shift <= win_shift;
+      s1_inc   <= inc;
+      s1_step  <= step_cap;
+      s1_ratio <= ratio_cap;
+    end
+    if (fin_e3) s1_bad <= win_bad;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_tag   <= {FRAG_W{1'b0}};
+      s1_armed <= 1'b0;
+      last_in  <= 1'b0;
+    end else begin
+      if (fin_go) s1_tag <= tag_cap;
+      if (fin_go) s1_armed <= 1'b1;
+      else if (last_vec) s1_armed <= 1'b0;
+      last_in <= last_vec;
+    end
+  end
+
+  reg [  WINS*IDX_W-1:0] s2_start;
+  reg [             4:0] s2_shift;
+  reg [            23:0] s2_inc;
+  reg [            23:0] s2_step;
+  reg [            23:0] s2_ratio;
+  reg [      FRAG_W-1:0] s2_tag;
+  reg [WINS*READERS-1:0] s2_bad;
+  reg [            22:0] s2_mag     [0:READERS*WINS-1];
+  reg [            15:0] s2_ang     [0:READERS*WINS-1];
+  reg [       SUM_W-1:0] s2_sx      [0:READERS*WINS-1];
+
+  always @(posedge clk) begin
+    if (last_in) begin
+      s2_start <= s1_start;
+      s2_shift <= s1_shift;
+      s2_inc   <= s1_inc;
+      s2_step  <= s1_step;
+      s2_ratio <= s1_ratio;
+      s2_tag   <= s1_tag;
+      s2_bad   <= s1_bad;
+      for (k = 0; k < READERS * WINS; k = k + 1) begin
+        s2_mag[k] <= mag[k];
+        s2_ang[k] <= ang[k];
+        s2_sx[k]  <= sx[k];
+      end
+    end
+  end
+
+  // Slots 11 to 15 of each reader read zero, so every 4-bit window number
+  // reads a defined vector
+  reg [READERS*SLOTS*23-1:0] win_mag;
+  reg [READERS*SLOTS*16-1:0] win_ang;
+  reg [READERS*WINS*SUM_W-1:0] win_sx;
+  wire [SLOTS*IDX_W-1:0] snap_start = {{(SLOTS - WINS) * IDX_W{1'b0}}, s2_start};
+
   always @(*) begin
-    for (k = 0; k < READERS * SLOTS; k = k + 1) begin
-      win_mag[k*23+:23] = mag[k];
-      win_ang[k*16+:16] = ang[k];
+    win_mag = {READERS * SLOTS * 23{1'b0}};
+    win_ang = {READERS * SLOTS * 16{1'b0}};
+    for (r = 0; r < READERS; r = r + 1) begin
+      for (k = 0; k < WINS; k = k + 1) begin
+        win_mag[(r*SLOTS+k)*23+:23] = s2_mag[r*WINS+k];
+        win_ang[(r*SLOTS+k)*16+:16] = s2_ang[r*WINS+k];
+        win_sx[(r*WINS+k)*SUM_W+:SUM_W] = s2_sx[r*WINS+k];
+      end
     end
   end
 
-  // Every window's vector and every flag must be in, and the lead registered
-  reg        have_last;
-  reg        started;
-  reg  [2:0] lead_rdy;
-  wire       start = lead_rdy[2] & ~started;
+  // The copy, then three lead stages before A1
+  reg [LEAD-1:0] lead_rdy;
+  reg [POST-1:0] post;
+  wire           start = lead_rdy[LEAD-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      have_last <= 1'b0;
-      started   <= 1'b0;
+      lead_rdy <= {LEAD{1'b0}};
     end else begin
-      if (sof_e2) have_last <= 1'b0;
-      else if (cd_vld[0] && cd_tag[3:0] == LAST[3:0]) have_last <= 1'b1;
-      if (sof_e2) started <= 1'b0;
-      else if (start) started <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_rdy <= 3'd0;
-    end else begin
-      lead_rdy <= sof_e2 ? 3'd0 : {lead_rdy[1:0], have_last & fdone};
+      lead_rdy <= {lead_rdy[LEAD-2:0], last_in};
     end
   end
 
@@ -210,7 +281,7 @@ module kkp_itr_est #(
       .rst_n      (rst_n),
       .win_mag    (win_mag),
       .win_ang    (win_ang),
-      .win_bad    (win_bad),
+      .win_bad    (s2_bad),
       .lead_reader(lead_reader),
       .view_mag   (view_mag),
       .view_ang   (view_ang),
@@ -233,10 +304,8 @@ module kkp_itr_est #(
       .clk       (clk),
       .pref      (pref),
       .win_mag   (win_mag),
-      .win_bad   (win_bad),
-      .vld_e4    (vld_e4),
-      .tag_e4    (tag_e4),
-      .x_e4      (x_e4),
+      .win_bad   (s2_bad),
+      .win_sx    (win_sx),
       .ref_win_a3(ref_win_a3),
       .ref_ok_a3 (ref_ok_a3),
       .dc_ok_a4  (dc_ok_a4),
@@ -268,7 +337,7 @@ module kkp_itr_est #(
       .READERS(READERS)
   ) u_set (
       .clk           (clk),
-      .win_start     (win_start),
+      .win_start     (snap_start),
       .view_mag      (view_mag),
       .view_ang      (view_ang),
       .view_bad      (view_bad),
@@ -333,17 +402,14 @@ module kkp_itr_est #(
   wire signed [        27:0] integ_a19;
   wire        [        24:0] step_a20;
   wire        [        26:0] pos_a24;
-  wire        [LANES*28-1:0] mul_a24;
 
-  kkp_itr_est_load #(
-      .LANES(LANES)
-  ) u_load (
+  kkp_itr_est_load u_load (
       .clk           (clk),
-      .step_e        (step_e),
-      .ratio_e       (ratio_e),
-      .win_start     (win_start),
-      .inc           (inc),
-      .win_shift     (win_shift),
+      .step_e        (s2_step),
+      .ratio_e       (s2_ratio),
+      .win_start     (snap_start),
+      .inc           (s2_inc),
+      .win_shift     (s2_shift),
       .lead_reader   (lead_reader),
       .lead_ang      (view_ang[SLOTS*16-1:0]),
       .lead_anchor_a3(lead_anchor_a3),
@@ -357,27 +423,17 @@ module kkp_itr_est #(
       .sc_a17        (sc_a17),
       .integ_a19     (integ_a19),
       .step_a20      (step_a20),
-      .pos_a24       (pos_a24),
-      .mul_a24       (mul_a24)
+      .pos_a24       (pos_a24)
   );
 
   // --------------------------------------------------------------------------
-  // Results held until the next fragment's
+  // Results of the latest estimate, with the fragment's tag
   // --------------------------------------------------------------------------
-  reg [LANES*28-1:0] mul_nominal;
-  reg [        27:0] mul_nom;
-
-  always @(*) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      mul_nom = {4'd0, step} * (l[27:0] + 28'd1);
-      mul_nominal[l*28+:28] = mul_nom;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       post         <= {POST{1'b0}};
       acq_rdy      <= 1'b0;
+      acq_tag      <= {FRAG_W{1'b0}};
       acq_dc_ok    <= {READERS{1'b0}};
       acq_gain_ok  <= {READERS{1'b0}};
       acq_dc       <= {READERS * 14{1'b0}};
@@ -386,29 +442,17 @@ module kkp_itr_est #(
       acq_integ    <= 28'd0;
       acq_integ_ok <= 1'b0;
       acq_step     <= STEP_MIN[24:0];
-      acq_mul      <= {LANES * 28{1'b0}};
       acq_centre   <= 11'd0;
       acq_lead     <= 1'b0;
     end else begin
-      post <= {post[POST-2:0], start};
-      if (raw_sof) begin
-        acq_rdy      <= 1'b0;
-        acq_dc_ok    <= {READERS{1'b0}};
-        acq_gain_ok  <= {READERS{1'b0}};
-        acq_pos      <= POS_BASE;
-        acq_integ    <= 28'd0;
-        acq_integ_ok <= 1'b0;
-        acq_step     <= {1'b0, step};
-        acq_mul      <= mul_nominal;
-        acq_centre   <= 11'd0;
-        acq_lead     <= 1'b0;
-      end else if (post[POST-1] && est_ok) begin
-        acq_rdy      <= 1'b1;
+      post    <= {post[POST-2:0], start};
+      acq_rdy <= post[POST-1];
+      if (post[POST-1]) begin
+        acq_tag      <= s2_tag;
         acq_pos      <= pos_a24;
         acq_integ    <= $unsigned(integ_a19);
         acq_integ_ok <= valid_a16;
         acq_step     <= step_a20;
-        acq_mul      <= mul_a24;
         acq_centre   <= phase_ok_a16 ? sc_a17 : 11'd0;
         acq_lead     <= lead_reader;
         acq_dc_ok    <= dc_ok_a4;

@@ -9,9 +9,7 @@ module kkp_itr_est_gain #(
     input  wire [              8:0] pref,
     input  wire [READERS*16*23-1:0] win_mag,
     input  wire [   11*READERS-1:0] win_bad,
-    input  wire                     vld_e4,
-    input  wire [              3:0] tag_e4,
-    input  wire [   READERS*13-1:0] x_e4,
+    input  wire [READERS*11*13-1:0] win_sx,
     input  wire [              3:0] ref_win_a3,
     input  wire                     ref_ok_a3,
     output reg  [      READERS-1:0] dc_ok_a4,
@@ -41,13 +39,8 @@ module kkp_itr_est_gain #(
     for (k = 0; k < WINS; k = k + 1) begin
       bad[k] = win_bad[k*READERS+:READERS];
     end
-  end
-
-  always @(posedge clk) begin
-    for (r = 0; r < READERS; r = r + 1) begin
-      for (k = 0; k < WINS; k = k + 1) begin
-        if (vld_e4 && tag_e4 == k[3:0]) sx[r*WINS+k] <= x_e4[r*13+:13];
-      end
+    for (k = 0; k < READERS * WINS; k = k + 1) begin
+      sx[k] = win_sx[k*13+:13];
     end
   end
 

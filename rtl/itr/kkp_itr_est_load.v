@@ -2,9 +2,7 @@
 // kkp_itr_est_load.v : frequency, phase and position loads
 // ============================================================================
 
-module kkp_itr_est_load #(
-    parameter integer LANES = 8
-) (
+module kkp_itr_est_load (
     input  wire                       clk,
     input  wire        [        23:0] step_e,
     input  wire        [        23:0] ratio_e,
@@ -24,8 +22,7 @@ module kkp_itr_est_load #(
     output reg         [        10:0] sc_a17,
     output reg signed  [        27:0] integ_a19,
     output reg         [        24:0] step_a20,
-    output reg         [        26:0] pos_a24,
-    output reg         [LANES*28-1:0] mul_a24
+    output reg         [        26:0] pos_a24
 );
 
   localparam integer IDX_W = 11;
@@ -33,7 +30,6 @@ module kkp_itr_est_load #(
   localparam [26:0] POS_BASE = 27'h0C0_0000;
   localparam [25:0] STEP_MIN = 26'h040_4000;
 
-  integer             l;
   integer             k;
 
   // --------------------------------------------------------------------------
@@ -157,8 +153,7 @@ module kkp_itr_est_load #(
   end
 
   // --------------------------------------------------------------------------
-  // A21 to A25: preamble phase at the window centre, start position, step
-  // multiples
+  // A21 to A24: preamble phase at the window centre and start position
   // --------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */  // the phase of the centre wraps modulo one turn
   reg [34:0] phc;
@@ -200,8 +195,6 @@ module kkp_itr_est_load #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [33:0] pos_a23;
   reg [26:0] pos_n;
-  reg [27:0] mul_w;
-  reg [LANES*28-1:0] mul_n;
 
   always @(*) begin
     ps_full = $signed({{26{uk_a22[24]}}, uk_a22}) * $signed({26'd0, step_a20});
@@ -214,15 +207,10 @@ module kkp_itr_est_load #(
   always @(*) begin
     p_plus = pos_a23[33] ? pos_a23 + $signed({9'd0, step_a20}) : pos_a23;
     pos_n  = phase_ok_a16 ? p_plus[26:0] + POS_BASE : POS_BASE;
-    for (l = 0; l < LANES; l = l + 1) begin
-      mul_w = {3'd0, step_a20} * (l[27:0] + 28'd1);
-      mul_n[l*28+:28] = mul_w;
-    end
   end
 
   always @(posedge clk) begin
     pos_a24 <= pos_n;
-    mul_a24 <= mul_n;
   end
 
 endmodule

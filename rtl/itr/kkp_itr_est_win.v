@@ -4,7 +4,8 @@
 
 module kkp_itr_est_win #(
     parameter integer READERS = 2,
-    parameter integer LANES   = 8
+    parameter integer LANES   = 8,
+    parameter integer FRAG_W  = 5
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -17,14 +18,16 @@ module kkp_itr_est_win #(
     input  wire [READERS*LANES*8-1:0] raw_smp,
     input  wire [  READERS*LANES-1:0] raw_ext,
     input  wire                       raw_sof,
+    input  wire                       raw_gate,
+    input  wire [         FRAG_W-1:0] raw_tag,
     output wire [          16*11-1:0] win_start,
     output wire [               23:0] win_inc,
     output wire [                4:0] win_shift,
-    output reg                        est_ok,
-    output reg                        sof_e2,
+    output wire                       fin_go,
+    output reg                        fin_e3,
     output wire [     11*READERS-1:0] win_bad,
-    output reg                        fdone,
     output reg                        vld_e4,
+    output reg  [         FRAG_W-1:0] frag_e4,
     output reg  [                3:0] tag_e4,
     output reg  [     READERS*21-1:0] ci_e4,
     output reg  [     READERS*21-1:0] cq_e4,
@@ -128,13 +131,11 @@ module kkp_itr_est_win #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      index  <= IDX_MAX;
-      phase  <= 24'd0;
-      est_ok <= 1'b0;
+      index <= IDX_MAX;
+      phase <= 24'd0;
     end else begin
       index <= index_add[IDX_W] ? IDX_MAX : index_add[IDX_W-1:0];
       phase <= phase_now + inc_block;
-      if (raw_sof) est_ok <= 1'b1;
     end
   end
 
@@ -177,17 +178,23 @@ module kkp_itr_est_win #(
     fend = live && (fend_at >= index_now) && (fend_at <= index_top);
   end
 
+  // The finish cycle carries the last flag sample of window 10. Only a
+  // fragment whose gate is still high then gets an estimate.
+  assign fin_go = fend & raw_gate;
+
   reg [READERS*LANES*8-1:0] x_e1;
   reg [        LANES*8-1:0] tix_e1;
   reg [  READERS*LANES-1:0] bank_e1 [0:BANKS-1];
   reg [  READERS*LANES-1:0] bad_e1  [ 0:WINS-1];
   reg                       sof_e1;
   reg [   READERS*WINS-1:0] wend_e1;
-  reg                       fend_e1;
+  reg                       fin_e1;
+  reg [         FRAG_W-1:0] tag_e1;
 
   always @(posedge clk) begin
     tix_e1 <= tix;
     x_e1   <= raw_smp;
+    tag_e1 <= raw_tag;
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_e1[b] <= in_bank[b];
     end
@@ -202,11 +209,11 @@ module kkp_itr_est_win #(
     if (!rst_n) begin
       sof_e1  <= 1'b0;
       wend_e1 <= {READERS * WINS{1'b0}};
-      fend_e1 <= 1'b0;
+      fin_e1  <= 1'b0;
     end else begin
       sof_e1  <= raw_sof;
       wend_e1 <= wend;
-      fend_e1 <= fend;
+      fin_e1  <= fin_go;
     end
   end
 
@@ -252,8 +259,10 @@ module kkp_itr_est_win #(
   reg signed [              7:0] s_e2    [        0:LANES-1];
   reg        [READERS*LANES-1:0] bank_e2 [        0:BANKS-1];
   reg        [      READERS-1:0] bad_e2  [         0:WINS-1];
+  reg                            sof_e2;
   reg        [ READERS*WINS-1:0] wend_e2;
-  reg                            fend_e2;
+  reg                            fin_e2;
+  reg        [       FRAG_W-1:0] tag_e2;
 
   always @(posedge clk) begin
     for (r = 0; r < READERS; r = r + 1) begin
@@ -273,17 +282,18 @@ module kkp_itr_est_win #(
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_e2[b] <= bank_e1[b];
     end
+    tag_e2 <= tag_e1;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sof_e2  <= 1'b0;
       wend_e2 <= {READERS * WINS{1'b0}};
-      fend_e2 <= 1'b0;
+      fin_e2  <= 1'b0;
     end else begin
       sof_e2  <= sof_e1;
       wend_e2 <= wend_e1;
-      fend_e2 <= fend_e1;
+      fin_e2  <= fin_e1;
     end
   end
 
@@ -302,6 +312,7 @@ module kkp_itr_est_win #(
   reg        [        WINS-1:0] done;
   reg        [       BANKS-1:0] clr;
   reg        [READERS*WINS-1:0] got;
+  reg        [      FRAG_W-1:0] frag_e3;
 
   reg signed [            19:0] ni       [0:BANKS*READERS-1];
   reg signed [            19:0] nq       [0:BANKS*READERS-1];
@@ -359,17 +370,19 @@ module kkp_itr_est_win #(
       for (k = 0; k < WINS; k = k + 1) begin
         bad[k] <= {READERS{1'b0}};
       end
-      done  <= {WINS{1'b0}};
-      got   <= {READERS * WINS{1'b0}};
-      fdone <= 1'b0;
-      clr   <= {BANKS{1'b0}};
+      done    <= {WINS{1'b0}};
+      got     <= {READERS * WINS{1'b0}};
+      fin_e3  <= 1'b0;
+      frag_e3 <= {FRAG_W{1'b0}};
+      clr     <= {BANKS{1'b0}};
     end else begin
       for (k = 0; k < WINS; k = k + 1) begin
         bad[k] <= sof_e2 ? bad_sof[k] : (bad[k] | bad_e2[k]);
       end
-      got   <= sof_e2 ? {READERS * WINS{1'b0}} : (got | wend_e2);
-      done  <= all_next & ~all_now;
-      fdone <= (fdone & ~sof_e2) | fend_e2;
+      got     <= sof_e2 ? {READERS * WINS{1'b0}} : (got | wend_e2);
+      done    <= all_next & ~all_now;
+      fin_e3  <= fin_e2;
+      if (sof_e2) frag_e3 <= tag_e2;
       for (b = 0; b < BANKS; b = b + 1) begin
         clr[b] <= 1'b0;
         for (k = b; k < WINS; k = k + BANKS) begin
@@ -432,11 +445,13 @@ module kkp_itr_est_win #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vld_e4 <= 1'b0;
-      tag_e4 <= 4'd0;
+      vld_e4  <= 1'b0;
+      frag_e4 <= {FRAG_W{1'b0}};
+      tag_e4  <= 4'd0;
     end else begin
-      vld_e4 <= any_done;
-      tag_e4 <= done_win;
+      vld_e4  <= any_done;
+      frag_e4 <= frag_e3;
+      tag_e4  <= done_win;
     end
   end
 

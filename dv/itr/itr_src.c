@@ -40,6 +40,9 @@ static struct {
     int     readers, lanes;
     double  ratio, offset, pw50, amp, sigma, skew;
     double  bit_len;                 /* samples per bit           */
+    int     zone_bit;                /* first bit at the next rate */
+    double  zone_at;                 /* its start, samples - 8     */
+    double  zone_len;                /* samples per bit from there */
     int     nbits;
     signed char bits[MAX_BITS];
     int     frag_of[MAX_BITS];       /* -1 in gaps                */
@@ -61,6 +64,7 @@ static double ta2_amp = 0.0;
 static int    ta2_readers = 0;
 static long   step_sample = -1;
 static double step_amount = 0.0;
+static int    preamble_len = 128;
 
 static double uniform(void)
 {
@@ -125,6 +129,8 @@ void src_init(int seed, int readers, int lanes, double ratio, double offset,
     src.skew    = skew;
     /* data faster by offset means fewer samples per bit */
     src.bit_len = 1.0 / (ratio * (1.0 + offset));
+    src.zone_bit = MAX_BITS;
+    preamble_len = 128;
     step_sample = -1;
     step_amount = 0.0;
     ta_readers  = 3;
@@ -189,10 +195,35 @@ int src_frag(int lead, int data, double gain, double dc,
     fr->ta2_readers = ta2_readers;
     ta2_bit = -1;
     for (int i = 0; i < lead; i++) append(uniform() < 0.5 ? 1 : -1, f);
-    for (int i = 0; i < 128; i++) append((i & 2) ? -1 : 1, f);
+    for (int i = 0; i < preamble_len; i++) append((i & 2) ? -1 : 1, f);
+    preamble_len = 128;
     for (int i = 0; i < data; i++) append(uniform() < 0.5 ? 1 : -1, f);
     fr->last_bit = src.nbits - 1;
     return f;
+}
+
+/* Preamble bits of the next fragment, for a gate cut inside it */
+void src_preamble_len(int bits)
+{
+    preamble_len = bits;
+}
+
+/* Bits appended from now on are written at another ratio, as in another zone;
+ * one change per source */
+void src_rate(double ratio)
+{
+    src.zone_bit = src.nbits;
+    src.zone_at  = src.nbits * src.bit_len;
+    src.zone_len = 1.0 / (ratio * (1.0 + src.offset));
+}
+
+/* Position in bits of sample s (from the stream start, less the 8-sample
+ * latency of the channel) */
+static double bit_pos(double s)
+{
+    double u = s - 8.0;
+    if (u < src.zone_at || src.zone_bit >= MAX_BITS) return u / src.bit_len;
+    return src.zone_bit + (u - src.zone_at) / src.zone_len;
 }
 
 /* Shifts the sampling instants of every sample from sample s on by amount
@@ -218,12 +249,20 @@ int src_last_bit(int f) { return src.frags[f].last_bit; }
 int src_nbits(void) { return src.nbits; }
 int src_next_sample(void) { return (int)src.sample; }
 double src_bit_len(void) { return src.bit_len; }
+double src_bit_len_at(int n) { return n >= src.zone_bit ? src.zone_len : src.bit_len; }
+int src_bit_floor(double t) { return (int)floor(bit_pos(t)); }
+double src_samples(void)
+{
+    if (src.zone_bit >= MAX_BITS) return src.nbits * src.bit_len;
+    return src.zone_at + (src.nbits - src.zone_bit) * src.zone_len;
+}
 
 /* Centre of bit n of reader 0, in samples from the start of the stream. The
  * centre lies half a bit after the transition that opens the bit. */
 double src_bit_centre(int n)
 {
-    return (n + 0.5) * src.bit_len + 8.0;
+    if (n < src.zone_bit) return (n + 0.5) * src.bit_len + 8.0;
+    return src.zone_at + (n - src.zone_bit + 0.5) * src.zone_len + 8.0;
 }
 
 /* ---------------------------------------------------------------------------
@@ -252,7 +291,7 @@ static double asperity(double amp, int len, double t)
 static double readback(double s, double lag, int reader)
 {
     /* position in bits of sample s, transitions at whole bits */
-    double pos = (s - 8.0) / src.bit_len - lag;
+    double pos = bit_pos(s) - lag;
     if (use_shift && step_sample >= 0 && s >= step_sample) pos -= step_amount;
     int centre = (int)floor(pos);
     double v = 0.0;
@@ -318,7 +357,7 @@ void src_cycle(int *adc, int *twin, int *gate)
             use_shift = 1;
         }
     }
-    double pos = (src.sample - 8.0) / src.bit_len;
+    double pos = bit_pos((double)src.sample);
     int n = (int)floor(pos);
     *gate = (n >= 0 && n < src.nbits && src.frag_of[n] >= 0) ? 1 : 0;
     src.sample += src.lanes;

@@ -30,6 +30,11 @@ module tb_kkp_itr #(
   import "DPI-C" function int src_nbits();
   import "DPI-C" function int src_next_sample();
   import "DPI-C" function real src_bit_len();
+  import "DPI-C" function real src_bit_len_at(input int n);
+  import "DPI-C" function int src_bit_floor(input real t);
+  import "DPI-C" function real src_samples();
+  import "DPI-C" function void src_preamble_len(input int bits);
+  import "DPI-C" function void src_rate(input real ratio);
   import "DPI-C" function real src_bit_centre(input int n);
   import "DPI-C" function void src_cycle(output int adc[16], output int twin[16], output int gate);
   import "DPI-C" function void src_eq_design(input real fe_preamble);
@@ -200,14 +205,13 @@ module tb_kkp_itr #(
   int    last_bit;
   int    slips;
   int    in_range;
-  real   bit_len;
   bit    skip_check;
   bit    debug;
 
   function automatic int nearest_bit(real t);
     int n, best_n;
     real best;
-    n = $rtoi($floor((t - 8.0) / bit_len));
+    n = src_bit_floor(t);
     best = 1e9;
     best_n = n;
     for (int d = -1; d <= 1; d++) begin
@@ -234,13 +238,13 @@ module tb_kkp_itr #(
         back = real'(chain_a.u_itr.back0) / 4194304.0;
         t = real'(base) + pos - 3.0 - back;
         n = nearest_bit(t);
-        e = (t - src_bit_centre(n)) / bit_len;
+        e = (t - src_bit_centre(n)) / src_bit_len_at(n);
         if (debug && n >= meas_lo - 300 && n < meas_hi && k == 0) $display("DBG cyc %0d bit %0d e %0.3f armed %0d emm %0d integ %0d ldcnt %0d ld %0d/%0d", cyc, n - meas_lo, e, chain_a.u_itr.u_mm.armed, $signed(chain_a.u_itr.e_mm), chain_a.u_itr.u_nco.integ, chain_a.ld_cnt, $signed(chain_a.ld_smp[7:0]), $signed(chain_a.ld_ideal[7:0]));
         if (READERS > 1 && range_of(n) >= 0) begin
           // reader 1 lags by the source's skew and is sampled back1 earlier
           real t1, e1;
           t1 = real'(base) + pos - 3.0 - real'(chain_a.u_itr.back1) / 4194304.0;
-          e1 = (t1 - src_bit_centre(n) - src_skew * bit_len) / bit_len;
+          e1 = (t1 - src_bit_centre(n) - src_skew * src_bit_len_at(n)) / src_bit_len_at(n);
           err1_sum2 += e1 * e1;
         end
         if (range_of(n) >= 0) begin
@@ -297,6 +301,15 @@ module tb_kkp_itr #(
 
   // Frequency load of each fragment, in samples per baud
   real freq_load;
+
+  // Valid bits of the DC and gain loads that reader 0's front end last took,
+  // at its own load points
+  logic [READERS-1:0] dc_ok_used, gain_ok_used;
+
+  always @(posedge clk) begin
+    if (chain_a.g_fe[0].u_fe.u_corr.d_sof) dc_ok_used <= chain_a.acq_dc_ok;
+    if (chain_a.g_fe[0].u_fe.u_corr.mark[4][1]) gain_ok_used <= chain_a.acq_gain_ok;
+  end
 
   // Estimator ready before the fragment's first sample reaches the DC load
   int raw_sof_cyc, est_ready_max;
@@ -793,14 +806,26 @@ module tb_kkp_itr #(
   // --------------------------------------------------------------------------
   // Alignment of the front-end latency
   // --------------------------------------------------------------------------
+  // Gate rises whose fragments have not yet reached fe_sof, in order, since
+  // several short fragments can be in the delay line
   int sof_seen_cyc;
   logic gate_q;
+  int rise_q[$];
 
   always @(posedge clk) begin
     gate_q <= gate;
-    if (running && gate && !gate_q) gate_rise_cyc = cyc;
+    if (!running || !rst_n) rise_q.delete();
+    if (running && gate && !gate_q) begin
+      gate_rise_cyc = cyc;
+      rise_q.push_back(cyc);
+    end
     if (running && rst_n && chain_a.fe_sof[0]) begin
-      if (cyc - gate_rise_cyc != FE_LAT) $error("front-end latency %0d, expected %0d", cyc - gate_rise_cyc, FE_LAT);
+      int rise;
+      if (rise_q.size() == 0) $error("fragment start with no gate rise before it");
+      else begin
+        rise = rise_q.pop_front();
+        if (cyc - rise != FE_LAT) $error("front-end latency %0d, expected %0d", cyc - rise, FE_LAT);
+      end
     end
   end
 
@@ -905,7 +930,7 @@ module tb_kkp_itr #(
     end
     if (need_ref) begin
       $display("MEASURED itr_model_reference_window %0d -", est_expected.ref_win);
-      if (est_expected.ref_win < 0 || chain_a.acq_dc_ok[0] !== 1'b1) begin
+      if (est_expected.ref_win < 0 || dc_ok_used[0] !== 1'b1) begin
         $error("no load from the reference window (%0d); the case tests nothing", est_expected.ref_win);
         failures++;
       end
@@ -992,6 +1017,209 @@ module tb_kkp_itr #(
     zsw_cyc = -1;
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // A read gate cut inside the preamble, then the next fragment at the same or
+  // another step: the cut fragment takes nominal loads of its own step, the
+  // next one its own estimate, and every fragment is resampled at its own step
+  // --------------------------------------------------------------------------
+  typedef struct {
+    longint pos;
+    longint integ;
+    bit     integ_ok;
+    longint step;
+    bit     lead;
+    longint sr;
+  } take_t;
+
+  take_t takes[$];
+  logic [READERS-1:0] dc_ok_q[$], gain_ok_q[$];
+  logic [READERS*14-1:0] dc_q[$];
+  logic [READERS*16-1:0] gain_q[$];
+  int cut_fall_cyc, cut_rise_cyc, cut_finishes, cut_estimates;
+  int frag2_step_bad;
+  longint frag2_step;
+  bit cut_on;
+  logic cut_gate_q;
+
+  always @(posedge clk) begin
+    cut_gate_q <= gate;
+    if (cut_on && running && rst_n) begin
+      if (chain_a.u_itr.fe_sof_next) begin
+        take_t t;
+        t.pos = longint'(chain_a.u_itr.acq_pos);
+        t.integ = longint'($signed(chain_a.u_itr.acq_integ));
+        t.integ_ok = chain_a.u_itr.acq_integ_ok;
+        t.step = longint'(chain_a.u_itr.acq_step);
+        t.lead = chain_a.u_itr.acq_lead;
+        t.sr = longint'(chain_a.u_itr.step_sof);
+        takes.push_back(t);
+      end
+      if (chain_a.g_fe[0].u_fe.u_corr.d_sof) begin
+        dc_ok_q.push_back(chain_a.acq_dc_ok);
+        dc_q.push_back(chain_a.acq_dc);
+      end
+      if (chain_a.g_fe[0].u_fe.u_corr.mark[4][1]) begin
+        gain_ok_q.push_back(chain_a.acq_gain_ok);
+        gain_q.push_back(chain_a.acq_gain);
+      end
+      if (cut_fall_cyc < 0 && cut_rise_cyc < 0 && gate === 1'b0 && cut_gate_q === 1'b1) cut_fall_cyc = cyc;
+      if (cut_fall_cyc >= 0 && cut_rise_cyc < 0 && gate === 1'b1 && cut_gate_q === 1'b0) cut_rise_cyc = cyc;
+      if (chain_a.u_itr.u_est.u_win.fend) cut_finishes++;
+      if (chain_a.u_itr.u_est.acq_rdy) cut_estimates++;
+      if (takes.size() >= 2 && chain_a.u_itr.in_block && longint'(chain_a.u_itr.step_frag) != frag2_step)
+        frag2_step_bad++;
+    end
+  end
+
+  int cut_cases, cut_abandoned, cut_finished_low;
+  real cut_err2;
+  longint cut_errn;
+
+  task automatic cut_total(string name);
+    real rms;
+    rms = $sqrt(cut_err2 / (cut_errn > 0 ? cut_errn : 1));
+    $display("MEASURED %0s_cases %0d -", name, cut_cases);
+    $display("MEASURED %0s_rms %0.4f 0.04", name, rms);
+    $display("MEASURED %0s_abandoned %0d -", name, cut_abandoned);
+    $display("MEASURED %0s_finished_low %0d -", name, cut_finished_low);
+    if (!(rms < 0.04)) begin
+      $error("rms timing error %0.4f over every case's next fragment", rms);
+      failures++;
+    end
+  endtask
+
+  task automatic cut_case(real ratio, real ratio2, int cut_bit, int gap, real offset);
+    int f1, f2, bits;
+    real rms;
+    longint step1;
+    string name;
+    take_t t1, t2;
+    bit bad;
+    name = $sformatf("itr_cut_r%0d_r%0d_b%0d_g%0d_%0s", $rtoi(ratio * 10000), $rtoi(ratio2 * 10000),
+                     cut_bit, gap, off_name(offset));
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio2), 0.25);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    // the gate rises 32 bits before the preamble and falls at bit cut_bit
+    src_preamble_len(cut_bit);
+    f1 = src_frag(32, 0, 1.0, -6.0, -1, 0, 0.0);
+    if (ratio2 != ratio) src_rate(ratio2);
+    bits = $rtoi(real'(gap * LANES) / src_bit_len_at(src_nbits()) + 0.5);
+    src_gap(bits);
+    f2 = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(pref);
+    if (gains_given || ratio2 > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
+    step1 = longint'(zone[23:0]);
+    frag2_step = longint'($rtoi(4194304.0 / ratio2 + 0.5));
+    // the next command's zone is dispatched at the cut fragment's gate fall
+    if (ratio2 != ratio) begin
+      zsw_step = 24'(frag2_step);
+      zsw_armed = 1'b1;
+    end
+    takes.delete();
+    dc_ok_q.delete();
+    dc_q.delete();
+    gain_ok_q.delete();
+    gain_q.delete();
+    cut_fall_cyc = -1;
+    cut_rise_cyc = -1;
+    cut_finishes = 0;
+    cut_estimates = 0;
+    frag2_step_bad = 0;
+    est_checked = 0;
+    meas_lo = src_preamble_bit(f2) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 0;
+    cut_on = 1;
+    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
+    cut_on = 0;
+    zsw_armed = 1'b0;
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    cut_cases++;
+    $display("MEASURED %0s_gap_cycles %0d %0d", name, cut_rise_cyc - cut_fall_cyc, gap);
+    $display("MEASURED %0s_rms %0.4f 0.04", name, rms);
+    $display("MEASURED %0s_slips %0d 0", name, slips);
+
+    // the case holds: the gate fell in the preamble and the next rose after
+    // the requested gap, within the interface's rules
+    if (cut_fall_cyc < 0 || cut_rise_cyc < 0 || cut_rise_cyc - cut_fall_cyc < 4 ||
+        cut_rise_cyc - cut_fall_cyc > gap + 2 || cut_rise_cyc - cut_fall_cyc < gap - 2 ||
+        (ratio2 != ratio && cut_rise_cyc - cut_fall_cyc < 32)) begin
+      $error("%0s: gate fell at cycle %0d and rose at %0d", name, cut_fall_cyc, cut_rise_cyc);
+      failures++;
+    end
+    // windows of the cut fragment abandoned by the next sof, or finished with
+    // the gate low; an estimate for the next fragment alone
+    if (cut_finishes == 1) cut_abandoned++;
+    else if (cut_finishes == 2) cut_finished_low++;
+    else begin
+      $error("%0s: %0d finish cycles", name, cut_finishes);
+      failures++;
+    end
+    if (cut_estimates != 1 || est_checked != 1) begin
+      $error("%0s: %0d estimates, %0d checked against the chapter, expected 1", name, cut_estimates, est_checked);
+      failures++;
+    end
+    if (takes.size() != 2 || dc_ok_q.size() != 2 || gain_ok_q.size() != 2) begin
+      $error("%0s: %0d fragments taken, %0d DC and %0d gain loads", name, takes.size(), dc_ok_q.size(),
+             gain_ok_q.size());
+      failures++;
+      return;
+    end
+
+    // nominal loads of the cut fragment's own step
+    t1 = takes[0];
+    bad = t1.pos != 64'h0C0_0000 || t1.integ != 0 || t1.integ_ok || t1.step != step1 || t1.lead ||
+        t1.sr != step1 || dc_ok_q[0] != '0 || gain_ok_q[0] != '0;
+    if (bad) begin
+      $error("%0s: cut fragment took pos %h integ %0d/%0b step %h lead %0b Sr %h dc_ok %b gain_ok %b, nominal step %h",
+             name, t1.pos, t1.integ, t1.integ_ok, t1.step, t1.lead, t1.sr, dc_ok_q[0], gain_ok_q[0], step1);
+      failures++;
+    end
+
+    // the next fragment's own estimate at each use point
+    t2 = takes[1];
+    bad = t2.pos != est_expected.pos || t2.integ != est_expected.integ ||
+        t2.integ_ok != est_expected.integ_ok || t2.step != est_expected.step ||
+        t2.lead != est_expected.lead || t2.sr != frag2_step;
+    for (int r = 0; r < READERS; r++) begin
+      if (dc_ok_q[1][r] != est_expected.dc_ok[r] || gain_ok_q[1][r] != est_expected.gain_ok[r]) bad = 1;
+      if (est_expected.dc_ok[r] && dc_q[1][r*14+:14] != 14'(est_expected.dc[r])) bad = 1;
+      if (est_expected.gain_ok[r] && gain_q[1][r*16+:16] != 16'(est_expected.gain[r])) bad = 1;
+    end
+    if (bad || frag2_step_bad != 0) begin
+      $error("%0s: next fragment took pos %h/%h integ %0d/%0d step %h/%h Sr %h/%h, %0d blocks at another step",
+             name, t2.pos, est_expected.pos, t2.integ, est_expected.integ, t2.step, est_expected.step, t2.sr,
+             frag2_step, frag2_step_bad);
+      failures++;
+    end
+
+    // locked on its own preamble; the acquisition target applies to the
+    // errors of all cases together
+    if (err_n < 500 || slips != 0 || !(rms < 0.06)) begin
+      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms, slips);
+      failures++;
+    end
+    cut_err2 += err_sum2;
+    cut_errn += err_n;
+  endtask
+
+  task automatic cut_sweep(real ratio, real ratio2, int gap_lo);
+    int gaps[$];
+    int cuts[3] = '{8, 64, 127};
+    gaps = '{4, 8, 16, 24, 32, 40, 51, 64, 100, 160};
+    est_check = 1;
+    foreach (gaps[g]) begin
+      if (gaps[g] < gap_lo) continue;
+      foreach (cuts[c]) begin
+        cut_case(ratio, ratio2, cuts[c], gaps[g], (g % 2 == 0) ? 0.005 : -0.005);
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Runs
   // --------------------------------------------------------------------------
@@ -1039,7 +1267,6 @@ module tb_kkp_itr #(
     gq.delete();
     lat_smp_cyc = -1;
     lat_nco_cyc = -1;
-    bit_len = src_bit_len();
     rst_n = 0;
     repeat (4) @(posedge clk);
     rst_n = 1;
@@ -1331,8 +1558,8 @@ module tb_kkp_itr #(
       $error("the asperity did not reach window 4 (%0d) or any window (%0d); the case tests nothing", bad1, any_bad);
       failures++;
     end
-    if (chain_a.acq_dc_ok[0] !== want_ok[0] || chain_a.acq_gain_ok[0] !== want_ok[0]) begin
-      $error("DC and gain loads valid %b %b, expected %0d", chain_a.acq_dc_ok[0], chain_a.acq_gain_ok[0], want_ok);
+    if (dc_ok_used[0] !== want_ok[0] || gain_ok_used[0] !== want_ok[0]) begin
+      $error("DC and gain loads valid %b %b, expected %0d", dc_ok_used[0], gain_ok_used[0], want_ok);
       failures++;
     end
     // every window of the set behind a frequency load must be clean
@@ -1734,6 +1961,25 @@ module tb_kkp_itr #(
         est_check = 1;
         model_case(0.9375, 0.004, 64, 0, 64, 1'b1);
         model_case(0.9375, -0.004, 64, 0, 64, 1'b1);
+      end
+      "cut_same": begin
+        cut_sweep(0.9375, 0.9375, 4);
+        cut_sweep(0.5, 0.5, 4);
+        cut_total("itr_cut_same");
+        if (cut_abandoned == 0 || cut_finished_low == 0) begin
+          $error("cut windows abandoned %0d times, finished with the gate low %0d times", cut_abandoned,
+                 cut_finished_low);
+          failures++;
+        end
+      end
+      "cut_other": begin
+        cut_sweep(0.9375, 0.5, 32);
+        cut_sweep(0.5, 0.9375, 32);
+        cut_total("itr_cut_other");
+        if (cut_finished_low == 0) begin
+          $error("cut windows never finished with the gate low");
+          failures++;
+        end
       end
       "zone_switch": begin
         zone_switch_case(0.9375, 0.5);

@@ -146,6 +146,13 @@ endef
 $(eval $(call itr_zone,itr_zone_switch_large,large))
 $(eval $(call itr_zone,itr_zone_switch_small,small))
 
+# A read gate cut at preamble bits 8 to 127, the next fragment's gate 4 to 160
+# cycles after the fall at the same step, 32 to 160 at another step
+$(eval $(call itr_test,itr_cut_same_large,large,cut_same))
+$(eval $(call itr_test,itr_cut_same_small,small,cut_same))
+$(eval $(call itr_test,itr_cut_other_large,large,cut_other))
+$(eval $(call itr_test,itr_cut_other_small,small,cut_other))
+
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
 # - small build at ratio 0.99: 0.0673 at +0.5%, 0.0591 at -0.5% and 0.0854 at
 #   0 (0.0542 and 0.0496 with the equalizer in the loop), and 0.0588 at ratio

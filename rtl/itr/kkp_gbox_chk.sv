@@ -14,6 +14,7 @@ module kkp_gbox_chk #(
     input logic [3:0] pk_cnt,
     input logic       pk_eof,
     input logic [4:0] held_cnt,
+    input logic       held_sof,
     input logic       flush
 );
 
@@ -30,6 +31,11 @@ module kkp_gbox_chk #(
   a_sof_gap :
   assert property (ld_eof |=> !ld_sof);
 
+  // The previous fragment's bauds and start mark have all left when the next
+  // fragment starts, however short either is, so a start never drops them
+  a_start_clean :
+  assert property (ld_sof |-> held_cnt == 5'd0 && !held_sof && !flush);
+
 endmodule
 
 bind kkp_gbox kkp_gbox_chk #(
@@ -44,5 +50,6 @@ bind kkp_gbox kkp_gbox_chk #(
     .pk_cnt  (pk_cnt),
     .pk_eof  (pk_eof),
     .held_cnt(held_cnt),
+    .held_sof(held_sof),
     .flush   (flush)
 );

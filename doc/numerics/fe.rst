@@ -60,8 +60,8 @@ common wrapper, and the flags and markers in registers.
 ======== ===== ===== ==========================================================
 Build    LANES DLY   Estimator ready (cycles after the raw tap's ``sof``)
 ======== ===== ===== ==========================================================
-Small    4     144   at most 129 (``make test-itr_eq_acq_zero_small``)
-Large    8     96    at most 86 (``make test-itr_acq_zero``)
+Small    4     144   at most 130 (``make test-itr_eq_acq_zero_small``)
+Large    8     96    at most 87 (``make test-itr_acq_zero``)
 ======== ===== ===== ==========================================================
 
 ``DLY`` is ``2*192/LANES + 48``. A checker asserts that no estimate is still

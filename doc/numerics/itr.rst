@@ -675,8 +675,8 @@ both readers are in by then. The small build has ``W_1,10 = W_0,10``.
 The estimate of a fragment is made only when the raw tap's gate
 (``fe_raw_gate``) is high in the fragment's finish cycle. Otherwise the
 fragment's loads are the nominal loads of its own step. A raw tap ``sof`` that
-comes before a fragment's finish cycle abandons that fragment's windows, so its
-loads are nominal, and it starts the new fragment's windows. The nominal loads
+comes before a fragment's finish cycle, or in it, abandons that fragment's
+windows, so its loads are nominal, and it starts the new fragment's windows. The nominal loads
 are listed in the following table.
 
 =================================== =================================
@@ -691,17 +691,18 @@ Load                                Nominal value
 ``acq_gain``, ``acq_dc``            not valid, for both readers
 =================================== =================================
 
-An estimate starts once its last window's vector is in and the lead is
-registered, three cycles later. It takes 25 cycles (stages A1 to A25: the
-window set, the moments, the three fits of five stages each side by side, the
-outlier test, the frequency and the position). At the finish cycle the
-estimator copies the window flags, starts, step and ratio of the fragment, and
-with its last window vector it copies the magnitudes, angles and sums, so that
-the windows of the next fragment can be summed while the estimate runs. Two
-estimated fragments have finish cycles at least 29 cycles apart (a gate low for
-4 cycles and the 24 cycles from a ``sof`` to the earliest finish at ratio 0.99),
-and an estimate reads its copy for 25 cycles. A checker asserts that no copy is
-replaced while an estimate still reads it.
+In its finish cycle an estimated fragment's window starts, step and ratio are
+copied, and three cycles later its final window flags. In the cycle after its
+last window vector is in, the magnitudes, angles and window sums of both readers
+are copied as well, so that the windows of the next fragment can be summed while
+the estimate runs. The lead reader is registered three cycles after that copy,
+and the estimate then takes 25 cycles (stages A1 to A25: the window set, the
+moments, the three fits of five stages each side by side, the outlier test, the
+frequency and the position). An estimate therefore reads its copy for 28
+cycles. The last windows of two estimated fragments end at least 29 cycles
+apart (a gate low for 4 cycles and the 24 cycles from a ``sof`` to the end of
+window 10 at ratio 0.99), so a copy is never replaced while an estimate still
+reads it, which a checker asserts.
 
 Load queue
 ==========

@@ -2,6 +2,7 @@
 +incdir+.
 ../../rtl/common/kkp_ram_1r1w.v
 ../../rtl/common/kkp_ram_rf_tile.v
+../../rtl/common/kkp_fifo.v
 ../../rtl/fe/kkp_fe.v
 ../../rtl/fe/kkp_fe_ta.v
 ../../rtl/fe/kkp_fe_dly.v

@@ -2,6 +2,7 @@
 +incdir+.
 ../../rtl/common/kkp_ram_1r1w.v
 ../../rtl/common/kkp_ram_rf_tile.v
+../../rtl/common/kkp_fifo.v
 ../../rtl/fe/kkp_fe.v
 ../../rtl/fe/kkp_fe_ta.v
 ../../rtl/fe/kkp_fe_dly.v
@@ -28,6 +29,7 @@
 ../../rtl/fe/kkp_fe_chk.sv
 ../../rtl/itr/kkp_itr_chk.sv
 ../../rtl/itr/kkp_gbox_chk.sv
+../../rtl/common/kkp_fifo_chk.sv
 -F ../../rtl/eq/files.f
 -F ../../rtl/ldet/files.f
 -F ../../rtl/eq/chk.f

@@ -65,6 +65,7 @@ static int    ta2_readers = 0;
 static long   step_sample = -1;
 static double step_amount = 0.0;
 static int    preamble_len = 128;
+static int    gate_off = -1;
 
 static double uniform(void)
 {
@@ -131,6 +132,7 @@ void src_init(int seed, int readers, int lanes, double ratio, double offset,
     src.bit_len = 1.0 / (ratio * (1.0 + offset));
     src.zone_bit = MAX_BITS;
     preamble_len = 128;
+    gate_off = -1;
     step_sample = -1;
     step_amount = 0.0;
     ta_readers  = 3;
@@ -206,6 +208,12 @@ int src_frag(int lead, int data, double gain, double dc,
 void src_preamble_len(int bits)
 {
     preamble_len = bits;
+}
+
+/* Fragment f is played without its gate */
+void src_gate_off(int f)
+{
+    gate_off = f;
 }
 
 /* Bits appended from now on are written at another ratio, as in another zone;
@@ -359,7 +367,7 @@ void src_cycle(int *adc, int *twin, int *gate)
     }
     double pos = bit_pos((double)src.sample);
     int n = (int)floor(pos);
-    *gate = (n >= 0 && n < src.nbits && src.frag_of[n] >= 0) ? 1 : 0;
+    *gate = (n >= 0 && n < src.nbits && src.frag_of[n] >= 0 && src.frag_of[n] != gate_off) ? 1 : 0;
     src.sample += src.lanes;
 }
 

@@ -238,28 +238,28 @@ module kkp_itr #(
   localparam integer TAKEN_W = 3;
 
   wire signed [27:0] integ;
-  reg  [TAKEN_W-1:0] taken;
+  reg [TAKEN_W-1:0] taken;
   wire [TAKEN_W-1:0] taken_next = taken + {{(TAKEN_W - 1) {1'b0}}, fe_sof_next} -
       {{(TAKEN_W - 1) {1'b0}}, ld_sof};
-  wire               nco_new = taken != {TAKEN_W{1'b0}};
-  reg signed  [27:0] est_integ;
-  reg                est_ok;
-  reg         [ 7:0] warm_at;
-  reg         [11:0] frag_count;
-  reg                warm_go;
-  reg signed  [27:0] warm;
-  reg                warm_ok;
-  reg                sync_seen;
+  wire nco_new = taken != {TAKEN_W{1'b0}};
+  reg signed [27:0] est_integ;
+  reg est_ok;
+  reg [7:0] warm_at;
+  reg [11:0] frag_count;
+  reg warm_go;
+  reg signed [27:0] warm;
+  reg warm_ok;
+  reg sync_seen;
 
-  wire        [11:0] count_now = fe_sof ? 12'd0 : frag_count;
-  wire               go_now = fe_sof ? (!fe_sof_cmd && warm_ok) : warm_go;
-  wire               at_warm = (count_now == {4'd0, warm_at});
-  wire               warm_load = go_now && at_warm;
+  wire [11:0] count_now = fe_sof ? 12'd0 : frag_count;
+  wire go_now = fe_sof ? (!fe_sof_cmd && warm_ok) : warm_go;
+  wire at_warm = (count_now == {4'd0, warm_at});
+  wire warm_load = go_now && at_warm;
   wire signed [28:0] warm_gap = $signed({est_integ[27], est_integ}) - $signed({warm[27], warm});
   /* verilator lint_off UNUSEDSIGNAL */  // the blend lies between two 28-bit values
   wire signed [28:0] warm_mix = $signed({warm[27], warm}) + (warm_gap >>> 2);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [27:0] warm_integ = est_ok ? $unsigned(warm_mix[27:0]) : $unsigned(warm);
+  wire [27:0] warm_integ = est_ok ? $unsigned(warm_mix[27:0]) : $unsigned(warm);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,16 +363,16 @@ module kkp_itr #(
   // --------------------------------------------------------------------------
   // Baud stream markers
   // --------------------------------------------------------------------------
-  reg              sof_wait;
-  reg              cmd_wait;
-  reg  [      3:0] cnt_s1;
-  reg              sof_s1;
-  reg              cmd_s1;
-  reg              eof_s1;
+  reg        sof_wait;
+  reg        cmd_wait;
+  reg  [3:0] cnt_s1;
+  reg        sof_s1;
+  reg        cmd_s1;
+  reg        eof_s1;
 
-  wire [      3:0] cnt_blk = in_block ? nco_cnt : 4'd0;
-  wire             sof_any = fe_sof | sof_wait;
-  wire             cmd_any = fe_sof ? fe_sof_cmd : cmd_wait;
+  wire [3:0] cnt_blk = in_block ? nco_cnt : 4'd0;
+  wire       sof_any = fe_sof | sof_wait;
+  wire       cmd_any = fe_sof ? fe_sof_cmd : cmd_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -46,15 +46,15 @@ module kkp_itr_est #(
   localparam [26:0] POS_BASE = 27'h0C0_0000;
   localparam [25:0] STEP_MIN = 26'h040_4000;
 
-  integer r;
-  integer k;
+  integer              r;
+  integer              k;
 
   // --------------------------------------------------------------------------
   // Fragment on the raw tap
   // --------------------------------------------------------------------------
-  reg [    23:0] step_cap;
-  reg [    23:0] ratio_cap;
-  reg [FRAG_W-1:0] tag_cap;
+  reg     [      23:0] step_cap;
+  reg     [      23:0] ratio_cap;
+  reg     [FRAG_W-1:0] tag_cap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,16 +171,15 @@ module kkp_itr_est #(
   // The last vector then copies the vectors and sums, so that the next
   // fragment's windows can be summed while the estimate runs.
   reg [WINS*IDX_W-1:0] s1_start;
-  reg [           4:0] s1_shift;
-  reg [          23:0] s1_inc;
-  reg [          23:0] s1_step;
-  reg [          23:0] s1_ratio;
-  reg [    FRAG_W-1:0] s1_tag;
-  reg                  s1_armed;
+  reg [4:0] s1_shift;
+  reg [23:0] s1_inc;
+  reg [23:0] s1_step;
+  reg [23:0] s1_ratio;
+  reg [FRAG_W-1:0] s1_tag;
+  reg s1_armed;
   reg [WINS*READERS-1:0] s1_bad;
-  wire                 last_vec = s1_armed && cd_vld[0] && cd_tag[3:0] == LAST[3:0] &&
-      cd_tag[4+:FRAG_W] == s1_tag;
-  reg                  last_in;
+  wire last_vec = s1_armed && cd_vld[0] && cd_tag[3:0] == LAST[3:0] && cd_tag[4+:FRAG_W] == s1_tag;
+  reg last_in;
 
   always @(posedge clk) begin
     if (fin_go) begin
@@ -213,9 +212,9 @@ module kkp_itr_est #(
   reg [            23:0] s2_ratio;
   reg [      FRAG_W-1:0] s2_tag;
   reg [WINS*READERS-1:0] s2_bad;
-  reg [            22:0] s2_mag     [0:READERS*WINS-1];
-  reg [            15:0] s2_ang     [0:READERS*WINS-1];
-  reg [       SUM_W-1:0] s2_sx      [0:READERS*WINS-1];
+  reg [            22:0] s2_mag   [0:READERS*WINS-1];
+  reg [            15:0] s2_ang   [0:READERS*WINS-1];
+  reg [       SUM_W-1:0] s2_sx    [0:READERS*WINS-1];
 
   always @(posedge clk) begin
     if (last_in) begin
@@ -254,9 +253,9 @@ module kkp_itr_est #(
   end
 
   // The copy, then three lead stages before A1
-  reg [LEAD-1:0] lead_rdy;
-  reg [POST-1:0] post;
-  wire           start = lead_rdy[LEAD-1];
+  reg  [LEAD-1:0] lead_rdy;
+  reg  [POST-1:0] post;
+  wire            start = lead_rdy[LEAD-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,10 +397,10 @@ module kkp_itr_est #(
   // --------------------------------------------------------------------------
   // A17 to A25: frequency, phase and position loads
   // --------------------------------------------------------------------------
-  wire        [        10:0] sc_a17;
-  wire signed [        27:0] integ_a19;
-  wire        [        24:0] step_a20;
-  wire        [        26:0] pos_a24;
+  wire        [10:0] sc_a17;
+  wire signed [27:0] integ_a19;
+  wire        [24:0] step_a20;
+  wire        [26:0] pos_a24;
 
   kkp_itr_est_load u_load (
       .clk           (clk),

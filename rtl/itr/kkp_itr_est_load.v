@@ -3,26 +3,26 @@
 // ============================================================================
 
 module kkp_itr_est_load (
-    input  wire                       clk,
-    input  wire        [        23:0] step_e,
-    input  wire        [        23:0] ratio_e,
-    input  wire        [   16*11-1:0] win_start,
-    input  wire        [        23:0] inc,
-    input  wire        [         4:0] win_shift,
-    input  wire                       lead_reader,
-    input  wire        [   16*16-1:0] lead_ang,
-    input  wire        [         3:0] lead_anchor_a3,
-    input  wire signed [        31:0] bq_a16,
-    input  wire        [        11:0] s0_a16,
-    input  wire signed [        20:0] s1_a16,
-    input  wire signed [        27:0] t0_a16,
-    input  wire        [         3:0] phase_a16,
-    input  wire                       phase_ok_a16,
-    input  wire                       valid_a16,
-    output reg         [        10:0] sc_a17,
-    output reg signed  [        27:0] integ_a19,
-    output reg         [        24:0] step_a20,
-    output reg         [        26:0] pos_a24
+    input  wire                    clk,
+    input  wire        [     23:0] step_e,
+    input  wire        [     23:0] ratio_e,
+    input  wire        [16*11-1:0] win_start,
+    input  wire        [     23:0] inc,
+    input  wire        [      4:0] win_shift,
+    input  wire                    lead_reader,
+    input  wire        [16*16-1:0] lead_ang,
+    input  wire        [      3:0] lead_anchor_a3,
+    input  wire signed [     31:0] bq_a16,
+    input  wire        [     11:0] s0_a16,
+    input  wire signed [     20:0] s1_a16,
+    input  wire signed [     27:0] t0_a16,
+    input  wire        [      3:0] phase_a16,
+    input  wire                    phase_ok_a16,
+    input  wire                    valid_a16,
+    output reg         [     10:0] sc_a17,
+    output reg signed  [     27:0] integ_a19,
+    output reg         [     24:0] step_a20,
+    output reg         [     26:0] pos_a24
 );
 
   localparam integer IDX_W = 11;

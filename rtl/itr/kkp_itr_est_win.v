@@ -379,9 +379,9 @@ module kkp_itr_est_win #(
       for (k = 0; k < WINS; k = k + 1) begin
         bad[k] <= sof_e2 ? bad_sof[k] : (bad[k] | bad_e2[k]);
       end
-      got     <= sof_e2 ? {READERS * WINS{1'b0}} : (got | wend_e2);
-      done    <= all_next & ~all_now;
-      fin_e3  <= fin_e2;
+      got    <= sof_e2 ? {READERS * WINS{1'b0}} : (got | wend_e2);
+      done   <= all_next & ~all_now;
+      fin_e3 <= fin_e2;
       if (sof_e2) frag_e3 <= tag_e2;
       for (b = 0; b < BANKS; b = b + 1) begin
         clr[b] <= 1'b0;

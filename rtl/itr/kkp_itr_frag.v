@@ -7,39 +7,39 @@ module kkp_itr_frag #(
     parameter integer LANES   = 8,
     parameter integer FRAG_W  = 5
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [              23:0] step,
-    input  wire                      raw_sof,
-    output wire [        FRAG_W-1:0] raw_tag,
-    input  wire                      fin_go,
-    input  wire [        FRAG_W-1:0] fin_tag,
-    input  wire                      res_vld,
-    input  wire [        FRAG_W-1:0] res_tag,
-    input  wire [    READERS*14-1:0] res_dc,
-    input  wire [       READERS-1:0] res_dc_ok,
-    input  wire [    READERS*16-1:0] res_gain,
-    input  wire [       READERS-1:0] res_gain_ok,
-    input  wire [              26:0] res_pos,
-    input  wire [              27:0] res_integ,
-    input  wire                      res_integ_ok,
-    input  wire [              24:0] res_step,
-    input  wire [              10:0] res_centre,
-    input  wire                      res_lead,
-    input  wire                      fe_sof_next,
-    output reg  [    READERS*14-1:0] fe_dc,
-    output reg  [       READERS-1:0] fe_dc_ok,
-    output reg  [    READERS*16-1:0] fe_gain,
-    output reg  [       READERS-1:0] fe_gain_ok,
-    output reg  [              23:0] nco_sr,
-    output reg  [              26:0] nco_pos,
-    output reg  [              27:0] nco_integ,
-    output reg                       nco_integ_ok,
-    output reg  [              24:0] nco_step,
-    output reg  [      LANES*28-1:0] nco_mul,
-    output reg  [              10:0] nco_centre,
-    output reg                       nco_lead,
-    output reg                       nco_rdy
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire [          23:0] step,
+    input  wire                  raw_sof,
+    output wire [    FRAG_W-1:0] raw_tag,
+    input  wire                  fin_go,
+    input  wire [    FRAG_W-1:0] fin_tag,
+    input  wire                  res_vld,
+    input  wire [    FRAG_W-1:0] res_tag,
+    input  wire [READERS*14-1:0] res_dc,
+    input  wire [   READERS-1:0] res_dc_ok,
+    input  wire [READERS*16-1:0] res_gain,
+    input  wire [   READERS-1:0] res_gain_ok,
+    input  wire [          26:0] res_pos,
+    input  wire [          27:0] res_integ,
+    input  wire                  res_integ_ok,
+    input  wire [          24:0] res_step,
+    input  wire [          10:0] res_centre,
+    input  wire                  res_lead,
+    input  wire                  fe_sof_next,
+    output reg  [READERS*14-1:0] fe_dc,
+    output reg  [   READERS-1:0] fe_dc_ok,
+    output reg  [READERS*16-1:0] fe_gain,
+    output reg  [   READERS-1:0] fe_gain_ok,
+    output reg  [          23:0] nco_sr,
+    output reg  [          26:0] nco_pos,
+    output reg  [          27:0] nco_integ,
+    output reg                   nco_integ_ok,
+    output reg  [          24:0] nco_step,
+    output reg  [  LANES*28-1:0] nco_mul,
+    output reg  [          10:0] nco_centre,
+    output reg                   nco_lead,
+    output reg                   nco_rdy
 );
 
   `include "kkp_defs.vh"
@@ -52,15 +52,15 @@ module kkp_itr_frag #(
   localparam [26:0] POS_BASE = 27'h0C0_0000;
   localparam [24:0] STEP_MIN = 25'h040_4000;
 
-  integer k;
-  integer l;
+  integer           k;
+  integer           l;
 
   // --------------------------------------------------------------------------
   // Use points: the fragment's first sample at F1 (DC) and F5 (gain)
   // --------------------------------------------------------------------------
-  reg  [DLY+3:0] sof_line;
-  wire           dc_use = sof_line[DLY-1];
-  wire           gain_use = sof_line[DLY+3];
+  reg     [DLY+3:0] sof_line;
+  wire              dc_use = sof_line[DLY-1];
+  wire              gain_use = sof_line[DLY+3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,11 +104,11 @@ module kkp_itr_frag #(
   // --------------------------------------------------------------------------
   // Entries: step, estimate made, result slot
   // --------------------------------------------------------------------------
-  reg [        23:0] q_step [0:DEPTH-1];
-  reg [   DEPTH-1:0] q_est;
-  reg [  SLOT_W-1:0] q_slot [0:DEPTH-1];
-  reg [  SLOT_W-1:0] slot_next;
-  reg [   SLOTS-1:0] slot_done;
+  reg  [      23:0] q_step                         [0:DEPTH-1];
+  reg  [ DEPTH-1:0] q_est;
+  reg  [SLOT_W-1:0] q_slot                         [0:DEPTH-1];
+  reg  [SLOT_W-1:0] slot_next;
+  reg  [ SLOTS-1:0] slot_done;
   wire [SLOT_W-1:0] res_slot = q_slot[res_tag];
 
   always @(posedge clk) begin
@@ -137,15 +137,15 @@ module kkp_itr_frag #(
   // --------------------------------------------------------------------------
   // Result slots
   // --------------------------------------------------------------------------
-  reg [READERS*14-1:0] s_dc      [0:SLOTS-1];
-  reg [   READERS-1:0] s_dc_ok   [0:SLOTS-1];
-  reg [READERS*16-1:0] s_gain    [0:SLOTS-1];
-  reg [   READERS-1:0] s_gain_ok [0:SLOTS-1];
-  reg [          26:0] s_pos     [0:SLOTS-1];
-  reg [          27:0] s_integ   [0:SLOTS-1];
+  reg [READERS*14-1:0] s_dc       [0:SLOTS-1];
+  reg [   READERS-1:0] s_dc_ok    [0:SLOTS-1];
+  reg [READERS*16-1:0] s_gain     [0:SLOTS-1];
+  reg [   READERS-1:0] s_gain_ok  [0:SLOTS-1];
+  reg [          26:0] s_pos      [0:SLOTS-1];
+  reg [          27:0] s_integ    [0:SLOTS-1];
   reg [     SLOTS-1:0] s_integ_ok;
-  reg [          24:0] s_step    [0:SLOTS-1];
-  reg [          10:0] s_centre  [0:SLOTS-1];
+  reg [          24:0] s_step     [0:SLOTS-1];
+  reg [          10:0] s_centre   [0:SLOTS-1];
   reg [     SLOTS-1:0] s_lead;
 
   always @(posedge clk) begin
@@ -195,7 +195,7 @@ module kkp_itr_frag #(
   wire [SLOT_W-1:0] nco_slot = q_slot[nco_at];
   wire              nco_est = q_est[nco_at] && slot_done[nco_slot];
   wire [      24:0] step_next = nco_est ? s_step[nco_slot] : {1'b0, q_step[nco_at]};
-  reg  [      27:0] mul_next  [0:LANES-1];
+  reg  [      27:0] mul_next                                                        [0:LANES-1];
 
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin

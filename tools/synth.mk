@@ -74,7 +74,7 @@ servo_SYN_PARAMS= LANES=8
 # netlist, which is timed whole and laid out with the modules kept, their ports
 # untouched and every copy of a module alike (pnr_keep_modules.tcl).
 itr_SYN_PARTS          = kkp_itr_est kkp_itr_nco kkp_itr_mm
-kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8
+kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8 FRAG_W=5
 kkp_itr_nco_SYN_PARAMS = LANES=8
 kkp_itr_mm_SYN_PARAMS  = LANES=8
 

@@ -74,8 +74,11 @@ tap's ``sof`` and keeps them with its entry of the load queue (section on the
 load queue). Its window starts, basis increment, loads and NCO step use these
 values, whatever the port does later, because the control unit can change the
 step once the gate has fallen while the fragment's estimate or its loads are
-still pending. Every ``step`` and ``ratio`` of the estimator's sections below is
-the fragment's own.
+still pending. The window starts and the basis increment are therefore held
+from the raw tap's ``sof`` for as long as the raw tap's gate stays high, since a
+command of another step can be dispatched a few cycles before the fall reaches
+the raw tap, and they follow the port again once it is low. Every ``step`` and
+``ratio`` of the estimator's sections below is the fragment's own.
 
 Acquisition estimator
 =====================

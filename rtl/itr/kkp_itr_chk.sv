@@ -25,6 +25,8 @@ module kkp_itr_chk #(
     input logic [        23:0] zone_ratio,
     input logic [        23:0] cap_step,
     input logic [        23:0] cap_ratio,
+    input logic [        10:0] grid_start,
+    input logic [        23:0] grid_inc,
     input logic                fin_go,
     input logic                fin_e3,
     input logic                last_vec,
@@ -33,7 +35,8 @@ module kkp_itr_chk #(
     input logic [    LEAD-1:0] lead_rdy,
     input logic [    POST-1:0] post,
     input logic                res_vld,
-    input logic                res_open,
+    input logic                res_est,
+    input logic                res_done,
     input logic [         1:0] slot_next,
     input logic [         1:0] res_slot,
     input logic [         1:0] nco_slot,
@@ -44,8 +47,10 @@ module kkp_itr_chk #(
     input logic                gain_use,
     input logic                dc_any,
     input logic                gain_any,
-    input logic                dc_pend,
-    input logic                gain_pend,
+    input logic                dc_est,
+    input logic                dc_done,
+    input logic                gain_est,
+    input logic                gain_done,
     input logic                acq_rdy,
     input logic [        24:0] load_step,
     input logic [LANES*28-1:0] load_mul,
@@ -102,10 +107,14 @@ module kkp_itr_chk #(
   assert property (fe_raw_sof |-> 49'(zone_ratio) * 49'(zone_step) <= RATIO_ONE &&
                    (49'(zone_ratio) + 49'd1) * 49'(zone_step) > RATIO_ONE);
 
-  // A fragment estimated at its finish was summed on its own window grid: the
-  // port still holds the step and ratio captured at its sof
+  // A fragment estimated at its finish was summed on the window grid and basis
+  // increment of the step and ratio captured at its sof, whatever the port
+  // holds by then
+  logic [35:0] grid_last;
+  assign grid_last = (36'(cap_step) * 36'd160 + 36'h3F_FFFF) >> 22;
+
   a_zone_own :
-  assert property (fin_go |-> zone_step == cap_step && zone_ratio == cap_ratio);
+  assert property (fin_go |-> 11'(grid_last) == grid_start && grid_inc == {2'b00, cap_ratio[23:2]});
 
   // --------------------------------------------------------------------------
   // Estimate: the flags are copied before the last vector, a finish never
@@ -157,7 +166,7 @@ module kkp_itr_chk #(
   a_slot_free :
   assert property (fin_go |-> !slot_own[slot_next]);
   a_result_open :
-  assert property (res_vld |-> res_open && slot_own[res_slot]);
+  assert property (res_vld |-> res_est && !res_done && slot_own[res_slot]);
 
   // The queue's own taps of the delay line agree with the front end
   a_use_align :
@@ -165,6 +174,11 @@ module kkp_itr_chk #(
 
   // Every load is complete when it is used, and so was it in the cycle
   // before, from which the loads are registered
+  logic dc_pend;
+  logic gain_pend;
+  assign dc_pend   = dc_any && dc_est && !dc_done;
+  assign gain_pend = gain_any && gain_est && !gain_done;
+
   a_dc_ready :
   assert property (dc_use |-> !$past(dc_pend));
   a_gain_ready :
@@ -245,49 +259,53 @@ bind kkp_itr kkp_itr_chk #(
     .LANES (LANES),
     .FRAG_W(FRAG_W)
 ) u_kkp_itr_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .bd_cnt(bd_cnt),
-    .bd_sof(bd_sof),
-    .bd_eof(bd_eof),
-    .nco_cnt(nco_cnt),
-    .nco_step(nco_step),
-    .integ(u_nco.integ),
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .bd_cnt     (bd_cnt),
+    .bd_sof     (bd_sof),
+    .bd_eof     (bd_eof),
+    .nco_cnt    (nco_cnt),
+    .nco_step   (nco_step),
+    .integ      (u_nco.integ),
     .fe_sof_next(fe_sof_next),
-    .fe_raw_sof(fe_raw_sof),
-    .in_block(in_block),
-    .step_frag(step_frag),
-    .step_sof(step_sof),
-    .zone_step(step),
-    .zone_ratio(ctl_ratio),
-    .cap_step(u_est.step_cap),
-    .cap_ratio(u_est.ratio_cap),
-    .fin_go(u_est.fin_go),
-    .fin_e3(u_est.fin_e3),
-    .last_vec(u_est.last_vec),
-    .last_in(u_est.last_in),
-    .copy_wait(u_est.s1_armed),
-    .lead_rdy(u_est.lead_rdy),
-    .post(u_est.post),
-    .res_vld(res_vld),
-    .res_open(u_frag.q_est[res_tag] && !u_frag.slot_done[u_frag.res_slot]),
-    .slot_next(u_frag.slot_next),
-    .res_slot(u_frag.res_slot),
-    .nco_slot(u_frag.nco_slot),
-    .nco_est(u_frag.q_est[u_frag.nco_at]),
-    .wr_ptr(u_frag.wr_ptr),
-    .nco_ptr(u_frag.nco_ptr),
-    .dc_use(u_frag.dc_use),
-    .gain_use(u_frag.gain_use),
-    .dc_any(u_frag.dc_any),
-    .gain_any(u_frag.gain_any),
-    .dc_pend(u_frag.dc_any && u_frag.q_est[u_frag.dc_at] && !u_frag.slot_done[u_frag.dc_slot]),
-    .gain_pend  (u_frag.gain_any && u_frag.q_est[u_frag.gain_at] &&
-                 !u_frag.slot_done[u_frag.gain_slot]),
-    .acq_rdy(itr_acq_rdy),
-    .load_step(acq_step),
-    .load_mul(acq_mul),
-    .taken(taken),
-    .ld_sof(ld_sof),
-    .ld_cnt(ld_cnt)
+    .fe_raw_sof (fe_raw_sof),
+    .in_block   (in_block),
+    .step_frag  (step_frag),
+    .step_sof   (step_sof),
+    .zone_step  (step),
+    .zone_ratio (ctl_ratio),
+    .cap_step   (u_est.step_cap),
+    .cap_ratio  (u_est.ratio_cap),
+    .grid_start (u_est.win_start[10*11+:11]),
+    .grid_inc   (u_est.inc),
+    .fin_go     (u_est.fin_go),
+    .fin_e3     (u_est.fin_e3),
+    .last_vec   (u_est.last_vec),
+    .last_in    (u_est.last_in),
+    .copy_wait  (u_est.s1_armed),
+    .lead_rdy   (u_est.lead_rdy),
+    .post       (u_est.post),
+    .res_vld    (res_vld),
+    .res_est    (u_frag.q_est[res_tag]),
+    .res_done   (u_frag.slot_done[u_frag.res_slot]),
+    .slot_next  (u_frag.slot_next),
+    .res_slot   (u_frag.res_slot),
+    .nco_slot   (u_frag.nco_slot),
+    .nco_est    (u_frag.q_est[u_frag.nco_at]),
+    .wr_ptr     (u_frag.wr_ptr),
+    .nco_ptr    (u_frag.nco_ptr),
+    .dc_use     (u_frag.dc_use),
+    .gain_use   (u_frag.gain_use),
+    .dc_any     (u_frag.dc_any),
+    .gain_any   (u_frag.gain_any),
+    .dc_est     (u_frag.q_est[u_frag.dc_at]),
+    .dc_done    (u_frag.slot_done[u_frag.dc_slot]),
+    .gain_est   (u_frag.q_est[u_frag.gain_at]),
+    .gain_done  (u_frag.slot_done[u_frag.gain_slot]),
+    .acq_rdy    (itr_acq_rdy),
+    .load_step  (acq_step),
+    .load_mul   (acq_mul),
+    .taken      (taken),
+    .ld_sof     (ld_sof),
+    .ld_cnt     (ld_cnt)
 );

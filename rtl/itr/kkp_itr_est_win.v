@@ -94,28 +94,43 @@ module kkp_itr_est_win #(
     end
   end
 
+  // The grid is held from the raw tap's sof while the gate is high, because
+  // the control unit may dispatch a command of another step a few cycles
+  // before the fall reaches the raw tap. Between fragments it follows the port.
+  reg grid_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_hold <= 1'b0;
+    end else begin
+      grid_hold <= raw_sof | (grid_hold & raw_gate);
+    end
+  end
+
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      wstart[k] <= wstart_n[k];
-    end
-    wshift <= (READERS > 1) ? skew_prod[32:28] : 5'sd0;
-    for (r = 0; r < READERS; r = r + 1) begin
-      for (k = 0; k < WINS; k = k + 1) begin
-        wneg[r][k] <= wpos[r*WINS+k][IDX_W+1];
-        wbeg[r*WINS+k] <= wpos[r*WINS+k][IDX_W+1] ? {IDX_W{1'b0}} : wpos[r*WINS+k][IDX_W-1:0];
-        wlast[r*WINS+k] <= wpos[r*WINS+k][IDX_W-1:0] + 11'd31;
-        fbeg[r*WINS+k]  <= wpos[r*WINS+k][IDX_W+1] ? {6'd0, ta_gb} :
-            wpos[r*WINS+k][IDX_W-1:0] + {6'd0, ta_gb};
-        flast[r*WINS+k] <= wpos[r*WINS+k][IDX_W-1:0] + 11'd31 + {6'd0, ta_gb};
+    if (!grid_hold) begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        wstart[k] <= wstart_n[k];
       end
+      wshift <= (READERS > 1) ? skew_prod[32:28] : 5'sd0;
+      for (r = 0; r < READERS; r = r + 1) begin
+        for (k = 0; k < WINS; k = k + 1) begin
+          wneg[r][k] <= wpos[r*WINS+k][IDX_W+1];
+          wbeg[r*WINS+k] <= wpos[r*WINS+k][IDX_W+1] ? {IDX_W{1'b0}} : wpos[r*WINS+k][IDX_W-1:0];
+          wlast[r*WINS+k] <= wpos[r*WINS+k][IDX_W-1:0] + 11'd31;
+          fbeg[r*WINS+k]  <= wpos[r*WINS+k][IDX_W+1] ? {6'd0, ta_gb} :
+              wpos[r*WINS+k][IDX_W-1:0] + {6'd0, ta_gb};
+          flast[r*WINS+k] <= wpos[r*WINS+k][IDX_W-1:0] + 11'd31 + {6'd0, ta_gb};
+        end
+      end
+      fend_at <= (READERS > 1 && !wshift[4]) ? wstart[LAST] + {{6{wshift[4]}}, wshift} + 11'd31 +
+          {6'd0, ta_gb} : wstart[LAST] + 11'd31 + {6'd0, ta_gb};
+      inc <= {2'b00, ratio[23:2]};
+      for (l = 0; l < LANES; l = l + 1) begin
+        inc_lane[l*24+:24] <= inc * l[23:0];
+      end
+      inc_block <= inc * {13'd0, BLOCK};
     end
-    fend_at <= (READERS > 1 && !wshift[4]) ? wstart[LAST] + {{6{wshift[4]}}, wshift} + 11'd31 +
-        {6'd0, ta_gb} : wstart[LAST] + 11'd31 + {6'd0, ta_gb};
-    inc <= {2'b00, ratio[23:2]};
-    for (l = 0; l < LANES; l = l + 1) begin
-      inc_lane[l*24+:24] <= inc * l[23:0];
-    end
-    inc_block <= inc * {13'd0, BLOCK};
   end
 
   // --------------------------------------------------------------------------

@@ -149,6 +149,21 @@ unit's front-end and baud streams with the bit-true model, and
 flagged, where the estimator takes a reader's gain and DC from its strongest
 clean window.
 
+The tests ``itr_cut_same_*`` and ``itr_cut_other_*`` cut a fragment's read gate
+at preamble bits 8, 64 and 127, with the gate rising 32 bits before the
+preamble, and raise the next fragment's gate 4 to 160 cycles after the fall at
+the same step (ratios 0.9375 and 0.5), or 32 to 160 cycles after it at the other
+step, with the zone dispatched at the fall and the source recorded at the next
+zone's rate from there. Offsets of +0.5% and -0.5% alternate. In each case the
+cut fragment must take the nominal loads of its own step at the NCO and at both
+front-end load points, and the next one must take the loads that the chapter
+gives for its own samples, be resampled at its own step from its first block to
+its last and lock on its preamble without a slip (rms below 10% in each case and
+below 4% over all cases). A test fails when a gap misses its request by more
+than two cycles, when either fragment is not taken, or when no cut fragment's
+windows were abandoned by the next ``sof`` or none finished with the gate low
+(the same-step tests need both).
+
 The latency tests ``itr_eq_latency_single_*`` place a sample step on and
 ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
 ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.

@@ -32,6 +32,13 @@ void mdl_init(int nreaders, int nlanes, const int *regs, const int *zone)
         cfg.zone[k] = (uint32_t)zone[k];
 }
 
+/* zone: eight words, in force from the next cycle on */
+void mdl_zone(const int *zone)
+{
+    for (int k = 0; k < 8; k++)
+        cfg.zone[k] = (uint32_t)zone[k];
+}
+
 void mdl_cycle(const int *adc, int gate, int cmd_first)
 {
     int block[RD_READERS][RD_LANES];

@@ -40,6 +40,7 @@ module tb_kkp_itr #(
   import "DPI-C" function void src_cycle(output int adc[16], output int twin[16], output int gate);
   import "DPI-C" function void src_eq_design(input real fe_preamble);
   import "DPI-C" function void mdl_init(input int readers, input int lanes, input int regs[5], input int zone[8]);
+  import "DPI-C" function void mdl_zone(input int zone[8]);
   import "DPI-C" function void mdl_cycle(input int adc[16], input int gate, input int cmd_first);
   import "DPI-C" function void mdl_fe(output int smp[16], output int era[16], output int mark[5]);
   import "DPI-C" function void mdl_bd(output int smp[16], output int era[16], output int mark[4]);
@@ -847,6 +848,7 @@ module tb_kkp_itr #(
   // --------------------------------------------------------------------------
   bit model_on;
   bit mdl_one_frag;
+  bit mdl_zone_on;
   int mdl_fe_bad, mdl_bd_bad, mdl_fe_n, mdl_bd_n;
 
   always @(posedge clk) begin
@@ -854,6 +856,12 @@ module tb_kkp_itr #(
       int in_adc[16], m_smp[16], m_era[16], m_mark[5], b_smp[16], b_era[16], b_mark[4];
       bit bad;
       for (int k = 0; k < 16; k++) in_adc[k] = (k < READERS * LANES) ? int'($signed(adc_a[k*8+:8])) : 0;
+      // the zone port as the unit sees it in this cycle
+      if (mdl_zone_on) begin
+        int zw[8];
+        for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
+        mdl_zone(zw);
+      end
       mdl_cycle(in_adc, int'(gate), 1);
       mdl_fe(m_smp, m_era, m_mark);
       mdl_bd(b_smp, b_era, b_mark);
@@ -1075,6 +1083,7 @@ module tb_kkp_itr #(
 
   int cut_cases, cut_abandoned, cut_finished_low;
   bit cut_alone;
+  bit cut_model;
   real cut_err2;
   longint cut_errn;
 
@@ -1085,7 +1094,7 @@ module tb_kkp_itr #(
     $display("MEASURED %0s_rms %0.4f 0.04", name, rms);
     $display("MEASURED %0s_abandoned %0d -", name, cut_abandoned);
     $display("MEASURED %0s_finished_low %0d -", name, cut_finished_low);
-    if (!(rms < 0.04)) begin
+    if (!cut_model && !(rms < 0.04)) begin
       $error("rms timing error %0.4f over every case's next fragment", rms);
       failures++;
     end
@@ -1113,7 +1122,13 @@ module tb_kkp_itr #(
     f2 = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
     src_gap(200);
     src_eq_design(pref);
-    if (gains_given || ratio2 > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    // against the model the loops stay open, so the streams depend on the
+    // samples alone and not on the stand-in equalizer
+    if (cut_model) begin
+      configure(ratio, 0, 0, 0, 0);
+      cfg_loop_gain[27:20] = 8'd0;
+      cfg_fe_cfg[7:0] = 8'd40;
+    end else if (gains_given || ratio2 > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
     else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
     step1 = longint'(zone[23:0]);
     frag2_step = longint'($rtoi(4194304.0 / ratio2 + 0.5));
@@ -1136,10 +1151,37 @@ module tb_kkp_itr #(
     meas_lo = src_preamble_bit(f2) + 128;
     meas_hi = meas_lo + 512;
     skip_check = 0;
+    if (cut_model) begin
+      int regs[5], zw[8];
+      regs[0] = cfg_ta_thr;
+      regs[1] = cfg_ta_guard;
+      regs[2] = cfg_loop_gain;
+      regs[3] = cfg_skew;
+      regs[4] = cfg_fe_cfg;
+      for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
+      mdl_init(READERS, LANES, regs, zw);
+      mdl_fe_bad = 0;
+      mdl_bd_bad = 0;
+      mdl_fe_n = 0;
+      mdl_bd_n = 0;
+      mdl_zone_on = 1;
+      model_on = 1;
+    end
     cut_on = 1;
     run($rtoi(src_samples() / LANES) + FE_LAT + 40);
     cut_on = 0;
+    model_on = 0;
+    mdl_zone_on = 0;
     zsw_armed = 1'b0;
+    if (cut_model) begin
+      $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
+      $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
+      if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_fe_n < 100 || mdl_bd_n < 100) begin
+        $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles of %0d and %0d",
+               name, mdl_fe_bad, mdl_bd_bad, mdl_fe_n, mdl_bd_n);
+        failures++;
+      end
+    end
     rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
     cut_cases++;
     $display("MEASURED %0s_gap_cycles %0d %0d", name, cut_rise_cyc - cut_fall_cyc, gap);
@@ -1203,7 +1245,7 @@ module tb_kkp_itr #(
     // locked on its own preamble; the acquisition target applies to the
     // errors of all cases together, because a single 24 dB realization of the
     // small build can reach 9% rms with no cut fragment before it
-    if (err_n < 500 || slips != 0 || !(rms < 0.1)) begin
+    if (!cut_model && (err_n < 500 || slips != 0 || !(rms < 0.1))) begin
       $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms, slips);
       failures++;
     end
@@ -1967,6 +2009,7 @@ module tb_kkp_itr #(
         model_case(0.9375, -0.004, 64, 0, 64, 1'b1);
       end
       "cut_same": begin
+        cut_model = $test$plusargs("cut_model");
         cut_sweep(0.9375, 0.9375, 4);
         cut_sweep(0.5, 0.5, 4);
         cut_total("itr_cut_same");
@@ -1977,6 +2020,7 @@ module tb_kkp_itr #(
         end
       end
       "cut_other": begin
+        cut_model = $test$plusargs("cut_model");
         cut_sweep(0.9375, 0.5, 32);
         cut_sweep(0.5, 0.9375, 32);
         cut_total("itr_cut_other");

@@ -152,6 +152,12 @@ $(eval $(call itr_test,itr_cut_same_large,large,cut_same))
 $(eval $(call itr_test,itr_cut_same_small,small,cut_same))
 $(eval $(call itr_test,itr_cut_other_large,large,cut_other))
 $(eval $(call itr_test,itr_cut_other_small,small,cut_other))
+# The same cases with open loops, every front-end and baud stream against the
+# bit-true model
+$(eval $(call itr_model,itr_cut_same_model_large,large,cut_same +cut_model))
+$(eval $(call itr_model,itr_cut_same_model_small,small,cut_same +cut_model))
+$(eval $(call itr_model,itr_cut_other_model_large,large,cut_other +cut_model))
+$(eval $(call itr_model,itr_cut_other_model_small,small,cut_other +cut_model))
 
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
 # - small build at ratio 0.99: 0.0673 at +0.5%, 0.0591 at -0.5% and 0.0854 at

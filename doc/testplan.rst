@@ -164,6 +164,17 @@ than two cycles, when either fragment is not taken, or when no cut fragment's
 windows were abandoned by the next ``sof`` or none finished with the gate low
 (the same-step tests need both).
 
+``itr_cut_warm_*`` read a long fragment, a cut fragment and a third one of one
+command. The testbench follows the warm-start rule of the chapter from its own
+sync pulses and decision-stream starts, and the warm starts must fall in exactly
+the fragments it gives, the cut fragment among them. The test fails when no cut
+fragment ended before its own first decisions. ``itr_cut_run_*`` read forty
+fragments whose gate is high for one cycle and low for four, then a fragment at
+the same step. Every run fragment must take nominal loads and the last one its
+estimate, and the load queue must have held at least ``(DLY + 6) / 5``
+fragments. The ``*_model_*`` variants of these tests run with open loops and
+compare every front-end and baud stream with the bit-true model.
+
 The latency tests ``itr_eq_latency_single_*`` place a sample step on and
 ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
 ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.

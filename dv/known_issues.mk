@@ -26,6 +26,7 @@ XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
 # the unit's, which follows the load queue of the timing-recovery chapter.
 XFAIL += itr_cut_same_model_large itr_cut_same_model_small
 XFAIL += itr_cut_other_model_large itr_cut_other_model_small
+XFAIL += itr_cut_run_model_large itr_cut_run_model_small
 
 # A ZONE_CMD write (operation 0) with a reset of clk asserted 37 to 47 clk
 # cycles after its setup edge, while pready is still low, completes with

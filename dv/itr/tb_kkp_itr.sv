@@ -1253,6 +1253,204 @@ module tb_kkp_itr #(
     cut_errn += err_n;
   endtask
 
+
+  // A long fragment that finds its sync mark, a cut fragment and a third one,
+  // all of one command: the cut fragment starts warm from the first, and the
+  // third only when the cut fragment saw a sync mark after its own first
+  // decisions, which the testbench follows from its own sync pulses
+  int warm_frag[$];
+  int warm_want[$];
+  int fe_sofs, ld_sofs, early_ends;
+  bit sync_since;
+  bit warm_next;
+
+  always @(posedge clk) begin
+    if (running && rst_n) begin
+      if (chain_a.fe_sof[0]) begin
+        fe_sofs++;
+        if (warm_next && !chain_a.fe_sof_cmd[0]) warm_want.push_back(fe_sofs);
+      end
+      if (chain_a.fe_eof[0]) begin
+        // a fragment that ends before its own first decisions
+        if (ld_sofs + int'(chain_a.ld_sof) < fe_sofs) early_ends++;
+        warm_next = (ld_sofs + int'(chain_a.ld_sof) == fe_sofs) && (sm_track || (sync_since && !chain_a.ld_sof));
+      end
+      if (chain_a.ld_sof) ld_sofs++;
+      sync_since = chain_a.ld_sof ? 1'b0 : (sync_since | sm_track);
+      if (chain_a.u_itr.warm_load) warm_frag.push_back(fe_sofs);
+    end
+  end
+
+  task automatic cut_warm_case(real ratio, int lead, int cut_bit, int gap, real offset);
+    int f1, f3, bits;
+    real rms;
+    string name;
+    name = $sformatf("itr_cut_warm_r%0d_l%0d_b%0d_g%0d_%0s", $rtoi(ratio * 10000), lead, cut_bit, gap,
+                     off_name(offset));
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    f1 = src_frag(40, 1200, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_preamble_len(cut_bit);
+    void'(src_frag(lead, 0, 1.0, -6.0, -1, 0, 0.0));
+    bits = $rtoi(real'(gap * LANES) / src_bit_len() + 0.5);
+    src_gap(bits);
+    f3 = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(pref);
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    meas_lo = src_preamble_bit(f3) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 0;
+    warm_frag.delete();
+    warm_want.delete();
+    fe_sofs = 0;
+    ld_sofs = 0;
+    sync_since = 0;
+    warm_next = 0;
+    gate_rises = 0;
+    cmd_first_v = 1'b1;
+    warm_mode = 1'b1;
+    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
+    warm_mode = 1'b0;
+    cmd_first_v = 1'b1;
+    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    $display("MEASURED %0s_warm_starts %0d %0d", name, warm_frag.size(), warm_want.size());
+    $display("MEASURED %0s_rms %0.4f 0.1", name, rms);
+    if (fe_sofs != 3 || gate_rises != 3) begin
+      $error("%0s: %0d gate rises and %0d fragments taken, expected 3", name, gate_rises, fe_sofs);
+      failures++;
+    end
+    if (warm_frag != warm_want || warm_want.size() == 0 || warm_want[0] != 2) begin
+      $error("%0s: warm starts in fragments %p, expected %p", name, warm_frag, warm_want);
+      failures++;
+    end
+    if (err_n < 500 || slips != 0 || !(rms < 0.1)) begin
+      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms, slips);
+      failures++;
+    end
+  endtask
+
+  // A run of fragments with the gate high for one cycle and low for four, then
+  // a fragment at the same step: the load queue fills to its bound, every run
+  // fragment takes nominal loads and the last its estimate
+  int run_fill_max;
+
+  always @(posedge clk) begin
+    if (cut_on && running && rst_n) begin
+      int fill;
+      fill = int'(chain_a.u_itr.u_frag.wr_ptr - chain_a.u_itr.u_frag.nco_ptr);
+      if (fill > run_fill_max) run_fill_max = fill;
+    end
+  end
+
+  task automatic cut_run_case(real ratio, int frags, real offset);
+    int f, bits, first;
+    string name;
+    bit bad;
+    name = $sformatf("itr_cut_run_r%0d_n%0d_%0s", $rtoi(ratio * 10000), frags, off_name(offset));
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    // Source cycle k samples the gate of the bit under its lane 0, sample
+    // k * LANES, so a one-bit fragment on that bit is a gate of one cycle.
+    first = $rtoi($ceil((real'(src_nbits()) * src_bit_len() + 8.0) / LANES)) + 1;
+    for (int i = 0; i < frags; i++) begin
+      bits = $rtoi($floor((real'((first + 5 * i) * LANES) - 8.0) / src_bit_len()));
+      src_gap(bits - src_nbits());
+      src_preamble_len(1);
+      void'(src_frag(0, 0, 1.0, -6.0, -1, 0, 0.0));
+    end
+    src_gap($rtoi(5.0 * LANES / src_bit_len()));
+    f = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(pref);
+    if (cut_model) begin
+      configure(ratio, 0, 0, 0, 0);
+      cfg_loop_gain[27:20] = 8'd0;
+      cfg_fe_cfg[7:0] = 8'd40;
+    end else configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    frag2_step = longint'(zone[23:0]);
+    takes.delete();
+    dc_ok_q.delete();
+    dc_q.delete();
+    gain_ok_q.delete();
+    gain_q.delete();
+    cut_fall_cyc = -1;
+    cut_rise_cyc = -1;
+    cut_finishes = 0;
+    cut_estimates = 0;
+    frag2_step_bad = 0;
+    est_checked = 0;
+    run_fill_max = 0;
+    meas_lo = src_preamble_bit(f) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 0;
+    if (cut_model) begin
+      int regs[5], zw[8];
+      regs[0] = cfg_ta_thr;
+      regs[1] = cfg_ta_guard;
+      regs[2] = cfg_loop_gain;
+      regs[3] = cfg_skew;
+      regs[4] = cfg_fe_cfg;
+      for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
+      mdl_init(READERS, LANES, regs, zw);
+      mdl_fe_bad = 0;
+      mdl_bd_bad = 0;
+      mdl_fe_n = 0;
+      mdl_bd_n = 0;
+      model_on = 1;
+    end
+    cut_on = 1;
+    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
+    cut_on = 0;
+    model_on = 0;
+    $display("MEASURED %0s_queue_fill %0d %0d", name, run_fill_max, 32);
+    // the bound of the chapter, fragments 5 cycles apart for DLY + 6 cycles
+    if (run_fill_max < (DLY + 6) / 5 || run_fill_max > 32) begin
+      $error("%0s: load queue held at most %0d fragments", name, run_fill_max);
+      failures++;
+    end
+    if (takes.size() != frags + 1 || dc_ok_q.size() != frags + 1 || gain_ok_q.size() != frags + 1 ||
+        cut_estimates != 1 || est_checked != 1) begin
+      $error("%0s: %0d fragments taken, %0d DC and %0d gain loads, %0d estimates (%0d checked)", name,
+             takes.size(), dc_ok_q.size(), gain_ok_q.size(), cut_estimates, est_checked);
+      failures++;
+      return;
+    end
+    bad = 0;
+    for (int i = 0; i < frags; i++) begin
+      if (takes[i].pos != 64'h0C0_0000 || takes[i].integ != 0 || takes[i].integ_ok ||
+          takes[i].step != frag2_step || takes[i].sr != frag2_step || dc_ok_q[i] != '0 ||
+          gain_ok_q[i] != '0)
+        bad = 1;
+    end
+    if (takes[frags].pos != est_expected.pos || takes[frags].integ != est_expected.integ ||
+        takes[frags].step != est_expected.step || takes[frags].sr != frag2_step)
+      bad = 1;
+    if (bad) begin
+      $error("%0s: a run fragment took other than nominal loads, or the last not its estimate", name);
+      failures++;
+    end
+    if (cut_model) begin
+      $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
+      $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
+      if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_bd_n < 100) begin
+        $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles", name, mdl_fe_bad,
+               mdl_bd_bad);
+        failures++;
+      end
+    end else if (err_n < 500 || slips != 0 || !(rms_now() < 0.1)) begin
+      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms_now(), slips);
+      failures++;
+    end
+  endtask
+
+  function automatic real rms_now();
+    return $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+  endfunction
+
   task automatic cut_sweep(real ratio, real ratio2, int gap_lo);
     int gaps[$];
     int cuts[3] = '{8, 64, 127};
@@ -2040,6 +2238,29 @@ module tb_kkp_itr #(
         void'($value$plusargs("offset=%f", off));
         est_check = 1;
         cut_case(r1, r2, b, g, off);
+      end
+      "cut_warm": begin
+        cut_warm_case(0.9375, 32, 8, 4, 0.005);
+        cut_warm_case(0.9375, 32, 64, 8, -0.005);
+        cut_warm_case(0.9375, 32, 127, 40, 0.005);
+        cut_warm_case(0.5, 32, 8, 4, -0.005);
+        cut_warm_case(0.5, 32, 64, 16, 0.005);
+        cut_warm_case(0.5, 32, 127, 100, -0.005);
+        // gates of about four and two blocks, shorter than the path to the
+        // decision stream in either build
+        cut_warm_case(0.9375, 0, 16, 4, 0.005);
+        cut_warm_case(0.9375, 0, 8, 6, -0.005);
+        $display("MEASURED itr_cut_warm_early_ends %0d -", early_ends);
+        if (early_ends == 0) begin
+          $error("no cut fragment ended before its own decisions; the case tests nothing");
+          failures++;
+        end
+      end
+      "cut_run": begin
+        cut_model = $test$plusargs("cut_model");
+        est_check = 1;
+        cut_run_case(0.9375, 40, 0.005);
+        cut_run_case(0.5, 40, -0.005);
       end
       "zone_switch": begin
         zone_switch_case(0.9375, 0.5);

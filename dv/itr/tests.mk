@@ -152,6 +152,16 @@ $(eval $(call itr_test,itr_cut_same_large,large,cut_same))
 $(eval $(call itr_test,itr_cut_same_small,small,cut_same))
 $(eval $(call itr_test,itr_cut_other_large,large,cut_other))
 $(eval $(call itr_test,itr_cut_other_small,small,cut_other))
+# A long fragment, a cut one and a third of one command: the cut fragment
+# starts warm, the third cold
+$(eval $(call itr_test,itr_cut_warm_large,large,cut_warm))
+$(eval $(call itr_test,itr_cut_warm_small,small,cut_warm))
+# Forty fragments of one cycle, five cycles apart, then a fragment at the
+# same step
+$(eval $(call itr_test,itr_cut_run_large,large,cut_run))
+$(eval $(call itr_test,itr_cut_run_small,small,cut_run))
+$(eval $(call itr_model,itr_cut_run_model_large,large,cut_run +cut_model))
+$(eval $(call itr_model,itr_cut_run_model_small,small,cut_run +cut_model))
 # The same cases with open loops, every front-end and baud stream against the
 # bit-true model
 $(eval $(call itr_model,itr_cut_same_model_large,large,cut_same +cut_model))

@@ -20,14 +20,6 @@ XFAIL += tb_wr_abort_next_large
 # second read returns its sector, so the zone step is not the only cause.
 XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
 
-# The cut-fragment cases against the bit-true model: the model keeps the loads
-# of one fragment, which the next raw sof replaces, so a cut fragment takes the
-# next fragment's DC and gain at its first sample and its blocks differ from
-# the unit's, which follows the load queue of the timing-recovery chapter.
-XFAIL += itr_cut_same_model_large itr_cut_same_model_small
-XFAIL += itr_cut_other_model_large itr_cut_other_model_small
-XFAIL += itr_cut_run_model_large itr_cut_run_model_small
-
 # A ZONE_CMD write (operation 0) with a reset of clk asserted 37 to 47 clk
 # cycles after its setup edge, while pready is still low, completes with
 # pslverr low. The interface specification (Reset of clk alone) has every

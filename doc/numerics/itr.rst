@@ -679,8 +679,8 @@ The estimate of a fragment is made only when the raw tap's gate
 (``fe_raw_gate``) is high in the fragment's finish cycle. Otherwise the
 fragment's loads are the nominal loads of its own step. A raw tap ``sof`` that
 comes before a fragment's finish cycle, or in it, abandons that fragment's
-windows, so its loads are nominal, and it starts the new fragment's windows. The nominal loads
-are listed in the following table.
+windows, so its loads are nominal, and it starts the new fragment's windows.
+The nominal loads are listed in the following table.
 
 =================================== =================================
 Load                                Nominal value
@@ -734,7 +734,9 @@ sample it is, and a clear valid bit leaves its previous value standing. The NCO
 takes the fragment's position, integrator and step loads at that fragment's
 ``fe_sof_next``. The queue holds 32 fragments. Raw tap ``sof`` cycles are at
 least 5 cycles apart and a fragment stays ``DLY + 6`` cycles, so at most 21
-(large build) and 31 (small build) fragments are in the queue. An estimate holds
+(large build) and 31 (small build) fragments are in the queue. A run of
+one-cycle fragments five cycles apart filled it to 21 and 30 (``make
+test-itr_cut_run_large`` and ``make test-itr_cut_run_small``). An estimate holds
 its result slot from its finish cycle until its ``fe_sof_next``, which is at most
 78 cycles (large) and 102 cycles (small), so with finish cycles 29 or more cycles
 apart at most three slots are held. Checkers assert that the queue and the slots

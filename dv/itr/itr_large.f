@@ -2,6 +2,7 @@
 +incdir+.
 ../../rtl/common/kkp_ram_1r1w.v
 ../../rtl/common/kkp_ram_rf_tile.v
+../../rtl/common/kkp_fifo.v
 ../../rtl/fe/kkp_fe.v
 ../../rtl/fe/kkp_fe_ta.v
 ../../rtl/fe/kkp_fe_dly.v
@@ -14,6 +15,7 @@
 ../../rtl/itr/kkp_itr_est_set.v
 ../../rtl/itr/kkp_itr_est_fits.v
 ../../rtl/itr/kkp_itr_est_load.v
+../../rtl/itr/kkp_itr_frag.v
 ../../rtl/itr/kkp_itr_fit.v
 ../../rtl/itr/kkp_itr_cordic.v
 ../../rtl/itr/kkp_itr_nco.v

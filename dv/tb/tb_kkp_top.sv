@@ -746,7 +746,7 @@ module tb_kkp_top #(
       if (!cmd_cur_vld && cmd_q.size() != 0) begin
         if (cmd_idle < int'(cmd_q[0][95:64])) begin
           cmd_idle++;
-        end else begin
+        end else if (!cut_hold(cmd_q[0][63:0])) begin
           cmd_cur     = cmd_q.pop_front()[63:0];
           cmd_idle    = 0;
           cmd_cur_vld = 1'b1;
@@ -835,6 +835,7 @@ module tb_kkp_top #(
   endfunction
 
 `include "tb_kkp_top_need.svh"
+`include "tb_kkp_top_cut.svh"
 
   // ==========================================================================
   // ADC and gates
@@ -850,7 +851,9 @@ module tb_kkp_top #(
   always @(posedge clk) begin
     watch_commands();
     if (adc_run && rst_n === 1'b1 && model != null) begin
+      cut_played    = kkp_model_played(model);
       timeline_done = kkp_model_step(model, cmds_accepted, adc_word, gate_word) == 0;
+      cut_model_step();
       adc_smp    <= adc_word[ADC_W-1:0];
       rd_gate    <= (gate_word & GATE_RD) != 0;
       wr_gate    <= (gate_word & GATE_WR) != 0;
@@ -948,6 +951,7 @@ module tb_kkp_top #(
         end
         ACT_CMD: begin
           if (cmd_nogap) cmd_present_now(a);
+          else if (cut_active) cut_queue(a);
           else cmd_send(a, rnd_cmd.below(cmd_gap + 1));
           cmd_nogap = 1'b0;
         end
@@ -1043,10 +1047,33 @@ module tb_kkp_top #(
     spec_seen++;
   endfunction
 
-  // Feeds one file's lines to the model. The writer copy takes every read
-  // as a write of the same sectors and leaves out the read impairments. A
-  // line "reset clk" ends a part of the file, and only the lines of the
-  // given part are fed.
+  // Feeds one line to the model. The writer copy takes every read as a write
+  // of the same sectors and leaves out the read impairments. The model's
+  // line may differ from the case's own in a placement field.
+  task automatic feed_line(input chandle target, input string path, input int number,
+                           input string line, input string model_line, input bit writer);
+    if (line.len() > 7 && line.substr(0, 6) == "expect ") begin
+      if (!writer) take_expect(path, number, line);
+      return;
+    end
+    if (!writer) take_line(line);
+    if (writer) begin
+      if (model_line.len() > 5 && model_line.substr(0, 4) == "read ")
+        model_line = without_avg({"write ", model_line.substr(5, model_line.len() - 1)});
+      else if (model_line.len() > 8 && model_line.substr(0, 8) == "asperity ") return;
+      else if (model_line.len() > 4 && model_line.substr(0, 4) == "gate ") return;
+      else if (model_line.len() > 4 && model_line.substr(0, 4) == "late ") return;
+      else if (model_line.len() > 4 && model_line.substr(0, 4) == "zone ")
+        model_line = without_queued(model_line);
+    end
+    if (kkp_model_line(target, model_line) != 0)
+      tb_fail($sformatf("%s:%0d: model rejected '%s': %s", path, number, model_line,
+                        kkp_model_error(target)));
+  endtask
+
+  // Feeds one file's lines. A line "reset clk" ends a part of the file, and
+  // only the lines of the given part are fed. A cut line is expanded into
+  // the reads it places.
   task automatic feed_file(input chandle target, input string path, input bit writer = 1'b0,
                            input int part = 0);
     int    fd;
@@ -1069,22 +1096,14 @@ module tb_kkp_top #(
         continue;
       end
       if (at_part != part) continue;
-      if (line.len() > 7 && line.substr(0, 6) == "expect ") begin
-        if (!writer) take_expect(path, number, line);
-        continue;
+      if (cut_line(line)) begin
+        cut_expand(path, number, line, writer);
+        foreach (cut_port_lines[k])
+          feed_line(target, path, number, cut_port_lines[k], cut_model_lines[k], writer);
+      end else begin
+        if (!writer) cut_note(line);
+        feed_line(target, path, number, line, line, writer);
       end
-      if (!writer) take_line(line);
-      if (writer) begin
-        if (line.len() > 5 && line.substr(0, 4) == "read ")
-          line = without_avg({"write ", line.substr(5, line.len() - 1)});
-        else if (line.len() > 8 && line.substr(0, 8) == "asperity ") continue;
-        else if (line.len() > 4 && line.substr(0, 4) == "gate ") continue;
-        else if (line.len() > 4 && line.substr(0, 4) == "late ") continue;
-        else if (line.len() > 4 && line.substr(0, 4) == "zone ") line = without_queued(line);
-      end
-      if (kkp_model_line(target, line) != 0)
-        tb_fail($sformatf("%s:%0d: model rejected '%s': %s", path, number, line,
-                          kkp_model_error(target)));
     end
     $fclose(fd);
   endtask
@@ -1156,6 +1175,7 @@ module tb_kkp_top #(
   task automatic episode_open(input string path, input bit with_setup, input int part = 0);
     episode++;
     take_episode_open();
+    cut_episode_open();
     adc_run = 1'b0;
     if (model != null) kkp_model_free(model);
     model = kkp_model_new(READERS, LANES, SLOTS);
@@ -1563,6 +1583,7 @@ module tb_kkp_top #(
     errors += corner_cases_missed();
     errors += avg_cases_missed();
     errors += take_cases_missed();
+    errors += cut_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -1,0 +1,764 @@
+// ============================================================================
+// tb_kkp_top_cut.svh : reads after a read gate cut in its preamble
+// ============================================================================
+
+  import "DPI-C" function real kkp_model_true_pos(input chandle m, input int reader,
+                                                  input int lane);
+
+  // ==========================================================================
+  // Limits of the stimulus
+  // ==========================================================================
+  localparam int CUT_BIT_FIRST = 8;    // preamble bit at which the gate falls
+  localparam int CUT_BIT_LAST  = 127;
+  localparam int CUT_GAP_MIN   = 4;    // clk cycles from a fall to the next rise
+  localparam int CUT_GAP_STEP  = 32;   // the same after a change of the zone step
+  localparam int CUT_GAP_MAX   = 160;
+  localparam int CUT_TAKE_MIN  = 4;    // clk cycles from the command to its gate
+  localparam int CUT_TAKE_MAX  = 10;
+  localparam int CUT_OFFSET    = 500;  // disk speed offset, thousandths of a percent
+
+  // Roles of a read sector
+  localparam int CUT_FREE = 0;
+  localparam int CUT_CUT  = 1;
+  localparam int CUT_NEXT = 2;
+
+  // Groups of a case line
+  localparam int CUT_PAIRS   = 0;
+  localparam int CUT_RUN     = 1;
+  localparam int CUT_SHORT   = 2;
+  localparam int CUT_SECTORS = 3;
+  localparam int CUT_GROUPS  = 4;
+
+  // Corners of the pairs
+  localparam int CUT_C_FIRST      = 0;
+  localparam int CUT_C_LAST       = 1;
+  localparam int CUT_C_SAME_MIN   = 2;
+  localparam int CUT_C_SAME_MAX   = 3;
+  localparam int CUT_C_OTHER_MIN  = 4;
+  localparam int CUT_C_OTHER_MAX  = 5;
+  localparam int CUT_C_TAKE_MIN   = 6;
+  localparam int CUT_C_TAKE_MAX   = 7;
+  localparam int CUT_C_SLOW       = 8;
+  localparam int CUT_C_FAST       = 9;
+  localparam int CUT_C_EARLY      = 10;
+  localparam int CUT_CORNERS      = 11;
+
+  // A read placed by its spacing may follow a read whose fall the
+  // testbench predicts from the model's track position, so that the command
+  // can be taken up to this many cycles more before its gate than the gate
+  // comes after the fall. A fall seen only at the ports needs three cycles
+  // the other way, because the command's first word leaves two cycles before
+  // its second is taken.
+  localparam int CUT_SLACK_CUT   = 4;
+  localparam int CUT_SLACK_SHORT = 0;
+  localparam int CUT_SLACK_SEEN  = -3;
+
+  // Pairs placed first, so that every corner is reached: step (0 same, 1
+  // other), preamble bit, gap, take and offset
+  localparam int CUT_FIXED = 5;
+  localparam int CUT_FIXED_OTHER  [CUT_FIXED] = '{0, 1, 0, 1, 0};
+  localparam int CUT_FIXED_BIT    [CUT_FIXED] = '{8, 127, 127, 8, 64};
+  localparam int CUT_FIXED_GAP    [CUT_FIXED] = '{4, 32, 160, 160, 4};
+  localparam int CUT_FIXED_TAKE   [CUT_FIXED] = '{4, 10, 10, 4, 8};
+  localparam int CUT_FIXED_OFFSET [CUT_FIXED] = '{500, -500, -500, 500, 0};
+
+  // ==========================================================================
+  // Plan of every command of the episode, in command order
+  // ==========================================================================
+  bit     cut_active;
+  int     cut_after   [$];  // cycles from the last fall to the first rise, -1 free
+  int     cut_take    [$];  // cycles from the second command word to the first rise
+  int     cut_frags   [$];
+  int     cut_group   [$];
+  bit     cut_other   [$];  // zone step differs from the read before
+  bit     cut_cut     [$];  // a single sector cut at cut_drop, its fall predicted
+  real    cut_drop    [$];  // bits from the preamble start to the fall
+  int     cut_bit     [$];  // preamble bit of the cut read before a next read
+  int     cut_offset  [$];
+  bit     cut_next    [$];
+  longint cut_lba     [$];
+  int     cut_frag_cmd [$]; // command of every fragment in order
+  int     cut_role    [$];  // every read sector in order
+  longint cut_role_lba [$];
+  int     cut_group_size [CUT_GROUPS];
+
+  // Lines of every expanded case line, model lines by the same index
+  string  cut_port_cache  [string][$];
+  string  cut_model_cache [string][$];
+  string  cut_port_lines  [$];
+  string  cut_model_lines [$];
+
+  // Expansion state
+  kkp_rand cut_rnd;
+  real     cut_ratio [int];
+  real     cut_lead;
+  int      cut_gen_zone;
+  int      cut_gen_slack;
+  bit      cut_gen_first;
+
+  // Timing at the ports and in the model
+  longint cut_accept   [$];  // edge that took the command's last word
+  longint cut_rise     [$];  // first rise of the command
+  longint cut_fall_due [$];  // last fall as the testbench predicts it
+  longint cut_fall_seen [$];
+  longint cut_frag_rise;
+  longint cut_last_fall;
+  int     cut_frags_risen;
+  int     cut_frags_fallen;
+  bit     cut_gate_before;
+  int     cut_cmds_taken;
+  bit     cut_take_second;
+  longint cut_played;
+  longint cut_step_index;
+  real    cut_step_position;
+
+  // Driver hold
+  int     cut_drv_cmd;
+  bit     cut_drv_second;
+
+  // Outcomes
+  int     cut_beats;
+  int     cut_beats_set;
+  int     cut_bits_wrong;
+  int     cut_done_set  [$];
+  int     cut_done_wrong [$];
+  bit     cut_done_known [$];
+  int     cut_reads_seen;
+  int     cut_checked_cut;
+  int     cut_checked_next;
+  int     cut_planned_cut;
+  int     cut_planned_next;
+  int     cut_corner [CUT_CORNERS];
+  int     cut_placed;
+  int     cut_misplaced;
+  int     cut_run_streak;
+  int     cut_run_best;
+  int     cut_short_streak;
+  int     cut_short_best;
+  int     cut_multi_frags;
+
+  function automatic void cut_episode_open();
+    cut_active = 1'b0;
+    cut_after.delete();
+    cut_take.delete();
+    cut_frags.delete();
+    cut_group.delete();
+    cut_other.delete();
+    cut_cut.delete();
+    cut_drop.delete();
+    cut_bit.delete();
+    cut_offset.delete();
+    cut_next.delete();
+    cut_lba.delete();
+    cut_frag_cmd.delete();
+    cut_role.delete();
+    cut_role_lba.delete();
+    cut_port_cache.delete();
+    cut_model_cache.delete();
+    cut_ratio.delete();
+    cut_accept.delete();
+    cut_rise.delete();
+    cut_fall_due.delete();
+    cut_fall_seen.delete();
+    cut_done_set.delete();
+    cut_done_wrong.delete();
+    cut_done_known.delete();
+    foreach (cut_group_size[g]) cut_group_size[g] = 0;
+    cut_lead         = 32.0;
+    cut_gen_zone     = -1;
+    cut_gen_slack    = 0;
+    cut_gen_first    = 1'b1;
+    cut_rnd          = new(tb_seed * 11 + 5);
+    cut_drv_cmd      = 0;
+    cut_drv_second   = 1'b0;
+    cut_step_index   = -1;
+    cut_planned_cut  = 0;
+    cut_planned_next = 0;
+  endfunction
+
+  // ==========================================================================
+  // Plain lines of a case
+  // ==========================================================================
+  // Every command of the case takes a plan entry, so that the entries follow
+  // the model's command numbers. Zone ratios and the gate lead are kept for
+  // the expansion.
+  function automatic void cut_note(input string line);
+    int  zone;
+    real value;
+    if ($sscanf(line, "zone %d ratio=%f", zone, value) == 2) cut_ratio[zone] = value;
+    if (line.len() > 8 && line.substr(0, 7) == "channel ")
+      for (int i = 0; i + 6 < line.len(); i++)
+        if (line.substr(i, i + 5) == " lead=")
+          void'($sscanf(line.substr(i + 6, line.len() - 1), "%f", cut_lead));
+    if ((line.len() > 5 && line.substr(0, 4) == "read ") ||
+        (line.len() > 6 && line.substr(0, 5) == "write ") ||
+        (line.len() > 6 && line.substr(0, 5) == "servo ")) begin
+      if (cut_active) tb_fail($sformatf("'%s' among the cut lines, which place every command", line));
+      cut_plan(-1, -1, 0, CUT_PAIRS, 1'b0, 1'b0, 0.0, -1, 0, 1'b0, 0);
+    end
+  endfunction
+
+  function automatic void cut_plan(input int after, input int take, input int frags,
+                                   input int group, input bit other, input bit cut,
+                                   input real drop, input int bit_before, input int offset,
+                                   input bit next, input longint lba);
+    for (int k = 0; k < frags; k++) cut_frag_cmd.push_back(cut_after.size());
+    cut_after.push_back(after);
+    cut_take.push_back(take);
+    cut_frags.push_back(frags);
+    cut_group.push_back(group);
+    cut_other.push_back(other);
+    cut_cut.push_back(cut);
+    cut_drop.push_back(drop);
+    cut_bit.push_back(bit_before);
+    cut_offset.push_back(offset);
+    cut_next.push_back(next);
+    cut_lba.push_back(lba);
+    cut_accept.push_back(-1);
+    cut_rise.push_back(-1);
+    cut_fall_due.push_back(-1);
+    cut_fall_seen.push_back(-1);
+  endfunction
+
+  // ==========================================================================
+  // Expansion of a cut line
+  // ==========================================================================
+  function automatic bit cut_line(input string line);
+    return line.len() > 4 && line.substr(0, 3) == "cut ";
+  endfunction
+
+  function automatic int cut_between(input int low, input int high);
+    return high <= low ? low : low + cut_rnd.below(high - low + 1);
+  endfunction
+
+  function automatic bit cut_other_step(input int zone);
+    if (cut_gen_zone < 0) return 1'b0;
+    return cut_ratio[zone] != cut_ratio[cut_gen_zone];
+  endfunction
+
+  // Gap and take of the next read, drawn within the interface rules and
+  // within what the testbench can place
+  function automatic void cut_spacing(input int zone, output int after, output int take);
+    int low;
+    if (cut_gen_first) begin
+      after = -1;
+      take  = cut_between(CUT_TAKE_MIN, CUT_TAKE_MAX);
+      return;
+    end
+    low = cut_other_step(zone) ? CUT_GAP_STEP : CUT_GAP_MIN;
+    if (low < CUT_TAKE_MIN - cut_gen_slack) low = CUT_TAKE_MIN - cut_gen_slack;
+    after = cut_between(low, CUT_GAP_MAX);
+    take  = cut_between(CUT_TAKE_MIN, after + cut_gen_slack < CUT_TAKE_MAX ?
+                                      after + cut_gen_slack : CUT_TAKE_MAX);
+  endfunction
+
+  // One read command. The port line keeps the take at the ports. A read
+  // taken before the gate of the read ahead falls starts to play in the
+  // model in the cycle after that read's last high cycle, so the model's
+  // take is then counted from there.
+  function automatic void cut_read(input int zone, input int count, input real drops[$],
+                                   input int after, input int take, input int group,
+                                   input bit next, input int bit_before, input int offset,
+                                   input longint lba, input int slack);
+    int  model_take;
+    bit  other;
+    model_take = after >= 0 && take > after + 1 ? after + 1 : take;
+    other      = cut_other_step(zone);
+    foreach (drops[k]) begin
+      cut_port_lines.push_back($sformatf("gate drop sector=%0d at=%0.4f", k, drops[k]));
+      cut_model_lines.push_back(cut_port_lines[$]);
+    end
+    cut_port_lines.push_back($sformatf("read zone=%0d count=%0d stop=%0d lba=%0d take=%0d", zone,
+                                       count, count, lba, take));
+    cut_model_lines.push_back($sformatf("read zone=%0d count=%0d stop=%0d lba=%0d take=%0d",
+                                        zone, count, count, lba, model_take));
+    cut_plan(after, take, count, group, other, count == 1 && drops.size() == 1,
+             drops.size() != 0 ? drops[drops.size()-1] : 0.0, bit_before, offset, next, lba);
+    for (int k = 0; k < count; k++) begin
+      cut_role.push_back(k < drops.size() ? CUT_CUT : CUT_NEXT);
+      cut_role_lba.push_back(lba + k);
+      if (k < drops.size()) cut_planned_cut++;
+      else cut_planned_next++;
+    end
+    cut_gen_zone  = zone;
+    cut_gen_slack = slack;
+    cut_gen_first = 1'b0;
+  endfunction
+
+  function automatic void cut_channel(input int offset);
+    cut_port_lines.push_back($sformatf("channel offset=%0.3f%%", real'(offset) / 1000.0));
+    cut_model_lines.push_back(cut_port_lines[$]);
+  endfunction
+
+  function automatic int cut_field(input string line, input string key, input int fallback);
+    int value;
+    for (int i = 0; i + key.len() + 1 < line.len(); i++)
+      if (line.substr(i, i + key.len() + 1) == {" ", key, "="})
+        if ($sscanf(line.substr(i + key.len() + 2, line.len() - 1), "%d", value) == 1)
+          return value;
+    return fallback;
+  endfunction
+
+  // Pairs: a read cut in its preamble, then a read at the same or at another
+  // step
+  function automatic void cut_pairs(input int pairs, input int zone, input int other_zone,
+                                    input longint lba);
+    real drops[$];
+    int  other;
+    int  at;
+    int  after;
+    int  take;
+    int  offset;
+    int  cut_after_gap;
+    int  cut_take_gap;
+    for (int p = 0; p < pairs; p++) begin
+      if (p < CUT_FIXED) begin
+        other  = CUT_FIXED_OTHER[p];
+        at     = CUT_FIXED_BIT[p];
+        offset = CUT_FIXED_OFFSET[p];
+      end else begin
+        other  = cut_rnd.below(2);
+        at     = cut_between(CUT_BIT_FIRST, CUT_BIT_LAST);
+        offset = cut_between(-CUT_OFFSET, CUT_OFFSET);
+      end
+      cut_channel(offset);
+      cut_spacing(zone, cut_after_gap, cut_take_gap);
+      drops = '{real'(at)};
+      cut_read(zone, 1, drops, cut_after_gap, cut_take_gap, CUT_PAIRS, 1'b0, -1, offset,
+               lba + 2 * p, CUT_SLACK_CUT);
+      if (p < CUT_FIXED) begin
+        after = CUT_FIXED_GAP[p];
+        take  = CUT_FIXED_TAKE[p];
+      end else begin
+        cut_spacing(other ? other_zone : zone, after, take);
+      end
+      drops.delete();
+      cut_read(other ? other_zone : zone, 1, drops, after, take, CUT_PAIRS, 1'b1, at, offset,
+               lba + 2 * p + 1, CUT_SLACK_SEEN);
+    end
+  endfunction
+
+  // Reads of one zone cut in their preambles, each gate four cycles after
+  // the last fell, and a read of the zone four cycles after the last cut
+  function automatic void cut_run(input int reads, input int zone, input longint lba);
+    real drops[$];
+    int  after;
+    int  take;
+    int  offset;
+    offset = cut_between(-CUT_OFFSET, CUT_OFFSET);
+    cut_channel(offset);
+    for (int k = 0; k < reads; k++) begin
+      if (k == 0) begin
+        cut_spacing(zone, after, take);
+      end else begin
+        after = CUT_GAP_MIN;
+        take  = cut_between(CUT_TAKE_MIN, CUT_GAP_MIN + CUT_SLACK_CUT);
+      end
+      drops = '{real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST))};
+      cut_read(zone, 1, drops, after, take, CUT_RUN, 1'b0, -1, offset, lba + k, CUT_SLACK_CUT);
+    end
+    drops.delete();
+    cut_read(zone, 1, drops, CUT_GAP_MIN, CUT_TAKE_MIN, CUT_RUN, 1'b1, -1, offset, lba + reads,
+             CUT_SLACK_SEEN);
+  endfunction
+
+  // Reads whose gate is high for exactly one cycle: it falls one cycle's
+  // advance of the track after it rose, which the nominal disk speed keeps
+  // exact. Their gates come every five cycles.
+  function automatic void cut_short(input int reads, input int zone, input longint lba);
+    real drops[$];
+    int  after;
+    int  take;
+    cut_channel(0);
+    for (int k = 0; k < reads; k++) begin
+      if (k == 0) begin
+        cut_spacing(zone, after, take);
+      end else begin
+        after = CUT_GAP_MIN;
+        take  = CUT_TAKE_MIN;
+      end
+      drops = '{real'(LANES) * cut_ratio[zone] - cut_lead};
+      cut_read(zone, 1, drops, after, take, CUT_SHORT, 1'b0, -1, 0, lba + k, CUT_SLACK_SHORT);
+    end
+    drops.delete();
+    cut_read(zone, 1, drops, CUT_GAP_MIN, CUT_TAKE_MIN, CUT_SHORT, 1'b1, -1, 0, lba + reads,
+             CUT_SLACK_SEEN);
+  endfunction
+
+  // One read of several sectors, each cut in its preamble, then a read at
+  // another step
+  function automatic void cut_sectors(input int sectors, input int zone, input int other_zone,
+                                      input longint lba);
+    real drops[$];
+    int  after;
+    int  take;
+    int  offset;
+    offset = cut_between(-CUT_OFFSET, CUT_OFFSET);
+    cut_channel(offset);
+    cut_spacing(zone, after, take);
+    for (int k = 0; k < sectors; k++) drops.push_back(real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST)));
+    cut_read(zone, sectors, drops, after, take, CUT_SECTORS, 1'b0, -1, offset, lba,
+             CUT_SLACK_SEEN);
+    drops.delete();
+    cut_spacing(other_zone, after, take);
+    cut_read(other_zone, 1, drops, after, take, CUT_SECTORS, 1'b1, -1, offset, lba + sectors,
+             CUT_SLACK_SEEN);
+  endfunction
+
+  // Fills cut_port_lines and cut_model_lines. The model copy draws and
+  // plans, and the writer copy takes the same lines.
+  task automatic cut_expand(input string path, input int number, input string line,
+                            input bit writer);
+    string  key;
+    int     zone;
+    int     other_zone;
+    int     count;
+    longint lba;
+    key = $sformatf("%s:%0d", path, number);
+    cut_port_lines.delete();
+    cut_model_lines.delete();
+    if (writer) begin
+      if (!cut_port_cache.exists(key)) begin
+        tb_fail($sformatf("%s:%0d: the writer copy met a cut line the model never took", path, number));
+        return;
+      end
+      cut_port_lines  = cut_port_cache[key];
+      cut_model_lines = cut_model_cache[key];
+      return;
+    end
+    cut_active = 1'b1;
+    zone       = cut_field(line, "zone", -1);
+    other_zone = cut_field(line, "other", -1);
+    lba        = cut_field(line, "lba", -1);
+    if (zone < 0 || lba < 0 || !cut_ratio.exists(zone) ||
+        (other_zone >= 0 && !cut_ratio.exists(other_zone))) begin
+      tb_fail($sformatf("%s:%0d: '%s' needs zone, lba and loaded zones", path, number, line));
+      return;
+    end
+    if ((count = cut_field(line, "pairs", 0)) > 0 && other_zone >= 0) begin
+      cut_pairs(count, zone, other_zone, lba);
+      cut_group_size[CUT_PAIRS] += count;
+    end else if ((count = cut_field(line, "run", 0)) > 0) begin
+      cut_run(count, zone, lba);
+      cut_group_size[CUT_RUN] = count > cut_group_size[CUT_RUN] ? count : cut_group_size[CUT_RUN];
+    end else if ((count = cut_field(line, "short", 0)) > 0) begin
+      cut_short(count, zone, lba);
+      cut_group_size[CUT_SHORT] = count > cut_group_size[CUT_SHORT] ? count :
+                                  cut_group_size[CUT_SHORT];
+    end else if ((count = cut_field(line, "sectors", 0)) > 1 && other_zone >= 0) begin
+      cut_sectors(count, zone, other_zone, lba);
+      cut_group_size[CUT_SECTORS] += count;
+    end else begin
+      tb_fail($sformatf("%s:%0d: cannot expand '%s'", path, number, line));
+      return;
+    end
+    cut_port_cache[key]  = cut_port_lines;
+    cut_model_cache[key] = cut_model_lines;
+  endtask
+
+  // ==========================================================================
+  // Fall of a cut read, from the model's track
+  // ==========================================================================
+  // The read gate is high while the track position of reader 0, lane 0 lies
+  // before the cut, and rd_gate follows the model's step by one edge. From
+  // two steps of the read's play the last high step is known, and the gate
+  // is first sampled low two edges after it.
+  function automatic void cut_model_step();
+    real    position;
+    real    advance;
+    longint index;
+    if (!cut_active) return;
+    index    = cut_played;
+    position = kkp_model_true_pos(model, 0, 0);
+    if (position < -1.0e8 || index >= cut_after.size()) begin
+      cut_step_index = -1;
+      return;
+    end
+    if (index == cut_step_index && cut_cut[index] && cut_fall_due[index] < 0 &&
+        position < cut_drop[index]) begin
+      advance = position - cut_step_position;
+      if (advance > 0.0)
+        cut_fall_due[index] = cycle + longint'($ceil((cut_drop[index] - position) / advance)) + 1;
+    end
+    cut_step_index    = index;
+    cut_step_position = position;
+  endfunction
+
+  // ==========================================================================
+  // Command driver hold
+  // ==========================================================================
+  // Every word of a cut case is queued at once, so that a command's second
+  // word waits behind its first. The driver asks before each word leaves.
+  // A read with a gap is held until its first word leaves two edges before
+  // the one that must take its second word, the take before its first rise.
+  function automatic void cut_queue(input bit [63:0] word);
+    cmd_q.push_back({32'd0, word});
+    cmd_pushed++;
+  endfunction
+
+  function automatic bit cut_hold(input bit [63:0] word);
+    longint fall;
+    int     index;
+    if (!cut_active) return 1'b0;
+    if (cut_drv_second) begin
+      cut_drv_second = 1'b0;
+      return 1'b0;
+    end
+    index = cut_drv_cmd;
+    if (index < cut_after.size() && index > 0 && cut_after[index] >= 0) begin
+      fall = cut_fall_due[index-1] >= 0 ? cut_fall_due[index-1] : cut_fall_seen[index-1];
+      if (fall < 0 || cycle < fall + cut_after[index] - cut_take[index] - 2) return 1'b1;
+    end
+    cut_drv_second = cmd_words(word) == 2;
+    cut_drv_cmd++;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Placement at the ports
+  // ==========================================================================
+  function automatic void cut_count_corners(input int index);
+    int g;
+    int t;
+    if (!cut_next[index] || cut_group[index] != CUT_PAIRS) return;
+    g = cut_after[index];
+    t = cut_take[index];
+    if (cut_bit[index] == CUT_BIT_FIRST) cut_corner[CUT_C_FIRST]++;
+    if (cut_bit[index] == CUT_BIT_LAST) cut_corner[CUT_C_LAST]++;
+    if (!cut_other[index] && g == CUT_GAP_MIN) cut_corner[CUT_C_SAME_MIN]++;
+    if (!cut_other[index] && g == CUT_GAP_MAX) cut_corner[CUT_C_SAME_MAX]++;
+    if (cut_other[index] && g == CUT_GAP_STEP) cut_corner[CUT_C_OTHER_MIN]++;
+    if (cut_other[index] && g == CUT_GAP_MAX) cut_corner[CUT_C_OTHER_MAX]++;
+    if (t == CUT_TAKE_MIN) cut_corner[CUT_C_TAKE_MIN]++;
+    if (t == CUT_TAKE_MAX) cut_corner[CUT_C_TAKE_MAX]++;
+    if (cut_offset[index] == -CUT_OFFSET) cut_corner[CUT_C_SLOW]++;
+    if (cut_offset[index] == CUT_OFFSET) cut_corner[CUT_C_FAST]++;
+    if (t > g) cut_corner[CUT_C_EARLY]++;
+  endfunction
+
+  function automatic void cut_first_rise(input int index);
+    longint gap;
+    longint take;
+    bit     placed;
+    gap  = cycle - cut_last_fall;
+    take = cycle - cut_accept[index];
+    cut_rise[index] = cycle;
+    if (cut_after[index] < 0) return;
+    placed = gap == cut_after[index] && take == cut_take[index];
+    if (!placed) begin
+      cut_misplaced++;
+      tb_fail($sformatf("LBA %0d: gate sampled high %0d cycles after the last fall and %0d after the command, placed for %0d and %0d",
+                        cut_lba[index], gap, take, cut_after[index], cut_take[index]));
+      return;
+    end
+    if (take < CUT_TAKE_MIN || gap < CUT_GAP_MIN || (cut_other[index] && gap < CUT_GAP_STEP))
+      tb_fail($sformatf("LBA %0d: gate %0d cycles after the fall and %0d after the command breaks the rules",
+                        cut_lba[index], gap, take));
+    cut_placed++;
+    cut_count_corners(index);
+    if (cut_group[index] == CUT_RUN && !cut_next[index]) begin
+      if (index > 0 && cut_group[index-1] == CUT_RUN && !cut_next[index-1] &&
+          gap == CUT_GAP_MIN)
+        cut_run_streak++;
+      else cut_run_streak = 1;
+      if (cut_run_streak > cut_run_best) cut_run_best = cut_run_streak;
+    end
+  endfunction
+
+  function automatic void cut_last_fall_of(input int index, input longint high);
+    cut_fall_seen[index] = cycle;
+    if (cut_fall_due[index] >= 0 && cut_fall_due[index] != cycle)
+      tb_fail($sformatf("LBA %0d: gate first sampled low at %0d, predicted at %0d", cut_lba[index],
+                        cycle, cut_fall_due[index]));
+    if (cut_group[index] == CUT_SECTORS && !cut_next[index]) cut_multi_frags += cut_frags[index];
+    if (cut_group[index] == CUT_SHORT && !cut_next[index]) begin
+      if (high == 1 && index > 0 && cut_group[index-1] == CUT_SHORT && !cut_next[index-1] &&
+          cut_rise[index] - cut_fall_seen[index-1] == CUT_GAP_MIN)
+        cut_short_streak++;
+      else cut_short_streak = high == 1 ? 1 : 0;
+      if (cut_short_streak > cut_short_best) cut_short_best = cut_short_streak;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      cut_gate_before  = 1'b0;
+      cut_frags_risen  = 0;
+      cut_frags_fallen = 0;
+      cut_cmds_taken   = 0;
+      cut_take_second  = 1'b0;
+      cut_last_fall    = -1000;
+      cut_beats        = 0;
+      cut_drv_cmd      = 0;
+      cut_drv_second   = 1'b0;
+    end else if (cut_active) begin
+
+      // Gate edges
+      if (rd_gate === 1'b1 && !cut_gate_before) begin
+        cut_frag_rise = cycle;
+        if (cut_frags_risen < cut_frag_cmd.size()) begin
+          int index;
+          index = cut_frag_cmd[cut_frags_risen];
+          if (cut_frags_risen == 0 || cut_frag_cmd[cut_frags_risen-1] != index)
+            cut_first_rise(index);
+        end else begin
+          tb_fail("a read gate rose that no planned fragment explains");
+        end
+        cut_frags_risen++;
+      end
+      if (rd_gate !== 1'b1 && cut_gate_before) begin
+        if (cut_frags_fallen < cut_frag_cmd.size()) begin
+          int index;
+          index = cut_frag_cmd[cut_frags_fallen];
+          if (cut_frags_fallen + 1 == cut_frag_cmd.size() ||
+              cut_frag_cmd[cut_frags_fallen+1] != index)
+            cut_last_fall_of(index, cycle - cut_frag_rise);
+        end
+        cut_frags_fallen++;
+        cut_last_fall = cycle;
+      end
+      cut_gate_before = rd_gate === 1'b1;
+
+      // Command words
+      if (s_cmd_tvalid === 1'b1 && s_cmd_tready === 1'b1) begin
+        if (cut_take_second) begin
+          cut_take_second = 1'b0;
+          if (cut_cmds_taken < cut_accept.size()) cut_accept[cut_cmds_taken] = cycle;
+          cut_cmds_taken++;
+        end else if (cmd_words(s_cmd_tdata) == 2) begin
+          cut_take_second = 1'b1;
+        end else begin
+          if (cut_cmds_taken < cut_accept.size()) cut_accept[cut_cmds_taken] = cycle;
+          cut_cmds_taken++;
+        end
+      end
+
+      // Data beats of each read sector, against zero and the written data
+      if (m_rdata_tvalid === 1'b1 && m_rdata_tready === 1'b1) begin
+        longint lba;
+        int     sector;
+        sector = cut_done_set.size();
+        lba    = sector < cut_role_lba.size() ? cut_role_lba[sector] : -1;
+        if (cut_beats == 0) begin
+          cut_beats_set  = 0;
+          cut_bits_wrong = 0;
+        end
+        if (m_rdata_tdata !== 64'h0) cut_beats_set++;
+        if (lba >= 0 && written_data.exists(lba[31:0]) && cut_beats < written_data[lba[31:0]].size())
+          cut_bits_wrong += $countones(m_rdata_tdata ^ written_data[lba[31:0]][cut_beats]);
+        cut_beats++;
+        if (m_rdata_tlast === 1'b1) begin
+          if (cut_beats != KKP_BEATS_N)
+            tb_fail($sformatf("read sector %0d ended after %0d beats", sector, cut_beats));
+          cut_done_set.push_back(cut_beats_set);
+          cut_done_wrong.push_back(cut_bits_wrong);
+          cut_done_known.push_back(lba >= 0 && written_data.exists(lba[31:0]));
+          cut_beats = 0;
+        end
+      end
+
+      // Status of each read sector by its role
+      if (m_stat_tvalid === 1'b1 && m_stat_tready === 1'b1 && m_stat_tdata[63:60] == 4'h1)
+        cut_status(m_stat_tdata);
+    end
+  end
+
+  // The cut sector reports sync_fail without a decoder pass and zero data,
+  // and the next read returns every user bit
+  function automatic void cut_status(input bit [63:0] word);
+    int     sector;
+    longint lba;
+    sector = cut_reads_seen;
+    cut_reads_seen++;
+    if (sector >= cut_role.size()) begin
+      tb_fail($sformatf("read status beyond the planned sectors: %s", stat_text(word)));
+      return;
+    end
+    lba = cut_role_lba[sector];
+    if (word[31:0] !== lba[31:0])
+      tb_fail($sformatf("read sector %0d reports LBA %0d, planned %0d", sector, word[31:0], lba));
+    if (sector >= cut_done_set.size()) begin
+      tb_fail($sformatf("LBA %0d: status before its last data beat", lba));
+      return;
+    end
+    case (cut_role[sector])
+      CUT_CUT: begin
+        if (word[59] || !word[48+KKP_F_SYNCFAIL_BIT] || word[47:44] != 0 ||
+            cut_done_set[sector] != 0)
+          tb_fail($sformatf("LBA %0d cut in its preamble: %s with %0d beats not zero, sync_fail without a pass and zero beats expected",
+                            lba, stat_text(word), cut_done_set[sector]));
+        else cut_checked_cut++;
+      end
+      CUT_NEXT: begin
+        if (!word[59] || word[57:48] != 10'h0 || !cut_done_known[sector] ||
+            cut_done_wrong[sector] != 0)
+          tb_fail($sformatf("LBA %0d after a cut: %s with %0d of %0d user bits wrong%s, ok with flags 0 and every bit expected",
+                            lba, stat_text(word), cut_done_wrong[sector], KKP_BEATS_N * 64,
+                            cut_done_known[sector] ? "" : " (written data not known)"));
+        else cut_checked_next++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Cases reached
+  // ==========================================================================
+  function automatic int cut_cases_missed();
+    string names [CUT_CORNERS];
+    int    missed;
+    if (cut_planned_cut == 0 && cut_planned_next == 0) return 0;
+    names[CUT_C_FIRST]     = "cut at preamble bit 8";
+    names[CUT_C_LAST]      = "cut at preamble bit 127";
+    names[CUT_C_SAME_MIN]  = "same step, gate 4 cycles after the fall";
+    names[CUT_C_SAME_MAX]  = "same step, gate 160 cycles after the fall";
+    names[CUT_C_OTHER_MIN] = "other step, gate 32 cycles after the fall";
+    names[CUT_C_OTHER_MAX] = "other step, gate 160 cycles after the fall";
+    names[CUT_C_TAKE_MIN]  = "taken 4 cycles before its gate";
+    names[CUT_C_TAKE_MAX]  = "taken 10 cycles before its gate";
+    names[CUT_C_SLOW]      = "disk 0.5% slow";
+    names[CUT_C_FAST]      = "disk 0.5% fast";
+    names[CUT_C_EARLY]     = "taken before the cut gate fell";
+    missed = 0;
+    $display("[tb] cut reads: %0d of %0d cut sectors and %0d of %0d next sectors as specified, %0d reads placed, %0d misplaced",
+             cut_checked_cut, cut_planned_cut, cut_checked_next, cut_planned_next, cut_placed,
+             cut_misplaced);
+    if (cut_checked_cut != cut_planned_cut || cut_checked_next != cut_planned_next) missed++;
+    if (cut_group_size[CUT_PAIRS] != 0) begin
+      for (int c = 0; c < CUT_CORNERS; c++) begin
+        $display("[tb] case reached: %0d pairs %s", cut_corner[c], names[c]);
+        if (cut_corner[c] == 0) begin
+          tb_fail($sformatf("no pair %s", names[c]));
+          missed++;
+        end
+      end
+    end
+    if (cut_group_size[CUT_RUN] != 0) begin
+      $display("[tb] case reached: %0d reads cut in their preambles in a row, 4 cycles apart, the test needs %0d",
+               cut_run_best, cut_group_size[CUT_RUN]);
+      if (cut_run_best < cut_group_size[CUT_RUN]) begin
+        tb_fail($sformatf("%0d preamble cuts in a row, the test needs %0d", cut_run_best,
+                          cut_group_size[CUT_RUN]));
+        missed++;
+      end
+    end
+    if (cut_group_size[CUT_SHORT] != 0) begin
+      $display("[tb] case reached: %0d one-cycle fragments in a row, 5 cycles apart, the test needs %0d",
+               cut_short_best, cut_group_size[CUT_SHORT]);
+      if (cut_short_best < cut_group_size[CUT_SHORT]) begin
+        tb_fail($sformatf("%0d one-cycle fragments in a row, the test needs %0d", cut_short_best,
+                          cut_group_size[CUT_SHORT]));
+        missed++;
+      end
+    end
+    if (cut_group_size[CUT_SECTORS] != 0) begin
+      $display("[tb] case reached: %0d fragments of commands with every sector cut, the test needs %0d",
+               cut_multi_frags, cut_group_size[CUT_SECTORS]);
+      if (cut_multi_frags < cut_group_size[CUT_SECTORS]) begin
+        tb_fail($sformatf("%0d fragments of commands with every sector cut, the test needs %0d",
+                          cut_multi_frags, cut_group_size[CUT_SECTORS]));
+        missed++;
+      end
+    end
+    return missed;
+  endfunction

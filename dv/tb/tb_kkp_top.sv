@@ -920,8 +920,8 @@ module tb_kkp_top #(
       end
       if (!sb.idle()) sb.match_all();
     end
-    m_rdata_tready <= rnd_rdata.chance(bp_rdata);
-    m_stat_tready  <= rnd_stat.chance(bp_stat) && !stat_hold;
+    m_rdata_tready <= rnd_rdata.chance(bp_rdata) && !cut_out_hold;
+    m_stat_tready  <= rnd_stat.chance(bp_stat) && !stat_hold && !cut_out_hold;
     m_nrz_ready    <= nrz_ready_next;
   end
 

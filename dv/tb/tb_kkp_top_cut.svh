@@ -8,18 +8,26 @@
   // ==========================================================================
   // Limits of the stimulus
   // ==========================================================================
-  localparam int CUT_BIT_FIRST = 8;    // preamble bit at which the gate falls
-  localparam int CUT_BIT_LAST  = 127;
-  localparam int CUT_GAP_MIN   = 4;    // clk cycles from a fall to the next rise
-  localparam int CUT_GAP_STEP  = 32;   // the same after a change of the zone step
-  localparam int CUT_GAP_MAX   = 160;
-  localparam int CUT_TAKE_MIN  = 4;    // clk cycles from the command to its gate
-  localparam int CUT_TAKE_MAX  = 10;
-  localparam int CUT_OFFSET    = 500;  // disk speed offset, thousandths of a percent
+  localparam int CUT_BIT_FIRST  = 8;     // preamble bit at which the gate falls
+  localparam int CUT_BIT_LAST   = 127;
+  localparam int CUT_GAP_MIN    = 4;     // clk cycles from a fall to the next rise
+  localparam int CUT_GAP_STEP   = 32;    // the same after a change of the zone step
+  localparam int CUT_GAP_MAX    = 160;
+  localparam int CUT_TAKE_MIN   = 4;     // clk cycles from the command to its gate
+  localparam int CUT_TAKE_MAX   = 10;
+  localparam int CUT_OFFSET     = 500;   // disk speed offset, thousandths of a percent
+  localparam int CUT_RUN_MIN    = 3;     // fragments in a row that make a run
+
+  // A run that needs more slots than the buffer has holds m_rdata and
+  // m_stat from its first command until this many cycles after its last
+  // fall. No slot is then freed before every capture of the run has started
+  // (the read path's allowance is below 200 cycles), so exactly the sectors
+  // past the slots overrun.
+  localparam int CUT_HOLD_AFTER = 1000;
 
   // Roles of a read sector
-  localparam int CUT_FREE = 0;
-  localparam int CUT_CUT  = 1;
+  localparam int CUT_CUT  = 0;
+  localparam int CUT_OVER = 1;
   localparam int CUT_NEXT = 2;
 
   // Groups of a case line
@@ -30,25 +38,25 @@
   localparam int CUT_GROUPS  = 4;
 
   // Corners of the pairs
-  localparam int CUT_C_FIRST      = 0;
-  localparam int CUT_C_LAST       = 1;
-  localparam int CUT_C_SAME_MIN   = 2;
-  localparam int CUT_C_SAME_MAX   = 3;
-  localparam int CUT_C_OTHER_MIN  = 4;
-  localparam int CUT_C_OTHER_MAX  = 5;
-  localparam int CUT_C_TAKE_MIN   = 6;
-  localparam int CUT_C_TAKE_MAX   = 7;
-  localparam int CUT_C_SLOW       = 8;
-  localparam int CUT_C_FAST       = 9;
-  localparam int CUT_C_EARLY      = 10;
-  localparam int CUT_CORNERS      = 11;
+  localparam int CUT_C_FIRST     = 0;
+  localparam int CUT_C_LAST      = 1;
+  localparam int CUT_C_SAME_MIN  = 2;
+  localparam int CUT_C_SAME_MAX  = 3;
+  localparam int CUT_C_OTHER_MIN = 4;
+  localparam int CUT_C_OTHER_MAX = 5;
+  localparam int CUT_C_TAKE_MIN  = 6;
+  localparam int CUT_C_TAKE_MAX  = 7;
+  localparam int CUT_C_SLOW      = 8;
+  localparam int CUT_C_FAST      = 9;
+  localparam int CUT_C_EARLY     = 10;
+  localparam int CUT_CORNERS     = 11;
 
-  // A read placed by its spacing may follow a read whose fall the
-  // testbench predicts from the model's track position, so that the command
-  // can be taken up to this many cycles more before its gate than the gate
-  // comes after the fall. A fall seen only at the ports needs three cycles
-  // the other way, because the command's first word leaves two cycles before
-  // its second is taken.
+  // A read may follow a cut read whose fall the testbench predicts from the
+  // model's track, and is then taken up to CUT_SLACK_CUT cycles more before
+  // its gate than the gate comes after that fall. After a one-cycle
+  // fragment the prediction comes later, and a fall seen only at the ports
+  // needs three cycles the other way, because the command's first word
+  // leaves two edges before its second is taken.
   localparam int CUT_SLACK_CUT   = 4;
   localparam int CUT_SLACK_SHORT = 0;
   localparam int CUT_SLACK_SEEN  = -3;
@@ -66,21 +74,26 @@
   // Plan of every command of the episode, in command order
   // ==========================================================================
   bit     cut_active;
-  int     cut_after   [$];  // cycles from the last fall to the first rise, -1 free
-  int     cut_take    [$];  // cycles from the second command word to the first rise
-  int     cut_frags   [$];
-  int     cut_group   [$];
-  bit     cut_other   [$];  // zone step differs from the read before
-  bit     cut_cut     [$];  // a single sector cut at cut_drop, its fall predicted
-  real    cut_drop    [$];  // bits from the preamble start to the fall
-  int     cut_bit     [$];  // preamble bit of the cut read before a next read
-  int     cut_offset  [$];
-  bit     cut_next    [$];
-  longint cut_lba     [$];
-  int     cut_frag_cmd [$]; // command of every fragment in order
-  int     cut_role    [$];  // every read sector in order
+  int     cut_after    [$];  // cycles from the last fall to the first rise, -1 free
+  int     cut_take     [$];  // cycles from the second command word to the first rise
+  int     cut_frags    [$];
+  int     cut_group    [$];
+  bit     cut_other    [$];  // zone step differs from the read before
+  bit     cut_cut      [$];  // a single sector cut at cut_drop, its fall predicted
+  real    cut_drop     [$];  // bits from the preamble start to the fall
+  int     cut_bit      [$];  // preamble bit of the cut read before a next read
+  int     cut_offset   [$];
+  bit     cut_next     [$];
+  longint cut_lba      [$];
+  bit     cut_drain    [$];  // waits until every earlier status was taken
+  int     cut_base     [$];  // read sectors planned before the command
+  bit     cut_hold_on  [$];  // holds m_rdata and m_stat from its first word
+  bit     cut_hold_off [$];  // ends the hold after its fall
+  int     cut_frag_cmd [$];  // command of every fragment in order
+  int     cut_role     [$];  // every read sector in order
   longint cut_role_lba [$];
   int     cut_group_size [CUT_GROUPS];
+  int     cut_need_after_run;
 
   // Lines of every expanded case line, model lines by the same index
   string  cut_port_cache  [string][$];
@@ -92,14 +105,19 @@
   kkp_rand cut_rnd;
   real     cut_ratio [int];
   real     cut_lead;
+  int      cut_plain;
   int      cut_gen_zone;
   int      cut_gen_slack;
   bit      cut_gen_first;
+  bit      cut_gen_drain;
+  bit      cut_gen_over;
+  bit      cut_gen_hold_on;
+  bit      cut_gen_hold_off;
 
   // Timing at the ports and in the model
-  longint cut_accept   [$];  // edge that took the command's last word
-  longint cut_rise     [$];  // first rise of the command
-  longint cut_fall_due [$];  // last fall as the testbench predicts it
+  longint cut_accept    [$];  // edge that took the command's last word
+  longint cut_rise      [$];  // first rise of the command
+  longint cut_fall_due  [$];  // last fall as the testbench predicts it
   longint cut_fall_seen [$];
   longint cut_frag_rise;
   longint cut_last_fall;
@@ -112,29 +130,30 @@
   longint cut_step_index;
   real    cut_step_position;
 
-  // Driver hold
+  // Driver and output holds
   int     cut_drv_cmd;
   bit     cut_drv_second;
+  bit     cut_out_hold;
+  longint cut_out_free_at;
 
   // Outcomes
   int     cut_beats;
   int     cut_beats_set;
   int     cut_bits_wrong;
-  int     cut_done_set  [$];
+  int     cut_done_set   [$];
   int     cut_done_wrong [$];
   bit     cut_done_known [$];
   int     cut_reads_seen;
-  int     cut_checked_cut;
-  int     cut_checked_next;
-  int     cut_planned_cut;
-  int     cut_planned_next;
-  int     cut_corner [CUT_CORNERS];
+  int     cut_checked   [3];
+  int     cut_planned   [3];
+  int     cut_corner    [CUT_CORNERS];
   int     cut_placed;
   int     cut_misplaced;
   int     cut_run_streak;
   int     cut_run_best;
   int     cut_short_streak;
   int     cut_short_best;
+  int     cut_after_run;
   int     cut_multi_frags;
 
   function automatic void cut_episode_open();
@@ -150,6 +169,10 @@
     cut_offset.delete();
     cut_next.delete();
     cut_lba.delete();
+    cut_drain.delete();
+    cut_base.delete();
+    cut_hold_on.delete();
+    cut_hold_off.delete();
     cut_frag_cmd.delete();
     cut_role.delete();
     cut_role_lba.delete();
@@ -164,24 +187,30 @@
     cut_done_wrong.delete();
     cut_done_known.delete();
     foreach (cut_group_size[g]) cut_group_size[g] = 0;
-    cut_lead         = 32.0;
-    cut_gen_zone     = -1;
-    cut_gen_slack    = 0;
-    cut_gen_first    = 1'b1;
-    cut_rnd          = new(tb_seed * 11 + 5);
-    cut_drv_cmd      = 0;
-    cut_drv_second   = 1'b0;
-    cut_step_index   = -1;
-    cut_planned_cut  = 0;
-    cut_planned_next = 0;
+    foreach (cut_planned[r]) cut_planned[r] = 0;
+    cut_need_after_run = 0;
+    cut_lead           = 32.0;
+    cut_plain          = 0;
+    cut_gen_zone       = -1;
+    cut_gen_slack      = 0;
+    cut_gen_first      = 1'b1;
+    cut_gen_drain      = 1'b0;
+    cut_gen_over       = 1'b0;
+    cut_gen_hold_on    = 1'b0;
+    cut_gen_hold_off   = 1'b0;
+    cut_rnd            = new(tb_seed * 11 + 5);
+    cut_drv_cmd        = 0;
+    cut_drv_second     = 1'b0;
+    cut_out_hold       = 1'b0;
+    cut_out_free_at    = -1;
+    cut_step_index     = -1;
   endfunction
 
   // ==========================================================================
   // Plain lines of a case
   // ==========================================================================
-  // Every command of the case takes a plan entry, so that the entries follow
-  // the model's command numbers. Zone ratios and the gate lead are kept for
-  // the expansion.
+  // Zone ratios and the gate lead are kept for the expansion. A cut case
+  // places every command itself, so it may hold no other command.
   function automatic void cut_note(input string line);
     int  zone;
     real value;
@@ -193,8 +222,8 @@
     if ((line.len() > 5 && line.substr(0, 4) == "read ") ||
         (line.len() > 6 && line.substr(0, 5) == "write ") ||
         (line.len() > 6 && line.substr(0, 5) == "servo ")) begin
-      if (cut_active) tb_fail($sformatf("'%s' among the cut lines, which place every command", line));
-      cut_plan(-1, -1, 0, CUT_PAIRS, 1'b0, 1'b0, 0.0, -1, 0, 1'b0, 0);
+      cut_plain++;
+      if (cut_active) tb_fail($sformatf("'%s' in a cut case, which places every command", line));
     end
   endfunction
 
@@ -214,6 +243,10 @@
     cut_offset.push_back(offset);
     cut_next.push_back(next);
     cut_lba.push_back(lba);
+    cut_drain.push_back(cut_gen_drain);
+    cut_base.push_back(cut_role.size());
+    cut_hold_on.push_back(cut_gen_hold_on);
+    cut_hold_off.push_back(cut_gen_hold_off);
     cut_accept.push_back(-1);
     cut_rise.push_back(-1);
     cut_fall_due.push_back(-1);
@@ -237,10 +270,12 @@
   endfunction
 
   // Gap and take of the next read, drawn within the interface rules and
-  // within what the testbench can place
+  // within what the testbench can place. A read after a drain is placed by
+  // its take alone.
   function automatic void cut_spacing(input int zone, output int after, output int take);
     int low;
-    if (cut_gen_first) begin
+    int high;
+    if (cut_gen_first || cut_gen_drain) begin
       after = -1;
       take  = cut_between(CUT_TAKE_MIN, CUT_TAKE_MAX);
       return;
@@ -248,22 +283,25 @@
     low = cut_other_step(zone) ? CUT_GAP_STEP : CUT_GAP_MIN;
     if (low < CUT_TAKE_MIN - cut_gen_slack) low = CUT_TAKE_MIN - cut_gen_slack;
     after = cut_between(low, CUT_GAP_MAX);
-    take  = cut_between(CUT_TAKE_MIN, after + cut_gen_slack < CUT_TAKE_MAX ?
-                                      after + cut_gen_slack : CUT_TAKE_MAX);
+    high  = after + cut_gen_slack < CUT_TAKE_MAX ? after + cut_gen_slack : CUT_TAKE_MAX;
+    take  = cut_between(CUT_TAKE_MIN, high);
   endfunction
 
-  // One read command. The port line keeps the take at the ports. A read
-  // taken before the gate of the read ahead falls starts to play in the
-  // model in the cycle after that read's last high cycle, so the model's
-  // take is then counted from there.
+  // One read command, with the drain, overrun and hold flags set for it. The
+  // port line keeps the take at the ports. A read taken before the gate of
+  // the read ahead falls starts to play in the model in the cycle after that
+  // read's last high cycle, so the model's take is then counted from there.
   function automatic void cut_read(input int zone, input int count, input real drops[$],
                                    input int after, input int take, input int group,
                                    input bit next, input int bit_before, input int offset,
                                    input longint lba, input int slack);
-    int  model_take;
-    bit  other;
+    int model_take;
+    int role;
     model_take = after >= 0 && take > after + 1 ? after + 1 : take;
-    other      = cut_other_step(zone);
+    if (cut_gen_over) begin
+      cut_port_lines.push_back("overrun sector=0");
+      cut_model_lines.push_back(cut_port_lines[$]);
+    end
     foreach (drops[k]) begin
       cut_port_lines.push_back($sformatf("gate drop sector=%0d at=%0.4f", k, drops[k]));
       cut_model_lines.push_back(cut_port_lines[$]);
@@ -272,17 +310,21 @@
                                        count, count, lba, take));
     cut_model_lines.push_back($sformatf("read zone=%0d count=%0d stop=%0d lba=%0d take=%0d",
                                         zone, count, count, lba, model_take));
-    cut_plan(after, take, count, group, other, count == 1 && drops.size() == 1,
+    cut_plan(after, take, count, group, cut_other_step(zone), count == 1 && drops.size() == 1,
              drops.size() != 0 ? drops[drops.size()-1] : 0.0, bit_before, offset, next, lba);
     for (int k = 0; k < count; k++) begin
-      cut_role.push_back(k < drops.size() ? CUT_CUT : CUT_NEXT);
+      role = cut_gen_over ? CUT_OVER : k < drops.size() ? CUT_CUT : CUT_NEXT;
+      cut_role.push_back(role);
       cut_role_lba.push_back(lba + k);
-      if (k < drops.size()) cut_planned_cut++;
-      else cut_planned_next++;
+      cut_planned[role]++;
     end
-    cut_gen_zone  = zone;
-    cut_gen_slack = slack;
-    cut_gen_first = 1'b0;
+    cut_gen_zone     = zone;
+    cut_gen_slack    = slack;
+    cut_gen_first    = 1'b0;
+    cut_gen_drain    = 1'b0;
+    cut_gen_over     = 1'b0;
+    cut_gen_hold_on  = 1'b0;
+    cut_gen_hold_off = 1'b0;
   endfunction
 
   function automatic void cut_channel(input int offset);
@@ -300,7 +342,8 @@
   endfunction
 
   // Pairs: a read cut in its preamble, then a read at the same or at another
-  // step
+  // step. Each pair starts with every earlier status taken, so that both
+  // sectors find a slot in the small build too.
   function automatic void cut_pairs(input int pairs, input int zone, input int other_zone,
                                     input longint lba);
     real drops[$];
@@ -309,8 +352,6 @@
     int  after;
     int  take;
     int  offset;
-    int  cut_after_gap;
-    int  cut_take_gap;
     for (int p = 0; p < pairs; p++) begin
       if (p < CUT_FIXED) begin
         other  = CUT_FIXED_OTHER[p];
@@ -322,10 +363,11 @@
         offset = cut_between(-CUT_OFFSET, CUT_OFFSET);
       end
       cut_channel(offset);
-      cut_spacing(zone, cut_after_gap, cut_take_gap);
+      cut_gen_drain = 1'b1;
+      cut_spacing(zone, after, take);
       drops = '{real'(at)};
-      cut_read(zone, 1, drops, cut_after_gap, cut_take_gap, CUT_PAIRS, 1'b0, -1, offset,
-               lba + 2 * p, CUT_SLACK_CUT);
+      cut_read(zone, 1, drops, after, take, CUT_PAIRS, 1'b0, -1, offset, lba + 2 * p,
+               CUT_SLACK_CUT);
       if (p < CUT_FIXED) begin
         after = CUT_FIXED_GAP[p];
         take  = CUT_FIXED_TAKE[p];
@@ -338,51 +380,50 @@
     end
   endfunction
 
-  // Reads of one zone cut in their preambles, each gate four cycles after
-  // the last fell, and a read of the zone four cycles after the last cut
-  function automatic void cut_run(input int reads, input int zone, input longint lba);
+  // Reads of one zone cut in their preambles, or with gates high for exactly
+  // one cycle (short), each gate four cycles after the last fell. A run that
+  // leaves a slot free is followed by a read four cycles after its last
+  // fall. A longer run is held at the outputs and the read follows it
+  // after every status was taken. A one-cycle gate falls one cycle's advance
+  // of the track after it rose, which the nominal disk speed keeps exact.
+  function automatic void cut_run(input int reads, input bit short, input int zone,
+                                  input longint lba);
     real drops[$];
     int  after;
     int  take;
     int  offset;
-    offset = cut_between(-CUT_OFFSET, CUT_OFFSET);
+    int  group;
+    bit  held;
+    group  = short ? CUT_SHORT : CUT_RUN;
+    held   = reads + 1 > SLOTS;
+    offset = short ? 0 : cut_between(-CUT_OFFSET, CUT_OFFSET);
     cut_channel(offset);
     for (int k = 0; k < reads; k++) begin
       if (k == 0) begin
+        cut_gen_drain = 1'b1;
         cut_spacing(zone, after, take);
       end else begin
         after = CUT_GAP_MIN;
-        take  = cut_between(CUT_TAKE_MIN, CUT_GAP_MIN + CUT_SLACK_CUT);
+        take  = short ? CUT_TAKE_MIN : cut_between(CUT_TAKE_MIN, CUT_GAP_MIN + CUT_SLACK_CUT);
       end
-      drops = '{real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST))};
-      cut_read(zone, 1, drops, after, take, CUT_RUN, 1'b0, -1, offset, lba + k, CUT_SLACK_CUT);
+      if (short) drops = '{real'(LANES) * cut_ratio[zone] - cut_lead};
+      else drops = '{real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST))};
+      cut_gen_over     = held && k >= SLOTS;
+      cut_gen_hold_on  = held && k == 0;
+      cut_gen_hold_off = held && k == reads - 1;
+      cut_read(zone, 1, drops, after, take, group, 1'b0, -1, offset, lba + k,
+               short ? CUT_SLACK_SHORT : CUT_SLACK_CUT);
     end
     drops.delete();
-    cut_read(zone, 1, drops, CUT_GAP_MIN, CUT_TAKE_MIN, CUT_RUN, 1'b1, -1, offset, lba + reads,
-             CUT_SLACK_SEEN);
-  endfunction
-
-  // Reads whose gate is high for exactly one cycle: it falls one cycle's
-  // advance of the track after it rose, which the nominal disk speed keeps
-  // exact. Their gates come every five cycles.
-  function automatic void cut_short(input int reads, input int zone, input longint lba);
-    real drops[$];
-    int  after;
-    int  take;
-    cut_channel(0);
-    for (int k = 0; k < reads; k++) begin
-      if (k == 0) begin
-        cut_spacing(zone, after, take);
-      end else begin
-        after = CUT_GAP_MIN;
-        take  = CUT_TAKE_MIN;
-      end
-      drops = '{real'(LANES) * cut_ratio[zone] - cut_lead};
-      cut_read(zone, 1, drops, after, take, CUT_SHORT, 1'b0, -1, 0, lba + k, CUT_SLACK_SHORT);
+    if (held) begin
+      cut_gen_drain = 1'b1;
+      cut_spacing(zone, after, take);
+    end else begin
+      after = CUT_GAP_MIN;
+      take  = CUT_TAKE_MIN;
+      if (reads >= CUT_RUN_MIN) cut_need_after_run++;
     end
-    drops.delete();
-    cut_read(zone, 1, drops, CUT_GAP_MIN, CUT_TAKE_MIN, CUT_SHORT, 1'b1, -1, 0, lba + reads,
-             CUT_SLACK_SEEN);
+    cut_read(zone, 1, drops, after, take, group, 1'b1, -1, offset, lba + reads, CUT_SLACK_SEEN);
   endfunction
 
   // One read of several sectors, each cut in its preamble, then a read at
@@ -395,8 +436,10 @@
     int  offset;
     offset = cut_between(-CUT_OFFSET, CUT_OFFSET);
     cut_channel(offset);
+    cut_gen_drain = 1'b1;
     cut_spacing(zone, after, take);
-    for (int k = 0; k < sectors; k++) drops.push_back(real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST)));
+    for (int k = 0; k < sectors; k++)
+      drops.push_back(real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST)));
     cut_read(zone, sectors, drops, after, take, CUT_SECTORS, 1'b0, -1, offset, lba,
              CUT_SLACK_SEEN);
     drops.delete();
@@ -419,7 +462,8 @@
     cut_model_lines.delete();
     if (writer) begin
       if (!cut_port_cache.exists(key)) begin
-        tb_fail($sformatf("%s:%0d: the writer copy met a cut line the model never took", path, number));
+        tb_fail($sformatf("%s:%0d: the writer copy met a cut line the model never took", path,
+                          number));
         return;
       end
       cut_port_lines  = cut_port_cache[key];
@@ -427,6 +471,9 @@
       return;
     end
     cut_active = 1'b1;
+    if (cut_plain != 0)
+      tb_fail($sformatf("%s:%0d: a cut case places every command, %0d were given before",
+                        path, number, cut_plain));
     zone       = cut_field(line, "zone", -1);
     other_zone = cut_field(line, "other", -1);
     lba        = cut_field(line, "lba", -1);
@@ -439,12 +486,11 @@
       cut_pairs(count, zone, other_zone, lba);
       cut_group_size[CUT_PAIRS] += count;
     end else if ((count = cut_field(line, "run", 0)) > 0) begin
-      cut_run(count, zone, lba);
-      cut_group_size[CUT_RUN] = count > cut_group_size[CUT_RUN] ? count : cut_group_size[CUT_RUN];
+      cut_run(count, 1'b0, zone, lba);
+      if (count > cut_group_size[CUT_RUN]) cut_group_size[CUT_RUN] = count;
     end else if ((count = cut_field(line, "short", 0)) > 0) begin
-      cut_short(count, zone, lba);
-      cut_group_size[CUT_SHORT] = count > cut_group_size[CUT_SHORT] ? count :
-                                  cut_group_size[CUT_SHORT];
+      cut_run(count, 1'b1, zone, lba);
+      if (count > cut_group_size[CUT_SHORT]) cut_group_size[CUT_SHORT] = count;
     end else if ((count = cut_field(line, "sectors", 0)) > 1 && other_zone >= 0) begin
       cut_sectors(count, zone, other_zone, lba);
       cut_group_size[CUT_SECTORS] += count;
@@ -491,6 +537,7 @@
   // word waits behind its first. The driver asks before each word leaves.
   // A read with a gap is held until its first word leaves two edges before
   // the one that must take its second word, the take before its first rise.
+  // A read after a drain waits until every earlier read status was taken.
   function automatic void cut_queue(input bit [63:0] word);
     cmd_q.push_back({32'd0, word});
     cmd_pushed++;
@@ -505,9 +552,18 @@
       return 1'b0;
     end
     index = cut_drv_cmd;
-    if (index < cut_after.size() && index > 0 && cut_after[index] >= 0) begin
-      fall = cut_fall_due[index-1] >= 0 ? cut_fall_due[index-1] : cut_fall_seen[index-1];
-      if (fall < 0 || cycle < fall + cut_after[index] - cut_take[index] - 2) return 1'b1;
+    if (index < cut_after.size()) begin
+      if (cut_drain[index] && cut_reads_seen < cut_base[index]) return 1'b1;
+      if (index > 0 && cut_after[index] >= 0) begin
+        fall = cut_fall_due[index-1] >= 0 ? cut_fall_due[index-1] : cut_fall_seen[index-1];
+        if (fall < 0 || cycle < fall + cut_after[index] - cut_take[index] - 2) return 1'b1;
+      end
+      if (cut_hold_on[index]) begin
+        cut_out_hold    = 1'b1;
+        cut_out_free_at = -1;
+        $display("[tb] %0d: m_rdata and m_stat held from the first read of a run (LBA %0d)", cycle,
+                 cut_lba[index]);
+      end
     end
     cut_drv_second = cmd_words(word) == 2;
     cut_drv_cmd++;
@@ -556,6 +612,16 @@
                         cut_lba[index], gap, take));
     cut_placed++;
     cut_count_corners(index);
+    if (cut_next[index] && (cut_group[index] == CUT_RUN || cut_group[index] == CUT_SHORT) &&
+        gap == CUT_GAP_MIN && index >= CUT_RUN_MIN) begin
+      bit run;
+      run = 1'b1;
+      for (int k = 1; k <= CUT_RUN_MIN; k++)
+        if (cut_next[index-k] || cut_group[index-k] != cut_group[index] ||
+            (k < CUT_RUN_MIN && cut_rise[index-k] - cut_fall_seen[index-k-1] != CUT_GAP_MIN))
+          run = 1'b0;
+      if (run) cut_after_run++;
+    end
     if (cut_group[index] == CUT_RUN && !cut_next[index]) begin
       if (index > 0 && cut_group[index-1] == CUT_RUN && !cut_next[index-1] &&
           gap == CUT_GAP_MIN)
@@ -567,6 +633,7 @@
 
   function automatic void cut_last_fall_of(input int index, input longint high);
     cut_fall_seen[index] = cycle;
+    if (cut_hold_off[index]) cut_out_free_at = cycle + CUT_HOLD_AFTER;
     if (cut_fall_due[index] >= 0 && cut_fall_due[index] != cycle)
       tb_fail($sformatf("LBA %0d: gate first sampled low at %0d, predicted at %0d", cut_lba[index],
                         cycle, cut_fall_due[index]));
@@ -592,6 +659,13 @@
       cut_drv_cmd      = 0;
       cut_drv_second   = 1'b0;
     end else if (cut_active) begin
+
+      // End of an output hold
+      if (cut_out_hold && cut_out_free_at >= 0 && cycle >= cut_out_free_at) begin
+        cut_out_hold    = 1'b0;
+        cut_out_free_at = -1;
+        $display("[tb] %0d: m_rdata and m_stat released", cycle);
+      end
 
       // Gate edges
       if (rd_gate === 1'b1 && !cut_gate_before) begin
@@ -663,10 +737,12 @@
     end
   end
 
-  // The cut sector reports sync_fail without a decoder pass and zero data,
-  // and the next read returns every user bit
+  // A cut sector reports sync_fail, and a sector that found no slot reports
+  // the overrun flag, each without a decoder pass and with zero data. The
+  // next read returns every user bit.
   function automatic void cut_status(input bit [63:0] word);
     int     sector;
+    int     flag;
     longint lba;
     sector = cut_reads_seen;
     cut_reads_seen++;
@@ -681,24 +757,22 @@
       tb_fail($sformatf("LBA %0d: status before its last data beat", lba));
       return;
     end
-    case (cut_role[sector])
-      CUT_CUT: begin
-        if (word[59] || !word[48+KKP_F_SYNCFAIL_BIT] || word[47:44] != 0 ||
-            cut_done_set[sector] != 0)
-          tb_fail($sformatf("LBA %0d cut in its preamble: %s with %0d beats not zero, sync_fail without a pass and zero beats expected",
-                            lba, stat_text(word), cut_done_set[sector]));
-        else cut_checked_cut++;
-      end
-      CUT_NEXT: begin
-        if (!word[59] || word[57:48] != 10'h0 || !cut_done_known[sector] ||
-            cut_done_wrong[sector] != 0)
-          tb_fail($sformatf("LBA %0d after a cut: %s with %0d of %0d user bits wrong%s, ok with flags 0 and every bit expected",
-                            lba, stat_text(word), cut_done_wrong[sector], KKP_BEATS_N * 64,
-                            cut_done_known[sector] ? "" : " (written data not known)"));
-        else cut_checked_next++;
-      end
-      default: ;
-    endcase
+    if (cut_role[sector] == CUT_NEXT) begin
+      if (!word[59] || word[57:48] != 10'h0 || !cut_done_known[sector] ||
+          cut_done_wrong[sector] != 0)
+        tb_fail($sformatf("LBA %0d after a cut: %s with %0d of %0d user bits wrong%s, ok with flags 0 and every bit expected",
+                          lba, stat_text(word), cut_done_wrong[sector], KKP_BEATS_N * 64,
+                          cut_done_known[sector] ? "" : " (written data not known)"));
+      else cut_checked[CUT_NEXT]++;
+    end else begin
+      flag = cut_role[sector] == CUT_CUT ? KKP_F_SYNCFAIL_BIT : KKP_F_OVERRUN_BIT;
+      if (word[59] || !word[48+flag] || word[47:44] != 0 || cut_done_set[sector] != 0)
+        tb_fail($sformatf("LBA %0d %s: %s with %0d beats not zero, %s without a pass and zero beats expected",
+                          lba, cut_role[sector] == CUT_CUT ? "cut in its preamble" : "with no slot",
+                          stat_text(word), cut_done_set[sector],
+                          cut_role[sector] == CUT_CUT ? "sync_fail" : "overrun"));
+      else cut_checked[cut_role[sector]]++;
+    end
   endfunction
 
   // ==========================================================================
@@ -707,7 +781,7 @@
   function automatic int cut_cases_missed();
     string names [CUT_CORNERS];
     int    missed;
-    if (cut_planned_cut == 0 && cut_planned_next == 0) return 0;
+    if (!cut_active) return 0;
     names[CUT_C_FIRST]     = "cut at preamble bit 8";
     names[CUT_C_LAST]      = "cut at preamble bit 127";
     names[CUT_C_SAME_MIN]  = "same step, gate 4 cycles after the fall";
@@ -720,10 +794,16 @@
     names[CUT_C_FAST]      = "disk 0.5% fast";
     names[CUT_C_EARLY]     = "taken before the cut gate fell";
     missed = 0;
-    $display("[tb] cut reads: %0d of %0d cut sectors and %0d of %0d next sectors as specified, %0d reads placed, %0d misplaced",
-             cut_checked_cut, cut_planned_cut, cut_checked_next, cut_planned_next, cut_placed,
+    $display("[tb] cut reads: %0d of %0d cut sectors, %0d of %0d overrun sectors and %0d of %0d next sectors as specified, %0d reads placed, %0d misplaced",
+             cut_checked[CUT_CUT], cut_planned[CUT_CUT], cut_checked[CUT_OVER],
+             cut_planned[CUT_OVER], cut_checked[CUT_NEXT], cut_planned[CUT_NEXT], cut_placed,
              cut_misplaced);
-    if (cut_checked_cut != cut_planned_cut || cut_checked_next != cut_planned_next) missed++;
+    foreach (cut_checked[r])
+      if (cut_checked[r] != cut_planned[r]) begin
+        tb_fail($sformatf("%0d of %0d sectors of role %0d as specified", cut_checked[r],
+                          cut_planned[r], r));
+        missed++;
+      end
     if (cut_group_size[CUT_PAIRS] != 0) begin
       for (int c = 0; c < CUT_CORNERS; c++) begin
         $display("[tb] case reached: %0d pairs %s", cut_corner[c], names[c]);
@@ -748,6 +828,15 @@
       if (cut_short_best < cut_group_size[CUT_SHORT]) begin
         tb_fail($sformatf("%0d one-cycle fragments in a row, the test needs %0d", cut_short_best,
                           cut_group_size[CUT_SHORT]));
+        missed++;
+      end
+    end
+    if (cut_need_after_run != 0) begin
+      $display("[tb] case reached: %0d reads 4 cycles after a run of %0d, the test needs %0d",
+               cut_after_run, CUT_RUN_MIN, cut_need_after_run);
+      if (cut_after_run < cut_need_after_run) begin
+        tb_fail($sformatf("%0d reads 4 cycles after a run, the test needs %0d", cut_after_run,
+                          cut_need_after_run));
         missed++;
       end
     end

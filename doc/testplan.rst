@@ -553,6 +553,93 @@ In the pclk tests ``pready`` is checked during the reset under traffic.
 The power-up reset before the first pclk edge is checked by pready_powerup
 (section "Corner cases at the ports").
 
+Reads after a cut preamble
+==========================
+
+A read whose gate falls inside its preamble ends long before the read path has
+finished with it, and the formatter rules of the interface specification
+(section "Dispatch and fragments") let the next read's gate rise four cycles
+after the fall, or 32 cycles after it when the zone step changes. These tests
+place each read to the cycle after such a fall. They run in both builds,
+compare every stream, status word and data beat with the reference model, and
+fail when any checker fires. The tests are listed in the following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks beyond the model
+========================= ====================================================== ====================================
+tb_cut_pre                16 pairs of a read of zone 5 (ratio 0.9375) cut at     Every cut sector failed with
+                          preamble bit c, then a read of zone 5 or zone 6        sync_fail, iterations 0 and 512
+                          (ratio 0.5) g cycles after the fall and taken t        zero beats, every next sector ok
+                          cycles before its gate, then a read of three sectors   with flags 0 and every user bit,
+                          each cut in its preamble and a read of zone 6          every read placed to the cycle,
+                                                                                 every corner below reached
+tb_cut_run                Three reads cut in their preambles and three reads     As tb_cut_pre, and sectors past
+                          whose gates are high for one cycle, each gate four     the slots failed with the overrun
+                          cycles after the last fell and followed by a read      flag alone. In the large build a
+                          four cycles later, then eight one-cycle reads five     read four cycles after each run of
+                          cycles apart                                           three returned whole
+tb_cut (``_long``)        128 pairs, at ratios 0.9375 and 0.99 against 0.5,      As tb_cut_pre and tb_cut_run
+                          two reads of four cut sectors, and runs of three and
+                          six cut reads and of three and eight one-cycle reads
+========================= ====================================================== ====================================
+
+A case line that begins with ``cut`` is expanded by the testbench into the
+reads it names, with every choice drawn from the test's seed. The forms are
+listed in the following table.
+
+====================================== ===================================================================
+Line                                   Reads
+====================================== ===================================================================
+``cut pairs=N zone=A other=B lba=L``   N pairs of a read of zone A cut in its preamble and a read of zone
+                                       A or zone B
+``cut sectors=N zone=A other=B lba=L`` One read of N sectors of zone A, each cut in its preamble, and a
+                                       read of zone B
+``cut run=N zone=A lba=L``             N reads of zone A cut in their preambles, each gate four cycles
+                                       after the last fell, and a read of zone A
+``cut short=N zone=A lba=L``           The same with gates high for one cycle, at the nominal disk speed
+====================================== ===================================================================
+
+The cut falls at preamble bit c of 8 to 127. The gap g is counted from the
+first edge that samples the last gate low to the first edge that samples the
+next gate high, and is 4 to 160 cycles at the same step and 32 to 160 after a
+change of step. The take t is counted from the edge that takes the second
+command word to the same edge, and is 4 to 10 cycles. Each pair runs at a disk
+speed offset of -0.5% to +0.5%. The first five pairs of a line are fixed, so
+that every corner in the table below is reached, and a test fails when one of
+them was not. A read may be taken before the cut gate falls, because the
+testbench predicts the fall from the model's track position, up to four cycles
+more before its gate than its gate comes after the fall. A read after an uncut
+sector is placed from the fall seen at the ports and needs a gap at least three
+cycles above its take. The model starts to play such a read in the cycle after
+the last high cycle of the read ahead, so the testbench gives the model the take
+counted from there.
+
+The corners that the pairs of a test must reach are listed in the following
+table.
+
+============================== ======================================================
+Corner                         Reached when
+============================== ======================================================
+Cut at bit 8, at bit 127       The pair's cut read fell at that preamble bit
+Same step, gap 4 and gap 160   A read of zone A placed that gap after the fall
+Other step, gap 32 and gap 160 A read of zone B placed that gap after the fall
+Take 4 and take 10             A next read taken that many cycles before its gate
+Offset -0.5% and +0.5%         The pair ran at that disk speed
+Taken before the fall          A next read whose take is above its gap
+============================== ======================================================
+
+Each pair and each run starts when every earlier status word has been taken,
+so that a cut sector and the read after it find a slot in the small build too.
+A run of more reads than the buffer has slots for holds ``m_rdata`` and
+``m_stat`` from its first command until 1,000 cycles after its last fall. No
+slot is freed before every capture of the run has started, so exactly the
+sectors past the first SLOTS report the overrun flag, and the model is told so.
+In the small build every run is held, and the read after it follows the
+release. A run across commands is kept within the eight reads that may be
+outstanding. A run of short fragments within one command is not placed,
+because the model lays out the sectors of a command at their own track
+positions, a sector apart.
+
 Zone-table writes at the control unit
 =====================================
 

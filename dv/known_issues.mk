@@ -20,6 +20,20 @@ XFAIL += tb_wr_abort_next_large
 # second read returns its sector, so the zone step is not the only cause.
 XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
 
+# Reads placed to the cycle after a read gate cut in its preamble. The soft
+# detector's checker finds fragment starts closer than its latency, the
+# timing-recovery checkers fire (a_zone_own, a_est_in_time) and every stream
+# from the front end on differs from the model. In tb_cut_pre_large the read
+# of zone 6 taken ten cycles before its gate, 32 cycles after a cut at bit 127,
+# fails with 483 unsatisfied checks. In tb_cut_run the equalizer's command
+# queue overflows and the sector buffer's sync-outcome queue overflows, the
+# read four cycles after each run of three fails with sync_fail, and a status
+# word never comes, so the watchdog ends the run. The model still takes a cut
+# fragment's loads and detector set to last until the next fragment, so its
+# streams differ as well.
+XFAIL += tb_cut_pre_large tb_cut_pre_small tb_cut_run_large tb_cut_run_small
+XFAIL += tb_cut_large_long tb_cut_small_long
+
 # A ZONE_CMD write (operation 0) with a reset of clk asserted 37 to 47 clk
 # cycles after its setup edge, while pready is still low, completes with
 # pslverr low. The interface specification (Reset of clk alone) has every

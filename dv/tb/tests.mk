@@ -48,11 +48,16 @@ $(eval $(call tb_test,tb_rgate_drop_small,small,tb_rgate_drop,35))
 # A read gate that falls in the preamble, then a read at another step soon after
 $(eval $(call tb_test,tb_rgate_drop_pre_large,large,tb_rgate_drop_pre,445,+need_take=1))
 $(eval $(call tb_test,tb_rgate_drop_pre_small,small,tb_rgate_drop_pre,446,+need_take=1))
-# Reads cut in their preambles, each followed by a read placed at the ports
+# Reads cut in their preambles, each followed by a read placed to the cycle
+# after the fall, and runs of cut reads and one-cycle fragments
 $(eval $(call tb_test,tb_cut_pre_large,large,tb_cut_pre,447))
 $(eval $(call tb_test,tb_cut_pre_small,small,tb_cut_pre,448))
 $(eval $(call tb_test,tb_cut_run_large,large,tb_cut_run,449))
 $(eval $(call tb_test,tb_cut_run_small,small,tb_cut_run,450))
+$(eval $(call tb_test,tb_cut_large_long,large,tb_cut_long,451,+max_cycles=4000000))
+$(eval $(call tb_test,tb_cut_small_long,small,tb_cut_long,452,+max_cycles=6000000))
+tb_cut_large_long_TIMEOUT := 3600
+tb_cut_small_long_TIMEOUT := 3600
 $(eval $(call tb_test,tb_asperity_sm1_large,large,tb_asperity_sm1,25))
 $(eval $(call tb_test,tb_asperity_sm1_small,small,tb_asperity_sm1,36))
 $(eval $(call tb_test,tb_illegal_read_large,large,tb_illegal_read,26))

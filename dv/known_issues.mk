@@ -26,11 +26,11 @@ XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
 # from the front end on differs from the model. In tb_cut_pre_large the read
 # of zone 6 taken ten cycles before its gate, 32 cycles after a cut at bit 127,
 # fails with 483 unsatisfied checks. In tb_cut_run the equalizer's command
-# queue overflows and the sector buffer's sync-outcome queue overflows, the
-# read four cycles after each run of three fails with sync_fail, and a status
-# word never comes, so the watchdog ends the run. The model still takes a cut
-# fragment's loads and detector set to last until the next fragment, so its
-# streams differ as well.
+# queue overflows in both builds, and in the large build the sector buffer's
+# sync-outcome queue overflows and the read four cycles after each run of
+# three fails with sync_fail. A status word then never comes, so the watchdog
+# ends the run. The model's streams rest on the same assumption that a
+# fragment outlasts its processing, so they differ as well.
 XFAIL += tb_cut_pre_large tb_cut_pre_small tb_cut_run_large tb_cut_run_small
 XFAIL += tb_cut_large_long tb_cut_small_long
 

@@ -599,6 +599,13 @@
     gap  = cycle - cut_last_fall;
     take = cycle - cut_accept[index];
     cut_rise[index] = cycle;
+    if (cut_group[index] == CUT_RUN && !cut_next[index]) begin
+      if (index > 0 && cut_group[index-1] == CUT_RUN && !cut_next[index-1] &&
+          gap == CUT_GAP_MIN)
+        cut_run_streak++;
+      else cut_run_streak = 1;
+      if (cut_run_streak > cut_run_best) cut_run_best = cut_run_streak;
+    end
     if (cut_after[index] < 0) return;
     placed = gap == cut_after[index] && take == cut_take[index];
     if (!placed) begin
@@ -621,13 +628,6 @@
             (k < CUT_RUN_MIN && cut_rise[index-k] - cut_fall_seen[index-k-1] != CUT_GAP_MIN))
           run = 1'b0;
       if (run) cut_after_run++;
-    end
-    if (cut_group[index] == CUT_RUN && !cut_next[index]) begin
-      if (index > 0 && cut_group[index-1] == CUT_RUN && !cut_next[index-1] &&
-          gap == CUT_GAP_MIN)
-        cut_run_streak++;
-      else cut_run_streak = 1;
-      if (cut_run_streak > cut_run_best) cut_run_best = cut_run_streak;
     end
   endfunction
 

@@ -8,17 +8,5 @@
 # first sector faults. tb_wr_abort_cmd keeps the rule and passes.
 XFAIL += tb_wr_abort_next_large
 
-# A read gate that falls 64 bits into the preamble, followed by a read at
-# another step taken four cycles before its gate and 47 (large) or 32 (small)
-# cycles after the fall: the next fragment starts while the estimator still
-# holds the cut fragment's step for its loads, so its window grid and basis
-# increment start on that step (a_zone_own fires), the soft detector's
-# checker finds the fragments closer than its latency, and every stream from
-# the front end on differs from the model. The large build fails the second
-# read with 293 unsatisfied checks. With the same step for both reads the
-# streams still differ and the soft detector's checker fires, though the
-# second read returns its sector, so the zone step is not the only cause.
-XFAIL += tb_rgate_drop_pre_large tb_rgate_drop_pre_small
-
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -340,10 +340,11 @@ interface chapters. The findings are listed in the following table.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-ZR-1   high     A clk reset inside the 24 division cycles of a     No change. An access in flight at a clk reset       ctrl_zone_rst
-                ZONE_CMD write leaves the entry unstored, and the  completes with pslverr and no effect (Interface
-                text says the access completes only when the table Specification, Reset of clk alone), and the entry
-                has been written, so pready never rises.           and its ratio are written together in one cycle.
+ZR-1   high     A clk reset inside the 24 division cycles of a     The entry and its ratio are written together in one ctrl_zone_rst, tb_apb_cut_large,
+                ZONE_CMD write leaves the entry unstored, and the  cycle. The bridge fails every access whose pready   tb_apb_cut_small,
+                text says the access completes only when the table has not risen when rst_n falls, through a flag that tb_apb_cut_slow_large,
+                has been written, so pready never rises.           the raw clk reset sets on the pclk side (Interface  tb_apb_cut_slow_small, common_cdc
+                                                                   Specification, Reset of clk alone).
 ZR-2   medium   A dispatch reads entry E in the cycle the divider  Step and ratio share the table's port and address   ctrl_zone_race
                 stores the new E, and the outcome is not given.    and are written in one cycle. A write and a
                                                                    dispatch in one cycle are ordered dispatch first.
@@ -353,10 +354,13 @@ ZR-3   low      A clk reset clears ratios kept in reset flops      The ratio arr
 ZR-4   low      An illegal command with step 0, an unwritten entry Only a dispatch with a valid entry loads ctl_zone   ctrl_illegal, tb_illegal_read_large
                 or a servo command loads a ratio unrelated to its  and ctl_ratio. An unwritten entry is never valid.
                 step onto the port.                                Stated in the microarchitecture.
-ZR-5   high     A read gate cut inside the preamble and the next   Not fixed. The estimator's held step and the        tb_rgate_drop_pre_large,
-                read at another step within the rules: the         registered window starts of the cut fragment meet   tb_rgate_drop_pre_small (failing,
-                estimator still holds the cut fragment's step, and the next fragment, and the streams also differ      known issue)
-                the next fragment's windows start on it.           with one step for both reads.
+ZR-5   high     A read gate cut inside the preamble and the next   Each unit keeps its per-fragment state for every    tb_rgate_drop_pre_large,
+                read at another step within the rules: the         fragment in flight. The estimator captures the step tb_rgate_drop_pre_small,
+                estimator still holds the cut fragment's step, and and ratio at the raw sof and queues the loads until tb_cut_pre_large, tb_cut_pre_small,
+                the next fragment's windows start on it.           they are used, the soft detector copies each        tb_cut_run_large, tb_cut_run_small,
+                                                                   fragment's table and target into its windows, and   itr_cut_same_large, itr_cut_run_small,
+                                                                   the equalizer and sector-buffer queues hold every   sdet_short_l8, sdet_short_l4,
+                                                                   fragment the rules allow.                           eq_burst_large, sbuf_burst_large
 ZR-6   low      The 32-cycle rule for a new step keeps no stated   The rule is kept for the formatter and no longer    tb_zone_take (both rules kept)
                 reason once the ratio comes with the entry.        cites the divider.
 ZR-7   low      The ZONE_CMD completion time is "a few cycles",    Exact clk-side times given: 4 cycles for a read     ctrl_zone_time

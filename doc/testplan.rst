@@ -687,6 +687,19 @@ outstanding. A run of short fragments within one command is not placed,
 because the model lays out the sectors of a command at their own track
 positions, a sector apart.
 
+The other units that keep state for each fragment are tested alone with runs
+of short fragments. sdet_short_l8 and sdet_short_l4 send fragments of one to
+eight groups, each ``pk_sof`` four or more cycles after the previous
+``pk_eof``, with table writes and target changes between them, and compare
+every LLR with the reference. They fail unless more than two fragments were in
+flight at once, and the small build's test also fails unless a window number
+came back within LAT. eq_burst_large and eq_burst_small raise first gates five
+cycles apart and fail unless the command queue was filled to its depth.
+sbuf_burst_large and sbuf_burst_small send 72 one-group fragments five cycles
+apart with the read path's descriptor timing, then short commands with aborts,
+and fail unless 50 (large) or 63 (small) fragments and more than 16 release
+entries were held at once.
+
 Zone-table writes at the control unit
 =====================================
 

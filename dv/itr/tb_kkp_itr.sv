@@ -2060,6 +2060,7 @@ module tb_kkp_itr #(
 
   `include "tb_kkp_itr_find.svh"
   `include "tb_kkp_itr_lat.svh"
+  `include "tb_kkp_itr_frag.svh"
 
   initial begin
     failures = 0;
@@ -2261,6 +2262,11 @@ module tb_kkp_itr #(
         est_check = 1;
         cut_run_case(0.9375, 40, 0.005);
         cut_run_case(0.5, 40, -0.005);
+      end
+      "cut_skew": begin
+        cut_model = $test$plusargs("cut_model");
+        est_check = 1;
+        cut_skew_sweep();
       end
       "zone_switch": begin
         zone_switch_case(0.9375, 0.5);

@@ -168,6 +168,12 @@ $(eval $(call itr_model,itr_cut_same_model_large,large,cut_same +cut_model))
 $(eval $(call itr_model,itr_cut_same_model_small,small,cut_same +cut_model))
 $(eval $(call itr_model,itr_cut_other_model_large,large,cut_other +cut_model))
 $(eval $(call itr_model,itr_cut_other_model_small,small,cut_other +cut_model))
+# One-cycle fragments and a gate cut at preamble bit 8 at skews of 255/64 and
+# -4 bauds, then a fragment at the same step: every fragment starts its bauds
+$(eval $(call itr_test,itr_cut_skew_large,large,cut_skew))
+$(eval $(call itr_test,itr_cut_skew_small,small,cut_skew))
+$(eval $(call itr_model,itr_cut_skew_model_large,large,cut_skew +cut_model))
+$(eval $(call itr_model,itr_cut_skew_model_small,small,cut_skew +cut_model))
 
 # Known issues, all at the test plan's nominal channel (24 dB, 2% jitter):
 # - small build at ratio 0.99: 0.0673 at +0.5%, 0.0591 at -0.5% and 0.0854 at

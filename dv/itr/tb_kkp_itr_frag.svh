@@ -1,0 +1,223 @@
+// ============================================================================
+// tb_kkp_itr_frag.svh : short-fragment cases at skew, reset and guard limits
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Fragment markers of every stream, counted per case
+  // --------------------------------------------------------------------------
+  int frag_fe_sofs, frag_bd_sofs, frag_bd_eofs, frag_ld_sofs;
+  bit frag_bd_open;
+  int frag_bd_orphans;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frag_bd_open = 1'b0;
+    end else if (cut_on && running) begin
+      if (chain_a.fe_sof[0]) frag_fe_sofs++;
+      if (chain_a.ld_sof) frag_ld_sofs++;
+      if (chain_a.bd_sof) begin
+        frag_bd_sofs++;
+        frag_bd_open = 1'b1;
+      end
+      if (chain_a.bd_eof) begin
+        frag_bd_eofs++;
+        if (!frag_bd_open) frag_bd_orphans++;
+        frag_bd_open = 1'b0;
+      end
+    end
+  end
+
+  task automatic frag_counts_clear();
+    frag_fe_sofs = 0;
+    frag_bd_sofs = 0;
+    frag_bd_eofs = 0;
+    frag_ld_sofs = 0;
+    frag_bd_open = 1'b0;
+    frag_bd_orphans = 0;
+  endtask
+
+  // Every fragment gives its bauds a start, and its decisions reach the loops
+  function automatic bit frag_counts_bad(string name, int frags);
+    $display("MEASURED %0s_fragments %0d %0d", name, frag_fe_sofs, frags);
+    $display("MEASURED %0s_bd_sof %0d %0d", name, frag_bd_sofs, frags);
+    $display("MEASURED %0s_bd_eof_without_sof %0d 0", name, frag_bd_orphans);
+    $display("MEASURED %0s_ld_sof %0d %0d", name, frag_ld_sofs, frags);
+    $display("MEASURED %0s_taken_left %0d 0", name, chain_a.u_itr.taken);
+    if (frag_fe_sofs != frags || frag_bd_sofs != frags || frag_bd_eofs != frags || frag_bd_orphans != 0 ||
+        frag_ld_sofs != frags || chain_a.u_itr.taken != 0) begin
+      $error("%0s: %0d fragments, %0d bd_sof, %0d bd_eof (%0d without a start), %0d ld_sof, %0d left taken",
+             name, frag_fe_sofs, frag_bd_sofs, frag_bd_eofs, frag_bd_orphans, frag_ld_sofs,
+             chain_a.u_itr.taken);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Source bit under lane 0 of cycle c, for gates of whole cycles
+  function automatic int frag_bit_at(int c);
+    return $rtoi($floor((real'(c * LANES) - 8.0) / src_bit_len()));
+  endfunction
+
+  // One-cycle fragments five cycles apart from cycle first, n of them
+  task automatic frag_one_cycle_run(int first, int n);
+    for (int i = 0; i < n; i++) begin
+      src_gap(frag_bit_at(first + 5 * i) - src_nbits());
+      src_preamble_len(1);
+      void'(src_frag(0, 0, 1.0, -6.0, -1, 0, 0.0));
+    end
+  endtask
+
+  task automatic frag_model_start();
+    int regs[5], zw[8];
+    regs[0] = cfg_ta_thr;
+    regs[1] = cfg_ta_guard;
+    regs[2] = cfg_loop_gain;
+    regs[3] = cfg_skew;
+    regs[4] = cfg_fe_cfg;
+    for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
+    mdl_init(READERS, LANES, regs, zw);
+    mdl_fe_bad = 0;
+    mdl_bd_bad = 0;
+    mdl_fe_n = 0;
+    mdl_bd_n = 0;
+    model_on = 1;
+  endtask
+
+  task automatic frag_loads_clear();
+    takes.delete();
+    dc_ok_q.delete();
+    dc_q.delete();
+    gain_ok_q.delete();
+    gain_q.delete();
+    cut_estimates = 0;
+    est_checked = 0;
+  endtask
+
+  // Loads taken from index first on: nominal for all but the last, the
+  // chapter's estimate for the last
+  function automatic bit frag_loads_bad(string name, int first, int frags, longint step);
+    bit bad;
+    if (takes.size() != first + frags || dc_ok_q.size() != first + frags ||
+        gain_ok_q.size() != first + frags) begin
+      $error("%0s: %0d fragments taken, %0d DC and %0d gain loads, expected %0d", name, takes.size(),
+             dc_ok_q.size(), gain_ok_q.size(), first + frags);
+      return 1'b1;
+    end
+    bad = 0;
+    for (int i = first; i < first + frags - 1; i++) begin
+      if (takes[i].pos != 64'h0C0_0000 || takes[i].integ != 0 || takes[i].integ_ok || takes[i].lead ||
+          takes[i].step != step || takes[i].sr != step || dc_ok_q[i] != '0 || gain_ok_q[i] != '0)
+        bad = 1;
+    end
+    begin
+      int i = first + frags - 1;
+      if (takes[i].pos != est_expected.pos || takes[i].integ != est_expected.integ ||
+          takes[i].integ_ok != est_expected.integ_ok || takes[i].lead != est_expected.lead ||
+          takes[i].step != est_expected.step || takes[i].sr != step)
+        bad = 1;
+      for (int r = 0; r < READERS; r++) begin
+        if (dc_ok_q[i][r] != est_expected.dc_ok[r] || gain_ok_q[i][r] != est_expected.gain_ok[r]) bad = 1;
+        if (est_expected.dc_ok[r] && dc_q[i][r*14+:14] != 14'(est_expected.dc[r])) bad = 1;
+        if (est_expected.gain_ok[r] && gain_q[i][r*16+:16] != 16'(est_expected.gain[r])) bad = 1;
+      end
+    end
+    if (bad) $error("%0s: a cut fragment took other than nominal loads, or the last not its estimate", name);
+    return bad;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Skew at its legal extremes: a run of one-cycle fragments and a fragment
+  // cut in its preamble, then one at the same step. With nominal loads the
+  // later reader's first baud must still fall in the first block.
+  // --------------------------------------------------------------------------
+  int skew_late, skew_late_total;
+
+  always @(posedge clk) begin
+    if (cut_on && running && rst_n && chain_a.u_itr.fe_sof_next && !chain_a.u_itr.acq_integ_ok &&
+        chain_a.u_itr.acq_pos == 27'h0C0_0000) begin
+      longint d;
+      d = asr(longint'($signed(cfg_skew[8:0])) * longint'(chain_a.u_itr.acq_step), 6);
+      if (READERS > 1 && 3 * 4194304 + (d > 0 ? d : 0) >= LANES * 4194304) skew_late++;
+    end
+  end
+
+  task automatic cut_skew_case(real ratio, int skew, real offset);
+    int f, first, frags;
+    string name;
+    longint step;
+    bit bad;
+    name = $sformatf("itr_cut_skew_r%0d_s%0d_%0s", $rtoi(ratio * 10000), skew, off_name(offset));
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), READERS > 1 ? real'(skew) / 64.0 : 0.0);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    first = $rtoi($ceil((real'(src_nbits()) * src_bit_len() + 8.0) / LANES)) + 1;
+    frag_one_cycle_run(first, 6);
+    // a gate cut at preamble bit 8, several blocks long
+    src_gap($rtoi(5.0 * LANES / src_bit_len()));
+    src_preamble_len(8);
+    void'(src_frag(32, 0, 1.0, -6.0, -1, 0, 0.0));
+    src_gap($rtoi(5.0 * LANES / src_bit_len()));
+    f = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(pref);
+    frags = 8;
+    if (cut_model) begin
+      configure(ratio, 0, 0, 0, 0);
+      cfg_loop_gain[27:20] = 8'd0;
+      cfg_fe_cfg[7:0] = 8'd40;
+    end else if (ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
+    cfg_skew = 32'(skew) & 32'h1FF;
+    step = longint'(zone[23:0]);
+    frag_loads_clear();
+    frag_counts_clear();
+    skew_late = 0;
+    meas_lo = src_preamble_bit(f) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 0;
+    if (cut_model) frag_model_start();
+    cut_on = 1;
+    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
+    cut_on = 0;
+    model_on = 0;
+    $display("MEASURED %0s_late_nominal %0d -", name, skew_late);
+    bad = frag_counts_bad(name, frags);
+    if (cut_estimates != 1 || est_checked != 1) begin
+      $error("%0s: %0d estimates, %0d checked against the chapter, expected 1", name, cut_estimates, est_checked);
+      bad = 1;
+    end else if (frag_loads_bad(name, 0, frags, step)) bad = 1;
+    if (cut_model) begin
+      $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
+      $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
+      if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_bd_n < 100) begin
+        $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles", name, mdl_fe_bad,
+               mdl_bd_bad);
+        bad = 1;
+      end
+    end else begin
+      $display("MEASURED %0s_rms %0.4f 0.1", name, rms_now());
+      $display("MEASURED %0s_slips %0d 0", name, slips);
+      if (err_n < 500 || slips != 0 || !(rms_now() < 0.1)) begin
+        $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms_now(), slips);
+        bad = 1;
+      end
+    end
+    if (bad) failures++;
+    skew_late_total += skew_late;
+  endtask
+
+  // The positive extreme at ratios where the nominal first baud of reader 0
+  // lies past the first block, and the negative extreme, where reader 0 is
+  // the later reader
+  task automatic cut_skew_sweep();
+    skew_late_total = 0;
+    cut_skew_case(0.5, 255, 0.005);
+    cut_skew_case(0.75, 255, -0.005);
+    cut_skew_case(0.5, -256, -0.005);
+    cut_skew_case(0.9375, -256, 0.005);
+    $display("MEASURED itr_cut_skew_late_nominal %0d -", skew_late_total);
+    if (READERS > 1 && skew_late_total == 0) begin
+      $error("no nominal load with its first baud past the first block; the case tests nothing");
+      failures++;
+    end
+  endtask

@@ -145,6 +145,7 @@ typedef struct {
     int64_t s_load;
     int64_t step;
     int     lead;
+    int     nominal;
 } next_load_t;
 
 typedef struct {
@@ -364,6 +365,7 @@ rd_chain_t *rd_new(int readers, int lanes)
     rd->next.pos = 3 * ONE22;
     rd->next.s_load = ONE22 + (1 << 14);
     rd->next.step = 1ll << 23;
+    rd->next.nominal = 1;
     rd->count.pk_sof_gap = 1ll << 40;
     rd->sd_last_sof = -(1ll << 40);
     rd->hist_era = 1;
@@ -1220,6 +1222,7 @@ static void next_refresh(rd_chain_t *rd)
     rd->next.s_load = a->s_load;
     rd->next.step = a->step;
     rd->next.lead = a->lead;
+    rd->next.nominal = !a->done;
 }
 
 static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
@@ -1392,6 +1395,9 @@ static void itr_cycle(rd_chain_t *rd, const rd_cfg_t *cfg)
         }
         rd->P = clamp(pu + mu[n] - lanes * ONE22 + prop, 0, (1ll << 27) - 1);
         rd->L = (rd->next.pos + rd->b[rd->next.lead]) & ((1ll << 27) - 1);
+        /* a nominal first baud past the first block goes to the later reader */
+        if (rd->next.nominal && rd->L >= lanes * ONE22)
+            rd->L = rd->next.pos;
         skew_next(rd, cfg, rd->b);
         if (taken) {
             rd->S = taken->s_load;

@@ -121,6 +121,7 @@ module kkp_itr #(
   wire [        10:0] acq_centre;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                acq_lead;
+  wire                acq_nominal;
 
   kkp_itr_frag #(
       .READERS(READERS),
@@ -159,6 +160,7 @@ module kkp_itr #(
       .nco_mul     (acq_mul),
       .nco_centre  (acq_centre),
       .nco_lead    (acq_lead),
+      .nco_nominal (acq_nominal),
       .nco_rdy     (itr_acq_rdy)
   );
 
@@ -200,6 +202,14 @@ module kkp_itr #(
   wire        [26:0] off0_n = 27'h2C0_8000 - {1'b0, back0_n};
   wire        [26:0] off1_n = 27'h2C0_8000 - {1'b0, back1_n};
 
+  // Position load on the lead reader. A nominal load whose first baud lies
+  // past the first block goes to the later reader, so that a fragment of one
+  // block still yields a baud.
+  localparam [26:0] BLOCK_POS = {LANES[4:0], 22'd0};
+
+  wire        [26:0] pos_lead = acq_pos + {1'b0, acq_lead ? back1 : back0};
+  wire               pos_late = acq_nominal && (pos_lead >= BLOCK_POS);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back0    <= 26'd0;
@@ -208,8 +218,7 @@ module kkp_itr #(
     end else begin
       back0    <= back0_n;
       back1    <= back1_n;
-      // The phase was measured on the lead reader's raw samples
-      load_pos <= acq_pos + {1'b0, acq_lead ? back1 : back0};
+      load_pos <= pos_late ? acq_pos : pos_lead;
     end
   end
 

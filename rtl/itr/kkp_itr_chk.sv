@@ -55,6 +55,8 @@ module kkp_itr_chk #(
     input logic [        24:0] load_step,
     input logic [LANES*28-1:0] load_mul,
     input logic [         2:0] taken,
+    input logic                acq_nominal,
+    input logic                fe_sof,
     input logic                ld_sof,
     input logic [         3:0] ld_cnt
 );
@@ -78,6 +80,30 @@ module kkp_itr_chk #(
   assert property (bd_sof |-> bd_cnt != 4'd0);
   a_sof_eof :
   assert property (bd_eof |-> !bd_sof || bd_cnt != 4'd0);
+
+  // Every fragment starts its bauds before it ends, so that the streams
+  // behind pair every end with a start
+  logic bd_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bd_open <= 1'b0;
+    else if (bd_eof) bd_open <= 1'b0;
+    else if (bd_sof) bd_open <= 1'b1;
+  end
+
+  a_bd_sof_each :
+  assert property (bd_eof |-> bd_sof || bd_open);
+
+  // A nominal load places a baud in the fragment's first block
+  logic nominal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nominal_q <= 1'b0;
+    else if (fe_sof_next) nominal_q <= acq_nominal;
+  end
+
+  a_nominal_baud :
+  assert property (fe_sof && nominal_q |-> nco_cnt != 4'd0);
 
   // --------------------------------------------------------------------------
   // Acquisition: step and ratio
@@ -306,6 +332,8 @@ bind kkp_itr kkp_itr_chk #(
     .load_step  (acq_step),
     .load_mul   (acq_mul),
     .taken      (taken),
+    .acq_nominal(acq_nominal),
+    .fe_sof     (fe_sof),
     .ld_sof     (ld_sof),
     .ld_cnt     (ld_cnt)
 );

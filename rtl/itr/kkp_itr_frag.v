@@ -39,6 +39,7 @@ module kkp_itr_frag #(
     output reg  [  LANES*28-1:0] nco_mul,
     output reg  [          10:0] nco_centre,
     output reg                   nco_lead,
+    output reg                   nco_nominal,
     output reg                   nco_rdy
 );
 
@@ -213,6 +214,7 @@ module kkp_itr_frag #(
       nco_mul      <= {LANES * 28{1'b0}};
       nco_centre   <= 11'd0;
       nco_lead     <= 1'b0;
+      nco_nominal  <= 1'b1;
       nco_rdy      <= 1'b0;
     end else begin
       nco_rdy <= nco_any && !(q_est[nco_at] && !slot_done[nco_slot]);
@@ -226,7 +228,8 @@ module kkp_itr_frag #(
           nco_mul[l*28+:28] <= mul_next[l];
         end
         nco_centre <= nco_est ? s_centre[nco_slot] : 11'd0;
-        nco_lead   <= nco_est && s_lead[nco_slot];
+        nco_lead    <= nco_est && s_lead[nco_slot];
+        nco_nominal <= !nco_est;
       end
     end
   end

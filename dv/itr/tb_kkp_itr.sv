@@ -126,6 +126,10 @@ module tb_kkp_itr #(
   int adc_v[16], twin_v[16], gate_v;
   longint raw_start, sof_sample;
   bit gate_hold = 1'b0;
+  // Starts of fragments whose estimates are still to be checked, for cases
+  // in which the next gate rises before the last estimate is complete
+  bit est_sof_fifo = 1'b0;
+  longint est_sofs[$];
   bit gate_prev_v;
   bit zsw_armed = 1'b0;
   logic [23:0] zsw_step;
@@ -137,7 +141,10 @@ module tb_kkp_itr #(
       raw_start = src_next_sample();
       src_cycle(adc_v, twin_v, gate_v);
       record_raw(raw_start);
-      if (gate_v[0] && !gate_prev_v) sof_sample = raw_start;
+      if (gate_v[0] && !gate_prev_v) begin
+        sof_sample = raw_start;
+        if (est_sof_fifo) est_sofs.push_back(raw_start);
+      end
       gate_prev_v = gate_v[0];
       for (int k = 0; k < READERS * LANES; k++) begin
         adc_a[k*8+:8] <= 8'(adc_v[k]);
@@ -754,7 +761,8 @@ module tb_kkp_itr #(
     if (est_check && running && rst_n && chain_a.u_itr.u_est.acq_rdy && !rdy_q) begin
       est_t e;
       bit bad;
-      e = est_expect(sof_sample, longint'(zone[23:0]), pref);
+      e = est_expect((est_sof_fifo && est_sofs.size() != 0) ? est_sofs.pop_front() : sof_sample,
+                     longint'(zone[23:0]), pref);
       est_expected = e;
       bad = 0;
       if ($signed(chain_a.u_itr.u_est.acq_integ) != e.integ) bad = 1;
@@ -2267,6 +2275,18 @@ module tb_kkp_itr #(
         cut_model = $test$plusargs("cut_model");
         est_check = 1;
         cut_skew_sweep();
+      end
+      "reset_queue": begin
+        est_check = 1;
+        rq_cases = 0;
+        rq_fill_min = 32;
+        reset_queue_case(0.9375, 0.005);
+        reset_queue_case(0.5, -0.005);
+        $display("MEASURED itr_reset_queue_cases %0d 2", rq_cases);
+      end
+      "flags_late": begin
+        est_check = 1;
+        flags_late_sweep();
       end
       "zone_switch": begin
         zone_switch_case(0.9375, 0.5);

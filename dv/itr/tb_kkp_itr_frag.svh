@@ -221,3 +221,214 @@
       failures++;
     end
   endtask
+
+  // --------------------------------------------------------------------------
+  // Reset of clk with fragments in the load queue and an estimate in
+  // computation: after it, every fragment takes its own loads, and no result
+  // from before the reset reaches a slot
+  // --------------------------------------------------------------------------
+  function automatic int frag_fill();
+    return int'(6'(chain_a.u_itr.u_frag.wr_ptr - chain_a.u_itr.u_frag.nco_ptr));
+  endfunction
+
+  int rq_cases, rq_fill_min;
+
+  task automatic reset_queue_case(real ratio, real offset);
+    int f1, f2, first, limit, fill_at, post_at;
+    string name;
+    longint step;
+    bit bad, reached;
+    name = $sformatf("itr_reset_queue_r%0d_%0s", $rtoi(ratio * 10000), off_name(offset));
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    first = $rtoi($ceil((real'(src_nbits()) * src_bit_len() + 8.0) / LANES)) + 1;
+    frag_one_cycle_run(first, 8);
+    src_gap($rtoi(5.0 * LANES / src_bit_len()));
+    f1 = src_frag(32, 600, 1.5, 14.0, -1, 0, 0.0);
+    src_gap(200);
+    first = $rtoi($ceil((real'(src_nbits()) * src_bit_len() + 8.0) / LANES)) + 1;
+    frag_one_cycle_run(first, 8);
+    src_gap($rtoi(5.0 * LANES / src_bit_len()));
+    f2 = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
+    src_gap(200);
+    src_eq_design(pref);
+    if (ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
+    step = longint'(zone[23:0]);
+    frag_loads_clear();
+    frag_counts_clear();
+    meas_lo = src_preamble_bit(f2) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 0;
+    reached = 0;
+    fill_at = 0;
+    post_at = 0;
+    limit = $rtoi(src_samples() / LANES) + FE_LAT + 40;
+    cut_on = 1;
+    fork
+      run(limit);
+      begin
+        // the first cycle with an estimate halfway through its stages and at
+        // least four fragments in the queue
+        for (int c = 0; c < limit && !reached; c++) begin
+          @(posedge clk);
+          if (running && rst_n && cyc > start_cyc + 8 && chain_a.u_itr.u_est.post[12] && frag_fill() >= 4) begin
+            reached = 1;
+            fill_at = frag_fill();
+            post_at = $clog2(int'(chain_a.u_itr.u_est.post)) + 1;
+            rst_n = 1'b0;
+            repeat (3) @(posedge clk);
+            frag_loads_clear();
+            frag_counts_clear();
+            rst_n = 1'b1;
+          end
+        end
+      end
+    join
+    cut_on = 0;
+    $display("MEASURED %0s_queue_at_reset %0d -", name, fill_at);
+    $display("MEASURED %0s_estimate_stage_at_reset %0d -", name, post_at);
+    bad = 0;
+    if (!reached) begin
+      $error("%0s: no cycle with an estimate in computation and four fragments queued; the case tests nothing",
+             name);
+      bad = 1;
+    end else begin
+      rq_cases++;
+      if (fill_at < rq_fill_min) rq_fill_min = fill_at;
+      if (frag_counts_bad(name, 9)) bad = 1;
+      if (cut_estimates != 1 || est_checked != 1) begin
+        $error("%0s: %0d estimates after the reset, %0d checked against the chapter, expected 1", name,
+               cut_estimates, est_checked);
+        bad = 1;
+      end else if (frag_loads_bad(name, 0, 9, step)) bad = 1;
+      $display("MEASURED %0s_rms %0.4f 0.1", name, rms_now());
+      if (err_n < 500 || slips != 0 || !(rms_now() < 0.1) || gb_bad != 0) begin
+        $error("%0s: %0d bauds measured, rms %0.4f, %0d slips, %0d gearbox mismatches", name, err_n, rms_now(),
+               slips, gb_bad);
+        bad = 1;
+      end
+    end
+    if (bad) failures++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Two estimated fragments at the least finish spacing: the first gate falls
+  // in the cycle after its finish cycle and the next rises four cycles later.
+  // The first carries an asperity just past window 10, which flags that
+  // window through the guard alone, and the next one over its guaranteed
+  // windows, so an estimate that took the other fragment's flags, or flags
+  // copied before the last guard sample, differs from the chapter.
+  // --------------------------------------------------------------------------
+  int fl_fins[$];
+  int fl_e3_cyc, fl_margin_min;
+
+  always @(posedge clk) begin
+    if (cut_on && running && rst_n) begin
+      if (chain_a.u_itr.u_est.fin_go) fl_fins.push_back(cyc);
+      if (chain_a.u_itr.u_est.fin_e3) fl_e3_cyc = cyc;
+      if (chain_a.u_itr.u_est.last_vec && cyc - fl_e3_cyc < fl_margin_min) fl_margin_min = cyc - fl_e3_cyc;
+    end
+  end
+
+  // Window k of reader r flagged with a guard of gb samples after it
+  function automatic bit window_flagged(int r, longint sof_n, longint w, int gb);
+    for (longint m = sof_n + w - ta_ga; m <= sof_n + w + 31 + gb; m++)
+      if (m >= 0 && m < MAXS && raw_hit[r][m]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  int fl_cases, fl_tail_cases;
+
+  task automatic flags_late_case(real ratio, int gb, real offset);
+    int fa, fb, c_a, c_fin, spacing, want_spacing, bits, tail_bit;
+    longint step, w10, wd, fin_a, fin_b, sof_a;
+    string name;
+    bit bad, tail;
+    name = $sformatf("itr_flags_late_r%0d_gb%0d_%0s", $rtoi(ratio * 10000), gb, off_name(offset));
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_jitter(jitter_rms);
+    src_gap(400);
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    step = longint'(zone[23:0]);
+    // finish sample of the chapter, and its cycle from the sof
+    w10 = (160 * step + 4194303) >> 22;
+    wd = (READERS > 1) ? asr(longint'($signed(cfg_skew[8:0])) * step + (longint'(1) << 27), 28) : 0;
+    fin_a = w10 + (wd > 0 ? wd : 0) + 31 + gb;
+    fin_b = fin_a;
+    c_a = $rtoi($ceil((real'(src_nbits()) * src_bit_len() + 8.0) / LANES)) + 1;
+    c_fin = c_a + int'(fin_a / LANES);
+    src_gap(frag_bit_at(c_a) - src_nbits());
+    // first fragment: the asperity from 49 samples after window 10 starts
+    tail_bit = $rtoi($floor((real'(c_a * LANES) + real'(w10 + 49) - 8.0) / src_bit_len())) -
+        (frag_bit_at(c_a) + 64);
+    bits = frag_bit_at(c_fin) - frag_bit_at(c_a) + 1;
+    fa = src_frag(64, bits - 192, 1.0, -6.0, tail_bit, 6, ta_amp(600.0));
+    src_gap(frag_bit_at(c_fin + 5) - src_nbits());
+    fb = src_frag(32, 900, 1.0, -6.0, 48, 24, ta_amp(150.0));
+    src_gap(200);
+    src_eq_design(pref);
+    ta_thr = ta_threshold();
+    ta_ga = 16;
+    ta_gb = gb;
+    configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    frag_loads_clear();
+    frag_counts_clear();
+    fl_fins.delete();
+    fl_e3_cyc = -1000;
+    fl_margin_min = 1000;
+    est_sofs.delete();
+    est_sof_fifo = 1'b1;
+    meas_lo = src_preamble_bit(fb) + 128;
+    meas_hi = meas_lo + 512;
+    skip_check = 1;
+    cut_on = 1;
+    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
+    cut_on = 0;
+    est_sof_fifo = 1'b0;
+    ta_thr = 0;
+    want_spacing = 5 + int'(fin_b / LANES);
+    spacing = (fl_fins.size() == 2) ? fl_fins[1] - fl_fins[0] : -1;
+    // the first fragment's window 10 flagged by its guard tail alone
+    sof_a = longint'(c_a) * LANES;
+    tail = 1'b1;
+    for (int r = 0; r < READERS; r++) begin
+      longint wr = w10 + (r == 1 ? wd : 0);
+      if (!window_flagged(r, sof_a, wr, gb) || window_flagged(r, sof_a, wr, 0)) tail = 1'b0;
+    end
+    $display("MEASURED %0s_finish_spacing %0d %0d", name, spacing, want_spacing);
+    $display("MEASURED %0s_flags_to_last_vector %0d -", name, fl_margin_min);
+    $display("MEASURED %0s_tail_flag %0d -", name, tail);
+    bad = frag_counts_bad(name, 2);
+    if (spacing != want_spacing) begin
+      $error("%0s: finish cycles %p, expected %0d apart", name, fl_fins, want_spacing);
+      bad = 1;
+    end
+    if (cut_estimates != 2 || est_checked != 2) begin
+      $error("%0s: %0d estimates, %0d checked against the chapter, expected 2", name, cut_estimates, est_checked);
+      bad = 1;
+    end
+    if (gb != 0 && !tail) begin
+      $error("%0s: window 10 of the first fragment not flagged by its guard alone; the case tests nothing", name);
+      bad = 1;
+    end
+    fl_cases++;
+    if (tail) fl_tail_cases++;
+    if (bad) failures++;
+  endtask
+
+  task automatic flags_late_sweep();
+    int margin;
+    fl_cases = 0;
+    fl_tail_cases = 0;
+    margin = 1000;
+    flags_late_case(0.99, 0, 0.005);
+    flags_late_case(0.99, 0, -0.005);
+    flags_late_case(0.99, 31, 0.005);
+    if (fl_margin_min < margin) margin = fl_margin_min;
+    flags_late_case(0.99, 31, -0.005);
+    if (fl_margin_min < margin) margin = fl_margin_min;
+    $display("MEASURED itr_flags_late_tail_cases %0d 2", fl_tail_cases);
+    $display("MEASURED itr_flags_late_margin_gb31 %0d -", margin);
+  endtask

@@ -38,6 +38,9 @@ $(eval $(call itr_test,itr_slip_small,small,slip))
 $(eval $(call itr_test,itr_ta,large,ta))
 $(eval $(call itr_test,itr_reset,large,reset))
 $(eval $(call itr_test,itr_reset_small,small,reset))
+# A reset with fragments in the load queue and an estimate in computation
+$(eval $(call itr_test,itr_reset_queue_large,large,reset_queue))
+$(eval $(call itr_test,itr_reset_queue_small,small,reset_queue))
 $(eval $(call itr_test,itr_ta_offset,large,ta_offset))
 # Reader 0 flagged over the whole preamble, reader 1 clean
 $(eval $(call itr_test,itr_ta_reader0,large,ta_reader0))
@@ -168,6 +171,11 @@ $(eval $(call itr_model,itr_cut_same_model_large,large,cut_same +cut_model))
 $(eval $(call itr_model,itr_cut_same_model_small,small,cut_same +cut_model))
 $(eval $(call itr_model,itr_cut_other_model_large,large,cut_other +cut_model))
 $(eval $(call itr_model,itr_cut_other_model_small,small,cut_other +cut_model))
+# Two estimated fragments at the least finish spacing at ratio 0.99, guards of
+# 0 and 31 samples, the first flagged past window 10 and the next over its
+# guaranteed windows
+$(eval $(call itr_test,itr_flags_late_large,large,flags_late))
+$(eval $(call itr_test,itr_flags_late_small,small,flags_late))
 # One-cycle fragments and a gate cut at preamble bit 8 at skews of 255/64 and
 # -4 bauds, then a fragment at the same step: every fragment starts its bauds
 $(eval $(call itr_test,itr_cut_skew_large,large,cut_skew))

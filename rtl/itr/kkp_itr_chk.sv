@@ -28,6 +28,12 @@ module kkp_itr_chk #(
     input logic [        10:0] grid_start,
     input logic [        23:0] grid_inc,
     input logic                fin_go,
+    input logic [  FRAG_W-1:0] fin_tag,
+    input logic [  FRAG_W-1:0] res_tag,
+    input logic [  FRAG_W-1:0] raw_tag,
+    input logic [  FRAG_W-1:0] nco_at,
+    input logic [  FRAG_W-1:0] dc_at,
+    input logic [  FRAG_W-1:0] gain_at,
     input logic                fin_e3,
     input logic                last_vec,
     input logic                last_in,
@@ -194,6 +200,35 @@ module kkp_itr_chk #(
   a_result_open :
   assert property (res_vld |-> res_est && !res_done && slot_own[res_slot]);
 
+  // Every use takes the result of an estimate finished after the fragment's
+  // own raw sof, or nominal loads when there is none, so that nothing from
+  // before a reset or from an earlier fragment is taken
+  logic [DEPTH-1:0] own_fin;
+  logic [DEPTH-1:0] own_res;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_fin <= '0;
+      own_res <= '0;
+    end else begin
+      if (fin_go) own_fin[fin_tag] <= 1'b1;
+      if (res_vld) own_res[res_tag] <= 1'b1;
+      if (fe_raw_sof) begin
+        own_fin[raw_tag] <= 1'b0;
+        own_res[raw_tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_result_own :
+  assert property (res_vld |-> own_fin[res_tag]);
+  a_nco_own :
+  assert property (fe_sof_next |-> acq_nominal == !$past(own_res[nco_at]));
+  a_dc_own :
+  assert property (dc_use |-> $past(dc_any && dc_est && dc_done) == $past(own_res[dc_at]));
+  a_gain_own :
+  assert property (gain_use |-> $past(gain_any && gain_est && gain_done) == $past(own_res[gain_at]));
+
   // The queue's own taps of the delay line agree with the front end
   a_use_align :
   assert property (fe_sof_next == $past(gain_use, 2));
@@ -267,7 +302,8 @@ module kkp_itr_chk #(
   assert property (ld_sof && !fe_sof_next |-> taken != 3'd0);
 
   // --------------------------------------------------------------------------
-  // Reset: no load is ready in the first cycle after the reset ends
+  // Reset: the queue and the estimate are empty and no load is ready in the
+  // first cycle after the reset ends
   // --------------------------------------------------------------------------
   logic rst_q;
   always_ff @(posedge clk) begin
@@ -276,6 +312,9 @@ module kkp_itr_chk #(
       a_rdy_reset :
       assert (!acq_rdy)
       else $error("loads ready in the first cycle after reset");
+      a_empty_reset :
+      assert (fill == '0 && taken == '0 && !copy_wait && lead_rdy == '0 && post == '0)
+      else $error("load queue, result slots or estimate not empty after reset");
     end
   end
 
@@ -305,6 +344,12 @@ bind kkp_itr kkp_itr_chk #(
     .grid_start (u_est.win_start[10*11+:11]),
     .grid_inc   (u_est.inc),
     .fin_go     (u_est.fin_go),
+    .fin_tag    (fin_tag),
+    .res_tag    (res_tag),
+    .raw_tag    (raw_tag),
+    .nco_at     (u_frag.nco_at),
+    .dc_at      (u_frag.dc_at),
+    .gain_at    (u_frag.gain_at),
     .fin_e3     (u_est.fin_e3),
     .last_vec   (u_est.last_vec),
     .last_in    (u_est.last_in),

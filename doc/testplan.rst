@@ -175,6 +175,26 @@ estimate, and the load queue must have held at least ``(DLY + 6) / 5``
 fragments. The ``*_model_*`` variants of these tests run with open loops and
 compare every front-end and baud stream with the bit-true model.
 
+``itr_cut_skew_*`` read six one-cycle fragments, a fragment cut at preamble bit
+8 and a fragment at the same step, with SKEW at 255 (ratios 0.5 and 0.75) and
+at -256 (ratios 0.5 and 0.9375) and the source's reader 1 lagging by as much.
+Every fragment must give exactly one ``bd_sof``, no ``bd_eof`` may come without
+one, every fragment's ``ld_sof`` must reach the unit, the count of fragments
+taken must be zero at the end, and the loads must be those of
+``itr_cut_run_*``. The large-build test fails when no nominal load had reader
+0's first baud past the first block. ``itr_reset_queue_*`` reset clk in the
+first cycle in which an estimate is in stage A13 and the load queue holds four
+fragments or more, then read eight one-cycle fragments and a fragment at the
+same step. Exactly nine fragments and one estimate must follow the reset, with
+the loads of the chapter. ``itr_flags_late_*`` read two estimated fragments at
+ratio 0.99 whose finish cycles are as close as the gate rules allow (29 and 33
+cycles in the large build, 53 and 61 in the small one, at ``Gb`` of 0 and 31).
+An asperity just past the first fragment's window 10 flags that window through
+the guard alone, and one in the second fragment flags its guaranteed windows.
+Both estimates must equal the chapter's, and the tests fail when the finish
+cycles are not that close or, with ``Gb`` of 31, when the first fragment's
+window 10 is flagged other than by the guard.
+
 The latency tests ``itr_eq_latency_single_*`` place a sample step on and
 ahead of the blocks at ratio 0.5 that hold the fewest bauds, ``floor(LANES *
 ratio * (1 + offset))``, which is a single baud in the small build at -0.5%.

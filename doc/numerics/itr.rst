@@ -694,18 +694,28 @@ Load                                Nominal value
 ``acq_gain``, ``acq_dc``            not valid, for both readers
 =================================== =================================
 
-In its finish cycle an estimated fragment's window starts, step and ratio are
-copied, and three cycles later its final window flags. In the cycle after its
-last window vector is in, the magnitudes, angles and window sums of both readers
-are copied as well, so that the windows of the next fragment can be summed while
-the estimate runs. The lead reader is registered three cycles after that copy,
-and the estimate then takes 25 cycles (stages A1 to A25: the window set, the
-moments, the three fits of five stages each side by side, the outlier test, the
-frequency and the position). An estimate therefore reads its copy for 28
-cycles. The last windows of two estimated fragments end at least 29 cycles
-apart (a gate low for 4 cycles and the 24 cycles from a ``sof`` to the end of
-window 10 at ratio 0.99), so a copy is never replaced while an estimate still
-reads it, which a checker asserts.
+An estimated fragment's values reach its estimate through two copies. In the
+finish cycle its window starts, step and ratio are taken into a staging copy,
+and three cycles later its final window flags, which then hold the last sample
+of every flag window. The last window vector comes 12 cycles after the end of
+window 10 and the finish cycle at most 8 cycles after it, so the flags are in
+at least one cycle before the last vector (exactly one in the small build at
+ratio 0.99 with ``Gb`` of 31). In the cycle after the last vector, the staging
+copy moves into the estimate's copy together with the magnitudes, angles and
+window sums of both readers, and the estimate reads that copy alone. The next
+fragment's finish cycle never comes while a fragment waits for its last
+vector, so its staging copy is taken in the cycle of the move or later. The
+lead reader is registered three cycles after the move, and the estimate then
+takes 25 cycles (stages A1 to A25: the window set, the moments, the three fits
+of five stages each side by side, the outlier test, the frequency and the
+position). The flags are last read in stage A4 and the other values in stage
+A21, so an estimate reads its copy for at most 28 cycles. The last windows of
+two estimated fragments end at least 29 cycles apart (a gate low for 4 cycles
+and the 24 cycles from a ``sof`` to the end of window 10 at ratio 0.99), and so
+do their moves, so a copy is never replaced while an estimate still reads it.
+Checkers assert that the flags come before the last vector, that a finish
+never meets a fragment waiting for its vectors, and that no estimate is in its
+stages at a move.
 
 Load queue
 ==========
@@ -741,8 +751,17 @@ its result slot from its finish cycle until its ``fe_sof_next``, which is at mos
 78 cycles (large) and 102 cycles (small), so with finish cycles 29 or more cycles
 apart at most three slots are held. Checkers assert that the queue and the slots
 never overflow, that every estimate is complete in the cycle in which its DC is
-used, and that the step the NCO takes for a fragment is the step captured at its
-raw tap ``sof``.
+used, that each use point takes the result of an estimate finished after the
+fragment's own raw tap ``sof`` or else nominal loads, and that the step the NCO
+takes for a fragment is the step captured at its raw tap ``sof``.
+
+A reset empties the queue and the result slots and drops an estimate in
+computation. The queue's pointers, its estimate bits, the slots' completion
+bits, the count of fragments taken and the valid bits of the estimator's
+stages reset, and the first fragment after the reset takes its own loads. The
+entries and the estimator's copies hold data only and are not reset, because
+each is written before it is read. ``make test-itr_reset_queue_large`` resets
+the unit with up to nine fragments in the queue and an estimate in stage A13.
 
 Between fragments the NCO's ``Sr``, ``L`` and ``S_load``, and through ``S`` the
 skew offsets, are those of the next fragment to be taken: the oldest fragment
@@ -799,7 +818,8 @@ and at the edge:
   ``fe_smp``, else ``max(Sf + (integ >>> 10), 2^22 + 2^14)``,
 * ``mul_k <= k * S_load`` with ``fe_sof_next``, else ``k * S``,
 * ``L <= acq_pos + b_lead``, with ``b_lead`` equal to ``b1`` when reader 1 leads
-  the estimate and to ``b0`` otherwise,
+  the estimate and to ``b0`` otherwise, except that nominal loads with
+  ``acq_pos + b0 >= LANES * 2^22`` give ``L <= acq_pos``,
 * ``Sr <=`` the step of the next fragment to be taken (section on the load
   queue), held while there is none,
 * ``Sf <= Sr`` with ``fe_sof_next`` and in every cycle outside a fragment on
@@ -812,10 +832,17 @@ cycle with ``fe_sof_next`` and falls by one at the edge that ends a cycle with
 ``ld_sof`` (both in one cycle leave it as it is), so it holds the fragments
 taken by the NCO whose ``ld_sof`` has not yet come. The last fragment's
 decisions, which reach the loops after the NCO has been loaded for the next one,
-therefore do not move it, however many short fragments are in flight. Every
-fragment yields at least one baud and so one ``ld_sof``, because nominal loads
-place the first baud in the fragment's first block and an estimated fragment
-lasts past its finish cycle. The count resets to 0.
+therefore do not move it, however many short fragments are in flight. The
+count relies on every fragment yielding at least one baud, and so a ``bd_sof``
+and an ``ld_sof``. Nominal loads place the first baud on reader 0's first
+sample. In the large build at ratios below 0.8, a skew of 5 samples or more
+puts that baud past the fragment's first block, and it is placed on the later
+reader's first sample instead (``L = 3 * 2^22``), so that a fragment of one
+block still yields a baud (``make test-itr_cut_skew_large`` with one-cycle gates
+at skews of 255 and -256). An estimated fragment lasts past its finish cycle,
+24 blocks or more, and its position load lies less than two blocks ahead. A
+checker asserts that every ``bd_eof`` has a ``bd_sof`` before it or with it.
+The count resets to 0.
 Outside a fragment ``S`` follows ``S_load``, so that the skew offsets and the
 position load of a fragment's first block use the loaded step. ``kp`` and ``ki``
 are the tracking fields when ``trk`` is set and the acquisition fields

@@ -207,8 +207,8 @@ module kkp_itr #(
   // block still yields a baud.
   localparam [26:0] BLOCK_POS = {LANES[4:0], 22'd0};
 
-  wire        [26:0] pos_lead = acq_pos + {1'b0, acq_lead ? back1 : back0};
-  wire               pos_late = acq_nominal && (pos_lead >= BLOCK_POS);
+  wire [26:0] pos_lead = acq_pos + {1'b0, acq_lead ? back1 : back0};
+  wire        pos_late = acq_nominal && (pos_lead >= BLOCK_POS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -220,14 +220,29 @@ module kkp_itr_chk #(
     end
   end
 
+  // The loads at a use point were registered in the cycle before
+  logic nco_own_q;
+  logic dc_took_q;
+  logic dc_own_q;
+  logic gain_took_q;
+  logic gain_own_q;
+
+  always_ff @(posedge clk) begin
+    nco_own_q   <= own_res[nco_at];
+    dc_took_q   <= dc_any && dc_est && dc_done;
+    dc_own_q    <= own_res[dc_at];
+    gain_took_q <= gain_any && gain_est && gain_done;
+    gain_own_q  <= own_res[gain_at];
+  end
+
   a_result_own :
   assert property (res_vld |-> own_fin[res_tag]);
   a_nco_own :
-  assert property (fe_sof_next |-> acq_nominal == !$past(own_res[nco_at]));
+  assert property (fe_sof_next |-> acq_nominal == !nco_own_q);
   a_dc_own :
-  assert property (dc_use |-> $past(dc_any && dc_est && dc_done) == $past(own_res[dc_at]));
+  assert property (dc_use |-> dc_took_q == dc_own_q);
   a_gain_own :
-  assert property (gain_use |-> $past(gain_any && gain_est && gain_done) == $past(own_res[gain_at]));
+  assert property (gain_use |-> gain_took_q == gain_own_q);
 
   // The queue's own taps of the delay line agree with the front end
   a_use_align :

@@ -997,7 +997,7 @@ both arrive at the partial-group rate. A sample in the last lanes of a block can
 be first used by a baud of the next block, which costs one more cycle. The
 delays of the unit's own stages are from the netlist timing of the large build
 after synthesis at the slow ASAP7 corner, before layout, where every path of the
-unit met the 3.0 ns clock (worst slack 73 ps, 195,899 cells, ``make synth-itr``
+unit met the 3.0 ns clock (worst slack 70 ps, 195,955 cells, ``make synth-itr``
 and ``make synth-loops``). The MM and NCO figures exclude the 0.4 ns allowed for
 their inputs. The small build's equalizer has one reader, and its FIR forms the
 12 products and their sum in one cycle (2.1 ns without the 0.4 ns of its inputs,

@@ -62,10 +62,17 @@ counts as a rise that no command expects.
 
 An APB access made while the ``clk`` side is in reset completes with ``pslverr``
 high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most three
-``clk`` cycles plus six ``pclk`` cycles after ``rst_n`` is released, and an
-access that starts before then also completes with ``pslverr`` and no effect.
+``clk`` cycles plus six ``pclk`` cycles after ``rst_n`` is released. An access
+that starts before the ``clk`` side is ready completes in the same way, so an
+access that starts within that bound may complete either way, and an access that
+starts after it completes normally.
+
 An access whose ``pready`` has not risen when ``rst_n`` falls completes with
-``pslverr`` high and ``prdata`` zero, and whatever it did is undone by the reset.
+``pslverr`` high and ``prdata`` zero. The reset removes its effect on the
+registers, and a ``ZONE_CMD`` write cut in this way leaves its entry whole, with
+either its old or its new contents, and not valid like every other entry. What
+the access caused at another port before the reset stays. An abort, for
+example, may already have sent status words or data beats.
 
 ``s_cmd_tready`` rises within four ``clk`` cycles after ``rst_n`` is released. A
 command word offered from the first cycle waits for it and is not lost.

@@ -98,8 +98,6 @@ typedef struct {
     int64_t wr[RD_READERS][ACQ_WIN];   /* each reader's own window starts */
     int64_t wd;                        /* reader 1's move in whole samples */
     int64_t finish_at;
-    int64_t finish_cycle;  /* raw-tap cycle whose gate decides estimate or nominal */
-    int     finishing;     /* windows in, finish cycle still to come */
     int64_t ratio;
     int64_t step;
     int     done;
@@ -883,15 +881,10 @@ static acq_t *acq_rec(rd_chain_t *rd, int64_t frag)
     return &rd->rec[frag & (LOAD_RING - 1)];
 }
 
-/* Cycles from the raw-tap cycle that carries the last window sample and the
- * last flag sample to the finish cycle, in which the raw gate is sampled */
-#define ACQ_FINISH_LAG 0
-
-/* A fragment's windows close: an estimate when its gate is still high in the
- * finish cycle, else its nominal loads stand. */
+/* An estimate only when the raw gate is still high in the finish cycle, which
+ * carries the last sample of window 10 and of its flag window */
 static void acq_close(rd_chain_t *rd, const rd_cfg_t *cfg, acq_t *a, int gate)
 {
-    a->finishing = 0;
     a->active = 0;
     rd->rec_open = -1;
     if (gate) {
@@ -919,7 +912,6 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         if (rd->rec_open >= 0) {
             a = acq_rec(rd, rd->rec_open);
             a->active = 0;
-            a->finishing = 0;
             rd->rec_open = -1;
             rd->count.nominal++;
         }
@@ -953,7 +945,6 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
         a->integ_ok = 0;
         a->lead = 0;
         a->centre = 0;
-        a->finishing = 0;
         a->start = block_cycle * rd->lanes;
         /* the ratio comes with the zone entry, formed when the entry was written */
         a->active = step != 0;
@@ -1003,14 +994,9 @@ static void acq_block(rd_chain_t *rd, const rd_cfg_t *cfg, const fe_block_t *blk
                     a->flag[r][k] = 1;
             }
         /* both readers' window 10 and its flags are in */
-        if (n == a->finish_at) {
-            a->active = 0;
-            a->finishing = 1;
-            a->finish_cycle = block_cycle + ACQ_FINISH_LAG;
-        }
+        if (n == a->finish_at)
+            acq_close(rd, cfg, a, blk->gate);
     }
-    if (a->finishing && block_cycle == a->finish_cycle)
-        acq_close(rd, cfg, a, blk->gate);
 }
 
 void rd_acq(const rd_chain_t *rd, rd_acq_t *out)

@@ -1,5 +1,5 @@
 /* ============================================================================
- * model_cut_pre.c : a read after a read gate cut in its preamble
+ * model_cut_pre.c : reads after a gate cut in the preamble
  * ============================================================================ */
 #include "kkp_mdl.h"
 #include "kkp_mdl_read.h"

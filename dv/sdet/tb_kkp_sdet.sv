@@ -143,8 +143,28 @@ module tb_kkp_sdet;
   bit                   wr_since_sof = 0;
   logic   [       23:0] last_tgt = '0;
 
+  // Handover runs: each fragment's set differs from that of every fragment
+  // whose window precedes one of its own on an engine. Sets as sampled, by
+  // fragment, and the fragment and length of each window number.
+  int                   pairs_mode = 0;
+  int unsigned          mon_word              [   9];
+  int unsigned          frag_word             [  64] [9];
+  int                   frag_tgt              [  64];
+  longint               win_frag              [  32];
+  int                   win_len               [  32];
+  bit                   eng_seen              [   8];
+  longint               eng_cyc               [   8];
+  longint               eng_frag              [   8];
+  int                   eng_len               [   8];
+  longint               handovers = 0;
+  longint               handover_tails = 0;
+  longint               handover_same = 0;
+  longint               after_reuse = 0;
+  longint               after_margin = 1000;
+
   initial begin
     for (int i = 0; i < HIST; i++) h_vld[i] = 0;
+    for (int e = 0; e < 8; e++) eng_seen[e] = 0;
     for (int s = 0; s < SNRS; s++) begin
       ber_bits[s]   = 0;
       ber_errs[s]   = 0;
@@ -219,6 +239,8 @@ module tb_kkp_sdet;
       last_tgt = eq_tgt;
       sdet_ref_latch(int'(eq_tgt));
       sdet_ref_run_latched();
+      for (int i = 0; i < 9; i++) frag_word[sof_in%64][i] = mon_word[i];
+      frag_tgt[sof_in%64] = int'(eq_tgt);
       mon_pos = 0;
       sof_in++;
     end
@@ -226,18 +248,57 @@ module tb_kkp_sdet;
       if (pk_sof || mon_pos % 32 == 0) begin
         if (win_total >= 32 && cyc - win_cyc[(win_total-32)%64] < LAT) wrap_reach++;
         win_cyc[win_total%64] = cyc;
+        win_frag[win_total%32] = sof_in - 1;
+        win_len[win_total%32] = 0;
         win_total++;
       end
+      win_len[(win_total-1)%32] += int'(pk_cnt);
       for (int l = 0; l < LANES; l++) h_llr[slot][l] = (l < pk_cnt) ? sdet_llr(mon_pos + l) : 0;
       mon_pos += int'(pk_cnt);
     end
     if (cfg_np_wr) begin
       sdet_ref_write(int'(cfg_np_idx), int'(cfg_np_data));
+      if (cfg_np_idx[3:0] <= 4'd8) mon_word[cfg_np_idx[3:0]] = cfg_np_data;
       wr_since_sof = 1;
     end
     if (sd_vld && sd_eof) eof_out++;
     if (sof_in - eof_out > max_in_flight) max_in_flight = sof_in - eof_out;
     if (sof_in - eof_out > 2) deep_cycles++;
+  endfunction
+
+  // Table words as the detector holds them after reset
+  function automatic void mon_table_reset();
+    int unsigned reset_word[9] = '{
+        32'h19F00A, 32'h01EA02, 32'h01ED00, 32'h07E7FE, 32'h0BE7FF,
+        32'h00ECFF, 32'h00EA01, 32'h15EF08, 32'h000070
+    };
+    for (int i = 0; i < 9; i++) mon_word[i] = reset_word[i];
+  endfunction
+
+  // Patterns, shifts and target of two fragments all differ
+  function automatic bit sets_differ(input longint a, input longint b);
+    bit table_differs = 0;
+    for (int i = 0; i < 8; i++) begin
+      if (frag_word[a%64][i][23:0] != frag_word[b%64][i][23:0]) table_differs = 1;
+    end
+    return table_differs && frag_word[a%64][8][6:4] != frag_word[b%64][8][6:4] &&
+        frag_tgt[a%64] != frag_tgt[b%64];
+  endfunction
+
+  // Engine start: a window of another fragment 32 cycles after the previous
+  // start is a handover. The earlier window's LLRs from baud 24 on are formed
+  // after the later window's forward recursion has begun reading.
+  function automatic void engine_start(input int e, input int w);
+    longint frag = win_frag[w];
+    if (eng_seen[e] && cyc - eng_cyc[e] == 32 && frag != eng_frag[e]) begin
+      handovers++;
+      if (!sets_differ(eng_frag[e], frag)) handover_same++;
+      else if (eng_len[e] > 24) handover_tails++;
+    end
+    eng_seen[e] = 1;
+    eng_cyc[e]  = cyc;
+    eng_frag[e] = frag;
+    eng_len[e]  = win_len[w];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -365,7 +426,7 @@ module tb_kkp_sdet;
       drv_era  <= erab_v;
       // a write in the group's cycle, the start cycle included, applies later
       if ((writes > 0 || short_mode != 0) && sdet_rand(short_mode != 0 ? 8 : 40) == 0)
-        table_write(sdet_rand(9), random_entry());
+        table_write(sdet_rand(pairs_mode != 0 ? 8 : 9), random_entry());
       pos += cnt;
       since_sof++;
       gap = gaps ? sdet_rand(3) : 0;
@@ -378,7 +439,9 @@ module tb_kkp_sdet;
       end
     end
 
-    if (short_mode != 0) begin
+    if (pairs_mode != 0) begin
+      // the gap and its writes come with the next fragment
+    end else if (short_mode != 0) begin
       // next pk_sof four or more cycles after pk_eof, with table writes and
       // target changes in between
       gap = short_dense ? 3 : 3 + ((sdet_rand(4) == 0) ? sdet_rand(40) : sdet_rand(3));
@@ -397,6 +460,53 @@ module tb_kkp_sdet;
         idle();
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Handover runs
+  // ---------------------------------------------------------------------------
+  int drv_next_win = 0;
+  int drv_win_shift[64];
+
+  // Fragment of n bauds after a gap of three or more cycles, which writes a
+  // shift R unlike that of any earlier fragment owning the window eight before
+  // one of the new windows, then a new pattern entry
+  task automatic handover_fragment(input int n_in, input int idle_cycles);
+    int n = n_in;
+    int windows;
+    bit used[8];
+    int free_count;
+    int shift;
+    int tgt;
+
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      windows = (n + 31) / 32;
+      for (int r = 0; r < 8; r++) used[r] = 0;
+      for (int k = 0; k < windows && k < 8; k++) begin
+        if (drv_next_win + k - 8 >= 0) used[drv_win_shift[(drv_next_win+k-8)%64]] = 1;
+      end
+      free_count = 0;
+      for (int r = 0; r < 8; r++) free_count += used[r] ? 0 : 1;
+      if (free_count > 0) break;
+      n = 1 + sdet_rand(32);
+    end
+    shift = sdet_rand(8);
+    while (used[shift]) shift = (shift + 1) % 8;
+    for (int k = 0; k < windows; k++) drv_win_shift[(drv_next_win+k)%64] = shift;
+    drv_next_win += windows;
+
+    for (int c = 0; c < idle_cycles; c++) begin
+      @(posedge clk);
+      idle();
+      eq_tgt <= 24'(sdet_rand(1 << 24));
+      if (c == 0) table_write(8, (shift << 4) | sdet_rand(2));
+      if (c == 1) table_write(sdet_rand(8), random_entry());
+    end
+
+    tgt = (((sdet_rand(81) - 40) & 255) << 16) | (((sdet_rand(121) - 40) & 255) << 8) |
+        ((sdet_rand(60) + 8) & 255);
+    run_fragment(n, tgt, 1.0 + sdet_rand(20), (sdet_rand(3) == 0) ? 0.6 : 0.0, sdet_rand(2),
+                 sdet_rand(2), (sdet_rand(4) == 0), 0, 0);
   endtask
 
   task automatic do_reset(input int cycles);
@@ -422,6 +532,9 @@ module tb_kkp_sdet;
     void'($value$plusargs("cycles=%d", max_cycles));
     void'($value$plusargs("ber_ctl=%h", ber_ctl));
     void'($value$plusargs("short=%d", short_mode));
+    void'($value$plusargs("pairs=%d", pairs_mode));
+    if (pairs_mode != 0) short_mode = 1;
+    mon_table_reset();
     sdet_seed(seed);
     sdet_ref_reset();
 
@@ -445,6 +558,25 @@ module tb_kkp_sdet;
           float_errs[s] += sdet_float_errors(tgt);
         end
       end
+    end else if (pairs_mode != 0) begin
+      // a long fragment, then either another at once or seven single groups
+      // and a last fragment, each four cycles after the previous end, so that
+      // windows of both sets run back to back on an engine
+      for (int f = 0; f < frags; f++) begin
+        int tail = (sdet_rand(2) == 0) ? 1 + sdet_rand(LANES) : 25 + sdet_rand(8);
+        handover_fragment(32 * (6 + sdet_rand(25)) + tail, 3 + ((sdet_rand(4) == 0) ? sdet_rand(60) : 0));
+        if (sdet_rand(2) == 0) begin
+          repeat (7) handover_fragment(1 + sdet_rand(LANES), 3);
+        end
+        case (sdet_rand(3))
+          0: n = 1 + sdet_rand(LANES);
+          1: n = 1 + sdet_rand(96);
+          default: n = 200 + sdet_rand(800);
+        endcase
+        handover_fragment(n, 3);
+      end
+      @(posedge clk);
+      idle();
     end else if (short_mode != 0) begin
       // fragments of one to eight groups, half of them with priors, now and
       // then a long one, and in every third run of 40 only single groups four
@@ -513,7 +645,17 @@ module tb_kkp_sdet;
       if (deep_cycles == 0) fail("never more than two fragments in flight");
       if (frags_after_write == 0) fail("no fragment followed a table write");
       if (tgt_changes == 0) fail("no fragment changed the target");
-      if (LANES == 4 && wrap_reach == 0) fail("no window number came back within the latency");
+      if (pairs_mode == 0 && LANES == 4 && wrap_reach == 0) fail("no window number came back within the latency");
+      $display(
+          "sdet: handovers=%0d with a full tail=%0d with one set=%0d bauds-after reuses=%0d least margin=%0d",
+          handovers, handover_tails, handover_same, after_reuse, after_margin);
+    end
+    if (pairs_mode != 0) begin
+      if (handover_tails == 0) fail("no window of another set followed a full window on its engine");
+      if (handover_same != 0) fail($sformatf("%0d handovers kept one set", handover_same));
+      if (after_reuse == 0) fail("no bauds-after entry was written again");
+      if (after_margin < AFTER_MARGIN)
+        fail($sformatf("bauds-after entry written %0d cycles after its last read", after_margin));
     end
     $display("sdet: LANES=%0d groups=%0d llrs=%0d nonzero=%0d queue=%0d errors=%0d", LANES,
              groups_checked, llr_checked, nonzero, queue_cycles, errors);
@@ -542,6 +684,43 @@ module tb_kkp_sdet;
   for (genvar e = 0; e < 8; e++) begin : g_cover
     always @(posedge clk) begin
       if (rst_n && dut.g_engine[e].u_engine.pend_vld) queue_cycles++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine starts and bauds-after reuse
+  // ---------------------------------------------------------------------------
+  // A half of the bauds-after store is written again for window w+16, at
+  // least AFTER_MARGIN cycles after the backward warm-up of window w last
+  // read it.
+  localparam int AFTER_MARGIN = 28;
+
+  for (genvar e = 0; e < 8; e++) begin : g_probe
+    longint last_read[2];
+    bit     armed    [2] = '{0, 0};
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        armed[0] = 0;
+        armed[1] = 0;
+      end else if (short_mode != 0) begin
+        if (dut.g_engine[e].u_engine.a_act && dut.g_engine[e].u_engine.a_step == 5'd0)
+          engine_start(e, int'(dut.g_engine[e].u_engine.a_desc[17:13]));
+        for (int h = 0; h < 2; h++) begin
+          if (armed[h] && ((dut.g_engine[e].u_engine.next_blk &&
+                            dut.g_engine[e].u_engine.win_dn1[3] == h) ||
+                           (dut.g_engine[e].u_engine.next_tail &&
+                            dut.g_engine[e].u_engine.wr_win[3] == h))) begin
+            after_reuse++;
+            if (cyc - last_read[h] < after_margin) after_margin = cyc - last_read[h];
+            armed[h] = 0;
+          end
+        end
+        if (dut.g_engine[e].u_engine.a_last) begin
+          last_read[dut.g_engine[e].u_engine.gen_a] = cyc;
+          armed[dut.g_engine[e].u_engine.gen_a] = 1;
+        end
+      end
     end
   end
 

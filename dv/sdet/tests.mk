@@ -96,3 +96,21 @@ sdet_short_l4_DUT  := kkp_sdet
 sdet_short_l4_C    := dv/sdet/sdet_ref.c
 sdet_short_l4_ARGS := +short=1 +frags=3000 +seed=22
 sdet_short_l4_SEED := 22
+
+# Long fragments followed at the minimum gap by fragments of another table,
+# shift and target, so that windows of two sets meet on an engine
+TESTS += sdet_handover_l8
+sdet_handover_l8_F    := dv/sdet/sdet_l8.f
+sdet_handover_l8_TOP  := tb_kkp_sdet
+sdet_handover_l8_DUT  := kkp_sdet
+sdet_handover_l8_C    := dv/sdet/sdet_ref.c
+sdet_handover_l8_ARGS := +pairs=1 +frags=300 +seed=23 +cycles=2000000
+sdet_handover_l8_SEED := 23
+
+TESTS += sdet_handover_l4
+sdet_handover_l4_F    := dv/sdet/sdet_l4.f
+sdet_handover_l4_TOP  := tb_kkp_sdet
+sdet_handover_l4_DUT  := kkp_sdet
+sdet_handover_l4_C    := dv/sdet/sdet_ref.c
+sdet_handover_l4_ARGS := +pairs=1 +frags=300 +seed=24 +cycles=2000000
+sdet_handover_l4_SEED := 24

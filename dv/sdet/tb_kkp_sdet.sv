@@ -147,8 +147,8 @@ module tb_kkp_sdet;
   // whose window precedes one of its own on an engine. Sets as sampled, by
   // fragment, and the fragment and length of each window number.
   int                   pairs_mode = 0;
-  int unsigned          mon_word              [   9];
-  int unsigned          frag_word             [  64] [9];
+  bit     [       31:0] mon_word              [   9];
+  bit     [       31:0] frag_word             [  64] [    9];
   int                   frag_tgt              [  64];
   longint               win_frag              [  32];
   int                   win_len               [  32];
@@ -247,9 +247,9 @@ module tb_kkp_sdet;
     if (pk_vld) begin
       if (pk_sof || mon_pos % 32 == 0) begin
         if (win_total >= 32 && cyc - win_cyc[(win_total-32)%64] < LAT) wrap_reach++;
-        win_cyc[win_total%64] = cyc;
+        win_cyc[win_total%64]  = cyc;
         win_frag[win_total%32] = sof_in - 1;
-        win_len[win_total%32] = 0;
+        win_len[win_total%32]  = 0;
         win_total++;
       end
       win_len[(win_total-1)%32] += int'(pk_cnt);
@@ -268,11 +268,17 @@ module tb_kkp_sdet;
 
   // Table words as the detector holds them after reset
   function automatic void mon_table_reset();
-    int unsigned reset_word[9] = '{
-        32'h19F00A, 32'h01EA02, 32'h01ED00, 32'h07E7FE, 32'h0BE7FF,
-        32'h00ECFF, 32'h00EA01, 32'h15EF08, 32'h000070
+    mon_word = '{
+        32'h19F00A,
+        32'h01EA02,
+        32'h01ED00,
+        32'h07E7FE,
+        32'h0BE7FF,
+        32'h00ECFF,
+        32'h00EA01,
+        32'h15EF08,
+        32'h000070
     };
-    for (int i = 0; i < 9; i++) mon_word[i] = reset_word[i];
   endfunction
 
   // Patterns, shifts and target of two fragments all differ
@@ -563,12 +569,17 @@ module tb_kkp_sdet;
       // and a last fragment, each four cycles after the previous end, so that
       // windows of both sets run back to back on an engine
       for (int f = 0; f < frags; f++) begin
-        int tail = (sdet_rand(2) == 0) ? 1 + sdet_rand(LANES) : 25 + sdet_rand(8);
-        handover_fragment(32 * (6 + sdet_rand(25)) + tail, 3 + ((sdet_rand(4) == 0) ? sdet_rand(60) : 0));
+        int tail;
+        int pause;
+        int last_kind;
+        tail  = (sdet_rand(2) == 0) ? 1 + sdet_rand(LANES) : 25 + sdet_rand(8);
+        pause = (sdet_rand(4) == 0) ? sdet_rand(60) : 0;
+        handover_fragment(32 * (6 + sdet_rand(25)) + tail, 3 + pause);
         if (sdet_rand(2) == 0) begin
           repeat (7) handover_fragment(1 + sdet_rand(LANES), 3);
         end
-        case (sdet_rand(3))
+        last_kind = sdet_rand(3);
+        case (last_kind)
           0: n = 1 + sdet_rand(LANES);
           1: n = 1 + sdet_rand(96);
           default: n = 200 + sdet_rand(800);
@@ -645,13 +656,15 @@ module tb_kkp_sdet;
       if (deep_cycles == 0) fail("never more than two fragments in flight");
       if (frags_after_write == 0) fail("no fragment followed a table write");
       if (tgt_changes == 0) fail("no fragment changed the target");
-      if (pairs_mode == 0 && LANES == 4 && wrap_reach == 0) fail("no window number came back within the latency");
+      if (pairs_mode == 0 && LANES == 4 && wrap_reach == 0)
+        fail("no window number came back within the latency");
       $display(
           "sdet: handovers=%0d with a full tail=%0d with one set=%0d bauds-after reuses=%0d least margin=%0d",
           handovers, handover_tails, handover_same, after_reuse, after_margin);
     end
     if (pairs_mode != 0) begin
-      if (handover_tails == 0) fail("no window of another set followed a full window on its engine");
+      if (handover_tails == 0)
+        fail("no window of another set followed a full window on its engine");
       if (handover_same != 0) fail($sformatf("%0d handovers kept one set", handover_same));
       if (after_reuse == 0) fail("no bauds-after entry was written again");
       if (after_margin < AFTER_MARGIN)

@@ -15,6 +15,10 @@ module tb_kkp_sdet;
   localparam int HIST = 256;
   localparam int SNRS = 4;
 
+  // A half of the bauds-after store is written again for window w+16 at
+  // least this many cycles after the backward warm-up of window w last read it
+  localparam int AFTER_MARGIN = 28;
+
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
@@ -125,6 +129,7 @@ module tb_kkp_sdet;
   longint               float_errs            [SNRS];
   longint               nonzero = 0;
   int                   model_frags = 0;
+  longint               queue_cycles = 0;
 
   // Short-fragment runs: the reference latches its set when the DUT samples
   // pk_sof, and table writes reach it when the DUT samples them
@@ -692,8 +697,6 @@ module tb_kkp_sdet;
   // ---------------------------------------------------------------------------
   // Coverage of the engine queue
   // ---------------------------------------------------------------------------
-  longint queue_cycles = 0;
-
   for (genvar e = 0; e < 8; e++) begin : g_cover
     always @(posedge clk) begin
       if (rst_n && dut.g_engine[e].u_engine.pend_vld) queue_cycles++;
@@ -703,11 +706,6 @@ module tb_kkp_sdet;
   // ---------------------------------------------------------------------------
   // Engine starts and bauds-after reuse
   // ---------------------------------------------------------------------------
-  // A half of the bauds-after store is written again for window w+16, at
-  // least AFTER_MARGIN cycles after the backward warm-up of window w last
-  // read it.
-  localparam int AFTER_MARGIN = 28;
-
   for (genvar e = 0; e < 8; e++) begin : g_probe
     longint last_read[2];
     bit     armed    [2] = '{0, 0};

@@ -700,6 +700,15 @@ apart with the read path's descriptor timing, then short commands with aborts,
 and fail unless 50 (large) or 63 (small) fragments and more than 16 release
 entries were held at once.
 
+sdet_handover_l8 and sdet_handover_l4 follow long fragments at the minimum gap,
+either at once or after seven single groups, with fragments whose table, R and
+target differ from those of every fragment whose window precedes one of theirs
+on an engine. They compare every LLR with the reference and fail unless a
+window of another set started on an engine 32 cycles after a window of 25 or
+more bauds, unless every such pair had two sets, and unless every rewrite of
+the bauds-after store kept the margin given in the Kokopu-RDC Numerics: Soft
+Detector, section "Schedule".
+
 Zone-table writes at the control unit
 =====================================
 

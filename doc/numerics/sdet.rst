@@ -276,6 +276,17 @@ three recursions. A fragment's windows are dispatched between its ``pk_sof``
 and ``pk_eof`` cycles, and the next ``pk_sof`` comes at least four cycles after
 ``pk_eof``, so the fragment's set is still the latest one while it is copied.
 
+The branch metrics of a step are formed in four pipeline stages, which read
+P1, P2 and K in the second stage, the branch constants and R in the third and
+the bias in the fourth. When a recursion hands its window on, each field group
+of its copy is replaced one, two or three cycles later, at the stage that reads
+it, so the last step of a window and the first step of the next use their own
+sets. The LLR stage reads no field of a copy. R and the prior of a step travel
+with its branch metrics, and its LLR is formed eight cycles after its read.
+The last LLRs of a window are therefore scaled with its own R, although the
+next window on the engine, which may belong to another fragment, has then
+begun its forward recursion.
+
 With the engine's start in cycle ``t``, its four recursions run as listed in the
 following table. Each reads its bauds four cycles ahead of its add-compare-select
 step, to form the branch metrics in a pipeline.
@@ -315,15 +326,24 @@ A stored baud holds its sample, its erasure flag and its prior. The two bauds
 before a fragment's first baud are stored as erased.
 
 The window bauds, the bauds before and the LLRs are kept for four windows,
-indexed by bits 4:3 of the window number, and the bauds after for two, indexed
-by bit 3, so window ``w+32`` takes the entries of window ``w``. It never meets a
-window still in use. An engine starts window ``w`` no later than one cycle after
-the first group of window ``w+2``, and its recursions read the stores for 96
-cycles from the start. Windows enter at most one every four cycles, so window
-``w+32`` enters at least 120 cycles after that group and writes its first LLR
-more than 190 cycles after the last group of window ``w``, whose LLRs have left
-by then. In the small build, window ``w+32`` can enter while LLRs of window
-``w`` still wait for the output stage.
+indexed by bits 4:3 of the window number, so window ``w+32`` takes their
+entries of window ``w``. The bauds after are kept for two windows, indexed by
+bit 3, so window ``w+16`` takes those of window ``w``. Neither meets a window
+still in use. An engine starts window ``w`` no later than one cycle after the
+first group of window ``w+2``, and windows enter at most one every four cycles.
+
+* The backward warm-up of window ``w`` reads the bauds after for the last time
+  no later than 32 cycles after the first group of window ``w+2``. Window
+  ``w+16`` first writes them with its own last group, which holds the two bauds
+  ahead of its bauds after, at least 60 cycles after that first group. The
+  margin is therefore at least 28 cycles, and the large build reaches exactly
+  28 with fragments at full rate.
+* The recursions read the other stores for 96 cycles from the start. Window
+  ``w+32`` enters at least 120 cycles after the first group of window ``w+2``
+  and writes its first LLR
+  more than 190 cycles after the last group of window ``w``, whose LLRs have
+  left by then. In the small build, window ``w+32`` can enter while LLRs of
+  window ``w`` still wait for the output stage.
 
 Latency
 -------
@@ -376,6 +396,10 @@ invariants:
   engine copies the set,
 * no window store is written over a dispatched window before the recursion
   that reads it has ended,
+* every branch-metric stage of every recursion reads the set that its window
+  copied, and every LLR is scaled with the R of its window,
+* no window ``w`` is dispatched before the last LLR of window ``w-32`` has
+  been formed,
 * every LLR group has been written by its engine before the output stage
   reads it, and no LLR of a window's bauds is written over before the output
   stage has taken it.

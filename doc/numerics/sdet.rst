@@ -276,17 +276,6 @@ three recursions. A fragment's windows are dispatched between its ``pk_sof``
 and ``pk_eof`` cycles, and the next ``pk_sof`` comes at least four cycles after
 ``pk_eof``, so the fragment's set is still the latest one while it is copied.
 
-The branch metrics of a step are formed in four pipeline stages, which read
-P1, P2 and K in the second stage, the branch constants and R in the third and
-the bias in the fourth. When a recursion hands its window on, each field group
-of its copy is replaced one, two or three cycles later, at the stage that reads
-it, so the last step of a window and the first step of the next use their own
-sets. The LLR stage reads no field of a copy. R and the prior of a step travel
-with its branch metrics, and its LLR is formed eight cycles after its read.
-The last LLRs of a window are therefore scaled with its own R, although the
-next window on the engine, which may belong to another fragment, has then
-begun its forward recursion.
-
 With the engine's start in cycle ``t``, its four recursions run as listed in the
 following table. Each reads its bauds four cycles ahead of its add-compare-select
 step, to form the branch metrics in a pipeline.
@@ -304,6 +293,17 @@ The backward recursion stores its metrics in a RAM of two window halves, and
 the forward recursion reads them back in rising order, so the LLRs leave each
 engine in baud order. The LLR of baud ``32k+i`` can be read from the engine's
 output buffer ``73+i`` cycles after the start.
+
+The branch metrics of a step are formed in four pipeline stages, which read
+P1, P2 and K in the second stage, the branch constants and R in the third and
+the bias in the fourth. When a recursion hands its window on, each field group
+of its copy is replaced one, two or three cycles later, at the stage that reads
+it, so the last step of a window and the first step of the next use their own
+sets. The LLR stage reads no field of a copy. R and the prior of a step travel
+with its branch metrics, and its LLR is formed eight cycles after its read.
+The last LLRs of a window are therefore scaled with its own R, although the
+next window on the engine, which may belong to another fragment, has then
+begun its forward recursion.
 
 Each engine keeps the bauds of its windows in three register arrays (the
 window, the 32 bauds before it and the 32 bauds after it, each with the two
@@ -340,10 +340,9 @@ first group of window ``w+2``, and windows enter at most one every four cycles.
   28 with fragments at full rate.
 * The recursions read the other stores for 96 cycles from the start. Window
   ``w+32`` enters at least 120 cycles after the first group of window ``w+2``
-  and writes its first LLR
-  more than 190 cycles after the last group of window ``w``, whose LLRs have
-  left by then. In the small build, window ``w+32`` can enter while LLRs of
-  window ``w`` still wait for the output stage.
+  and writes its first LLR more than 190 cycles after the last group of window
+  ``w``, whose LLRs have left by then. In the small build, window ``w+32`` can
+  enter while LLRs of window ``w`` still wait for the output stage.
 
 Latency
 -------

@@ -1906,20 +1906,33 @@ module tb_kkp_sbuf;
   localparam int DESC_TO_PK = (LANES == 8) ? 96 + 18 + 2 : 144 + 18 + 1;
   localparam int OUTSTANDING = 8;
 
+  // How a command's split sector is closed. An abort that the control unit
+  // takes in the cycle before the sector's gate leaves the gate in its place,
+  // and a timeout that fires then delays it by one cycle. The close follows
+  // the first fragment's descriptor by one cycle in both cases.
+  localparam int CL_NONE = 0;
+  localparam int CL_ABORT = 1;
+  localparam int CL_TIMEOUT = 2;
+
   typedef struct {
     int s;
     int at;
     bit frag;
+    bit close;
   } plan_desc_t;
 
   plan_desc_t plan_q   [$];
   int         pk_s     [$];
   int         pk_at    [$];
   int         life_q   [$];
+  int         close_q  [$];
   int         cmd_last [$];
   int         frag_peak;
+  int         close_peak;
+  int         fq_peak;
   int         entry_peak;
   int         cut_frags;
+  int         closes;
 
   // one packed group, cut in the preamble, with its sync failure two cycles
   // later as the sync-mark detector reports it
@@ -1967,8 +1980,11 @@ module tb_kkp_sbuf;
   endtask
 
   // a read of cut sectors, five cycles apart from gate to gate, then an
-  // abort of the sectors left; returns the cycle of its last descriptor
-  function automatic int plan_command(input int start, input int cut, input int aborted);
+  // abort of the sectors left; the last cut sector is split and closed when
+  // close is set. Returns the cycle of its last descriptor, and the cycle of
+  // its last gate's descriptor in gate.
+  function automatic int plan_command(input int start, input int cut, input int aborted,
+                                      input int close, output int gate);
     int s;
     int at;
     at = start;
@@ -1978,18 +1994,50 @@ module tb_kkp_sbuf;
       sect[s].outc[0] = OUT_FAIL;
       sect[s].short_len = $urandom_range(1, LANES);
       at = start + 5 * k;
-      plan_q.push_back('{s: s, at: at, frag: 1});
+      if (k == cut - 1 && close != CL_NONE) begin
+        sect[s].split  = 1;
+        sect[s].sb     = 256;
+        sect[s].closed = 1;
+        if (close == CL_TIMEOUT && k > 0) at++;
+      end
+      plan_q.push_back('{s: s, at: at, frag: 1, close: 0});
       pk_s.push_back(s);
       pk_at.push_back(at + DESC_TO_PK);
       cut_frags++;
+    end
+    gate = at;
+    if (close != CL_NONE) begin
+      at++;
+      plan_q.push_back('{s: s, at: at, frag: 0, close: 1});
+      closes++;
     end
     for (int k = 0; k < aborted; k++) begin
       s = new_sector(K_NOCAP);
       sect[s].aborted = 1;
       at++;
-      plan_q.push_back('{s: s, at: at, frag: 0});
+      plan_q.push_back('{s: s, at: at, frag: 0, close: 0});
     end
     cmd_last.push_back(s);
+    return at;
+  endfunction
+
+  // Eight commands back to back, each ending in a closed split sector, with
+  // as many one-cycle fragments as the read path holds in flight. The first
+  // command's only fragment is the oldest one, so every close is held at the
+  // end of the run.
+  function automatic int plan_close_run(input int start);
+    int gates;
+    int size;
+    int at;
+    int gate;
+    gates = (DESC_TO_PK + SD_LAT) / 5 + 1;
+    at    = start;
+    for (int c = 0; c < OUTSTANDING; c++) begin
+      size = (c == 0) ? 1 : (gates - 1) / (OUTSTANDING - 1) +
+          ((c - 1 < (gates - 1) % (OUTSTANDING - 1)) ? 1 : 0);
+      void'(plan_command(at, size, (c % 3 == 2) ? 2 : 0, CL_ABORT, gate));
+      at = gate + 5;
+    end
     return at;
   endfunction
 
@@ -2014,20 +2062,31 @@ module tb_kkp_sbuf;
     return n;
   endfunction
 
-  task automatic run_burst(input int long_run, input int commands);
+  task automatic run_burst(input int long_run, input int commands, input bit with_closes);
     int next_at;
     int left;
     int open;
+    int gate;
+    int cut;
+    int aborted;
+    int close;
     next_at = cyc + 10;
     left    = commands;
-    void'(plan_command(next_at, long_run, 0));
-    next_at += 5 * long_run;
+    if (with_closes) begin
+      next_at = plan_close_run(next_at);
+    end else begin
+      void'(plan_command(next_at, long_run, 0, CL_NONE, gate));
+      next_at += 5 * long_run;
+    end
     while (left > 0 || plan_q.size() > 0 || pk_s.size() > 0 || ctl_fd_vld) begin
       // a new command while fewer than eight are outstanding
       open = 0;
       foreach (cmd_last[k]) if (!sect[cmd_last[k]].rel_done) open++;
       if (left > 0 && open < OUTSTANDING && int'(cyc) >= next_at) begin
-        next_at = plan_command(cyc + 4, $urandom_range(1, 6), $urandom_range(1, 3)) + 6;
+        cut     = $urandom_range(1, 6);
+        aborted = $urandom_range(with_closes ? 0 : 1, 3);
+        close   = with_closes ? $urandom_range(CL_NONE, CL_TIMEOUT) : CL_NONE;
+        next_at = plan_command(cyc + 4, cut, aborted, close, gate) + 6;
         left--;
       end
 
@@ -2040,11 +2099,15 @@ module tb_kkp_sbuf;
         plan_desc_t d;
         d = plan_q.pop_front();
         ctl_fd_vld  = 1;
-        ctl_fd_data = descriptor(d.s, 0, !d.frag);
+        ctl_fd_data = descriptor(d.s, d.close ? 1 : 0, !d.frag);
+        // the control unit closes a split sector with an aborted second fragment
+        if (d.close) ctl_fd_data[50] = 1'b1;
         fd_sid.push_back(d.s);
-        fd_first.push_back(d.frag ? 1 : 2);
+        fd_first.push_back(d.close ? 0 : (d.frag ? 1 : 2));
         fd_taken = 0;
-        if (d.frag) life_q.push_back(d.at + DESC_TO_PK + SD_LAT + 1);
+        // a close leaves the fragment queue one cycle after its fragment
+        if (d.frag || d.close) life_q.push_back(d.at + DESC_TO_PK + SD_LAT + 1);
+        if (d.close) close_q.push_back(d.at + DESC_TO_PK + SD_LAT + 1);
       end
 
       // the control unit's descriptor queue holds four
@@ -2057,7 +2120,12 @@ module tb_kkp_sbuf;
 
       // fragments from their descriptor to their last LLR group
       while (life_q.size() > 0 && life_q[0] < int'(cyc)) void'(life_q.pop_front());
-      if (life_q.size() > frag_peak) frag_peak = life_q.size();
+      while (close_q.size() > 0 && close_q[0] < int'(cyc)) void'(close_q.pop_front());
+      if (int'(dut.u_intake.fq_used) > fq_peak) fq_peak = int'(dut.u_intake.fq_used);
+      if (life_q.size() > frag_peak) begin
+        frag_peak  = life_q.size();
+        close_peak = close_q.size();
+      end
       if (entries_needed() > entry_peak) entry_peak = entries_needed();
 
       if (pk_s.size() > 0 && pk_at[0] == int'(cyc)) begin
@@ -2338,7 +2406,7 @@ module tb_kkp_sbuf;
       "burst": begin
         int need;
         rdy_pct = 100;
-        run_burst(72, 18);
+        run_burst(72, 18, 0);
         wait_released(nsect);
         // the run must hold as many fragments as the read path can have in
         // flight, and the commands after it more release entries than
@@ -2350,6 +2418,24 @@ module tb_kkp_sbuf;
           fail($sformatf("%0d fragments in flight at most, %0d needed", frag_peak, need));
         if (entry_peak <= 16)
           fail($sformatf("%0d release entries needed at most, more than 16 wanted", entry_peak));
+      end
+      "close": begin
+        int need;
+        rdy_pct = 100;
+        run_burst(0, 18, 1);
+        wait_released(nsect);
+        // the run must hold the fragments of every gate within the read
+        // path's span before the last close, and one close for every
+        // outstanding command
+        need = (DESC_TO_PK + SD_LAT) / 5 + 1 + OUTSTANDING;
+        $display("MEASURED sbuf_close_entries %0d %0d", frag_peak, need);
+        $display("MEASURED sbuf_close_queue_peak %0d -", fq_peak);
+        $display("MEASURED sbuf_close_closes %0d %0d", close_peak, closes);
+        $display("MEASURED sbuf_close_release_entries %0d -", entry_peak);
+        if (frag_peak < need)
+          fail($sformatf("%0d entries in flight at most, %0d needed", frag_peak, need));
+        if (close_peak < OUTSTANDING)
+          fail($sformatf("%0d closes in flight at the peak, %0d needed", close_peak, OUTSTANDING));
       end
       default: fail({"unknown scenario ", scenario});
     endcase

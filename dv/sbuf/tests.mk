@@ -134,6 +134,21 @@ sbuf_burst_small_DUT  := kkp_sbuf
 sbuf_burst_small_ARGS := +scenario=burst +cycles=400000
 sbuf_burst_small_SEED := 1
 
+# the same runs with closed split sectors, one for each outstanding command
+TESTS += sbuf_close_large
+sbuf_close_large_F    := dv/sbuf/sbuf_large.f
+sbuf_close_large_TOP  := tb_kkp_sbuf
+sbuf_close_large_DUT  := kkp_sbuf
+sbuf_close_large_ARGS := +scenario=close +cycles=400000
+sbuf_close_large_SEED := 1
+
+TESTS += sbuf_close_small
+sbuf_close_small_F    := dv/sbuf/sbuf_small.f
+sbuf_close_small_TOP  := tb_kkp_sbuf
+sbuf_close_small_DUT  := kkp_sbuf
+sbuf_close_small_ARGS := +scenario=close +cycles=400000
+sbuf_close_small_SEED := 1
+
 # iterative detector feed
 include dv/sbuf/itd_tests.mk
 

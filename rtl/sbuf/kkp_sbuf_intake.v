@@ -67,9 +67,10 @@ module kkp_sbuf_intake #(
   localparam integer FQ_W = 20;
 
   // Fragments may start five cycles apart and stay from their descriptor to
-  // their last LLR group, up to 63 at once. Eight outstanding commands need
-  // at most 26 release entries.
-  localparam integer FQ_PW = 6;
+  // their last LLR group, and each outstanding command can add a close, up
+  // to 71 entries at once. Eight outstanding commands need at most 26
+  // release entries.
+  localparam integer FQ_PW = 7;
   localparam integer FQ_DEPTH = 1 << FQ_PW;
   localparam integer OQ_PW = 5;
   localparam integer OQ_DEPTH = 1 << OQ_PW;

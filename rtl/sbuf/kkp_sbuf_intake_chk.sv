@@ -3,12 +3,17 @@
 // ============================================================================
 
 module kkp_sbuf_intake_chk #(
-    parameter int FQ_DEPTH = 64,
-    parameter int OQ_DEPTH = 32
+    parameter int FQ_DEPTH   = 128,
+    parameter int OQ_DEPTH   = 32,
+    parameter int CLOSES_MAX = 8
 ) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      fq_push,
+    input logic                      fq_push_close,
+    input logic [               1:0] fq_sd_adv,
+    input logic                      fq_sd_close0,
+    input logic                      fq_sd_close1,
     input logic                      fq_full,
     input logic                      fq_wait,
     input logic [$clog2(FQ_DEPTH):0] fq_used,
@@ -49,6 +54,25 @@ module kkp_sbuf_intake_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fq_used <= FQ_DEPTH)
   else $error("kkp_sbuf_intake: fragment queue pointers apart by more than its depth");
 
+  // Closes held, at most one for each outstanding command
+  int closes_q;
+  int closes_nx;
+
+  always_comb begin
+    closes_nx = closes_q + int'(fq_push && fq_push_close);
+    if (fq_sd_adv != 2'd0 && fq_sd_close0) closes_nx--;
+    if (fq_sd_adv == 2'd2 && fq_sd_close1) closes_nx--;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) closes_q <= 0;
+    else closes_q <= closes_nx;
+  end
+
+  a_fq_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) closes_q <= CLOSES_MAX)
+  else $error("kkp_sbuf_intake: more closes held than outstanding commands");
+
   // The control unit's descriptor queue needs every descriptor taken soon
   a_fq_room :
   assert property (@(posedge clk) disable iff (!rst_n) !fq_wait)
@@ -82,6 +106,10 @@ bind kkp_sbuf_intake kkp_sbuf_intake_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .fq_push      (fq_push),
+    .fq_push_close(fq_ent[FQ_W-1]),
+    .fq_sd_adv    (fq_sd_adv),
+    .fq_sd_close0 (fq_sd_ent0[FQ_W-1]),
+    .fq_sd_close1 (fq_sd_ent1[FQ_W-1]),
     .fq_full      (fq_full),
     .fq_wait      (hd_vld && fq_full && (need_fq || close_first)),
     .fq_used      (fq_used),

@@ -473,7 +473,11 @@ descriptor of a timeout is offered at the rising ``clk`` edge that comes
 gate first sampled high at edge ``TIMEOUT`` after that first low edge (or after
 dispatch) takes its fragment, and no timeout fires. A gate first sampled high at
 the next edge still takes its fragment, and the timeout aborts the sectors after
-it. The timeout is counted in ``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
+it. The timeout takes effect at edge ``TIMEOUT`` after the first low edge (or
+after dispatch) when no gate is sampled high there. It aborts the reads and
+writes whose second command word was taken at that edge or earlier, and a read or
+write taken at a later edge runs normally. The timeout is counted in
+``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
 
 An abort fails every sector that has not yet been started, of the active command
 and of every read and write queued at that moment, in command order. A sector has

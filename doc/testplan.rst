@@ -698,7 +698,11 @@ cycles apart and fail unless the command queue was filled to its depth.
 sbuf_burst_large and sbuf_burst_small send 72 one-group fragments five cycles
 apart with the read path's descriptor timing, then short commands with aborts,
 and fail unless 50 (large) or 63 (small) fragments and more than 16 release
-entries were held at once.
+entries were held at once. sbuf_close_large and sbuf_close_small send eight
+commands back to back, each ending in a split sector whose close follows its
+first fragment by one cycle, with the next gate five cycles later, then random
+commands with closes and aborts. They fail unless 57 (large) or 71 (small)
+fragments and closes, eight of them closes, were held at once.
 
 Zone-table writes at the control unit
 =====================================

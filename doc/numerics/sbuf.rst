@@ -367,7 +367,7 @@ The sector buffer keeps three queues, listed in the following table.
 ============= ======= =================================================================
 Queue         Entries Content
 ============= ======= =================================================================
-Fragment      64      Fragments and closes, in descriptor order
+Fragment      128     Fragments and closes, in descriptor order
 Sync outcome  32      Outcomes from ``sm_*`` not yet taken by the LLR capture
 Release       32      Sectors in command order, slotted or slotless
 ============= ======= =================================================================
@@ -388,15 +388,26 @@ so the release queue holds every slotted sector plus at least 28 runs. When it i
 full, descriptors that need a release entry wait in the descriptor queue.
 
 The depths cover every sequence that the Kokopu-RDC Interface Specification
-(section "Dispatch and fragments") allows, in which read gates can rise five
-cycles apart and a fragment cut in its preamble is a single packed group. The
-bounds are listed in the following table. A fragment's descriptor is taken in
-the cycle in which its gate reaches the read path on ``ctl_rd_gate``. The
-fragment's last LLR group follows ``DLY + 18 + F + LAT`` cycles later for a
-single group, where ``DLY`` is the front end's delay line, ``F`` the
+(sections "Dispatch and fragments" and "Abort and timeout") allows, in which
+read gates can rise five cycles apart and a fragment cut in its preamble is a
+single packed group. The bounds are listed in the following table. A
+fragment's descriptor is taken in the cycle in which its gate reaches the read
+path on ``ctl_rd_gate``. The fragment's last LLR group follows ``S = DLY + 18 +
+F + LAT`` cycles later for a single group (244 cycles in the large build and
+311 in the small), where ``DLY`` is the front end's delay line, ``F`` the
 equalizer's FIR stages and ``LAT`` the soft detector's latency, and its entry
-is freed in the cycle after that group. A
-sync outcome is pushed at the earliest two cycles after the fragment's first
+is freed in the cycle after that group.
+
+A close also takes a fragment queue entry, and it is freed one cycle after the
+fragment ahead of it. An abort taken in the cycle before the gate of a split
+sector's first fragment closes that sector with a descriptor one cycle after
+the fragment's own, and the next command's first gate can still rise five
+cycles after that fragment's gate. Every close that is held belongs to another
+outstanding command, so at most eight are held, and the newest of them follows
+the newest fragment. The fragment queue therefore holds at most
+``1 + floor(S/5)`` fragments beside eight closes.
+
+A sync outcome is pushed at the earliest two cycles after the fragment's first
 packed group and taken one cycle after its last LLR group. A release entry is
 needed per slotted sector and per run, and runs are broken only by a slotted
 sector, a command boundary, a change from the overrun or illegal flags to the
@@ -404,16 +415,18 @@ aborted flag within a command, the entry being released and the 511-sector
 limit. At most eight commands are outstanding, so at most ``2*SLOTS + 18``
 entries are needed.
 
-============= =============== =============== =========================
+============= =============== =============== ======================================
 Queue         Large build     Small build     Limit
-============= =============== =============== =========================
-Fragment      50              63              Gates five cycles apart
+============= =============== =============== ======================================
+Fragment      57              71              Gates five cycles apart, and one close
+                                              per outstanding command
 Sync outcome  26              30              Groups five cycles apart
 Release       26              22              Eight outstanding commands
-============= =============== =============== =========================
+============= =============== =============== ======================================
 
 No descriptor waits for the fragment queue under these rules, and the checker
-asserts it, because the control unit's descriptor queue holds only four.
+asserts it, because the control unit's descriptor queue holds only four. The
+checker also asserts that no more than eight closes are held.
 
 Slot life
 ---------
@@ -1403,10 +1416,10 @@ The bound checkers assert the following:
   unless a decoder pass of it is in its write-out, which runs to ``dj_done``,
 * a final sector at the head of the release queue has its status word taken
   within 520 cycles when ``m_rdata_tready`` and ``sb_stat_rdy`` stay high,
-* no queue overflows, no descriptor waits for the fragment queue, every
-  ``pk_sof`` and ``sd_sof`` finds its fragment, a fragment's sync outcome
-  arrives before the next fragment's LLRs, and a column spill never meets a
-  group of another column,
+* no queue overflows, no descriptor waits for the fragment queue, at most
+  eight closes are held in it, every ``pk_sof`` and ``sd_sof`` finds its
+  fragment, a fragment's sync outcome arrives before the next fragment's LLRs,
+  and a column spill never meets a group of another column,
 * an iterative pass never runs for more than three cycles on a final slot, and
   no slot is released while a pass runs on it,
 * the store is never read by a load during a sweep, a combined load always

@@ -376,8 +376,11 @@ module tb_kkp_ctrl;
   endfunction
 
   // Abort: every sector not yet started, of the active and queued commands
-  function automatic void model_abort(bit by_timeout);
+  // Only the commands before index upto are aborted, when it is given
+  function automatic void model_abort(bit by_timeout, int upto = -1);
     int target;
+    int last;
+    last = (upto < 0) ? cmds.size() : upto;
     if (by_timeout) timeout_count++;
     if (active < 0) model_dispatch();
     while (active >= 0) begin
@@ -398,7 +401,7 @@ module tb_kkp_ctrl;
       end
       cmds[active].done = 1;
       active = -1;
-      if (next_dispatch < cmds.size()) model_dispatch();
+      if (next_dispatch < last) model_dispatch();
     end
   endfunction
 
@@ -995,6 +998,7 @@ module tb_kkp_ctrl;
       "cmd":           test_cmd();
       "illegal":       test_illegal();
       "abort":         test_abort();
+      "timeout_edge":  test_timeout_edge();
       "limit":         test_limit();
       "zone":          test_zone();
       "avg":           test_avg();

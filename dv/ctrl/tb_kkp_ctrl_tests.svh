@@ -500,6 +500,85 @@ task automatic test_illegal();
 endtask
 
 // -----------------------------------------------------------------------------
+// Commands taken at the edge at which a timeout takes effect, and one later
+// -----------------------------------------------------------------------------
+localparam int EDGE_TIMEOUT = 300;
+// A read of three sectors, the last one split, whose split gate comes one
+// edge late, so that the timeout fires in the cycle before it and the gate
+// still takes its fragment. The next read's second word is taken at the edge
+// at which the timeout fires, or one edge later.
+task automatic timeout_edge_round(int later, longint lba);
+  int gap_keep_min;
+  int gap_keep_max;
+  int fire_at;
+  int taken_at;
+  int queued;
+  send_rw(0, 1, 3, 1, 2, 1000, lba);
+  wait_words_taken();
+  word_q.push_back(rw_word(0, 2, 1, 0, 0, 0, 0, 0));
+  wait_words_taken();
+  gate_fragment(0, 1);
+  gap_keep_min = gap_min;
+  gap_keep_max = gap_max;
+  gap_min = EDGE_TIMEOUT;
+  gap_max = EDGE_TIMEOUT;
+  fire_at = -1;
+  taken_at = -1;
+  queued = 0;
+  fork
+    begin
+      gate_fragment(0, 1);
+      gap_min = gap_keep_min;
+      gap_max = gap_keep_max;
+      gate_fragment(0, 1);
+    end
+    begin
+      repeat (EDGE_TIMEOUT + 1 + later) @(posedge clk);
+      #1;
+      word_q.push_back({16'd0, lba[47:0] + 48'h100});
+      do @(posedge clk); while (!(s_cmd_tvalid && s_cmd_tready));
+      #1;
+      taken_at = cycle;
+    end
+    begin
+      // the edge TIMEOUT after the fall, with the commands taken up to it
+      repeat (EDGE_TIMEOUT + 3) @(posedge clk);
+      #1;
+      fire_at = cycle;
+      queued  = cmds.size();
+      check_eq("timeout edge after the fall", fire_at - 1 - last_fall, EDGE_TIMEOUT);
+      check_eq("timeout fired", u_dut.u_cmd.ev_timeout, 1);
+      // after the late gate's checks and before the close is offered
+      @(posedge clk);
+      #2;
+      model_abort(1, queued);
+    end
+  join
+  check_eq("next read taken after the timeout edge", taken_at - fire_at, later);
+  run_all_fragments();
+  wait_quiet();
+endtask
+
+task automatic test_timeout_edge();
+  setup_zones();
+  reg_write(KKP_R_IRQ_EN, 32'h1F);
+  reg_write(KKP_R_TIMEOUT, 32'(EDGE_TIMEOUT));
+
+  // Taken at the edge of the timeout: aborted with the active read
+  timeout_edge_round(0, 48'h10_0000);
+  reg_expect(KKP_R_IRQ_STAT, 32'h1C, "IRQ_STAT after a timeout with a read queued");
+  reg_write(KKP_R_IRQ_STAT, 32'h1F);
+
+  // Taken one edge later: runs normally
+  timeout_edge_round(1, 48'h20_0000);
+  reg_expect(KKP_R_IRQ_STAT, 32'h1C, "IRQ_STAT after a timeout with a read taken later");
+  reg_write(KKP_R_IRQ_STAT, 32'h1F);
+
+  reg_write(KKP_R_TIMEOUT, 32'd0);
+  check_error_counters();
+endtask
+
+// -----------------------------------------------------------------------------
 // Firmware abort and next-fragment timeout
 // -----------------------------------------------------------------------------
 task automatic test_abort();

@@ -2,8 +2,8 @@
 # tests.mk : control unit tests
 # =============================================================================
 
-CTRL_TESTS := apb reset cmd illegal abort limit zone avg regs gates zone_time zone_rst \
-              zone_race zone_rst_read
+CTRL_TESTS := apb reset cmd illegal abort timeout_edge limit zone avg regs gates zone_time \
+              zone_rst zone_race zone_rst_read
 
 # Every test links the C register header, which the register test checks
 

@@ -564,7 +564,10 @@ register table after power-up and after a clk reset in a read fragment, and
 checks the register header's reset values against the same table.
 ``ctrl_gates`` runs the same meetings of stray gates at the unit's ports and
 then brings ``ERR_GATE`` [15:0] to 0xFFFE, where two more pairs must leave it
-at 0xFFFF.
+at 0xFFFF. ``ctrl_timeout_edge`` lets the next-fragment timeout fire in the
+cycle before a split sector's gate, which still takes its fragment, and takes
+the next read's second word at the edge of the timeout, where it is aborted
+with the active read, or one edge later, where it runs normally.
 
 The tb_zone_take tests hold both formatter rules of the interface specification
 (section "Dispatch and fragments") while the zone step changes. Every read

@@ -564,7 +564,10 @@ register table after power-up and after a clk reset in a read fragment, and
 checks the register header's reset values against the same table.
 ``ctrl_gates`` runs the same meetings of stray gates at the unit's ports and
 then brings ``ERR_GATE`` [15:0] to 0xFFFE, where two more pairs must leave it
-at 0xFFFF.
+at 0xFFFF. ``ctrl_timeout_edge`` lets the next-fragment timeout fire in the
+cycle before a split sector's gate, which still takes its fragment, and takes
+the next read's second word at the edge of the timeout, where it is aborted
+with the active read, or one edge later, where it runs normally.
 
 The tb_zone_take tests hold both formatter rules of the interface specification
 (section "Dispatch and fragments") while the zone step changes. Every read
@@ -698,7 +701,11 @@ cycles apart and fail unless the command queue was filled to its depth.
 sbuf_burst_large and sbuf_burst_small send 72 one-group fragments five cycles
 apart with the read path's descriptor timing, then short commands with aborts,
 and fail unless 50 (large) or 63 (small) fragments and more than 16 release
-entries were held at once.
+entries were held at once. sbuf_close_large and sbuf_close_small send eight
+commands back to back, each ending in a split sector whose close follows its
+first fragment by one cycle, with the next gate five cycles later, then random
+commands with closes and aborts. They fail unless 57 (large) or 71 (small)
+fragments and closes, eight of them closes, were held at once.
 
 sdet_handover_l8 and sdet_handover_l4 follow long fragments at the minimum gap,
 either at once or after seven single groups, with fragments whose table, R and

@@ -62,10 +62,17 @@ counts as a rise that no command expects.
 
 An APB access made while the ``clk`` side is in reset completes with ``pslverr``
 high, ``prdata`` zero and no effect. The ``clk`` side is ready again at most three
-``clk`` cycles plus six ``pclk`` cycles after ``rst_n`` is released, and an
-access that starts before then also completes with ``pslverr`` and no effect.
+``clk`` cycles plus six ``pclk`` cycles after ``rst_n`` is released. An access
+that starts before the ``clk`` side is ready completes in the same way, so an
+access that starts within that bound may complete either way, and an access that
+starts after it completes normally.
+
 An access whose ``pready`` has not risen when ``rst_n`` falls completes with
-``pslverr`` high and ``prdata`` zero, and whatever it did is undone by the reset.
+``pslverr`` high and ``prdata`` zero. The reset removes its effect on the
+registers, and a ``ZONE_CMD`` write cut in this way leaves its entry whole, with
+either its old or its new contents, and not valid like every other entry. What
+the access caused at another port before the reset stays. An abort, for
+example, may already have sent status words or data beats.
 
 ``s_cmd_tready`` rises within four ``clk`` cycles after ``rst_n`` is released. A
 command word offered from the first cycle waits for it and is not lost.
@@ -466,7 +473,11 @@ descriptor of a timeout is offered at the rising ``clk`` edge that comes
 gate first sampled high at edge ``TIMEOUT`` after that first low edge (or after
 dispatch) takes its fragment, and no timeout fires. A gate first sampled high at
 the next edge still takes its fragment, and the timeout aborts the sectors after
-it. The timeout is counted in ``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
+it. The timeout takes effect at edge ``TIMEOUT`` after the first low edge (or
+after dispatch) when no gate is sampled high there. It aborts the reads and
+writes whose second command word was taken at that edge or earlier, and a read or
+write taken at a later edge runs normally. The timeout is counted in
+``ERR_ABORT`` and sets ``IRQ_STAT.TIMEOUT``.
 
 An abort fails every sector that has not yet been started, of the active command
 and of every read and write queued at that moment, in command order. A sector has

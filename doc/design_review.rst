@@ -366,3 +366,49 @@ ZR-6   low      The 32-cycle rule for a new step keeps no stated   The rule is k
 ZR-7   low      The ZONE_CMD completion time is "a few cycles",    Exact clk-side times given: 4 cycles for a read     ctrl_zone_time
                 which no test can check.                           back, 28 for a write, 2 for other registers.
 ====== ======== ================================================== =================================================== =====================================
+
+Review of short fragments
+=========================
+
+Keeping the state of every fragment in flight, so that a read may follow a
+read gate cut in its preamble at any spacing the formatter rules allow, changes
+the timing-recovery, soft-detector, equalizer and sector-buffer chapters, and
+the change to the APB bridge at a reset of ``clk`` changes the interface
+specification. Both were reviewed in the same way, by a reviewer who had the
+requirements and the changed chapters. The findings are listed in the following
+table.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+SF-1   high     Large build at ratio 0.5 with SKEW 255: a read     A nominal position that would fall past the first   itr_cut_skew_large,
+                gate cut to one cycle gives a fragment of one      block is placed on the later reader's first sample, itr_cut_skew_model_large
+                block with nominal loads, whose first baud lies    so every fragment yields a baud. Checkers require a
+                past that block, so no bd_sof comes, the loops     bd_sof before every bd_eof.
+                stay held and the equalizer and sector buffer lose
+                their place.
+SF-2   medium   Closes of split sectors by abort or timeout hold   The fragment queue holds 128 entries in both        sbuf_close_large, sbuf_close_small,
+                fragment-queue entries beside one-cycle fragments  builds, an assertion holds the closes at eight, and ctrl_timeout_edge
+                five cycles apart, so the small build needs 71     the interface gives the edge at which a timeout
+                entries against 64.                                takes effect.
+SF-3   medium   Windows of two fragments with different tables     None needed. Each field group is replaced at the    sdet_handover_l8, sdet_handover_l4
+                start 32 cycles apart on one engine, and the       stage that reads it, and R and the prior travel
+                earlier window's last LLRs seem to use the later   with each step to the LLR stage. The chapter says
+                set.                                               so, and the checker follows every stage.
+SF-4   medium   A ZONE_CMD write or an abort completes on the clk  The interface specification says that the reset     tb_apb_cut_large, tb_apb_cut_small
+                side and rst_n falls before pready, but the text   removes the effect on the registers, that a cut
+                says that whatever the access did is undone.       ZONE_CMD write leaves its entry whole and not
+                                                                   valid, and that effects at other ports stay.
+SF-5   low      An access in the first pclk cycle after rst_n is   The interface specification says that an access     tb_rst_clk_large, tb_rst_clk_small
+                released has no stated outcome, because only an    that starts within the bound may complete either
+                upper bound is given.                              way.
+SF-6   low      Two estimated fragments at the minimum finish      None needed. The estimate reads a second copy taken itr_flags_late_large,
+                spacing: the copied window flags seem to be read   with the vectors, and the chapter describes both    itr_flags_late_small
+                after the next fragment's copy replaces them.      copies.
+SF-7   low      The text has window w+32 reuse the bauds-after     The chapter names w+16 and gives the margin of 28   sdet_short_l8, sdet_short_l4
+                store of window w, where the store is shared by w  cycles, which the testbench measures.
+                and w+16.
+SF-8   low      The reset state of the load queue, its result      The chapter states that the queue, the count and    itr_reset_queue_large,
+                slots and the estimator copies is not stated.      the estimator are empty after a reset, and checkers itr_reset_queue_small
+                                                                   assert it.
+====== ======== ================================================== =================================================== =====================================

@@ -466,17 +466,6 @@ without failing.
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
   keeps within both, and the feed's checkers report a violation.
-- **Read after a gate cut in the preamble.** When a read gate falls 64 bits
-  into its preamble and the next read, at another step, is taken four cycles
-  before its gate and 32 (small build) or 47 (large build) cycles after the
-  fall, both within the formatter rules, the next fragment starts while the
-  estimator still holds the cut fragment's step for its loads. Its windows and
-  basis increment start on that step, every stream from the front end on
-  differs from the model, and the large build fails the second sector with 293
-  unsatisfied checks (`tb_rgate_drop_pre_large`, `tb_rgate_drop_pre_small`,
-  review finding ZR-5). With one step for both reads the streams still differ
-  and the soft detector's fragment-spacing checker fires, though the sector is
-  returned, so the held step is not the only cause. The cause is not found.
 - **Write formatter rules.** A sector's first write-data beat must be taken no
   later than 17 cycles after its write gate. After an abort of a write the next
   write gate may rise only after the last aborted status has left (Kokopu-RDC

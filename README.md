@@ -121,7 +121,12 @@ without keep or avg behaves as in release 1.1 at every port, apart from a zero
 `m_stat_tuser`. A `ZONE_CMD` write completes 24 `clk` cycles later than in
 release 1.1, because the ratio of the entry's step is formed there and kept with
 the entry, and the first NRZ word of a write fragment comes in the third cycle
-of its gate whichever cycle its descriptor arrives in. Inside the block the decoder's load data now arrives three
+of its gate whichever cycle its descriptor arrives in. After a reset of `clk`
+alone the `clk` side is ready for APB accesses within three `clk` plus six
+`pclk` cycles, and release 1.1 gave eight `clk` plus three `pclk`. A read may
+follow a read gate cut in its preamble at every spacing that the formatter
+rules allow, because timing recovery, the equalizer, the soft detector and the
+sector buffer keep the state of each fragment in flight. Inside the block the decoder's load data now arrives three
 cycles after the grant in place of two, which lengthens each decoder pass by one
 cycle and a pass with an extrinsic write-out by two, so a sector of three global
 iterations at 2.5 Gb/s now ends its third pass 130 cycles before its deadline

@@ -948,6 +948,7 @@ module tb_kkp_top #(
       case (kind)
         ACT_APB_WRITE: begin
           if (a[11:0] == KKP_R_CTRL && b[3]) avg_clear_wait();
+          cut_reg_wait();
           reg_write(a[11:0], b[31:0]);
           if (a[11:0] == KKP_R_CTRL && b[3]) avg_clear_after();
           if (a[11:0] == KKP_R_ZONE_CMD && !b[8] && !zone_unchecked) zone_check(b[5:0]);

@@ -85,6 +85,8 @@
   int     cut_offset   [$];
   bit     cut_next     [$];
   longint cut_lba      [$];
+  int     cut_zone     [$];
+  int     cut_skew     [$];  // SKEW in force, signed
   bit     cut_drain    [$];  // waits until every earlier status was taken
   int     cut_base     [$];  // read sectors planned before the command
   bit     cut_hold_on  [$];  // holds m_rdata and m_stat from its first word
@@ -113,6 +115,9 @@
   bit      cut_gen_over;
   bit      cut_gen_hold_on;
   bit      cut_gen_hold_off;
+  int      cut_gen_skew;
+  int      cut_queued;
+  bit      cut_queued_second;
 
   // Timing at the ports and in the model
   longint cut_accept    [$];  // edge that took the command's last word
@@ -155,6 +160,16 @@
   int     cut_short_best;
   int     cut_after_run;
   int     cut_multi_frags;
+  int     cut_block_seen [string];  // one-block fragments by SKEW and ratio
+  int     cut_skew_block;
+  int     need_skew_block;
+
+  // One-block fragments that a test needs at SKEW 255 and ratio 0.5, where
+  // reader 0's first baud lies furthest into the block
+  localparam int CUT_SKEW_TOP  = 255;
+  localparam real CUT_RATIO_LOW = 0.5;
+
+  initial if (!$value$plusargs("need_skew_block=%d", need_skew_block)) need_skew_block = 0;
 
   function automatic void cut_episode_open();
     cut_active = 1'b0;
@@ -175,6 +190,8 @@
     cut_hold_off.delete();
     cut_frag_cmd.delete();
     cut_role.delete();
+    cut_zone.delete();
+    cut_skew.delete();
     cut_role_lba.delete();
     cut_port_cache.delete();
     cut_model_cache.delete();
@@ -198,6 +215,9 @@
     cut_gen_over       = 1'b0;
     cut_gen_hold_on    = 1'b0;
     cut_gen_hold_off   = 1'b0;
+    cut_gen_skew       = 0;
+    cut_queued         = 0;
+    cut_queued_second  = 1'b0;
     cut_rnd            = new(tb_seed * 11 + 5);
     cut_drv_cmd        = 0;
     cut_drv_second     = 1'b0;
@@ -209,12 +229,21 @@
   // ==========================================================================
   // Plain lines of a case
   // ==========================================================================
-  // Zone ratios and the gate lead are kept for the expansion. A cut case
-  // places every command itself, so it may hold no other command.
+  // Zone ratios, the gate lead and SKEW are kept for the expansion. A cut
+  // case places every command itself, so it may hold no other command.
   function automatic void cut_note(input string line);
-    int  zone;
-    real value;
+    int        zone;
+    real       value;
+    bit [31:0] address;
+    bit [31:0] data;
+    string     text;
     if ($sscanf(line, "zone %d ratio=%f", zone, value) == 2) cut_ratio[zone] = value;
+    if ($sscanf(line, "reg 0x%h=%s", address, text) == 2 && address == KKP_R_SKEW) begin
+      if (text.len() > 2 && (text.substr(0, 1) == "0x" || text.substr(0, 1) == "0X"))
+        data = text.substr(2, text.len() - 1).atohex();
+      else data = text.atoi();
+      cut_gen_skew = $signed(data[8:0]);
+    end
     if (line.len() > 8 && line.substr(0, 7) == "channel ")
       for (int i = 0; i + 6 < line.len(); i++)
         if (line.substr(i, i + 5) == " lead=")
@@ -230,7 +259,7 @@
   function automatic void cut_plan(input int after, input int take, input int frags,
                                    input int group, input bit other, input bit cut,
                                    input real drop, input int bit_before, input int offset,
-                                   input bit next, input longint lba);
+                                   input bit next, input longint lba, input int zone);
     for (int k = 0; k < frags; k++) cut_frag_cmd.push_back(cut_after.size());
     cut_after.push_back(after);
     cut_take.push_back(take);
@@ -243,6 +272,8 @@
     cut_offset.push_back(offset);
     cut_next.push_back(next);
     cut_lba.push_back(lba);
+    cut_zone.push_back(zone);
+    cut_skew.push_back(cut_gen_skew);
     cut_drain.push_back(cut_gen_drain);
     cut_base.push_back(cut_role.size());
     cut_hold_on.push_back(cut_gen_hold_on);
@@ -311,7 +342,8 @@
     cut_model_lines.push_back($sformatf("read zone=%0d count=%0d stop=%0d lba=%0d take=%0d",
                                         zone, count, count, lba, model_take));
     cut_plan(after, take, count, group, cut_other_step(zone), count == 1 && drops.size() == 1,
-             drops.size() != 0 ? drops[drops.size()-1] : 0.0, bit_before, offset, next, lba);
+             drops.size() != 0 ? drops[drops.size()-1] : 0.0, bit_before, offset, next, lba,
+             zone);
     for (int k = 0; k < count; k++) begin
       role = cut_gen_over ? CUT_OVER : k < drops.size() ? CUT_CUT : CUT_NEXT;
       cut_role.push_back(role);
@@ -380,14 +412,16 @@
     end
   endfunction
 
-  // Reads of one zone cut in their preambles, or with gates high for exactly
-  // one cycle (short), each gate four cycles after the last fell. A run that
-  // leaves a slot free is followed by a read four cycles after its last
-  // fall. A longer run is held at the outputs and the read follows it
+  // Reads of one zone cut in their preambles (at preamble bit at_bit, or at
+  // a drawn bit when it is negative), or with gates high for exactly one
+  // cycle (short), each gate four cycles after the last fell. A run that
+  // leaves a slot free is followed by a read of next_zone at the least gap
+  // the rules allow, four cycles after its last fall at the same step and 32
+  // at another. A longer run is held at the outputs and the read follows it
   // after every status was taken. A one-cycle gate falls one cycle's advance
   // of the track after it rose, which the nominal disk speed keeps exact.
   function automatic void cut_run(input int reads, input bit short, input int zone,
-                                  input longint lba);
+                                  input int next_zone, input int at_bit, input longint lba);
     real drops[$];
     int  after;
     int  take;
@@ -407,6 +441,7 @@
         take  = short ? CUT_TAKE_MIN : cut_between(CUT_TAKE_MIN, CUT_GAP_MIN + CUT_SLACK_CUT);
       end
       if (short) drops = '{real'(LANES) * cut_ratio[zone] - cut_lead};
+      else if (at_bit >= 0) drops = '{real'(at_bit)};
       else drops = '{real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST))};
       cut_gen_over     = held && k >= SLOTS;
       cut_gen_hold_on  = held && k == 0;
@@ -417,13 +452,14 @@
     drops.delete();
     if (held) begin
       cut_gen_drain = 1'b1;
-      cut_spacing(zone, after, take);
+      cut_spacing(next_zone, after, take);
     end else begin
-      after = CUT_GAP_MIN;
+      after = cut_other_step(next_zone) ? CUT_GAP_STEP : CUT_GAP_MIN;
       take  = CUT_TAKE_MIN;
-      if (reads >= CUT_RUN_MIN) cut_need_after_run++;
+      if (reads >= CUT_RUN_MIN && after == CUT_GAP_MIN) cut_need_after_run++;
     end
-    cut_read(zone, 1, drops, after, take, group, 1'b1, -1, offset, lba + reads, CUT_SLACK_SEEN);
+    cut_read(next_zone, 1, drops, after, take, group, 1'b1, -1, offset, lba + reads,
+             CUT_SLACK_SEEN);
   endfunction
 
   // One read of several sectors, each cut in its preamble, then a read at
@@ -455,6 +491,8 @@
     string  key;
     int     zone;
     int     other_zone;
+    int     next_zone;
+    int     at_bit;
     int     count;
     longint lba;
     key = $sformatf("%s:%0d", path, number);
@@ -476,20 +514,27 @@
                         path, number, cut_plain));
     zone       = cut_field(line, "zone", -1);
     other_zone = cut_field(line, "other", -1);
+    next_zone  = cut_field(line, "next", zone);
+    at_bit     = cut_field(line, "bit", -1);
     lba        = cut_field(line, "lba", -1);
-    if (zone < 0 || lba < 0 || !cut_ratio.exists(zone) ||
+    if (zone < 0 || lba < 0 || !cut_ratio.exists(zone) || !cut_ratio.exists(next_zone) ||
         (other_zone >= 0 && !cut_ratio.exists(other_zone))) begin
       tb_fail($sformatf("%s:%0d: '%s' needs zone, lba and loaded zones", path, number, line));
+      return;
+    end
+    if (at_bit >= 0 && (at_bit < CUT_BIT_FIRST || at_bit > CUT_BIT_LAST)) begin
+      tb_fail($sformatf("%s:%0d: a cut falls at preamble bit %0d to %0d", path, number,
+                        CUT_BIT_FIRST, CUT_BIT_LAST));
       return;
     end
     if ((count = cut_field(line, "pairs", 0)) > 0 && other_zone >= 0) begin
       cut_pairs(count, zone, other_zone, lba);
       cut_group_size[CUT_PAIRS] += count;
     end else if ((count = cut_field(line, "run", 0)) > 0) begin
-      cut_run(count, 1'b0, zone, lba);
+      cut_run(count, 1'b0, zone, next_zone, at_bit, lba);
       if (count > cut_group_size[CUT_RUN]) cut_group_size[CUT_RUN] = count;
     end else if ((count = cut_field(line, "short", 0)) > 0) begin
-      cut_run(count, 1'b1, zone, lba);
+      cut_run(count, 1'b1, zone, next_zone, -1, lba);
       if (count > cut_group_size[CUT_SHORT]) cut_group_size[CUT_SHORT] = count;
     end else if ((count = cut_field(line, "sectors", 0)) > 1 && other_zone >= 0) begin
       cut_sectors(count, zone, other_zone, lba);
@@ -541,7 +586,19 @@
   function automatic void cut_queue(input bit [63:0] word);
     cmd_q.push_back({32'd0, word});
     cmd_pushed++;
+    if (cut_queued_second || cmd_words(word) != 2) cut_queued++;
+    cut_queued_second = !cut_queued_second && cmd_words(word) == 2;
   endfunction
+
+  // A register write of a cut case waits until every read queued before it
+  // has reported, so that SKEW changes only between fragments
+  task automatic cut_reg_wait();
+    int reads;
+    if (!cut_active) return;
+    reads = cut_queued < cut_base.size() ? cut_base[cut_queued] : cut_role.size();
+    activity = $sformatf("a register write waits for the status of read sector %0d", reads - 1);
+    while (cut_drv_cmd < cut_queued || cut_reads_seen < reads) @(posedge clk);
+  endtask
 
   function automatic bit cut_hold(input bit [63:0] word);
     longint fall;
@@ -638,6 +695,12 @@
       tb_fail($sformatf("LBA %0d: gate first sampled low at %0d, predicted at %0d", cut_lba[index],
                         cycle, cut_fall_due[index]));
     if (cut_group[index] == CUT_SECTORS && !cut_next[index]) cut_multi_frags += cut_frags[index];
+    if (cut_group[index] == CUT_SHORT && !cut_next[index] && high == 1) begin
+      cut_block_seen[$sformatf("SKEW %0d at ratio %0.4f", cut_skew[index],
+                               cut_ratio[cut_zone[index]])]++;
+      if (cut_skew[index] == CUT_SKEW_TOP && cut_ratio[cut_zone[index]] == CUT_RATIO_LOW)
+        cut_skew_block++;
+    end
     if (cut_group[index] == CUT_SHORT && !cut_next[index]) begin
       if (high == 1 && index > 0 && cut_group[index-1] == CUT_SHORT && !cut_next[index-1] &&
           cut_rise[index] - cut_fall_seen[index-1] == CUT_GAP_MIN)
@@ -781,7 +844,10 @@
   function automatic int cut_cases_missed();
     string names [CUT_CORNERS];
     int    missed;
-    if (!cut_active) return 0;
+    if (!cut_active) begin
+      if (need_skew_block != 0) tb_fail("one-block fragments needed, and no cut case ran");
+      return need_skew_block != 0;
+    end
     names[CUT_C_FIRST]     = "cut at preamble bit 8";
     names[CUT_C_LAST]      = "cut at preamble bit 127";
     names[CUT_C_SAME_MIN]  = "same step, gate 4 cycles after the fall";
@@ -837,6 +903,17 @@
       if (cut_after_run < cut_need_after_run) begin
         tb_fail($sformatf("%0d reads 4 cycles after a run, the test needs %0d", cut_after_run,
                           cut_need_after_run));
+        missed++;
+      end
+    end
+    foreach (cut_block_seen[key])
+      $display("[tb] case reached: %0d one-block fragments at %s", cut_block_seen[key], key);
+    if (need_skew_block != 0) begin
+      $display("[tb] case reached: %0d one-block fragments at SKEW %0d and ratio %0.1f, the test needs %0d",
+               cut_skew_block, CUT_SKEW_TOP, CUT_RATIO_LOW, need_skew_block);
+      if (cut_skew_block < need_skew_block) begin
+        tb_fail($sformatf("%0d one-block fragments at SKEW %0d and ratio %0.1f, the test needs %0d",
+                          cut_skew_block, CUT_SKEW_TOP, CUT_RATIO_LOW, need_skew_block));
         missed++;
       end
     end

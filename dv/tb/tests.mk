@@ -54,6 +54,10 @@ $(eval $(call tb_test,tb_cut_pre_large,large,tb_cut_pre,447))
 $(eval $(call tb_test,tb_cut_pre_small,small,tb_cut_pre,448))
 $(eval $(call tb_test,tb_cut_run_large,large,tb_cut_run,449))
 $(eval $(call tb_test,tb_cut_run_small,small,tb_cut_run,450))
+# One-cycle and bit-8 cuts at both SKEW extremes and ratios 0.5 and 0.75,
+# each run followed by a read at the least gap to the same and to the other
+# zone (large build only, the small build has one reader)
+$(eval $(call tb_test,tb_cut_skew_large,large,tb_cut_skew,453,+need_skew_block=6))
 $(eval $(call tb_test,tb_cut_large_long,large,tb_cut_long,451,+max_cycles=4000000))
 $(eval $(call tb_test,tb_cut_small_long,small,tb_cut_long,452,+max_cycles=6000000))
 tb_cut_large_long_TIMEOUT := 3600

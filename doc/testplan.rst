@@ -630,9 +630,10 @@ A read whose gate falls inside its preamble ends long before the read path has
 finished with it, and the formatter rules of the interface specification
 (section "Dispatch and fragments") let the next read's gate rise four cycles
 after the fall, or 32 cycles after it when the zone step changes. These tests
-place each read to the cycle after such a fall. They run in both builds,
-compare every stream, status word and data beat with the reference model, and
-fail when any checker fires. The tests are listed in the following table.
+place each read to the cycle after such a fall. They run in both builds, except
+tb_cut_skew, which needs the second reader. They compare every stream, status
+word and data beat with the reference model, and fail when any checker fires.
+The tests are listed in the following table.
 
 ========================= ====================================================== ====================================
 Test                      Stimulus                                               Checks beyond the model
@@ -651,6 +652,14 @@ tb_cut_run                Three reads cut in their preambles and three reads    
 tb_cut (``_long``)        128 pairs, at ratios 0.9375 and 0.99 against 0.5,      As tb_cut_pre and tb_cut_run
                           two reads of four cut sectors, and runs of three and
                           six cut reads and of three and eight one-cycle reads
+tb_cut_skew (large)       SKEW at 255, then at -256, with reader 1 on the        As tb_cut_pre and tb_cut_run, and
+                          medium later by the same skew and both readers         fails unless six one-cycle
+                          weighted alike in the equalizer seed. At each skew     fragments were read at SKEW 255
+                          and for zone 6 (ratio 0.5) and zone 8 (ratio 0.75),    and ratio 0.5
+                          three one-cycle reads and a read cut at preamble bit
+                          8, each run followed by a read of the same zone 4
+                          cycles after its fall and of the other zone 32
+                          cycles after it
 ========================= ====================================================== ====================================
 
 A case line that begins with ``cut`` is expanded by the testbench into the
@@ -668,6 +677,13 @@ Line                                   Reads
                                        after the last fell, and a read of zone A
 ``cut short=N zone=A lba=L``           The same with gates high for one cycle, at the nominal disk speed
 ====================================== ===================================================================
+
+A run line may also give ``next=B``, and the read after the run is then of zone
+B, placed 32 cycles after the last fall when its step differs and four cycles
+after it otherwise. ``bit=C`` on a ``run`` line cuts every read of the run at
+preamble bit C. A ``reg`` line of a cut case is written only when every read
+before it has reported its status, so that a write of SKEW falls outside
+fragments (Kokopu-RDC Numerics: Timing Recovery, section "Registers used").
 
 The cut falls at preamble bit c of 8 to 127. The gap g is counted from the
 first edge that samples the last gate low to the first edge that samples the

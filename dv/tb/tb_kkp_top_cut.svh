@@ -166,7 +166,7 @@
 
   // One-block fragments that a test needs at SKEW 255 and ratio 0.5, where
   // reader 0's first baud lies furthest into the block
-  localparam int CUT_SKEW_TOP  = 255;
+  localparam int  CUT_SKEW_TOP  = 255;
   localparam real CUT_RATIO_LOW = 0.5;
 
   initial if (!$value$plusargs("need_skew_block=%d", need_skew_block)) need_skew_block = 0;

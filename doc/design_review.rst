@@ -381,9 +381,9 @@ table.
 ====== ======== ================================================== =================================================== =====================================
 ID     Severity Failing case                                       Fix                                                 Covered by
 ====== ======== ================================================== =================================================== =====================================
-SF-1   high     Large build at ratio 0.5 with SKEW 255: a read     A nominal position that would fall past the first   itr_cut_skew_large,
-                gate cut to one cycle gives a fragment of one      block is placed on the later reader's first sample, itr_cut_skew_model_large
-                block with nominal loads, whose first baud lies    so every fragment yields a baud. Checkers require a
+SF-1   high     Large build at ratio 0.5 with SKEW 255: a read     A nominal position that would fall past the first   tb_cut_skew_large,
+                gate cut to one cycle gives a fragment of one      block is placed on the later reader's first sample, itr_cut_skew_large,
+                block with nominal loads, whose first baud lies    so every fragment yields a baud. Checkers require a itr_cut_skew_model_large
                 past that block, so no bd_sof comes, the loops     bd_sof before every bd_eof.
                 stay held and the equalizer and sector buffer lose
                 their place.

@@ -136,10 +136,11 @@ demodulator and the timing-recovery changes described in the figures below.
 The sign-off runs on the RTL as it stands are CI (`.ci/run`), both block
 syntheses (`synth-large`, `synth-small`), the gate-level test and reset runs of
 both block netlists (`gl-large`, `gl-small`), and the synthesis, layout and
-equivalence of itr, ctrl and wr, the units whose RTL changed after the first
-sign-off of release 1.2 (figures below). sbuf and ldpc were laid out and proved
-on the RTL of release 1.2 and the other units on that of release 1.1 or 1.0,
-and their RTL is unchanged since. The unbounded scheduler proof
+equivalence of itr, eq, sdet (its engine), sbuf and ctrl, the units whose RTL
+changed for reads after a cut preamble and for the APB access cut by a reset
+of `clk` (figures below). wr and ldpc were laid out and proved on the RTL of
+release 1.2 and the other units on that of release 1.1 or 1.0, and their RTL
+is unchanged since. The unbounded scheduler proof
 (`formal-prove`) ran on the scheduler and release of release 1.2, which are
 unchanged. The loop stages of the block netlists (`synth-loops`) and the loss
 run (`make loss`) were not made again. No loop's RTL changed. The misses listed
@@ -246,18 +247,19 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 836,662 | 154 to 253,596 | +77 to +326 ps | `synth-UNIT` |
-| sbuf with the averaging store, ldpc with the scaled extrinsics (in the row above) | 223,566 / 294,468 | 253,596 / 91,587 | +148 / +231 ps | `synth-sbuf`, `synth-ldpc` |
-| itr built by parts, ctrl with the zone ratios and the block's reset values, wr (in the row above) | 181,530 / 25,052 / 38,722 | 25,415 / 5,415 / 7,845 | +77 / +149 / +228 ps | `synth-itr`, `synth-ctrl`, `synth-wr` |
-| Whole block, large build | 2,495,691 | 638,655 | +73 ps | `synth-large` |
-| Whole block, small build | 2,168,293 | 505,976 | +33 ps | `synth-small` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 875,353 | 154 to 256,129 | +71 to +326 ps | `synth-UNIT` |
+| itr built by parts, eq, sdet, sbuf with the averaging store, ctrl (in the row above) | 195,955 / 115,474 / 875,353 / 237,552 / 24,639 | 27,431 / 17,781 / 129,032 / 256,129 / 5,407 | +71 / +134 / +158 / +105 / +148 ps | `synth-itr`, `synth-eq`, `synth-sdet`, `synth-sbuf`, `synth-ctrl` |
+| ldpc with the scaled extrinsics, wr (in the row above) | 294,468 / 38,722 | 91,587 / 7,845 | +231 / +228 ps | `synth-ldpc`, `synth-wr` |
+| Whole block, large build | 2,610,017 | 660,156 | +78 ps | `synth-large` |
+| Whole block, small build | 2,243,478 | 522,209 | +105 ps | `synth-small` |
 
-In both builds the worst path runs inside the acquisition estimator, from its
-window sets into the moments (`u_itr.u_est.u_set.set_a3` to `s1_a6`, 60 cells)
-in the large build and from a weight sum into a product of one of its fits
-(`u_itr.u_est.u_set.fs1_a7` to `g_fit[0].u_fit.pb_f1`, 54 cells) in the small
-one. Neither synthesis gives a warning. The block syntheses took 355 s and
-305 s of synthesis time on four threads.
+In the large build the worst path runs inside the acquisition estimator, from
+its window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t0_a6`, 61
+cells), and in the small build inside the front end's asymmetry correction
+(`g_fe[0].u_fe.u_corr.x2_f4` to `p_f5`, 50 cells). The large build gives no
+warning, and the small build one, on a read past the end of the equalizer's
+31-entry command FIFO that its wrapping read pointer never makes. The block syntheses took 664 s and 300 s of synthesis time on four
+threads.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists of release 1.1, whose loop RTL is unchanged (`synth-loop-top-large`, `synth-loop-top-small`, summarized by

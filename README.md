@@ -284,22 +284,22 @@ Port clock).
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
 | fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 194,298 | 26,368 | 52% | +237 / +27 | +309 / +7 | 0 | 0 | 736 |
+| itr, built by parts (`pnr-itr`) | 208,820 | 28,418 | 52% | +56 / +21 | +326 / +7 | 0 | 0 | 265 |
 | gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
-| eq (`pnr-eq`) | 129,669 | 18,315 | 54% | +205 / +33 | +301 / +8 | 0 | 0 | 348 |
+| eq (`pnr-eq`) | 134,701 | 19,227 | 54% | +223 / +12 | +320 / +8 | 0 | 0 | 165 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
-| sbuf, whole at SLOTS=4, with the averaging store (`pnr-sbuf`) | 396,312 | 278,899 | 53% | +74 / +13 | +207 / +34 | 0 | 0 | 1,523 |
+| sbuf, whole at SLOTS=4, with the averaging store (`pnr-sbuf`) | 406,674 | 281,001 | 53% | +40 / +22 | +203 / +26 | 0 | 0 | 735 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 28,702 | 5,752 | 53% | +102 / +21 | +229 / +11 | 0 | 0 | 106 |
+| ctrl (`pnr-ctrl`) | 28,204 | 5,742 | 53% | +107 / +15 | +228 / +11 | 0 | 0 | 78 |
 | wr (`pnr-wr`) | 42,792 | 8,205 | 52% | +164 / +41 | +269 / +10 | 0 | 0 | 171 |
 | servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 117 |
-| sdet, one of its eight engines (`pnr-sdet-engine`) | 111,785 | 16,018 | 53% | +544 / +42 | +758 / +8 | 0 | 0 | 397 |
+| sdet, one of its eight engines (`pnr-sdet-engine`) | 115,353 | 16,987 | 53% | +545 / +31 | +756 / +7 | 0 | 0 | 150 |
 | ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 106,453 | 30,068 | 53% | +41 / +31 | +198 / +6 | 0 | 0 | 302 |
 
 Every row above is of the RTL as it stands and was laid out with the port
 clock. Every unit above met setup and hold at both corners with every net routed
-and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (99,785
+and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (101,755
 in sbuf, whose layout keeps a hold margin of 50 ps, below). itd, which had grown from
 42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
 after layout.
@@ -317,10 +317,10 @@ goal. The sector buffer is laid out whole at four slots (1,204 macros, of which 
 hold the averaging store and staging region). Its hold paths into the
 iterative detector feed and the load data missed by up to 15 ps in a trial
 layout with the new RAMs, so its layout keeps a hold margin of 50 ps
-(`syn/config.mk`), which brings the hold buffers to 99,785. Under the
+(`syn/config.mk`), which brings the hold buffers to 101,755. Under the
 earlier budget it had no layout that met timing, whole or at two slots, because
 its outputs lost the clock tree's latency of up to 822 ps. With the port clock it
-meets every goal, and with the averaging store it reached GDS in 1,523 s.
+meets every goal, and it reached GDS in 735 s.
 
 The routed netlists were checked against the RTL as it stands by equivalence
 (`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
@@ -331,11 +331,13 @@ are not checked there. itr is synthesized and laid out in parts (its estimator,
 NCO and loop error modules, and its top) and proved part by part, each with the
 other parts as black boxes. The estimator is one part, with its own modules
 (window sums, lead reader, gain, window sets, fits and loads) flattened in it.
-Every part passed (`eq-itr`, 288 s in all), where the flat routed itr had ended
-without an answer twice at 2,400 s. ctrl (`eq-ctrl`, 10 s) and wr (`eq-wr`,
-25 s) were proved on their new layouts. sbuf passed whole, at four slots, with the averaging store (`eq-sbuf`, 362 s). The reduced forms
-of sdet (its engine) and ldpc (the whole decoder at Z=96) passed
-(`eq-sdet-engine`, 64 s, and `eq-ldpc-z96`, 65 s, on the decoder with the scaled extrinsics). Each unit was checked after its own
+Every part passed (`eq-itr`, 318 s in all), where the flat routed itr had ended
+without an answer twice at 2,400 s. eq (`eq-eq`, 126 s) and ctrl (`eq-ctrl`,
+7 s) were proved on their new layouts, and wr (`eq-wr`, 25 s) on its layout of
+release 1.2. sbuf passed whole, at four slots, with the averaging store
+(`eq-sbuf`, 90 s). The reduced forms of sdet (its engine) and ldpc (the whole
+decoder at Z=96) passed (`eq-sdet-engine`, 63 s, and `eq-ldpc-z96`, 65 s, on
+the decoder with the scaled extrinsics). Each unit was checked after its own
 layout, not in one run of `make equiv`.
 
 The synthesized netlist of the whole block passed the short read and write case

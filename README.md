@@ -475,6 +475,16 @@ without failing.
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
   keeps within both, and the feed's checkers report a violation.
+- **Short fragments inside one command at the top level.** No top-level test
+  places a run of many short fragments inside one read command. The model test
+  `model_cut_pre` reads 21 sectors of one command with 20 of them cut, and the
+  unit tests `sbuf_burst_*`, `sbuf_close_*` and `itr_cut_run_*` fill their
+  queues with such runs, but the top-level tests keep runs of cut reads to one
+  sector a command.
+- **Edge of a firmware abort.** The Interface Specification gives the edge at
+  which a timeout takes effect, but not the edge at which a `CTRL.ABORT` write
+  does, so a test cannot predict whether a read whose command word is taken
+  near that write is aborted.
 - **Write formatter rules.** A sector's first write-data beat must be taken no
   later than 17 cycles after its write gate. After an abort of a write the next
   write gate may rise only after the last aborted status has left (Kokopu-RDC

@@ -906,22 +906,14 @@ module tb_kkp_itr #(
     end
   end
 
-  // Open loops, so the streams depend on the samples alone. With need_ref the
-  // asperity must leave the gain and DC to the reference window.
-  task automatic model_case(real ratio, real offset, int lead = 40, int ta_bit = 100,
-                            int ta_len = 40, bit need_ref = 1'b0);
-    int regs[5], zw[8];
-    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
-    src_gap(400);
-    void'(src_frag(20, 900, 1.5, 14.0, -1, 0, 0.0));
-    src_gap(200);
-    void'(src_frag(lead, 900, 1.0, -6.0, ta_bit, ta_len, ta_amp(150.0)));
-    src_gap(200);
-    src_eq_design(pref);
-    ta_thr = ta_threshold();
+  task automatic configure_open(real ratio);
     configure(ratio, 0, 0, 0, 0);
     cfg_loop_gain[27:20] = 8'd0;
     cfg_fe_cfg[7:0] = 8'd40;
+  endtask
+
+  task automatic model_start();
+    int regs[5], zw[8];
     regs[0] = cfg_ta_thr;
     regs[1] = cfg_ta_guard;
     regs[2] = cfg_loop_gain;
@@ -934,6 +926,34 @@ module tb_kkp_itr #(
     mdl_fe_n = 0;
     mdl_bd_n = 0;
     model_on = 1;
+  endtask
+
+  // Streams against the model after a case
+  function automatic bit model_streams_bad(string name, int fe_least);
+    $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
+    $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
+    if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_fe_n < fe_least || mdl_bd_n < 100) begin
+      $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles of %0d and %0d", name,
+             mdl_fe_bad, mdl_bd_bad, mdl_fe_n, mdl_bd_n);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Open loops, so the streams depend on the samples alone. With need_ref the
+  // asperity must leave the gain and DC to the reference window.
+  task automatic model_case(real ratio, real offset, int lead = 40, int ta_bit = 100,
+                            int ta_len = 40, bit need_ref = 1'b0);
+    src_init(seed, READERS, LANES, ratio, offset, noise_sigma(ratio), 0.25);
+    src_gap(400);
+    void'(src_frag(20, 900, 1.5, 14.0, -1, 0, 0.0));
+    src_gap(200);
+    void'(src_frag(lead, 900, 1.0, -6.0, ta_bit, ta_len, ta_amp(150.0)));
+    src_gap(200);
+    src_eq_design(pref);
+    ta_thr = ta_threshold();
+    configure_open(ratio);
+    model_start();
     run(cycles_for_source(0));
     model_on = 0;
     ta_thr = 0;
@@ -973,7 +993,6 @@ module tb_kkp_itr #(
   end
 
   task automatic zone_switch_case(real ratio, real ratio2);
-    int regs[5], zw[8];
     int f;
     int gap;
     src_init(seed, READERS, LANES, ratio, 0.0, 1.0, 0.25);
@@ -985,28 +1004,15 @@ module tb_kkp_itr #(
     void'(src_frag(20, 600, 1.0, 2.0, -1, 0, 0.0));
     src_gap(200);
     src_eq_design(pref);
-    configure(ratio, 0, 0, 0, 0);
-    cfg_loop_gain[27:20] = 8'd0;
-    cfg_fe_cfg[7:0] = 8'd40;
-    regs[0] = cfg_ta_thr;
-    regs[1] = cfg_ta_guard;
-    regs[2] = cfg_loop_gain;
-    regs[3] = cfg_skew;
-    regs[4] = cfg_fe_cfg;
-    for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
-    mdl_init(READERS, LANES, regs, zw);
+    configure_open(ratio);
     zsw_step = 24'($rtoi(4194304.0 / ratio2 + 0.5));
     zsw_armed = 1'b1;
     zsw_cyc = -1;
     eof1_cyc = -1;
     rise2_cyc = -1;
     zsw_seen_eof = 1'b0;
-    mdl_fe_bad = 0;
-    mdl_bd_bad = 0;
-    mdl_fe_n = 0;
-    mdl_bd_n = 0;
     mdl_one_frag = 1;
-    model_on = 1;
+    model_start();
     meas_lo = src_preamble_bit(f) + 128;
     meas_hi = src_last_bit(f) - 30;
     skip_check = 0;
@@ -1089,6 +1095,58 @@ module tb_kkp_itr #(
     end
   end
 
+  task automatic cut_loads_clear();
+    takes.delete();
+    dc_ok_q.delete();
+    dc_q.delete();
+    gain_ok_q.delete();
+    gain_q.delete();
+    cut_estimates = 0;
+    est_checked = 0;
+  endtask
+
+  task automatic cut_clear();
+    cut_loads_clear();
+    cut_fall_cyc = -1;
+    cut_rise_cyc = -1;
+    cut_finishes = 0;
+    frag2_step_bad = 0;
+  endtask
+
+  function automatic int cut_cycles();
+    return $rtoi(src_samples() / LANES) + FE_LAT + 40;
+  endfunction
+
+  // Whole source with the cut monitors on
+  task automatic cut_run_source();
+    cut_on = 1;
+    run(cut_cycles());
+    cut_on = 0;
+    model_on = 0;
+  endtask
+
+  function automatic real rms_now();
+    return $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+  endfunction
+
+  // Lock on the measured fragment
+  function automatic bit lock_bad(string name);
+    if (err_n < 500 || slips != 0 || !(rms_now() < 0.1)) begin
+      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms_now(), slips);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit estimates_bad(string name, int estimates);
+    if (cut_estimates != estimates || est_checked != estimates) begin
+      $error("%0s: %0d estimates, %0d checked against the chapter, expected %0d", name, cut_estimates,
+             est_checked, estimates);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   int cut_cases, cut_abandoned, cut_finished_low;
   bit cut_alone;
   bit cut_model;
@@ -1132,11 +1190,8 @@ module tb_kkp_itr #(
     src_eq_design(pref);
     // against the model the loops stay open, so the streams depend on the
     // samples alone and not on the stand-in equalizer
-    if (cut_model) begin
-      configure(ratio, 0, 0, 0, 0);
-      cfg_loop_gain[27:20] = 8'd0;
-      cfg_fe_cfg[7:0] = 8'd40;
-    end else if (gains_given || ratio2 > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    if (cut_model) configure_open(ratio);
+    else if (gains_given || ratio2 > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
     else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
     step1 = longint'(zone[23:0]);
     frag2_step = longint'($rtoi(4194304.0 / ratio2 + 0.5));
@@ -1145,52 +1200,19 @@ module tb_kkp_itr #(
       zsw_step = 24'(frag2_step);
       zsw_armed = 1'b1;
     end
-    takes.delete();
-    dc_ok_q.delete();
-    dc_q.delete();
-    gain_ok_q.delete();
-    gain_q.delete();
-    cut_fall_cyc = -1;
-    cut_rise_cyc = -1;
-    cut_finishes = 0;
-    cut_estimates = 0;
-    frag2_step_bad = 0;
-    est_checked = 0;
+    cut_clear();
     meas_lo = src_preamble_bit(f2) + 128;
     meas_hi = meas_lo + 512;
     skip_check = 0;
     if (cut_model) begin
-      int regs[5], zw[8];
-      regs[0] = cfg_ta_thr;
-      regs[1] = cfg_ta_guard;
-      regs[2] = cfg_loop_gain;
-      regs[3] = cfg_skew;
-      regs[4] = cfg_fe_cfg;
-      for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
-      mdl_init(READERS, LANES, regs, zw);
-      mdl_fe_bad = 0;
-      mdl_bd_bad = 0;
-      mdl_fe_n = 0;
-      mdl_bd_n = 0;
       mdl_zone_on = 1;
-      model_on = 1;
+      model_start();
     end
-    cut_on = 1;
-    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
-    cut_on = 0;
-    model_on = 0;
+    cut_run_source();
     mdl_zone_on = 0;
     zsw_armed = 1'b0;
-    if (cut_model) begin
-      $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
-      $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
-      if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_fe_n < 100 || mdl_bd_n < 100) begin
-        $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles of %0d and %0d",
-               name, mdl_fe_bad, mdl_bd_bad, mdl_fe_n, mdl_bd_n);
-        failures++;
-      end
-    end
-    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    if (cut_model && model_streams_bad(name, 100)) failures++;
+    rms = rms_now();
     cut_cases++;
     $display("MEASURED %0s_gap_cycles %0d %0d", name, cut_rise_cyc - cut_fall_cyc, gap);
     $display("MEASURED %0s_rms %0.4f 0.04", name, rms);
@@ -1212,10 +1234,7 @@ module tb_kkp_itr #(
       $error("%0s: %0d finish cycles", name, cut_finishes);
       failures++;
     end
-    if (cut_estimates != 1 || est_checked != 1) begin
-      $error("%0s: %0d estimates, %0d checked against the chapter, expected 1", name, cut_estimates, est_checked);
-      failures++;
-    end
+    if (estimates_bad(name, 1)) failures++;
     if (takes.size() != 2 || dc_ok_q.size() != 2 || gain_ok_q.size() != 2) begin
       $error("%0s: %0d fragments taken, %0d DC and %0d gain loads", name, takes.size(), dc_ok_q.size(),
              gain_ok_q.size());
@@ -1253,10 +1272,7 @@ module tb_kkp_itr #(
     // locked on its own preamble; the acquisition target applies to the
     // errors of all cases together, because a single 24 dB realization of the
     // small build can reach 9% rms with no cut fragment before it
-    if (!cut_model && (err_n < 500 || slips != 0 || !(rms < 0.1))) begin
-      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms, slips);
-      failures++;
-    end
+    if (!cut_model && lock_bad(name)) failures++;
     cut_err2 += err_sum2;
     cut_errn += err_n;
   endtask
@@ -1320,10 +1336,10 @@ module tb_kkp_itr #(
     gate_rises = 0;
     cmd_first_v = 1'b1;
     warm_mode = 1'b1;
-    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
+    run(cut_cycles());
     warm_mode = 1'b0;
     cmd_first_v = 1'b1;
-    rms = $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
+    rms = rms_now();
     $display("MEASURED %0s_warm_starts %0d %0d", name, warm_frag.size(), warm_want.size());
     $display("MEASURED %0s_rms %0.4f 0.1", name, rms);
     if (fe_sofs != 3 || gate_rises != 3) begin
@@ -1334,10 +1350,7 @@ module tb_kkp_itr #(
       $error("%0s: warm starts in fragments %p, expected %p", name, warm_frag, warm_want);
       failures++;
     end
-    if (err_n < 500 || slips != 0 || !(rms < 0.1)) begin
-      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms, slips);
-      failures++;
-    end
+    if (lock_bad(name)) failures++;
   endtask
 
   // A run of fragments with the gate high for one cycle and low for four, then
@@ -1374,46 +1387,16 @@ module tb_kkp_itr #(
     f = src_frag(32, 900, 1.0, -6.0, -1, 0, 0.0);
     src_gap(200);
     src_eq_design(pref);
-    if (cut_model) begin
-      configure(ratio, 0, 0, 0, 0);
-      cfg_loop_gain[27:20] = 8'd0;
-      cfg_fe_cfg[7:0] = 8'd40;
-    end else configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    if (cut_model) configure_open(ratio);
+    else configure(ratio, kp_a, ki_a, kp_t, ki_t);
     frag2_step = longint'(zone[23:0]);
-    takes.delete();
-    dc_ok_q.delete();
-    dc_q.delete();
-    gain_ok_q.delete();
-    gain_q.delete();
-    cut_fall_cyc = -1;
-    cut_rise_cyc = -1;
-    cut_finishes = 0;
-    cut_estimates = 0;
-    frag2_step_bad = 0;
-    est_checked = 0;
+    cut_clear();
     run_fill_max = 0;
     meas_lo = src_preamble_bit(f) + 128;
     meas_hi = meas_lo + 512;
     skip_check = 0;
-    if (cut_model) begin
-      int regs[5], zw[8];
-      regs[0] = cfg_ta_thr;
-      regs[1] = cfg_ta_guard;
-      regs[2] = cfg_loop_gain;
-      regs[3] = cfg_skew;
-      regs[4] = cfg_fe_cfg;
-      for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
-      mdl_init(READERS, LANES, regs, zw);
-      mdl_fe_bad = 0;
-      mdl_bd_bad = 0;
-      mdl_fe_n = 0;
-      mdl_bd_n = 0;
-      model_on = 1;
-    end
-    cut_on = 1;
-    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
-    cut_on = 0;
-    model_on = 0;
+    if (cut_model) model_start();
+    cut_run_source();
     $display("MEASURED %0s_queue_fill %0d %0d", name, run_fill_max, 32);
     // the bound of the chapter, fragments 5 cycles apart for DLY + 6 cycles
     if (run_fill_max < (DLY + 6) / 5 || run_fill_max > 32) begin
@@ -1441,23 +1424,8 @@ module tb_kkp_itr #(
       $error("%0s: a run fragment took other than nominal loads, or the last not its estimate", name);
       failures++;
     end
-    if (cut_model) begin
-      $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
-      $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
-      if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_bd_n < 100) begin
-        $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles", name, mdl_fe_bad,
-               mdl_bd_bad);
-        failures++;
-      end
-    end else if (err_n < 500 || slips != 0 || !(rms_now() < 0.1)) begin
-      $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms_now(), slips);
-      failures++;
-    end
+    if (cut_model ? model_streams_bad(name, 0) : lock_bad(name)) failures++;
   endtask
-
-  function automatic real rms_now();
-    return $sqrt(err_sum2 / (err_n > 0 ? err_n : 1));
-  endfunction
 
   task automatic cut_sweep(real ratio, real ratio2, int gap_lo);
     int gaps[$];

@@ -67,32 +67,6 @@
     end
   endtask
 
-  task automatic frag_model_start();
-    int regs[5], zw[8];
-    regs[0] = cfg_ta_thr;
-    regs[1] = cfg_ta_guard;
-    regs[2] = cfg_loop_gain;
-    regs[3] = cfg_skew;
-    regs[4] = cfg_fe_cfg;
-    for (int k = 0; k < 8; k++) zw[k] = zone[k*32+:32];
-    mdl_init(READERS, LANES, regs, zw);
-    mdl_fe_bad = 0;
-    mdl_bd_bad = 0;
-    mdl_fe_n = 0;
-    mdl_bd_n = 0;
-    model_on = 1;
-  endtask
-
-  task automatic frag_loads_clear();
-    takes.delete();
-    dc_ok_q.delete();
-    dc_q.delete();
-    gain_ok_q.delete();
-    gain_q.delete();
-    cut_estimates = 0;
-    est_checked = 0;
-  endtask
-
   // Loads taken from index first on: nominal for all but the last, the
   // chapter's estimate for the last
   function automatic bit frag_loads_bad(string name, int first, int frags, longint step);
@@ -161,46 +135,29 @@
     src_gap(200);
     src_eq_design(pref);
     frags = 8;
-    if (cut_model) begin
-      configure(ratio, 0, 0, 0, 0);
-      cfg_loop_gain[27:20] = 8'd0;
-      cfg_fe_cfg[7:0] = 8'd40;
-    end else if (ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
+    if (cut_model) configure_open(ratio);
+    else if (ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
     else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
     cfg_skew = 32'(skew) & 32'h1FF;
     step = longint'(zone[23:0]);
-    frag_loads_clear();
+    cut_loads_clear();
     frag_counts_clear();
     skew_late = 0;
     meas_lo = src_preamble_bit(f) + 128;
     meas_hi = meas_lo + 512;
     skip_check = 0;
-    if (cut_model) frag_model_start();
-    cut_on = 1;
-    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
-    cut_on = 0;
-    model_on = 0;
+    if (cut_model) model_start();
+    cut_run_source();
     $display("MEASURED %0s_late_nominal %0d -", name, skew_late);
     bad = frag_counts_bad(name, frags);
-    if (cut_estimates != 1 || est_checked != 1) begin
-      $error("%0s: %0d estimates, %0d checked against the chapter, expected 1", name, cut_estimates, est_checked);
-      bad = 1;
-    end else if (frag_loads_bad(name, 0, frags, step)) bad = 1;
+    if (estimates_bad(name, 1)) bad = 1;
+    else if (frag_loads_bad(name, 0, frags, step)) bad = 1;
     if (cut_model) begin
-      $display("MEASURED %0s_model_fe_mismatches %0d 0", name, mdl_fe_bad);
-      $display("MEASURED %0s_model_bd_mismatches %0d 0", name, mdl_bd_bad);
-      if (mdl_fe_bad != 0 || mdl_bd_bad != 0 || mdl_bd_n < 100) begin
-        $error("%0s: streams differ from the model in %0d front-end and %0d baud cycles", name, mdl_fe_bad,
-               mdl_bd_bad);
-        bad = 1;
-      end
+      if (model_streams_bad(name, 0)) bad = 1;
     end else begin
       $display("MEASURED %0s_rms %0.4f 0.1", name, rms_now());
       $display("MEASURED %0s_slips %0d 0", name, slips);
-      if (err_n < 500 || slips != 0 || !(rms_now() < 0.1)) begin
-        $error("%0s: %0d bauds measured, rms %0.4f, %0d slips", name, err_n, rms_now(), slips);
-        bad = 1;
-      end
+      if (lock_bad(name)) bad = 1;
     end
     if (bad) failures++;
     skew_late_total += skew_late;
@@ -256,7 +213,7 @@
     if (ratio > 0.6) configure(ratio, kp_a, ki_a, kp_t, ki_t);
     else configure(ratio, kp_a - 1, ki_a - 1, kp_t - 1, ki_t - 1);
     step = longint'(zone[23:0]);
-    frag_loads_clear();
+    cut_loads_clear();
     frag_counts_clear();
     meas_lo = src_preamble_bit(f2) + 128;
     meas_hi = meas_lo + 512;
@@ -264,7 +221,7 @@
     reached = 0;
     fill_at = 0;
     post_at = 0;
-    limit = $rtoi(src_samples() / LANES) + FE_LAT + 40;
+    limit = cut_cycles();
     cut_on = 1;
     fork
       run(limit);
@@ -279,7 +236,7 @@
             post_at = $clog2(int'(chain_a.u_itr.u_est.post)) + 1;
             rst_n = 1'b0;
             repeat (3) @(posedge clk);
-            frag_loads_clear();
+            cut_loads_clear();
             frag_counts_clear();
             rst_n = 1'b1;
           end
@@ -373,7 +330,7 @@
     ta_ga = 16;
     ta_gb = gb;
     configure(ratio, kp_a, ki_a, kp_t, ki_t);
-    frag_loads_clear();
+    cut_loads_clear();
     frag_counts_clear();
     fl_fins.delete();
     fl_e3_cyc = -1000;
@@ -383,9 +340,7 @@
     meas_lo = src_preamble_bit(fb) + 128;
     meas_hi = meas_lo + 512;
     skip_check = 1;
-    cut_on = 1;
-    run($rtoi(src_samples() / LANES) + FE_LAT + 40);
-    cut_on = 0;
+    cut_run_source();
     est_sof_fifo = 1'b0;
     ta_thr = 0;
     want_spacing = 5 + int'(fin_b / LANES);
@@ -405,10 +360,7 @@
       $error("%0s: finish cycles %p, expected %0d apart", name, fl_fins, want_spacing);
       bad = 1;
     end
-    if (cut_estimates != 2 || est_checked != 2) begin
-      $error("%0s: %0d estimates, %0d checked against the chapter, expected 2", name, cut_estimates, est_checked);
-      bad = 1;
-    end
+    if (estimates_bad(name, 2)) bad = 1;
     if (gb != 0 && !tail) begin
       $error("%0s: window 10 of the first fragment not flagged by its guard alone; the case tests nothing", name);
       bad = 1;

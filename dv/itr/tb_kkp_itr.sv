@@ -1140,8 +1140,8 @@ module tb_kkp_itr #(
 
   function automatic bit estimates_bad(string name, int estimates);
     if (cut_estimates != estimates || est_checked != estimates) begin
-      $error("%0s: %0d estimates, %0d checked against the chapter, expected %0d", name, cut_estimates,
-             est_checked, estimates);
+      $error("%0s: %0d estimates, %0d checked against the chapter, expected %0d", name, cut_estimates, est_checked,
+             estimates);
       return 1'b1;
     end
     return 1'b0;

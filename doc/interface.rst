@@ -289,7 +289,8 @@ Bit  Flag           Set when
 1    truncated      The fragment's last data bit was never detected (the read gate
                     fell early, or bauds were lost)
 2    forced         The scheduler ended the sector before its budget was used
-3    overrun        No slot was free when the sector's capture started
+3    overrun        The sector had no buffer slot for its capture, or gave its slot
+                    to a later sector (see `Status order`_)
 4    sync_fail      Both sync marks were missed in a fragment
 5    miscorrection  The syndrome was satisfied but the CRC failed
 6    illegal        The command was illegal
@@ -326,8 +327,11 @@ which is 4,942 cycles at ratio 0.9375 in the large build.
 The scheduler starts a global iteration only when its worst-case length fits
 before that bound less the release time and an allowance for the read path's
 latency, and ends the sector otherwise with its last result and the forced flag.
-While every buffer slot is busy, the oldest sector's bound is pulled in to one
-sector time less the release time after the newest sector's capture starts. The
+While every buffer slot is busy, the oldest sector's bound is pulled in to
+``T - floor(T/64) - 536`` cycles after the newest sector's capture starts, where
+``T`` is the newest sector's sector time, so that its slot is free before the next
+whole sector's capture starts unless status words ahead of it are still
+waiting. The
 worst-case lengths and the allowance are given in the Kokopu-RDC Sector Buffer,
 sections "Deadlines" and "Pass lengths".
 
@@ -514,11 +518,32 @@ for a later command. A command of count zero has no status word.
 Status words wait for ``m_stat`` in a queue of two words. A read sector holds a
 buffer slot from the start of its capture until its status word enters that
 queue, which happens once its last data beat has been taken on ``m_rdata``, every
-earlier status word has entered the queue and fewer than two words are waiting. A slot freed in one cycle can take a
-capture that starts in the next. A formatter that holds ``m_rdata``, or holds
-``m_stat`` with two words waiting, therefore keeps slots allocated, and a read
-sector whose capture starts while every slot is allocated is reported with the
-overrun flag.
+earlier status word has entered the queue and fewer than two words are waiting. A
+slot freed in one cycle can take a capture that starts in the next. A read
+sector's capture starts in the cycle in which the read gate of its first
+fragment rises, delayed by the read path by a fixed number of cycles.
+
+A read sector whose capture starts while every slot is allocated takes the slot
+of the newest read sector that holds one, if that sector's capture started fewer
+than ``T - floor(T/64)`` cycles earlier, where ``T`` is that sector's own sector
+time (see `Status words`_). The newest sector is then displaced. A sector whose
+read gate stays high from its preamble to its last data bit spans at least 0.99
+of its sector time at a disk speed within 0.5% of nominal, so only a sector whose
+read gate was cut short, or a split sector whose fragments are both short, is
+displaced. The slot is not taken, and the new sector is reported with the
+overrun flag, when the newest sector is a keep sector whose store sweep is
+running, or a keep or avg sector whose LBA a later write has marked for
+emptying the averaging store (see `Soft averaging`_), or when the newest sector
+started its capture at least ``T - floor(T/64)`` cycles earlier. A formatter that
+holds ``m_rdata``, or holds ``m_stat`` with two words waiting, therefore keeps
+slots allocated and causes overrun sectors.
+
+An overrun sector, displaced or not, keeps its place in the status order. It
+releases 512 zero beats and a status word with the overrun flag, the illegal and
+aborted flags of its first fragment's descriptor, zero iterations, zero unsat
+and zero ``m_stat_tuser``. A displaced sector's own sync failure, truncation,
+recovery, decoder results and averaging status are not reported, and a keep
+sector that is displaced adds nothing to the averaging store.
 
 Soft averaging
 --------------

@@ -330,8 +330,9 @@ table.
 Descriptor                                   Action
 ============================================ ====================================================
 First fragment, not discard                  Allocate the lowest free slot, queue a capture and
-                                             a release entry. With no free slot, the sector is
-                                             an overrun sector
+                                             a release entry. With no free slot, reclaim the
+                                             newest sector's slot (section "Slot reclaim"), or
+                                             else the sector is an overrun sector
 First fragment, discard                      Queue a dropped fragment and a slotless release
                                              entry
 nocap, second clear                          Queue a slotless release entry
@@ -344,7 +345,7 @@ Write event                                  Pass the 48-bit LBA to the store or
 ============================================ ====================================================
 
 An overrun sector is not captured. Its fragments are dropped and it is released
-with the overrun flag. The illegal and aborted bits of a descriptor are copied into
+with the overrun flag, as is a sector displaced by a reclaim. The illegal and aborted bits of a descriptor are copied into
 the sector's flags. A sector with the illegal, aborted or overrun flag is never
 decoded and its data beats are zero.
 
@@ -369,10 +370,11 @@ Queue         Entries Content
 ============= ======= =================================================================
 Fragment      128     Fragments and closes, in descriptor order
 Sync outcome  32      Outcomes from ``sm_*`` not yet taken by the LLR capture
-Release       32      Sectors in command order, slotted or slotless
+Release       64      Sectors in command order, slotted or slotless
 ============= ======= =================================================================
 
-A fragment queue entry is read twice. The sample capture takes it at the
+A fragment queue entry holds the fragment's slot and the slot's allocation tag
+(section "Slot reclaim"), its kind and its split point. It is read twice. The sample capture takes it at the
 fragment's ``pk_sof`` and the LLR capture at its ``sd_sof``, and the entry is freed
 when the LLR capture completes the fragment. Closes are passed by both without
 waiting for a stream. A fragment's descriptor must be accepted before its
@@ -384,7 +386,7 @@ A slotless release entry stands for a run of sectors with consecutive LBAs and
 equal flags. A new slotless sector joins the last entry when that entry is
 slotless, has the same flags, ends just before the new LBA, holds fewer than 511
 sectors, and is not the entry being released. Slotted sectors take one entry each,
-so the release queue holds every slotted sector plus at least 28 runs. When it is
+so the release queue holds every slotted sector plus at least 60 runs. When it is
 full, descriptors that need a release entry wait in the descriptor queue.
 
 The depths cover every sequence that the Kokopu-RDC Interface Specification
@@ -413,7 +415,11 @@ needed per slotted sector and per run, and runs are broken only by a slotted
 sector, a command boundary, a change from the overrun or illegal flags to the
 aborted flag within a command, the entry being released and the 511-sector
 limit. At most eight commands are outstanding, so at most ``2*SLOTS + 18``
-entries are needed.
+entries are needed without reclaims. A displaced sector's entry joins the run
+ahead of it by the same rule or stays a run of its own, and it stays one only
+behind a slotted sector, a command boundary, a flag change, the head of the
+queue or a full run. Reclaims therefore add at most ``SLOTS + 17`` entries, and
+at most ``3*SLOTS + 35`` are needed.
 
 ============= =============== =============== ======================================
 Queue         Large build     Small build     Limit
@@ -421,7 +427,7 @@ Queue         Large build     Small build     Limit
 Fragment      57              71              Gates five cycles apart, and one close
                                               per outstanding command
 Sync outcome  26              30              Groups five cycles apart
-Release       26              22              Eight outstanding commands
+Release       47              41              Eight outstanding commands
 ============= =============== =============== ======================================
 
 No descriptor waits for the fragment queue under these rules, and the checker
@@ -432,9 +438,63 @@ Slot life
 ---------
 
 A slot is allocated when the descriptor of its sector's first fragment is accepted,
-which is the capture start, and is freed in the cycle its status word is taken. A
-slot freed in cycle ``t`` can be allocated from cycle ``t + 1``. Allocation clears
-the slot's descriptor, flags and column flags.
+which is the capture start, and is freed in the cycle its status word is taken,
+unless a later sector reclaims it first. A slot freed in cycle ``t`` can be
+allocated from cycle ``t + 1``. Allocation clears the slot's descriptor, flags,
+column flags, scheduler state and store-order state.
+
+Slot reclaim
+------------
+
+A read gate that is cut short ends a sector's capture long before its sector
+time, and the next sector's capture can start a few cycles later, before any slot
+has been released. The newest sector then gives its slot to the new one. When the
+descriptor of a first fragment that is not discard finds no free slot, the
+intake reclaims the slot of the newest sector, which is the slot allocated last,
+if all of the following hold, and makes the new sector an overrun sector
+otherwise:
+
+* fewer than ``T_n - floor(T_n/64)`` cycles have passed since that slot's
+  allocation, where ``T_n`` is the newest sector's own sector time (section
+  "Deadlines"),
+* the newest sector is not a keep sector whose sweep is running, and
+* the newest sector holds no mark of a write event (section "Soft averaging").
+
+The newest sector is then displaced. An unsplit sector whose gate is high from its
+preamble to its last data bit spans at least 37,056 of 37,072 bauds, which is
+0.9946 of its sector time at a disk speed 0.5% above nominal and more than
+``63/64`` of it, so a whole sector is never displaced. The reclaim is made in the
+cycle in which the new sector's descriptor is accepted, and the allocation
+follows in the next cycle (``a``) as for a free slot. The rules of section
+"Forced termination" then apply with the oldest slot other than the reclaimed
+one.
+
+The displaced sector is released as an overrun sector with the illegal and
+aborted flags of its first fragment's descriptor. Its release entry becomes a
+slotless entry of one sector in the cycle of the reclaim, or, when the entry
+ahead of it is a slotless run that the sector could join as a new slotless
+sector (section "Queues") and it is the last entry, it joins that run and the new
+sector's entry takes its place.
+
+Each slot has a 7-bit allocation tag, stepped at every allocation of the slot,
+and every fragment queue entry carries the tag of its sector's allocation. A
+fragment whose tag is no longer its slot's is stale. Its sample writes, LLR
+column writes, staging writes, target, length, outcome and capture-end events
+are dropped from the cycle after the reclaim on, so nothing of the displaced
+sector reaches the slot's regions, flags or state. A tag returns to a value only
+after 128 allocations of the slot, and a fragment leaves the queue within
+``S + 1`` cycles of its descriptor (section "Queues"), during which at most
+``1 + floor(S/5)`` allocations are made.
+
+A pass on the reclaimed slot is orphaned. A decoder pass running in cycle ``a``,
+or started in it, is ended with ``dj_abort``, in its write-out too, and an
+iterative pass with ``it_abort``, both at the earliest cycle that the decoder
+and the feed accept. ``dw_rdy``, ``dx_rdy`` and ``iw_rdy`` stay low from cycle
+``a`` until the orphaned pass has ended, so none of its columns is taken, and
+its ``dj_done``, ``it_done`` or abort changes nothing of the new sector. No
+decoder or iterative pass is started on the slot in cycle ``a``. When the
+displaced sector owned the staging region, the new sector takes the region if it
+is a keep sector, and the region is freed otherwise.
 
 Sector completion
 =================
@@ -511,10 +571,11 @@ result and leaves the slot's LLR columns as they were.
 
 The write-out of a pass starts in the first cycle of the pass with ``dw_vld`` or
 ``dx_vld`` high. ``dj_abort`` is a register, raised only when neither signal has
-been high in any earlier cycle of the pass. A column that the decoder first
-offers in the cycle of ``dj_abort`` is not taken, because ``dw_rdy`` and
-``dx_rdy`` are low in that cycle, and the decoder flushes it. An aborted pass
-therefore never hands a column to the slot.
+been high in any earlier cycle of the pass, or for an orphaned pass (section
+"Slot reclaim"). A column that the decoder first offers in the cycle of
+``dj_abort`` is not taken, because ``dw_rdy`` and ``dx_rdy`` are low in that
+cycle, and the decoder flushes it. An aborted pass therefore never hands a column
+to the slot, and an orphaned pass hands none after the reclaim.
 
 Scheduler
 =========
@@ -755,15 +816,23 @@ has read it, so the decoder never reads the feed's channel LLRs within a pass.
 Forced termination
 ------------------
 
-When an allocation takes the last free slot, every slot being busy after it, the
-oldest other busy slot has its deadline pulled in. If the allocation is made in
-cycle ``a`` (the cycle after the descriptor is accepted), the slot's counter is
-set in cycle ``a + 1`` to the smaller of its own next value and
-``T_c - 520``, where ``T_c`` is the sector time of the capturing sector. A
-counter that was not yet running starts then. The pulled-in sector thus ends its
-release before the capturing sector's last sample, which is at least ``T_c``
-cycles after its allocation, so the next sector finds a free slot. The
-start rules and the running-pass rule above then apply to the new deadline.
+When an allocation leaves every slot busy, by taking the last free slot or by a
+reclaim, the oldest other busy slot has its deadline pulled in. If the
+allocation is made in cycle ``a`` (the cycle after the descriptor is accepted),
+the slot's counter is set in cycle ``a + 1`` to the smaller of its own next value
+and ``T_c - floor(T_c/64) - 536``, where ``T_c`` is the sector time of the
+capturing sector. A counter that was not yet running starts then. The start
+rules and the running-pass rule above then apply to the new deadline.
+
+The pulled-in sector is final by cycle ``a + 6 + T_c - floor(T_c/64) - 536``,
+unless a decoder pass of it is in its write-out at the new deadline, and its
+release then takes at most 520 cycles, so its slot is free by cycle
+``a + T_c - floor(T_c/64) - 10`` when it is at the head of the release queue. The
+next descriptor of a first fragment is accepted no earlier than cycle
+``a - 1 + T_c - floor(T_c/64)`` unless the capturing sector spans fewer cycles,
+and it then reclaims the capturing sector's slot (section "Slot reclaim"). The
+next sector therefore finds a slot unless release entries ahead of the
+pulled-in sector are still waiting, or a decoder pass was in its write-out.
 
 Store order
 -----------
@@ -897,10 +966,12 @@ S2   Every decodable sector gets at least one decoder pass unless its        yes
      deadline or a forced termination comes first
 S3   ``dj_final`` is high exactly on the pass that is the sector's last by   yes
      budget
-S4   A pass's write-out is never interrupted. Once ``dw_vld`` or ``dx_vld``  yes
-     of a pass has been high, the pass runs to ``dj_done``
-S5   ``dj_abort`` is raised only before a pass's write-out starts, and only  yes
-     for a preemption or a deadline. No column is taken in its cycle
+S4   A pass's write-out is interrupted only by a reclaim of its slot.       yes
+     Otherwise, once ``dw_vld`` or ``dx_vld`` of a pass has been high, the
+     pass runs to ``dj_done``
+S5   ``dj_abort`` is raised before a pass's write-out starts, for a          yes
+     preemption or a deadline, or for a reclaim of the pass's slot at any
+     time. No column is taken in its cycle
 S6   Global iterations run up to the budget: decoder pass, then, unless      yes
      ``dj_ok`` or the budget is used, an iterative pass (from the first
      ``dx`` handshake), then a decoder pass after both have ended
@@ -911,9 +982,14 @@ S8   A pass starts only if its worst-case length fits before the deadline,   yes
      result and the forced flag
 S9   A younger sector's decoder pass is abandoned with ``dj_abort`` when an  yes
      older sector is ready, and restarts later from its slot
-S10  An allocation of the last free slot pulls the oldest other sector's     yes
-     deadline in to ``T_c - 520`` cycles
-S11  A capture start with no free slot makes an overrun sector               yes
+S10  An allocation that leaves every slot busy pulls the oldest other       yes
+     sector's deadline in to ``T_c - floor(T_c/64) - 536`` cycles
+S11  A capture start with no free slot reclaims the newest sector's slot     yes
+     when that sector is younger than ``T_n - floor(T_n/64)`` cycles and
+     has no running sweep or write mark, and makes an overrun sector
+     otherwise
+S18  Nothing of a displaced sector reaches its former slot after the         yes
+     reclaim, and the displaced sector is released as an overrun sector
 S12  Release in command order, each sector exactly once                      yes
 S13  Keep steps and marked empties run one at a time in command order, and   yes
      a sweep only for the staging owner, failed and aligned, once every
@@ -1403,7 +1479,12 @@ The bound checkers assert the following:
 * the decoder never starts on, reads or writes a slot that is still capturing,
 * every sector is released exactly once, in descriptor order, with exactly 512
   beats and ``m_rdata_tlast`` on the last,
-* ``dj_abort`` is never raised during a write-out, nor outside a pass,
+* ``dj_abort`` is never raised outside a pass, nor during a write-out except
+  for an orphaned pass, and no column of an orphaned pass is taken after its
+  slot's reclaim,
+* a reclaim takes only the newest slot, within its age limit, never a slot whose
+  release has begun or one whose sector is at the head of the release queue, and
+  no write or event of a stale fragment reaches a slot,
 * a decoder pass starts only on a slot in DRDY, an iterative pass only on the
   oldest slot with a global iteration left, and the decoder and the iterative
   detector share a slot only in the write-out of a pass that is not the last,

@@ -13,6 +13,14 @@ formal: formal-sbuf-bmc formal-sbuf-cover formal-sbuf-bound
 
 formal-prove: formal-sbuf-prove
 
+# The harness in simulation, with its properties as concurrent assertions
+TESTS += sbuf_fv_rand
+sbuf_fv_rand_F    := dv/formal/fv_sim.f
+sbuf_fv_rand_TOP  := tb_kkp_sbuf_fv
+sbuf_fv_rand_DUT  := kkp_sbuf_fv
+sbuf_fv_rand_ARGS := +seed=5 +cycles=100000
+sbuf_fv_rand_SEED := 5
+
 # A task passes only when the prover reports PASS; a time-out, an error or an
 # undecided proof fails the target.
 formal-sbuf-%:

@@ -20,7 +20,7 @@ prove: abc pdr
 bound: abc pdr
 
 [script]
-~bound: read_slang -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+~bound: read_slang -D FORMAL -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
 ~bound: prep -top kkp_sbuf_fv
 bound: read_slang -I . kkp_sbuf_rel.v kkp_sbuf_rel_fv.sv --top kkp_sbuf_rel_fv
 bound: prep -top kkp_sbuf_rel_fv

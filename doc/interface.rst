@@ -322,7 +322,10 @@ in which the read gate of the sector's last fragment is high, when
 ratio the scheduler's deadline still applies, but the bound is not promised. The
 sector time is the number of whole ``clk`` cycles that an unsplit sector of 37,072
 bauds takes at its zone's step ``s``, ``floor(37,072 * s / 2^(22 + log2 LANES))``,
-which is 4,942 cycles at ratio 0.9375 in the large build.
+which is 4,942 cycles at ratio 0.9375 in the large build. Each overrun sector
+released ahead of a sector takes 513 cycles of ``m_rdata`` and ``m_stat`` (512
+beats and the status word), which the bound does not include, so a long run of
+read gates cut short can delay the sectors behind it past the bound.
 
 The scheduler starts a global iteration only when its worst-case length fits
 before that bound less the release time and an allowance for the read path's
@@ -524,24 +527,25 @@ sector's capture starts in the cycle in which the read gate of its first
 fragment rises, delayed by the read path by a fixed number of cycles.
 
 A read sector whose capture starts while every slot is allocated takes the slot
-of the newest read sector that holds one, if that sector's capture started fewer
-than ``T - floor(T/64)`` cycles earlier, where ``T`` is that sector's own sector
-time (see `Status words`_). The newest sector is then displaced. A sector whose
+of the newest read sector that holds one, if the first read gate of that sector
+rose fewer than ``T - floor(T/64)`` cycles before the new sector's first read
+gate, where ``T`` is the newest sector's own sector time (see `Status words`_).
+The newest sector is then displaced. A sector whose
 read gate stays high from its preamble to its last data bit spans at least 0.99
 of its sector time at a disk speed within 0.5% of nominal, so only a sector whose
 read gate was cut short, or a split sector whose fragments are both short, is
 displaced. The slot is not taken, and the new sector is reported with the
-overrun flag, when the newest sector is a keep sector whose store sweep is
-running, or a keep or avg sector whose LBA a later write has marked for
-emptying the averaging store (see `Soft averaging`_), or when the newest sector
-started its capture at least ``T - floor(T/64)`` cycles earlier. A formatter that
+overrun flag, when the newest sector is a keep sector that is final (its
+decoding has ended), or a keep or avg sector whose LBA a later write has marked
+for emptying the averaging store (see `Soft averaging`_), or when its first read
+gate rose at least ``T - floor(T/64)`` cycles earlier. A formatter that
 holds ``m_rdata``, or holds ``m_stat`` with two words waiting, therefore keeps
 slots allocated and causes overrun sectors.
 
 An overrun sector, displaced or not, keeps its place in the status order. It
 releases 512 zero beats and a status word with the overrun flag, the illegal and
-aborted flags of its first fragment's descriptor, zero iterations, zero unsat
-and zero ``m_stat_tuser``. A displaced sector's own sync failure, truncation,
+aborted flags of its command (aborted also when an abort closed it between its
+fragments), zero iterations, zero unsat and zero ``m_stat_tuser``. A displaced sector's own sync failure, truncation,
 recovery, decoder results and averaging status are not reported, and a keep
 sector that is displaced adds nothing to the averaging store.
 
@@ -561,14 +565,16 @@ of the kept reads' LLRs, together with the 48-bit LBA of the sector and the numb
 ``c`` of reads in the sum (0 when the store is empty, at most 8). The staging
 region holds one keep sector's streaming LLRs until they are added to the store.
 The store and the staging region change neither the slot count, the forced
-termination nor the release bound.
+termination nor the release bound. They decide only whether a newest keep or
+avg sector can be displaced (see `Status order`_).
 
 A read command of count 1 may carry keep, avg or both.
 
 * **keep.** When the sector's capture starts, it takes the staging region if the
   region is free, and its streaming LLRs are copied there as they are captured.
   If an older keep sector still holds the region, the sector is not kept and
-  reports busy. When the sector is final, its store step is made in command order
+  reports busy, unless the sector displaced that older one, whose region it then
+  takes. When the sector is final, its store step is made in command order
   among the keep sectors, once every older avg sector is final. A kept sector that
   failed, with at least one fragment aligned, is added to the store by a sweep
   (updated): a store that held another LBA is emptied first, and the store then
@@ -710,7 +716,8 @@ Abort of a write command               Every not-yet-started write sector is con
 Abort and timeout in one cycle         One abort.
 Abort during a gate                    The sector of that fragment completes normally.
 Two keep sectors                       The younger is kept only if the older's store step has ended
-                                       when the younger's capture starts. Otherwise it reports busy.
+                                       when the younger's capture starts, or if the younger
+                                       displaced the older. Otherwise it reports busy.
                                        Store steps are made in command order.
 Keep sweep and firmware clear          The clear is held until the sweep ends and then empties the
                                        store, including the read just added.

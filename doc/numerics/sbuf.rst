@@ -454,23 +454,35 @@ intake reclaims the slot of the newest sector, which is the slot allocated last,
 if all of the following hold, and makes the new sector an overrun sector
 otherwise:
 
-* fewer than ``T_n - floor(T_n/64)`` cycles have passed since that slot's
-  allocation, where ``T_n`` is the newest sector's own sector time (section
-  "Deadlines"),
-* the newest sector is not a keep sector whose sweep is running, and
+* the first read gate of the newest sector rose fewer than ``T_n -
+  floor(T_n/64)`` cycles before the new sector's first read gate, where ``T_n``
+  is the newest sector's own sector time (section "Deadlines"),
+* the newest sector is not a keep sector in state FINAL, and
 * the newest sector holds no mark of a write event (section "Soft averaging").
+
+The gate times are taken from ``ctl_rd_gate``, which the sector buffer watches.
+Every rise of it belongs to exactly one descriptor of a fragment (``nocap`` and
+``wevent`` clear), in order, so the intake keeps the cycle of each rise in a
+queue of eight entries until its descriptor is accepted, and a descriptor that
+waits in the control unit's or its own descriptor queue is timed from its gate.
+A reclaim is not made in the cycle after a write event was accepted, whose mark
+is not yet in place, and the descriptor then waits one cycle. A keep sector's
+store step is decided only in state FINAL, so a step of the newest sector is
+never under way at a reclaim.
 
 The newest sector is then displaced. An unsplit sector whose gate is high from its
 preamble to its last data bit spans at least 37,056 of 37,072 bauds, which is
 0.9946 of its sector time at a disk speed 0.5% above nominal and more than
-``63/64`` of it, so a whole sector is never displaced. The reclaim is made in the
-cycle in which the new sector's descriptor is accepted, and the allocation
-follows in the next cycle (``a``) as for a free slot. The rules of section
+``63/64`` of it, and the next gate rises at least four cycles after its fall, so a
+whole sector is never displaced. The reclaim is made in the cycle in which the
+new sector's descriptor is accepted, and the allocation follows in the next
+cycle (``a``) as for a free slot. The rules of section
 "Forced termination" then apply with the oldest slot other than the reclaimed
 one.
 
 The displaced sector is released as an overrun sector with the illegal and
-aborted flags of its first fragment's descriptor. Its release entry becomes a
+aborted flags of its first fragment's descriptor, and with the aborted flag
+when the intake closed it before its second fragment. Its release entry becomes a
 slotless entry of one sector in the cycle of the reclaim, or, when the entry
 ahead of it is a slotless run that the sector could join as a new slotless
 sector (section "Queues") and it is the last entry, it joins that run and the new
@@ -487,12 +499,14 @@ after 128 allocations of the slot, and a fragment leaves the queue within
 ``1 + floor(S/5)`` allocations are made.
 
 A pass on the reclaimed slot is orphaned. A decoder pass running in cycle ``a``,
-or started in it, is ended with ``dj_abort``, in its write-out too, and an
+including one whose ``dj_start`` is in cycle ``a`` because it was chosen in the
+cycle of the reclaim, is ended with ``dj_abort``, in its write-out too, and an
 iterative pass with ``it_abort``, both at the earliest cycle that the decoder
 and the feed accept. ``dw_rdy``, ``dx_rdy`` and ``iw_rdy`` stay low from cycle
 ``a`` until the orphaned pass has ended, so none of its columns is taken, and
-its ``dj_done``, ``it_done`` or abort changes nothing of the new sector. No
-decoder or iterative pass is started on the slot in cycle ``a``. When the
+its ``dj_done``, ``it_done`` or abort changes nothing of the new sector. Neither
+the decoder nor the feed chooses the slot in cycle ``a``, whose state still
+shows the displaced sector, so no pass starts on it in cycle ``a + 1``. When the
 displaced sector owned the staging region, the new sector takes the region if it
 is a keep sector, and the region is freed otherwise.
 
@@ -659,7 +673,8 @@ where ``e`` is the cycle of the ``pk_eof`` group of the sector's last fragment
 "Pass lengths") and ``P`` is the path allowance. The slot keeps the cycles left
 to its deadline in a down-counter, loaded in cycle ``e + 3`` and decremented by
 one in every later cycle until it reaches zero. Before it is loaded the counter
-does not run. A sector whose capture ends without a ``pk_eof`` of its last
+does not run, unless a pull-in started it (section "Forced termination"), and a
+load never raises a running counter. A sector whose capture ends without a ``pk_eof`` of its last
 fragment has its counter loaded in the cycle after its capture ends. In the
 following, ``left(t)`` is the counter's value in cycle ``t``, which is the
 deadline less ``t`` and never below zero.
@@ -821,8 +836,11 @@ reclaim, the oldest other busy slot has its deadline pulled in. If the
 allocation is made in cycle ``a`` (the cycle after the descriptor is accepted),
 the slot's counter is set in cycle ``a + 1`` to the smaller of its own next value
 and ``T_c - floor(T_c/64) - 536``, where ``T_c`` is the sector time of the
-capturing sector. A counter that was not yet running starts then. The start
-rules and the running-pass rule above then apply to the new deadline.
+capturing sector. A counter that was not yet running starts then, and the load
+at the end of its sector's capture (section "Deadlines") then also takes the
+smaller of the loaded deadline and the counter's next value, so a pull-in is
+never undone. The start rules and the running-pass rule above then apply to the
+new deadline.
 
 The pulled-in sector is final by cycle ``a + 6 + T_c - floor(T_c/64) - 536``,
 unless a decoder pass of it is in its write-out at the new deadline, and its
@@ -985,9 +1003,9 @@ S9   A younger sector's decoder pass is abandoned with ``dj_abort`` when an  yes
 S10  An allocation that leaves every slot busy pulls the oldest other       yes
      sector's deadline in to ``T_c - floor(T_c/64) - 536`` cycles
 S11  A capture start with no free slot reclaims the newest sector's slot     yes
-     when that sector is younger than ``T_n - floor(T_n/64)`` cycles and
-     has no running sweep or write mark, and makes an overrun sector
-     otherwise
+     when that sector's first gate rose fewer than ``T_n - floor(T_n/64)``
+     cycles before, it is not a final keep sector and it holds no write
+     mark, and makes an overrun sector otherwise
 S18  Nothing of a displaced sector reaches its former slot after the         yes
      reclaim, and the displaced sector is released as an overrun sector
 S12  Release in command order, each sector exactly once                      yes

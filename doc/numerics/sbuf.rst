@@ -465,10 +465,12 @@ Every rise of it belongs to exactly one descriptor of a fragment (``nocap`` and
 ``wevent`` clear), in order, so the intake keeps the cycle of each rise in a
 queue of eight entries until its descriptor is accepted, and a descriptor that
 waits in the control unit's or its own descriptor queue is timed from its gate.
-A reclaim is not made in the cycle after a write event was accepted, whose mark
-is not yet in place, and the descriptor then waits one cycle. A keep sector's
-store step is decided only in state FINAL, so a step of the newest sector is
-never under way at a reclaim.
+A write event presented to the store order in the cycle of the reclaim, whose
+mark is set only in the next cycle, pins the newest sector when it would mark
+it. A keep sector's store step is decided only in state FINAL, so a step of the
+newest sector is never under way at a reclaim. In the allocation cycle ``a`` the
+store order makes no decision for the reclaimed slot and no write event marks
+it.
 
 The newest sector is then displaced. An unsplit sector whose gate is high from its
 preamble to its last data bit spans at least 37,056 of 37,072 bauds, which is
@@ -506,7 +508,10 @@ and the feed accept. ``dw_rdy``, ``dx_rdy`` and ``iw_rdy`` stay low from cycle
 ``a`` until the orphaned pass has ended, so none of its columns is taken, and
 its ``dj_done``, ``it_done`` or abort changes nothing of the new sector. Neither
 the decoder nor the feed chooses the slot in cycle ``a``, whose state still
-shows the displaced sector, so no pass starts on it in cycle ``a + 1``. When the
+shows the displaced sector, so no pass starts on it in cycle ``a + 1``.
+``dl_gnt`` and ``ir_gnt`` are low for an orphaned pass too, so it reads nothing of
+the slot. A ``dj_done`` of an orphaned pass that meets its ``dj_abort`` is
+dropped. When the
 displaced sector owned the staging region, the new sector takes the region if it
 is a keep sector, and the region is freed otherwise.
 
@@ -554,7 +559,8 @@ column.
 ``dl_gnt`` does not depend on ``dl_req``. It is low outside a pass, in the cycle
 after an extrinsic column is taken, in the cycle after an iterative column is
 taken for the same slot, and in the cycles of the port round that are not its own
-(section "Port sharing"). Data of a request granted in the cycle of ``dj_abort``
+(section "Port sharing"), and for an orphaned pass (section "Slot reclaim"). Data
+of a request granted in the cycle of ``dj_abort``
 or later is still presented and must be dropped by the decoder.
 
 During an extrinsic write-out the decoder reads every column again, and reads and

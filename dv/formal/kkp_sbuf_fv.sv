@@ -9,7 +9,7 @@ module kkp_sbuf_fv (
     input logic        al_vld,
     input logic        al_slot,
     input logic        al_reclaim,
-    input logic [31:0] al_lba,
+    input logic [ 3:0] al_lba,
     input logic [ 3:0] al_budget,
     input logic [15:0] al_sectime,
     input logic        al_split,
@@ -19,7 +19,7 @@ module kkp_sbuf_fv (
     input logic        al_avg,
     input logic        rc_join,
     input logic        sl_vld,
-    input logic [31:0] sl_lba,
+    input logic [ 3:0] sl_lba,
     input logic [ 2:0] sl_flags,
     input logic        sl_join,
     input logic        fe_vld,
@@ -47,7 +47,7 @@ module kkp_sbuf_fv (
     input logic        m_rdata_tready,
     input logic        sb_stat_rdy,
     input logic        we_vld,
-    input logic [31:0] we_lba,
+    input logic [ 3:0] we_lba,
     input logic        sw_end,
     input logic        av_clr
 );
@@ -79,11 +79,11 @@ module kkp_sbuf_fv (
   logic [      2:0] q_n;
   logic             q_sl            [  0:DEPTH-1];
   logic             q_slot          [  0:DEPTH-1];
-  logic [     31:0] q_lba           [  0:DEPTH-1];
+  logic [      3:0] q_lba           [  0:DEPTH-1];
   logic [      1:0] q_cnt           [  0:DEPTH-1];
   logic [      2:0] q_fl            [  0:DEPTH-1];
   logic [      1:0] st_idx;
-  logic [     31:0] s_lba           [0:SLOTS-1];
+  logic [      3:0] s_lba           [0:SLOTS-1];
   logic [SLOTS-1:0] s_illegal;
   logic [SLOTS-1:0] s_aborted;
   logic [SLOTS-1:0] s_closed;
@@ -159,14 +159,14 @@ module kkp_sbuf_fv (
   // A slotless sector may join the last entry as the intake's rule allows,
   // with runs of at most RUN_MAX sectors.
   assign sl_join_ok = last_sl && q_fl[q_n-3'd1] == sl_flags
-                    && q_lba[q_n-3'd1] + 32'(q_cnt[q_n-3'd1]) == sl_lba
+                    && 5'(q_lba[q_n-3'd1]) + 5'(q_cnt[q_n-3'd1]) == 5'(sl_lba)
                     && q_cnt[q_n-3'd1] < 2'(RUN_MAX)
                     && !(q_n == 3'd1 && head_locked);
   assign sl_take = sl_vld && !al_vld && (sl_join && sl_join_ok || al_room);
   assign sl_join_take = sl_take && sl_join && sl_join_ok;
 
   // The displaced sector's entry, and whether it joins the run ahead of it
-  assign rc_flags = {s_aborted[al_slot], s_illegal[al_slot], 1'b1};
+  assign rc_flags = {s_aborted[al_slot] || s_closed[al_slot], s_illegal[al_slot], 1'b1};
 
   always_comb begin
     rc_at = DEPTH;
@@ -177,7 +177,7 @@ module kkp_sbuf_fv (
 
   assign rc_join_ok = rc_at > 0 && rc_at < DEPTH && rc_at == int'(q_n) - 1
                     && q_sl[rc_at-1] && q_fl[rc_at-1] == rc_flags
-                    && q_lba[rc_at-1] + 32'(q_cnt[rc_at-1]) == s_lba[al_slot]
+                    && 5'(q_lba[rc_at-1]) + 5'(q_cnt[rc_at-1]) == 5'(s_lba[al_slot])
                     && q_cnt[rc_at-1] < 2'(RUN_MAX)
                     && !(rc_at == 1 && head_locked);
   assign rc_join_take = claim && rc_join && rc_join_ok;
@@ -283,7 +283,7 @@ module kkp_sbuf_fv (
       .al_vld        (al_take),
       .al_slot       ({1'b0, al_slot}),
       .al_reclaim    (claim),
-      .al_lba        (al_lba),
+      .al_lba        (32'(al_lba)),
       .al_budget     (al_budget),
       .al_sectime    (al_sectime),
       .al_split      (al_split),
@@ -383,9 +383,9 @@ module kkp_sbuf_fv (
       .al_slot       ({1'b0, al_slot}),
       .al_keep       (al_keep),
       .al_avg        (al_avg),
-      .al_lba        ({16'd0, al_lba}),
+      .al_lba        (48'(al_lba)),
       .we_vld        (we_take),
-      .we_lba        ({16'd0, we_lba}),
+      .we_lba        (48'(we_lba)),
       .we_rdy        (we_rdy),
       .fe_vld        (fe_take),
       .fe_slot       ({1'b0, fe_slot}),
@@ -485,7 +485,7 @@ module kkp_sbuf_fv (
       .oq_vld        (q_n != 3'd0),
       .oq_slotless   (q_sl[0]),
       .oq_slot       ({1'b0, q_slot[0]}),
-      .oq_lba        (q_lba[0]),
+      .oq_lba        (32'(q_lba[0])),
       .oq_count      ({7'd0, q_cnt[0]}),
       .oq_flags      (q_flags10),
       .oq_pop        (oq_pop),
@@ -521,12 +521,12 @@ module kkp_sbuf_fv (
   // entry, or lets it join the run ahead of it when it is the last entry, in
   // which case the new sector's entry takes its place. Pops come after that,
   // then the new entry or the joining slotless sector.
-  logic       q_sl_n  [0:DEPTH-1];
-  logic       q_slot_n[0:DEPTH-1];
-  logic [31:0] q_lba_n[0:DEPTH-1];
-  logic [1:0] q_cnt_n [0:DEPTH-1];
-  logic [2:0] q_fl_n  [0:DEPTH-1];
-  logic [2:0] q_n_n;
+  logic        q_sl_n  [0:DEPTH-1];
+  logic        q_slot_n[0:DEPTH-1];
+  logic [ 3:0] q_lba_n [0:DEPTH-1];
+  logic [ 1:0] q_cnt_n [0:DEPTH-1];
+  logic [ 2:0] q_fl_n  [0:DEPTH-1];
+  logic [ 2:0] q_n_n;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -595,6 +595,7 @@ module kkp_sbuf_fv (
   logic [SLOTS-1:0] started_h;
   logic             held_q;
   logic [SLOTS-1:0] mark_q;
+  logic [SLOTS-1:0] keep_final_q;
   logic             swept_pass;
   logic             store_q;
   logic [      3:0] rel_wait;
@@ -657,6 +658,7 @@ module kkp_sbuf_fv (
       started_h    <= '0;
       held_q       <= 1'b0;
       mark_q       <= '0;
+      keep_final_q <= '0;
       swept_pass   <= 1'b0;
       store_q      <= 1'b0;
       rel_wait     <= '0;
@@ -671,6 +673,7 @@ module kkp_sbuf_fv (
       held_q  <= u_order.held;
       store_q <= sw_busy || sw_done || sw_start || em_req;
       mark_q  <= u_order.mark;
+      keep_final_q <= keep_h & owned & slot_final;
       pin_q   <= slot_pin;
 
       // intake
@@ -815,7 +818,7 @@ module kkp_sbuf_fv (
   logic p_deadline;
   logic p_release_time;
   logic p_lost_state;
-  logic p_lost_start;
+  logic p_claim_pin;
   logic p_lost_handshake;
   logic p_lost_end;
   logic p_claim_head;
@@ -829,14 +832,14 @@ module kkp_sbuf_fv (
     p_release_pop = (!stat_take || q_n != 3'd0 && st_idx < q_cnt[0])
                  && (!oq_pop || q_n != 3'd0 && stat_take && st_idx + 2'd1 == q_cnt[0]);
     p_status_slotted = !(stat_take && head_slotted)
-                    || sb_stat_data[31:0] == q_lba[0]
+                    || sb_stat_data[31:0] == 32'(q_lba[0])
                        && sb_stat_data[KKP_S_ITER_LSB+:4] == s_passes[q_slot[0]]
                        && !stat_flags[KKP_F_OVERRUN]
                        && stat_flags[KKP_F_ILLEGAL] == s_illegal[q_slot[0]]
                        && (stat_flags[KKP_F_ABORTED]
                            == (s_aborted[q_slot[0]] || s_closed[q_slot[0]]));
     p_status_slotless = !(stat_take && q_n != 3'd0 && q_sl[0])
-                     || sb_stat_data[31:0] == q_lba[0] + 32'(st_idx)
+                     || sb_stat_data[31:0] == 32'(q_lba[0]) + 32'(st_idx)
                         && stat_flags == q_flags10
                         && !sb_stat_data[KKP_S_OK]
                         && sb_stat_data[KKP_S_ITER_LSB+:4] == 4'd0
@@ -895,8 +898,8 @@ module kkp_sbuf_fv (
     // a lost pass changes no slot state: the new sector stays in capture, and
     // its status counts only its own passes (p_status_slotted)
     p_lost_state = !(capturing[0] && slot_final[0]) && !(capturing[1] && slot_final[1]);
-    p_lost_start = !claim || !(dj_start && dj_slot[0] == al_slot)
-                          && !(it_start && it_slot[0] == al_slot);
+    // a reclaim never displaces a final keep sector or a marked one
+    p_claim_pin = !claim || !keep_final_q[al_slot] && !mark_q[al_slot];
     // no column of a lost pass is taken from the allocation cycle on
     p_lost_handshake = !(dec_window && (dw_take || dx_take)) && !(it_window && iw_take);
     p_lost_end = dec_orph_age < 2'(LOST_END) && it_orph_age < 2'(LOST_END);
@@ -934,7 +937,7 @@ module kkp_sbuf_fv (
       assert (p_deadline);
       assert (p_release_time);
       assert (p_lost_state);
-      assert (p_lost_start);
+      assert (p_claim_pin);
       assert (p_lost_handshake);
       assert (p_lost_end);
       assert (p_claim_head);

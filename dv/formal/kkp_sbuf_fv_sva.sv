@@ -33,7 +33,7 @@ module kkp_sbuf_fv_sva #(
     input logic p_deadline,
     input logic p_release_time,
     input logic p_lost_state,
-    input logic p_lost_start,
+    input logic p_claim_pin,
     input logic p_claim_head,
     input logic dec_window,
     input logic it_window,
@@ -148,9 +148,9 @@ module kkp_sbuf_fv_sva #(
   a_claim_head :
   assert property (p_claim_head)
   else $error("reclaim of the slot at the release head");
-  a_lost_start :
-  assert property (p_lost_start)
-  else $error("pass started on a slot in its reclaim cycle");
+  a_claim_pin :
+  assert property (p_claim_pin)
+  else $error("reclaim of a final keep sector or a marked one");
   a_lost_state :
   assert property (p_lost_state)
   else $error("slot of a capturing sector is final");

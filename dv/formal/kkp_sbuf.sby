@@ -1,5 +1,6 @@
 [tasks]
 bmc
+status
 cover
 prove
 bound
@@ -7,6 +8,8 @@ bound
 [options]
 bmc: mode bmc
 bmc: depth 24
+status: mode bmc
+status: depth 24
 cover: mode cover
 cover: depth 40
 prove: mode prove
@@ -15,12 +18,16 @@ multiclock off
 
 [engines]
 bmc: smtbmc bitwuzla
+status: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 prove: abc pdr
 bound: abc pdr
 
 [script]
-~bound: read_slang -D FORMAL -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+bmc: read_slang -D FORMAL -D FV_MAIN -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+status: read_slang -D FORMAL -D FV_STATUS -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+cover: read_slang -D FORMAL -D FV_MAIN -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
+prove: read_slang -D FORMAL -I . kkp_sbuf_sched.v kkp_sbuf_order.v kkp_sbuf_rel.v kkp_sbuf_fv.sv --top kkp_sbuf_fv
 ~bound: prep -top kkp_sbuf_fv
 bound: read_slang -I . kkp_sbuf_rel.v kkp_sbuf_rel_fv.sv --top kkp_sbuf_rel_fv
 bound: prep -top kkp_sbuf_rel_fv

@@ -59,6 +59,7 @@ module kkp_sbuf_fv (
   localparam int RUN_MAX = 3;
   localparam int REL_TIME = BEATS + 8;
   localparam int LOST_END = 2;
+  localparam int AL_GAP = 5;
 
   `include "kkp_defs.vh"
   `include "kkp_regs.vh"
@@ -71,11 +72,11 @@ module kkp_sbuf_fv (
   // inputs with it, so that every input sequence is a legal one.
   logic [SLOTS-1:0] owned;
   logic [SLOTS-1:0] capturing;
-  logic             al_q;
-  logic             al_slot_q;
+  logic [      2:0] al_age;
   logic             newest;
   logic [      1:0] tag             [0:SLOTS-1];
   logic [SLOTS-1:0] pin_q;
+  logic [SLOTS-1:0] keep_final_q;
   logic [      2:0] q_n;
   logic             q_sl            [  0:DEPTH-1];
   logic             q_slot          [  0:DEPTH-1];
@@ -115,15 +116,17 @@ module kkp_sbuf_fv (
   logic             claim;
   logic             sl_take;
 
-  // One descriptor a cycle. A free slot is taken when one is held by no
+  // One descriptor a cycle. First fragments are allocated at least AL_GAP
+  // cycles apart, because each is taken at its read gate and gates rise at
+  // least five cycles apart. A free slot is taken when one is held by no
   // sector, and a reclaim takes the newest slot only when every slot is held
   // and the order did not pin it in the cycle the descriptor was accepted.
   // The age limit is left free.
   assign al_room = q_n < 3'(DEPTH);
-  assign al_free_ok = !owned[al_slot] && !(al_q && al_slot_q == al_slot);
-  assign al_claim_ok = (&owned) && al_slot == newest && !pin_q[al_slot]
-                     && !(al_q && al_slot_q == al_slot);
-  assign al_take = al_vld && al_room && (al_reclaim ? al_claim_ok : al_free_ok);
+  assign al_free_ok = !owned[al_slot];
+  assign al_claim_ok = (&owned) && al_slot == newest && !pin_q[al_slot];
+  assign al_take = al_vld && al_room && al_age >= 3'(AL_GAP)
+                 && (al_reclaim ? al_claim_ok : al_free_ok);
   assign claim = al_take && al_reclaim;
 
   // ---------------------------------------------------------------------------
@@ -595,7 +598,6 @@ module kkp_sbuf_fv (
   logic [SLOTS-1:0] started_h;
   logic             held_q;
   logic [SLOTS-1:0] mark_q;
-  logic [SLOTS-1:0] keep_final_q;
   logic             swept_pass;
   logic             store_q;
   logic [      3:0] rel_wait;
@@ -617,8 +619,7 @@ module kkp_sbuf_fv (
     if (!rst_n) begin
       owned        <= '0;
       capturing    <= '0;
-      al_q         <= 1'b0;
-      al_slot_q    <= 1'b0;
+      al_age       <= 3'(AL_GAP);
       newest       <= 1'b0;
       tag[0]       <= '0;
       tag[1]       <= '0;
@@ -677,8 +678,8 @@ module kkp_sbuf_fv (
       pin_q   <= slot_pin;
 
       // intake
-      al_q      <= al_take;
-      al_slot_q <= al_slot;
+      if (al_take) al_age <= 3'd1;
+      else if (al_age < 3'(AL_GAP)) al_age <= al_age + 3'd1;
       if (fr_vld) begin
         owned[fr_slot[0]]        <= 1'b0;
         other_older[!fr_slot[0]] <= 1'b0;
@@ -907,13 +908,20 @@ module kkp_sbuf_fv (
     p_claim_head = !claim || !(head_slotted && q_slot[0] == al_slot);
   end
 
+  // The bounded check runs in two tasks, the slotted status word alone
+  // (FV_STATUS) and the rest (FV_MAIN), because the status word's LBA path
+  // doubles the solver time of one task. Without either, every property is
+  // checked.
 `ifdef FORMAL
   always_comb begin
     assume (rst_n == !init);
     if (rst_n) begin
+`ifndef FV_MAIN
+      assert (p_status_slotted);
+`endif
+`ifndef FV_STATUS
       assert (p_release_order);
       assert (p_release_pop);
-      assert (p_status_slotted);
       assert (p_status_slotless);
       assert (p_alloc_free);
       assert (p_beats);
@@ -956,6 +964,7 @@ module kkp_sbuf_fv (
       cover (rc_join_take);
       cover (stat_take && head_slotted && lost_wo);
       cover (stale_seen && sx_take);
+`endif
     end
   end
 `endif

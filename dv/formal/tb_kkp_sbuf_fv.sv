@@ -130,7 +130,7 @@ module tb_kkp_sbuf_fv;
     dw_rdy         <= pick(70);
     dx_vld         <= pick(30);
     dx_rdy         <= pick(70);
-    it_done        <= pick(4);
+    it_done        <= pick(1);
     iw_vld         <= pick(30);
     iw_rdy         <= pick(70);
     m_rdata_tready <= pick(85);

@@ -17,15 +17,17 @@ module tb_kkp_sbuf;
 `endif
 
   localparam int CW = 36864;
-  localparam int MAXS = 224;
-  localparam int MAXF = 256;
+  localparam int MAXS = 320;
+  localparam int MAXF = 512;
   localparam int SD_LAT = (LANES == 8) ? 128 : 148;  // soft-detector latency
   localparam int DL_LEN = 256;
   localparam int Z = 384;
   localparam int INFO = 86;
   localparam int REL_TIME = 520;
+  // pull-in margin below the capturing sector's age limit
+  localparam int PULL_MARGIN = 536;
   // slotless sectors that do not merge, two more than the release queue holds
-  localparam int CTL_RUNS = 34;
+  localparam int CTL_RUNS = 66;
   // lag of the last packed group behind the last sample, allowed in the deadline
   localparam int PATH_LAG = 2 * 192 / LANES + 48 + 48;
   // worst-case pass lengths of the scheduler, from the cycle counts of the
@@ -35,6 +37,8 @@ module tb_kkp_sbuf;
   localparam int L_IT = 19 + (37504 + 384) / LANES + SD_LAT + 9;
   // zone step, a sector time that is not a whole number of 128 cycles
   localparam bit [23:0] STEP = 24'd4600000;
+  // second zone step of the age-limit edge
+  localparam bit [23:0] STEP_B = 24'd6000000;
   localparam bit [31:0] SM1 = 32'h80F5_B4A3;
   localparam bit [31:0] SM2 = 32'h548C_1BE0;
 
@@ -217,12 +221,59 @@ module tb_kkp_sbuf;
   int unsigned checks;
   string       scenario;
   int unsigned max_cycles;
+  int unsigned max_errors;
   bit          verbose;
+  bit          force_stat_rdy;
+  // sector in each slot, and sectors accepted but not yet allocated
+  int          slot_sid      [4];
+  int          alloc_q       [$];
+  int          rel_beat;
+  int          released;
+  int          pulls;
+  int          forced;
+  int          aborts;
+  int          it_passes;
+  int          overlaps;
+  int          it_began;
+  int          it_longest;
+
+  // stage of a displaced sector when its slot is reclaimed
+  localparam int ST_QUEUED = 0;
+  localparam int ST_SAMPLES = 1;
+  localparam int ST_LLRS = 2;
+  localparam int ST_ENDING = 3;
+  localparam int ST_DRDY = 4;
+  localparam int ST_LOAD = 5;
+  localparam int ST_WRITE_OUT = 6;
+  localparam int ST_ITER = 7;
+  localparam int ST_OTHER = 8;
+  localparam int STAGES = 9;
+
+  int newest;
+  int n_reclaims;
+  int n_stage         [STAGES];
+  int n_over_age;
+  int n_over_sweep;
+  int n_over_mark;
+  int n_orphan_abort;
+  int n_orphan_done;
+  int n_orphan_it;
+  int orphan_lat;
+  int n_stale_rel;
+  int n_stale_len;
+  int n_handoff_keep;
+  int n_handoff_free;
+  int chain           [int];
+  int chain_max;
+  int n_edge_in;
+  int n_edge_out;
+  int n_pull_free;
+  int n_pull_tight;
 
   task automatic fail(input string msg);
     errors++;
     $error("%0d: %s", cyc, msg);
-    if (errors > 40) $fatal(1, "too many errors");
+    if (errors > max_errors) $fatal(1, "too many errors");
   endtask
 
   // sector plan
@@ -283,6 +334,20 @@ module tb_kkp_sbuf;
     int        cap_cols;
     // bauds of a fragment cut in its preamble, one packed group
     int        short_len;
+    // slot reclaim: handshake cycles, the displaced sector and stream events
+    int        acc_cyc;
+    int        desc_cyc[2];
+    int        reclaims;
+    bit        displaced;
+    int        disp_cyc;
+    bit        marked;
+    bit        slow;
+    int        pk_first;
+    int        pk_last;
+    int        sd_first;
+    int        sd_last;
+    int        out_last;
+    int        rel_cyc;
   } sector_t;
 
   sector_t                sect   [MAXS];
@@ -296,6 +361,7 @@ module tb_kkp_sbuf;
   // fragment table for the LLR model
   typedef struct {
     int sid;
+    int owner;
     int f;
     int n;
     int p;
@@ -349,6 +415,15 @@ module tb_kkp_sbuf;
     sect[s].dec_crc   = $urandom_range(0, 5) != 0;
     sect[s].deadline  = 64'h7FFF_FFFF_FFFF;
     sect[s].ready_at  = -1;
+    sect[s].acc_cyc   = -1;
+    sect[s].desc_cyc  = '{-1, -1};
+    sect[s].reclaims  = -1;
+    sect[s].disp_cyc  = -1;
+    sect[s].pk_first  = -1;
+    sect[s].pk_last   = -1;
+    sect[s].sd_first  = -1;
+    sect[s].sd_last   = -1;
+    sect[s].out_last  = -1;
     exp_smp[s].delete();
     for (int q = 0; q < CW; q++) begin
       exp_llr[s][q] = 0;
@@ -680,6 +755,10 @@ module tb_kkp_sbuf;
   int        n_unused_avg;
   int        n_mirror;
   int        n_clr_held;
+  // staging region freed by a reclaim, and keep sectors that took it then
+  bit        stage_freed;
+  int        freed_from;
+  int        n_free_reused;
   bit [2303:0] sg_seen   [int] [int];
 
   function automatic bit [47:0] lba48(input int s);
@@ -793,7 +872,9 @@ module tb_kkp_sbuf;
     end else begin
       sect[s].owner = 1;
       stage_owner   = s;
+      if (stage_freed && !sect[freed_from].rel_done) n_free_reused++;
     end
+    stage_freed = 0;
   endtask
 
   function automatic int sectors_before(input int s);
@@ -803,23 +884,31 @@ module tb_kkp_sbuf;
     return n;
   endfunction
 
-  // staging writes: exactly the owner's capture columns, same cycle and data
-  always @(posedge clk) begin
-    if (rst_n) begin
-      bit want;
-      want = dut.lw_en && stage_owner >= 0 && !sect[stage_owner].rel_done
-          && sect[stage_owner].slotted && slot_sid[dut.lw_slot] == stage_owner;
-      if (dut.lw_en && slot_sid[dut.lw_slot] >= 0) sect[slot_sid[dut.lw_slot]].cap_cols++;
-      if (dut.sg_wr !== want)
-        fail($sformatf("staging write %0b, expected %0b (column %0d)", dut.sg_wr, want, dut.lw_col));
-      else if (want) begin
-        if (dut.sg_wr_col !== dut.lw_col || dut.sg_wr_data !== dut.lw_data)
-          fail("staging write differs from the capture write");
-        sg_seen[stage_owner][int'(dut.sg_wr_col)] = dut.sg_wr_data;
-        sect[stage_owner].mirrored++;
-      end
+  // Capture column writes belong to the slot's sector, and staging writes are
+  // exactly the owner's capture columns, same cycle and data. Called from the
+  // scoreboard ahead of its slot updates, so both see one slot map.
+  task automatic check_capture_write();
+    bit want;
+    int o;
+    o = dut.lw_en ? slot_sid[dut.lw_slot] : -1;
+    if (o >= 0 && sect[o].displaced && int'(cyc) > sect[o].disp_cyc)
+      fail($sformatf("column %0d of displaced sector %0d written after the reclaim", dut.lw_col,
+                     o));
+    else if (o >= 0 && (sect[o].sd_first < 0 || sect[o].sd_first >= int'(cyc)))
+      fail($sformatf("column %0d written to the slot of sector %0d before its LLRs", dut.lw_col,
+                     o));
+    want = dut.lw_en && stage_owner >= 0 && !sect[stage_owner].rel_done
+        && sect[stage_owner].slotted && slot_sid[dut.lw_slot] == stage_owner;
+    if (o >= 0) sect[o].cap_cols++;
+    if (dut.sg_wr !== want)
+      fail($sformatf("staging write %0b, expected %0b (column %0d)", dut.sg_wr, want, dut.lw_col));
+    else if (want) begin
+      if (dut.sg_wr_col !== dut.lw_col || dut.sg_wr_data !== dut.lw_data)
+        fail("staging write differs from the capture write");
+      sg_seen[stage_owner][int'(dut.sg_wr_col)] = dut.sg_wr_data;
+      sect[stage_owner].mirrored++;
     end
-  end
+  endtask
 
   // staging contents of a released owner against its streaming LLRs
   task automatic check_mirror(input int s);
@@ -907,6 +996,12 @@ module tb_kkp_sbuf;
     sd_llr = out.llr;
     sd_sof = out.sof;
     sd_eof = out.eof;
+    if (out.vld) begin
+      int o;
+      o = frag[out.fid].owner;
+      if (sect[o].sd_first < 0) sect[o].sd_first = cyc;
+      if (out.eof && last_frag(o, frag[out.fid].f)) sect[o].sd_last = cyc;
+    end
     sm_align = 0;
     sm_fail = 0;
     sm_align_rec = 0;
@@ -925,6 +1020,10 @@ module tb_kkp_sbuf;
     model_llr(out);
     @(negedge clk);
   endtask
+
+  function automatic bit last_frag(input int s, input int f);
+    return f == 1 || !sect[s].split || sect[s].closed;
+  endfunction
 
   task automatic idle_cycle();
     cycle(0, 0, $urandom, $urandom, 0, 0, idle_rec(), $urandom);
@@ -990,8 +1089,10 @@ module tb_kkp_sbuf;
     if (!dropped) sect[s].stored[f] = (len < cap) ? len : cap;
     base                = (f == 0) ? 0 : (8 * sect[s].sb + 304 + 2 * LANES - 1) / (2 * LANES);
 
+    if (nfrag == MAXF) $fatal(1, "more than %0d fragments planned", MAXF);
     fid                 = nfrag++;
     frag[fid].sid       = dropped ? -1 : s;
+    frag[fid].owner     = s;
     frag[fid].f         = f;
     frag[fid].n         = n;
     frag[fid].p         = (sect[s].split && f == 1) ? 8 * sect[s].sb : 0;
@@ -1031,8 +1132,11 @@ module tb_kkp_sbuf;
           if ((idx / LANES) % 2 == 0) exp_smp[s][word] = {{(LANES * 9) {1'b0}}, half};
           else exp_smp[s][word][LANES*18-1:LANES*9] = half;
         end
+        if (sect[s].pk_first < 0) sect[s].pk_first = cyc;
+        if (r.eof && last_frag(s, f)) sect[s].pk_last = cyc;
         if (!sched && sect[s].outc[f] != OUT_FAIL && idx + cnt > out_baud) begin
           sched = 1;
+          sect[s].out_last = cyc + 2;
           frag[fid].out_cycle = cyc + 2;
           sm_at.push_back(cyc + 2);
           sm_kind.push_back(sect[s].outc[f]);
@@ -1040,6 +1144,7 @@ module tb_kkp_sbuf;
         end
         if (r.eof && !sched) begin
           sched = 1;
+          sect[s].out_last = cyc + 2 + sect[s].late;
           frag[fid].out_cycle = cyc + 2 + sect[s].late;
           sm_at.push_back(cyc + 2 + sect[s].late);
           sm_kind.push_back(OUT_FAIL);
@@ -1064,6 +1169,9 @@ module tb_kkp_sbuf;
   bit fd_taken;
   int fd_sid   [$];
   int fd_first [$];
+  int fd_frag  [$];
+  int fd_shown;
+  int desc_wait_max;
 
   function automatic bit [79:0] descriptor(input int s, input int f, input bit nocap);
     bit [79:0] d;
@@ -1094,6 +1202,8 @@ module tb_kkp_sbuf;
     ctl_fd_data = descriptor(s, f, nocap);
     fd_sid.push_back(s);
     fd_first.push_back((f != 0 || sect[s].kind == K_WEV) ? 0 : (nocap ? 2 : 1));
+    fd_frag.push_back(f);
+    fd_shown = cyc;
     fd_taken = 0;
     do begin
       idle_cycle();
@@ -1174,7 +1284,11 @@ module tb_kkp_sbuf;
   endfunction
 
   function automatic bit decodable(input int s);
-    if (!sect[s].slotted || sect[s].closed || sect[s].illegal || sect[s].aborted) return 0;
+    return sect[s].slotted && plan_decodable(s);
+  endfunction
+
+  function automatic bit plan_decodable(input int s);
+    if (sect[s].closed || sect[s].illegal || sect[s].aborted) return 0;
     if (sect[s].kind != K_CAP || sect[s].outc[0] == OUT_FAIL) return 0;
     if (sect[s].split && sect[s].outc[1] == OUT_FAIL) return 0;
     return 1;
@@ -1210,8 +1324,6 @@ module tb_kkp_sbuf;
     return alive(s) && (sect[s].in_it || sect[s].it_waiting || sect[s].passes + 1 < sect[s].budget);
   endfunction
 
-  int slot_sid  [4];
-  int alloc_q   [$];
 
   // ---------------------------------------------------------------------------
   // Decoder stand-in
@@ -1237,6 +1349,9 @@ module tb_kkp_sbuf;
   int iter_wait;
   bit wo_seen;
   int done_wait;
+  // pass on a reclaimed slot, from its allocation cycle
+  bit job_orphan;
+  int orphan_at;
 
   function automatic int sid_of(input bit [31:0] lba);
     for (int s = 0; s < nsect; s++) if (sect[s].lba == lba) return s;
@@ -1254,6 +1369,7 @@ module tb_kkp_sbuf;
   always @(posedge clk) begin
     if (!rst_n) begin
       job_on = 0;
+      job_orphan = 0;
       owed   = 0;
       dl_up  = 0;
       dx_up  = 0;
@@ -1264,7 +1380,9 @@ module tb_kkp_sbuf;
       if (dl_vld) begin
         owed--;
         if (drop > 0) drop--;
-        else if (job_on) begin
+        else if (job_on && job_orphan) begin
+          // the slot belongs to the new sector by now
+        end else if (job_on) begin
           if (got_col < 96) begin
             check_column(job_sid, got_col, dl_data, 1'b0);
             got_col++;
@@ -1280,6 +1398,8 @@ module tb_kkp_sbuf;
         if (req_col < 96) req_col++;
         else req_wo++;
       end
+      if (job_orphan && ((dx_vld && dx_rdy) || (dw_vld && dw_rdy)))
+        fail($sformatf("column of the orphaned pass of sector %0d taken", job_sid));
       if (dx_vld && dx_rdy) begin
         dx_up = 0;
         dx_next++;
@@ -1294,7 +1414,12 @@ module tb_kkp_sbuf;
       if (dj_abort) begin
         checks++;
         if (!job_on) fail("dj_abort with no pass");
-        else begin
+        else if (job_orphan) begin
+          n_orphan_abort++;
+          if (int'(cyc) - orphan_at > orphan_lat) orphan_lat = cyc - orphan_at;
+          $display("%0d: orphaned decoder pass of sector %0d ended (write-out %0b)", cyc, job_sid,
+                   wo_seen);
+        end else begin
           bit reason;
           reason = left_of(job_sid) <= 2;
           for (int o = 0; o < job_sid; o++)
@@ -1315,7 +1440,10 @@ module tb_kkp_sbuf;
       if (dj_done) begin
         if (!job_on) fail("dj_done with no pass");
         job_on = 0;
-        if (job_sid >= 0) begin
+        if (job_orphan) begin
+          n_orphan_done++;
+          if (int'(cyc) - orphan_at > orphan_lat) orphan_lat = cyc - orphan_at;
+        end else if (job_sid >= 0) begin
           sect[job_sid].in_dec     = 0;
           sect[job_sid].passes     = job_pass;
           sect[job_sid].last_ok    = dj_ok;
@@ -1342,15 +1470,23 @@ module tb_kkp_sbuf;
         dx_next = 0;
         dw_next = 0;
         wo_seen = 0;
+        job_orphan = 0;
         done_wait = $urandom_range(0, 6);
         iter_wait = ($urandom_range(0, 3) == 0) ? 279 * iters_eff() + 35 :
             $urandom_range(0, 279 * iters_eff());
+        if (job_sid >= 0 && sect[job_sid].slow) iter_wait = 279 * iters_eff() + 35;
         if (job_sid < 0) fail($sformatf("dj_start for unknown LBA %0h", dj_lba));
-        else if (dj_lba != sect[job_sid].lba) begin
+        else if (sect[job_sid].displaced) begin
+          // started in the reclaim cycle, so orphaned from the allocation on
+          job_orphan = 1;
+          orphan_at  = cyc + 1;
+        end else if (dj_lba != sect[job_sid].lba) begin
           fail($sformatf("dj_lba %0h for sector %0d of LBA %0h", dj_lba, job_sid, sect[job_sid].lba));
           job_sid = -1;
         end else begin
           checks++;
+          if (sect[job_sid].sd_last < 0 || int'(cyc) < sect[job_sid].sd_last + 8)
+            fail($sformatf("sector %0d decoded before its capture ended", job_sid));
           avg_pass_start(job_sid);
           job_pass = sect[job_sid].passes + 1;
           job_conv = (job_pass == sect[job_sid].conv_pass);
@@ -1484,6 +1620,8 @@ module tb_kkp_sbuf;
   itrec_t it_line      [DL_LEN];
   int     it_frag_next;
   int     it_out_baud;
+  bit     it_orphan;
+  int     it_orphan_at;
 
   // codeword position of baud b of fragment f, -1 if none
   function automatic int frag_pos(input int s, input int f, input int b);
@@ -1501,6 +1639,7 @@ module tb_kkp_sbuf;
   always @(posedge clk) begin
     if (!rst_n) begin
       it_sid = -1;
+      it_orphan = 0;
     end else begin
       if (dut.it_start) begin
         int o;
@@ -1509,8 +1648,12 @@ module tb_kkp_sbuf;
         it_sid  = slot_sid[dut.it_slot];
         it_frag = 0;
         it_baud = 0;
+        it_orphan = 0;
         if (it_sid < 0) fail("iterative pass on an empty slot");
-        else begin
+        else if (sect[it_sid].displaced) begin
+          it_orphan    = 1;
+          it_orphan_at = cyc + 1;
+        end else begin
           // the feed may start on the write-out of a pass that is not the last
           if (sect[it_sid].in_dec) begin
             it_k = job_pass;
@@ -1544,7 +1687,16 @@ module tb_kkp_sbuf;
           for (int q = 0; q < CW; q++) new_llr[q] = 0;
         end
       end
-      if (dut.it_abort && it_sid >= 0) begin
+      if (it_orphan && dut.iw_vld === 1'b1 && dut.iw_rdy === 1'b1)
+        fail($sformatf("column of the orphaned iterative pass of sector %0d taken", it_sid));
+      if (dut.it_abort && it_sid >= 0 && it_orphan) begin
+        checks++;
+        n_orphan_it++;
+        if (int'(cyc) - it_orphan_at > orphan_lat) orphan_lat = cyc - it_orphan_at;
+        $display("%0d: orphaned iterative pass of sector %0d ended", cyc, it_sid);
+        it_sid = -1;
+        it_orphan = 0;
+      end else if (dut.it_abort && it_sid >= 0) begin
         checks++;
         if (verbose) $display("%0d: it_abort sector %0d left %0d", cyc, it_sid, left_of(it_sid));
         if (left_of(it_sid) > 2 && !sect[it_sid].last_ok)
@@ -1553,7 +1705,11 @@ module tb_kkp_sbuf;
         sect[it_sid].done = 1;
         it_sid = -1;
       end
-      if (dut.it_done && it_sid >= 0) begin
+      if (dut.it_done && it_sid >= 0 && it_orphan) begin
+        n_orphan_it++;
+        it_sid = -1;
+        it_orphan = 0;
+      end else if (dut.it_done && it_sid >= 0) begin
         checks++;
         for (int q = 0; q < CW; q++) exp_llr[it_sid][q] = new_llr[q];
         it_passes++;
@@ -1565,7 +1721,7 @@ module tb_kkp_sbuf;
         it_sid = -1;
       end
       // presented groups: samples, priors and target against the slot contents
-      if (it_pk_vld && it_sid >= 0) begin
+      if (it_pk_vld && it_sid >= 0 && !it_orphan) begin
         int s;
         s = it_sid;
         if (it_pk_sof) begin
@@ -1614,6 +1770,7 @@ module tb_kkp_sbuf;
                  it_baud,
                  sect[s].stored[it_frag]
                  ));
+          else if (sect[s].reclaims >= 0 && stale_events(sect[s].reclaims)) n_stale_len++;
           it_frag++;
           it_baud = 0;
         end
@@ -1693,18 +1850,120 @@ module tb_kkp_sbuf;
   // Formatter and scoreboard
   // ---------------------------------------------------------------------------
   int rdy_pct;
-  bit force_stat_rdy;
   bit hold_rdata;
-  int rel_beat;
-  int released;
   int rel_sid;
-  int pulls;
-  int forced;
-  int aborts;
-  int it_passes;
-  int overlaps;
-  int it_began;
-  int it_longest;
+
+  // ---------------------------------------------------------------------------
+  // Slot reclaim
+  // ---------------------------------------------------------------------------
+  function automatic int age_limit(input int t);
+    return t - t / 64;
+  endfunction
+
+  function automatic int pull_of(input int t);
+    return age_limit(t) - PULL_MARGIN;
+  endfunction
+
+  function automatic bit final_known(input int s);
+    if (sect[s].done) return 1;
+    return sect[s].sd_last >= 0 && int'(cyc) > sect[s].sd_last + 6 && !plan_decodable(s);
+  endfunction
+
+  function automatic bit sweep_running(input int s);
+    return stage_owner == s && (dut.sw_start === 1'b1 || dut.sw_busy === 1'b1);
+  endfunction
+
+  // The age runs from the newest sector's acceptance, its capture start, to
+  // the new sector's acceptance.
+  function automatic bit reclaimable(input int n);
+    if (int'(cyc) - sect[n].acc_cyc >= age_limit(sect[n].sectime)) begin
+      n_over_age++;
+      return 0;
+    end
+    if (sweep_running(n)) begin
+      n_over_sweep++;
+      return 0;
+    end
+    if (sect[n].marked && !final_known(n)) begin
+      n_over_mark++;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void displace(input int d, input int s);
+    sect[d].displaced = 1;
+    sect[d].disp_cyc  = cyc;
+    sect[d].slotted   = 0;
+    sect[d].overrun   = 1;
+    sect[s].reclaims  = d;
+    n_reclaims++;
+  endfunction
+
+  // a write event marks every held keep or avg sector of its LBA with store
+  // work still to come
+  function automatic void mark_slots(input int w);
+    for (int o = 0; o < w; o++)
+    if (sect[o].slotted && !sect[o].rel_done && (sect[o].keep || sect[o].avg)
+        && lba48(o) == lba48(w) && !final_known(o))
+      sect[o].marked = 1;
+  endfunction
+
+  function automatic int stage_of(input int d);
+    if (job_on && job_sid == d) return wo_seen ? ST_WRITE_OUT : ST_LOAD;
+    if (it_sid == d) return ST_ITER;
+    if (sect[d].pk_first < 0) return ST_QUEUED;
+    if (sect[d].pk_last < 0) return ST_SAMPLES;
+    if (sect[d].sd_last < 0) return ST_LLRS;
+    if (int'(cyc) <= sect[d].sd_last + 6) return ST_ENDING;
+    if (plan_decodable(d) && !sect[d].done && !sect[d].it_waiting && !sect[d].dec_ended
+        && !sect[d].it_ended && !sect[d].in_dec && !sect[d].in_it)
+      return ST_DRDY;
+    return ST_OTHER;
+  endfunction
+
+  function automatic bit stale_events(input int d);
+    return sect[d].pk_last > sect[d].disp_cyc || sect[d].sd_last > sect[d].disp_cyc
+        || sect[d].out_last > sect[d].disp_cyc;
+  endfunction
+
+  // allocation cycle of a reclaim: orphan the passes, hand the staging region on
+  task automatic reclaim_slot(input int d, input int c, input int slot);
+    int st;
+    st = stage_of(d);
+    n_stage[st]++;
+    $display("%0d: sector %0d takes slot %0d of sector %0d (stage %0d)", cyc, c, slot, d, st);
+    if (job_on && job_sid == d && !job_orphan) begin
+      job_orphan = 1;
+      orphan_at  = cyc;
+    end
+    if (it_sid == d && !it_orphan) begin
+      it_orphan    = 1;
+      it_orphan_at = cyc;
+    end
+    if (stage_owner == d) begin
+      stage_owner = -1;
+      if (sect[c].keep) n_handoff_keep++;
+      else begin
+        n_handoff_free++;
+        stage_freed = 1;
+        freed_from  = d;
+      end
+    end
+    sect[d].owner = 0;
+    chain[c] = chain.exists(d) ? chain[d] + 1 : 1;
+    if (chain[c] > chain_max) chain_max = chain[c];
+  endtask
+
+  // an orphaned pass ends within a few cycles of the allocation
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job_on && job_orphan && int'(cyc) == orphan_at + 4)
+        fail($sformatf("orphaned decoder pass of sector %0d still running", job_sid));
+      if (it_sid >= 0 && it_orphan && int'(cyc) == it_orphan_at + 4)
+        fail($sformatf("orphaned iterative pass of sector %0d still running", it_sid));
+    end
+  end
 
   always @(negedge clk) begin
     m_rdata_tready = !hold_rdata && ($urandom_range(0, 99) < rdy_pct);
@@ -1717,20 +1976,34 @@ module tb_kkp_sbuf;
       if (m_rdata_tvalid || sb_stat_vld || ctl_fd_rdy || dj_start || dl_gnt || dw_rdy || dx_rdy)
         fail("a port is active during reset");
     end else begin
+      check_capture_write();
       // descriptor acceptance and slot accounting, ahead of this cycle's release
       if (ctl_fd_vld && ctl_fd_rdy) begin
         int s;
         int kind;
+        int f;
         fd_taken = 1;
         s = fd_sid.pop_front();
         kind = fd_first.pop_front();
+        f = fd_frag.pop_front();
+        sect[s].desc_cyc[f] = cyc;
+        if (int'(cyc) - fd_shown > desc_wait_max) desc_wait_max = cyc - fd_shown;
+        if (sect[s].kind == K_WEV) mark_slots(s);
         if (kind != 0) begin
           rel_order.push_back(s);
           if (kind == 1 && sect[s].kind == K_CAP) begin
+            sect[s].acc_cyc = cyc;
+            sect[s].sectime = sector_cycles(ctl_zone[23:0]);
             if (slots_used < SLOTS) begin
               sect[s].slotted = 1;
               slots_used++;
               alloc_q.push_back(s);
+              newest = s;
+            end else if (newest >= 0 && sect[newest].slotted && reclaimable(newest)) begin
+              displace(newest, s);
+              sect[s].slotted = 1;
+              alloc_q.push_back(s);
+              newest = s;
             end else begin
               sect[s].overrun = 1;
             end
@@ -1781,6 +2054,10 @@ module tb_kkp_sbuf;
             if (sb_stat_user[7]) n_busy++;
           end
           sect[rel_sid].rel_done = 1;
+          sect[rel_sid].rel_cyc  = cyc;
+          if (sect[rel_sid].slotted && sect[rel_sid].reclaims >= 0
+              && stale_events(sect[rel_sid].reclaims))
+            n_stale_rel++;
           check_mirror(rel_sid);
           if (sect[rel_sid].slotted) begin
             slots_used--;
@@ -1800,23 +2077,34 @@ module tb_kkp_sbuf;
         int oldest;
         if (alloc_q.size() == 0) fail("slot allocated for no sector");
         else begin
+          int d;
           c = alloc_q.pop_front();
+          d = sect[c].reclaims;
           busy = 0;
           oldest = -1;
           for (int k = 0; k < SLOTS; k++) begin
             if (slot_sid[k] >= 0) begin
               busy++;
-              if (oldest < 0 || slot_sid[k] < oldest) oldest = slot_sid[k];
+              if (k != int'(dut.al_slot) && (oldest < 0 || slot_sid[k] < oldest))
+                oldest = slot_sid[k];
             end
           end
-          if (slot_sid[dut.al_slot] >= 0) fail("slot allocated twice");
+          if (d >= 0) begin
+            if (slot_sid[dut.al_slot] != d)
+              fail($sformatf("sector %0d reclaimed slot %0d, not the slot of newest sector %0d",
+                             c, dut.al_slot, d));
+            else reclaim_slot(d, c, int'(dut.al_slot));
+          end else if (slot_sid[dut.al_slot] >= 0) fail("slot allocated twice");
+          if (dj_start && dj_slot == dut.al_slot)
+            fail($sformatf("decoder pass started on slot %0d in its allocation cycle",
+                           dut.al_slot));
+          if (dut.it_start && dut.it_slot == dut.al_slot)
+            fail($sformatf("iterative pass started on slot %0d in its allocation cycle",
+                           dut.al_slot));
           slot_sid[dut.al_slot] = c;
           stage_decide(c);
-          if (busy == SLOTS - 1 && oldest >= 0) begin
-            int pull;
-            pull = sect[c].sectime - REL_TIME;
-            if (pull < 0) pull = 0;
-            set_deadline(oldest, longint'(cyc) + 1 + pull);
+          if ((busy == SLOTS - 1 || d >= 0) && oldest >= 0) begin
+            set_deadline(oldest, longint'(cyc) + 1 + pull_of(sect[c].sectime));
             pulls++;
           end
         end
@@ -1951,8 +2239,11 @@ module tb_kkp_sbuf;
     if (!dropped) sect[s].stored[0] = len;
     if (nfrag == MAXF) $fatal(1, "more than %0d fragments planned", MAXF);
     fid = nfrag++;
-    frag[fid] = '{sid: dropped ? -1 : s, f: 0, n: CW, p: 0, a: sect[s].lead[0] + 160,
+    frag[fid] = '{sid: dropped ? -1 : s, owner: s, f: 0, n: CW, p: 0, a: sect[s].lead[0] + 160,
                   outc: OUT_FAIL, out_cycle: cyc + 2};
+    sect[s].pk_first = cyc;
+    sect[s].pk_last  = cyc;
+    sect[s].out_last = cyc + 2;
     r = '{default: 0};
     r.vld = 1;
     r.cnt = len;
@@ -2104,6 +2395,8 @@ module tb_kkp_sbuf;
         if (d.close) ctl_fd_data[50] = 1'b1;
         fd_sid.push_back(d.s);
         fd_first.push_back(d.close ? 0 : (d.frag ? 1 : 2));
+        fd_frag.push_back(d.close ? 1 : 0);
+        fd_shown = cyc;
         fd_taken = 0;
         // a close leaves the fragment queue one cycle after its fragment
         if (d.frag || d.close) life_q.push_back(d.at + DESC_TO_PK + SD_LAT + 1);
@@ -2143,6 +2436,426 @@ module tb_kkp_sbuf;
     if (sm_at.size() != 0) fail("sync events left undriven");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Timed descriptors and streams
+  // ---------------------------------------------------------------------------
+  // A descriptor is shown when its trigger holds: a cycle, a number of cycles
+  // after another sector's first handshake, another sector in a stage, its
+  // sweep running, or a number of cycles into its iterative pass. A fragment
+  // streams a set number of cycles after its descriptor is taken, in order.
+  localparam int TR_AT = 0;
+  localparam int TR_AFTER = 1;
+  localparam int TR_STAGE = 2;
+  localparam int TR_SWEEP = 3;
+  localparam int TR_IT = 4;
+
+  typedef struct {
+    int s;
+    int f;
+    bit nocap;
+    int trig;
+    int ref_sid;
+    int arg;
+  } tdesc_t;
+
+  typedef struct {
+    int s;
+    int f;
+    int delay;
+    bit group;
+  } tstream_t;
+
+  tdesc_t   tdesc_q  [$];
+  tstream_t tstream_q[$];
+  int       sweep_run;
+
+  always @(posedge clk) sweep_run = (rst_n && dut.sw_busy === 1'b1) ? sweep_run + 1 : 0;
+
+  function automatic void timed_desc(input int s, input int f, input bit nocap, input int trig,
+                                     input int ref_sid, input int arg);
+    tdesc_q.push_back('{s: s, f: f, nocap: nocap, trig: trig, ref_sid: ref_sid, arg: arg});
+  endfunction
+
+  function automatic void timed_stream(input int s, input int f, input int delay, input bit group);
+    tstream_q.push_back('{s: s, f: f, delay: delay, group: group});
+  endfunction
+
+  function automatic bit stage_due(input int d, input int st);
+    case (st)
+      ST_QUEUED:
+      return sect[d].desc_cyc[0] >= 0 && int'(cyc) >= sect[d].desc_cyc[0] + 6
+          && sect[d].pk_first < 0;
+      ST_SAMPLES: return sect[d].pk_first >= 0 && sect[d].pk_last < 0
+          && int'(cyc) >= sect[d].pk_first + 30;
+      ST_LLRS:
+      return sect[d].pk_last >= 0 && sect[d].sd_first >= 0 && sect[d].sd_last < 0
+          && int'(cyc) >= sect[d].pk_last + 20;
+      ST_DRDY: return stage_of(d) == ST_DRDY && int'(cyc) >= sect[d].sd_last + 12;
+      ST_LOAD: return job_on && job_sid == d && !wo_seen && req_col >= 20 && req_col < 90;
+      ST_WRITE_OUT:
+      return job_on && job_sid == d && wo_seen && dx_next >= 3 && dw_next >= 3 && dw_next < 60
+          && dx_next < 80;
+      ST_ITER:
+      return it_sid == d && !it_orphan && !sect[d].in_dec && int'(cyc) >= it_began + 100;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit tdesc_due(input tdesc_t d);
+    case (d.trig)
+      TR_AT: return int'(cyc) >= d.arg;
+      TR_AFTER:
+      return sect[d.ref_sid].desc_cyc[0] >= 0 && int'(cyc) >= sect[d.ref_sid].desc_cyc[0] + d.arg;
+      TR_STAGE: return stage_due(d.ref_sid, d.arg);
+      TR_SWEEP: return sweep_running(d.ref_sid) && sweep_run >= d.arg;
+      TR_IT: return it_sid == d.ref_sid && !it_orphan && int'(cyc) >= it_began + d.arg;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic desc_thread();
+    while (tdesc_q.size() > 0 || ctl_fd_vld) begin
+      if (ctl_fd_vld && fd_taken) begin
+        ctl_fd_vld  = 0;
+        ctl_fd_data = $urandom;
+      end
+      if (!ctl_fd_vld && tdesc_q.size() > 0 && tdesc_due(tdesc_q[0])) begin
+        tdesc_t d;
+        d = tdesc_q.pop_front();
+        ctl_fd_vld  = 1;
+        ctl_fd_data = descriptor(d.s, d.f, d.nocap);
+        fd_sid.push_back(d.s);
+        fd_first.push_back((d.f != 0 || sect[d.s].kind == K_WEV) ? 0 : (d.nocap ? 2 : 1));
+        fd_frag.push_back(d.f);
+        fd_shown = cyc;
+        fd_taken = 0;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic stream_thread();
+    while (tstream_q.size() > 0 || tdesc_q.size() > 0 || ctl_fd_vld) begin
+      tstream_t h;
+      if (tstream_q.size() > 0) h = tstream_q[0];
+      if (tstream_q.size() > 0 && sect[h.s].desc_cyc[h.f] >= 0
+          && int'(cyc) >= sect[h.s].desc_cyc[h.f] + h.delay) begin
+        void'(tstream_q.pop_front());
+        if (h.group) burst_group(h.s);
+        else stream_fragment(h.s, h.f, !sect[h.s].slotted || sect[h.s].kind == K_DISC);
+      end else begin
+        idle_cycle();
+      end
+    end
+    idle_cycle();
+  endtask
+
+  task automatic run_timed();
+    fork
+      desc_thread();
+      stream_thread();
+    join
+    repeat (SD_LAT + 8) idle_cycle();
+    if (sm_at.size() != 0) fail("sync events left undriven");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slot reclaim episodes
+  // ---------------------------------------------------------------------------
+  // Every episode starts with every slot free and the read data held, fills
+  // all slots but one with sectors that are final at once, and lets the next
+  // sector meet the newest one in a chosen state.
+  localparam int DESC_GAP = 6;
+
+  function automatic int filler(input int at);
+    int s;
+    s = new_sector(K_CAP);
+    sect[s].outc[0]   = OUT_FAIL;
+    sect[s].short_len = $urandom_range(1, LANES);
+    timed_desc(s, 0, 0, TR_AT, -1, at);
+    timed_stream(s, 0, 10, 1);
+    return s;
+  endfunction
+
+  function automatic int fill_slots(input int count);
+    int at;
+    at = cyc + 4;
+    for (int k = 0; k < count; k++) void'(filler(at + DESC_GAP * k));
+    return at + DESC_GAP * count;
+  endfunction
+
+  // a sector cut short, aligned from SM1 unless the plan says otherwise
+  function automatic int cut_sector(input int lo, input int hi, input int budget);
+    int s;
+    s = new_sector(K_CAP);
+    sect[s].cut[0]    = $urandom_range(lo, hi);
+    sect[s].budget    = budget;
+    sect[s].conv_pass = 0;
+    return s;
+  endfunction
+
+  task automatic end_episode();
+    run_timed();
+    hold_rdata = 0;
+    wait_released(sectors_before(nsect));
+  endtask
+
+  task automatic expect_reclaim(input int m, input int n, input string what);
+    if (sect[m].reclaims != n)
+      fail($sformatf("%s: sector %0d did not take the slot of sector %0d", what, m, n));
+    else checks++;
+  endtask
+
+  task automatic expect_overrun(input int m, input string what);
+    if (!sect[m].overrun || sect[m].reclaims >= 0)
+      fail($sformatf("%s: sector %0d was not an overrun sector", what, m));
+    else checks++;
+  endtask
+
+  // the newest sector displaced in one stage of its life
+  task automatic episode_stage(input int st);
+    int at;
+    int o;
+    int n;
+    int m;
+    int reached;
+    hold_rdata = 1;
+    reached = n_stage[st];
+    at = fill_slots(SLOTS - 1 - (st == ST_DRDY ? 1 : 0));
+    // an older sector whose long pass keeps the decoder from the newest one
+    if (st == ST_DRDY) begin
+      o = cut_sector(3000, 6000, 1);
+      sect[o].slow = 1;
+      timed_desc(o, 0, 0, TR_AT, -1, at);
+      timed_stream(o, 0, 8, 0);
+      at += DESC_GAP;
+    end
+    case (st)
+      ST_QUEUED: begin
+        n = new_sector(K_CAP);
+        sect[n].outc[0] = OUT_SM2;
+      end
+      ST_SAMPLES: n = cut_sector(3000, 8000, 2);
+      ST_LLRS: begin
+        n = cut_sector(1100, 2000, 2);
+        sect[n].outc[0] = OUT_FAIL;
+      end
+      ST_DRDY: n = cut_sector(1100, 3000, 2);
+      ST_LOAD, ST_WRITE_OUT: n = cut_sector(2000, 5000, 2);
+      default: n = cut_sector(2000, 5000, 3);
+    endcase
+    sect[n].lead[0] = $urandom_range(0, 12);
+    timed_desc(n, 0, 0, TR_AT, -1, at);
+    timed_stream(n, 0, st == ST_QUEUED ? 40 : 8, 0);
+    // the new sector: whole where the old one's events follow it, cut
+    // short elsewhere, so that columns past its cut must read zero
+    if (st <= ST_LLRS) m = new_sector(K_CAP);
+    else m = cut_sector(4000, 9000, 2);
+    sect[m].budget    = 2;
+    sect[m].conv_pass = 0;
+    sect[m].lead[0]   = $urandom_range(40, 64);
+    timed_desc(m, 0, 0, TR_STAGE, n, st);
+    timed_stream(m, 0, 10, 0);
+    end_episode();
+    expect_reclaim(m, n, $sformatf("stage %0d", st));
+    if (n_stage[st] == reached) fail($sformatf("no reclaim in stage %0d", st));
+  endtask
+
+  // a chain of sectors cut in their preambles, each taking the slot of the
+  // one before, then a whole sector
+  task automatic episode_chain(input int count);
+    int at;
+    int s;
+    int w;
+    int first;
+    hold_rdata = 1;
+    at = fill_slots(SLOTS - 1) + 20;
+    desc_wait_max = 0;
+    for (int k = 0; k < count; k++) begin
+      s = filler(at + 5 * k);
+      if (k == 0) first = s;
+    end
+    // the fillers above use the same group streams, delayed like real gates
+    foreach (tstream_q[k]) if (tstream_q[k].s >= first) tstream_q[k].delay = DESC_TO_PK;
+    w = new_sector(K_CAP);
+    sect[w].budget = 2;
+    timed_desc(w, 0, 0, TR_AT, -1, at + 5 * count);
+    timed_stream(w, 0, DESC_TO_PK, 0);
+    end_episode();
+    $display("chain of %0d reclaims, descriptors waited %0d cycles at most", chain[w],
+             desc_wait_max);
+    if (!chain.exists(w) || chain[w] < count)
+      fail($sformatf("whole sector %0d ends a chain of %0d reclaims, %0d planned", w,
+                     chain.exists(w) ? chain[w] : 0, count));
+    if (desc_wait_max > 1)
+      fail($sformatf("a descriptor of the chain waited %0d cycles", desc_wait_max));
+  endtask
+
+  localparam int KP_SWEEP = 0;
+  localparam int KP_MARK_KEEP = 1;
+  localparam int KP_MARK_AVG = 2;
+  localparam int KP_TO_KEEP = 3;
+  localparam int KP_TO_PLAIN = 4;
+
+  // keep and avg sectors as the newest sector
+  task automatic episode_keep(input int kind);
+    int at;
+    int n;
+    int m;
+    int k;
+    int w;
+    int a;
+    hold_rdata = 1;
+    at = fill_slots(SLOTS - 1);
+    n = cut_sector(3000, 6000, kind == KP_SWEEP ? 1 : 2);
+    sect[n].keep   = (kind != KP_MARK_AVG);
+    sect[n].avg    = (kind == KP_MARK_AVG);
+    sect[n].lba_hi = 16'h0040 + 16'(kind);
+    timed_desc(n, 0, 0, TR_AT, -1, at);
+    timed_stream(n, 0, 8, 0);
+    m = cut_sector(2000, 4000, 1);
+    k = -1;
+    case (kind)
+      KP_SWEEP: timed_desc(m, 0, 0, TR_SWEEP, n, 10);
+      KP_MARK_KEEP, KP_MARK_AVG: begin
+        w = retry(K_WEV, n, 0, 0, 0);
+        timed_desc(w, 0, 0, TR_AFTER, n, 30);
+        timed_desc(m, 0, 0, TR_AFTER, w, 5);
+      end
+      KP_TO_KEEP: begin
+        sect[m].keep   = 1;
+        sect[m].lba_hi = 16'h0050;
+        timed_desc(m, 0, 0, TR_STAGE, n, ST_LLRS);
+      end
+      default: begin
+        timed_desc(m, 0, 0, TR_STAGE, n, ST_LLRS);
+        k = cut_sector(2000, 4000, 1);
+        sect[k].keep   = 1;
+        sect[k].lba_hi = 16'h0051;
+        timed_desc(k, 0, 0, TR_AFTER, m, 30);
+      end
+    endcase
+    timed_stream(m, 0, 10, 0);
+    if (k >= 0) timed_stream(k, 0, 10, 0);
+    end_episode();
+    case (kind)
+      KP_SWEEP: expect_overrun(m, "newest sector in its sweep");
+      KP_MARK_KEEP, KP_MARK_AVG: expect_overrun(m, "newest sector marked by a write event");
+      KP_TO_KEEP: begin
+        expect_reclaim(m, n, "keep sector over a keep sector");
+        if (!sect[m].owner) fail("the keep sector did not take the staging region");
+      end
+      default: begin
+        expect_reclaim(m, n, "plain sector over a keep sector");
+        expect_reclaim(k, m, "keep sector after the region was freed");
+        if (!sect[k].owner) fail("the freed staging region was not taken");
+      end
+    endcase
+    // an avg read of the sector swept last combines exactly its LLRs
+    if (kind == KP_TO_KEEP || kind == KP_TO_PLAIN) begin
+      int first;
+      first = nsect;
+      a = retry(K_CAP, kind == KP_TO_KEEP ? m : k, 0, 1, WAIT_EMPTY);
+      run_plan(first, nsect);
+      wait_released(sectors_before(nsect));
+      if (!sect[a].used) fail($sformatf("avg sector %0d did not combine the store", a));
+    end
+  endtask
+
+  // the newest sector one cycle inside or outside its age limit, with the new
+  // sector in a zone of another step
+  task automatic episode_edge(input bit [23:0] step_n, input bit [23:0] step_m, input int outside);
+    int at;
+    int n;
+    int m;
+    int limit;
+    hold_rdata = 1;
+    ctl_zone[23:0] = step_n;
+    repeat (4) idle_cycle();
+    at = fill_slots(SLOTS - 1);
+    n = filler(at);
+    limit = age_limit(sector_cycles(step_n));
+    m = filler(0);
+    tdesc_q[tdesc_q.size()-1].trig    = TR_AFTER;
+    tdesc_q[tdesc_q.size()-1].ref_sid = n;
+    tdesc_q[tdesc_q.size()-1].arg     = limit - 1 + outside;
+    fork
+      run_timed();
+      begin
+        while (sect[n].desc_cyc[0] < 0 || int'(cyc) < sect[n].desc_cyc[0] + limit - 20)
+          @(negedge clk);
+        ctl_zone[23:0] = step_m;
+      end
+    join
+    hold_rdata = 0;
+    wait_released(sectors_before(nsect));
+    if (sect[m].desc_cyc[0] != sect[n].desc_cyc[0] + limit - 1 + outside)
+      fail($sformatf("edge: descriptor taken %0d cycles after the newest one's, planned %0d",
+                     sect[m].desc_cyc[0] - sect[n].desc_cyc[0], limit - 1 + outside));
+    else if (outside) begin
+      expect_overrun(m, "age limit, one cycle outside");
+      n_edge_out++;
+    end else begin
+      expect_reclaim(m, n, "age limit, one cycle inside");
+      n_edge_in++;
+    end
+    ctl_zone[23:0] = STEP;
+  endtask
+
+  // The oldest sector's iterative pass runs past its pulled-in deadline when
+  // a whole sector takes the last slot, and the sector after that whole one
+  // arrives when a disk 0.5% fast allows, or at the earliest the
+  // specification allows. It finds the oldest sector's slot free.
+  task automatic episode_pull(input bit tight);
+    int at;
+    int o;
+    int c;
+    int d;
+    int limit;
+    hold_rdata = 0;
+    rdy_pct = 100;
+    o = new_sector(K_CAP);
+    sect[o].budget    = 3;
+    sect[o].conv_pass = 0;
+    timed_desc(o, 0, 0, TR_AT, -1, cyc + 4);
+    timed_stream(o, 0, 8, 0);
+    at = cyc + 4 + DESC_GAP;
+    for (int k = 0; k < SLOTS - 2; k++) void'(filler(at + DESC_GAP * k));
+    c = new_sector(K_CAP);
+    sect[c].budget = 1;
+    timed_desc(c, 0, 0, TR_IT, o, 20);
+    timed_stream(c, 0, 10, 0);
+    d = filler(0);
+    limit = age_limit(sector_cycles(STEP));
+    tdesc_q[tdesc_q.size()-1].trig    = TR_AFTER;
+    tdesc_q[tdesc_q.size()-1].ref_sid = c;
+    tdesc_q[tdesc_q.size()-1].arg     = tight ? limit : (sect[c].sectime * 9946 + 9999) / 10000 + 4;
+    end_episode();
+    rdy_pct = 80;
+    if (!sect[d].slotted || sect[d].reclaims >= 0)
+      fail($sformatf("pull-in: sector %0d found no free slot", d));
+    else if (sect[o].rel_cyc > sect[c].acc_cyc + 1 + limit - 10)
+      fail($sformatf("pull-in: oldest sector released %0d cycles after the allocation",
+                     sect[o].rel_cyc - sect[c].acc_cyc - 1));
+    else begin
+      if (tight) n_pull_tight++;
+      else n_pull_free++;
+    end
+  endtask
+
+  task automatic run_reclaim();
+    for (int st = ST_QUEUED; st <= ST_ITER; st++) if (st != ST_ENDING) episode_stage(st);
+    for (int k = KP_SWEEP; k <= KP_TO_PLAIN; k++) episode_keep(k);
+    episode_chain(70);
+    episode_edge(STEP, STEP_B, 0);
+    episode_edge(STEP, STEP_B, 1);
+    episode_edge(STEP_B, STEP, 0);
+    episode_edge(STEP_B, STEP, 1);
+    episode_pull(0);
+    episode_pull(1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
@@ -2150,6 +2863,7 @@ module tb_kkp_sbuf;
     rel_order.delete();
     fd_sid.delete();
     fd_first.delete();
+    fd_frag.delete();
     sm_at.delete();
     sm_kind.delete();
     sm_idx.delete();
@@ -2164,7 +2878,11 @@ module tb_kkp_sbuf;
       sect[k].it_ended   = 0;
     end
     job_on = 0;
+    job_orphan = 0;
     it_sid = -1;
+    it_orphan = 0;
+    newest = -1;
+    stage_freed = 0;
     for (int k = 0; k < 4; k++) slot_sid[k] = -1;
     // a reset empties the store and frees the staging region
     stage_owner = -1;
@@ -2226,6 +2944,7 @@ module tb_kkp_sbuf;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "map";
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 40;
     cfg_dec_cfg = 32'h0000_0004;
     ctl_zone    = {232'd0, STEP};
     eq_tgt      = 24'h10_40_F8;
@@ -2436,6 +3155,36 @@ module tb_kkp_sbuf;
           fail($sformatf("%0d entries in flight at most, %0d needed", frag_peak, need));
         if (close_peak < OUTSTANDING)
           fail($sformatf("%0d closes in flight at the peak, %0d needed", close_peak, OUTSTANDING));
+      end
+      "reclaim": begin
+        run_reclaim();
+        $display("reclaims %0d: queued %0d, samples %0d, LLRs %0d, ending %0d, ready %0d, load %0d, write-out %0d, iterative %0d, other %0d",
+                 n_reclaims, n_stage[ST_QUEUED], n_stage[ST_SAMPLES], n_stage[ST_LLRS],
+                 n_stage[ST_ENDING], n_stage[ST_DRDY], n_stage[ST_LOAD], n_stage[ST_WRITE_OUT],
+                 n_stage[ST_ITER], n_stage[ST_OTHER]);
+        $display("orphans: %0d decoder aborts, %0d decoder done, %0d iterative, ended within %0d cycles",
+                 n_orphan_abort, n_orphan_done, n_orphan_it, orphan_lat);
+        $display("stale events: %0d statuses, %0d lengths; longest chain %0d",
+                 n_stale_rel, n_stale_len, chain_max);
+        $display("overruns: %0d by age, %0d by sweep, %0d by mark; staging %0d handed on, %0d freed, %0d retaken",
+                 n_over_age, n_over_sweep, n_over_mark, n_handoff_keep, n_handoff_free,
+                 n_free_reused);
+        $display("age limit: %0d inside, %0d outside; pull-in: %0d free at 0.9946, %0d at the limit",
+                 n_edge_in, n_edge_out, n_pull_free, n_pull_tight);
+        for (int st = ST_QUEUED; st <= ST_ITER; st++)
+        if (st != ST_ENDING && n_stage[st] == 0) fail($sformatf("no reclaim in stage %0d", st));
+        if (n_orphan_abort == 0) fail("no orphaned decoder pass was aborted");
+        if (n_orphan_it == 0) fail("no orphaned iterative pass ended");
+        if (n_stale_rel == 0) fail("no new sector released after stale events");
+        if (n_stale_len == 0) fail("no new sector's lengths checked after stale events");
+        if (chain_max < 10) fail("no chain of ten reclaims");
+        if (n_over_sweep == 0) fail("no overrun for a running sweep");
+        if (n_over_mark < 2) fail("fewer than two overruns for a write mark");
+        if (n_handoff_keep == 0) fail("no staging region handed to a keep sector");
+        if (n_handoff_free == 0 || n_free_reused == 0)
+          fail("no staging region freed by a reclaim and taken by the next keep sector");
+        if (n_edge_in < 2 || n_edge_out < 2) fail("age limit edge not reached at two steps");
+        if (n_pull_free == 0 || n_pull_tight == 0) fail("pull-in margin not reached");
       end
       default: fail({"unknown scenario ", scenario});
     endcase

@@ -157,3 +157,33 @@ include dv/sbuf/store_tests.mk
 
 # store order
 include dv/sbuf/order_tests.mk
+
+# slot reclaim: every stage of the displaced sector, chains, keep and avg
+# sectors, the age limit and the pull-in margin
+TESTS += sbuf_reclaim_large
+sbuf_reclaim_large_F    := dv/sbuf/sbuf_large.f
+sbuf_reclaim_large_TOP  := tb_kkp_sbuf
+sbuf_reclaim_large_DUT  := kkp_sbuf
+sbuf_reclaim_large_ARGS := +scenario=reclaim +cycles=1500000
+sbuf_reclaim_large_SEED := 1
+
+TESTS += sbuf_reclaim_small
+sbuf_reclaim_small_F    := dv/sbuf/sbuf_small.f
+sbuf_reclaim_small_TOP  := tb_kkp_sbuf
+sbuf_reclaim_small_DUT  := kkp_sbuf
+sbuf_reclaim_small_ARGS := +scenario=reclaim +cycles=3000000
+sbuf_reclaim_small_SEED := 1
+
+TESTS += sbuf_reclaim_s2_large
+sbuf_reclaim_s2_large_F    := dv/sbuf/sbuf_large.f
+sbuf_reclaim_s2_large_TOP  := tb_kkp_sbuf
+sbuf_reclaim_s2_large_DUT  := kkp_sbuf
+sbuf_reclaim_s2_large_ARGS := +scenario=reclaim +cycles=1500000
+sbuf_reclaim_s2_large_SEED := 2
+
+TESTS += sbuf_reclaim_s2_small
+sbuf_reclaim_s2_small_F    := dv/sbuf/sbuf_small.f
+sbuf_reclaim_s2_small_TOP  := tb_kkp_sbuf
+sbuf_reclaim_s2_small_DUT  := kkp_sbuf
+sbuf_reclaim_s2_small_ARGS := +scenario=reclaim +cycles=3000000
+sbuf_reclaim_s2_small_SEED := 2

@@ -752,6 +752,77 @@ more bauds, unless every such pair had two sets, and unless every rewrite of
 the bauds-after store kept the margin given in the Kokopu-RDC Numerics: Soft
 Detector, section "Schedule".
 
+Slot reclaim at the sector buffer
+=================================
+
+The sector-buffer unit testbench (``tb_kkp_sbuf``) keeps its own reference of
+slots, ages, deadlines, pull-ins and releases, written from the Kokopu-RDC
+Sector Buffer, section "Slot reclaim". Every scenario of the testbench checks
+each reclaim against it, and the short reads of sbuf_map_small, sbuf_ctl_small,
+sbuf_burst and sbuf_close reclaim slots too. A displaced sector must be released
+with the overrun flag, the illegal and aborted flags of its first descriptor,
+zero beats, zero iterations, zero unsat and zero user bits. An orphaned decoder
+or iterative pass must end within four cycles of the allocation, and no column
+of it may be taken from the allocation cycle on. The test fails on a capture
+write of a displaced sector after the reclaim, and on a decoder or iterative
+start on the slot in its allocation cycle. The age of the newest sector counts
+from its acceptance to the new sector's, as the capture start of section
+"Slot life" and the Kokopu-RDC Interface Specification, section "Status order",
+count it.
+
+sbuf_reclaim_large, sbuf_reclaim_small and their second seeds
+(sbuf_reclaim_s2_large, sbuf_reclaim_s2_small) run the episodes listed in the
+following table. Each episode starts with every slot free, holds ``m_rdata``
+and fills all slots but one with sectors that are final at once, so the
+episode's newest sector takes the last slot. The test counts each case and
+fails when one was not reached.
+
+=================== =========================================================== ===============================
+Case                Stimulus                                                    Checked
+=================== =========================================================== ===============================
+Queued              New descriptor 6 cycles after the newest sector's, whose    The new sector's flags,
+                    ``pk_sof`` follows 40 cycles later (SM2 recovery)           alignment, target and stored
+                                                                                lengths (iterative pass)
+Samples             New descriptor 30 cycles into the newest sector's packed    As above (old one truncated)
+                    stream
+LLRs                New descriptor between the newest sector's last packed      As above (old one sync_fail)
+                    group and its last LLR group
+Ready               Newest sector captured and waiting behind an older          Displaced sector's status
+                    sector's long decoder pass
+Load                New descriptor during the first 90 column loads of the      ``dj_abort``, no later start
+                    newest sector's pass                                        on the slot
+Write-out           New descriptor after 3 ``dw`` and ``dx`` handshakes of the  Orphan aborted, no column
+                    newest sector's pass, its iterative pass beside it          taken. The new sector, cut
+                                                                                short, loads zero past its cut
+                                                                                and releases its own data
+Iterative           New descriptor 100 cycles into the newest sector's          ``it_abort``, no iterative
+                    iterative pass, its decoder pass ended                      column taken
+Chain               70 one-group sectors five cycles apart with the read        Each takes the slot of the one
+                    path's descriptor timing, then a whole sector               before. No descriptor waits
+                                                                                more than one cycle, statuses
+                                                                                in order
+Sweep               New descriptor 10 cycles into the newest keep sector's      New sector overrun
+                    sweep
+Write mark          Write event of the newest keep sector's LBA, and of the     New sector overrun
+                    newest avg sector's, new descriptor 5 cycles later
+Keep over keep      Newest keep sector owning the staging region displaced in   Newcomer owns the region and
+                    its LLR capture by a keep sector                            sweeps its own LLRs. An avg
+                                                                                read combines exactly those
+Plain over keep     The same owner displaced by a plain sector, then a keep     Keep sector owns the freed
+                    sector 30 cycles later takes that one's slot                region, sweep and avg read
+Age limit           New descriptor ``T_n - floor(T_n/64) - 1`` and              Reclaim, then overrun
+                    ``T_n - floor(T_n/64)`` cycles after the newest sector's,
+                    at steps 4,600,000 and 6,000,000, the new sector at the
+                    other step
+Pull-in margin      Oldest sector in its iterative pass when a whole sector     Next sector takes the oldest
+                    takes the last slot, next sector ``ceil(0.9946 T) + 4``     sector's freed slot, which is
+                    and ``T - floor(T/64)`` cycles after the whole one, with    released by ``a + T -
+                    ``m_rdata`` free                                            floor(T/64) - 10``
+=================== =========================================================== ===============================
+
+The chain needs the displaced sectors' release entries to merge, because 70
+separate entries would fill the release queue of 64 and hold the descriptors.
+
 Zone-table writes at the control unit
 =====================================
 

@@ -78,6 +78,7 @@ module tb_kkp_sbuf;
   logic [LANES*6-1:0] sd_llr;
   logic               sd_sof;
   logic               sd_eof;
+  logic               ctl_rd_gate;
   logic               ctl_fd_vld;
   logic               ctl_fd_rdy;
   logic [       79:0] ctl_fd_data;
@@ -253,8 +254,11 @@ module tb_kkp_sbuf;
   int n_reclaims;
   int n_stage         [STAGES];
   int n_over_age;
-  int n_over_sweep;
+  int n_over_final;
   int n_over_mark;
+  int gate_last;
+  int recl_slot;
+  int recl_at;
   int n_orphan_abort;
   int n_orphan_done;
   int n_orphan_it;
@@ -336,6 +340,7 @@ module tb_kkp_sbuf;
     int        short_len;
     // slot reclaim: handshake cycles, the displaced sector and stream events
     int        acc_cyc;
+    int        gate_cyc;
     int        desc_cyc[2];
     int        reclaims;
     bit        displaced;
@@ -416,6 +421,7 @@ module tb_kkp_sbuf;
     sect[s].deadline  = 64'h7FFF_FFFF_FFFF;
     sect[s].ready_at  = -1;
     sect[s].acc_cyc   = -1;
+    sect[s].gate_cyc  = -1;
     sect[s].desc_cyc  = '{-1, -1};
     sect[s].reclaims  = -1;
     sect[s].disp_cyc  = -1;
@@ -706,6 +712,7 @@ module tb_kkp_sbuf;
     w[48+7] = sect[s].aborted;
     if (!sect[s].slotted) begin
       w[48+3] = sect[s].overrun;
+      if (sect[s].displaced && sect[s].closed) w[48+7] = 1;
       return w;
     end
     nf    = sect[s].split && !sect[s].closed ? 2 : 1;
@@ -1197,7 +1204,29 @@ module tb_kkp_sbuf;
     return d;
   endfunction
 
+  // A fragment's read gate reaches the sector buffer in the cycle its
+  // descriptor is offered, or earlier when descriptors queue. Every gate is
+  // shown as a one-cycle rise, at least five cycles after the one before.
+  function automatic void raise_gate(input int s, input int f);
+    if (gate_last >= 0 && int'(cyc) - gate_last < 5)
+      fail($sformatf("plan: gate of sector %0d %0d cycles after the one before", s,
+                     cyc - gate_last));
+    ctl_rd_gate = 1;
+    gate_last   = cyc;
+    if (f == 0) sect[s].gate_cyc = cyc;
+  endfunction
+
+  always @(posedge clk) #1 ctl_rd_gate = 0;
+
+  function automatic bit has_gate(input int s, input bit nocap);
+    return !nocap && sect[s].kind != K_WEV && sect[s].kind != K_CLR;
+  endfunction
+
   task automatic push_desc(input int s, input int f, input bit nocap);
+    if (has_gate(s, nocap)) begin
+      while (gate_last >= 0 && int'(cyc) - gate_last < 5) idle_cycle();
+      raise_gate(s, f);
+    end
     ctl_fd_vld  = 1;
     ctl_fd_data = descriptor(s, f, nocap);
     fd_sid.push_back(s);
@@ -1474,12 +1503,18 @@ module tb_kkp_sbuf;
         done_wait = $urandom_range(0, 6);
         iter_wait = ($urandom_range(0, 3) == 0) ? 279 * iters_eff() + 35 :
             $urandom_range(0, 279 * iters_eff());
+        // a pass chosen in the reclaim cycle belongs to the displaced sector
+        if (dut.al_vld && dut.al_slot == dj_slot && job_sid >= 0 && !sect[job_sid].displaced
+            && sect[job_sid].reclaims >= 0)
+          job_sid = sect[job_sid].reclaims;
         if (job_sid >= 0 && sect[job_sid].slow) iter_wait = 279 * iters_eff() + 35;
         if (job_sid < 0) fail($sformatf("dj_start for unknown LBA %0h", dj_lba));
         else if (sect[job_sid].displaced) begin
-          // started in the reclaim cycle, so orphaned from the allocation on
           job_orphan = 1;
-          orphan_at  = cyc + 1;
+          orphan_at  = (dut.al_vld && dut.al_slot == dj_slot) ? cyc : cyc + 1;
+          if (dj_lba != sect[job_sid].lba)
+            fail($sformatf("orphaned pass dj_lba %0h, displaced sector %0d has %0h", dj_lba,
+                           job_sid, sect[job_sid].lba));
         end else if (dj_lba != sect[job_sid].lba) begin
           fail($sformatf("dj_lba %0h for sector %0d of LBA %0h", dj_lba, job_sid, sect[job_sid].lba));
           job_sid = -1;
@@ -1649,10 +1684,13 @@ module tb_kkp_sbuf;
         it_frag = 0;
         it_baud = 0;
         it_orphan = 0;
+        if (dut.al_vld && dut.al_slot == dut.it_slot && it_sid >= 0 && !sect[it_sid].displaced
+            && sect[it_sid].reclaims >= 0)
+          it_sid = sect[it_sid].reclaims;
         if (it_sid < 0) fail("iterative pass on an empty slot");
         else if (sect[it_sid].displaced) begin
           it_orphan    = 1;
-          it_orphan_at = cyc + 1;
+          it_orphan_at = (dut.al_vld && dut.al_slot == dut.it_slot) ? cyc : cyc + 1;
         end else begin
           // the feed may start on the write-out of a pass that is not the last
           if (sect[it_sid].in_dec) begin
@@ -1873,15 +1911,18 @@ module tb_kkp_sbuf;
     return stage_owner == s && (dut.sw_start === 1'b1 || dut.sw_busy === 1'b1);
   endfunction
 
-  // The age runs from the newest sector's acceptance, its capture start, to
-  // the new sector's acceptance.
-  function automatic bit reclaimable(input int n);
-    if (int'(cyc) - sect[n].acc_cyc >= age_limit(sect[n].sectime)) begin
+  // The age runs from the newest sector's first read gate to the new one's.
+  function automatic bit reclaimable(input int n, input int s);
+    if (sect[s].gate_cyc < 0 || sect[n].gate_cyc < 0) begin
+      fail($sformatf("plan: sector %0d or %0d has no gate", n, s));
+      return 0;
+    end
+    if (sect[s].gate_cyc - sect[n].gate_cyc >= age_limit(sect[n].sectime)) begin
       n_over_age++;
       return 0;
     end
-    if (sweep_running(n)) begin
-      n_over_sweep++;
+    if (sect[n].keep && final_known(n)) begin
+      n_over_final++;
       return 0;
     end
     if (sect[n].marked && !final_known(n)) begin
@@ -1977,6 +2018,16 @@ module tb_kkp_sbuf;
         fail("a port is active during reset");
     end else begin
       check_capture_write();
+      // the slot is not chosen in its allocation cycle, so no pass starts in the next
+      if (recl_at >= 0 && int'(cyc) == recl_at + 1) begin
+        if (dj_start && dj_slot == recl_slot)
+          fail($sformatf("decoder pass started on slot %0d the cycle after its reclaim", recl_slot));
+        if (dut.it_start && dut.it_slot == recl_slot)
+          fail($sformatf("iterative pass started on slot %0d the cycle after its reclaim",
+                         recl_slot));
+      end
+      if (job_on && job_orphan && int'(cyc) >= orphan_at && dl_gnt)
+        fail($sformatf("column granted to the orphaned pass of sector %0d", job_sid));
       // descriptor acceptance and slot accounting, ahead of this cycle's release
       if (ctl_fd_vld && ctl_fd_rdy) begin
         int s;
@@ -1999,7 +2050,7 @@ module tb_kkp_sbuf;
               slots_used++;
               alloc_q.push_back(s);
               newest = s;
-            end else if (newest >= 0 && sect[newest].slotted && reclaimable(newest)) begin
+            end else if (newest >= 0 && sect[newest].slotted && reclaimable(newest, s)) begin
               displace(newest, s);
               sect[s].slotted = 1;
               alloc_q.push_back(s);
@@ -2095,12 +2146,10 @@ module tb_kkp_sbuf;
                              c, dut.al_slot, d));
             else reclaim_slot(d, c, int'(dut.al_slot));
           end else if (slot_sid[dut.al_slot] >= 0) fail("slot allocated twice");
-          if (dj_start && dj_slot == dut.al_slot)
-            fail($sformatf("decoder pass started on slot %0d in its allocation cycle",
-                           dut.al_slot));
-          if (dut.it_start && dut.it_slot == dut.al_slot)
-            fail($sformatf("iterative pass started on slot %0d in its allocation cycle",
-                           dut.al_slot));
+          if (d >= 0) begin
+            recl_slot = dut.al_slot;
+            recl_at   = cyc;
+          end
           slot_sid[dut.al_slot] = c;
           stage_decide(c);
           if ((busy == SLOTS - 1 || d >= 0) && oldest >= 0) begin
@@ -2381,7 +2430,8 @@ module tb_kkp_sbuf;
         left--;
       end
 
-      // descriptors in order, each held until taken
+      // gates at their planned cycles, descriptors in order, each held until taken
+      foreach (plan_q[k]) if (plan_q[k].frag && plan_q[k].at == int'(cyc)) raise_gate(plan_q[k].s, 0);
       if (ctl_fd_vld && fd_taken) begin
         ctl_fd_vld  = 0;
         ctl_fd_data = $urandom;
@@ -2498,6 +2548,7 @@ module tb_kkp_sbuf;
           && dx_next < 80;
       ST_ITER:
       return it_sid == d && !it_orphan && !sect[d].in_dec && int'(cyc) >= it_began + 100;
+      ST_OTHER: return sect[d].sd_last >= 0 && int'(cyc) >= sect[d].sd_last + 20;
       default: return 0;
     endcase
   endfunction
@@ -2523,6 +2574,7 @@ module tb_kkp_sbuf;
       if (!ctl_fd_vld && tdesc_q.size() > 0 && tdesc_due(tdesc_q[0])) begin
         tdesc_t d;
         d = tdesc_q.pop_front();
+        if (has_gate(d.s, d.nocap)) raise_gate(d.s, d.f);
         ctl_fd_vld  = 1;
         ctl_fd_data = descriptor(d.s, d.f, d.nocap);
         fd_sid.push_back(d.s);
@@ -2697,6 +2749,7 @@ module tb_kkp_sbuf;
   localparam int KP_MARK_AVG = 2;
   localparam int KP_TO_KEEP = 3;
   localparam int KP_TO_PLAIN = 4;
+  localparam int KP_FINAL = 5;
 
   // keep and avg sectors as the newest sector
   task automatic episode_keep(input int kind);
@@ -2712,12 +2765,14 @@ module tb_kkp_sbuf;
     sect[n].keep   = (kind != KP_MARK_AVG);
     sect[n].avg    = (kind == KP_MARK_AVG);
     sect[n].lba_hi = 16'h0040 + 16'(kind);
+    if (kind == KP_FINAL) sect[n].outc[0] = OUT_FAIL;
     timed_desc(n, 0, 0, TR_AT, -1, at);
     timed_stream(n, 0, 8, 0);
     m = cut_sector(2000, 4000, 1);
     k = -1;
     case (kind)
       KP_SWEEP: timed_desc(m, 0, 0, TR_SWEEP, n, 10);
+      KP_FINAL: timed_desc(m, 0, 0, TR_STAGE, n, ST_OTHER);
       KP_MARK_KEEP, KP_MARK_AVG: begin
         w = retry(K_WEV, n, 0, 0, 0);
         timed_desc(w, 0, 0, TR_AFTER, n, 30);
@@ -2740,7 +2795,8 @@ module tb_kkp_sbuf;
     if (k >= 0) timed_stream(k, 0, 10, 0);
     end_episode();
     case (kind)
-      KP_SWEEP: expect_overrun(m, "newest sector in its sweep");
+      KP_SWEEP: expect_overrun(m, "newest keep sector in its sweep");
+      KP_FINAL: expect_overrun(m, "newest keep sector final after a sync failure");
       KP_MARK_KEEP, KP_MARK_AVG: expect_overrun(m, "newest sector marked by a write event");
       KP_TO_KEEP: begin
         expect_reclaim(m, n, "keep sector over a keep sector");
@@ -2846,7 +2902,7 @@ module tb_kkp_sbuf;
 
   task automatic run_reclaim();
     for (int st = ST_QUEUED; st <= ST_ITER; st++) if (st != ST_ENDING) episode_stage(st);
-    for (int k = KP_SWEEP; k <= KP_TO_PLAIN; k++) episode_keep(k);
+    for (int k = KP_SWEEP; k <= KP_FINAL; k++) episode_keep(k);
     episode_chain(70);
     episode_edge(STEP, STEP_B, 0);
     episode_edge(STEP, STEP_B, 1);
@@ -2883,6 +2939,8 @@ module tb_kkp_sbuf;
     it_orphan = 0;
     newest = -1;
     stage_freed = 0;
+    gate_last = -1;
+    recl_at = -1;
     for (int k = 0; k < 4; k++) slot_sid[k] = -1;
     // a reset empties the store and frees the staging region
     stage_owner = -1;
@@ -2950,6 +3008,7 @@ module tb_kkp_sbuf;
     eq_tgt      = 24'h10_40_F8;
     ctl_fd_vld  = 0;
     ctl_fd_data = 0;
+    ctl_rd_gate = 0;
     av_clr      = 0;
     dx_data     = 0;
     dw_data     = 0;
@@ -3166,8 +3225,8 @@ module tb_kkp_sbuf;
                  n_orphan_abort, n_orphan_done, n_orphan_it, orphan_lat);
         $display("stale events: %0d statuses, %0d lengths; longest chain %0d",
                  n_stale_rel, n_stale_len, chain_max);
-        $display("overruns: %0d by age, %0d by sweep, %0d by mark; staging %0d handed on, %0d freed, %0d retaken",
-                 n_over_age, n_over_sweep, n_over_mark, n_handoff_keep, n_handoff_free,
+        $display("overruns: %0d by age, %0d by final keep, %0d by mark; staging %0d handed on, %0d freed, %0d retaken",
+                 n_over_age, n_over_final, n_over_mark, n_handoff_keep, n_handoff_free,
                  n_free_reused);
         $display("age limit: %0d inside, %0d outside; pull-in: %0d free at 0.9946, %0d at the limit",
                  n_edge_in, n_edge_out, n_pull_free, n_pull_tight);
@@ -3178,7 +3237,7 @@ module tb_kkp_sbuf;
         if (n_stale_rel == 0) fail("no new sector released after stale events");
         if (n_stale_len == 0) fail("no new sector's lengths checked after stale events");
         if (chain_max < 10) fail("no chain of ten reclaims");
-        if (n_over_sweep == 0) fail("no overrun for a running sweep");
+        if (n_over_final < 2) fail("fewer than two overruns for a final keep sector");
         if (n_over_mark < 2) fail("fewer than two overruns for a write mark");
         if (n_handoff_keep == 0) fail("no staging region handed to a keep sector");
         if (n_handoff_free == 0 || n_free_reused == 0)

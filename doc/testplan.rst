@@ -765,10 +765,12 @@ zero beats, zero iterations, zero unsat and zero user bits. An orphaned decoder
 or iterative pass must end within four cycles of the allocation, and no column
 of it may be taken from the allocation cycle on. The test fails on a capture
 write of a displaced sector after the reclaim, and on a decoder or iterative
-start on the slot in its allocation cycle. The age of the newest sector counts
-from its acceptance to the new sector's, as the capture start of section
-"Slot life" and the Kokopu-RDC Interface Specification, section "Status order",
-count it.
+start on the slot in the cycle after its allocation. A pass chosen in the
+reclaim cycle must be orphaned too, and an orphaned decoder pass gets no column
+grant. The testbench shows every fragment's read gate as a one-cycle rise on
+``ctl_rd_gate`` in the cycle its descriptor is offered, or at its planned cycle
+when descriptors queue, and the reference times the age of the newest sector
+between first gates.
 
 sbuf_reclaim_large, sbuf_reclaim_small and their second seeds
 (sbuf_reclaim_s2_large, sbuf_reclaim_s2_small) run the episodes listed in the
@@ -801,8 +803,9 @@ Chain               70 one-group sectors five cycles apart with the read        
                     path's descriptor timing, then a whole sector               before. No descriptor waits
                                                                                 more than one cycle, statuses
                                                                                 in order
-Sweep               New descriptor 10 cycles into the newest keep sector's      New sector overrun
-                    sweep
+Final keep          New descriptor 10 cycles into the newest keep sector's      New sector overrun
+                    sweep, and 20 cycles after the capture end of a newest
+                    keep sector with a sync failure
 Write mark          Write event of the newest keep sector's LBA, and of the     New sector overrun
                     newest avg sector's, new descriptor 5 cycles later
 Keep over keep      Newest keep sector owning the staging region displaced in   Newcomer owns the region and
@@ -810,7 +813,7 @@ Keep over keep      Newest keep sector owning the staging region displaced in   
                                                                                 read combines exactly those
 Plain over keep     The same owner displaced by a plain sector, then a keep     Keep sector owns the freed
                     sector 30 cycles later takes that one's slot                region, sweep and avg read
-Age limit           New descriptor ``T_n - floor(T_n/64) - 1`` and              Reclaim, then overrun
+Age limit           New gate and descriptor ``T_n - floor(T_n/64) - 1`` and     Reclaim, then overrun
                     ``T_n - floor(T_n/64)`` cycles after the newest sector's,
                     at steps 4,600,000 and 6,000,000, the new sector at the
                     other step

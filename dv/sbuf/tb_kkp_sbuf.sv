@@ -2750,6 +2750,7 @@ module tb_kkp_sbuf;
   localparam int KP_TO_KEEP = 3;
   localparam int KP_TO_PLAIN = 4;
   localparam int KP_FINAL = 5;
+  localparam int KP_MARK_NEXT = 6;
 
   // keep and avg sectors as the newest sector
   task automatic episode_keep(input int kind);
@@ -2773,10 +2774,11 @@ module tb_kkp_sbuf;
     case (kind)
       KP_SWEEP: timed_desc(m, 0, 0, TR_SWEEP, n, 10);
       KP_FINAL: timed_desc(m, 0, 0, TR_STAGE, n, ST_OTHER);
-      KP_MARK_KEEP, KP_MARK_AVG: begin
+      KP_MARK_KEEP, KP_MARK_AVG, KP_MARK_NEXT: begin
+        // the write event back to back with the new descriptor meets its reclaim
         w = retry(K_WEV, n, 0, 0, 0);
         timed_desc(w, 0, 0, TR_AFTER, n, 30);
-        timed_desc(m, 0, 0, TR_AFTER, w, 5);
+        timed_desc(m, 0, 0, TR_AFTER, w, kind == KP_MARK_NEXT ? 1 : 5);
       end
       KP_TO_KEEP: begin
         sect[m].keep   = 1;
@@ -2797,7 +2799,8 @@ module tb_kkp_sbuf;
     case (kind)
       KP_SWEEP: expect_overrun(m, "newest keep sector in its sweep");
       KP_FINAL: expect_overrun(m, "newest keep sector final after a sync failure");
-      KP_MARK_KEEP, KP_MARK_AVG: expect_overrun(m, "newest sector marked by a write event");
+      KP_MARK_KEEP, KP_MARK_AVG, KP_MARK_NEXT:
+      expect_overrun(m, "newest sector marked by a write event");
       KP_TO_KEEP: begin
         expect_reclaim(m, n, "keep sector over a keep sector");
         if (!sect[m].owner) fail("the keep sector did not take the staging region");
@@ -2902,7 +2905,7 @@ module tb_kkp_sbuf;
 
   task automatic run_reclaim();
     for (int st = ST_QUEUED; st <= ST_ITER; st++) if (st != ST_ENDING) episode_stage(st);
-    for (int k = KP_SWEEP; k <= KP_FINAL; k++) episode_keep(k);
+    for (int k = KP_SWEEP; k <= KP_MARK_NEXT; k++) episode_keep(k);
     episode_chain(70);
     episode_edge(STEP, STEP_B, 0);
     episode_edge(STEP, STEP_B, 1);
@@ -3238,7 +3241,7 @@ module tb_kkp_sbuf;
         if (n_stale_len == 0) fail("no new sector's lengths checked after stale events");
         if (chain_max < 10) fail("no chain of ten reclaims");
         if (n_over_final < 2) fail("fewer than two overruns for a final keep sector");
-        if (n_over_mark < 2) fail("fewer than two overruns for a write mark");
+        if (n_over_mark < 3) fail("fewer than three overruns for a write mark");
         if (n_handoff_keep == 0) fail("no staging region handed to a keep sector");
         if (n_handoff_free == 0 || n_free_reused == 0)
           fail("no staging region freed by a reclaim and taken by the next keep sector");

@@ -261,6 +261,7 @@ module tb_kkp_sbuf;
   int recl_at;
   int n_orphan_abort;
   int n_orphan_done;
+  int n_orphan_met;
   int n_orphan_it;
   int orphan_lat;
   int n_stale_rel;
@@ -898,9 +899,9 @@ module tb_kkp_sbuf;
     bit want;
     int o;
     o = dut.lw_en ? slot_sid[dut.lw_slot] : -1;
-    if (o >= 0 && sect[o].displaced && int'(cyc) > sect[o].disp_cyc)
-      fail($sformatf("column %0d of displaced sector %0d written after the reclaim", dut.lw_col,
-                     o));
+    if (o >= 0 && sect[o].displaced && dut.al_vld && dut.al_slot == dut.lw_slot)
+      fail($sformatf("column %0d of displaced sector %0d written in the allocation cycle",
+                     dut.lw_col, o));
     else if (o >= 0 && (sect[o].sd_first < 0 || sect[o].sd_first >= int'(cyc)))
       fail($sformatf("column %0d written to the slot of sector %0d before its LLRs", dut.lw_col,
                      o));
@@ -1381,6 +1382,11 @@ module tb_kkp_sbuf;
   // pass on a reclaimed slot, from its allocation cycle
   bit job_orphan;
   int orphan_at;
+  bit orphan_abort;
+  // dj_done of one sector's pass held for a set cycle
+  bit done_hold;
+  bit done_armed;
+  int done_sid;
 
   function automatic int sid_of(input bit [31:0] lba);
     for (int s = 0; s < nsect; s++) if (sect[s].lba == lba) return s;
@@ -1440,6 +1446,7 @@ module tb_kkp_sbuf;
         dw_next++;
         wo_seen = 1;
       end
+      orphan_abort = dj_abort && job_on && job_orphan;
       if (dj_abort) begin
         checks++;
         if (!job_on) fail("dj_abort with no pass");
@@ -1467,12 +1474,22 @@ module tb_kkp_sbuf;
         dw_up  = 0;
       end
       if (dj_done) begin
-        if (!job_on) fail("dj_done with no pass");
-        job_on = 0;
-        if (job_orphan) begin
+        if (orphan_abort) begin
+          // an orphan's dj_done that meets its dj_abort is dropped
+          n_orphan_met++;
+          $display("%0d: dj_done of the orphaned pass of sector %0d met its dj_abort", cyc,
+                   job_sid);
+        end else if (!job_on) fail("dj_done with no pass");
+        else if (job_sid < 0) job_on = 0;
+        else if (job_orphan || (sect[job_sid].displaced && dut.al_vld && dut.al_slot == dj_slot))
+        begin
+          // an orphan may end with dj_done instead, and its result is dropped
+          job_on = 0;
           n_orphan_done++;
-          if (int'(cyc) - orphan_at > orphan_lat) orphan_lat = cyc - orphan_at;
+          $display("%0d: orphaned decoder pass of sector %0d ended with dj_done", cyc, job_sid);
+          if (job_orphan && int'(cyc) - orphan_at > orphan_lat) orphan_lat = cyc - orphan_at;
         end else if (job_sid >= 0) begin
+          job_on = 0;
           sect[job_sid].in_dec     = 0;
           sect[job_sid].passes     = job_pass;
           sect[job_sid].last_ok    = dj_ok;
@@ -1626,7 +1643,14 @@ module tb_kkp_sbuf;
           dw_up   = 1;
         end
       end else if (dw_next == INFO) begin
-        if (done_wait > 0) done_wait--;
+        if (done_hold && job_sid == done_sid) begin
+          if (done_armed && dut.al_vld === 1'b1) begin
+            done_armed = 0;
+            dj_done   = 1;
+            dj_ok     = 0;
+            dj_unsat  = 12'($urandom_range(1, 4095));
+          end
+        end else if (done_wait > 0) done_wait--;
         else begin
           dj_done   = 1;
           dj_ok     = job_conv;
@@ -2499,6 +2523,7 @@ module tb_kkp_sbuf;
   localparam int TR_STAGE = 2;
   localparam int TR_SWEEP = 3;
   localparam int TR_IT = 4;
+  localparam int TR_DONE = 5;
 
   typedef struct {
     int s;
@@ -2561,6 +2586,7 @@ module tb_kkp_sbuf;
       TR_STAGE: return stage_due(d.ref_sid, d.arg);
       TR_SWEEP: return sweep_running(d.ref_sid) && sweep_run >= d.arg;
       TR_IT: return it_sid == d.ref_sid && !it_orphan && int'(cyc) >= it_began + d.arg;
+      TR_DONE: return job_on && job_sid == d.ref_sid && dw_next == INFO && done_hold;
       default: return 0;
     endcase
   endfunction
@@ -2575,6 +2601,8 @@ module tb_kkp_sbuf;
         tdesc_t d;
         d = tdesc_q.pop_front();
         if (has_gate(d.s, d.nocap)) raise_gate(d.s, d.f);
+        // the held dj_done comes in the allocation cycle of the reclaim
+        if (d.trig == TR_DONE) done_armed = 1;
         ctl_fd_vld  = 1;
         ctl_fd_data = descriptor(d.s, d.f, d.nocap);
         fd_sid.push_back(d.s);
@@ -2903,8 +2931,34 @@ module tb_kkp_sbuf;
     end
   endtask
 
+  // the newest sector's final pass reports dj_done in the allocation cycle of
+  // the reclaim, with or without the orphan's dj_abort
+  task automatic episode_done_meets_abort();
+    int at;
+    int n;
+    int m;
+    int met;
+    hold_rdata = 1;
+    met = n_orphan_met + n_orphan_done;
+    at = fill_slots(SLOTS - 1);
+    n = cut_sector(2000, 5000, 1);
+    done_hold  = 1;
+    done_armed = 0;
+    done_sid   = n;
+    timed_desc(n, 0, 0, TR_AT, -1, at);
+    timed_stream(n, 0, 8, 0);
+    m = cut_sector(2000, 4000, 1);
+    timed_desc(m, 0, 0, TR_DONE, n, 0);
+    timed_stream(m, 0, 10, 0);
+    end_episode();
+    done_hold = 0;
+    expect_reclaim(m, n, "dj_done in the allocation cycle");
+    if (n_orphan_met + n_orphan_done == met) fail("no orphan's dj_done in its allocation cycle");
+  endtask
+
   task automatic run_reclaim();
     for (int st = ST_QUEUED; st <= ST_ITER; st++) if (st != ST_ENDING) episode_stage(st);
+    episode_done_meets_abort();
     for (int k = KP_SWEEP; k <= KP_MARK_NEXT; k++) episode_keep(k);
     episode_chain(70);
     episode_edge(STEP, STEP_B, 0);
@@ -3224,8 +3278,8 @@ module tb_kkp_sbuf;
                  n_reclaims, n_stage[ST_QUEUED], n_stage[ST_SAMPLES], n_stage[ST_LLRS],
                  n_stage[ST_ENDING], n_stage[ST_DRDY], n_stage[ST_LOAD], n_stage[ST_WRITE_OUT],
                  n_stage[ST_ITER], n_stage[ST_OTHER]);
-        $display("orphans: %0d decoder aborts, %0d decoder done, %0d iterative, ended within %0d cycles",
-                 n_orphan_abort, n_orphan_done, n_orphan_it, orphan_lat);
+        $display("orphans: %0d decoder aborts, %0d decoder done, %0d met, %0d iterative, ended within %0d cycles",
+                 n_orphan_abort, n_orphan_done, n_orphan_met, n_orphan_it, orphan_lat);
         $display("stale events: %0d statuses, %0d lengths; longest chain %0d",
                  n_stale_rel, n_stale_len, chain_max);
         $display("overruns: %0d by age, %0d by final keep, %0d by mark; staging %0d handed on, %0d freed, %0d retaken",

@@ -354,6 +354,7 @@ module tb_kkp_sbuf;
     int        sd_last;
     int        out_last;
     int        rel_cyc;
+    int        alloc_cyc;
   } sector_t;
 
   sector_t                sect   [MAXS];
@@ -2175,6 +2176,7 @@ module tb_kkp_sbuf;
             recl_at   = cyc;
           end
           slot_sid[dut.al_slot] = c;
+          sect[c].alloc_cyc = cyc;
           stage_decide(c);
           if ((busy == SLOTS - 1 || d >= 0) && oldest >= 0) begin
             set_deadline(oldest, longint'(cyc) + 1 + pull_of(sect[c].sectime));
@@ -2922,10 +2924,12 @@ module tb_kkp_sbuf;
     rdy_pct = 80;
     if (!sect[d].slotted || sect[d].reclaims >= 0)
       fail($sformatf("pull-in: sector %0d found no free slot", d));
-    else if (sect[o].rel_cyc > sect[c].acc_cyc + 1 + limit - 10)
-      fail($sformatf("pull-in: oldest sector released %0d cycles after the allocation",
-                     sect[o].rel_cyc - sect[c].acc_cyc - 1));
+    else if (sect[o].rel_cyc + 1 > sect[c].alloc_cyc + limit - 10)
+      fail($sformatf("pull-in: oldest sector's slot free %0d cycles after the allocation",
+                     sect[o].rel_cyc + 1 - sect[c].alloc_cyc));
     else begin
+      $display("pull-in: oldest sector's slot free %0d cycles after the allocation, bound %0d",
+               sect[o].rel_cyc + 1 - sect[c].alloc_cyc, limit - 10);
       if (tight) n_pull_tight++;
       else n_pull_free++;
     end

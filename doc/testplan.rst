@@ -799,6 +799,8 @@ Write-out           New descriptor after 3 ``dw`` and ``dx`` handshakes of the  
                                                                                 and releases its own data
 Iterative           New descriptor 100 cycles into the newest sector's          ``it_abort``, no iterative
                     iterative pass, its decoder pass ended                      column taken
+Done at allocation  The newest sector's final pass gives ``dj_done`` in the     Its result is dropped, and no
+                    allocation cycle of the reclaim                             ``dj_abort`` follows that cycle
 Chain               70 one-group sectors five cycles apart with the read        Each takes the slot of the one
                     path's descriptor timing, then a whole sector               before. No descriptor waits
                                                                                 more than one cycle, statuses

@@ -97,6 +97,7 @@ module tb_kkp_sbuf_order;
       .slot_shift    (slot_shift),
       .slot_user     (slot_user),
       .slot_step_done(slot_step_done),
+      .slot_pin      (),
       .fr_vld        (fr_vld),
       .fr_slot       (fr_slot),
       .sg_own        (sg_own),

@@ -47,6 +47,11 @@ localparam integer PASS_IT        = PASS_IT_SETUP + (PASS_IT_BAUDS + KKP_Z) / LA
 // ---------------------------------------------------------------------------
 localparam integer PASS_RELEASE   = 520;  // 512 beats, status word and the lead-in
 
+// A pull-in ends the oldest sector this much earlier than the release alone
+// needs, beside the T/64 by which a sector runs short on a fast disk, so its
+// slot is free before the next whole sector's descriptor.
+localparam integer PASS_PULL_MARGIN = 16;
+
 // The deadline counts from a sector's last packed group, which trails its last
 // ADC sample by the front end's delay line and stages and by timing recovery,
 // the equalizer and the gearbox. The allowance takes the delay line and 48

@@ -118,45 +118,50 @@ module kkp_sbuf #(
   localparam integer COL_W = 2304;
   localparam integer DEC_W = 384;
   localparam integer STORE_W = 3456;
+  localparam integer TAG_W = 7;
 
   // ------------------------------------------------------------------------
   // Intake
   // ------------------------------------------------------------------------
-  wire [SLOTS-1:0] slot_busy_v;
-  wire             al_vld;
-  wire [      1:0] al_slot;
-  wire [     47:0] al_lba;
-  wire             al_keep;
-  wire             al_avg;
-  wire             we_vld;
-  wire [     47:0] we_lba;
-  wire             we_rdy;
-  wire [      3:0] al_budget;
-  wire [     15:0] al_sectime;
-  wire             al_split;
-  wire [     12:0] al_bytes;
-  wire             al_illegal;
-  wire             al_aborted;
-  wire [     19:0] fq_pk_ent0;
-  wire [     19:0] fq_pk_ent1;
-  wire [      1:0] fq_pk_avail;
-  wire [      1:0] fq_pk_adv;
-  wire [     19:0] fq_sd_ent0;
-  wire [     19:0] fq_sd_ent1;
-  wire [      1:0] fq_sd_avail;
-  wire [      1:0] fq_sd_adv;
-  wire             oq_vld;
-  wire             oq_slotless;
-  wire [      1:0] oq_slot;
-  wire [     31:0] oq_lba;
-  wire [      8:0] oq_count;
-  wire [      9:0] oq_flags;
-  wire             oq_pop;
-  wire             oq_lock;
+  wire [      SLOTS-1:0] slot_busy_v;
+  wire [      SLOTS-1:0] slot_pin;
+  wire [SLOTS*TAG_W-1:0] slot_tag;
+  wire                   al_vld;
+  wire                   al_reclaim;
+  wire [            1:0] al_slot;
+  wire [           47:0] al_lba;
+  wire                   al_keep;
+  wire                   al_avg;
+  wire                   we_vld;
+  wire [           47:0] we_lba;
+  wire                   we_rdy;
+  wire [            3:0] al_budget;
+  wire [           15:0] al_sectime;
+  wire                   al_split;
+  wire [           12:0] al_bytes;
+  wire                   al_illegal;
+  wire                   al_aborted;
+  wire [           26:0] fq_pk_ent0;
+  wire [           26:0] fq_pk_ent1;
+  wire [            1:0] fq_pk_avail;
+  wire [            1:0] fq_pk_adv;
+  wire [           26:0] fq_sd_ent0;
+  wire [           26:0] fq_sd_ent1;
+  wire [            1:0] fq_sd_avail;
+  wire [            1:0] fq_sd_adv;
+  wire                   oq_vld;
+  wire                   oq_slotless;
+  wire [            1:0] oq_slot;
+  wire [           31:0] oq_lba;
+  wire [            8:0] oq_count;
+  wire [            9:0] oq_flags;
+  wire                   oq_pop;
+  wire                   oq_lock;
 
   kkp_sbuf_intake #(
       .LANES(LANES),
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .TAG_W(TAG_W)
   ) u_intake (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -165,7 +170,10 @@ module kkp_sbuf #(
       .ctl_fd_data(ctl_fd_data),
       .zone_step  (ctl_zone[KKP_Z_STEP_LSB+:24]),
       .slot_busy  (slot_busy_v),
+      .slot_pin   (slot_pin),
+      .slot_tag   (slot_tag),
       .al_vld     (al_vld),
+      .al_reclaim (al_reclaim),
       .al_slot    (al_slot),
       .al_lba     (al_lba),
       .al_keep    (al_keep),
@@ -214,6 +222,8 @@ module kkp_sbuf #(
 
   kkp_sbuf_smpcap #(
       .LANES (LANES),
+      .SLOTS (SLOTS),
+      .TAG_W (TAG_W),
       .SMP_AW(SMP_AW)
   ) u_smpcap (
       .clk      (clk),
@@ -229,6 +239,7 @@ module kkp_sbuf #(
       .fq_ent1  (fq_pk_ent1),
       .fq_avail (fq_pk_avail),
       .fq_adv   (fq_pk_adv),
+      .slot_tag (slot_tag),
       .tg_vld   (tg_vld),
       .tg_slot  (tg_slot),
       .tg_data  (tg_data),
@@ -267,7 +278,9 @@ module kkp_sbuf #(
   wire [2303:0] sg_wr_data;
 
   kkp_sbuf_llrcap #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .SLOTS(SLOTS),
+      .TAG_W(TAG_W)
   ) u_llrcap (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -284,6 +297,7 @@ module kkp_sbuf #(
       .fq_ent1     (fq_sd_ent1),
       .fq_avail    (fq_sd_avail),
       .fq_adv      (fq_sd_adv),
+      .slot_tag    (slot_tag),
       .fe_vld      (fe_vld),
       .fe_slot     (fe_slot),
       .fe_second   (fe_second),
@@ -309,6 +323,8 @@ module kkp_sbuf #(
   // Scheduler
   // ------------------------------------------------------------------------
   wire                dec_busy;
+  wire                dec_lost;
+  wire                it_lost;
   wire                it_start;
   wire [         1:0] it_slot;
   wire                it_abort;
@@ -343,6 +359,7 @@ module kkp_sbuf #(
       .rst_n         (rst_n),
       .cfg_iters     (cfg_dec_cfg[3:0]),
       .al_vld        (al_vld),
+      .al_reclaim    (al_reclaim),
       .al_slot       (al_slot),
       .al_lba        (al_lba[31:0]),
       .al_budget     (al_budget),
@@ -384,11 +401,13 @@ module kkp_sbuf #(
       .dx_vld        (dx_vld),
       .dx_take       (dx_take),
       .dec_busy      (dec_busy),
+      .dec_lost      (dec_lost),
       .it_start      (it_start),
       .it_slot       (it_slot),
       .it_abort      (it_abort),
       .it_done       (it_done),
       .it_run        (it_run),
+      .it_lost       (it_lost),
       .it_desc_tgt   (it_desc_tgt),
       .it_desc_align0(it_desc_align0),
       .it_desc_align1(it_desc_align1),
@@ -544,10 +563,12 @@ module kkp_sbuf #(
       .dj_slot  (dj_slot),
       .dj_shift (dj_shift),
       .dj_abort (dj_abort),
+      .dec_lost (dec_lost),
       .it_start (it_start),
       .it_slot  (it_slot),
       .it_run   (it_run),
       .it_abort (it_abort),
+      .it_lost  (it_lost),
       .al_vld   (al_vld),
       .al_slot  (al_slot),
       .lw_en    (lw_en),
@@ -683,6 +704,7 @@ module kkp_sbuf #(
       .slot_shift    (slot_shift),
       .slot_user     (slot_user),
       .slot_step_done(slot_step_done),
+      .slot_pin      (slot_pin),
       .sg_own        (sg_own),
       .sg_slot       (sg_slot),
       .sg_clr        (sg_clr),

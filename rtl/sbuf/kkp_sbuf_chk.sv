@@ -4,67 +4,89 @@
 
 module kkp_sbuf_chk #(
     parameter int LANES = 8,
-    parameter int SLOTS = 4
+    parameter int SLOTS = 4,
+    parameter int TAG_W = 7
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             ctl_fd_vld,
-    input logic             ctl_fd_rdy,
-    input logic [     79:0] ctl_fd_data,
-    input logic             m_rdata_tvalid,
-    input logic             m_rdata_tready,
-    input logic [     63:0] m_rdata_tdata,
-    input logic             m_rdata_tlast,
-    input logic             sb_stat_vld,
-    input logic             sb_stat_rdy,
-    input logic [     63:0] sb_stat_data,
-    input logic             dj_start,
-    input logic [      1:0] dj_slot,
-    input logic             dj_abort,
-    input logic             dj_done,
-    input logic             dec_busy,
-    input logic             dl_req,
-    input logic             dl_gnt,
-    input logic             dl_vld,
-    input logic             dw_vld,
-    input logic             dw_rdy,
-    input logic [      6:0] dw_col,
-    input logic             dx_vld,
-    input logic             dx_rdy,
-    input logic [      6:0] dx_col,
-    input logic             smp_wen,
-    input logic [      1:0] smp_slot,
-    input logic [     15:0] smp_addr,
-    input logic             lw_en,
-    input logic [      1:0] lw_slot,
-    input logic [      6:0] lw_col,
-    input logic             al_vld,
-    input logic [      1:0] al_slot,
-    input logic             sx_vld,
-    input logic [      1:0] sx_slot,
-    input logic             fr_vld,
-    input logic [      1:0] fr_slot,
-    input logic             dxw_vld,
-    input logic             dww_vld,
-    input logic             rr_en,
-    input logic [      1:0] rr_slot,
-    input logic             oq_vld,
-    input logic             oq_slotless,
-    input logic [      1:0] oq_slot,
-    input logic [SLOTS-1:0] slot_final,
-    input logic             iww_vld,
-    input logic [      1:0] it_slot,
-    input logic             ir_req,
-    input logic             ir_gnt,
-    input logic             iw_vld,
-    input logic [      6:0] iw_col,
-    input logic             ld_rd,
-    input logic             sw_busy,
-    input logic             sg_wr,
-    input logic             sg_rd,
-    input logic             lw_sg_own,
-    input logic [      1:0] sg_slot,
-    input logic [      2:0] dj_shift
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ctl_fd_vld,
+    input logic                   ctl_fd_rdy,
+    input logic [           79:0] ctl_fd_data,
+    input logic                   m_rdata_tvalid,
+    input logic                   m_rdata_tready,
+    input logic [           63:0] m_rdata_tdata,
+    input logic                   m_rdata_tlast,
+    input logic                   sb_stat_vld,
+    input logic                   sb_stat_rdy,
+    input logic [           63:0] sb_stat_data,
+    input logic                   dj_start,
+    input logic [            1:0] dj_slot,
+    input logic                   dj_abort,
+    input logic                   dj_done,
+    input logic                   dec_busy,
+    input logic                   dl_req,
+    input logic                   dl_gnt,
+    input logic                   dl_vld,
+    input logic                   dw_vld,
+    input logic                   dw_rdy,
+    input logic [            6:0] dw_col,
+    input logic                   dx_vld,
+    input logic                   dx_rdy,
+    input logic [            6:0] dx_col,
+    input logic                   smp_wen,
+    input logic [            1:0] smp_slot,
+    input logic [           15:0] smp_addr,
+    input logic                   lw_en,
+    input logic [            1:0] lw_slot,
+    input logic [            6:0] lw_col,
+    input logic                   al_vld,
+    input logic [            1:0] al_slot,
+    input logic                   sx_vld,
+    input logic [            1:0] sx_slot,
+    input logic                   fr_vld,
+    input logic [            1:0] fr_slot,
+    input logic                   dxw_vld,
+    input logic                   dww_vld,
+    input logic                   rr_en,
+    input logic [            1:0] rr_slot,
+    input logic                   oq_vld,
+    input logic                   oq_slotless,
+    input logic [            1:0] oq_slot,
+    input logic [      SLOTS-1:0] slot_final,
+    input logic                   iww_vld,
+    input logic [            1:0] it_slot,
+    input logic                   ir_req,
+    input logic                   ir_gnt,
+    input logic                   iw_vld,
+    input logic [            6:0] iw_col,
+    input logic                   ld_rd,
+    input logic                   sw_busy,
+    input logic                   sg_wr,
+    input logic                   sg_rd,
+    input logic                   lw_sg_own,
+    input logic [            1:0] sg_slot,
+    input logic [            2:0] dj_shift,
+    input logic                   al_reclaim,
+    input logic [           15:0] al_sectime,
+    input logic [      SLOTS-1:0] slot_pin,
+    input logic [SLOTS*TAG_W-1:0] slot_tag,
+    input logic                   it_run,
+    input logic                   it_done,
+    input logic                   it_abort,
+    input logic                   iw_rdy,
+    input logic                   tg_vld,
+    input logic [            1:0] tg_slot,
+    input logic                   fl_vld,
+    input logic [            1:0] fl_slot,
+    input logic                   fe_vld,
+    input logic [            1:0] fe_slot,
+    input logic                   sg_wr_live,
+    input logic [      TAG_W-1:0] smp_tag,
+    input logic [      TAG_W-1:0] tg_tag,
+    input logic [      TAG_W-1:0] fl_tag,
+    input logic [      TAG_W-1:0] fe_tag,
+    input logic [      TAG_W-1:0] sx_tag,
+    input logic [      TAG_W-1:0] lw_tag
 );
 
   localparam int SMP_WORDS = 37504 / (2 * LANES);
@@ -142,10 +164,48 @@ module kkp_sbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dj_done |-> dec_busy)
   else $error("kkp_sbuf: pass end outside a pass");
 
+  // An orphaned pass is aborted in its write-out too, and none of its
+  // columns is taken from its slot's allocation on.
+  logic dec_orphan_now;
+  logic dec_orphan;
+  logic it_orphan_now;
+  logic it_orphan;
+
+  assign dec_orphan_now = al_vld && al_reclaim && dec_busy && dj_slot == al_slot;
+  assign it_orphan_now  = al_vld && al_reclaim && it_run && it_slot == al_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_orphan <= 1'b0;
+      it_orphan  <= 1'b0;
+    end else begin
+      if (dec_orphan_now && !dj_done && !dj_abort) dec_orphan <= 1'b1;
+      else if (dj_done || dj_abort) dec_orphan <= 1'b0;
+      if (it_orphan_now && !it_done && !it_abort) it_orphan <= 1'b1;
+      else if (it_done || it_abort) it_orphan <= 1'b0;
+    end
+  end
+
   a_abort_write_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dj_abort |-> !write_out && !(dw_vld && dw_rdy) && !(dx_vld && dx_rdy))
+      dj_abort |-> (!write_out || dec_orphan) && !(dw_vld && dw_rdy) && !(dx_vld && dx_rdy))
   else $error("kkp_sbuf: pass aborted during its write-out");
+
+  a_orphan_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_orphan_now && !dj_done && !dj_abort |=> dj_abort)
+      and (it_orphan_now && !it_done && !it_abort |=> it_abort))
+  else $error("kkp_sbuf: orphaned pass not aborted in the cycle after the reclaim");
+
+  a_orphan_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_orphan_now || dec_orphan) |-> !(dw_vld && dw_rdy) && !(dx_vld && dx_rdy) && !dl_gnt)
+  else $error("kkp_sbuf: column of an orphaned decoder pass taken");
+
+  a_orphan_feed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (it_orphan_now || it_orphan) |-> !(iw_vld && iw_rdy) && !ir_gnt)
+  else $error("kkp_sbuf: column of an orphaned iterative pass taken");
 
   // ---------------------------------------------------------------------------
   // Slot ownership
@@ -168,8 +228,87 @@ module kkp_sbuf_chk #(
   end
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) al_vld |-> !own[al_slot] && int'(al_slot) < SLOTS)
-  else $error("kkp_sbuf: slot allocated twice");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_vld |-> own[al_slot] == al_reclaim && int'(al_slot) < SLOTS)
+  else $error("kkp_sbuf: slot allocated twice, or a free slot reclaimed");
+
+  // ---------------------------------------------------------------------------
+  // Reclaim
+  // ---------------------------------------------------------------------------
+  // A reclaim takes the slot allocated last, fewer than T - T/64 cycles
+  // after that allocation, and never a pinned slot. The age counts from the
+  // allocations, which follow their descriptors by one cycle each.
+  logic        [      1:0] newest;
+  int unsigned             newest_age;
+  int unsigned             newest_limit;
+  logic        [SLOTS-1:0] pin_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest       <= '0;
+      newest_age   <= 0;
+      newest_limit <= 0;
+      pin_d        <= '0;
+    end else begin
+      pin_d <= slot_pin;
+      if (al_vld) begin
+        newest       <= al_slot;
+        newest_age   <= 1;
+        newest_limit <= int'(al_sectime) - int'(al_sectime) / 64;
+      end else begin
+        newest_age <= newest_age + 1;
+      end
+    end
+  end
+
+  a_reclaim_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_vld && al_reclaim |-> al_slot == newest && newest_age < newest_limit && !pin_d[al_slot])
+  else
+    $error(
+        "kkp_sbuf: reclaim of slot %0d, newest %0d, age %0d of %0d",
+        al_slot,
+        newest,
+        newest_age,
+        newest_limit
+    );
+
+  // ---------------------------------------------------------------------------
+  // Stale fragments
+  // ---------------------------------------------------------------------------
+  // The checker counts the allocations of each slot. A write or event reaches
+  // a slot only with the tag of the slot's current allocation.
+  logic [TAG_W-1:0] allocs[SLOTS];
+  logic [TAG_W-1:0] allocs_now[SLOTS];
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      allocs_now[k] = allocs[k] + TAG_W'(al_vld && int'(al_slot) == k);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SLOTS; k++) allocs[k] <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) allocs[k] <= allocs_now[k];
+    end
+  end
+
+  a_tag_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_vld |-> slot_tag[int'(al_slot)*TAG_W+:TAG_W] == allocs_now[al_slot])
+  else $error("kkp_sbuf: allocation tag of slot %0d is not its allocation count", al_slot);
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (smp_wen |-> smp_tag == allocs_now[smp_slot])
+      and (tg_vld |-> tg_tag == allocs_now[tg_slot])
+      and (fl_vld |-> fl_tag == allocs_now[fl_slot])
+      and (fe_vld |-> fe_tag == allocs_now[fe_slot])
+      and (sx_vld |-> sx_tag == allocs_now[sx_slot])
+      and ((lw_en || sg_wr_live) |-> lw_tag == allocs_now[lw_slot]))
+  else $error("kkp_sbuf: write or event of a stale fragment reached a slot");
 
   a_smp_in_region :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -317,7 +456,8 @@ endmodule
 
 bind kkp_sbuf kkp_sbuf_chk #(
     .LANES(LANES),
-    .SLOTS(SLOTS)
+    .SLOTS(SLOTS),
+    .TAG_W(TAG_W)
 ) u_kkp_sbuf_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -377,5 +517,26 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .sg_rd         (sg_rd),
     .lw_sg_own     (sg_own),
     .sg_slot       (sg_slot),
-    .dj_shift      (dj_shift)
+    .dj_shift      (dj_shift),
+    .al_reclaim    (al_reclaim),
+    .al_sectime    (al_sectime),
+    .slot_pin      (slot_pin),
+    .slot_tag      (slot_tag),
+    .it_run        (it_run),
+    .it_done       (it_done),
+    .it_abort      (it_abort),
+    .iw_rdy        (iw_rdy),
+    .tg_vld        (tg_vld),
+    .tg_slot       (tg_slot),
+    .fl_vld        (fl_vld),
+    .fl_slot       (fl_slot),
+    .fe_vld        (fe_vld),
+    .fe_slot       (fe_slot),
+    .sg_wr_live    (sg_wr),
+    .smp_tag       (u_smpcap.smp_tag),
+    .tg_tag        (u_smpcap.tg_tag),
+    .fl_tag        (u_smpcap.fl_tag),
+    .fe_tag        (u_llrcap.fe_tag),
+    .sx_tag        (u_llrcap.sx_tag),
+    .lw_tag        (u_llrcap.buf_tag)
 );

@@ -16,10 +16,12 @@ module kkp_sbuf_col #(
     input wire [1:0] dj_slot,
     input wire [2:0] dj_shift,
     input wire       dj_abort,
+    input wire       dec_lost,
     input wire       it_start,
     input wire [1:0] it_slot,
     input wire       it_run,
     input wire       it_abort,
+    input wire       it_lost,
 
     // allocation and capture writes
     input wire          al_vld,
@@ -166,9 +168,10 @@ module kkp_sbuf_col #(
     end
   end
 
-  assign dw_rdy = dec_busy && !dj_abort;
-  assign dx_rdy = dec_busy && !dj_abort && (!shared || (phase == PH_DX - 2'd1));
-  assign iw_rdy = it_run && !it_abort && (!shared || (phase == PH_IW - 2'd1));
+  // A pass orphaned by a reclaim of its slot hands nothing more to the slot.
+  assign dw_rdy = dec_busy && !dj_abort && !dec_lost;
+  assign dx_rdy = dec_busy && !dj_abort && !dec_lost && (!shared || (phase == PH_DX - 2'd1));
+  assign iw_rdy = it_run && !it_abort && !it_lost && (!shared || (phase == PH_IW - 2'd1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,8 +243,9 @@ module kkp_sbuf_col #(
     end
   end
 
-  assign dl_gnt = dec_busy && !dec_port_busy && (!shared || (phase == PH_DL));
-  assign ir_gnt = it_run && !it_abort && !it_port_busy && prior_ok && (!shared || (phase == PH_IR));
+  assign dl_gnt = dec_busy && !dec_lost && !dec_port_busy && (!shared || (phase == PH_DL));
+  assign ir_gnt = it_run && !it_abort && !it_lost && !it_port_busy && prior_ok
+                  && (!shared || (phase == PH_IR));
   assign dl_take = dl_req && dl_gnt;
   assign ir_take = ir_req && ir_gnt;
 

@@ -4,7 +4,8 @@
 
 module kkp_sbuf_intake #(
     parameter integer LANES = 8,
-    parameter integer SLOTS = 4
+    parameter integer SLOTS = 4,
+    parameter integer TAG_W = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,18 +19,21 @@ module kkp_sbuf_intake #(
     input  wire [23:0] zone_step,
 
     // slot allocation
-    input  wire [SLOTS-1:0] slot_busy,
-    output reg              al_vld,
-    output reg  [      1:0] al_slot,
-    output reg  [     47:0] al_lba,
-    output reg              al_keep,
-    output reg              al_avg,
-    output reg  [      3:0] al_budget,
-    output reg  [     15:0] al_sectime,
-    output reg              al_split,
-    output reg  [     12:0] al_bytes,
-    output reg              al_illegal,
-    output reg              al_aborted,
+    input  wire [      SLOTS-1:0] slot_busy,
+    input  wire [      SLOTS-1:0] slot_pin,
+    output wire [SLOTS*TAG_W-1:0] slot_tag,
+    output reg                    al_vld,
+    output reg                    al_reclaim,
+    output reg  [            1:0] al_slot,
+    output reg  [           47:0] al_lba,
+    output reg                    al_keep,
+    output reg                    al_avg,
+    output reg  [            3:0] al_budget,
+    output reg  [           15:0] al_sectime,
+    output reg                    al_split,
+    output reg  [           12:0] al_bytes,
+    output reg                    al_illegal,
+    output reg                    al_aborted,
 
     // write events to the store order
     output reg         we_vld,
@@ -37,12 +41,12 @@ module kkp_sbuf_intake #(
     input  wire        we_rdy,
 
     // fragment queue, read by the sample side and the LLR side
-    output wire [19:0] fq_pk_ent0,
-    output wire [19:0] fq_pk_ent1,
+    output wire [26:0] fq_pk_ent0,
+    output wire [26:0] fq_pk_ent1,
     output wire [ 1:0] fq_pk_avail,
     input  wire [ 1:0] fq_pk_adv,
-    output wire [19:0] fq_sd_ent0,
-    output wire [19:0] fq_sd_ent1,
+    output wire [26:0] fq_sd_ent0,
+    output wire [26:0] fq_sd_ent1,
     output wire [ 1:0] fq_sd_avail,
     input  wire [ 1:0] fq_sd_adv,
 
@@ -62,20 +66,23 @@ module kkp_sbuf_intake #(
   /* verilator lint_on UNUSEDPARAM */
 
   // ------------------------------------------------------------------------
-  // Fragment queue entry: {close, drop, slot[1:0], second, last, split, sb[12:0]}
+  // Fragment queue entry:
+  // {tag[6:0], close, drop, slot[1:0], second, last, split, sb[12:0]}
   // ------------------------------------------------------------------------
-  localparam integer FQ_W = 20;
+  localparam integer FQ_W = 20 + TAG_W;
 
   // Fragments may start five cycles apart and stay from their descriptor to
   // their last LLR group, and each outstanding command can add a close, up
-  // to 71 entries at once. Eight outstanding commands need at most 26
-  // release entries.
+  // to 71 entries at once. Eight outstanding commands with reclaims need at
+  // most 3*SLOTS + 35 release entries.
   localparam integer FQ_PW = 7;
   localparam integer FQ_DEPTH = 1 << FQ_PW;
-  localparam integer OQ_PW = 5;
+  localparam integer OQ_PW = 6;
   localparam integer OQ_DEPTH = 1 << OQ_PW;
   localparam [8:0] RUN_MAX = 9'd511;
+  localparam [8:0] RUN_NEAR = 9'd510;
   localparam integer ST_SHIFT = 22 + $clog2(LANES);
+  localparam integer SW = (SLOTS > 2) ? 2 : 1;
 
   // ------------------------------------------------------------------------
   // Descriptor queue, two entries, so that the ready is a register
@@ -205,17 +212,50 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // Pending split sector
   // ------------------------------------------------------------------------
-  reg            pend;
-  reg            pend_drop;
-  reg     [ 1:0] pend_slot;
-  reg     [12:0] pend_sb;
+  reg             pend;
+  reg             pend_drop;
+  reg [      1:0] pend_slot;
+  reg [TAG_W-1:0] pend_tag;
+  reg [     12:0] pend_sb;
+
+  // ------------------------------------------------------------------------
+  // Per-slot allocation record
+  // ------------------------------------------------------------------------
+  // The release queue index of a slot's entry, its first descriptor's flags
+  // and whether the entry ahead of it is a run that the sector could join as
+  // an overrun sector. That entry is no longer the tail, so only its own
+  // release can change the answer, and that is tested when it is used.
+  reg [TAG_W-1:0] sl_tag     [0:SLOTS-1];
+  reg [OQ_PW-1:0] sl_oqi     [0:SLOTS-1];
+  reg [SLOTS-1:0] sl_illegal;
+  reg [SLOTS-1:0] sl_aborted;
+  reg [SLOTS-1:0] sl_join;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_tag
+      assign slot_tag[g*TAG_W+:TAG_W] = sl_tag[g];
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------
+  // Newest allocation
+  // ------------------------------------------------------------------------
+  // nw_left counts down from T - T/64 at the allocation, and nw_ok is its
+  // registered nonzero test, so the reclaim needs no compare at the accept.
+  reg     [   1:0] nw_slot;
+  reg     [  15:0] nw_left;
+  reg              nw_ok;
+  wire    [  15:0] nw_limit = st_cycles_q - {6'd0, st_cycles_q[15:6]};
+  wire    [SW-1:0] nw_index = nw_slot[SW-1:0];
 
   // ------------------------------------------------------------------------
   // Lowest free slot
   // ------------------------------------------------------------------------
-  reg            free_any;
-  reg     [ 1:0] free_slot;
-  integer        s;
+  reg              free_any;
+  reg     [   1:0] free_slot;
+  integer          s;
 
   // The allocation of the previous cycle is not yet in slot_busy.
   always @(*) begin
@@ -232,16 +272,21 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // Descriptor decode
   // ------------------------------------------------------------------------
-  wire       close_first = pend && !d_second;
-  wire       kind_wevent = d_wevent;
-  wire       kind_second = !d_wevent && d_second;
-  wire       kind_nocap = !d_wevent && !d_second && d_nocap;
-  wire       kind_first = !d_wevent && !d_second && !d_nocap;
-  wire       overrun = kind_first && !d_discard && !free_any;
-  wire       take_slot = kind_first && !d_discard && free_any;
+  wire             close_first = pend && !d_second;
+  wire             kind_wevent = d_wevent;
+  wire             kind_second = !d_wevent && d_second;
+  wire             kind_nocap = !d_wevent && !d_second && d_nocap;
+  wire             kind_first = !d_wevent && !d_second && !d_nocap;
+  wire             want_slot = kind_first && !d_discard;
+  wire             reclaim_ok = nw_ok && !slot_pin[nw_index];
+  wire             reclaim = want_slot && !free_any && reclaim_ok;
+  wire             overrun = want_slot && !free_any && !reclaim_ok;
+  wire             take_slot = want_slot && (free_any || reclaim_ok);
+  wire [      1:0] take_idx = free_any ? free_slot : nw_slot;
+  wire [TAG_W-1:0] take_tag = sl_tag[take_idx[SW-1:0]] + 1'b1;
 
   // flags of a slotless release entry
-  reg  [9:0] new_flags;
+  reg  [      9:0] new_flags;
   always @(*) begin
     new_flags = 10'd0;
     new_flags[KKP_F_ILLEGAL] = d_illegal;
@@ -249,19 +294,49 @@ module kkp_sbuf_intake #(
     new_flags[KKP_F_OVERRUN] = overrun;
   end
 
+  // flags of the same sector had it been an overrun sector
+  reg [9:0] over_flags;
+  always @(*) begin
+    over_flags = 10'd0;
+    over_flags[KKP_F_ILLEGAL] = d_illegal;
+    over_flags[KKP_F_ABORTED] = d_aborted;
+    over_flags[KKP_F_OVERRUN] = 1'b1;
+  end
+
+  // flags of the displaced sector
+  reg [9:0] rc_flags;
+  always @(*) begin
+    rc_flags = 10'd0;
+    rc_flags[KKP_F_ILLEGAL] = sl_illegal[nw_index];
+    rc_flags[KKP_F_ABORTED] = sl_aborted[nw_index];
+    rc_flags[KKP_F_OVERRUN] = 1'b1;
+  end
+
   // slotless sector joins the tail run
   reg [31:0] tail_next;
+  wire [OQ_PW:0] oq_ap = oq_wp - {{(OQ_PW - 1) {1'b0}}, 2'd2};
+  wire [OQ_PW-1:0] oq_ai = oq_ap[OQ_PW-1:0];
   wire tail_is_head = (oq_tp == oq_rp);
-  wire can_merge    = oq_vld
-                        && oq_m_slotless[oq_ti]
-                        && (oq_m_flags[oq_ti] == new_flags)
-                        && (tail_next == d_lba)
-                        && (oq_m_count[oq_ti] != RUN_MAX)
-                        && !(oq_lock && tail_is_head);
+  wire ahead_is_head = (oq_ap == oq_rp);
+  wire tail_run = oq_vld && oq_m_slotless[oq_ti] && (oq_m_count[oq_ti] != RUN_MAX);
+  wire            can_merge = tail_run && (oq_m_flags[oq_ti] == new_flags)
+                              && (tail_next == d_lba) && !(oq_lock && tail_is_head);
+
+  // A displaced sector that is the tail joins the run ahead of it, and the
+  // new sector's entry is written in its place.
+  wire [OQ_PW-1:0] rc_idx = sl_oqi[nw_index];
+  wire rc_tail = (rc_idx == oq_ti);
+  wire rc_merge = reclaim && rc_tail && sl_join[nw_index] && !(oq_lock && ahead_is_head);
+
+  // entry ahead of the new sector's entry, as it will stand
+  wire same_flags = (rc_flags == over_flags);
+  wire ahead_tail = tail_run && (oq_m_flags[oq_ti] == over_flags);
+  wire ahead_displaced = same_flags && (!rc_merge || (oq_m_count[oq_ai] != RUN_NEAR));
+  wire join_new = (tail_next == d_lba) && ((reclaim && rc_tail) ? ahead_displaced : ahead_tail);
 
   wire need_oq = kind_nocap || kind_first;
   wire need_fq = kind_first || kind_second;
-  wire oq_ok = !need_oq ? 1'b1 : (take_slot ? !oq_full : (can_merge || !oq_full));
+  wire oq_ok = !need_oq ? 1'b1 : (take_slot ? (rc_merge || !oq_full) : (can_merge || !oq_full));
   wire fq_ok = !need_fq || !fq_full;
 
   // the queue head is taken when the queues it needs have room
@@ -283,17 +358,17 @@ module kkp_sbuf_intake #(
     fq_ent  = {FQ_W{1'b0}};
     if (do_close) begin
       fq_push = 1'b1;
-      fq_ent  = {1'b1, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
+      fq_ent  = {pend_tag, 1'b1, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
     end else if (accept && kind_second) begin
       fq_push = 1'b1;
       if (pend) begin
-        fq_ent = {d_nocap, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
+        fq_ent = {pend_tag, d_nocap, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
       end else begin
-        fq_ent = {d_nocap, 1'b1, 2'd0, 1'b1, 1'b1, 1'b1, d_sb};
+        fq_ent = {{TAG_W{1'b0}}, d_nocap, 1'b1, 2'd0, 1'b1, 1'b1, 1'b1, d_sb};
       end
     end else if (accept && kind_first) begin
       fq_push = 1'b1;
-      fq_ent  = {1'b0, !take_slot, free_slot, 1'b0, !d_split, d_split, d_sb};
+      fq_ent  = {take_tag, 1'b0, !take_slot, take_idx, 1'b0, !d_split, d_split, d_sb};
     end
   end
 
@@ -312,9 +387,17 @@ module kkp_sbuf_intake #(
       pend       <= 1'b0;
       pend_drop  <= 1'b0;
       pend_slot  <= 2'd0;
+      pend_tag   <= {TAG_W{1'b0}};
       pend_sb    <= 13'd0;
       tail_next  <= 32'd0;
+      nw_slot    <= 2'd0;
+      nw_left    <= 16'd0;
+      nw_ok      <= 1'b0;
+      sl_illegal <= {SLOTS{1'b0}};
+      sl_aborted <= {SLOTS{1'b0}};
+      sl_join    <= {SLOTS{1'b0}};
       al_vld     <= 1'b0;
+      al_reclaim <= 1'b0;
       al_slot    <= 2'd0;
       al_lba     <= 48'd0;
       al_keep    <= 1'b0;
@@ -327,6 +410,10 @@ module kkp_sbuf_intake #(
       al_aborted <= 1'b0;
       we_vld     <= 1'b0;
       we_lba     <= 48'd0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        sl_tag[i] <= {TAG_W{1'b0}};
+        sl_oqi[i] <= {OQ_PW{1'b0}};
+      end
       for (i = 0; i < FQ_DEPTH; i = i + 1) begin
         fq_mem[i] <= {FQ_W{1'b0}};
       end
@@ -354,23 +441,40 @@ module kkp_sbuf_intake #(
       end else if (accept && kind_first && d_split) begin
         pend      <= 1'b1;
         pend_drop <= !take_slot;
-        pend_slot <= free_slot;
+        pend_slot <= take_idx;
+        pend_tag  <= take_tag;
         pend_sb   <= d_sb;
       end
 
-      // slot allocation
-      al_vld <= accept && take_slot;
+      // newest allocation and its age
       if (accept && take_slot) begin
-        al_slot    <= free_slot;
-        al_lba     <= d_lba_full;
-        al_keep    <= d_keep;
-        al_avg     <= d_avg;
-        al_budget  <= d_budget;
-        al_sectime <= st_cycles_q;
-        al_split   <= d_split;
-        al_bytes   <= d_sb;
-        al_illegal <= d_illegal;
-        al_aborted <= d_aborted;
+        nw_slot <= take_idx;
+        nw_left <= nw_limit - 16'd1;
+        nw_ok   <= (nw_limit > 16'd1);
+      end else begin
+        nw_left <= (nw_left != 16'd0) ? nw_left - 16'd1 : 16'd0;
+        nw_ok   <= (nw_left > 16'd1);
+      end
+
+      // slot allocation
+      al_vld     <= accept && take_slot;
+      al_reclaim <= accept && reclaim;
+      if (accept && take_slot) begin
+        al_slot                      <= take_idx;
+        al_lba                       <= d_lba_full;
+        al_keep                      <= d_keep;
+        al_avg                       <= d_avg;
+        al_budget                    <= d_budget;
+        al_sectime                   <= st_cycles_q;
+        al_split                     <= d_split;
+        al_bytes                     <= d_sb;
+        al_illegal                   <= d_illegal;
+        al_aborted                   <= d_aborted;
+        sl_tag[take_idx[SW-1:0]]     <= take_tag;
+        sl_oqi[take_idx[SW-1:0]]     <= rc_merge ? oq_ti : oq_wp[OQ_PW-1:0];
+        sl_illegal[take_idx[SW-1:0]] <= d_illegal;
+        sl_aborted[take_idx[SW-1:0]] <= d_aborted;
+        sl_join[take_idx[SW-1:0]]    <= join_new;
       end
 
       // write event
@@ -385,9 +489,22 @@ module kkp_sbuf_intake #(
       end
       if (accept && need_oq) begin
         tail_next <= d_lba + 32'd1;
-        if (take_slot) begin
+        if (rc_merge) begin
+          oq_m_count[oq_ai]    <= oq_m_count[oq_ai] + 1'b1;
+          oq_m_slotless[oq_ti] <= 1'b0;
+          oq_m_slot[oq_ti]     <= take_idx;
+          oq_m_lba[oq_ti]      <= d_lba;
+          oq_m_count[oq_ti]    <= 9'd1;
+          oq_m_flags[oq_ti]    <= 10'd0;
+        end else if (take_slot) begin
+          if (reclaim) begin
+            oq_m_slotless[rc_idx] <= 1'b1;
+            oq_m_slot[rc_idx]     <= 2'd0;
+            oq_m_count[rc_idx]    <= 9'd1;
+            oq_m_flags[rc_idx]    <= rc_flags;
+          end
           oq_m_slotless[oq_wp[OQ_PW-1:0]] <= 1'b0;
-          oq_m_slot[oq_wp[OQ_PW-1:0]]     <= free_slot;
+          oq_m_slot[oq_wp[OQ_PW-1:0]]     <= take_idx;
           oq_m_lba[oq_wp[OQ_PW-1:0]]      <= d_lba;
           oq_m_count[oq_wp[OQ_PW-1:0]]    <= 9'd1;
           oq_m_flags[oq_wp[OQ_PW-1:0]]    <= 10'd0;

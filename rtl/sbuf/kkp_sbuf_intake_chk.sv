@@ -4,8 +4,10 @@
 
 module kkp_sbuf_intake_chk #(
     parameter int FQ_DEPTH   = 128,
-    parameter int OQ_DEPTH   = 32,
-    parameter int CLOSES_MAX = 8
+    parameter int OQ_DEPTH   = 64,
+    parameter int CLOSES_MAX = 8,
+    parameter int SLOTS      = 4,
+    parameter int TAG_W      = 7
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -31,7 +33,15 @@ module kkp_sbuf_intake_chk #(
     input logic [               1:0] dq_used,
     input logic                      ctl_fd_rdy,
     input logic [              15:0] st_cycles_q,
-    input logic [              15:0] st_cycles_now
+    input logic [              15:0] st_cycles_now,
+    input logic                      reclaim,
+    input logic [               1:0] take_idx,
+    input logic [         TAG_W-1:0] take_tag,
+    input logic [   SLOTS*TAG_W-1:0] slot_tag,
+    input logic                      fq_push_first,
+    input logic [         TAG_W-1:0] fq_push_tag,
+    input logic                      oq_slotless,
+    input logic [               1:0] oq_slot
 );
 
   a_dq_no_overflow :
@@ -79,13 +89,40 @@ module kkp_sbuf_intake_chk #(
   else $error("kkp_sbuf_intake: descriptor held by a full fragment queue");
 
   a_oq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept && need_oq && (take_slot || !can_merge) |-> !oq_full)
+  assert property (@(posedge clk) disable iff (!rst_n) accept && need_oq && !can_merge |-> !oq_full)
   else $error("kkp_sbuf_intake: release queue overflow");
 
   a_oq_bound :
   assert property (@(posedge clk) disable iff (!rst_n) oq_used <= OQ_DEPTH)
   else $error("kkp_sbuf_intake: release queue pointers apart by more than its depth");
+
+  // Slotted sectors, runs and the displaced sectors of reclaims
+  a_oq_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(oq_used) <= 3 * SLOTS + 35)
+  else $error("kkp_sbuf_intake: %0d release entries, above 3*SLOTS + 35", oq_used);
+
+  // ---------------------------------------------------------------------------
+  // Reclaim
+  // ---------------------------------------------------------------------------
+  // Every older busy slot holds an older sector, so the head of the release
+  // queue, and with it every release that has begun, is never the newest
+  // sector while all slots are busy.
+  a_reclaim_not_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && reclaim |-> !(oq_vld && !oq_slotless && oq_slot == take_idx))
+  else $error("kkp_sbuf_intake: reclaim of the slot at the head of the release queue");
+
+  // The first fragment carries its allocation's tag, which is the slot's tag
+  // from the next cycle on.
+  a_tag_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && take_slot |-> fq_push_first && fq_push_tag == take_tag
+      ##1 slot_tag[int'($past(
+      take_idx
+  ))*TAG_W+:TAG_W] == $past(
+      take_tag
+  ))
+  else $error("kkp_sbuf_intake: fragment tag differs from its allocation's");
 
   a_oq_pop :
   assert property (@(posedge clk) disable iff (!rst_n) oq_pop |-> oq_vld && oq_lock)
@@ -101,15 +138,17 @@ endmodule
 
 bind kkp_sbuf_intake kkp_sbuf_intake_chk #(
     .FQ_DEPTH(FQ_DEPTH),
-    .OQ_DEPTH(OQ_DEPTH)
+    .OQ_DEPTH(OQ_DEPTH),
+    .SLOTS   (SLOTS),
+    .TAG_W   (TAG_W)
 ) u_kkp_sbuf_intake_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .fq_push      (fq_push),
-    .fq_push_close(fq_ent[FQ_W-1]),
+    .fq_push_close(fq_ent[FQ_W-TAG_W-1]),
     .fq_sd_adv    (fq_sd_adv),
-    .fq_sd_close0 (fq_sd_ent0[FQ_W-1]),
-    .fq_sd_close1 (fq_sd_ent1[FQ_W-1]),
+    .fq_sd_close0 (fq_sd_ent0[FQ_W-TAG_W-1]),
+    .fq_sd_close1 (fq_sd_ent1[FQ_W-TAG_W-1]),
     .fq_full      (fq_full),
     .fq_wait      (hd_vld && fq_full && (need_fq || close_first)),
     .fq_used      (fq_used),
@@ -120,12 +159,20 @@ bind kkp_sbuf_intake kkp_sbuf_intake_chk #(
     .accept       (accept),
     .need_oq      (need_oq),
     .take_slot    (take_slot),
-    .can_merge    (can_merge),
+    .can_merge    (take_slot ? rc_merge : can_merge),
     .oq_full      (oq_full),
     .dq_push      (dq_push),
     .dq_pop       (dq_pop),
     .dq_used      (dq_used),
     .ctl_fd_rdy   (ctl_fd_rdy),
     .st_cycles_q  (st_cycles_q),
-    .st_cycles_now(st_cycles[15:0])
+    .st_cycles_now(st_cycles[15:0]),
+    .reclaim      (reclaim),
+    .take_idx     (take_idx),
+    .take_tag     (take_tag),
+    .slot_tag     (slot_tag),
+    .fq_push_first(fq_push && !fq_ent[FQ_W-TAG_W-1] && !fq_ent[15]),
+    .fq_push_tag  (fq_ent[FQ_W-1-:TAG_W]),
+    .oq_slotless  (oq_slotless),
+    .oq_slot      (oq_slot)
 );

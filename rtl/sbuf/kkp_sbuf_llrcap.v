@@ -3,7 +3,9 @@
 // ============================================================================
 
 module kkp_sbuf_llrcap #(
-    parameter integer LANES = 8
+    parameter integer LANES = 8,
+    parameter integer SLOTS = 4,
+    parameter integer TAG_W = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,25 +23,26 @@ module kkp_sbuf_llrcap #(
     input wire        sm_align_rec,
     input wire        sm_fail,
 
-    // fragment queue
-    input  wire [19:0] fq_ent0,
-    input  wire [19:0] fq_ent1,
-    input  wire [ 1:0] fq_avail,
-    output wire [ 1:0] fq_adv,
+    // fragment queue and the slots' allocation tags
+    input  wire [           26:0] fq_ent0,
+    input  wire [           26:0] fq_ent1,
+    input  wire [            1:0] fq_avail,
+    output wire [            1:0] fq_adv,
+    input  wire [SLOTS*TAG_W-1:0] slot_tag,
 
     // fragment outcome
-    output reg        fe_vld,
-    output reg [ 1:0] fe_slot,
-    output reg        fe_second,
-    output reg        fe_close,
-    output reg        fe_fail,
-    output reg        fe_rec,
-    output reg        fe_trunc,
-    output reg [15:0] fe_idx,
+    output wire        fe_vld,
+    output reg  [ 1:0] fe_slot,
+    output reg         fe_second,
+    output reg         fe_close,
+    output reg         fe_fail,
+    output reg         fe_rec,
+    output reg         fe_trunc,
+    output reg  [15:0] fe_idx,
 
     // sector capture done
-    output reg       sx_vld,
-    output reg [1:0] sx_slot,
+    output wire       sx_vld,
+    output reg  [1:0] sx_slot,
 
     // LLR RAM write
     output wire          lw_en,
@@ -64,6 +67,8 @@ module kkp_sbuf_llrcap #(
   localparam integer SQ_DEPTH = 1 << SQ_PW;
   localparam [17:0] SM2_AT = 18'd1024;
   localparam [17:0] SM2_END = 18'd1056;
+  localparam integer SW = (SLOTS > 2) ? 2 : 1;
+  localparam [26:0] ENT_NONE = {{TAG_W{1'b0}}, 2'b01, 18'd0};
 
   // ------------------------------------------------------------------------
   // Sync outcome queue: {fail, rec, idx}
@@ -126,18 +131,20 @@ module kkp_sbuf_llrcap #(
   // ------------------------------------------------------------------------
   reg ctx_act;
   reg ctx_eof;
-  reg [19:0] ctx_ent;
+  reg [26:0] ctx_ent;
   reg [15:0] ctx_bcnt;
   reg ctx_lastbit;
   reg ctx_orphan;
+  reg fe_req;
+  reg [TAG_W-1:0] fe_tag;
 
   wire e0_close = fq_ent0[19];
   wire close_now = !ctx_act && fq_avail[0] && e0_close;
   wire sel_ok = close_now ? fq_avail[1] : fq_avail[0];
-  wire [19:0] sel_ent = close_now ? fq_ent1 : fq_ent0;
+  wire [26:0] sel_ent = close_now ? fq_ent1 : fq_ent0;
   wire sof_now = s1_sof;
   wire act_now = ctx_act || sof_now;
-  wire [19:0] cur_ent = sof_now ? (sel_ok ? sel_ent : {2'b01, 18'd0}) : ctx_ent;
+  wire [26:0] cur_ent = sof_now ? (sel_ok ? sel_ent : ENT_NONE) : ctx_ent;
   wire cur_orph = sof_now ? !sel_ok : ctx_orphan;
 
   wire [12:0] cur_sb = cur_ent[12:0];
@@ -146,6 +153,7 @@ module kkp_sbuf_llrcap #(
   wire cur_second = cur_ent[15];
   wire [1:0] cur_slot = cur_ent[17:16];
   wire cur_drop = cur_ent[18];
+  wire [TAG_W-1:0] cur_tag = cur_ent[26:20];
 
   // Geometry is registered at the fragment start. The first group of a fragment
   // is never placed, because its data starts after the preamble and SM1.
@@ -221,13 +229,14 @@ module kkp_sbuf_llrcap #(
     if (!rst_n) begin
       ctx_act     <= 1'b0;
       ctx_eof     <= 1'b0;
-      ctx_ent     <= {2'b01, 18'd0};
+      ctx_ent     <= ENT_NONE;
       ctx_bcnt    <= 16'd0;
       ctx_lastbit <= 1'b0;
       ctx_orphan  <= 1'b0;
       frag_pos    <= 16'd0;
       data_end    <= 18'd0;
-      fe_vld      <= 1'b0;
+      fe_req      <= 1'b0;
+      fe_tag      <= {TAG_W{1'b0}};
       fe_slot     <= 2'd0;
       fe_second   <= 1'b0;
       fe_idx      <= 16'd0;
@@ -258,10 +267,11 @@ module kkp_sbuf_llrcap #(
       end
 
       // outcome event
-      fe_vld <= 1'b0;
+      fe_req <= 1'b0;
       if (complete || forced) begin
-        fe_vld    <= !(forced ? ctx_ent[18] : cur_drop);
+        fe_req    <= !(forced ? ctx_ent[18] : cur_drop);
         fe_slot   <= forced ? ctx_ent[17:16] : cur_slot;
+        fe_tag    <= forced ? ctx_ent[26:20] : cur_tag;
         fe_second <= forced ? ctx_ent[15] : cur_second;
         fe_idx    <= (forced || sq_fail) ? 16'd0 : sq_idx;
         fe_close  <= 1'b0;
@@ -269,8 +279,9 @@ module kkp_sbuf_llrcap #(
         fe_rec    <= !forced && sq_rec && !sq_fail;
         fe_trunc  <= !forced && !sq_fail && !(ctx_lastbit || last_now);
       end else if (close_now) begin
-        fe_vld    <= !fq_ent0[18];
+        fe_req    <= !fq_ent0[18];
         fe_slot   <= fq_ent0[17:16];
+        fe_tag    <= fq_ent0[26:20];
         fe_second <= 1'b1;
         fe_idx    <= 16'd0;
         fe_close  <= 1'b1;
@@ -286,6 +297,7 @@ module kkp_sbuf_llrcap #(
                           || (complete && cur_last && !cur_drop)
                           || (forced && ctx_ent[14] && !ctx_ent[18]);
   wire [1:0] end_slot = close_now ? fq_ent0[17:16] : (forced ? ctx_ent[17:16] : cur_slot);
+  wire [TAG_W-1:0] end_tag = close_now ? fq_ent0[26:20] : (forced ? ctx_ent[26:20] : cur_tag);
 
   // ------------------------------------------------------------------------
   // Stage 2 registers
@@ -298,6 +310,8 @@ module kkp_sbuf_llrcap #(
   reg [15:0] s2_p0;
   reg s2_end;
   reg [1:0] s2_end_slot;
+  reg [TAG_W-1:0] s2_tag;
+  reg [TAG_W-1:0] s2_end_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,12 +322,16 @@ module kkp_sbuf_llrcap #(
       s2_p0       <= 16'd0;
       s2_end      <= 1'b0;
       s2_end_slot <= 2'd0;
+      s2_tag      <= {TAG_W{1'b0}};
+      s2_end_tag  <= {TAG_W{1'b0}};
     end else begin
       s2_vld      <= |keep;
       s2_end      <= end_s1;
       s2_end_slot <= end_slot;
+      s2_end_tag  <= end_tag;
       if (|keep) begin
         s2_slot <= ctx_ent[17:16];
+        s2_tag  <= ctx_ent[26:20];
         s2_mask <= keep;
         s2_lo   <= lo;
         s2_p0   <= p0_full;
@@ -358,6 +376,8 @@ module kkp_sbuf_llrcap #(
   reg                 s3_cross;
   reg                 s3_end;
   reg  [         1:0] s3_end_slot;
+  reg  [   TAG_W-1:0] s3_tag;
+  reg  [   TAG_W-1:0] s3_end_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,12 +389,16 @@ module kkp_sbuf_llrcap #(
       s3_cross    <= 1'b0;
       s3_end      <= 1'b0;
       s3_end_slot <= 2'd0;
+      s3_tag      <= {TAG_W{1'b0}};
+      s3_end_tag  <= {TAG_W{1'b0}};
     end else begin
       s3_vld      <= s2_vld;
       s3_end      <= s2_end;
       s3_end_slot <= s2_end_slot;
+      s3_end_tag  <= s2_end_tag;
       if (s2_vld) begin
         s3_slot  <= s2_slot;
+        s3_tag   <= s2_tag;
         s3_col   <= col;
         s3_chunk <= chunk;
         s3_mask  <= pl_mask;
@@ -396,10 +420,12 @@ module kkp_sbuf_llrcap #(
   reg buf_dirty;
   reg buf_close;
   reg [1:0] buf_slot;
+  reg [TAG_W-1:0] buf_tag;
   reg [6:0] buf_col;
 
   reg sp_vld;
   reg [1:0] sp_slot;
+  reg [TAG_W-1:0] sp_tag;
   reg [6:0] sp_col;
   reg [LANES*6-1:0] sp_data;
   reg [LANES-1:0] sp_mask;
@@ -407,23 +433,43 @@ module kkp_sbuf_llrcap #(
 
   reg done_pend;
   reg [1:0] done_slot;
+  reg [TAG_W-1:0] done_tag;
+  reg sx_req;
+  reg [TAG_W-1:0] sx_tag;
 
   wire act = sp_vld || s3_vld;
   wire [1:0] t_slot = sp_vld ? sp_slot : s3_slot;
+  wire [TAG_W-1:0] t_tag = sp_vld ? sp_tag : s3_tag;
   wire [6:0] t_col = sp_vld ? sp_col : s3_col;
-  wire leave = buf_dirty && (buf_close || (act && ((t_slot != buf_slot) || (t_col != buf_col))));
+  wire leave = buf_dirty && (buf_close || (act && ((t_slot != buf_slot) || (t_tag != buf_tag)
+                                                    || (t_col != buf_col))));
   wire clear = leave || !buf_dirty;
   wire end_now = (s3_end && !(s3_vld && s3_cross)) || (sp_vld && sp_end);
   wire [1:0] end_slot3 = (sp_vld && sp_end) ? sp_slot : s3_end_slot;
+  wire [TAG_W-1:0] end_tag3 = (sp_vld && sp_end) ? sp_tag : s3_end_tag;
   wire dirty_nx = act || (buf_dirty && !leave);
   wire [1:0] slot_nx = act ? t_slot : buf_slot;
 
-  assign lw_en      = leave;
+  // ------------------------------------------------------------------------
+  // Stale fragments
+  // ------------------------------------------------------------------------
+  // A fragment whose slot was reclaimed after its descriptor keeps its old
+  // tag. Its column writes and events are dropped here, while the capture
+  // itself runs on.
+  wire [TAG_W-1:0] buf_now = slot_tag[buf_slot[SW-1:0]*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] fe_now = slot_tag[fe_slot[SW-1:0]*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] sx_now = slot_tag[sx_slot[SW-1:0]*TAG_W+:TAG_W];
+  wire buf_live = (buf_tag == buf_now);
+
+  assign fe_vld     = fe_req && (fe_tag == fe_now);
+  assign sx_vld     = sx_req && (sx_tag == sx_now);
+
+  assign lw_en      = leave && buf_live;
   assign lw_slot    = buf_slot;
   assign lw_col     = buf_col;
   assign lw_data    = buf_q;
 
-  assign sg_wr      = leave && sg_own && (buf_slot == sg_slot);
+  assign sg_wr      = leave && buf_live && sg_own && (buf_slot == sg_slot);
   assign sg_wr_col  = buf_col;
   assign sg_wr_data = buf_q;
 
@@ -453,21 +499,26 @@ module kkp_sbuf_llrcap #(
       buf_dirty <= 1'b0;
       buf_close <= 1'b0;
       buf_slot  <= 2'd0;
+      buf_tag   <= {TAG_W{1'b0}};
       buf_col   <= 7'd0;
       sp_vld    <= 1'b0;
       sp_slot   <= 2'd0;
+      sp_tag    <= {TAG_W{1'b0}};
       sp_col    <= 7'd0;
       sp_mask   <= {LANES{1'b0}};
       sp_end    <= 1'b0;
       done_pend <= 1'b0;
       done_slot <= 2'd0;
-      sx_vld    <= 1'b0;
+      done_tag  <= {TAG_W{1'b0}};
+      sx_req    <= 1'b0;
       sx_slot   <= 2'd0;
+      sx_tag    <= {TAG_W{1'b0}};
     end else begin
       buf_dirty <= dirty_nx;
       buf_close <= end_now && dirty_nx && (slot_nx == end_slot3);
       if (act) begin
         buf_slot <= t_slot;
+        buf_tag  <= t_tag;
         buf_col  <= t_col;
       end
 
@@ -475,14 +526,17 @@ module kkp_sbuf_llrcap #(
       sp_end <= s3_end && s3_vld && s3_cross;
       if (s3_vld && s3_cross) begin
         sp_slot <= s3_slot;
+        sp_tag  <= s3_tag;
         sp_col  <= s3_col + 7'd1;
         sp_mask <= s3_mask[2*LANES-1:LANES];
       end
 
       done_pend <= end_now;
       done_slot <= end_slot3;
-      sx_vld    <= done_pend;
+      done_tag  <= end_tag3;
+      sx_req    <= done_pend;
       sx_slot   <= done_slot;
+      sx_tag    <= done_tag;
     end
   end
 

@@ -35,6 +35,7 @@ module kkp_sbuf_order #(
     output reg  [SLOTS*3-1:0] slot_shift,
     output reg  [SLOTS*8-1:0] slot_user,
     output reg  [  SLOTS-1:0] slot_step_done,
+    output wire [  SLOTS-1:0] slot_pin,
 
     // release
     input wire       fr_vld,
@@ -101,14 +102,18 @@ module kkp_sbuf_order #(
   reg     [SLOTS-1:0] fe_aligned;
   reg     [SLOTS-1:0] dj_onehot;
   reg     [SLOTS-1:0] we_match;
+  reg     [SLOTS-1:0] live_slot;
 
+  // A reclaimed slot still holds the displaced sector in its allocation
+  // cycle, which must take no store decision or mark any more.
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       al_onehot[s] = al_vld && (al_slot == s[1:0]);
       fr_onehot[s] = fr_vld && (fr_slot == s[1:0]);
+      live_slot[s] = busy[s] && !al_onehot[s];
       fe_aligned[s] = fe_vld && (fe_slot == s[1:0]) && !fe_fail && !fe_close;
       dj_onehot[s] = dj_start && (dj_slot == s[1:0]);
-      we_match[s] = busy[s] && (lba[s] == we_lba) &&
+      we_match[s] = live_slot[s] && (lba[s] == we_lba) &&
           (keep[s] ? (step_pend[s] || step_run[s]) : (avg[s] && !slot_final[s]));
     end
   end
@@ -150,7 +155,7 @@ module kkp_sbuf_order #(
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      order_flat[s*SLOTS+:SLOTS] = older[s] & busy;
+      order_flat[s*SLOTS+:SLOTS] = older[s] & live_slot;
     end
   end
 
@@ -161,12 +166,12 @@ module kkp_sbuf_order #(
   // cycle after sw_done or em_req, so no decision or first start is made in
   // that cycle either.
   wire quiet = !sw_busy && !sw_start && !em_req && !sw_done && !settle;
-  wire [SLOTS-1:0] work = busy & (step_pend | step_run | mark);
+  wire [SLOTS-1:0] work = live_slot & (step_pend | step_run | mark);
   wire [SLOTS-1:0] head = oldest_of(work, order_flat);
   wire [1:0] head_idx = index_of(head);
   wire [SW-1:0] hd = head_idx[SW-1:0];
   wire head_vld = (head != {SLOTS{1'b0}});
-  wire [SLOTS-1:0] avg_open = busy & avg & ~slot_final;
+  wire [SLOTS-1:0] avg_open = live_slot & avg & ~slot_final;
   wire head_avg_open = ((older[hd] & avg_open) != {SLOTS{1'b0}});
 
   // held empty first, then a write event with no marked slot, then the head
@@ -181,6 +186,10 @@ module kkp_sbuf_order #(
   wire step_end = head_step && !step_sweep;
   wire owner_end = sg_own &&
       ((step_end && (sg_slot == head_idx)) || (sw_done && step_run[sg_slot[SW-1:0]]));
+
+  // The region of a displaced owner passes to a keep newcomer or is freed.
+  wire owner_out = al_vld && sg_own && (sg_slot == al_slot);
+  wire stage_free = !sg_own || (sg_slot == al_slot);
 
   // ------------------------------------------------------------------------
   // Combination of a first pass
@@ -209,8 +218,8 @@ module kkp_sbuf_order #(
 
   // The scheduler takes slot_shift in the cycle before dj_start, so the first
   // start fixes the values registered from that cycle.
-  wire [SLOTS-1:0] first_start = dj_onehot & busy & ~started;
-  wire [SLOTS-1:0] comb_open = busy & started & used & ~slot_final;
+  wire [SLOTS-1:0] first_start = dj_onehot & live_slot & ~started;
+  wire [SLOTS-1:0] comb_open = live_slot & started & used & ~slot_final;
 
   assign av_hold = (comb_open != {SLOTS{1'b0}}) || ((first_start & cand_used) != {SLOTS{1'b0}});
 
@@ -227,7 +236,15 @@ module kkp_sbuf_order #(
     end
   end
 
-  assign we_rdy = live && !held;
+  assign we_rdy   = live && !held;
+
+  // ------------------------------------------------------------------------
+  // Slots that a reclaim must not take
+  // ------------------------------------------------------------------------
+  // A running sweep or a mark pins a slot. A sweep decided or a mark set in
+  // this cycle shows in the state only in the next, after the intake has
+  // already decided, so both pin the slot now.
+  assign slot_pin = step_run | mark | (head & {SLOTS{step_sweep}}) | ({SLOTS{we_vld}} & we_match);
 
   // ------------------------------------------------------------------------
   // Slot state update
@@ -303,12 +320,12 @@ module kkp_sbuf_order #(
         // allocation
         if (al_onehot[s]) begin
           busy[s]      <= 1'b1;
-          older[s]     <= busy & ~fr_onehot;
+          older[s]     <= busy & ~fr_onehot & ~al_onehot;
           keep[s]      <= al_keep;
           avg[s]       <= al_avg;
           lba[s]       <= al_lba;
-          kept[s]      <= al_keep && !sg_own;
-          refused[s]   <= al_keep && sg_own;
+          kept[s]      <= al_keep && stage_free;
+          refused[s]   <= al_keep && !stage_free;
           aligned[s]   <= 1'b0;
           started[s]   <= 1'b0;
           used[s]      <= 1'b0;
@@ -352,11 +369,11 @@ module kkp_sbuf_order #(
 
       // staging owner
       sg_clr <= 1'b0;
-      if (al_vld && al_keep && !sg_own) begin
+      if (al_vld && al_keep && stage_free) begin
         sg_own  <= 1'b1;
         sg_slot <= al_slot;
         sg_clr  <= 1'b1;
-      end else if (owner_end) begin
+      end else if (owner_end || owner_out) begin
         sg_own <= 1'b0;
       end
 

@@ -168,9 +168,12 @@ module kkp_sbuf_order_chk #(
   ))
   else $error("kkp_sbuf_order: staging cleared without a new owner");
 
+  // Only a reclaim allocates a busy slot, and never one with a running sweep
+  // or a mark.
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) al_vld |-> !busy[al_slot])
-  else $error("kkp_sbuf_order: slot allocated twice");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_vld && busy[al_slot] |-> !step_run[al_slot] && !mark[al_slot])
+  else $error("kkp_sbuf_order: slot reclaimed with a running sweep or a mark");
 
   a_release_done :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,6 +13,7 @@ module kkp_sbuf_sched #(
 
     // allocation
     input wire        al_vld,
+    input wire        al_reclaim,
     input wire [ 1:0] al_slot,
     input wire [31:0] al_lba,
     input wire [ 3:0] al_budget,
@@ -58,6 +59,7 @@ module kkp_sbuf_sched #(
     input  wire        dx_vld,
     input  wire        dx_take,
     output reg         dec_busy,
+    output wire        dec_lost,
 
     // iterative detector job
     output reg         it_start,
@@ -65,6 +67,7 @@ module kkp_sbuf_sched #(
     output reg         it_abort,
     input  wire        it_done,
     output reg         it_run,
+    output wire        it_lost,
     output reg  [23:0] it_desc_tgt,
     output reg  [15:0] it_desc_align0,
     output reg  [15:0] it_desc_align1,
@@ -110,8 +113,8 @@ module kkp_sbuf_sched #(
   localparam [LW-1:0] DEC_EXTRA = PASS_DEC_FIXED[LW-1:0];
   localparam [LW-1:0] FIN_EXTRA = PASS_FIN_FIXED[LW-1:0];
   localparam [LW-1:0] IT_LEN = PASS_IT[LW-1:0];
-  localparam [LW-1:0] REL_TIME = PASS_RELEASE[LW-1:0];
   localparam [LW-1:0] DEADLINE_LESS = PASS_RELEASE[LW-1:0] + PASS_PATH[LW-1:0];
+  localparam [LW-1:0] PULL_LESS = PASS_RELEASE[LW-1:0] + PASS_PULL_MARGIN[LW-1:0];
   // The fit flags are registered and used one cycle later for a start one
   // cycle after that, so every compare carries two cycles. dj_iters is taken
   // two cycles late for the same reason, so that a register write cannot
@@ -156,6 +159,8 @@ module kkp_sbuf_sched #(
 
   reg                 abort_q;
   reg                 wo_q;
+  reg                 dec_lost_q;
+  reg                 it_lost_q;
 
   integer             s;
   integer             t;
@@ -196,8 +201,8 @@ module kkp_sbuf_sched #(
                    || (is_drun[s] && dec_busy && (dj_slot == s[1:0]) && dx_seen
                        && !last_pass[s] && !it_fresh[s]
                        && !(it_run && (it_slot == s[1:0])) && !dj_done);
-      feed_on[s] = it_run && (it_slot == s[1:0]) && !it_done && !it_abort;
-      feed_end[s] = it_run && (it_slot == s[1:0]) && it_done;
+      feed_on[s] = it_run && (it_slot == s[1:0]) && !it_done && !it_abort && !it_lost;
+      feed_end[s] = it_run && (it_slot == s[1:0]) && it_done && !it_lost;
     end
   end
 
@@ -301,39 +306,7 @@ module kkp_sbuf_sched #(
   wire [SLOTS-1:0] fit_known = wait_q & (is_drdy | it_wait) & ~(wait_it_q ^ it_wait) & ~pull & ~pull_q;
 
   // ------------------------------------------------------------------------
-  // Decoder choice and preemption
-  // ------------------------------------------------------------------------
-  // A slot held by avg_wait stays in DRDY, so the deadline rules still end it
-  wire [SLOTS-1:0] dec_ready = is_drdy & fit_known & fit_q & ~avg_wait;
-  wire [SLOTS-1:0] dec_pick = oldest_of(dec_ready, order_flat);
-  wire [1:0] dec_idx = index_of(dec_pick);
-  wire dec_take = !dec_busy && !dj_start && (dec_ready != {SLOTS{1'b0}});
-  wire [SW-1:0] run_idx = dj_slot[SW-1:0];
-  wire wo_now = dw_vld || dx_vld;
-  wire preempt = (dec_ready & older[run_idx]) != {SLOTS{1'b0}};
-  wire             abort_set = dec_busy && !dj_start && !wo_q && !wo_now && !abort_q && !dj_done
-                               && (preempt || left_zero[run_idx]);
-
-  // The abort is a register, so it cannot see a column first offered in its
-  // own cycle. kkp_sbuf holds dw_rdy and dx_rdy low in that cycle, and the
-  // decoder flushes the column, so nothing of the pass reaches the slot.
-  assign dj_abort = abort_q;
-
-  // ------------------------------------------------------------------------
-  // Iterative detector choice
-  // ------------------------------------------------------------------------
-  wire [SLOTS-1:0] it_first = oldest_of(has_iter, order_flat);
-  wire [SLOTS-1:0] it_ready = it_first & it_wait & fit_known & fit_q;
-  wire [1:0] it_idx = index_of(it_first);
-  wire it_take = !it_run && !it_start && (it_ready != {SLOTS{1'b0}});
-  wire [SW-1:0] it_run_idx = it_slot[SW-1:0];
-  // The feed is stopped at the deadline, and on a slot that has become final,
-  // which happens when the decoder pass that it overlaps converges.
-  wire it_abort_set = it_run && !it_start && !it_abort && !it_done
-                      && (left_zero[it_run_idx] || is_final[it_run_idx]);
-
-  // ------------------------------------------------------------------------
-  // Forced termination
+  // Allocation and release
   // ------------------------------------------------------------------------
   reg [SLOTS-1:0] al_onehot;
   reg [SLOTS-1:0] fr_onehot;
@@ -345,12 +318,61 @@ module kkp_sbuf_sched #(
     end
   end
 
-  wire [SLOTS-1:0] busy_kept = ~is_free & ~fr_onehot;
-  wire             fills = al_vld && ((busy_kept | al_onehot) == {SLOTS{1'b1}});
+  // ------------------------------------------------------------------------
+  // Orphaned passes
+  // ------------------------------------------------------------------------
+  // A pass on a reclaimed slot belongs to the displaced sector. It is lost
+  // from the allocation cycle until it ends, and its handshakes and end touch
+  // no slot state.
+  wire dec_lost_now = al_vld && al_reclaim && dec_busy && (dj_slot == al_slot);
+  wire it_lost_now = al_vld && al_reclaim && it_run && (it_slot == al_slot);
+
+  assign dec_lost = dec_lost_now || dec_lost_q;
+  assign it_lost  = it_lost_now || it_lost_q;
+
+  // ------------------------------------------------------------------------
+  // Decoder choice and preemption
+  // ------------------------------------------------------------------------
+  // A slot held by avg_wait stays in DRDY, so the deadline rules still end it.
+  // The slot allocated in this cycle still shows its old state.
+  wire [SLOTS-1:0] dec_ready = is_drdy & fit_known & fit_q & ~avg_wait & ~al_onehot;
+  wire [SLOTS-1:0] dec_pick = oldest_of(dec_ready, order_flat);
+  wire [1:0] dec_idx = index_of(dec_pick);
+  wire dec_take = !dec_busy && !dj_start && (dec_ready != {SLOTS{1'b0}});
+  wire [SW-1:0] run_idx = dj_slot[SW-1:0];
+  wire wo_now = dw_vld || dx_vld;
+  wire preempt = (dec_ready & older[run_idx]) != {SLOTS{1'b0}};
+  wire abort_set = dec_busy && !abort_q && !dj_done
+                 && (dec_lost || (!dj_start && !wo_q && !wo_now && (preempt || left_zero[run_idx])));
+
+  // The abort is a register, so it cannot see a column first offered in its
+  // own cycle. kkp_sbuf holds dw_rdy and dx_rdy low in that cycle, and the
+  // decoder flushes the column, so nothing of the pass reaches the slot.
+  assign dj_abort = abort_q;
+
+  // ------------------------------------------------------------------------
+  // Iterative detector choice
+  // ------------------------------------------------------------------------
+  wire [SLOTS-1:0] it_first = oldest_of(has_iter, order_flat);
+  wire [SLOTS-1:0] it_ready = it_first & it_wait & fit_known & fit_q & ~al_onehot;
+  wire [1:0] it_idx = index_of(it_first);
+  wire it_take = !it_run && !it_start && (it_ready != {SLOTS{1'b0}});
+  wire [SW-1:0] it_run_idx = it_slot[SW-1:0];
+  // The feed is stopped at the deadline, and on a slot that has become final,
+  // which happens when the decoder pass that it overlaps converges.
+  wire it_abort_set = it_run && !it_abort && !it_done
+                      && (it_lost || (!it_start && (left_zero[it_run_idx] || is_final[it_run_idx])));
+
+  // ------------------------------------------------------------------------
+  // Forced termination
+  // ------------------------------------------------------------------------
+  // A reclaimed slot is busy before its allocation, so it is masked here.
+  wire [SLOTS-1:0] busy_kept = ~is_free & ~fr_onehot & ~al_onehot;
+  wire fills = al_vld && ((busy_kept | al_onehot) == {SLOTS{1'b1}});
   assign pull = fills ? oldest_of(busy_kept, order_flat) : {SLOTS{1'b0}};
-  // one sector time less the release, three less the release and the path
-  wire [LW-1:0] pull_raw = {1'b0, al_sectime};
-  wire [LW-1:0] pull_left = (pull_raw > REL_TIME) ? pull_raw - REL_TIME : {LW{1'b0}};
+  // T - T/64 less the release and margin, three T less the release and path
+  wire [LW-1:0] pull_raw = {1'b0, al_sectime} - {7'd0, al_sectime[15:6]};
+  wire [LW-1:0] pull_left = (pull_raw > PULL_LESS) ? pull_raw - PULL_LESS : {LW{1'b0}};
   wire [LW-1:0] init_raw = {al_sectime, 1'b0} + {1'b0, al_sectime};
   wire [LW-1:0] al_dl_init = (init_raw > DEADLINE_LESS) ? init_raw - DEADLINE_LESS : {LW{1'b0}};
 
@@ -470,7 +492,7 @@ module kkp_sbuf_sched #(
         if (dec_take && dec_pick[s]) begin
           st[s] <= ST_DRUN;
         end
-        if (dec_busy && (dj_slot == s[1:0])) begin
+        if (dec_busy && (dj_slot == s[1:0]) && !dec_lost) begin
           if (dj_done) begin
             sl_passes[s] <= sl_passes[s] + 4'd1;
             sl_res[s]    <= 1'b1;
@@ -501,7 +523,7 @@ module kkp_sbuf_sched #(
         if (it_take && it_ready[s] && is_irdy[s]) begin
           st[s] <= ST_IRUN;
         end
-        if (it_run && (it_slot == s[1:0]) && is_irun[s]) begin
+        if (it_run && (it_slot == s[1:0]) && is_irun[s] && !it_lost) begin
           if (it_done) begin
             st[s] <= ST_DRDY;
           end else if (it_abort) begin
@@ -563,19 +585,25 @@ module kkp_sbuf_sched #(
   // ------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_busy <= 1'b0;
-      dj_start <= 1'b0;
-      dj_slot  <= 2'd0;
-      dj_lba   <= 32'd0;
-      dj_iters <= 4'd0;
-      dj_final <= 1'b0;
-      dj_shift <= 3'd0;
-      abort_q  <= 1'b0;
-      wo_q     <= 1'b0;
-      dx_seen  <= 1'b0;
+      dec_busy   <= 1'b0;
+      dj_start   <= 1'b0;
+      dj_slot    <= 2'd0;
+      dj_lba     <= 32'd0;
+      dj_iters   <= 4'd0;
+      dj_final   <= 1'b0;
+      dj_shift   <= 3'd0;
+      abort_q    <= 1'b0;
+      wo_q       <= 1'b0;
+      dx_seen    <= 1'b0;
+      dec_lost_q <= 1'b0;
     end else begin
       dj_start <= dec_take;
       abort_q  <= abort_set;
+      if (dec_lost_now && !dj_done && !dj_abort) begin
+        dec_lost_q <= 1'b1;
+      end else if (dj_done || dj_abort) begin
+        dec_lost_q <= 1'b0;
+      end
       if (dec_take) begin
         dx_seen <= 1'b0;
       end else if (dec_busy && dx_take) begin
@@ -606,6 +634,7 @@ module kkp_sbuf_sched #(
       it_start       <= 1'b0;
       it_slot        <= 2'd0;
       it_abort       <= 1'b0;
+      it_lost_q      <= 1'b0;
       it_desc_tgt    <= 24'd0;
       it_desc_align0 <= 16'd0;
       it_desc_align1 <= 16'd0;
@@ -616,6 +645,11 @@ module kkp_sbuf_sched #(
     end else begin
       it_start <= it_take;
       it_abort <= it_abort_set;
+      if (it_lost_now && !it_done && !it_abort) begin
+        it_lost_q <= 1'b1;
+      end else if (it_done || it_abort) begin
+        it_lost_q <= 1'b0;
+      end
       if (it_take) begin
         it_run         <= 1'b1;
         it_slot        <= it_idx;

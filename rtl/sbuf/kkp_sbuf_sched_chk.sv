@@ -9,7 +9,11 @@ module kkp_sbuf_sched_chk #(
     input logic                   clk,
     input logic                   rst_n,
     input logic                   al_vld,
+    input logic                   al_reclaim,
     input logic [            1:0] al_slot,
+    input logic                   dec_lost_q,
+    input logic                   it_lost_q,
+    input logic [      SLOTS-1:0] pull,
     input logic                   dj_start,
     input logic [            1:0] dj_slot,
     input logic [            3:0] dj_iters,
@@ -50,21 +54,32 @@ module kkp_sbuf_sched_chk #(
   // Slot ownership
   // ---------------------------------------------------------------------------
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) al_vld |-> is_free[al_slot])
-  else $error("kkp_sbuf_sched: slot allocated twice");
+  assert property (@(posedge clk) disable iff (!rst_n) al_vld |-> is_free[al_slot] != al_reclaim)
+  else $error("kkp_sbuf_sched: slot allocated twice, or a free slot reclaimed");
+
+  // A reclaim leaves every slot busy and pulls in the oldest other slot.
+  a_reclaim_pull :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_vld && al_reclaim && !fr_vld |-> $countones(
+      pull
+  ) == 1 && !pull[al_slot])
+  else $error("kkp_sbuf_sched: reclaim without a pull-in of another slot");
 
   a_free_final :
   assert property (@(posedge clk) disable iff (!rst_n) fr_vld |-> is_final[fr_slot])
   else $error("kkp_sbuf_sched: slot released before it is final");
 
   a_one_dec :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(is_drun) == int'(dec_busy))
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      is_drun
+  ) == int'(dec_busy && !dec_lost_q))
   else $error("kkp_sbuf_sched: decoder state and slot states disagree");
 
   a_one_it :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       is_irun
-  ) <= int'(it_run) && (!it_run || is_irun[it_slot] || is_drun[it_slot] || is_final[it_slot]))
+  ) <= int'(it_run && !it_lost_q) &&
+      (!it_run || it_lost_q || is_irun[it_slot] || is_drun[it_slot] || is_final[it_slot]))
   else $error("kkp_sbuf_sched: iterative detector state and slot states disagree");
 
   // The feed shares a slot with the decoder only during the write-out of a
@@ -140,8 +155,9 @@ module kkp_sbuf_sched_chk #(
   // Pass ends
   // ---------------------------------------------------------------------------
   a_abort_write_out :
-  assert property (@(posedge clk) disable iff (!rst_n) dj_abort |-> dec_busy && !wo_q && !dj_done)
-  else $error("kkp_sbuf_sched: decoder pass aborted during its write-out");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_abort |-> dec_busy && ((!wo_q && !dj_done) || dec_lost_q))
+  else $error("kkp_sbuf_sched: decoder pass aborted during its write-out, and not orphaned");
 
   a_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dj_abort |=> !dj_abort)
@@ -157,7 +173,7 @@ module kkp_sbuf_sched_chk #(
 
   a_it_abort_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
-      it_abort |-> it_run && (left_zero[it_slot] || is_final[it_slot]))
+      it_abort |-> it_run && (it_lost_q || left_zero[it_slot] || is_final[it_slot]))
   else
     $error("kkp_sbuf_sched: iterative pass aborted before its deadline or the end of its sector");
 
@@ -219,7 +235,11 @@ bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .al_vld    (al_vld),
+    .al_reclaim(al_reclaim),
     .al_slot   (al_slot),
+    .dec_lost_q(dec_lost_q),
+    .it_lost_q (it_lost_q),
+    .pull      (pull),
     .dj_start  (dj_start),
     .dj_slot   (dj_slot),
     .dj_iters  (dj_iters),

@@ -4,6 +4,8 @@
 
 module kkp_sbuf_smpcap #(
     parameter integer LANES  = 8,
+    parameter integer SLOTS  = 4,
+    parameter integer TAG_W  = 7,
     parameter integer SMP_AW = 13
 ) (
     input wire clk,
@@ -18,34 +20,36 @@ module kkp_sbuf_smpcap #(
     input wire               pk_eof,
     input wire [       23:0] eq_tgt,
 
-    // fragment queue
-    input  wire [19:0] fq_ent0,
-    input  wire [19:0] fq_ent1,
-    input  wire [ 1:0] fq_avail,
-    output reg  [ 1:0] fq_adv,
+    // fragment queue and the slots' allocation tags
+    input  wire [           26:0] fq_ent0,
+    input  wire [           26:0] fq_ent1,
+    input  wire [            1:0] fq_avail,
+    output reg  [            1:0] fq_adv,
+    input  wire [SLOTS*TAG_W-1:0] slot_tag,
 
     // target snapshot
-    output reg        tg_vld,
-    output reg [ 1:0] tg_slot,
-    output reg [23:0] tg_data,
+    output wire        tg_vld,
+    output reg  [ 1:0] tg_slot,
+    output reg  [23:0] tg_data,
 
     // stored fragment length
-    output reg        fl_vld,
-    output reg [ 1:0] fl_slot,
-    output reg        fl_second,
-    output reg [15:0] fl_len,
+    output wire        fl_vld,
+    output reg  [ 1:0] fl_slot,
+    output reg         fl_second,
+    output reg  [15:0] fl_len,
 
     // samples RAM write
-    output reg                smp_wen,
-    output reg [         1:0] smp_slot,
-    output reg [  SMP_AW-1:0] smp_addr,
-    output reg [LANES*18-1:0] smp_wdata
+    output wire                smp_wen,
+    output reg  [         1:0] smp_slot,
+    output reg  [  SMP_AW-1:0] smp_addr,
+    output reg  [LANES*18-1:0] smp_wdata
 );
 
   localparam integer HALF_W = LANES * 9;
   localparam integer LANE_SH = (LANES == 8) ? 3 : 2;
   localparam integer WORD_SH = LANE_SH + 1;
   localparam integer SLACK = 304;
+  localparam integer SW = (SLOTS > 2) ? 2 : 1;
 
   // ------------------------------------------------------------------------
   // Fragment selection at pk_sof
@@ -53,7 +57,7 @@ module kkp_sbuf_smpcap #(
   wire        e0_close = fq_ent0[19];
   wire        sof_now = pk_vld && pk_sof;
   /* verilator lint_off UNUSEDSIGNAL */  // close and last fields are for the LLR side
-  reg  [19:0] sel_ent;
+  reg  [26:0] sel_ent;
   /* verilator lint_on UNUSEDSIGNAL */
   reg         sel_ok;
 
@@ -84,6 +88,7 @@ module kkp_sbuf_smpcap #(
   wire sel_second = sel_ent[15];
   wire [1:0] sel_slot = sel_ent[17:16];
   wire sel_drop = sel_ent[18];
+  wire [TAG_W-1:0] sel_tag = sel_ent[26:20];
   wire [15:0] split_bits = {sel_sb, 3'b000};
   wire [15:0] frag_bits  = !sel_split ? 16'd36864 :
                              (sel_second ? 16'd36864 - split_bits : split_bits);
@@ -107,6 +112,9 @@ module kkp_sbuf_smpcap #(
   reg ctx_drop;
   reg ctx_second;
   reg [1:0] ctx_slot;
+  reg [TAG_W-1:0] ctx_tag;
+  reg tg_req;
+  reg [TAG_W-1:0] tg_tag;
   reg [SMP_AW-1:0] ctx_base;
   reg [15:0] ctx_cap;
   reg [13:0] grp_cnt;
@@ -122,9 +130,11 @@ module kkp_sbuf_smpcap #(
       ctx_drop   <= 1'b1;
       ctx_second <= 1'b0;
       ctx_slot   <= 2'd0;
+      ctx_tag    <= {TAG_W{1'b0}};
       ctx_base   <= {SMP_AW{1'b0}};
       ctx_cap    <= 16'd0;
-      tg_vld     <= 1'b0;
+      tg_req     <= 1'b0;
+      tg_tag     <= {TAG_W{1'b0}};
       tg_slot    <= 2'd0;
       tg_data    <= 24'd0;
     end else begin
@@ -132,15 +142,17 @@ module kkp_sbuf_smpcap #(
       s1_cnt <= pk_cnt;
       s1_sof <= pk_sof;
       s1_eof <= pk_eof;
-      tg_vld <= 1'b0;
+      tg_req <= 1'b0;
       if (sof_now) begin
         ctx_act    <= 1'b1;
         ctx_drop   <= !sel_ok || sel_drop;
         ctx_second <= sel_second;
         ctx_slot   <= sel_slot;
+        ctx_tag    <= sel_tag;
         ctx_base   <= sel_base[SMP_AW-1:0];
         ctx_cap    <= frag_bits + SLACK[15:0];
-        tg_vld     <= sel_ok && !sel_drop && !sel_second;
+        tg_req     <= sel_ok && !sel_drop && !sel_second;
+        tg_tag     <= sel_tag;
         tg_slot    <= sel_slot;
         tg_data    <= eq_tgt;
       end else if (s1_vld && s1_eof) begin
@@ -176,19 +188,24 @@ module kkp_sbuf_smpcap #(
     end
   end
 
+  reg             smp_req;
+  reg [TAG_W-1:0] smp_tag;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grp_cnt  <= 14'd0;
-      smp_wen  <= 1'b0;
+      smp_req  <= 1'b0;
       smp_slot <= 2'd0;
+      smp_tag  <= {TAG_W{1'b0}};
       smp_addr <= {SMP_AW{1'b0}};
     end else begin
       if (s1_vld) begin
         grp_cnt <= grp + 1'b1;
       end
-      smp_wen <= keep && (grp[0] || s1_eof || last_low);
+      smp_req <= keep && (grp[0] || s1_eof || last_low);
       if (keep) begin
         smp_slot <= ctx_slot;
+        smp_tag  <= ctx_tag;
         smp_addr <= word;
       end
     end
@@ -197,19 +214,24 @@ module kkp_sbuf_smpcap #(
   // ------------------------------------------------------------------------
   // Stored length at the fragment end
   // ------------------------------------------------------------------------
-  wire [17:0] frag_end = baud + {14'd0, s1_cnt};
-  wire        end_now = s1_vld && s1_eof && in_frag && !ctx_drop;
+  wire [     17:0] frag_end = baud + {14'd0, s1_cnt};
+  wire             end_now = s1_vld && s1_eof && in_frag && !ctx_drop;
+
+  reg              fl_req;
+  reg  [TAG_W-1:0] fl_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fl_vld    <= 1'b0;
+      fl_req    <= 1'b0;
       fl_slot   <= 2'd0;
+      fl_tag    <= {TAG_W{1'b0}};
       fl_second <= 1'b0;
       fl_len    <= 16'd0;
     end else begin
-      fl_vld <= end_now;
+      fl_req <= end_now;
       if (end_now) begin
         fl_slot   <= ctx_slot;
+        fl_tag    <= ctx_tag;
         fl_second <= ctx_second;
         fl_len    <= (frag_end > {2'b00, ctx_cap}) ? ctx_cap : frag_end[15:0];
       end
@@ -224,5 +246,19 @@ module kkp_sbuf_smpcap #(
       smp_wdata <= grp[0] ? {this_half, low_half} : {{HALF_W{1'b0}}, this_half};
     end
   end
+
+  // ------------------------------------------------------------------------
+  // Stale fragments
+  // ------------------------------------------------------------------------
+  // A fragment whose slot was reclaimed after its descriptor keeps its old
+  // tag. Its writes and events are dropped here, one slot mux and one tag
+  // compare each, while the capture itself runs on.
+  wire [TAG_W-1:0] smp_now = slot_tag[smp_slot[SW-1:0]*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tg_now = slot_tag[tg_slot[SW-1:0]*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] fl_now = slot_tag[fl_slot[SW-1:0]*TAG_W+:TAG_W];
+
+  assign smp_wen = smp_req && (smp_tag == smp_now);
+  assign tg_vld  = tg_req && (tg_tag == tg_now);
+  assign fl_vld  = fl_req && (fl_tag == fl_now);
 
 endmodule

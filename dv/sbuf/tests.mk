@@ -10,11 +10,12 @@ sbuf_map_large_DUT  := kkp_sbuf
 sbuf_map_large_ARGS := +scenario=map +cycles=400000
 sbuf_map_large_SEED := 1
 
+# The release queue is filled past the eight-command premise of its bound
 TESTS += sbuf_ctl_large
 sbuf_ctl_large_F    := dv/sbuf/sbuf_large.f
 sbuf_ctl_large_TOP  := tb_kkp_sbuf
 sbuf_ctl_large_DUT  := kkp_sbuf
-sbuf_ctl_large_ARGS := +scenario=ctl +cycles=400000
+sbuf_ctl_large_ARGS := +scenario=ctl +cycles=400000 +sbuf_oq_fill
 sbuf_ctl_large_SEED := 1
 
 TESTS += sbuf_rand_large
@@ -43,7 +44,7 @@ TESTS += sbuf_ctl_small
 sbuf_ctl_small_F    := dv/sbuf/sbuf_small.f
 sbuf_ctl_small_TOP  := tb_kkp_sbuf
 sbuf_ctl_small_DUT  := kkp_sbuf
-sbuf_ctl_small_ARGS := +scenario=ctl +cycles=400000
+sbuf_ctl_small_ARGS := +scenario=ctl +cycles=400000 +sbuf_oq_fill
 sbuf_ctl_small_SEED := 1
 
 TESTS += sbuf_rand_small

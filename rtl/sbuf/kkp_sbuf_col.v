@@ -215,8 +215,9 @@ module kkp_sbuf_col #(
   // Capture keeps priority on the LLR RAM, then the column writes. The read
   // grants leave capture out: a slot that is decoded or iterated has ended its
   // capture (asserted), and the grants stay short paths from registers.
-  wire       dec_port_busy = dxw_vld || (iww_vld && same_slot);
-  wire       it_port_busy = iww_vld || (dxw_vld && same_slot);
+  // An orphaned pass gets no grant either.
+  wire       dec_port_busy = dxw_vld || (iww_vld && same_slot) || dec_lost;
+  wire       it_port_busy = iww_vld || (dxw_vld && same_slot) || it_lost;
 
   // The feed reads a column of the decoder's slot only once the pass has
   // written that column's extrinsics. Its requests never pass the column
@@ -243,9 +244,8 @@ module kkp_sbuf_col #(
     end
   end
 
-  assign dl_gnt = dec_busy && !dec_lost && !dec_port_busy && (!shared || (phase == PH_DL));
-  assign ir_gnt = it_run && !it_abort && !it_lost && !it_port_busy && prior_ok
-                  && (!shared || (phase == PH_IR));
+  assign dl_gnt = dec_busy && !dec_port_busy && (!shared || (phase == PH_DL));
+  assign ir_gnt = it_run && !it_abort && !it_port_busy && prior_ok && (!shared || (phase == PH_IR));
   assign dl_take = dl_req && dl_gnt;
   assign ir_take = ir_req && ir_gnt;
 

@@ -219,17 +219,9 @@ module kkp_sbuf_intake #(
   reg [     12:0] pend_sb;
 
   // ------------------------------------------------------------------------
-  // Per-slot allocation record
+  // Allocation tags
   // ------------------------------------------------------------------------
-  // The release queue index of a slot's entry, its first descriptor's flags
-  // and whether the entry ahead of it is a run that the sector could join as
-  // an overrun sector. That entry is no longer the tail, so only its own
-  // release can change the answer, and that is tested when it is used.
-  reg [TAG_W-1:0] sl_tag     [0:SLOTS-1];
-  reg [OQ_PW-1:0] sl_oqi     [0:SLOTS-1];
-  reg [SLOTS-1:0] sl_illegal;
-  reg [SLOTS-1:0] sl_aborted;
-  reg [SLOTS-1:0] sl_join;
+  reg [TAG_W-1:0] sl_tag    [0:SLOTS-1];
 
   genvar g;
 
@@ -244,18 +236,28 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // nw_left counts down from T - T/64 at the allocation, and nw_ok is its
   // registered nonzero test, so the reclaim needs no compare at the accept.
-  reg     [   1:0] nw_slot;
-  reg     [  15:0] nw_left;
-  reg              nw_ok;
-  wire    [  15:0] nw_limit = st_cycles_q - {6'd0, st_cycles_q[15:6]};
-  wire    [SW-1:0] nw_index = nw_slot[SW-1:0];
+  // Only the newest sector can be displaced, so only its release entry is
+  // kept: its index, whether it is the tail, its first descriptor's flags,
+  // and whether the entry ahead is a run that it could join as an overrun
+  // sector. That entry is no longer the tail, so only its own release can
+  // change the answer, and that is tested when it is used.
+  reg     [      1:0] nw_slot;
+  reg     [     15:0] nw_left;
+  reg                 nw_ok;
+  reg     [OQ_PW-1:0] nw_oqi;
+  reg                 nw_tail;
+  reg                 nw_illegal;
+  reg                 nw_aborted;
+  reg                 nw_join;
+  wire    [     15:0] nw_limit = st_cycles_q - {6'd0, st_cycles_q[15:6]};
+  wire    [   SW-1:0] nw_index = nw_slot[SW-1:0];
 
   // ------------------------------------------------------------------------
   // Lowest free slot
   // ------------------------------------------------------------------------
-  reg              free_any;
-  reg     [   1:0] free_slot;
-  integer          s;
+  reg                 free_any;
+  reg     [      1:0] free_slot;
+  integer             s;
 
   // The allocation of the previous cycle is not yet in slot_busy.
   always @(*) begin
@@ -307,8 +309,8 @@ module kkp_sbuf_intake #(
   reg [9:0] rc_flags;
   always @(*) begin
     rc_flags = 10'd0;
-    rc_flags[KKP_F_ILLEGAL] = sl_illegal[nw_index];
-    rc_flags[KKP_F_ABORTED] = sl_aborted[nw_index];
+    rc_flags[KKP_F_ILLEGAL] = nw_illegal;
+    rc_flags[KKP_F_ABORTED] = nw_aborted;
     rc_flags[KKP_F_OVERRUN] = 1'b1;
   end
 
@@ -324,9 +326,9 @@ module kkp_sbuf_intake #(
 
   // A displaced sector that is the tail joins the run ahead of it, and the
   // new sector's entry is written in its place.
-  wire [OQ_PW-1:0] rc_idx = sl_oqi[nw_index];
-  wire rc_tail = (rc_idx == oq_ti);
-  wire rc_merge = reclaim && rc_tail && sl_join[nw_index] && !(oq_lock && ahead_is_head);
+  wire [OQ_PW-1:0] rc_idx = nw_oqi;
+  wire rc_tail = nw_tail;
+  wire rc_merge = reclaim && rc_tail && nw_join && !(oq_lock && ahead_is_head);
 
   // entry ahead of the new sector's entry, as it will stand
   wire same_flags = (rc_flags == over_flags);
@@ -336,7 +338,7 @@ module kkp_sbuf_intake #(
 
   wire need_oq = kind_nocap || kind_first;
   wire need_fq = kind_first || kind_second;
-  wire oq_ok = !need_oq ? 1'b1 : (take_slot ? (rc_merge || !oq_full) : (can_merge || !oq_full));
+  wire oq_ok = !need_oq || !oq_full || (take_slot ? rc_merge : can_merge);
   wire fq_ok = !need_fq || !fq_full;
 
   // the queue head is taken when the queues it needs have room
@@ -350,25 +352,22 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // Fragment queue entry of this cycle
   // ------------------------------------------------------------------------
-  reg            fq_push;
-  reg [FQ_W-1:0] fq_ent;
+  // The entry is written at the write pointer whenever one may be pushed, and
+  // the pointer moves only on the push. The written place is outside the
+  // queue until then, so the wide write enables stay off the accept path.
+  wire            fq_push = do_close || (accept && need_fq);
+  wire            fq_load = do_close || (hd_vld && !close_first && need_fq && !fq_full);
+  reg  [FQ_W-1:0] fq_ent;
 
   always @(*) begin
-    fq_push = 1'b0;
-    fq_ent  = {FQ_W{1'b0}};
     if (do_close) begin
-      fq_push = 1'b1;
-      fq_ent  = {pend_tag, 1'b1, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
-    end else if (accept && kind_second) begin
-      fq_push = 1'b1;
-      if (pend) begin
-        fq_ent = {pend_tag, d_nocap, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
-      end else begin
-        fq_ent = {{TAG_W{1'b0}}, d_nocap, 1'b1, 2'd0, 1'b1, 1'b1, 1'b1, d_sb};
-      end
-    end else if (accept && kind_first) begin
-      fq_push = 1'b1;
-      fq_ent  = {take_tag, 1'b0, !take_slot, take_idx, 1'b0, !d_split, d_split, d_sb};
+      fq_ent = {pend_tag, 1'b1, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
+    end else if (kind_second && pend) begin
+      fq_ent = {pend_tag, d_nocap, pend_drop, pend_slot, 1'b1, 1'b1, 1'b1, pend_sb};
+    end else if (kind_second) begin
+      fq_ent = {{TAG_W{1'b0}}, d_nocap, 1'b1, 2'd0, 1'b1, 1'b1, 1'b1, d_sb};
+    end else begin
+      fq_ent = {take_tag, 1'b0, !take_slot, take_idx, 1'b0, !d_split, d_split, d_sb};
     end
   end
 
@@ -393,9 +392,11 @@ module kkp_sbuf_intake #(
       nw_slot    <= 2'd0;
       nw_left    <= 16'd0;
       nw_ok      <= 1'b0;
-      sl_illegal <= {SLOTS{1'b0}};
-      sl_aborted <= {SLOTS{1'b0}};
-      sl_join    <= {SLOTS{1'b0}};
+      nw_oqi     <= {OQ_PW{1'b0}};
+      nw_tail    <= 1'b0;
+      nw_illegal <= 1'b0;
+      nw_aborted <= 1'b0;
+      nw_join    <= 1'b0;
       al_vld     <= 1'b0;
       al_reclaim <= 1'b0;
       al_slot    <= 2'd0;
@@ -412,7 +413,6 @@ module kkp_sbuf_intake #(
       we_lba     <= 48'd0;
       for (i = 0; i < SLOTS; i = i + 1) begin
         sl_tag[i] <= {TAG_W{1'b0}};
-        sl_oqi[i] <= {OQ_PW{1'b0}};
       end
       for (i = 0; i < FQ_DEPTH; i = i + 1) begin
         fq_mem[i] <= {FQ_W{1'b0}};
@@ -426,8 +426,10 @@ module kkp_sbuf_intake #(
       end
     end else begin
       // fragment queue
-      if (fq_push) begin
+      if (fq_load) begin
         fq_mem[fq_wp[FQ_PW-1:0]] <= fq_ent;
+      end
+      if (fq_push) begin
         fq_wp <= fq_wp + 1'b1;
       end
       fq_pkp <= fq_pkp + {{(FQ_PW - 1) {1'b0}}, fq_pk_adv};
@@ -456,25 +458,32 @@ module kkp_sbuf_intake #(
         nw_ok   <= (nw_left > 16'd1);
       end
 
+      // a slotless entry behind the newest sector's
+      if (accept && take_slot) begin
+        nw_tail <= 1'b1;
+      end else if (accept && need_oq && !can_merge) begin
+        nw_tail <= 1'b0;
+      end
+
       // slot allocation
       al_vld     <= accept && take_slot;
       al_reclaim <= accept && reclaim;
       if (accept && take_slot) begin
-        al_slot                      <= take_idx;
-        al_lba                       <= d_lba_full;
-        al_keep                      <= d_keep;
-        al_avg                       <= d_avg;
-        al_budget                    <= d_budget;
-        al_sectime                   <= st_cycles_q;
-        al_split                     <= d_split;
-        al_bytes                     <= d_sb;
-        al_illegal                   <= d_illegal;
-        al_aborted                   <= d_aborted;
-        sl_tag[take_idx[SW-1:0]]     <= take_tag;
-        sl_oqi[take_idx[SW-1:0]]     <= rc_merge ? oq_ti : oq_wp[OQ_PW-1:0];
-        sl_illegal[take_idx[SW-1:0]] <= d_illegal;
-        sl_aborted[take_idx[SW-1:0]] <= d_aborted;
-        sl_join[take_idx[SW-1:0]]    <= join_new;
+        al_slot                  <= take_idx;
+        al_lba                   <= d_lba_full;
+        al_keep                  <= d_keep;
+        al_avg                   <= d_avg;
+        al_budget                <= d_budget;
+        al_sectime               <= st_cycles_q;
+        al_split                 <= d_split;
+        al_bytes                 <= d_sb;
+        al_illegal               <= d_illegal;
+        al_aborted               <= d_aborted;
+        sl_tag[take_idx[SW-1:0]] <= take_tag;
+        nw_oqi                   <= rc_merge ? oq_ti : oq_wp[OQ_PW-1:0];
+        nw_illegal               <= d_illegal;
+        nw_aborted               <= d_aborted;
+        nw_join                  <= join_new;
       end
 
       // write event

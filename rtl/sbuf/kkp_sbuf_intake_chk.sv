@@ -41,7 +41,10 @@ module kkp_sbuf_intake_chk #(
     input logic                      fq_push_first,
     input logic [         TAG_W-1:0] fq_push_tag,
     input logic                      oq_slotless,
-    input logic [               1:0] oq_slot
+    input logic [               1:0] oq_slot,
+    input logic                      nw_tail,
+    input logic                      nw_at_tail,
+    input logic                      nw_entry_ok
 );
 
   a_dq_no_overflow :
@@ -96,9 +99,15 @@ module kkp_sbuf_intake_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) oq_used <= OQ_DEPTH)
   else $error("kkp_sbuf_intake: release queue pointers apart by more than its depth");
 
-  // Slotted sectors, runs and the displaced sectors of reclaims
+  // Slotted sectors, runs and the displaced sectors of reclaims, for at most
+  // eight outstanding commands. A unit test that fills the queue on purpose
+  // goes past that premise and sets +sbuf_oq_fill.
+  bit oq_fill;
+
+  initial oq_fill = $test$plusargs("sbuf_oq_fill");
+
   a_oq_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(oq_used) <= 3 * SLOTS + 35)
+  assert property (@(posedge clk) disable iff (!rst_n || oq_fill) int'(oq_used) <= 3 * SLOTS + 35)
   else $error("kkp_sbuf_intake: %0d release entries, above 3*SLOTS + 35", oq_used);
 
   // ---------------------------------------------------------------------------
@@ -111,6 +120,12 @@ module kkp_sbuf_intake_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && reclaim |-> !(oq_vld && !oq_slotless && oq_slot == take_idx))
   else $error("kkp_sbuf_intake: reclaim of the slot at the head of the release queue");
+
+  // The newest sector's release entry, as the intake keeps it
+  a_reclaim_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && reclaim |-> nw_entry_ok && nw_tail == nw_at_tail)
+  else $error("kkp_sbuf_intake: reclaim with a wrong record of the newest release entry");
 
   // The first fragment carries its allocation's tag, which is the slot's tag
   // from the next cycle on.
@@ -174,5 +189,8 @@ bind kkp_sbuf_intake kkp_sbuf_intake_chk #(
     .fq_push_first(fq_push && !fq_ent[FQ_W-TAG_W-1] && !fq_ent[15]),
     .fq_push_tag  (fq_ent[FQ_W-1-:TAG_W]),
     .oq_slotless  (oq_slotless),
-    .oq_slot      (oq_slot)
+    .oq_slot      (oq_slot),
+    .nw_tail      (nw_tail),
+    .nw_at_tail   (nw_oqi == oq_ti),
+    .nw_entry_ok  (!oq_m_slotless[nw_oqi] && oq_m_slot[nw_oqi] == nw_slot)
 );

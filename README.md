@@ -460,8 +460,8 @@ without failing.
   length (135 and 65 in release 1.1, before the combination stage on the
   decoder's load path).
 - **Small build: one global iteration in back-to-back reads.** With two slots,
-  each new sector pulls the older sector's deadline in to one sector time less the
-  release time, which is less than an iterative pass, so a hard sector followed at
+  each new sector pulls the older sector's deadline in to `T - T/64 - 536`
+  cycles, which is less than an iterative pass, so a hard sector followed at
   the normal gap is released after one pass with the forced flag (Kokopu-RDC
   Architecture, section 6.3, expects about one sector time of decoding). The
   small-build abort, preemption, reset, split, gate-drop and younger-sector tests

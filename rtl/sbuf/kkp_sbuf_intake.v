@@ -296,13 +296,16 @@ module kkp_sbuf_intake #(
     new_flags[KKP_F_OVERRUN] = overrun;
   end
 
-  // flags of the same sector had it been an overrun sector
+  // flags of the same sector with and without the overrun flag
   reg [9:0] over_flags;
+  reg [9:0] plain_flags;
   always @(*) begin
     over_flags = 10'd0;
     over_flags[KKP_F_ILLEGAL] = d_illegal;
     over_flags[KKP_F_ABORTED] = d_aborted;
     over_flags[KKP_F_OVERRUN] = 1'b1;
+    plain_flags = over_flags;
+    plain_flags[KKP_F_OVERRUN] = 1'b0;
   end
 
   // flags of the displaced sector
@@ -321,8 +324,11 @@ module kkp_sbuf_intake #(
   wire tail_is_head = (oq_tp == oq_rp);
   wire ahead_is_head = (oq_ap == oq_rp);
   wire tail_run = oq_vld && oq_m_slotless[oq_ti] && (oq_m_count[oq_ti] != RUN_MAX);
-  wire            can_merge = tail_run && (oq_m_flags[oq_ti] == new_flags)
-                              && (tail_next == d_lba) && !(oq_lock && tail_is_head);
+  // Both flag compares are formed before the overrun decision selects one.
+  wire tail_from = tail_run && (tail_next == d_lba) && !(oq_lock && tail_is_head);
+  wire merge_over = tail_from && (oq_m_flags[oq_ti] == over_flags);
+  wire merge_plain = tail_from && (oq_m_flags[oq_ti] == plain_flags);
+  wire can_merge = overrun ? merge_over : merge_plain;
 
   // A displaced sector that is the tail joins the run ahead of it, and the
   // new sector's entry is written in its place.
@@ -339,6 +345,11 @@ module kkp_sbuf_intake #(
   wire need_oq = kind_nocap || kind_first;
   wire need_fq = kind_first || kind_second;
   wire oq_ok = !need_oq || !oq_full || (take_slot ? rc_merge : can_merge);
+  wire oq_grow = take_slot ? !rc_merge : !can_merge;
+
+  // As for the fragment queue, a new entry is written at the write pointer
+  // whenever one may be pushed, and only the pointer waits for the accept.
+  wire oq_load = hd_vld && !close_first && need_oq && !oq_full;
   wire fq_ok = !need_fq || !fq_full;
 
   // the queue head is taken when the queues it needs have room
@@ -461,7 +472,7 @@ module kkp_sbuf_intake #(
       // a slotless entry behind the newest sector's
       if (accept && take_slot) begin
         nw_tail <= 1'b1;
-      end else if (accept && need_oq && !can_merge) begin
+      end else if (accept && need_oq && oq_grow) begin
         nw_tail <= 1'b0;
       end
 
@@ -496,8 +507,18 @@ module kkp_sbuf_intake #(
       if (oq_pop) begin
         oq_rp <= oq_rp + 1'b1;
       end
+      if (oq_load) begin
+        oq_m_slotless[oq_wp[OQ_PW-1:0]] <= !take_slot;
+        oq_m_slot[oq_wp[OQ_PW-1:0]]     <= take_slot ? take_idx : 2'd0;
+        oq_m_lba[oq_wp[OQ_PW-1:0]]      <= d_lba;
+        oq_m_count[oq_wp[OQ_PW-1:0]]    <= 9'd1;
+        oq_m_flags[oq_wp[OQ_PW-1:0]]    <= take_slot ? 10'd0 : new_flags;
+      end
       if (accept && need_oq) begin
         tail_next <= d_lba + 32'd1;
+        if (oq_grow) begin
+          oq_wp <= oq_wp + 1'b1;
+        end
         if (rc_merge) begin
           oq_m_count[oq_ai]    <= oq_m_count[oq_ai] + 1'b1;
           oq_m_slotless[oq_ti] <= 1'b0;
@@ -505,28 +526,13 @@ module kkp_sbuf_intake #(
           oq_m_lba[oq_ti]      <= d_lba;
           oq_m_count[oq_ti]    <= 9'd1;
           oq_m_flags[oq_ti]    <= 10'd0;
-        end else if (take_slot) begin
-          if (reclaim) begin
-            oq_m_slotless[rc_idx] <= 1'b1;
-            oq_m_slot[rc_idx]     <= 2'd0;
-            oq_m_count[rc_idx]    <= 9'd1;
-            oq_m_flags[rc_idx]    <= rc_flags;
-          end
-          oq_m_slotless[oq_wp[OQ_PW-1:0]] <= 1'b0;
-          oq_m_slot[oq_wp[OQ_PW-1:0]]     <= take_idx;
-          oq_m_lba[oq_wp[OQ_PW-1:0]]      <= d_lba;
-          oq_m_count[oq_wp[OQ_PW-1:0]]    <= 9'd1;
-          oq_m_flags[oq_wp[OQ_PW-1:0]]    <= 10'd0;
-          oq_wp                           <= oq_wp + 1'b1;
-        end else if (can_merge) begin
+        end else if (reclaim) begin
+          oq_m_slotless[rc_idx] <= 1'b1;
+          oq_m_slot[rc_idx]     <= 2'd0;
+          oq_m_count[rc_idx]    <= 9'd1;
+          oq_m_flags[rc_idx]    <= rc_flags;
+        end else if (can_merge && !take_slot) begin
           oq_m_count[oq_ti] <= oq_m_count[oq_ti] + 1'b1;
-        end else begin
-          oq_m_slotless[oq_wp[OQ_PW-1:0]] <= 1'b1;
-          oq_m_slot[oq_wp[OQ_PW-1:0]]     <= 2'd0;
-          oq_m_lba[oq_wp[OQ_PW-1:0]]      <= d_lba;
-          oq_m_count[oq_wp[OQ_PW-1:0]]    <= 9'd1;
-          oq_m_flags[oq_wp[OQ_PW-1:0]]    <= new_flags;
-          oq_wp                           <= oq_wp + 1'b1;
         end
       end
     end

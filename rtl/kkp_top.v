@@ -682,6 +682,7 @@ module kkp_top #(
       .it_sd_llr     (it_sd_llr),
       .it_sd_sof     (it_sd_sof),
       .it_sd_eof     (it_sd_eof),
+      .ctl_rd_gate   (ctl_rd_gate),
       .ctl_fd_vld    (ctl_fd_vld),
       .ctl_fd_rdy    (ctl_fd_rdy),
       .ctl_fd_data   (ctl_fd_data),

@@ -31,7 +31,8 @@ module kkp_sbuf #(
     input wire               sd_sof,
     input wire               sd_eof,
 
-    // fragment descriptors
+    // fragment descriptors and read gate
+    input  wire         ctl_rd_gate,
     input  wire         ctl_fd_vld,
     output wire         ctl_fd_rdy,
     input  wire [ 79:0] ctl_fd_data,
@@ -169,6 +170,7 @@ module kkp_sbuf #(
       .ctl_fd_rdy (ctl_fd_rdy),
       .ctl_fd_data(ctl_fd_data),
       .zone_step  (ctl_zone[KKP_Z_STEP_LSB+:24]),
+      .ctl_rd_gate(ctl_rd_gate),
       .slot_busy  (slot_busy_v),
       .slot_pin   (slot_pin),
       .slot_tag   (slot_tag),

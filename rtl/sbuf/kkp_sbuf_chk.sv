@@ -67,7 +67,6 @@ module kkp_sbuf_chk #(
     input logic [            1:0] sg_slot,
     input logic [            2:0] dj_shift,
     input logic                   al_reclaim,
-    input logic [           15:0] al_sectime,
     input logic [      SLOTS-1:0] slot_pin,
     input logic [SLOTS*TAG_W-1:0] slot_tag,
     input logic                   it_run,
@@ -235,43 +234,25 @@ module kkp_sbuf_chk #(
   // ---------------------------------------------------------------------------
   // Reclaim
   // ---------------------------------------------------------------------------
-  // A reclaim takes the slot allocated last, fewer than T - T/64 cycles
-  // after that allocation, and never a pinned slot. The age counts from the
-  // allocations, which follow their descriptors by one cycle each.
-  logic        [      1:0] newest;
-  int unsigned             newest_age;
-  int unsigned             newest_limit;
-  logic        [SLOTS-1:0] pin_d;
+  // A reclaim takes the slot allocated last and never a pinned one. Its age
+  // rule is checked in the intake's checker.
+  logic [      1:0] newest;
+  logic [SLOTS-1:0] pin_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newest       <= '0;
-      newest_age   <= 0;
-      newest_limit <= 0;
-      pin_d        <= '0;
+      newest <= '0;
+      pin_d  <= '0;
     end else begin
       pin_d <= slot_pin;
-      if (al_vld) begin
-        newest       <= al_slot;
-        newest_age   <= 1;
-        newest_limit <= int'(al_sectime) - int'(al_sectime) / 64;
-      end else begin
-        newest_age <= newest_age + 1;
-      end
+      if (al_vld) newest <= al_slot;
     end
   end
 
   a_reclaim_newest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      al_vld && al_reclaim |-> al_slot == newest && newest_age < newest_limit && !pin_d[al_slot])
-  else
-    $error(
-        "kkp_sbuf: reclaim of slot %0d, newest %0d, age %0d of %0d",
-        al_slot,
-        newest,
-        newest_age,
-        newest_limit
-    );
+      al_vld && al_reclaim |-> al_slot == newest && !pin_d[al_slot])
+  else $error("kkp_sbuf: reclaim of slot %0d, newest %0d", al_slot, newest);
 
   // ---------------------------------------------------------------------------
   // Stale fragments
@@ -519,7 +500,6 @@ bind kkp_sbuf kkp_sbuf_chk #(
     .sg_slot       (sg_slot),
     .dj_shift      (dj_shift),
     .al_reclaim    (al_reclaim),
-    .al_sectime    (al_sectime),
     .slot_pin      (slot_pin),
     .slot_tag      (slot_tag),
     .it_run        (it_run),

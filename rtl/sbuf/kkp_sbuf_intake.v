@@ -17,6 +17,7 @@ module kkp_sbuf_intake #(
     input  wire [79:0] ctl_fd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [23:0] zone_step,
+    input  wire        ctl_rd_gate,
 
     // slot allocation
     input  wire [      SLOTS-1:0] slot_busy,
@@ -83,6 +84,14 @@ module kkp_sbuf_intake #(
   localparam [8:0] RUN_NEAR = 9'd510;
   localparam integer ST_SHIFT = 22 + $clog2(LANES);
   localparam integer SW = (SLOTS > 2) ? 2 : 1;
+  // A gate's descriptor is taken a few cycles after its rise, so the waits
+  // fit in GT_W bits (asserted). The age of the newest gate saturates past
+  // any sector time.
+  localparam integer GT_W = 12;
+  localparam integer GQ_PW = 3;
+  localparam integer GQ_DEPTH = 1 << GQ_PW;
+  localparam integer GAGE_W = 17;
+  localparam [GAGE_W-1:0] GAGE_MAX = {GAGE_W{1'b1}};
 
   // ------------------------------------------------------------------------
   // Descriptor queue, two entries, so that the ready is a register
@@ -234,30 +243,52 @@ module kkp_sbuf_intake #(
   // ------------------------------------------------------------------------
   // Newest allocation
   // ------------------------------------------------------------------------
-  // nw_left counts down from T - T/64 at the allocation, and nw_ok is its
-  // registered nonzero test, so the reclaim needs no compare at the accept.
   // Only the newest sector can be displaced, so only its release entry is
   // kept: its index, whether it is the tail, its first descriptor's flags,
   // and whether the entry ahead is a run that it could join as an overrun
-  // sector. That entry is no longer the tail, so only its own release can
-  // change the answer, and that is tested when it is used.
-  reg     [      1:0] nw_slot;
-  reg     [     15:0] nw_left;
-  reg                 nw_ok;
-  reg     [OQ_PW-1:0] nw_oqi;
-  reg                 nw_tail;
-  reg                 nw_illegal;
-  reg                 nw_aborted;
-  reg                 nw_join;
-  wire    [     15:0] nw_limit = st_cycles_q - {6'd0, st_cycles_q[15:6]};
-  wire    [   SW-1:0] nw_index = nw_slot[SW-1:0];
+  // sector, with its own aborted flag or with the one of a close. That entry
+  // is no longer the tail, so only its own release can change the answer,
+  // and that is tested when it is used.
+  reg [1:0] nw_slot;
+  reg [15:0] nw_lim;
+  reg [GAGE_W-1:0] nw_gage;
+  reg nw_young;
+  reg [OQ_PW-1:0] nw_oqi;
+  reg nw_tail;
+  reg nw_illegal;
+  reg nw_aborted;
+  reg nw_join;
+  reg nw_join_ab;
+  wire [15:0] nw_limit = st_cycles_q - {6'd0, st_cycles_q[15:6]};
+  wire [SW-1:0] nw_index = nw_slot[SW-1:0];
+
+  // ------------------------------------------------------------------------
+  // Read gate stamps
+  // ------------------------------------------------------------------------
+  // Every rise of ctl_rd_gate belongs to the next descriptor of a fragment,
+  // so the cycle of each rise waits here until its descriptor is taken. The
+  // next stamp's place stands in for a stamp not yet pushed.
+  reg [GT_W-1:0] gt_now;
+  reg gate_q;
+  reg [GT_W-1:0] gq_mem[0:GQ_DEPTH-1];
+  reg [GQ_PW:0] gq_wp;
+  reg [GQ_PW:0] gq_rp;
+
+  wire gate_rise = ctl_rd_gate && !gate_q;
+  wire [GQ_PW:0] gq_used = gq_wp - gq_rp;
+  wire [GQ_PW-1:0] gq_rp1 = gq_rp[GQ_PW-1:0] + 1'b1;
+  wire [GT_W-1:0] gq_head = (gq_used != {(GQ_PW + 1) {1'b0}}) ? gq_mem[gq_rp[GQ_PW-1:0]] : gt_now;
+  wire [GT_W-1:0] gq_next = (gq_used[GQ_PW:1] != {GQ_PW{1'b0}}) ? gq_mem[gq_rp1] : gt_now;
+  wire [GT_W-1:0] hd_wait = gt_now - gq_head;
+  wire [GT_W-1:0] nx_wait = gt_now - gq_next;
+  wire [GT_W-1:0] nx_gap = gq_next - gq_head;
 
   // ------------------------------------------------------------------------
   // Lowest free slot
   // ------------------------------------------------------------------------
-  reg                 free_any;
-  reg     [      1:0] free_slot;
-  integer             s;
+  reg free_any;
+  reg [1:0] free_slot;
+  integer s;
 
   // The allocation of the previous cycle is not yet in slot_busy.
   always @(*) begin
@@ -280,7 +311,7 @@ module kkp_sbuf_intake #(
   wire             kind_nocap = !d_wevent && !d_second && d_nocap;
   wire             kind_first = !d_wevent && !d_second && !d_nocap;
   wire             want_slot = kind_first && !d_discard;
-  wire             reclaim_ok = nw_ok && !slot_pin[nw_index];
+  wire             reclaim_ok = nw_young && !slot_pin[nw_index];
   wire             reclaim = want_slot && !free_any && reclaim_ok;
   wire             overrun = want_slot && !free_any && !reclaim_ok;
   wire             take_slot = want_slot && (free_any || reclaim_ok);
@@ -299,6 +330,7 @@ module kkp_sbuf_intake #(
   // flags of the same sector with and without the overrun flag
   reg [9:0] over_flags;
   reg [9:0] plain_flags;
+  reg [9:0] over_ab_flags;
   always @(*) begin
     over_flags = 10'd0;
     over_flags[KKP_F_ILLEGAL] = d_illegal;
@@ -306,6 +338,8 @@ module kkp_sbuf_intake #(
     over_flags[KKP_F_OVERRUN] = 1'b1;
     plain_flags = over_flags;
     plain_flags[KKP_F_OVERRUN] = 1'b0;
+    over_ab_flags = over_flags;
+    over_ab_flags[KKP_F_ABORTED] = 1'b1;
   end
 
   // flags of the displaced sector
@@ -342,6 +376,13 @@ module kkp_sbuf_intake #(
   wire ahead_displaced = same_flags && (!rc_merge || (oq_m_count[oq_ai] != RUN_NEAR));
   wire join_new = (tail_next == d_lba) && ((reclaim && rc_tail) ? ahead_displaced : ahead_tail);
 
+  // the same, should the new sector be closed before its second fragment
+  wire same_ab_flags = (rc_flags == over_ab_flags);
+  wire ahead_ab_tail = tail_run && (oq_m_flags[oq_ti] == over_ab_flags);
+  wire ahead_ab_displaced = same_ab_flags && (!rc_merge || (oq_m_count[oq_ai] != RUN_NEAR));
+  wire join_ab_new = (tail_next == d_lba)
+                   && ((reclaim && rc_tail) ? ahead_ab_displaced : ahead_ab_tail);
+
   wire need_oq = kind_nocap || kind_first;
   wire need_fq = kind_first || kind_second;
   wire oq_ok = !need_oq || !oq_full || (take_slot ? rc_merge : can_merge);
@@ -361,14 +402,29 @@ module kkp_sbuf_intake #(
   assign dq_pop = accept;
 
   // ------------------------------------------------------------------------
+  // Age of the newest sector at the head descriptor's gate
+  // ------------------------------------------------------------------------
+  // The gap from the newest sector's gate to the head descriptor's gate is
+  // nw_gage - hd_wait, which holds still while both count on. It changes only
+  // when the head stamp or the newest sector changes, so nw_young is formed a
+  // cycle ahead for each case and the accept only selects.
+  wire              gq_pop = accept && !d_wevent && !d_nocap;
+  wire [GAGE_W-1:0] gap_keep = nw_gage - {{(GAGE_W - GT_W) {1'b0}}, hd_wait};
+  wire [GAGE_W-1:0] gap_pop = nw_gage - {{(GAGE_W - GT_W) {1'b0}}, nx_wait};
+  wire              young_keep = (gap_keep < {{(GAGE_W - 16) {1'b0}}, nw_lim});
+  wire              young_pop = (gap_pop < {{(GAGE_W - 16) {1'b0}}, nw_lim});
+  wire              young_take = ({4'd0, nx_gap} < nw_limit);
+  wire              young_nx = !gq_pop ? young_keep : (take_slot ? young_take : young_pop);
+
+  // ------------------------------------------------------------------------
   // Fragment queue entry of this cycle
   // ------------------------------------------------------------------------
   // The entry is written at the write pointer whenever one may be pushed, and
   // the pointer moves only on the push. The written place is outside the
   // queue until then, so the wide write enables stay off the accept path.
-  wire            fq_push = do_close || (accept && need_fq);
-  wire            fq_load = do_close || (hd_vld && !close_first && need_fq && !fq_full);
-  reg  [FQ_W-1:0] fq_ent;
+  wire              fq_push = do_close || (accept && need_fq);
+  wire              fq_load = do_close || (hd_vld && !close_first && need_fq && !fq_full);
+  reg  [  FQ_W-1:0] fq_ent;
 
   always @(*) begin
     if (do_close) begin
@@ -401,8 +457,14 @@ module kkp_sbuf_intake #(
       pend_sb    <= 13'd0;
       tail_next  <= 32'd0;
       nw_slot    <= 2'd0;
-      nw_left    <= 16'd0;
-      nw_ok      <= 1'b0;
+      nw_lim     <= 16'd0;
+      nw_gage    <= {GAGE_W{1'b0}};
+      nw_young   <= 1'b0;
+      nw_join_ab <= 1'b0;
+      gt_now     <= {GT_W{1'b0}};
+      gate_q     <= 1'b0;
+      gq_wp      <= {(GQ_PW + 1) {1'b0}};
+      gq_rp      <= {(GQ_PW + 1) {1'b0}};
       nw_oqi     <= {OQ_PW{1'b0}};
       nw_tail    <= 1'b0;
       nw_illegal <= 1'b0;
@@ -462,11 +524,28 @@ module kkp_sbuf_intake #(
       // newest allocation and its age
       if (accept && take_slot) begin
         nw_slot <= take_idx;
-        nw_left <= nw_limit - 16'd1;
-        nw_ok   <= (nw_limit > 16'd1);
-      end else begin
-        nw_left <= (nw_left != 16'd0) ? nw_left - 16'd1 : 16'd0;
-        nw_ok   <= (nw_left > 16'd1);
+        nw_lim  <= nw_limit;
+        nw_gage <= {{(GAGE_W - GT_W) {1'b0}}, hd_wait} + 1'b1;
+      end else if (nw_gage != GAGE_MAX) begin
+        nw_gage <= nw_gage + 1'b1;
+      end
+      nw_young <= young_nx;
+
+      // read gate stamps
+      gt_now   <= gt_now + 1'b1;
+      gate_q   <= ctl_rd_gate;
+      if (gate_rise) begin
+        gq_mem[gq_wp[GQ_PW-1:0]] <= gt_now;
+        gq_wp <= gq_wp + 1'b1;
+      end
+      if (gq_pop) begin
+        gq_rp <= gq_rp + 1'b1;
+      end
+
+      // the newest sector closed before its second fragment
+      if ((do_close || (accept && kind_second && d_nocap)) && pend && !pend_drop) begin
+        nw_aborted <= 1'b1;
+        nw_join    <= nw_join_ab;
       end
 
       // a slotless entry behind the newest sector's
@@ -495,6 +574,7 @@ module kkp_sbuf_intake #(
         nw_illegal               <= d_illegal;
         nw_aborted               <= d_aborted;
         nw_join                  <= join_new;
+        nw_join_ab               <= join_ab_new;
       end
 
       // write event

@@ -44,7 +44,12 @@ module kkp_sbuf_intake_chk #(
     input logic [               1:0] oq_slot,
     input logic                      nw_tail,
     input logic                      nw_at_tail,
-    input logic                      nw_entry_ok
+    input logic                      nw_entry_ok,
+    input logic                      gate_rise,
+    input logic                      gq_pop,
+    input logic                      want_slot,
+    input logic                      free_any,
+    input logic                      pin_newest
 );
 
   a_dq_no_overflow :
@@ -121,6 +126,60 @@ module kkp_sbuf_intake_chk #(
       accept && reclaim |-> !(oq_vld && !oq_slotless && oq_slot == take_idx))
   else $error("kkp_sbuf_intake: reclaim of the slot at the head of the release queue");
 
+  // ---------------------------------------------------------------------------
+  // Read gate stamps and the reclaim age
+  // ---------------------------------------------------------------------------
+  // The checker keeps the cycle of every gate rise until its descriptor is
+  // taken, and the newest sector's gate and age limit, in integers.
+  int unsigned cycle;
+  int unsigned gates        [$];
+  int unsigned newest_gate;
+  int unsigned newest_limit;
+  logic        newest_vld;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle      <= 0;
+      newest_vld <= 1'b0;
+      gates.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (gq_pop && gates.size() != 0) begin
+        if (accept && take_slot) begin
+          newest_gate  <= gates[0];
+          newest_limit <= int'(st_cycles_q) - int'(st_cycles_q) / 64;
+          newest_vld   <= 1'b1;
+        end
+        void'(gates.pop_front());
+      end
+      if (gate_rise) gates.push_back(cycle);
+    end
+  end
+
+  a_gate_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gate_rise |-> gates.size() < 8 || gq_pop) and (gq_pop |-> gates.size() != 0))
+  else $error("kkp_sbuf_intake: gate stamp queue overflow or a fragment without its gate");
+
+  a_gate_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gates.size() != 0 |-> cycle - gates[0] < 4095)
+  else $error("kkp_sbuf_intake: descriptor taken %0d cycles after its gate", cycle - gates[0]);
+
+  // A first fragment with no free slot reclaims exactly when the newest gate
+  // rose fewer than T - T/64 cycles before its own and the newest is not pinned.
+  a_reclaim_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && want_slot && !free_any && gates.size() != 0 |->
+      reclaim == (newest_vld && gates[0] - newest_gate < newest_limit && !pin_newest))
+  else
+    $error(
+        "kkp_sbuf_intake: reclaim %0b at gate gap %0d, limit %0d",
+        reclaim,
+        gates[0] - newest_gate,
+        newest_limit
+    );
+
   // The newest sector's release entry, as the intake keeps it
   a_reclaim_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,5 +251,10 @@ bind kkp_sbuf_intake kkp_sbuf_intake_chk #(
     .oq_slot      (oq_slot),
     .nw_tail      (nw_tail),
     .nw_at_tail   (nw_oqi == oq_ti),
-    .nw_entry_ok  (!oq_m_slotless[nw_oqi] && oq_m_slot[nw_oqi] == nw_slot)
+    .nw_entry_ok  (!oq_m_slotless[nw_oqi] && oq_m_slot[nw_oqi] == nw_slot),
+    .gate_rise    (gate_rise),
+    .gq_pop       (gq_pop),
+    .want_slot    (want_slot),
+    .free_any     (free_any),
+    .pin_newest   (slot_pin[nw_index])
 );

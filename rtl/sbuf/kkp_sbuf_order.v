@@ -241,10 +241,10 @@ module kkp_sbuf_order #(
   // ------------------------------------------------------------------------
   // Slots that a reclaim must not take
   // ------------------------------------------------------------------------
-  // A running sweep or a mark pins a slot. A sweep decided or a mark set in
-  // this cycle shows in the state only in the next, after the intake has
-  // already decided, so both pin the slot now.
-  assign slot_pin = step_run | mark | (head & {SLOTS{step_sweep}}) | ({SLOTS{we_vld}} & we_match);
+  // A final keep sector, whose step may be under way, and a mark pin a slot.
+  // A mark set by this cycle's write event shows only in the next, after the
+  // intake has decided, so the event pins the slot now.
+  assign slot_pin = (busy & keep & slot_final) | mark | ({SLOTS{we_vld}} & we_match);
 
   // ------------------------------------------------------------------------
   // Slot state update

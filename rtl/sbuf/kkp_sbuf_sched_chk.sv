@@ -14,6 +14,8 @@ module kkp_sbuf_sched_chk #(
     input logic                   dec_lost_q,
     input logic                   it_lost_q,
     input logic [      SLOTS-1:0] pull,
+    input logic [      SLOTS-1:0] sl_run,
+    input logic [           16:0] sl_left   [SLOTS],
     input logic                   dj_start,
     input logic [            1:0] dj_slot,
     input logic [            3:0] dj_iters,
@@ -223,6 +225,16 @@ module kkp_sbuf_sched_chk #(
           left_zero[g] && (is_drdy[g] || is_irdy[g] || is_irun[g]
                            || (is_drun[g] && !wo_q && !dw_vld && !dx_vld)) [* 6] |-> 1'b0)
       else $error("kkp_sbuf_sched: slot %0d not final at its deadline", g);
+
+      // Loads at capture end and pull-ins both take the smaller value, so a
+      // running counter, pulled in or not, never rises.
+      a_left_no_rise :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sl_run[g] && !(al_vld && al_slot == g) |=>
+          sl_left[g] <= $past(
+          sl_left[g]
+      ))
+      else $error("kkp_sbuf_sched: deadline counter of slot %0d rose", g);
     end
   endgenerate
 
@@ -240,6 +252,8 @@ bind kkp_sbuf_sched kkp_sbuf_sched_chk #(
     .dec_lost_q(dec_lost_q),
     .it_lost_q (it_lost_q),
     .pull      (pull),
+    .sl_run    (sl_run),
+    .sl_left   (sl_left),
     .dj_start  (dj_start),
     .dj_slot   (dj_slot),
     .dj_iters  (dj_iters),

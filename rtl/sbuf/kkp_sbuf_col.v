@@ -16,10 +16,12 @@ module kkp_sbuf_col #(
     input wire [1:0] dj_slot,
     input wire [2:0] dj_shift,
     input wire       dj_abort,
+    input wire       dec_lost,
     input wire       it_start,
     input wire [1:0] it_slot,
     input wire       it_run,
     input wire       it_abort,
+    input wire       it_lost,
 
     // allocation and capture writes
     input wire          al_vld,
@@ -166,9 +168,10 @@ module kkp_sbuf_col #(
     end
   end
 
-  assign dw_rdy = dec_busy && !dj_abort;
-  assign dx_rdy = dec_busy && !dj_abort && (!shared || (phase == PH_DX - 2'd1));
-  assign iw_rdy = it_run && !it_abort && (!shared || (phase == PH_IW - 2'd1));
+  // A pass orphaned by a reclaim of its slot hands nothing more to the slot.
+  assign dw_rdy = dec_busy && !dj_abort && !dec_lost;
+  assign dx_rdy = dec_busy && !dj_abort && !dec_lost && (!shared || (phase == PH_DX - 2'd1));
+  assign iw_rdy = it_run && !it_abort && !it_lost && (!shared || (phase == PH_IW - 2'd1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,8 +215,9 @@ module kkp_sbuf_col #(
   // Capture keeps priority on the LLR RAM, then the column writes. The read
   // grants leave capture out: a slot that is decoded or iterated has ended its
   // capture (asserted), and the grants stay short paths from registers.
-  wire       dec_port_busy = dxw_vld || (iww_vld && same_slot);
-  wire       it_port_busy = iww_vld || (dxw_vld && same_slot);
+  // An orphaned pass gets no grant either.
+  wire       dec_port_busy = dxw_vld || (iww_vld && same_slot) || dec_lost;
+  wire       it_port_busy = iww_vld || (dxw_vld && same_slot) || it_lost;
 
   // The feed reads a column of the decoder's slot only once the pass has
   // written that column's extrinsics. Its requests never pass the column

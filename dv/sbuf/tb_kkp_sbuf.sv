@@ -157,6 +157,7 @@ module tb_kkp_sbuf;
       .sd_llr        (sd_llr),
       .sd_sof        (sd_sof),
       .sd_eof        (sd_eof),
+      .ctl_rd_gate   (ctl_rd_gate),
       .ctl_fd_vld    (ctl_fd_vld),
       .ctl_fd_rdy    (ctl_fd_rdy),
       .ctl_fd_data   (ctl_fd_data),

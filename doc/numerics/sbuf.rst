@@ -69,6 +69,7 @@ sd_cnt             in     4              LLRs in the group
 sd_llr             in     LANES*6        LLRs, signed, positive favours 1
 sd_sof             in     1              First LLR group of a fragment
 sd_eof             in     1              Last LLR group of a fragment
+ctl_rd_gate        in     1              Read gate as driven to the read path
 ctl_fd_vld         in     1              Descriptor valid
 ctl_fd_rdy         out    1              Descriptor ready
 ctl_fd_data        in     80             Descriptor

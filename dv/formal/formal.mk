@@ -18,7 +18,7 @@ TESTS += sbuf_fv_rand
 sbuf_fv_rand_F    := dv/formal/fv_sim.f
 sbuf_fv_rand_TOP  := tb_kkp_sbuf_fv
 sbuf_fv_rand_DUT  := kkp_sbuf_fv
-sbuf_fv_rand_ARGS := +seed=5 +cycles=100000
+sbuf_fv_rand_ARGS := +seed=5 +cycles=300000
 sbuf_fv_rand_SEED := 5
 
 # A task passes only when the prover reports PASS; a time-out, an error or an

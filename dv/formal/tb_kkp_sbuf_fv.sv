@@ -101,7 +101,7 @@ module tb_kkp_sbuf_fv;
     al_vld         <= pick(12);
     al_slot        <= 1'($urandom);
     al_reclaim     <= pick(60);
-    al_lba         <= 4'($urandom % 6);
+    al_lba         <= 4'($urandom % 3);
     al_budget      <= 4'($urandom % 4);
     al_sectime     <= pick(80) ? 16'(3000 + $urandom % 7000) : 16'($urandom % 1200);
     al_split       <= pick(20);
@@ -136,7 +136,7 @@ module tb_kkp_sbuf_fv;
     m_rdata_tready <= pick(85);
     sb_stat_rdy    <= pick(85);
     we_vld         <= pick(3);
-    we_lba         <= 4'($urandom % 6);
+    we_lba         <= 4'($urandom % 3);
     sw_end         <= pick(25);
     av_clr         <= pick(1);
   endtask

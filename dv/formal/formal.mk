@@ -5,11 +5,11 @@
 SBY          ?= sby
 FORMAL_DIR    = $(abspath $(BUILD))/formal
 
-# CI runs the bounded check (depth 24) in two tasks, the cover task and the
+# CI runs the bounded check (depth 24) in three tasks, the cover task and the
 # release's index bounds. The unbounded proof runs outside CI with
 # formal-prove.
 .PHONY: formal formal-prove
-formal: formal-sbuf-bmc formal-sbuf-status formal-sbuf-cover formal-sbuf-bound
+formal: formal-sbuf-bmc formal-sbuf-status formal-sbuf-pass formal-sbuf-cover formal-sbuf-bound
 
 formal-prove: formal-sbuf-prove
 

@@ -908,30 +908,48 @@ module kkp_sbuf_fv (
     p_claim_head = !claim || !(head_slotted && q_slot[0] == al_slot);
   end
 
-  // The bounded check runs in two tasks, the slotted status word alone
-  // (FV_STATUS) and the rest (FV_MAIN), because the status word's LBA path
-  // doubles the solver time of one task. Without either, every property is
-  // checked.
+  // The bounded check runs in three tasks, one for each group below, because
+  // a task with every property takes about three times as long. The prove
+  // task defines no group and checks every property. The cover task
+  // (FV_COVER) checks reachability alone.
 `ifdef FORMAL
   always_comb begin
     assume (rst_n == !init);
     if (rst_n) begin
-`ifndef FV_MAIN
+`ifndef FV_COVER
+
+      // slotted status words
+`ifndef FV_RELEASE
+`ifndef FV_PASS
       assert (p_status_slotted);
 `endif
+`endif
+
+      // release, allocation and reclaim
 `ifndef FV_STATUS
+`ifndef FV_PASS
       assert (p_release_order);
       assert (p_release_pop);
       assert (p_status_slotless);
       assert (p_alloc_free);
       assert (p_beats);
       assert (p_beats_status);
+      assert (p_free_idle);
+      assert (p_release_done);
+      assert (p_release_time);
+      assert (p_claim_head);
+      assert (p_claim_pin);
+`endif
+`endif
+
+      // passes and the store order
+`ifndef FV_STATUS
+`ifndef FV_RELEASE
       assert (p_abort_pass);
       assert (p_dec_start);
       assert (p_it_start);
       assert (p_share);
       assert (p_feed_final);
-      assert (p_free_idle);
       assert (p_dec_final);
       assert (p_dec_oldest);
       assert (p_it_oldest);
@@ -940,17 +958,15 @@ module kkp_sbuf_fv (
       assert (p_wait_rule);
       assert (p_port);
       assert (p_owner_kept);
-      assert (p_release_done);
       assert (p_plain_shift);
       assert (p_deadline);
-      assert (p_release_time);
       assert (p_lost_state);
-      assert (p_claim_pin);
       assert (p_lost_handshake);
       assert (p_lost_end);
-      assert (p_claim_head);
+`endif
+`endif
 
-      // reachability of the properties above
+`else
       cover (fr_vld);
       cover (dj_abort);
       cover (it_start && dec_busy);

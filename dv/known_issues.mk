@@ -8,5 +8,11 @@
 # first sector faults. tb_wr_abort_cmd keeps the rule and passes.
 XFAIL += tb_wr_abort_next_large
 
+# The sector buffer still makes a read sector overrun when every slot is held
+# by a sector cut short, where the interface specification (Status order) has
+# the newest sector displaced, so a whole sector read after a cut one is lost.
+XFAIL += tb_reclaim_cases_large tb_reclaim_cases_small
+XFAIL += tb_reclaim_large tb_reclaim_small tb_reclaim_runs_large tb_reclaim_runs_small
+
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

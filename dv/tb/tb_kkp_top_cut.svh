@@ -26,16 +26,19 @@
   localparam int CUT_HOLD_AFTER = 1000;
 
   // Roles of a read sector
-  localparam int CUT_CUT  = 0;
-  localparam int CUT_OVER = 1;
-  localparam int CUT_NEXT = 2;
+  localparam int CUT_CUT   = 0;
+  localparam int CUT_OVER  = 1;
+  localparam int CUT_NEXT  = 2;
+  localparam int CUT_SLOT  = 3;  // outcome decided by the slot account
+  localparam int CUT_ROLES = 4;
 
   // Groups of a case line
   localparam int CUT_PAIRS   = 0;
   localparam int CUT_RUN     = 1;
   localparam int CUT_SHORT   = 2;
   localparam int CUT_SECTORS = 3;
-  localparam int CUT_GROUPS  = 4;
+  localparam int CUT_RECLAIM = 4;
+  localparam int CUT_GROUPS  = 5;
 
   // Corners of the pairs
   localparam int CUT_C_FIRST     = 0;
@@ -91,6 +94,7 @@
   int     cut_base     [$];  // read sectors planned before the command
   bit     cut_hold_on  [$];  // holds m_rdata and m_stat from its first word
   bit     cut_hold_off [$];  // ends the hold after its fall
+  bit     cut_free_take [$]; // taken at once, only its gap is placed
   int     cut_frag_cmd [$];  // command of every fragment in order
   int     cut_role     [$];  // every read sector in order
   longint cut_role_lba [$];
@@ -107,6 +111,7 @@
   kkp_rand cut_rnd;
   real     cut_ratio [int];
   real     cut_lead;
+  real     cut_lag;
   int      cut_plain;
   int      cut_gen_zone;
   int      cut_gen_slack;
@@ -149,8 +154,8 @@
   int     cut_done_wrong [$];
   bit     cut_done_known [$];
   int     cut_reads_seen;
-  int     cut_checked   [3];
-  int     cut_planned   [3];
+  int     cut_checked   [CUT_ROLES];
+  int     cut_planned   [CUT_ROLES];
   int     cut_corner    [CUT_CORNERS];
   int     cut_placed;
   int     cut_misplaced;
@@ -188,6 +193,7 @@
     cut_base.delete();
     cut_hold_on.delete();
     cut_hold_off.delete();
+    cut_free_take.delete();
     cut_frag_cmd.delete();
     cut_role.delete();
     cut_zone.delete();
@@ -207,6 +213,7 @@
     foreach (cut_planned[r]) cut_planned[r] = 0;
     cut_need_after_run = 0;
     cut_lead           = 32.0;
+    cut_lag            = 8.0;
     cut_plain          = 0;
     cut_gen_zone       = -1;
     cut_gen_slack      = 0;
@@ -248,6 +255,8 @@
       for (int i = 0; i + 6 < line.len(); i++)
         if (line.substr(i, i + 5) == " lead=")
           void'($sscanf(line.substr(i + 6, line.len() - 1), "%f", cut_lead));
+        else if (line.substr(i, i + 4) == " lag=")
+          void'($sscanf(line.substr(i + 5, line.len() - 1), "%f", cut_lag));
     if ((line.len() > 5 && line.substr(0, 4) == "read ") ||
         (line.len() > 6 && line.substr(0, 5) == "write ") ||
         (line.len() > 6 && line.substr(0, 5) == "servo ")) begin
@@ -278,6 +287,7 @@
     cut_base.push_back(cut_role.size());
     cut_hold_on.push_back(cut_gen_hold_on);
     cut_hold_off.push_back(cut_gen_hold_off);
+    cut_free_take.push_back(1'b0);
     cut_accept.push_back(-1);
     cut_rise.push_back(-1);
     cut_fall_due.push_back(-1);
@@ -539,6 +549,8 @@
     end else if ((count = cut_field(line, "sectors", 0)) > 1 && other_zone >= 0) begin
       cut_sectors(count, zone, other_zone, lba);
       cut_group_size[CUT_SECTORS] += count;
+    end else if (rc_line(line, zone, other_zone, lba)) begin
+      cut_group_size[CUT_RECLAIM]++;
     end else begin
       tb_fail($sformatf("%s:%0d: cannot expand '%s'", path, number, line));
       return;
@@ -611,7 +623,13 @@
     index = cut_drv_cmd;
     if (index < cut_after.size()) begin
       if (cut_drain[index] && cut_reads_seen < cut_base[index]) return 1'b1;
-      if (index > 0 && cut_after[index] >= 0) begin
+
+      // An overrun sector can report before its gate falls, so a drained
+      // read also waits for that fall and the gap of a step change
+      if (cut_drain[index] && cut_group[index] == CUT_RECLAIM && index > 0 &&
+          (cut_fall_seen[index-1] < 0 || cycle < cut_fall_seen[index-1] + CUT_GAP_STEP))
+        return 1'b1;
+      if (index > 0 && cut_after[index] >= 0 && !cut_free_take[index]) begin
         fall = cut_fall_due[index-1] >= 0 ? cut_fall_due[index-1] : cut_fall_seen[index-1];
         if (fall < 0 || cycle < fall + cut_after[index] - cut_take[index] - 2) return 1'b1;
       end
@@ -664,14 +682,15 @@
       if (cut_run_streak > cut_run_best) cut_run_best = cut_run_streak;
     end
     if (cut_after[index] < 0) return;
-    placed = gap == cut_after[index] && take == cut_take[index];
+    placed = gap == cut_after[index] && (take == cut_take[index] || cut_free_take[index]);
     if (!placed) begin
       cut_misplaced++;
       tb_fail($sformatf("LBA %0d: gate sampled high %0d cycles after the last fall and %0d after the command, placed for %0d and %0d",
                         cut_lba[index], gap, take, cut_after[index], cut_take[index]));
       return;
     end
-    if (take < CUT_TAKE_MIN || gap < CUT_GAP_MIN || (cut_other[index] && gap < CUT_GAP_STEP))
+    if ((take < CUT_TAKE_MIN && !cut_free_take[index]) || gap < CUT_GAP_MIN ||
+        (cut_other[index] && gap < CUT_GAP_STEP))
       tb_fail($sformatf("LBA %0d: gate %0d cycles after the fall and %0d after the command breaks the rules",
                         cut_lba[index], gap, take));
     cut_placed++;
@@ -820,7 +839,9 @@
       tb_fail($sformatf("LBA %0d: status before its last data beat", lba));
       return;
     end
-    if (cut_role[sector] == CUT_NEXT) begin
+    if (cut_role[sector] == CUT_SLOT) begin
+      return;
+    end else if (cut_role[sector] == CUT_NEXT) begin
       if (!word[59] || word[57:48] != 10'h0 || !cut_done_known[sector] ||
           cut_done_wrong[sector] != 0)
         tb_fail($sformatf("LBA %0d after a cut: %s with %0d of %0d user bits wrong%s, ok with flags 0 and every bit expected",
@@ -860,10 +881,11 @@
     names[CUT_C_FAST]      = "disk 0.5% fast";
     names[CUT_C_EARLY]     = "taken before the cut gate fell";
     missed = 0;
-    $display("[tb] cut reads: %0d of %0d cut sectors, %0d of %0d overrun sectors and %0d of %0d next sectors as specified, %0d reads placed, %0d misplaced",
+    cut_checked[CUT_SLOT] = rc_passed;
+    $display("[tb] cut reads: %0d of %0d cut sectors, %0d of %0d overrun sectors, %0d of %0d next sectors and %0d of %0d sectors of the slot account as specified, %0d reads placed, %0d misplaced",
              cut_checked[CUT_CUT], cut_planned[CUT_CUT], cut_checked[CUT_OVER],
-             cut_planned[CUT_OVER], cut_checked[CUT_NEXT], cut_planned[CUT_NEXT], cut_placed,
-             cut_misplaced);
+             cut_planned[CUT_OVER], cut_checked[CUT_NEXT], cut_planned[CUT_NEXT],
+             cut_checked[CUT_SLOT], cut_planned[CUT_SLOT], cut_placed, cut_misplaced);
     foreach (cut_checked[r])
       if (cut_checked[r] != cut_planned[r]) begin
         tb_fail($sformatf("%0d of %0d sectors of role %0d as specified", cut_checked[r],

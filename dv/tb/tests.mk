@@ -62,6 +62,17 @@ $(eval $(call tb_test,tb_cut_large_long,large,tb_cut_long,451,+max_cycles=400000
 $(eval $(call tb_test,tb_cut_small_long,small,tb_cut_long,452,+max_cycles=6000000))
 tb_cut_large_long_TIMEOUT := 3600
 tb_cut_small_long_TIMEOUT := 3600
+# Whole sectors read right after sectors cut short, each sector's outcome
+# held to the slot account of the ports, with m_rdata and m_stat always
+# ready: the directed cases, then episodes of a whole sector, one to SLOTS + 1
+# cut sectors and a whole sector, and runs of 2 to 16 sectors cut by chance
+TB_RECLAIM := +bp_rdata=100 +bp_stat=100 +stall=30000
+$(eval $(call tb_test,tb_reclaim_cases_large,large,tb_reclaim_cases_large,461,$(TB_RECLAIM) +reclaim_need=1))
+$(eval $(call tb_test,tb_reclaim_cases_small,small,tb_reclaim_cases_small,462,$(TB_RECLAIM) +reclaim_need=4))
+$(eval $(call tb_test,tb_reclaim_large,large,tb_reclaim_large,463,$(TB_RECLAIM) +reclaim_need=4 +reclaim_bands))
+$(eval $(call tb_test,tb_reclaim_small,small,tb_reclaim_small,464,$(TB_RECLAIM) +reclaim_need=4 +reclaim_bands))
+$(eval $(call tb_test,tb_reclaim_runs_large,large,tb_reclaim_runs_large,465,$(TB_RECLAIM) +reclaim_need=4))
+$(eval $(call tb_test,tb_reclaim_runs_small,small,tb_reclaim_runs_small,466,$(TB_RECLAIM) +reclaim_need=4))
 $(eval $(call tb_test,tb_asperity_sm1_large,large,tb_asperity_sm1,25))
 $(eval $(call tb_test,tb_asperity_sm1_small,small,tb_asperity_sm1,36))
 $(eval $(call tb_test,tb_illegal_read_large,large,tb_illegal_read,26))

@@ -752,6 +752,85 @@ more bauds, unless every such pair had two sets, and unless every rewrite of
 the bauds-after store kept the margin given in the Kokopu-RDC Numerics: Soft
 Detector, section "Schedule".
 
+Slot reclaim after cut reads
+============================
+
+A sector whose read gate is cut short leaves its slot held long after its
+capture has ended. These tests read a whole sector right after such sectors,
+with ``m_rdata_tready`` and ``m_stat_tready`` high in every cycle, and hold
+every read sector's outcome to the slot rule of the interface specification
+(section "Status order"). They run in both builds and compare every stream,
+status word and data beat with the reference model. The tests are listed in the
+following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks beyond the model
+========================= ====================================================== ====================================
+tb_reclaim_cases          The small build's directed cases: reads of one sector  Every sector as the slot account
+                          taken at once 58 cycles ahead of a whole sector, a     gives it, a displaced or overrun
+                          sector cut at preamble bit 38 with its gate 45 bits    sector with the overrun flag
+                          ahead of the preamble and a whole sector 21 cycles     alone and zero beats, a whole
+                          after that fall. A sector cut at data bit 1,140 and a  sector ok with every user bit, a
+                          whole sector 112 cycles after it. Three sectors cut    sector cut in its preamble with
+                          in their preambles, then a whole sector. At ratio      sync_fail and zero beats, one cut
+                          0.5, a cut sector and a whole sector 1,000 cycles      in its data truncated. Fails
+                          later. The large build's case: one read of five        unless sectors were displaced and
+                          sectors, a whole sector, three cut in their preambles  whole sectors followed cut ones
+                          and a whole sector 17 cycles after the last fall
+tb_reclaim                Ten episodes of a whole sector, one to SLOTS + 1       As tb_reclaim_cases, and fails
+                          sectors cut at preamble bits 8 to 127 or at data bits  unless a whole sector was ok after
+                          300 to 3,300, and a whole sector, at the top ratio     a cut one at both ratios, in each
+                          (0.9375 large, 0.99 small) and at 0.5                  command form and in each gap band
+tb_reclaim_runs           Four runs of 2 to 16 sectors, each but the last cut    As tb_reclaim_cases
+                          with a chance of 0.8
+tb_reclaim (``_long``)    60 episodes and 30 runs                                As tb_reclaim
+========================= ====================================================== ====================================
+
+A case line ``cut reclaim=N``, ``cut runs=N`` or ``cut sequence=FORM`` is
+expanded by the testbench. The first two draw at zone A (the top ratio) and
+zone B (ratio 0.5) from ``zone=A other=B``. Each gap is 4 to 160 cycles after the
+last fall, 32 to 160 after a change of step, and is drawn from one of three
+bands (4 to 15, 16 to 63 and 64 to 160). The disk speed of an episode is within
+0.5% of nominal. The three command forms are listed in the following table.
+
+========= ==========================================================================
+Form      Commands
+========= ==========================================================================
+each      One read a sector, each taken 4 to 10 cycles before its gate
+once      One read a sector, every command word sent at once
+one       One read for the episode, each cut moving the next gate up to its gap
+========= ==========================================================================
+
+A directed line gives ``plan=S,S,...``, where S is ``whole``, ``preB`` or
+``dataB`` followed by ``@G`` for its gap, ``/T`` for its take and ``:Z`` for its
+zone, and ``take`` and ``offset`` (in thousandths of a percent) for the first
+read and the disk speed. In the form of one read, a sector after a whole sector
+keeps the gap of the track.
+
+The slot account is kept from the ports. A sector holds a slot from its capture
+start until its status word enters the status queue. The capture starts a fixed
+number of cycles after the first edge that samples the sector's gate high, and
+with ``m_stat_tready`` high the word enters a fixed number of cycles before the
+edge that takes it. The specification gives neither number, so the account
+keeps every sum of the two from 1 to 400 cycles as a candidate, each with an
+account of its own, and drops the candidates that a status word contradicts.
+The test fails when a status word fits none of them, and the log gives the range
+left. The age of the newest sector is counted between gate rises, in which the
+delay cancels, and a capture within eight cycles of the age limit fails the
+test, because the stimulus keeps clear of it. A sector that the account makes
+overrun or displaced is marked in the model, which then expects the overrun word
+and zero beats. The cases counted are listed in the following table.
+
+======================== ===========================================================
+Case                     Counted when
+======================== ===========================================================
+Displaced                A sector reported overrun that every candidate displaces
+Overrun with no reclaim  A sector reported overrun that found every slot held and the
+                         newest too old
+Whole after a cut        A whole sector ok after a cut sector, by gap band, ratio and
+                         form
+======================== ===========================================================
+
 Zone-table writes at the control unit
 =====================================
 

@@ -13,6 +13,7 @@ XFAIL += tb_wr_abort_next_large
 # the newest sector displaced, so a whole sector read after a cut one is lost.
 XFAIL += tb_reclaim_cases_large tb_reclaim_cases_small
 XFAIL += tb_reclaim_large tb_reclaim_small tb_reclaim_runs_large tb_reclaim_runs_small
+XFAIL += tb_reclaim_large_long tb_reclaim_small_long
 
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -843,7 +843,7 @@ module tb_kkp_top #(
 
 `include "tb_kkp_top_need.svh"
 `include "tb_kkp_top_cut.svh"
-`include "tb_kkp_top_reclaim.svh"
+`include "tb_kkp_top_slot.svh"
 
   // ==========================================================================
   // ADC and gates
@@ -909,7 +909,7 @@ module tb_kkp_top #(
         progress();
       end
       if (m_stat_tvalid === 1'b1 && m_stat_tready) begin
-        if (m_stat_tdata[63:60] == 4'h1) rc_status(m_stat_tdata, m_stat_tuser);
+        if (m_stat_tdata[63:60] == 4'h1) sa_status(m_stat_tdata, m_stat_tuser);
         sb.got_stat(m_stat_tdata, m_stat_tuser);
         cov_status.sample(m_stat_tdata);
         avg_stat_taken(m_stat_tdata, m_stat_tuser);
@@ -1187,7 +1187,7 @@ module tb_kkp_top #(
     episode++;
     take_episode_open();
     cut_episode_open();
-    rc_episode_open();
+    sa_episode_open();
     adc_run = 1'b0;
     if (model != null) kkp_model_free(model);
     model = kkp_model_new(READERS, LANES, SLOTS);
@@ -1598,7 +1598,7 @@ module tb_kkp_top #(
     errors += take_cases_missed();
     errors += apb_cases_missed();
     errors += cut_cases_missed();
-    errors += rc_cases_missed();
+    errors += sa_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

@@ -549,7 +549,7 @@
     end else if ((count = cut_field(line, "sectors", 0)) > 1 && other_zone >= 0) begin
       cut_sectors(count, zone, other_zone, lba);
       cut_group_size[CUT_SECTORS] += count;
-    end else if (rc_line(line, zone, other_zone, lba)) begin
+    end else if (sa_line(line, zone, other_zone, lba)) begin
       cut_group_size[CUT_RECLAIM]++;
     end else begin
       tb_fail($sformatf("%s:%0d: cannot expand '%s'", path, number, line));
@@ -881,7 +881,7 @@
     names[CUT_C_FAST]      = "disk 0.5% fast";
     names[CUT_C_EARLY]     = "taken before the cut gate fell";
     missed = 0;
-    cut_checked[CUT_SLOT] = rc_passed;
+    cut_checked[CUT_SLOT] = sa_passed;
     $display("[tb] cut reads: %0d of %0d cut sectors, %0d of %0d overrun sectors, %0d of %0d next sectors and %0d of %0d sectors of the slot account as specified, %0d reads placed, %0d misplaced",
              cut_checked[CUT_CUT], cut_planned[CUT_CUT], cut_checked[CUT_OVER],
              cut_planned[CUT_OVER], cut_checked[CUT_NEXT], cut_planned[CUT_NEXT],

@@ -66,13 +66,17 @@ tb_cut_small_long_TIMEOUT := 3600
 # held to the slot account of the ports, with m_rdata and m_stat always
 # ready: the directed cases, then episodes of a whole sector, one to SLOTS + 1
 # cut sectors and a whole sector, and runs of 2 to 16 sectors cut by chance
-TB_RECLAIM := +bp_rdata=100 +bp_stat=100 +stall=30000
-$(eval $(call tb_test,tb_reclaim_cases_large,large,tb_reclaim_cases_large,461,$(TB_RECLAIM) +reclaim_need=1))
-$(eval $(call tb_test,tb_reclaim_cases_small,small,tb_reclaim_cases_small,462,$(TB_RECLAIM) +reclaim_need=4))
-$(eval $(call tb_test,tb_reclaim_large,large,tb_reclaim_large,463,$(TB_RECLAIM) +reclaim_need=4 +reclaim_bands))
-$(eval $(call tb_test,tb_reclaim_small,small,tb_reclaim_small,464,$(TB_RECLAIM) +reclaim_need=4 +reclaim_bands))
-$(eval $(call tb_test,tb_reclaim_runs_large,large,tb_reclaim_runs_large,465,$(TB_RECLAIM) +reclaim_need=4))
-$(eval $(call tb_test,tb_reclaim_runs_small,small,tb_reclaim_runs_small,466,$(TB_RECLAIM) +reclaim_need=4))
+TB_SLOT := +bp_rdata=100 +bp_stat=100 +stall=30000
+$(eval $(call tb_test,tb_reclaim_cases_large,large,tb_reclaim_cases_large,471,$(TB_SLOT) +slot_need=1))
+$(eval $(call tb_test,tb_reclaim_cases_small,small,tb_reclaim_cases_small,472,$(TB_SLOT) +slot_need=4))
+$(eval $(call tb_test,tb_reclaim_large,large,tb_reclaim_large,473,$(TB_SLOT) +slot_need=4 +slot_bands))
+$(eval $(call tb_test,tb_reclaim_small,small,tb_reclaim_small,474,$(TB_SLOT) +slot_need=4 +slot_bands))
+$(eval $(call tb_test,tb_reclaim_runs_large,large,tb_reclaim_runs_large,475,$(TB_SLOT) +slot_need=4))
+$(eval $(call tb_test,tb_reclaim_runs_small,small,tb_reclaim_runs_small,476,$(TB_SLOT) +slot_need=4))
+$(eval $(call tb_test,tb_reclaim_large_long,large,tb_reclaim_long_large,477,$(TB_SLOT) +slot_need=20 +slot_bands +max_cycles=6000000))
+$(eval $(call tb_test,tb_reclaim_small_long,small,tb_reclaim_long_small,478,$(TB_SLOT) +slot_need=20 +slot_bands +max_cycles=12000000))
+tb_reclaim_large_long_TIMEOUT := 3600
+tb_reclaim_small_long_TIMEOUT := 3600
 $(eval $(call tb_test,tb_asperity_sm1_large,large,tb_asperity_sm1,25))
 $(eval $(call tb_test,tb_asperity_sm1_small,small,tb_asperity_sm1,36))
 $(eval $(call tb_test,tb_illegal_read_large,large,tb_illegal_read,26))

@@ -504,15 +504,15 @@
         limit  = sa_time[newest] - sa_time[newest] / 64;
         if (age < limit) begin
           outcome[newest] = SA_DISPLACED;
-          reason[newest]  = $sformatf("is displaced by LBA %0d, whose capture started %0d cycles after its own with every slot held (limit %0d)",
+          reason[newest]  = $sformatf("is displaced by LBA %0d, whose first gate rose %0d cycles after its own with every slot held (limit %0d)",
                                       sa_lba(m), age, limit);
           holders[holders.size()-1] = m;
           outcome[m] = SA_HELD;
-          reason[m]  = $sformatf("takes the slot of LBA %0d (%s), whose capture started %0d cycles before with every slot held (limit %0d)",
+          reason[m]  = $sformatf("takes the slot of LBA %0d (%s), whose first gate rose %0d cycles before with every slot held (limit %0d)",
                                  sa_lba(newest), sa_kind_text(newest), age, limit);
         end else begin
           outcome[m] = SA_OVERRUN;
-          reason[m]  = $sformatf("finds every slot held and the newest holder, LBA %0d, started %0d cycles before (limit %0d)",
+          reason[m]  = $sformatf("finds every slot held and the first gate of the newest holder, LBA %0d, %0d cycles before (limit %0d)",
                                  sa_lba(newest), age, limit);
         end
       end

@@ -644,11 +644,12 @@ tb_cut_pre                16 pairs of a read of zone 5 (ratio 0.9375) cut at    
                           cycles before its gate, then a read of three sectors   with flags 0 and every user bit,
                           each cut in its preamble and a read of zone 6          every read placed to the cycle,
                                                                                  every corner below reached
-tb_cut_run                Three reads cut in their preambles and three reads     As tb_cut_pre, and sectors past
-                          whose gates are high for one cycle, each gate four     the slots failed with the overrun
-                          cycles after the last fell and followed by a read      flag alone. In the large build a
-                          four cycles later, then eight one-cycle reads five     read four cycles after each run of
-                          cycles apart                                           three returned whole
+tb_cut_run                Three reads cut in their preambles and three reads     As tb_cut_pre, and in a run past
+                          whose gates are high for one cycle, each gate four     the slots every sector displaced
+                          cycles after the last fell and followed by a read      by the next failed with the
+                          four cycles later, then eight one-cycle reads five     overrun flag alone. In the large
+                          cycles apart                                           build a read four cycles after
+                                                                                 each run of three returned whole
 tb_cut (``_long``)        128 pairs, at ratios 0.9375 and 0.99 against 0.5,      As tb_cut_pre and tb_cut_run
                           two reads of four cut sectors, and runs of three and
                           six cut reads and of three and eight one-cycle reads
@@ -718,8 +719,11 @@ Each pair and each run starts when every earlier status word has been taken,
 so that a cut sector and the read after it find a slot in the small build too.
 A run of more reads than the buffer has slots for holds ``m_rdata`` and
 ``m_stat`` from its first command until 1,000 cycles after its last fall. No
-slot is freed before every capture of the run has started, so exactly the
-sectors past the first SLOTS report the overrun flag, and the model is told so.
+slot is freed before every capture of the run has started, and each capture past
+the slots takes the slot of the newest sector, whose gate rose a few cycles
+before (Kokopu-RDC Interface Specification, section "Status order"). The sectors
+from the SLOTS-th to the one before the run's last therefore report the overrun
+flag, and the model is told so.
 In the small build every run is held, and the read after it follows the
 release. A run across commands is kept within the eight reads that may be
 outstanding. A run of short fragments within one command is not placed,

@@ -10,10 +10,12 @@ XFAIL += tb_wr_abort_next_large
 
 # The sector buffer still makes a read sector overrun when every slot is held
 # by a sector cut short, where the interface specification (Status order) has
-# the newest sector displaced, so a whole sector read after a cut one is lost.
+# the newest sector displaced, so a whole sector read after a cut one is lost
+# and a held run of cut reads overruns its last sector in place of the one before.
 XFAIL += tb_reclaim_cases_large tb_reclaim_cases_small
 XFAIL += tb_reclaim_large tb_reclaim_small tb_reclaim_runs_large tb_reclaim_runs_small
 XFAIL += tb_reclaim_large_long tb_reclaim_small_long
+XFAIL += tb_cut_run_large tb_cut_run_small tb_cut_large_long tb_cut_small_long
 
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

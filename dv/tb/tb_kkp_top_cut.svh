@@ -21,8 +21,10 @@
   // A run that needs more slots than the buffer has holds m_rdata and
   // m_stat from its first command until this many cycles after its last
   // fall. No slot is then freed before every capture of the run has started
-  // (the read path's allowance is below 200 cycles), so exactly the sectors
-  // past the slots overrun.
+  // (the read path's allowance is below 200 cycles). Each capture past the
+  // slots takes the slot of the newest sector, which started a few cycles
+  // before, so the sectors from the last slot's to the one before the run's
+  // last are overrun.
   localparam int CUT_HOLD_AFTER = 1000;
 
   // Roles of a read sector
@@ -453,7 +455,7 @@
       if (short) drops = '{real'(LANES) * cut_ratio[zone] - cut_lead};
       else if (at_bit >= 0) drops = '{real'(at_bit)};
       else drops = '{real'(cut_between(CUT_BIT_FIRST, CUT_BIT_LAST))};
-      cut_gen_over     = held && k >= SLOTS;
+      cut_gen_over     = held && k >= SLOTS - 1 && k < reads - 1;
       cut_gen_hold_on  = held && k == 0;
       cut_gen_hold_off = held && k == reads - 1;
       cut_read(zone, 1, drops, after, take, group, 1'b0, -1, offset, lba + k,

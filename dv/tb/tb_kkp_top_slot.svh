@@ -178,6 +178,26 @@
     endcase
   endfunction
 
+  // The episode as a directed line, so that a failing one can be run alone
+  function automatic void sa_show(input int form, input int kinds[$], input int bits[$],
+                                  input int gaps[$], input int takes[$], input int zones[$],
+                                  input int offset, input longint lba);
+    string text;
+    string item;
+    text = "";
+    foreach (kinds[k]) begin
+      item = kinds[k] == SA_WHOLE ? "whole" :
+             $sformatf("%s%0d", kinds[k] == SA_PRE ? "pre" : "data", bits[k]);
+      if (gaps[k] >= 0) item = $sformatf("%s@%0d", item, gaps[k]);
+      if (form == SA_EACH && k > 0) item = $sformatf("%s/%0d", item, takes[k]);
+      if (zones[k] != zones[0]) item = $sformatf("%s:%0d", item, zones[k]);
+      text = k == 0 ? item : {text, ",", item};
+    end
+    $display("[tb] episode: cut sequence=%s zone=%0d lba=%0d take=%0d offset=%0d plan=%s",
+             form == SA_EACH ? "each" : form == SA_ONCE ? "once" : "one", zones[0], lba,
+             takes[0], offset, text);
+  endfunction
+
   // Lines of one episode. Each command of a sector ends its play at its
   // gate's fall (stop), so that the next gate is placed from that fall. In
   // the form of one command, each cut moves the next gate up to its gap.
@@ -188,6 +208,7 @@
     int count;
     first = cut_role.size();
     count = kinds.size();
+    sa_show(form, kinds, bits, gaps, takes, zones, offset, lba);
     cut_channel(offset);
     if (form == SA_ONE) begin
       for (int k = 0; k + 1 < count; k++)

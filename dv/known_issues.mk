@@ -8,5 +8,10 @@
 # first sector faults. tb_wr_abort_cmd keeps the rule and passes.
 XFAIL += tb_wr_abort_next_large
 
+# A whole sector at ratio 0.5 read 19 cycles after a sector cut at preamble
+# bit 94, within one read of a run (LBA 50071), fails to decode with both sync
+# marks taken, in the block and in the reference model alike.
+XFAIL += tb_reclaim_large_long
+
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -644,11 +644,12 @@ tb_cut_pre                16 pairs of a read of zone 5 (ratio 0.9375) cut at    
                           cycles before its gate, then a read of three sectors   with flags 0 and every user bit,
                           each cut in its preamble and a read of zone 6          every read placed to the cycle,
                                                                                  every corner below reached
-tb_cut_run                Three reads cut in their preambles and three reads     As tb_cut_pre, and sectors past
-                          whose gates are high for one cycle, each gate four     the slots failed with the overrun
-                          cycles after the last fell and followed by a read      flag alone. In the large build a
-                          four cycles later, then eight one-cycle reads five     read four cycles after each run of
-                          cycles apart                                           three returned whole
+tb_cut_run                Three reads cut in their preambles and three reads     As tb_cut_pre, and in a run past
+                          whose gates are high for one cycle, each gate four     the slots every sector displaced
+                          cycles after the last fell and followed by a read      by the next failed with the
+                          four cycles later, then eight one-cycle reads five     overrun flag alone. In the large
+                          cycles apart                                           build a read four cycles after
+                                                                                 each run of three returned whole
 tb_cut (``_long``)        128 pairs, at ratios 0.9375 and 0.99 against 0.5,      As tb_cut_pre and tb_cut_run
                           two reads of four cut sectors, and runs of three and
                           six cut reads and of three and eight one-cycle reads
@@ -718,8 +719,11 @@ Each pair and each run starts when every earlier status word has been taken,
 so that a cut sector and the read after it find a slot in the small build too.
 A run of more reads than the buffer has slots for holds ``m_rdata`` and
 ``m_stat`` from its first command until 1,000 cycles after its last fall. No
-slot is freed before every capture of the run has started, so exactly the
-sectors past the first SLOTS report the overrun flag, and the model is told so.
+slot is freed before every capture of the run has started, and each capture past
+the slots takes the slot of the newest sector, whose gate rose a few cycles
+before (Kokopu-RDC Interface Specification, section "Status order"). The sectors
+from the SLOTS-th to the one before the run's last therefore report the overrun
+flag, and the model is told so.
 In the small build every run is held, and the read after it follows the
 release. A run across commands is kept within the eight reads that may be
 outstanding. A run of short fragments within one command is not placed,
@@ -827,6 +831,85 @@ Pull-in margin      Oldest sector in its iterative pass when a whole sector     
 
 The chain needs the displaced sectors' release entries to merge, because 70
 separate entries would fill the release queue of 64 and hold the descriptors.
+
+Slot reclaim after cut reads
+============================
+
+A sector whose read gate is cut short leaves its slot held long after its
+capture has ended. These tests read a whole sector right after such sectors,
+with ``m_rdata_tready`` and ``m_stat_tready`` high in every cycle, and hold
+every read sector's outcome to the slot rule of the interface specification
+(section "Status order"). They run in both builds and compare every stream,
+status word and data beat with the reference model. The tests are listed in the
+following table.
+
+========================= ====================================================== ====================================
+Test                      Stimulus                                               Checks beyond the model
+========================= ====================================================== ====================================
+tb_reclaim_cases          The small build's directed cases: reads of one sector  Every sector as the slot account
+                          taken at once 58 cycles ahead of a whole sector, a     gives it, a displaced or overrun
+                          sector cut at preamble bit 38 with its gate 45 bits    sector with the overrun flag
+                          ahead of the preamble and a whole sector 21 cycles     alone and zero beats, a whole
+                          after that fall. A sector cut at data bit 1,140 and a  sector ok with every user bit, a
+                          whole sector 112 cycles after it. Three sectors cut    sector cut in its preamble with
+                          in their preambles, then a whole sector. At ratio      sync_fail and zero beats, one cut
+                          0.5, a cut sector and a whole sector 1,000 cycles      in its data truncated. Fails
+                          later. The large build's case: one read of five        unless sectors were displaced and
+                          sectors, a whole sector, three cut in their preambles  whole sectors followed cut ones
+                          and a whole sector 17 cycles after the last fall
+tb_reclaim                Ten episodes of a whole sector, one to SLOTS + 1       As tb_reclaim_cases, and fails
+                          sectors cut at preamble bits 8 to 127 or at data bits  unless a whole sector was ok after
+                          300 to 3,300, and a whole sector, at the top ratio     a cut one at both ratios, in each
+                          (0.9375 large, 0.99 small) and at 0.5                  command form and in each gap band
+tb_reclaim_runs           Four runs of 2 to 16 sectors, each but the last cut    As tb_reclaim_cases
+                          with a chance of 0.8
+tb_reclaim (``_long``)    60 episodes and 30 runs                                As tb_reclaim
+========================= ====================================================== ====================================
+
+A case line ``cut reclaim=N``, ``cut runs=N`` or ``cut sequence=FORM`` is
+expanded by the testbench. The first two draw at zone A (the top ratio) and
+zone B (ratio 0.5) from ``zone=A other=B``. Each gap is 4 to 160 cycles after the
+last fall, 32 to 160 after a change of step, and is drawn from one of three
+bands (4 to 15, 16 to 63 and 64 to 160). The disk speed of an episode is within
+0.5% of nominal. The three command forms are listed in the following table.
+
+========= ==========================================================================
+Form      Commands
+========= ==========================================================================
+each      One read a sector, each taken 4 to 10 cycles before its gate
+once      One read a sector, every command word sent at once
+one       One read for the episode, each cut moving the next gate up to its gap
+========= ==========================================================================
+
+A directed line gives ``plan=S,S,...``, where S is ``whole``, ``preB`` or
+``dataB`` followed by ``@G`` for its gap, ``/T`` for its take and ``:Z`` for its
+zone, and ``take`` and ``offset`` (in thousandths of a percent) for the first
+read and the disk speed. In the form of one read, a sector after a whole sector
+keeps the gap of the track.
+
+The slot account is kept from the ports. A sector holds a slot from its capture
+start until its status word enters the status queue. The capture starts a fixed
+number of cycles after the first edge that samples the sector's gate high, and
+with ``m_stat_tready`` high the word enters a fixed number of cycles before the
+edge that takes it. The specification gives neither number, so the account
+keeps every sum of the two from 1 to 400 cycles as a candidate, each with an
+account of its own, and drops the candidates that a status word contradicts.
+The test fails when a status word fits none of them, and the log gives the range
+left. The age of the newest sector is counted between gate rises, in which the
+delay cancels, and a capture within eight cycles of the age limit fails the
+test, because the stimulus keeps clear of it. A sector that the account makes
+overrun or displaced is marked in the model, which then expects the overrun word
+and zero beats. The cases counted are listed in the following table.
+
+======================== ===========================================================
+Case                     Counted when
+======================== ===========================================================
+Displaced                A sector reported overrun that every candidate displaces
+Overrun with no reclaim  A sector reported overrun that found every slot held and the
+                         newest too old
+Whole after a cut        A whole sector ok after a cut sector, by gap band, ratio and
+                         form
+======================== ===========================================================
 
 Zone-table writes at the control unit
 =====================================

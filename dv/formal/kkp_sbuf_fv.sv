@@ -74,21 +74,21 @@ module kkp_sbuf_fv (
   logic [SLOTS-1:0] capturing;
   logic [      2:0] al_age;
   logic             newest;
-  logic [      1:0] tag             [0:SLOTS-1];
+  logic [      1:0] tag          [0:SLOTS-1];
   logic [SLOTS-1:0] pin_q;
   logic [SLOTS-1:0] keep_final_q;
   logic [      2:0] q_n;
-  logic             q_sl            [  0:DEPTH-1];
-  logic             q_slot          [  0:DEPTH-1];
-  logic [      3:0] q_lba           [  0:DEPTH-1];
-  logic [      1:0] q_cnt           [  0:DEPTH-1];
-  logic [      2:0] q_fl            [  0:DEPTH-1];
+  logic             q_sl         [0:DEPTH-1];
+  logic             q_slot       [0:DEPTH-1];
+  logic [      3:0] q_lba        [0:DEPTH-1];
+  logic [      1:0] q_cnt        [0:DEPTH-1];
+  logic [      2:0] q_fl         [0:DEPTH-1];
   logic [      1:0] st_idx;
-  logic [      3:0] s_lba           [0:SLOTS-1];
+  logic [      3:0] s_lba        [0:SLOTS-1];
   logic [SLOTS-1:0] s_illegal;
   logic [SLOTS-1:0] s_aborted;
   logic [SLOTS-1:0] s_closed;
-  logic [      3:0] s_passes        [0:SLOTS-1];
+  logic [      3:0] s_passes     [0:SLOTS-1];
   logic             dec_open;
   logic             dec_slot_h;
   logic             dec_orph;
@@ -200,9 +200,9 @@ module kkp_sbuf_fv (
     return capturing[slot] && ev_tag == tag[slot] && !(al_take && al_slot == slot);
   endfunction
 
-  assign fe_take = fe_vld && live(fe_slot, fe_tag);
-  assign fl_take = fl_vld && live(fl_slot, fl_tag);
-  assign sx_take = sx_vld && live(sx_slot, sx_tag);
+  assign fe_take  = fe_vld && live(fe_slot, fe_tag);
+  assign fl_take  = fl_vld && live(fl_slot, fl_tag);
+  assign sx_take  = sx_vld && live(sx_slot, sx_tag);
   assign fe_stale = fe_vld && fe_tag != tag[fe_slot];
 
   // ---------------------------------------------------------------------------
@@ -253,28 +253,28 @@ module kkp_sbuf_fv (
   // ---------------------------------------------------------------------------
   // Design under proof
   // ---------------------------------------------------------------------------
-  logic [         31:0] dj_lba;
-  logic [          3:0] dj_iters;
-  logic                 dj_final;
-  logic                 dec_busy;
-  logic                 it_run;
-  logic [         23:0] it_desc_tgt;
-  logic [         15:0] it_desc_align0;
-  logic [         15:0] it_desc_align1;
-  logic [         15:0] it_desc_len0;
-  logic [         15:0] it_desc_len1;
-  logic                 it_desc_split;
-  logic [         12:0] it_desc_bytes;
-  logic [         55:0] sx_desc;
-  logic                 fr_vld;
-  logic [          1:0] fr_slot;
-  logic [    SLOTS-1:0] slot_busy;
-  logic [    SLOTS-1:0] slot_final;
-  logic [    SLOTS-1:0] slot_result;
-  logic [ SLOTS*64-1:0] slot_stat;
-  logic [    SLOTS-1:0] avg_wait;
-  logic [  SLOTS*3-1:0] slot_shift;
-  logic [          2:0] dj_shift;
+  logic [        31:0] dj_lba;
+  logic [         3:0] dj_iters;
+  logic                dj_final;
+  logic                dec_busy;
+  logic                it_run;
+  logic [        23:0] it_desc_tgt;
+  logic [        15:0] it_desc_align0;
+  logic [        15:0] it_desc_align1;
+  logic [        15:0] it_desc_len0;
+  logic [        15:0] it_desc_len1;
+  logic                it_desc_split;
+  logic [        12:0] it_desc_bytes;
+  logic [        55:0] sx_desc;
+  logic                fr_vld;
+  logic [         1:0] fr_slot;
+  logic [   SLOTS-1:0] slot_busy;
+  logic [   SLOTS-1:0] slot_final;
+  logic [   SLOTS-1:0] slot_result;
+  logic [SLOTS*64-1:0] slot_stat;
+  logic [   SLOTS-1:0] avg_wait;
+  logic [ SLOTS*3-1:0] slot_shift;
+  logic [         2:0] dj_shift;
 
   kkp_sbuf_sched #(
       .LANES(LANES),
@@ -524,12 +524,12 @@ module kkp_sbuf_fv (
   // entry, or lets it join the run ahead of it when it is the last entry, in
   // which case the new sector's entry takes its place. Pops come after that,
   // then the new entry or the joining slotless sector.
-  logic        q_sl_n  [0:DEPTH-1];
-  logic        q_slot_n[0:DEPTH-1];
-  logic [ 3:0] q_lba_n [0:DEPTH-1];
-  logic [ 1:0] q_cnt_n [0:DEPTH-1];
-  logic [ 2:0] q_fl_n  [0:DEPTH-1];
-  logic [ 2:0] q_n_n;
+  logic       q_sl_n  [0:DEPTH-1];
+  logic       q_slot_n[0:DEPTH-1];
+  logic [3:0] q_lba_n [0:DEPTH-1];
+  logic [1:0] q_cnt_n [0:DEPTH-1];
+  logic [2:0] q_fl_n  [0:DEPTH-1];
+  logic [2:0] q_n_n;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -590,7 +590,7 @@ module kkp_sbuf_fv (
   // ---------------------------------------------------------------------------
   logic [      9:0] beats;
   logic [SLOTS-1:0] other_older;
-  logic [      2:0] late           [0:SLOTS-1];
+  logic [      2:0] late        [0:SLOTS-1];
   logic [SLOTS-1:0] past_due;
   logic [      2:0] feed_final;
   logic [SLOTS-1:0] keep_h;
@@ -617,14 +617,14 @@ module kkp_sbuf_fv (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owned        <= '0;
-      capturing    <= '0;
-      al_age       <= 3'(AL_GAP);
-      newest       <= 1'b0;
-      tag[0]       <= '0;
-      tag[1]       <= '0;
-      pin_q        <= '0;
-      q_n          <= '0;
+      owned     <= '0;
+      capturing <= '0;
+      al_age    <= 3'(AL_GAP);
+      newest    <= 1'b0;
+      tag[0]    <= '0;
+      tag[1]    <= '0;
+      pin_q     <= '0;
+      q_n       <= '0;
       for (int i = 0; i < DEPTH; i++) begin
         q_sl[i]   <= 1'b0;
         q_slot[i] <= 1'b0;
@@ -671,11 +671,11 @@ module kkp_sbuf_fv (
                        || u_sched.sl_passes[1] != 4'd0 && u_order.step_run[1])) begin
         swept_pass <= 1'b1;
       end
-      held_q  <= u_order.held;
+      held_q <= u_order.held;
       store_q <= sw_busy || sw_done || sw_start || em_req;
-      mark_q  <= u_order.mark;
+      mark_q <= u_order.mark;
       keep_final_q <= keep_h & owned & slot_final;
-      pin_q   <= slot_pin;
+      pin_q <= slot_pin;
 
       // intake
       if (al_take) al_age <= 3'd1;
@@ -722,7 +722,7 @@ module kkp_sbuf_fv (
       // passes that count for the sector in the slot
       for (int k = 0; k < SLOTS; k++) begin
         if (al_take && al_slot == k) begin
-          s_passes[k] <= '0;
+          s_passes[k]  <= '0;
           started_h[k] <= 1'b0;
         end else if (done_take && dec_slot_h == k && !dec_window) begin
           s_passes[k] <= s_passes[k] + 4'd1;

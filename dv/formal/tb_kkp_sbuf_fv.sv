@@ -83,7 +83,7 @@ module tb_kkp_sbuf_fv;
   // ---------------------------------------------------------------------------
   int unsigned cycles;
   int unsigned seed;
-  int unsigned count[NCASES];
+  int unsigned count  [NCASES];
 
   // percent chance
   function automatic logic pick(input int unsigned pct);

@@ -1542,89 +1542,156 @@ Formal proof
 
 The scheduler, the store order and the release sequencer are proved together
 with SymbiYosys at two slots. The harness instantiates ``kkp_sbuf_sched``,
-``kkp_sbuf_order`` and ``kkp_sbuf_rel`` with LANES 4, keeps the release queue of
-slotted sectors in allocation order, and runs the release with 4 beats a sector
-(parameter BEATS) so that whole sector lifetimes fit within the depth. The
-release starts a sector only once its store step is done, as the sector buffer
-holds its status word. The averaging store is reduced to its count, its LBA
-(the low 32 bits free), its pending clear and its timing: a sweep ends in any
-cycle after its start that the free input ``sw_end`` chooses, and a full store
-ends the step at once. The keep and avg bits of every descriptor, the write
-events and the firmware clear are free. Every other input is free apart from
-the constraints in the following table, which are what the intake, the
-captures, the decoder and the feed guarantee.
+``kkp_sbuf_order`` and ``kkp_sbuf_rel`` with LANES 4 and runs the release with 4
+beats a sector (parameter BEATS), so that whole sector lifetimes fit within the
+depth. Stand-ins of the intake, the captures, the decoder and the feed drive
+the three modules, and each filters its free inputs by its own state, so that
+every input sequence is one that the sector buffer can present.
 
-=================== ==========================================================
-Source              Constraint
-=================== ==========================================================
-Reset               Asserted in the first cycle only
-Intake              Allocation only of a slot that is not held, and not of the
-                    slot allocated in the cycle before
-Captures            Fragment outcome, stored length and capture end only for a
-                    capturing slot, capture end not with its allocation
-Decoder             ``dw_vld`` and ``dx_vld`` only in a pass and not in its
-                    start cycle, ``dj_done`` only in a pass after a column was
-                    offered, ``dx_rdy`` low with ``dj_abort``
-Feed                ``it_done`` only in a running pass, not in its start or
-                    abort cycle
-Write events        Only while ``we_rdy`` is high
-=================== ==========================================================
+The intake stand-in keeps a release queue of four entries, slotted and
+slotless, in command order. Slotless sectors arrive with free LBAs and any mix
+of the overrun, illegal and aborted flags, and they may join the last entry as
+section "Queues" allows. A reclaim displaces the newest sector and turns its
+entry into a slotless overrun entry, or may join it to the run ahead of it, as
+section "Slot reclaim" gives. The age limit of a reclaim is left free. LBAs are
+four bits wide, so that equal and adjacent LBAs are common, and a run holds at
+most three sectors. The release starts a sector only once its store step is
+done, as the sector buffer holds its status word. The averaging store is
+reduced to its count, its LBA, its pending clear and its timing: a sweep ends
+in any cycle after its start that the free input ``sw_end`` chooses, and a full
+store ends the step at once. The keep and avg bits of every descriptor, the
+write events and the firmware clear are free. The stand-ins give the sector
+buffer's guarantees, listed in the following table.
 
-The properties are immediate assertions in the harness. They are listed in the
-following table, and each is also a concurrent assertion of the bound checkers,
-on in every simulation.
+=============== ==============================================================
+Stand-in        Constraint
+=============== ==============================================================
+Reset           Asserted in the first cycle only
+Intake          One descriptor a cycle, and only while the release queue has
+                room. Allocations are at least five cycles apart, because a
+                first fragment's descriptor is taken at its read gate (section
+                "Queues"). An allocation takes a slot that is held by no
+                sector. A reclaim takes the slot allocated last, only while
+                every slot is held, and only when ``slot_pin`` of that slot
+                was low in the cycle before (the cycle in which the descriptor
+                is accepted)
+Captures        Each fragment outcome, stored length and capture end carries
+                the allocation tag of its fragment. It reaches the scheduler and
+                the store order only for a capturing slot whose tag it holds,
+                and not in the slot's allocation cycle, so every event of a
+                displaced sector from the reclaim on is dropped
+Decoder         A pass runs from the cycle after ``dj_start`` to its end, which
+                is ``dj_done`` or the cycle of ``dj_abort``. ``dj_abort`` is
+                taken in any cycle of a pass, in its write-out too, and nothing
+                of the pass is offered after it. ``dw_vld`` and ``dx_vld`` come
+                only in a pass, and ``dj_done`` only after a column was offered
+                in an earlier cycle. ``dw_rdy`` and ``dx_rdy`` are free, and low
+                with ``dj_abort`` and while ``dec_lost`` is high
+Feed            ``it_done`` only in a running pass, not in its start or abort
+                cycle.
+                ``it_abort`` ends a pass in any cycle, its start cycle too.
+                ``iw_rdy`` is free, and low with ``it_abort`` and while
+                ``it_lost`` is high
+Write events    Only while ``we_rdy`` is high
+=============== ==============================================================
+
+The properties are immediate assertions in the harness, listed in the
+following table. Each is also a concurrent assertion of the harness checker
+(``kkp_sbuf_fv_sva``), which ``make test-sbuf_fv_rand`` runs in simulation on
+300,000 cycles of random stimulus through the same stand-ins. That test fails
+unless a release, a decoder abort, a feed pass beside a decoder pass, a sweep,
+a combining pass, a reclaim, a lost decoder pass in its write-out, a lost
+iterative pass, a displaced sector's status word, a join of a displaced sector,
+a dropped stale event and a slotless run of more than one sector are all
+reached.
 
 =========================================================== ==================
-Property                                                    Checker assertion
+Property                                                    Assertion
 =========================================================== ==================
-Slots are released in allocation order, each once           a_release_order,
-                                                            a_free_final
+Every sector, slotted, displaced or slotless, is released   a_release_order,
+once and in order. Each status word belongs to the head     a_release_pop,
+entry, a slot is freed only with its status word, and an    a_status_slotted,
+entry leaves only with its last status word                 a_status_slotless
+A slotted sector's status carries its LBA, flags and the    a_status_slotted
+decoder passes of its own allocation. A slotless one
+carries its entry's LBA and flags and no result
 The scheduler holds a slot exactly from allocation to       a_alloc_free
 release
 Every sector gives BEATS beats and then one status word     a_beats,
                                                             a_beats_status
-``dj_abort`` only in a pass, before any column was offered  a_abort_write_out
-Passes only on held and captured slots                      a_dec_not_capturing
-The decoder and the feed share a slot only in the           a_dec_it_share
+``dj_abort`` only in a pass, and in its write-out only for  a_abort_pass
+a lost pass
+A pass starts only on an idle decoder or feed, and on a     a_dec_start,
+held slot whose capture has ended                           a_it_start
+The decoder and the feed share a slot only in the           a_share
 write-out of a pass that is not the last
 No slot is released while a pass runs on it                 a_free_idle
 ``dj_final`` exactly on the last pass by budget             a_dec_final
-The oldest ready sector gets the decoder, the oldest with   a_dec_start_oldest,
-an iteration left gets the feed                             a_it_start_oldest
-A decoder pass starts with ``left`` at least its length     a_dec_start_ready
-A sector is final within five cycles of its deadline        a_final_by_deadline
-The feed stops within three cycles of its sector becoming   a_feed_on_final
+The oldest ready sector gets the decoder, the oldest with   a_dec_oldest,
+an iteration left gets the feed                             a_it_oldest
+A decoder pass starts with ``left`` at least its length     a_dec_fit
+The feed stops within three cycles of its sector becoming   a_feed_final
 final
-Sweeps start in the command order of their keep sectors,    a_sweep_order,
-one at a time                                               a_sweep_one
-An avg sector's first pass starts with no older keep step   a_wait_rule,
-or mark, no held empty and the store quiet in the cycle     a_dec_start_wait
+Sweeps start in the command order of their keep sectors,    a_sweep_order
+one at a time
+An avg sector's first pass starts with no older keep step   a_wait_rule
+or mark, no held empty and the store quiet in the cycle
 before
-No store request during a sweep, never a sweep and an       a_port_idle,
-empty together                                              a_port_one
+No store request during a sweep, never a sweep and an       a_port
+empty together
 The staging owner is a held keep slot                       a_owner_kept
 No slot is released with store work                         a_release_done
-A pass of a sector without avg has shift 0                  a_plain_shift,
-                                                            a_dec_shift
+A pass of a sector without avg has shift 0                  a_plain_shift
+A lost pass changes no slot state. The new sector's slot    a_lost_state,
+is not final while it captures, and its status counts only  a_status_slotted
+its own passes
+No ``dw``, ``dx`` or ``iw`` handshake of a lost pass from   a_lost_handshake
+the allocation cycle until the pass ends
+A lost pass ends within two cycles of the allocation        a_lost_dec_end,
+                                                            a_lost_it_end
+A reclaim never takes the slot at the release head, so      a_claim_head
+never one in release
+A reclaim never displaces a keep sector in state FINAL or   a_claim_pin
+a sector with a write mark
+Progress. A sector is final within five cycles of its       a_deadline,
+deadline, and a head entry that is slotless, or final with  a_release_time
+its store step ended, has its status word taken within
+BEATS + 8 cycles in which ``m_rdata_tready`` and
+``sb_stat_rdy`` are high (the release time of section
+"Pass lengths" at 4 beats)
 =========================================================== ==================
 
-The results are given in the following table. The cover task shows that a
-release, a decoder abort, a feed pass beside a decoder pass, a sweep, a
-combining pass, and a combining pass after the sweep of a sector that ran a
-decoder pass are reached, so the bounded check is not vacuous.
+The bounded check runs in three tasks of the same harness and depth, one for
+the release, allocation and reclaim properties (bmc), one for the slotted
+status word (status) and one for the passes and the store order (pass),
+because one task with every property takes about three times as long. The
+progress bounds are therefore proved for every trace of up to 24 cycles from
+reset. The cover task reaches a release, a decoder abort, a feed pass beside a
+decoder pass, a sweep, a combining pass, a combining pass after the sweep of a
+decoded sector, a reclaim, a reclaim that loses a decoder pass in its
+write-out, one that loses an iterative pass, the join of a displaced sector to
+a slotless run, the release of a run of two overrun sectors, the status word of
+a sector whose slot lost a pass in its write-out, and the capture end of a
+sector after a stale event was dropped, so the bounded check is not vacuous.
+
+The results on the RTL as it stands are given in the following table. The times
+were taken with the five tasks of ``make formal`` running side by side, which
+took 64 seconds, on a shared machine.
 
 =========== =============================== ======================================
 Task        Method                          Result
 =========== =============================== ======================================
-bmc         Bounded model check, depth 24   Pass, in about 70 seconds
-                                            (``make formal-sbuf-bmc``)
-cover       Reachability, depth 40          All six reached, the combining pass
-                                            after a decoded sector's sweep at
-                                            step 13 (``make formal-sbuf-cover``)
-prove       Unbounded, IC3 (PDR)            Not run since the store order joined
-                                            the harness. It passed every property
-                                            of the scheduler and release before
-                                            (``make formal-sbuf-prove``)
+bmc         Bounded model check, depth 24,  Pass, in 41 seconds
+            release and reclaim             (``make formal-sbuf-bmc``)
+status      Bounded model check, depth 24,  Pass, in 63 seconds
+            slotted status word             (``make formal-sbuf-status``)
+pass        Bounded model check, depth 24,  Pass, in 53 seconds
+            passes and store order          (``make formal-sbuf-pass``)
+cover       Reachability, depth 40          All 13 reached by step 14, in 9
+                                            seconds (``make formal-sbuf-cover``)
+prove       Unbounded, IC3 (PDR), every     Not finished. Stopped at the
+            property                        target's 60-minute limit without a
+                                            result (``make formal-sbuf-prove``)
 bound       Unbounded, IC3 (PDR), release   Pass, both properties, in about a
             alone at full size              second (``make formal-sbuf-bound``)
 =========== =============================== ======================================
@@ -1637,8 +1704,8 @@ column 85, the last of the decoded data (a_fetch_col_range). The select also
 reads a column padded with zeros to eight beats, so it can't leave the column
 even where the property fails.
 
-``make formal``, which CI runs, is the bounded task, the cover task and the bound
-task. The bounded task finds a counterexample of up to 24 cycles in a few minutes.
-The unbounded task (``make formal-prove``) proves the properties in every reachable
-state of the harness, at two slots and 4 beats a sector. Without the store order
-it ran for about half an hour, so it runs outside CI.
+``make formal``, which CI runs, is the three bounded tasks, the cover task and
+the bound task. The unbounded task (``make formal-prove``) would prove the
+properties in every reachable state of the harness, at two slots and 4 beats a
+sector, and runs outside CI. It has not finished within 60 minutes since slot
+reclaim joined the harness, so only the bounded result holds.

@@ -8,5 +8,10 @@
 # first sector faults. tb_wr_abort_cmd keeps the rule and passes.
 XFAIL += tb_wr_abort_next_large
 
+# A read whose capture starts with every slot held takes the slot of a
+# newest sector cut short (Kokopu-RDC Interface Specification, Status order).
+# The sector buffer reports the new sector as overrun and decodes the cut one.
+XFAIL += tb_reclaim_split_large tb_reclaim_split_small
+
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

@@ -843,6 +843,7 @@ module tb_kkp_top #(
 
 `include "tb_kkp_top_need.svh"
 `include "tb_kkp_top_cut.svh"
+`include "tb_kkp_top_reclaim.svh"
 
   // ==========================================================================
   // ADC and gates
@@ -928,7 +929,7 @@ module tb_kkp_top #(
       end
       if (!sb.idle()) sb.match_all();
     end
-    m_rdata_tready <= rnd_rdata.chance(bp_rdata) && !cut_out_hold;
+    m_rdata_tready <= rnd_rdata.chance(bp_rdata) && !cut_out_hold && !reclaim_hold_on;
     m_stat_tready  <= rnd_stat.chance(bp_stat) && !stat_hold && !cut_out_hold;
     m_nrz_ready    <= nrz_ready_next;
   end
@@ -1463,7 +1464,7 @@ module tb_kkp_top #(
       end
       begin
         if (rst_clk_at >= 0) begin
-          while (!u_servo.reset_request && !avg_reset_request &&
+          while (!u_servo.reset_request && !avg_reset_request && !reclaim_reset_request &&
                  (kkp_model_cycle(model) < rst_clk_at ||
                   (!passes_running(rst_need_passes) && !timeline_done)))
             @(posedge clk);
@@ -1595,6 +1596,7 @@ module tb_kkp_top #(
     errors += take_cases_missed();
     errors += apb_cases_missed();
     errors += cut_cases_missed();
+    errors += reclaim_cases_missed();
     if (u_dut.u_top_chk.outstanding() != 0) begin
       tb_fail($sformatf("%0d commanded sectors never reported", u_dut.u_top_chk.outstanding()));
       errors++;

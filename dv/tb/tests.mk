@@ -593,3 +593,14 @@ $(eval $(call tb_test,tb_gate_meet_wr_small,small,tb_gate_meet_wr,156,+stray_on_
 # their reset values before it
 $(eval $(call tb_test,tb_reg_reset_large,large,tb_reg_reset,157,+reset_regs +rst_clk_at=21000 +case2=$(TB_CASES)/tb_reg_reset_after.cmd +need_reset_gate=1 +stray_servo_at=9000))
 $(eval $(call tb_test,tb_reg_reset_small,small,tb_reg_reset,158,+reset_regs +rst_clk_at=38000 +case2=$(TB_CASES)/tb_reg_reset_after.cmd +need_reset_gate=1 +stray_servo_at=14000))
+
+# -----------------------------------------------------------------------------
+# Slot reclaim
+# -----------------------------------------------------------------------------
+# The testbench's slot account judges every overrun flag from the ports.
+# m_rdata is held until 400 cycles after the capture named by reclaim_hold.
+RC_ARGS := +reclaim +reclaim_hold_after=400
+$(eval $(call tb_test,tb_reclaim_split_large,large,tb_reclaim_split_large,461,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_split_small,small,tb_reclaim_split_small,462,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_split_first_large,large,tb_reclaim_split_first_large,463,$(RC_ARGS) +reclaim_hold=5 +need_full_over=1))
+$(eval $(call tb_test,tb_reclaim_split_first_small,small,tb_reclaim_split_first_small,464,$(RC_ARGS) +reclaim_hold=3 +need_full_over=1))

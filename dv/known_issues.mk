@@ -12,6 +12,13 @@ XFAIL += tb_wr_abort_next_large
 # newest sector cut short (Kokopu-RDC Interface Specification, Status order).
 # The sector buffer reports the new sector as overrun and decodes the cut one.
 XFAIL += tb_reclaim_split_large tb_reclaim_split_small
+XFAIL += tb_reclaim_abort_large tb_reclaim_abort_small
+
+# A keep or avg read cut short and followed at once by a whole read is
+# decoded where it must be displaced, and the keep read enters the store, so
+# the avg retry of its LBA combines a read that must not be there.
+XFAIL += tb_reclaim_keep_large tb_reclaim_keep_small
+XFAIL += tb_reclaim_avg_large tb_reclaim_avg_small
 
 # Test-plan cover points that no CI test reaches
 COV_KNOWN_MISS :=

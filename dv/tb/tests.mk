@@ -604,3 +604,12 @@ $(eval $(call tb_test,tb_reclaim_split_large,large,tb_reclaim_split_large,461,$(
 $(eval $(call tb_test,tb_reclaim_split_small,small,tb_reclaim_split_small,462,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_split_first_large,large,tb_reclaim_split_first_large,463,$(RC_ARGS) +reclaim_hold=5 +need_full_over=1))
 $(eval $(call tb_test,tb_reclaim_split_first_small,small,tb_reclaim_split_first_small,464,$(RC_ARGS) +reclaim_hold=3 +need_full_over=1))
+# A firmware abort in a cut sector, and a read at once after it
+$(eval $(call tb_test,tb_reclaim_abort_large,large,tb_reclaim_abort_large,465,$(RC_ARGS) +reclaim_hold=7 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_abort_small,small,tb_reclaim_abort_small,466,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+# A cut keep read and a cut avg read, each followed at once by a whole read,
+# and an avg retry of the displaced keep read's LBA
+$(eval $(call tb_test,tb_reclaim_keep_large,large,tb_reclaim_keep_large,467,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_keep_small,small,tb_reclaim_keep_small,468,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_avg_large,large,tb_reclaim_avg_large,469,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_avg_small,small,tb_reclaim_avg_small,470,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))

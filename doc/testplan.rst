@@ -752,6 +752,63 @@ more bauds, unless every such pair had two sets, and unless every rewrite of
 the bauds-after store kept the margin given in the Kokopu-RDC Numerics: Soft
 Detector, section "Schedule".
 
+Slot reclaim
+============
+
+A read whose capture starts with every slot allocated takes the slot of the
+newest sector when that sector started fewer than ``T - floor(T/64)`` cycles
+earlier (Kokopu-RDC Interface Specification, section "Status order"). These
+tests decide from the ports alone which sectors must report the overrun flag.
+The testbench's slot account (``+reclaim``) holds a slot from the gate rise of a
+legal read sector's first fragment until its status word enters the two-word
+status queue, which it places at the later of the last data beat's handshake
+and the ``m_stat`` handshake that leaves room. The capture may start up to 32
+cycles after the gate rise and the entry up to 16 cycles after its handshake,
+so a sector whose outcome turns on a free inside these spans is left open, and
+a test fails when more captures are open than it allows (none by default). The
+status check then takes an overrun word where the model decodes the sector,
+with 512 zero beats and zero ``m_stat_tuser``, and the account fails every
+overrun flag that it does not give and every one that it does give but is
+missing. Where the outcome is known before the run, the case also marks the
+sector with an ``overrun`` line, so that the model's averaging store follows
+it. With ``+reclaim_hold=A/B/..`` the formatter holds ``m_rdata`` until 400
+cycles (``+reclaim_hold_after``) after the gate rise of read sector ``A - 1``,
+and again from the release of sector ``A - 1`` until after the rise of sector
+``B - 1``, so that every slot is allocated. The tests are listed in the
+following table.
+
+============================= ================================================== =====================================
+Test                          Stimulus                                           Checks beyond the model
+============================= ================================================== =====================================
+tb_reclaim_split              A split sector whose second fragment is cut, the   The cut sector overrun with zero
+                              next gate eight steps after the fall, with every   iterations and user bits, the whole
+                              other slot held                                    sectors ok, one sure reclaim
+tb_reclaim_split_first        A split sector whose first fragment is cut, with   The split sector not overrun, the
+                              its second after the wedge                         next sector overrun, no reclaim
+tb_reclaim_abort              A read aborted by firmware after a cut sector,     The cut sector displaced, the
+                              and a read taken eight cycles before its gate      aborted ones aborted, the new read
+                                                                                 ok
+tb_reclaim_keep               A cut keep read displaced by a whole read, then    The displaced read adds nothing to
+                              an avg retry of its LBA                            the store, so the retry reports one
+                                                                                 read, and AVG_STAT and AVG_LBA
+tb_reclaim_avg                A cut avg read displaced by a whole read           As tb_reclaim_split
+tb_reclaim_decode (small)     Five groups at ratio 0.5 of a sector waiting for   Whole sectors ok, five sure
+                              ``m_rdata``, one cut 4,200 bits in while it is     reclaims
+                              decoded, and a whole sector 1,000 to 4,000 cycles
+                              after the fall
+tb_reclaim_run48              One read of 48 sectors, all cut but the 25th and   Order, no hang, both whole sectors
+                              the last                                           ok, eight sure reclaims
+tb_reclaim_fast               Eight sectors 0.5% fast, the first at its full     No overrun flag, and a capture that
+                              budget, ``m_rdata`` and ``m_stat`` always ready    finds a slot freed after the one
+                                                                                 before took the last
+tb_reclaim_formatter          Sixteen sectors, seven of them cut, with           Every overrun flag as the account
+                              ``m_rdata`` ready in one cycle of ten              gives it, at least one reclaim and
+                                                                                 one overrun with none
+tb_reclaim_rst1, _rst6,       A clk reset 1, 6 or 16 cycles after the gate rise  The reset reached, then an illegal
+_rst16                        of a sure reclaim in tb_reclaim_split              read and a cut read checked by the
+                                                                                 account
+============================= ================================================== =====================================
+
 Zone-table writes at the control unit
 =====================================
 

@@ -30,12 +30,16 @@
   bit     reclaim_on;
   bit     reclaim_trace;
   int     reclaim_open_max;
-  int     reclaim_hold;          // m_rdata held until after this capture rise
+  string  reclaim_hold_text;
+  int     reclaim_holds [$];     // m_rdata held until after these capture rises
+  int     rc_hold_index;
   int     reclaim_hold_after;
   int     reclaim_reset_after;   // clk reset this many cycles after a sure reclaim
   int     need_displace;
   int     need_full_over;
   int     need_reset_reclaim;
+  int     need_late_free;
+  bit     reclaim_no_overrun;
   bit     reclaim_hold_on;
   bit     reclaim_reset_request;
 
@@ -43,15 +47,33 @@
     reclaim_on    = $test$plusargs("reclaim");
     reclaim_trace = $test$plusargs("reclaim_trace");
     if (!$value$plusargs("reclaim_open_max=%d", reclaim_open_max)) reclaim_open_max = 0;
-    if (!$value$plusargs("reclaim_hold=%d", reclaim_hold)) reclaim_hold = 0;
+    if (!$value$plusargs("reclaim_hold=%s", reclaim_hold_text)) reclaim_hold_text = "";
+    rc_hold_parse();
     if (!$value$plusargs("reclaim_hold_after=%d", reclaim_hold_after)) reclaim_hold_after = 400;
     if (!$value$plusargs("reclaim_reset_after=%d", reclaim_reset_after)) reclaim_reset_after = -1;
     if (!$value$plusargs("need_displace=%d", need_displace)) need_displace = 0;
     if (!$value$plusargs("need_full_over=%d", need_full_over)) need_full_over = 0;
     if (!$value$plusargs("need_reset_reclaim=%d", need_reset_reclaim)) need_reset_reclaim = 0;
-    reclaim_hold_on       = reclaim_hold > 0;
+    if (!$value$plusargs("need_late_free=%d", need_late_free)) need_late_free = 0;
+    reclaim_no_overrun = $test$plusargs("reclaim_no_overrun");
     reclaim_reset_request = 1'b0;
   end
+
+  // A list such as "3/6/9": m_rdata is held from the start of the episode
+  // until reclaim_hold_after cycles after the gate rise of read sector 3 - 1,
+  // and held again once every sector before it has left, and so on
+  function automatic void rc_hold_parse();
+    int value;
+    int from;
+    from = 0;
+    for (int i = 0; i <= reclaim_hold_text.len(); i++) begin
+      if (i == reclaim_hold_text.len() || reclaim_hold_text[i] == "/") begin
+        if (i > from && $sscanf(reclaim_hold_text.substr(from, i - 1), "%d", value) == 1)
+          reclaim_holds.push_back(value);
+        from = i + 1;
+      end
+    end
+  endfunction
 
   // ==========================================================================
   // Account state
@@ -81,6 +103,8 @@
   bit     rc_frag_first  [$];
   int     rc_pending     [$];
   int     rc_held        [$];  // slotted sectors in allocation order
+  bit [63:0] rc_words    [$];  // read status words waiting for the verdicts
+  longint rc_word_at     [$];
   int     rc_writes_seen;
   int     rc_episode;
   bit     rc_second;
@@ -96,6 +120,7 @@
   int     rc_open;
   int     rc_checked;
   int     rc_reset_reclaim;
+  int     rc_late_free;
 
   function automatic void rc_clear();
     rc_frags.delete();
@@ -113,6 +138,8 @@
     rc_frag_first.delete();
     rc_pending.delete();
     rc_held.delete();
+    rc_words.delete();
+    rc_word_at.delete();
     rc_entered     = 0;
     rc_taken       = 0;
     rc_read_taken  = 0;
@@ -220,8 +247,13 @@
       endcase
     end
 
-    // A slot is free
+    // A slot is free. When the last capture took the last slot, it was freed
+    // since then.
     if (held + either < SLOTS) begin
+      if (rc_held.size() == SLOTS) begin
+        rc_late_free++;
+        rc_note($sformatf("LBA %0d finds a slot freed since the last capture", rc_lba[n]));
+      end
       rc_held = list;
       rc_held.push_back(n);
       return;
@@ -300,6 +332,8 @@
     if (r >= rc_lba.size()) return;
     over = word[48+KKP_F_OVERRUN_BIT];
     rc_checked++;
+    if (reclaim_no_overrun && over)
+      tb_fail($sformatf("LBA %0d reports overrun where no sector may", rc_lba[r]));
     if (rc_verdict[r] == RC_SLOT && over)
       tb_fail($sformatf("LBA %0d reports overrun, the slot account gives it a slot%s", rc_lba[r],
                         rc_start[r] < 0 ? " it never needed" : ""));
@@ -317,7 +351,8 @@
     if (rc_episode != episode || rst_n !== 1'b1) begin
       rc_episode = episode;
       rc_clear();
-      reclaim_hold_on = reclaim_hold > 0 && episode <= 1;
+      rc_hold_index   = 0;
+      reclaim_hold_on = reclaim_holds.size() != 0 && episode <= 1;
     end
     if (reclaim_on && sb != null) sb.overrun_open = 1'b1;
     if (rst_n === 1'b1 && reclaim_on) begin
@@ -338,7 +373,8 @@
           if (rc_frag_first.pop_front() && rc_capture[r]) begin
             rc_start[r] = cycle;
             rc_pending.push_back(r);
-            if (reclaim_reset_after >= 0 && rc_reset_at < 0 && rc_sure_reclaim(r)) begin
+            if (reclaim_reset_after >= 0 && episode <= 1 && rc_reset_at < 0 &&
+                rc_sure_reclaim(r)) begin
               rc_reset_at = cycle + reclaim_reset_after;
               rc_note($sformatf("clk reset due %0d cycles after the capture of LBA %0d",
                                 reclaim_reset_after, rc_lba[r]));
@@ -369,15 +405,29 @@
       while (rc_pending.size() != 0 &&
              cycle > rc_start[rc_pending[0]] + RC_DELAY_MAX + RC_ENTRY_MAX)
         rc_decide(rc_pending.pop_front());
+      // A word is judged once no capture that may have displaced it waits
       if (m_stat_tvalid === 1'b1 && m_stat_tready && m_stat_tdata[63:60] == 4'h1) begin
-        if (rc_pending.size() != 0) rc_note("status word taken with a verdict pending");
-        rc_check(m_stat_tdata);
+        rc_words.push_back(m_stat_tdata);
+        rc_word_at.push_back(cycle);
+      end
+      while (rc_words.size() != 0 &&
+             (rc_pending.size() == 0 || rc_start[rc_pending[0]] > rc_word_at[0])) begin
+        rc_check(rc_words.pop_front());
+        void'(rc_word_at.pop_front());
       end
 
       // Formatter hold and the clk reset
-      if (reclaim_hold_on && reclaim_hold <= rc_start.size() && rc_start[reclaim_hold-1] >= 0 &&
-          cycle >= rc_start[reclaim_hold-1] + reclaim_hold_after)
-        reclaim_hold_on = 1'b0;
+      if (rc_hold_index < reclaim_holds.size() && episode <= 1) begin
+        r = reclaim_holds[rc_hold_index] - 1;
+        if (reclaim_hold_on && r < rc_start.size() && rc_start[r] >= 0 &&
+            cycle >= rc_start[r] + reclaim_hold_after) begin
+          reclaim_hold_on = 1'b0;
+          rc_hold_index++;
+        end
+      end
+      if (!reclaim_hold_on && rc_hold_index != 0 && rc_hold_index < reclaim_holds.size() &&
+          rc_reads_done >= reclaim_holds[rc_hold_index-1] && episode <= 1)
+        reclaim_hold_on = 1'b1;
       if (rc_reset_at >= 0 && cycle >= rc_reset_at && !reclaim_reset_request) begin
         rc_reset_reclaim++;
         reclaim_reset_request = 1'b1;
@@ -393,8 +443,8 @@
     int missed;
     missed = 0;
     if (!reclaim_on) return 0;
-    $display("[tb] slot account: %0d read statuses checked, %0d captures with every slot held, %0d displaced, %0d overrun with no reclaim, %0d open",
-             rc_checked, rc_full, rc_displaced, rc_full_over, rc_open);
+    $display("[tb] slot account: %0d read statuses checked, %0d captures with every slot held, %0d displaced, %0d overrun with no reclaim, %0d open, %0d with a slot freed since the last took the last one",
+             rc_checked, rc_full, rc_displaced, rc_full_over, rc_open, rc_late_free);
     if (rc_displaced < need_displace) begin
       tb_fail($sformatf("%0d sure reclaims reached, the test needs %0d", rc_displaced, need_displace));
       missed++;
@@ -407,6 +457,11 @@
     if (rc_open > reclaim_open_max) begin
       tb_fail($sformatf("%0d captures the slot account could not decide, at most %0d allowed", rc_open,
                         reclaim_open_max));
+      missed++;
+    end
+    if (rc_late_free < need_late_free) begin
+      tb_fail($sformatf("%0d captures found a slot freed since the last one took the last slot, the test needs %0d",
+                        rc_late_free, need_late_free));
       missed++;
     end
     if (rc_reset_reclaim < need_reset_reclaim) begin

@@ -199,6 +199,7 @@ typedef struct {
     int      iters;
     int      budget;
     int      overrun;    /* no slot at its capture start, never decoded */
+    int      displaced;  /* reported as an overrun by the testbench's slot account */
     size_t   stat_seq;
     size_t   beat_seq;
     int8_t  *llr;
@@ -2031,7 +2032,7 @@ int kkp_model_exp_read_info(void *model, long long *sector, int *budget, int *pa
                                                                    (size_t)head->sector);
     if (cs && cs->it) {
         *budget = cs->budget;
-        *passes = cs->it->passes;
+        *passes = cs->displaced ? 0 : cs->it->passes;
     }
     return 1;
 }
@@ -2051,6 +2052,8 @@ int kkp_model_exp_choose(void *model, int count, int forced)
         return 0;
     cs = head->sector < 0 ? NULL : (const cap_sector_t *)queue_at(&m->cap_sector,
                                                                    (size_t)head->sector);
+    if (cs && cs->displaced)
+        return count == 0 && !forced ? 1 : -1;
     if (cs && (cs->keep || cs->avg))
         return kkp_model_avg_final(m, head->sector, count, forced);
     if (!cs || !cs->it)
@@ -2060,6 +2063,32 @@ int kkp_model_exp_choose(void *model, int count, int forced)
     if ((cs->flags & (1 << KKP_F_SYNCFAIL) || cs->overrun) && (count != 0 || forced))
         return -1;
     expect_result(m, cs, count, forced);
+    return 1;
+}
+
+/* Status word of a sector released as an overrun sector */
+static long long overrun_word(const cap_sector_t *cs)
+{
+    return ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_OVERRUN)) | (long long)cs->lba;
+}
+
+int kkp_model_overrun(void *model, long long sector)
+{
+    model_t *m = (model_t *)model;
+    cap_sector_t *cs;
+
+    if (sector < 0 || (size_t)sector >= queue_seq(&m->cap_sector))
+        return fail(m, "capture sector %lld does not exist", sector);
+    cs = (cap_sector_t *)queue_at(&m->cap_sector, (size_t)sector);
+    if (cs->keep || cs->avg)
+        return fail(m, "capture sector %lld is a keep or avg sector", sector);
+    if (!queue_at(&m->stat, cs->stat_seq) || !queue_at(&m->rdata, cs->beat_seq))
+        return fail(m, "the status or beats of capture sector %lld were taken", sector);
+    if (cs->displaced)
+        return 1;
+    cs->displaced = 1;
+    if (((const expect_t *)queue_at(&m->stat, cs->stat_seq))->ready)
+        fill_result(m, cs, overrun_word(cs), NULL);
     return 1;
 }
 
@@ -2705,7 +2734,10 @@ static void fill_result(model_t *m, const cap_sector_t *cs, long long word,
 /* Result k of a sector goes to its status word and its 512 beats */
 static void expect_result(model_t *m, const cap_sector_t *cs, int k, int forced)
 {
-    fill_result(m, cs, it_word(cs->it, k, forced), cs->it->res[k].beat);
+    if (cs->displaced)
+        fill_result(m, cs, overrun_word(cs), NULL);
+    else
+        fill_result(m, cs, it_word(cs->it, k, forced), cs->it->res[k].beat);
 }
 
 /* The sector's global-iteration loop runs once its capture is complete, and
@@ -2750,8 +2782,7 @@ static void finalize(model_t *m, cap_sector_t *cs)
     if (cs->overrun) {
         it->res = (it_result_t *)calloc(1, sizeof *it->res);
         it->passes = 0;
-        it->res[0].word = ((long long)KKP_ST_READ << 60) | (1ll << (48 + KKP_F_OVERRUN)) |
-                          (long long)cs->lba;
+        it->res[0].word = overrun_word(cs);
     } else if (cs->flags & (1 << KKP_F_SYNCFAIL)) {
         it->res = (it_result_t *)calloc(1, sizeof *it->res);
         it->passes = 0;

@@ -147,7 +147,9 @@
  *       Sector K of the next read command finds no free slot at its capture
  *       start, because the testbench holds m_stat. It passes the read chain
  *       up to the sector buffer and is expected to report failed with the
- *       overrun flag, no iteration, unsat 0 and zero data beats.
+ *       overrun flag, no iteration, unsat 0 and zero data beats. A sector
+ *       that only the run decides to be overrun or displaced is marked with
+ *       kkp_model_overrun instead.
  *   late sector=K lead=N [fault=0|1]
  *       The first write-data beat of the next write command's sector K is
  *       held until the gate of the sector's first fragment is N steps away
@@ -281,7 +283,8 @@ double kkp_model_true_pos(void *model, int reader, int lane);
  * it depends on the samples stepped so far, on the register writes of the
  * script and on the clock alignment given under kkp_model_exp_stream. The
  * word is that of the unforced run (see kkp_model_exp_choose). Only the
- * sectors that the script marks with an overrun line are overrun. */
+ * sectors that the script marks with an overrun line, or that are given to
+ * kkp_model_overrun, are overrun. */
 int kkp_model_exp_stat(void *model, long long *word, long long *mask);
 
 /* Next expected m_rdata beat and tlast, known as the sector's status word
@@ -304,6 +307,17 @@ int kkp_model_exp_read_info(void *model, long long *sector, int *budget, int *pa
  * a sector without a decoder pass given a count or the forced flag). Call it
  * before the head's beats are taken with kkp_model_exp_rdata. */
 int kkp_model_exp_choose(void *model, int count, int forced);
+
+/* Capture sector n had no free slot at its capture start, or gave its slot to
+ * a later sector (Kokopu-RDC Interface Specification, section "Status order"),
+ * as the testbench's own slot account decides. Its status word becomes that of
+ * an overrun sector (overrun flag, no iteration, unsat 0, m_stat_tuser 0) and
+ * its 512 beats zero. The capture and detector passes stay as predicted, so an
+ * iterative pass that the block began before the reclaim still matches. Call
+ * it before the sector's status word or any of its beats is taken. Returns 1,
+ * or -1 for a sector that does not exist, a keep or avg sector, or one whose
+ * status word or beats were taken. */
+int kkp_model_overrun(void *model, long long sector);
 
 /* Iterative soft-detector passes of capture sector n (numbered from 0 over
  * the legal read sectors in command order): passes is the number of

@@ -46,6 +46,7 @@ package kkp_tb_pkg;
                                                       output int budget, output int passes);
   import "DPI-C" function int kkp_model_exp_choose(input chandle m, input int count,
                                                    input int forced);
+  import "DPI-C" function int kkp_model_overrun(input chandle m, input longint sector);
   import "DPI-C" function int kkp_model_it_info(input chandle m, input longint sector,
                                                 output int passes, output int frags);
   import "DPI-C" function int kkp_model_it_llr(input chandle m, input longint sector, input int pass,

@@ -759,19 +759,20 @@ A read whose capture starts with every slot allocated takes the slot of the
 newest sector when that sector started fewer than ``T - floor(T/64)`` cycles
 earlier (Kokopu-RDC Interface Specification, section "Status order"). These
 tests decide from the ports alone which sectors must report the overrun flag.
-The testbench's slot account (``+reclaim``) holds a slot from the gate rise of a
+The testbench's slot account (``+reclaim_account``) holds a slot from the gate rise of a
 legal read sector's first fragment until its status word enters the two-word
 status queue, which it places at the later of the last data beat's handshake
 and the ``m_stat`` handshake that leaves room. The capture may start up to 32
 cycles after the gate rise and the entry up to 16 cycles after its handshake,
 so a sector whose outcome turns on a free inside these spans is left open, and
-a test fails when more captures are open than it allows (none by default). The
-status check then takes an overrun word where the model decodes the sector,
-with 512 zero beats and zero ``m_stat_tuser``, and the account fails every
-overrun flag that it does not give and every one that it does give but is
-missing. Where the outcome is known before the run, the case also marks the
-sector with an ``overrun`` line, so that the model's averaging store follows
-it. With ``+reclaim_hold=A/B/..`` the formatter holds ``m_rdata`` until 400
+a test fails when more captures are open than it allows (none by default).
+Each sector that the account makes overrun, and each open one released with the
+overrun flag, is given to the reference model, which then expects the overrun
+status word, 512 zero beats and zero ``m_stat_tuser``. The account also fails
+every overrun flag that it does not give and every one that it gives but is
+missing. A keep or avg sector whose outcome is known before the run is marked
+with an ``overrun`` line of the case instead, so that the model's averaging
+store follows it. With ``+reclaim_hold=A/B/..`` the formatter holds ``m_rdata`` until 400
 cycles (``+reclaim_hold_after``) after the gate rise of read sector ``A - 1``,
 and again from the release of sector ``A - 1`` until after the rise of sector
 ``B - 1``, so that every slot is allocated. The tests are listed in the

@@ -526,14 +526,6 @@ package kkp_tb_pkg;
     // ------------------------------------------------------------------------
     int read_stat_index;
 
-    // With overrun_open set, a read sector may report the overrun flag where
-    // the model decodes it, because the testbench's slot account and not the
-    // model decides which sectors lose their slot. Such a sector is held to
-    // zero beats and the overrun status of the status order. An illegal or
-    // aborted sector never holds a slot, so it keeps the model's word.
-    bit     overrun_open;
-    longint overrun_taken;
-
     function void got_stat(input bit [63:0] word, input bit [7:0] tuser);
       pend_stat.push_back({tuser, word});
       stat_seen++;
@@ -550,34 +542,21 @@ package kkp_tb_pkg;
       int        budget;
       int        passes;
       int        rc;
-      bit        slotless;
       while (pend_stat.size() != 0) begin
         got = pend_stat[0][63:0];
-        slotless = overrun_open && got[63:60] == 4'h1 && got[48+KKP_F_OVERRUN_BIT];
         if (got[63:60] == 4'h1) begin
           if (kkp_model_exp_read_info(model, sector, budget, passes) == 0) return;
-          if (slotless) begin
-            void'(kkp_model_exp_choose(model, 0, 0));
-          end else begin
-            rc = kkp_model_exp_choose(model, int'(got[47:44]), int'(got[48+KKP_F_FORCED_BIT]));
-            if (rc < 0)
-              fail($sformatf("LBA %0d reports %0d global iterations%s, the model's unforced run ends after %0d (budget %0d)",
-                             got[31:0], got[47:44], got[48+KKP_F_FORCED_BIT] ? " with the forced flag" : "",
-                             passes, budget));
-            check_iter_rules(got, sector, budget, passes);
-          end
+          rc = kkp_model_exp_choose(model, int'(got[47:44]), int'(got[48+KKP_F_FORCED_BIT]));
+          if (rc < 0)
+            fail($sformatf("LBA %0d reports %0d global iterations%s, the model's unforced run ends after %0d (budget %0d)",
+                           got[31:0], got[47:44], got[48+KKP_F_FORCED_BIT] ? " with the forced flag" : "",
+                           passes, budget));
+          check_iter_rules(got, sector, budget, passes);
           match_rdata();
         end
         if (kkp_model_exp_tuser(model, exp_user) == 0) return;
         if (kkp_model_exp_stat(model, exp_word, exp_mask) == 0) return;
         {got_user, got} = pend_stat.pop_front();
-        if (slotless && !exp_word[48+KKP_F_OVERRUN_BIT] && !exp_word[48+KKP_F_ILLEGAL_BIT] &&
-            !exp_word[48+KKP_F_ABORTED_BIT]) begin
-          overrun_taken++;
-          exp_word = {4'h1, 2'b00, 10'h1 << KKP_F_OVERRUN_BIT, 16'h0, exp_word[31:0]};
-          exp_mask = -1;
-          exp_user = 0;
-        end
         tuser_seen++;
         if (got_user !== exp_user[7:0]) begin
           tuser_errors++;
@@ -653,10 +632,8 @@ package kkp_tb_pkg;
               fail($sformatf("LBA %0d reported ok, CRC of its data %h, of the written data %h",
                              lba, done_crc[read_stat_index], written_crc[lba]));
           end
-          // High SNR: every legal sector comes back good with every bit, but
-          // for an overrun that the slot account judges
-          if (writeback && !word[48+KKP_F_ILLEGAL_BIT] && !word[48+KKP_F_ABORTED_BIT] &&
-              !(overrun_open && word[48+KKP_F_OVERRUN_BIT])) begin
+          // High SNR: every legal sector comes back good with every bit
+          if (writeback && !word[48+KKP_F_ILLEGAL_BIT] && !word[48+KKP_F_ABORTED_BIT]) begin
             wb_sectors++;
             wb_bits += done_wbits[read_stat_index];
             if (!word[59] || !done_wknown[read_stat_index] || done_wbits[read_stat_index] != 0)

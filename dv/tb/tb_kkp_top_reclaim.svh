@@ -14,10 +14,10 @@
   localparam int RC_ENTRY_MAX = 16;
   localparam int RC_AGE_SLACK = 2;
 
-  // A keep sector is swept only once it is final, which takes its capture's
-  // end and a decoder pass, so no sweep can run within this many cycles of
-  // its last gate fall
-  localparam int RC_SWEEP_MIN = 150;
+  // A final keep sector keeps its slot. No sector is final within this many
+  // cycles of its last gate fall, because its last samples are still in the
+  // read path then.
+  localparam int RC_FINAL_MIN = 48;
 
   // Verdicts
   localparam int RC_SLOT = 0;  // no overrun flag
@@ -44,7 +44,7 @@
   bit     reclaim_reset_request;
 
   initial begin
-    reclaim_on    = $test$plusargs("reclaim");
+    reclaim_on    = $test$plusargs("reclaim_account");
     reclaim_trace = $test$plusargs("reclaim_trace");
     if (!$value$plusargs("reclaim_open_max=%d", reclaim_open_max)) reclaim_open_max = 0;
     if (!$value$plusargs("reclaim_hold=%s", reclaim_hold_text)) reclaim_hold_text = "";
@@ -82,6 +82,9 @@
   int     rc_frags    [$];
   bit     rc_capture  [$];  // legal, so its first fragment takes a slot
   bit     rc_store    [$];  // keep or avg
+  bit     rc_keep     [$];
+  int     rc_capture_n [$]; // capture sector number of the model
+  bit     rc_marked   [$];  // given to the model as overrun
   int     rc_writes   [$];  // writes accepted before it
   longint rc_sectime  [$];
   bit [31:0] rc_lba   [$];
@@ -95,6 +98,8 @@
   int     rc_entered;
   int     rc_taken;
   int     rc_read_taken;
+  int     rc_read_seen;
+  int     rc_captures;
   int     rc_reads_done;    // read sectors whose last beat was taken
   int     rc_head_beats;
 
@@ -126,6 +131,9 @@
     rc_frags.delete();
     rc_capture.delete();
     rc_store.delete();
+    rc_keep.delete();
+    rc_capture_n.delete();
+    rc_marked.delete();
     rc_writes.delete();
     rc_sectime.delete();
     rc_lba.delete();
@@ -143,6 +151,8 @@
     rc_entered     = 0;
     rc_taken       = 0;
     rc_read_taken  = 0;
+    rc_read_seen   = 0;
+    rc_captures    = 0;
     rc_reads_done  = 0;
     rc_head_beats  = 0;
     rc_writes_seen = 0;
@@ -179,6 +189,9 @@
       rc_frags.push_back(rc_first_word[44] && k == int'(rc_first_word[43:36]) ? 2 : 1);
       rc_capture.push_back(read_legal(rc_first_word));
       rc_store.push_back(rc_first_word[22] || rc_first_word[21]);
+      rc_keep.push_back(rc_first_word[22]);
+      rc_capture_n.push_back(rc_capture[r] ? rc_captures++ : -1);
+      rc_marked.push_back(1'b0);
       rc_writes.push_back(rc_writes_seen);
       rc_sectime.push_back(sector_cycles_floor(zone_table[rc_first_word[59:54]][23:0]));
       rc_lba.push_back(word[31:0] + k);
@@ -217,6 +230,17 @@
     if (s < rc_reads_done) return KKP_BEATS_N;
     if (s == rc_reads_done) return rc_head_beats;
     return 0;
+  endfunction
+
+  // The model is told of every sector that the account makes overrun. A keep
+  // or avg sector can only be marked by an overrun line of the case, which
+  // the model then already follows.
+  function automatic void rc_mark(input int r);
+    if (rc_marked[r] || rc_capture_n[r] < 0 || rc_store[r] || model == null) return;
+    rc_marked[r] = 1'b1;
+    if (kkp_model_overrun(model, rc_capture_n[r]) < 0)
+      tb_fail($sformatf("LBA %0d cannot be marked overrun in the model: %s", rc_lba[r],
+                        kkp_model_error(model)));
   endfunction
 
   function automatic void rc_decide(input int n);
@@ -265,12 +289,13 @@
     limit  = rc_sectime[newest] - rc_sectime[newest] / 64;
     young  = age < limit - RC_AGE_SLACK;
     old    = age >= limit + RC_AGE_SLACK;
-    guarded = rc_store[newest] && (at - rc_fall[newest] >= RC_SWEEP_MIN ||
-                                   rc_writes[newest] != rc_writes_seen);
+    guarded = (rc_keep[newest] && at - rc_fall[newest] >= RC_FINAL_MIN) ||
+              (rc_store[newest] && rc_writes[newest] != rc_writes_seen);
     if (held == SLOTS && young && !guarded) begin
       rc_full++;
       rc_displaced++;
       rc_verdict[newest] = RC_OVER;
+      rc_mark(newest);
       void'(list.pop_back());
       rc_held = list;
       rc_held.push_back(n);
@@ -282,6 +307,7 @@
       rc_full++;
       rc_full_over++;
       rc_verdict[n] = RC_OVER;
+      rc_mark(n);
       rc_held = list;
       rc_note($sformatf("LBA %0d finds every slot held, the newest LBA %0d %0d cycles old (limit %0d)",
                         rc_lba[n], rc_lba[newest], age, limit));
@@ -354,7 +380,6 @@
       rc_hold_index   = 0;
       reclaim_hold_on = reclaim_holds.size() != 0 && episode <= 1;
     end
-    if (reclaim_on && sb != null) sb.overrun_open = 1'b1;
     if (rst_n === 1'b1 && reclaim_on) begin
       if (s_cmd_tvalid && s_cmd_tready === 1'b1) rc_command(s_cmd_tdata);
       if (psel && penable && pwrite && pready === 1'b1 && paddr == KKP_R_CTRL &&
@@ -407,6 +432,7 @@
         rc_decide(rc_pending.pop_front());
       // A word is judged once no capture that may have displaced it waits
       if (m_stat_tvalid === 1'b1 && m_stat_tready && m_stat_tdata[63:60] == 4'h1) begin
+        rc_read_seen++;
         rc_words.push_back(m_stat_tdata);
         rc_word_at.push_back(cycle);
       end
@@ -434,6 +460,15 @@
       end
     end
     if (rst_n !== 1'b1) reclaim_reset_request = 1'b0;
+  end
+
+  // An open sector released as overrun is marked in the model before the
+  // edge that takes its status word, and before the scoreboard matches it
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && reclaim_on && m_stat_tvalid === 1'b1 && m_stat_tready &&
+        m_stat_tdata[63:60] == 4'h1 && m_stat_tdata[48+KKP_F_OVERRUN_BIT] &&
+        rc_read_seen < rc_verdict.size() && rc_verdict[rc_read_seen] == RC_OPEN)
+      rc_mark(rc_read_seen);
   end
 
   // ==========================================================================

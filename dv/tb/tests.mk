@@ -599,39 +599,39 @@ $(eval $(call tb_test,tb_reg_reset_small,small,tb_reg_reset,158,+reset_regs +rst
 # -----------------------------------------------------------------------------
 # The testbench's slot account judges every overrun flag from the ports.
 # m_rdata is held until 400 cycles after the capture named by reclaim_hold.
-RC_ARGS := +reclaim +reclaim_hold_after=400
-$(eval $(call tb_test,tb_reclaim_split_large,large,tb_reclaim_split_large,461,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
-$(eval $(call tb_test,tb_reclaim_split_small,small,tb_reclaim_split_small,462,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
-$(eval $(call tb_test,tb_reclaim_split_first_large,large,tb_reclaim_split_first_large,463,$(RC_ARGS) +reclaim_hold=5 +need_full_over=1))
-$(eval $(call tb_test,tb_reclaim_split_first_small,small,tb_reclaim_split_first_small,464,$(RC_ARGS) +reclaim_hold=3 +need_full_over=1))
+RC_ARGS := +reclaim_account +reclaim_hold_after=400
+$(eval $(call tb_test,tb_reclaim_split_large,large,tb_reclaim_split_large,901,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_split_small,small,tb_reclaim_split_small,902,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_split_first_large,large,tb_reclaim_split_first_large,903,$(RC_ARGS) +reclaim_hold=5 +need_full_over=1))
+$(eval $(call tb_test,tb_reclaim_split_first_small,small,tb_reclaim_split_first_small,904,$(RC_ARGS) +reclaim_hold=3 +need_full_over=1))
 # A firmware abort in a cut sector, and a read at once after it
-$(eval $(call tb_test,tb_reclaim_abort_large,large,tb_reclaim_abort_large,465,$(RC_ARGS) +reclaim_hold=7 +need_displace=1))
-$(eval $(call tb_test,tb_reclaim_abort_small,small,tb_reclaim_abort_small,466,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_abort_large,large,tb_reclaim_abort_large,905,$(RC_ARGS) +reclaim_hold=7 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_abort_small,small,tb_reclaim_abort_small,906,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
 # A cut keep read and a cut avg read, each followed at once by a whole read,
 # and an avg retry of the displaced keep read's LBA
-$(eval $(call tb_test,tb_reclaim_keep_large,large,tb_reclaim_keep_large,467,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
-$(eval $(call tb_test,tb_reclaim_keep_small,small,tb_reclaim_keep_small,468,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
-$(eval $(call tb_test,tb_reclaim_avg_large,large,tb_reclaim_avg_large,469,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
-$(eval $(call tb_test,tb_reclaim_avg_small,small,tb_reclaim_avg_small,470,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_keep_large,large,tb_reclaim_keep_large,907,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_keep_small,small,tb_reclaim_keep_small,908,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_avg_large,large,tb_reclaim_avg_large,909,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_avg_small,small,tb_reclaim_avg_small,910,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 # A data-cut sector in its decoder or iterative pass when the next whole
 # sector's capture starts, at gaps of 1,000 to 4,000 cycles
-$(eval $(call tb_test,tb_reclaim_decode_small,small,tb_reclaim_decode_small,471,$(RC_ARGS) +reclaim_hold=3/6/9/12/15 +reclaim_hold_after=100 +need_displace=5 +sched_trace +reclaim_trace))
+$(eval $(call tb_test,tb_reclaim_decode_small,small,tb_reclaim_decode_small,911,$(RC_ARGS) +reclaim_hold=3/6/9/12/15 +reclaim_hold_after=100 +need_displace=5 +sched_trace +reclaim_trace))
 # A read of 48 sectors, all but two cut short
-$(eval $(call tb_test,tb_reclaim_run48_large,large,tb_reclaim_run48,472,$(RC_ARGS) +need_displace=8 +reclaim_trace))
-$(eval $(call tb_test,tb_reclaim_run48_small,small,tb_reclaim_run48,473,$(RC_ARGS) +need_displace=8 +reclaim_trace))
+$(eval $(call tb_test,tb_reclaim_run48_large,large,tb_reclaim_run48,912,$(RC_ARGS) +need_displace=8 +reclaim_trace))
+$(eval $(call tb_test,tb_reclaim_run48_small,small,tb_reclaim_run48,913,$(RC_ARGS) +need_displace=8 +reclaim_trace))
 # A whole sector on a disk 0.5% fast after the one that took the last free
 # slot, with the oldest sector at its full budget and the formatter ready
-$(eval $(call tb_test,tb_reclaim_fast_large,large,tb_reclaim_fast,474,$(RC_ARGS) +bp_rdata=100 +bp_stat=100 +reclaim_no_overrun +need_late_free=1))
-$(eval $(call tb_test,tb_reclaim_fast_small,small,tb_reclaim_fast,475,$(RC_ARGS) +bp_rdata=100 +bp_stat=100 +reclaim_no_overrun +need_late_free=1))
+$(eval $(call tb_test,tb_reclaim_fast_large,large,tb_reclaim_fast,914,$(RC_ARGS) +bp_rdata=100 +bp_stat=100 +reclaim_no_overrun +need_late_free=1))
+$(eval $(call tb_test,tb_reclaim_fast_small,small,tb_reclaim_fast,915,$(RC_ARGS) +bp_rdata=100 +bp_stat=100 +reclaim_no_overrun +need_late_free=1))
 # Cut and whole sectors while the formatter holds m_rdata
-$(eval $(call tb_test,tb_reclaim_formatter_large,large,tb_reclaim_formatter,476,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1))
-$(eval $(call tb_test,tb_reclaim_formatter_small,small,tb_reclaim_formatter,477,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1))
+$(eval $(call tb_test,tb_reclaim_formatter_large,large,tb_reclaim_formatter,916,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1))
+$(eval $(call tb_test,tb_reclaim_formatter_small,small,tb_reclaim_formatter,917,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1))
 # A clk reset 1, 6 and 16 cycles after the gate rise of a sure reclaim, then
 # reads after the reset
 RC_RST := +rst_clk_at=1000000000 +case2=$(TB_CASES)/tb_reclaim_rst_after.cmd +need_reset_reclaim=1
-$(eval $(call tb_test,tb_reclaim_rst1_large,large,tb_reclaim_split_large,478,$(RC_ARGS) $(RC_RST) +reclaim_hold=5 +reclaim_reset_after=1))
-$(eval $(call tb_test,tb_reclaim_rst1_small,small,tb_reclaim_split_small,479,$(RC_ARGS) $(RC_RST) +reclaim_hold=3 +reclaim_reset_after=1))
-$(eval $(call tb_test,tb_reclaim_rst6_large,large,tb_reclaim_split_large,480,$(RC_ARGS) $(RC_RST) +reclaim_hold=5 +reclaim_reset_after=6))
-$(eval $(call tb_test,tb_reclaim_rst6_small,small,tb_reclaim_split_small,481,$(RC_ARGS) $(RC_RST) +reclaim_hold=3 +reclaim_reset_after=6))
-$(eval $(call tb_test,tb_reclaim_rst16_large,large,tb_reclaim_split_large,482,$(RC_ARGS) $(RC_RST) +reclaim_hold=5 +reclaim_reset_after=16))
-$(eval $(call tb_test,tb_reclaim_rst16_small,small,tb_reclaim_split_small,483,$(RC_ARGS) $(RC_RST) +reclaim_hold=3 +reclaim_reset_after=16))
+$(eval $(call tb_test,tb_reclaim_rst1_large,large,tb_reclaim_split_large,918,$(RC_ARGS) $(RC_RST) +reclaim_hold=5 +reclaim_reset_after=1))
+$(eval $(call tb_test,tb_reclaim_rst1_small,small,tb_reclaim_split_small,919,$(RC_ARGS) $(RC_RST) +reclaim_hold=3 +reclaim_reset_after=1))
+$(eval $(call tb_test,tb_reclaim_rst6_large,large,tb_reclaim_split_large,920,$(RC_ARGS) $(RC_RST) +reclaim_hold=5 +reclaim_reset_after=6))
+$(eval $(call tb_test,tb_reclaim_rst6_small,small,tb_reclaim_split_small,921,$(RC_ARGS) $(RC_RST) +reclaim_hold=3 +reclaim_reset_after=6))
+$(eval $(call tb_test,tb_reclaim_rst16_large,large,tb_reclaim_split_large,922,$(RC_ARGS) $(RC_RST) +reclaim_hold=5 +reclaim_reset_after=16))
+$(eval $(call tb_test,tb_reclaim_rst16_small,small,tb_reclaim_split_small,923,$(RC_ARGS) $(RC_RST) +reclaim_hold=3 +reclaim_reset_after=16))

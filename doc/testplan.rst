@@ -793,6 +793,8 @@ tb_reclaim_keep               A cut keep read displaced by a whole read, then   
                               an avg retry of its LBA                            the store, so the retry reports one
                                                                                  read, and AVG_STAT and AVG_LBA
 tb_reclaim_avg                A cut avg read displaced by a whole read           As tb_reclaim_split
+tb_reclaim_keep_final         A keep read cut in its preamble, so final once     The keep sector not overrun, the
+                              captured, and a read 2,000 cycles after the fall   new one overrun
 tb_reclaim_decode (small)     Five groups at ratio 0.5 of a sector waiting for   Whole sectors ok, five sure
                               ``m_rdata``, one cut 4,200 bits in while it is     reclaims
                               decoded, and a whole sector 1,000 to 4,000 cycles

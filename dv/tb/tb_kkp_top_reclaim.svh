@@ -19,6 +19,12 @@
   // read path then.
   localparam int RC_FINAL_MIN = 48;
 
+  // A sector whose only gate was high for fewer bauds than the preamble has
+  // no sync mark, so it is final once its capture has ended, which is within
+  // the read path's allowance of the fall
+  localparam int RC_NOMARK_BAUDS = 100;
+  localparam int RC_FINAL_MAX    = T_PATH + 64;
+
   // Verdicts
   localparam int RC_SLOT = 0;  // no overrun flag
   localparam int RC_OVER = 1;  // overrun flag
@@ -39,6 +45,7 @@
   int     need_full_over;
   int     need_reset_reclaim;
   int     need_late_free;
+  int     need_pinned;
   bit     reclaim_no_overrun;
   bit     reclaim_hold_on;
   bit     reclaim_reset_request;
@@ -55,6 +62,7 @@
     if (!$value$plusargs("need_full_over=%d", need_full_over)) need_full_over = 0;
     if (!$value$plusargs("need_reset_reclaim=%d", need_reset_reclaim)) need_reset_reclaim = 0;
     if (!$value$plusargs("need_late_free=%d", need_late_free)) need_late_free = 0;
+    if (!$value$plusargs("need_pinned=%d", need_pinned)) need_pinned = 0;
     reclaim_no_overrun = $test$plusargs("reclaim_no_overrun");
     reclaim_reset_request = 1'b0;
   end
@@ -126,6 +134,7 @@
   int     rc_checked;
   int     rc_reset_reclaim;
   int     rc_late_free;
+  int     rc_pinned;
 
   function automatic void rc_clear();
     rc_frags.delete();
@@ -254,6 +263,7 @@
     bit     young;
     bit     old;
     bit     guarded;
+    bit     pinned;
     at     = rc_start[n];
     held   = 0;
     either = 0;
@@ -291,6 +301,9 @@
     old    = age >= limit + RC_AGE_SLACK;
     guarded = (rc_keep[newest] && at - rc_fall[newest] >= RC_FINAL_MIN) ||
               (rc_store[newest] && rc_writes[newest] != rc_writes_seen);
+    pinned  = rc_keep[newest] && rc_frags[newest] == 1 && rc_fall[newest] >= 0 &&
+              at - rc_fall[newest] > RC_FINAL_MAX && rc_writes[newest] == rc_writes_seen &&
+              (rc_fall[newest] - rc_start[newest]) * 37072 < RC_NOMARK_BAUDS * rc_sectime[newest];
     if (held == SLOTS && young && !guarded) begin
       rc_full++;
       rc_displaced++;
@@ -303,14 +316,15 @@
                         rc_lba[n], rc_lba[newest], age, limit));
       return;
     end
-    if (held == SLOTS && old) begin
+    if (held == SLOTS && (old || pinned)) begin
       rc_full++;
       rc_full_over++;
       rc_verdict[n] = RC_OVER;
       rc_mark(n);
       rc_held = list;
-      rc_note($sformatf("LBA %0d finds every slot held, the newest LBA %0d %0d cycles old (limit %0d)",
-                        rc_lba[n], rc_lba[newest], age, limit));
+      if (pinned) rc_pinned++;
+      rc_note($sformatf("LBA %0d finds every slot held, the newest LBA %0d %0d cycles old (limit %0d)%s",
+                        rc_lba[n], rc_lba[newest], age, limit, pinned ? ", a final keep sector" : ""));
       return;
     end
 
@@ -492,6 +506,11 @@
     if (rc_open > reclaim_open_max) begin
       tb_fail($sformatf("%0d captures the slot account could not decide, at most %0d allowed", rc_open,
                         reclaim_open_max));
+      missed++;
+    end
+    if (rc_pinned < need_pinned) begin
+      tb_fail($sformatf("%0d captures found a final keep sector newest, the test needs %0d", rc_pinned,
+                        need_pinned));
       missed++;
     end
     if (rc_late_free < need_late_free) begin

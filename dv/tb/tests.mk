@@ -613,19 +613,23 @@ $(eval $(call tb_test,tb_reclaim_keep_large,large,tb_reclaim_keep_large,907,$(RC
 $(eval $(call tb_test,tb_reclaim_keep_small,small,tb_reclaim_keep_small,908,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_avg_large,large,tb_reclaim_avg_large,909,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_avg_small,small,tb_reclaim_avg_small,910,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+# A keep read that finds no sync mark is final and keeps its slot
+$(eval $(call tb_test,tb_reclaim_keep_final_large,large,tb_reclaim_keep_final_large,924,$(RC_ARGS) +reclaim_hold=5 +need_pinned=1))
+$(eval $(call tb_test,tb_reclaim_keep_final_small,small,tb_reclaim_keep_final_small,925,$(RC_ARGS) +reclaim_hold=3 +need_pinned=1))
 # A data-cut sector in its decoder or iterative pass when the next whole
 # sector's capture starts, at gaps of 1,000 to 4,000 cycles
 $(eval $(call tb_test,tb_reclaim_decode_small,small,tb_reclaim_decode_small,911,$(RC_ARGS) +reclaim_hold=3/6/9/12/15 +reclaim_hold_after=100 +need_displace=5 +sched_trace +reclaim_trace))
-# A read of 48 sectors, all but two cut short
-$(eval $(call tb_test,tb_reclaim_run48_large,large,tb_reclaim_run48,912,$(RC_ARGS) +need_displace=8 +reclaim_trace))
-$(eval $(call tb_test,tb_reclaim_run48_small,small,tb_reclaim_run48,913,$(RC_ARGS) +need_displace=8 +reclaim_trace))
+# A read of 48 sectors, all but two cut short. Here and under the held
+# formatter, frees fall at random and up to four captures may be left open.
+$(eval $(call tb_test,tb_reclaim_run48_large,large,tb_reclaim_run48,912,$(RC_ARGS) +need_displace=8 +reclaim_open_max=4 +reclaim_trace))
+$(eval $(call tb_test,tb_reclaim_run48_small,small,tb_reclaim_run48,913,$(RC_ARGS) +need_displace=8 +reclaim_open_max=4 +reclaim_trace))
 # A whole sector on a disk 0.5% fast after the one that took the last free
 # slot, with the oldest sector at its full budget and the formatter ready
 $(eval $(call tb_test,tb_reclaim_fast_large,large,tb_reclaim_fast,914,$(RC_ARGS) +bp_rdata=100 +bp_stat=100 +reclaim_no_overrun +need_late_free=1))
 $(eval $(call tb_test,tb_reclaim_fast_small,small,tb_reclaim_fast,915,$(RC_ARGS) +bp_rdata=100 +bp_stat=100 +reclaim_no_overrun +need_late_free=1))
 # Cut and whole sectors while the formatter holds m_rdata
-$(eval $(call tb_test,tb_reclaim_formatter_large,large,tb_reclaim_formatter,916,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1))
-$(eval $(call tb_test,tb_reclaim_formatter_small,small,tb_reclaim_formatter,917,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1))
+$(eval $(call tb_test,tb_reclaim_formatter_large,large,tb_reclaim_formatter,916,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1 +reclaim_open_max=4))
+$(eval $(call tb_test,tb_reclaim_formatter_small,small,tb_reclaim_formatter,917,$(RC_ARGS) +bp_rdata=10 +need_displace=1 +need_full_over=1 +reclaim_open_max=4))
 # A clk reset 1, 6 and 16 cycles after the gate rise of a sure reclaim, then
 # reads after the reset
 RC_RST := +rst_clk_at=1000000000 +case2=$(TB_CASES)/tb_reclaim_rst_after.cmd +need_reset_reclaim=1

@@ -592,12 +592,18 @@ module tb_kkp_top #(
 
   // Slot occupancy from the descriptors, by LBA. A slot is taken when the
   // descriptor of a sector's first fragment is accepted and freed when its
-  // status word is taken. A sector that was in the buffer while every slot
-  // was busy may be forced by the pulled-in deadline.
-  int     occupied;
-  bit     fd_slotted  [bit [31:0]];
-  bit     fd_saw_full [bit [31:0]];
-  longint fd_sectime  [bit [31:0]];
+  // status word is taken. With every slot taken, the new sector takes the
+  // slot of the newest one when that one's descriptor came fewer than
+  // T - floor(T/64) cycles before, which leaves every slot busy again. A
+  // sector that was in the buffer while every slot was busy may be forced by
+  // the pulled-in deadline. The pins of keep and avg sectors are left out, so
+  // a pinned sector counts as reclaimed and its successor as slotted.
+  int        occupied;
+  bit        fd_slotted  [bit [31:0]];
+  bit        fd_saw_full [bit [31:0]];
+  longint    fd_sectime  [bit [31:0]];
+  longint    fd_alloc_at [bit [31:0]];
+  bit [31:0] fd_newest;
   int     rel_forced;
   int     rel_full_budget;
   int     rel_overrun;
@@ -638,6 +644,7 @@ module tb_kkp_top #(
     fd_slotted.delete();
     fd_saw_full.delete();
     fd_sectime.delete();
+    fd_alloc_at.delete();
   endfunction
 
   always @(posedge clk) begin
@@ -651,10 +658,20 @@ module tb_kkp_top #(
       fd_sectime[lba] = sector_cycles_floor(u_dut.ctl_zone[23:0]);
       fd_slotted[lba] = !u_dut.ctl_fd_data[47] && !u_dut.ctl_fd_data[48] && occupied < SLOTS;
       fd_saw_full[lba] = 1'b0;
-      if (fd_slotted[lba]) begin
+      if (!u_dut.ctl_fd_data[47] && !u_dut.ctl_fd_data[48] && occupied == SLOTS &&
+          fd_slotted.exists(fd_newest) && fd_slotted[fd_newest] &&
+          cycle - fd_alloc_at[fd_newest] < fd_sectime[fd_newest] - fd_sectime[fd_newest] / 64) begin
+        fd_slotted[fd_newest] = 1'b0;
+        fd_slotted[lba]       = 1'b1;
+        foreach (fd_slotted[other]) if (fd_slotted[other]) fd_saw_full[other] = 1'b1;
+      end else if (fd_slotted[lba]) begin
         occupied++;
         if (occupied == SLOTS)
           foreach (fd_slotted[other]) if (fd_slotted[other]) fd_saw_full[other] = 1'b1;
+      end
+      if (fd_slotted[lba]) begin
+        fd_newest        = lba;
+        fd_alloc_at[lba] = cycle;
       end
 `endif
     end

@@ -535,6 +535,12 @@
     check_state_due = 0;
   endfunction
 
+  function automatic bit avg_overrun_refusal(input string text);
+    for (int i = 0; i + 13 <= text.len(); i++)
+      if (text.substr(i, i + 12) == "is an overrun") return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Count and LBA of the store against the model, outside sweeps
   function automatic void store_state_check(input string when);
     int     reads;
@@ -563,8 +569,14 @@
         rc = kkp_model_avg_kept(model, kept_sector, kept);
         $display("[tb] %0d: keep sector %0d %s", cycle, kept_sector,
                  kept ? "owns the staging region" : "finds the staging region busy");
-        if (rc < 0) avg_fail($sformatf("kept report of sector %0d: %s", kept_sector,
-                                       kkp_model_error(model)));
+
+        // A keep sector that the case marks overrun under the slot account is
+        // allocated and then displaced, and the model keeps no staging
+        // decision for it
+        if (rc < 0 && reclaim_on && avg_overrun_refusal(kkp_model_error(model)))
+          $display("[tb] %0d: keep sector %0d is displaced later", cycle, kept_sector);
+        else if (rc < 0)
+          avg_fail($sformatf("kept report of sector %0d: %s", kept_sector, kkp_model_error(model)));
         kept_due = 1'b0;
       end
 

@@ -14,10 +14,13 @@
   localparam int RC_ENTRY_MAX = 16;
   localparam int RC_AGE_SLACK = 2;
 
-  // A final keep sector keeps its slot. No sector is final within this many
-  // cycles of its last gate fall, because its last samples are still in the
-  // read path then.
-  localparam int RC_FINAL_MIN = 48;
+  // A final keep sector keeps its slot. A sector that found its sync mark
+  // is final only after a decoder pass, which takes more than one local
+  // iteration (279 cycles) after its capture has ended, so it cannot be final
+  // within RC_FINAL_MIN cycles of its last gate fall. A gate high for at
+  // least RC_MARK_BAUDS bauds at the high SNR of these cases finds its mark.
+  localparam int RC_FINAL_MIN  = 256;
+  localparam int RC_MARK_BAUDS = 1000;
 
   // A sector whose only gate was high for fewer bauds than the preamble has
   // no sync mark, so it is final once its capture has ended, which is within
@@ -299,7 +302,9 @@
     limit  = rc_sectime[newest] - rc_sectime[newest] / 64;
     young  = age < limit - RC_AGE_SLACK;
     old    = age >= limit + RC_AGE_SLACK;
-    guarded = (rc_keep[newest] && at - rc_fall[newest] >= RC_FINAL_MIN) ||
+    guarded = (rc_keep[newest] &&
+               ((rc_fall[newest] - rc_start[newest]) * 37072 < RC_MARK_BAUDS * rc_sectime[newest] ||
+                at - rc_fall[newest] >= RC_FINAL_MIN)) ||
               (rc_store[newest] && rc_writes[newest] != rc_writes_seen);
     pinned  = rc_keep[newest] && rc_frags[newest] == 1 && rc_fall[newest] >= 0 &&
               at - rc_fall[newest] > RC_FINAL_MAX && rc_writes[newest] == rc_writes_seen &&

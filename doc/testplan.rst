@@ -786,6 +786,8 @@ tb_reclaim_split              A split sector whose second fragment is cut, the  
                               other slot held                                    sectors ok, one sure reclaim
 tb_reclaim_split_first        A split sector whose first fragment is cut, with   The split sector not overrun, the
                               its second after the wedge                         next sector overrun, no reclaim
+tb_reclaim_split_both         A split sector whose fragments are both cut, each  As tb_reclaim_split
+                              next gate eight steps after the fall
 tb_reclaim_abort              A read aborted by firmware after a cut sector,     The cut sector displaced, the
                               and a read taken eight cycles before its gate      aborted ones aborted, the new read
                                                                                  ok
@@ -795,6 +797,9 @@ tb_reclaim_keep               A cut keep read displaced by a whole read, then   
 tb_reclaim_avg                A cut avg read displaced by a whole read           As tb_reclaim_split
 tb_reclaim_keep_final         A keep read cut in its preamble, so final once     The keep sector not overrun, the
                               captured, and a read 2,000 cycles after the fall   new one overrun
+tb_reclaim_keep_keep          A cut keep read displaced by a keep read that      The new keep sector owns the staging
+                              fails under a noise burst, then an avg retry of    region and is swept, and the retry
+                              the new one                                        combines two reads
 tb_reclaim_decode (small)     Five groups at ratio 0.5 of a sector waiting for   Whole sectors ok, five sure
                               ``m_rdata``, one cut 4,200 bits in while it is     reclaims
                               decoded, and a whole sector 1,000 to 4,000 cycles

@@ -604,6 +604,9 @@ $(eval $(call tb_test,tb_reclaim_split_large,large,tb_reclaim_split_large,901,$(
 $(eval $(call tb_test,tb_reclaim_split_small,small,tb_reclaim_split_small,902,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_split_first_large,large,tb_reclaim_split_first_large,903,$(RC_ARGS) +reclaim_hold=5 +need_full_over=1))
 $(eval $(call tb_test,tb_reclaim_split_first_small,small,tb_reclaim_split_first_small,904,$(RC_ARGS) +reclaim_hold=3 +need_full_over=1))
+# A split sector with both fragments cut
+$(eval $(call tb_test,tb_reclaim_split_both_large,large,tb_reclaim_split_both_large,928,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_split_both_small,small,tb_reclaim_split_both_small,929,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 # A firmware abort in a cut sector, and a read at once after it
 $(eval $(call tb_test,tb_reclaim_abort_large,large,tb_reclaim_abort_large,905,$(RC_ARGS) +reclaim_hold=7 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_abort_small,small,tb_reclaim_abort_small,906,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
@@ -613,6 +616,10 @@ $(eval $(call tb_test,tb_reclaim_keep_large,large,tb_reclaim_keep_large,907,$(RC
 $(eval $(call tb_test,tb_reclaim_keep_small,small,tb_reclaim_keep_small,908,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_avg_large,large,tb_reclaim_avg_large,909,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_avg_small,small,tb_reclaim_avg_small,910,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+# A cut keep read displaced by a failing keep read, which takes the staging
+# region, and an avg retry of the new one
+$(eval $(call tb_test,tb_reclaim_keep_keep_large,large,tb_reclaim_keep_keep_large,926,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
+$(eval $(call tb_test,tb_reclaim_keep_keep_small,small,tb_reclaim_keep_keep_small,927,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
 # A keep read that finds no sync mark is final and keeps its slot
 $(eval $(call tb_test,tb_reclaim_keep_final_large,large,tb_reclaim_keep_final_large,924,$(RC_ARGS) +reclaim_hold=5 +need_pinned=1))
 $(eval $(call tb_test,tb_reclaim_keep_final_small,small,tb_reclaim_keep_final_small,925,$(RC_ARGS) +reclaim_hold=3 +need_pinned=1))

@@ -797,6 +797,8 @@ tb_reclaim_keep               A cut keep read displaced by a whole read, then   
 tb_reclaim_avg                A cut avg read displaced by a whole read           As tb_reclaim_split
 tb_reclaim_keep_final         A keep read cut in its preamble, so final once     The keep sector not overrun, the
                               captured, and a read 2,000 cycles after the fall   new one overrun
+tb_reclaim_avg_write          A cut avg read, a cut write of its LBA and a read  The avg sector not overrun, the new
+                              right after, with the serializer always ready      one overrun
 tb_reclaim_keep_keep          A cut keep read displaced by a keep read that      The new keep sector owns the staging
                               fails under a noise burst, then an avg retry of    region and is swept, and the retry
                               the new one                                        combines two reads

@@ -122,6 +122,17 @@
   bit [63:0] rc_words    [$];  // read status words waiting for the verdicts
   longint rc_word_at     [$];
   int     rc_writes_seen;
+
+  // Write commands: LBA range, fragments and the first gate rise, which is
+  // where a legal write's event marks older keep and avg sectors of its LBAs
+  bit [31:0] rc_wr_lba   [$];
+  int     rc_wr_count    [$];
+  bit     rc_wr_legal    [$];
+  longint rc_wr_rise     [$];
+  int     rc_wr_frags    [$];
+  int     rc_wr_head;
+  int     rc_wr_done;
+  bit     rc_wgate_q;
   int     rc_episode;
   bit     rc_second;
   bit [63:0] rc_first_word;
@@ -168,6 +179,14 @@
     rc_reads_done  = 0;
     rc_head_beats  = 0;
     rc_writes_seen = 0;
+    rc_wr_lba.delete();
+    rc_wr_count.delete();
+    rc_wr_legal.delete();
+    rc_wr_rise.delete();
+    rc_wr_frags.delete();
+    rc_wr_head     = 0;
+    rc_wr_done     = 0;
+    rc_wgate_q     = 1'b0;
     rc_second      = 1'b0;
     rc_gate_q      = 1'b0;
     rc_frag_now    = -1;
@@ -193,6 +212,11 @@
     rc_second = 1'b0;
     if (cmd_op(rc_first_word) == 2) begin
       rc_writes_seen++;
+      rc_wr_lba.push_back(word[31:0]);
+      rc_wr_count.push_back(cmd_count(rc_first_word));
+      rc_wr_legal.push_back(read_legal(rc_first_word));
+      rc_wr_rise.push_back(-1);
+      rc_wr_frags.push_back(read_frags(rc_first_word));
       for (int k = 0; k < cmd_count(rc_first_word); k++) rc_order.push_back(-1);
       return;
     end
@@ -255,6 +279,17 @@
                         kkp_model_error(model)));
   endfunction
 
+  // A keep or avg sector is surely marked when a legal write of its LBA,
+  // taken after it, raised its first gate a few cycles before the capture
+  function automatic bit rc_write_marked(input int s, input longint at);
+    if (!rc_store[s]) return 1'b0;
+    for (int w = rc_writes[s]; w < rc_wr_lba.size(); w++)
+      if (rc_wr_legal[w] && rc_wr_rise[w] >= 0 && rc_wr_rise[w] + 8 < at &&
+          rc_lba[s] - rc_wr_lba[w] < 32'(rc_wr_count[w]))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void rc_decide(input int n);
     longint at;
     int     held;
@@ -306,9 +341,10 @@
                ((rc_fall[newest] - rc_start[newest]) * 37072 < RC_MARK_BAUDS * rc_sectime[newest] ||
                 at - rc_fall[newest] >= RC_FINAL_MIN)) ||
               (rc_store[newest] && rc_writes[newest] != rc_writes_seen);
-    pinned  = rc_keep[newest] && rc_frags[newest] == 1 && rc_fall[newest] >= 0 &&
-              at - rc_fall[newest] > RC_FINAL_MAX && rc_writes[newest] == rc_writes_seen &&
-              (rc_fall[newest] - rc_start[newest]) * 37072 < RC_NOMARK_BAUDS * rc_sectime[newest];
+    pinned  = rc_write_marked(newest, at) ||
+              (rc_keep[newest] && rc_frags[newest] == 1 && rc_fall[newest] >= 0 &&
+               at - rc_fall[newest] > RC_FINAL_MAX && rc_writes[newest] == rc_writes_seen &&
+               (rc_fall[newest] - rc_start[newest]) * 37072 < RC_NOMARK_BAUDS * rc_sectime[newest]);
     if (held == SLOTS && young && !guarded) begin
       rc_full++;
       rc_displaced++;
@@ -329,7 +365,7 @@
       rc_held = list;
       if (pinned) rc_pinned++;
       rc_note($sformatf("LBA %0d finds every slot held, the newest LBA %0d %0d cycles old (limit %0d)%s",
-                        rc_lba[n], rc_lba[newest], age, limit, pinned ? ", a final keep sector" : ""));
+                        rc_lba[n], rc_lba[newest], age, limit, pinned ? ", a pinned store sector" : ""));
       return;
     end
 
@@ -428,6 +464,17 @@
       end
       if (!rd_gate && rc_gate_q && rc_frag_now >= 0) rc_fall[rc_frag_now] = cycle;
       rc_gate_q = rd_gate;
+      if (wr_gate && !rc_wgate_q) begin
+        while (rc_wr_head < rc_wr_frags.size() && rc_wr_done >= rc_wr_frags[rc_wr_head]) begin
+          rc_wr_head++;
+          rc_wr_done = 0;
+        end
+        if (rc_wr_head < rc_wr_frags.size()) begin
+          if (rc_wr_rise[rc_wr_head] < 0) rc_wr_rise[rc_wr_head] = cycle;
+          rc_wr_done++;
+        end
+      end
+      rc_wgate_q = wr_gate;
 
       // Beats, status words and entries to the status queue
       if (m_rdata_tvalid === 1'b1 && m_rdata_tready) begin
@@ -514,7 +561,7 @@
       missed++;
     end
     if (rc_pinned < need_pinned) begin
-      tb_fail($sformatf("%0d captures found a final keep sector newest, the test needs %0d", rc_pinned,
+      tb_fail($sformatf("%0d captures found a pinned store sector newest, the test needs %0d", rc_pinned,
                         need_pinned));
       missed++;
     end

@@ -620,6 +620,9 @@ $(eval $(call tb_test,tb_reclaim_avg_small,small,tb_reclaim_avg_small,910,$(RC_A
 # region, and an avg retry of the new one
 $(eval $(call tb_test,tb_reclaim_keep_keep_large,large,tb_reclaim_keep_keep_large,926,$(RC_ARGS) +reclaim_hold=5 +need_displace=1))
 $(eval $(call tb_test,tb_reclaim_keep_keep_small,small,tb_reclaim_keep_keep_small,927,$(RC_ARGS) +reclaim_hold=3 +need_displace=1))
+# A cut avg read marked by a cut write of its LBA keeps its slot
+$(eval $(call tb_test,tb_reclaim_avg_write_large,large,tb_reclaim_avg_write_large,930,$(RC_ARGS) +reclaim_hold=5 +need_pinned=1 +nrz_always))
+$(eval $(call tb_test,tb_reclaim_avg_write_small,small,tb_reclaim_avg_write_small,931,$(RC_ARGS) +reclaim_hold=3 +need_pinned=1 +nrz_always))
 # A keep read that finds no sync mark is final and keeps its slot
 $(eval $(call tb_test,tb_reclaim_keep_final_large,large,tb_reclaim_keep_final_large,924,$(RC_ARGS) +reclaim_hold=5 +need_pinned=1))
 $(eval $(call tb_test,tb_reclaim_keep_final_small,small,tb_reclaim_keep_final_small,925,$(RC_ARGS) +reclaim_hold=3 +need_pinned=1))

@@ -756,8 +756,9 @@ otherwise. An iterative pass starts in cycle ``t`` only if ``left(t)`` is at lea
 ``L_it``. The decoder pass that follows it is checked on its own when it is due. A
 sector in DRDY or IRDY whose next pass no longer fits becomes FINAL with the
 forced flag. This happens within five cycles of the cycle in which ``left``
-first falls below the required length (three, and two more when a pull-in meets
-the slot in that time).
+first falls below the required length (three, and two more when a pull-in that
+lowers the slot's counter meets it in that time). A pull-in that leaves the
+counter as it was does not delay it.
 
 When ``left`` reaches zero while a pass of the sector runs, an iterative pass is
 ended with ``it_abort``, and a decoder pass with ``dj_abort`` unless its write-out

@@ -156,6 +156,7 @@ module kkp_sbuf_sched #(
   reg                 dx_seen;
   reg     [SLOTS-1:0] pull_q;
   wire    [SLOTS-1:0] pull;
+  reg     [SLOTS-1:0] pull_cut;
 
   reg                 abort_q;
   reg                 wo_q;
@@ -297,13 +298,15 @@ module kkp_sbuf_sched #(
       end
       wait_q    <= is_drdy | it_wait;
       wait_it_q <= it_wait;
-      pull_q    <= pull;
+      pull_q    <= pull_cut;
     end
   end
 
-  // A pull-in also makes the flag stale, for the two cycles it takes to reach
-  // the counter and the flag.
-  wire [SLOTS-1:0] fit_known = wait_q & (is_drdy | it_wait) & ~(wait_it_q ^ it_wait) & ~pull & ~pull_q;
+  // A pull-in that lowers the counter makes the flag stale, for the two
+  // cycles it takes to reach the counter and the flag. One that leaves the
+  // counter as it was does not, so reclaims in a row cannot hold off a
+  // forced termination.
+  wire [SLOTS-1:0] fit_known = wait_q & (is_drdy | it_wait) & ~(wait_it_q ^ it_wait) & ~pull_cut & ~pull_q;
 
   // ------------------------------------------------------------------------
   // Allocation and release
@@ -400,7 +403,8 @@ module kkp_sbuf_sched #(
       left_load[s] = (fl_last && (fl_slot == s[1:0])) || (sx_vld && (sx_slot == s[1:0]));
       left_start[s] = (left_load[s] && (sl_dl_init[s] < left_count[s])) ? sl_dl_init[s]
                                                                           : left_count[s];
-      left_new[s] = (pull[s] && (pull_left < left_start[s])) ? pull_left : left_start[s];
+      pull_cut[s] = pull[s] && (pull_left < left_start[s]);
+      left_new[s] = pull_cut[s] ? pull_left : left_start[s];
     end
   end
 

@@ -412,3 +412,44 @@ SF-8   low      The reset state of the load queue, its result      The chapter s
                 slots and the estimator copies is not stated.      the estimator are empty after a reset, and checkers itr_reset_queue_small
                                                                    assert it.
 ====== ======== ================================================== =================================================== =====================================
+
+Review of slot reclaim
+======================
+
+The slot reclaim lets the newest sector, when its read gates were cut short,
+give its buffer slot to the next sector, and moves the pull-in of forced
+termination to ``T - floor(T/64) - 536`` cycles. It changes the sector-buffer
+chapter and the interface specification's status order. One reviewer had the
+requirements and the changed chapters, and the findings are listed in the
+following table. A formal harness run found SR-7 afterwards.
+
+====== ======== ================================================== =================================================== =====================================
+ID     Severity Failing case                                       Fix                                                 Covered by
+====== ======== ================================================== =================================================== =====================================
+SR-1   high     The deadline load at the end of a capture seemed   The chapter says that the load takes the smaller    a_left_no_rise (checker),
+                to overwrite the counter that a pull-in had        value and never raises a running counter, which the sbuf_sched_small, sbuf_reclaim_small
+                started, so the small build would lose whole       RTL already did, and a checker asserts it.
+                sectors behind a failing one.
+SR-2   high     A pass chosen in the cycle of the reclaim starts   Such a pass is orphaned and aborted, no pass is     sbuf_reclaim_large, sbuf_reclaim_small,
+                on the reclaimed slot one cycle after the          chosen for the slot in the allocation cycle, and    tb_reclaim_decode_small
+                allocation, outside the orphan rules.              the orphan gets no column grant.
+SR-3   medium   A keep sector whose sweep has ended, or is         A keep sector in state FINAL, a sector holding a    tb_reclaim_keep_final_large,
+                decided in the cycle of the reclaim, could be      write mark, and one that a write event in the same  tb_reclaim_keep_final_small,
+                displaced after the store took its read.           cycle would mark are never displaced.               tb_reclaim_avg_write_large,
+                                                                                                                       tb_reclaim_avg_write_small,
+                                                                                                                       sbuf_reclaim_large, sbuf_reclaim_small
+SR-4   medium   The age was counted from allocations, so a whole   The age is counted between first read-gate rises,   tb_reclaim_cases_large,
+                sector whose descriptor waited behind a held write which the sector buffer stamps from ctl_rd_gate,   tb_reclaim_cases_small,
+                event could be displaced.                          and the interface states it so.                     sbuf_reclaim_large, sbuf_reclaim_small
+SR-5   low      A closed split sector that is displaced lost its   The displaced sector keeps the aborted flag of a    tb_reclaim_split_both_large,
+                aborted flag, and the keep rows of the interface   close, and the keep rows and the store paragraph    tb_reclaim_keep_keep_large,
+                did not allow a displacing keep sector to take the state the reclaim cases.                            tb_reclaim_keep_keep_small,
+                staging region.                                                                                        sbuf_reclaim_large, sbuf_reclaim_small
+SR-6   low      A long run of cut sectors releases 513 cycles per  The interface says that each overrun sector         tb_reclaim_run48_large,
+                overrun sector, so the three-sector bound cannot   released ahead costs 513 cycles outside the bound.  tb_reclaim_run48_small
+                hold behind it in any design.
+SR-7   medium   Reclaims accepted two cycles apart each pulled in  Only a pull-in that lowers the counter makes the    formal (harness with allocations two
+                the same oldest slot and made its fit flag stale,  fit flag stale.                                     cycles apart), a_final_by_deadline
+                so a sector at its deadline was not forced within
+                five cycles.
+====== ======== ================================================== =================================================== =====================================

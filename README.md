@@ -124,9 +124,15 @@ the entry, and the first NRZ word of a write fragment comes in the third cycle
 of its gate whichever cycle its descriptor arrives in. After a reset of `clk`
 alone the `clk` side is ready for APB accesses within three `clk` plus six
 `pclk` cycles, and release 1.1 gave eight `clk` plus three `pclk`. A read may
-follow a read gate cut in its preamble at every spacing that the formatter
-rules allow, because timing recovery, the equalizer, the soft detector and the
-sector buffer keep the state of each fragment in flight. Inside the block the decoder's load data now arrives three
+follow a read gate cut short, in its preamble or in its data, at every spacing
+that the formatter rules allow. Timing recovery, the equalizer, the soft
+detector and the sector buffer keep the state of each fragment in flight, and
+when every buffer slot is held, the newest sector gives its slot to the next
+capture if its first read gate rose less than `T - floor(T/64)` cycles before
+(a gate cut short). That sector is then reported as an overrun sector
+(Kokopu-RDC Interface Specification, Status order). The pull-in of forced
+termination leaves the oldest sector `floor(T/64) + 16` cycles less than in
+release 1.2. Inside the block the decoder's load data now arrives three
 cycles after the grant in place of two, which lengthens each decoder pass by one
 cycle and a pass with an extrinsic write-out by two, so a sector of three global
 iterations at 2.5 Gb/s now ends its third pass 130 cycles before its deadline
@@ -136,13 +142,12 @@ demodulator and the timing-recovery changes described in the figures below.
 The sign-off runs on the RTL as it stands are CI (`.ci/run`), both block
 syntheses (`synth-large`, `synth-small`), the gate-level test and reset runs of
 both block netlists (`gl-large`, `gl-small`), and the synthesis, layout and
-equivalence of itr, eq, sdet (its engine), sbuf and ctrl, the units whose RTL
-changed for reads after a cut preamble and for the APB access cut by a reset
-of `clk` (figures below). wr and ldpc were laid out and proved on the RTL of
-release 1.2 and the other units on that of release 1.1 or 1.0, and their RTL
-is unchanged since. The unbounded scheduler proof
-(`formal-prove`) ran on the scheduler and release of release 1.2, which are
-unchanged. The loop stages of the block netlists (`synth-loops`) and the loss
+equivalence of sbuf, the unit whose RTL changed for the slot reclaim (figures
+below). The top changed only in one wire, the read gate into sbuf. itr, eq,
+sdet (its engine) and ctrl were laid out and proved on the RTL as it stands
+for reads after a cut preamble and for the APB access cut by a reset of `clk`,
+wr and ldpc on the RTL of release 1.2 and the other units on that of release
+1.1 or 1.0, and their RTL is unchanged since. FORMALPROVE The loop stages of the block netlists (`synth-loops`) and the loss
 run (`make loss`) were not made again. No loop's RTL changed. The misses listed
 under the known issues are those of release 1.1, with the soft-averaging items
 and later findings added. None of the known issues is a data corruption or a
@@ -475,12 +480,32 @@ without failing.
   32 cycles and a column write taken within 16 cycles, or its detector input has
   a gap and that fragment's LLRs are undefined. The sector buffer's port round
   keeps within both, and the feed's checkers report a violation.
-- **Short fragments inside one command at the top level.** No top-level test
-  places a run of many short fragments inside one read command. The model test
-  `model_cut_pre` reads 21 sectors of one command with 20 of them cut, and the
-  unit tests `sbuf_burst_*`, `sbuf_close_*` and `itr_cut_run_*` fill their
-  queues with such runs, but the top-level tests keep runs of cut reads to one
-  sector a command.
+- **Acquisition miss after a cut without a sync mark.** In the long random
+  reclaim sweep (`tb_reclaim_large_long`, outside CI) one whole sector at ratio
+  0.5, read 19 cycles after a sector cut at preamble bit 94, fails to decode in
+  the block and in the reference model alike. Its own preamble's frequency
+  estimate takes the leading-edge window and drops the good end as an outlier,
+  and the cut sector before it found no sync mark, so no warm start softens the
+  miss and the loop slips 509 bits after SM1. The same episode passed for 1,000
+  other noise seeds in the model. It is the cold-start miss of the estimator's
+  window rules (Cold-start acquisition on the block's channel, below), not a
+  fault of the slot reclaim.
+- **Overrun sectors ahead in the release order.** Each overrun or displaced
+  sector releases 512 zero beats and its status word, 513 cycles, which the
+  three-sector-time bound does not include (Kokopu-RDC Interface Specification,
+  Status words). A long run of gates cut short can therefore delay the sectors
+  behind it past the bound, and a pull-in frees its slot in time only when the
+  sectors ahead of it have left.
+- **Pinned newest sectors.** A newest sector that is a keep sector in state
+  FINAL, or a keep or avg sector marked by a later write of its LBA, keeps its
+  slot, so a sector whose capture starts behind it with every slot held is
+  overrun (`tb_reclaim_keep_final_*`, `tb_reclaim_avg_write_*`).
+- **Write data after a write fault.** The top-level port checker requires
+  `m_nrz_valid` to stay high until taken, while the write-path chapter lets it
+  fall in the cycle after a fault without a transfer. A write cut short while
+  the serializer holds `m_nrz_ready` low fires that checker, and the reclaim
+  tests of a write run with the serializer always ready (`+nrz_always`). Which
+  of the two is changed is open.
 - **Edge of a firmware abort.** The Interface Specification gives the edge at
   which a timeout takes effect, but not the edge at which a `CTRL.ABORT` write
   does, so a test cannot predict whether a read whose command word is taken

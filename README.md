@@ -488,7 +488,7 @@ without failing.
   and the cut sector before it found no sync mark, so no warm start softens the
   miss and the loop slips 509 bits after SM1. The same episode passed for 1,000
   other noise seeds in the model. It is the cold-start miss of the estimator's
-  window rules (Cold-start acquisition on the block's channel, below), not a
+  window rules (Cold-start acquisition on the block's channel, above), not a
   fault of the slot reclaim.
 - **Overrun sectors ahead in the release order.** Each overrun or displaced
   sector releases 512 zero beats and its status word, 513 cycles, which the

@@ -756,6 +756,73 @@ more bauds, unless every such pair had two sets, and unless every rewrite of
 the bauds-after store kept the margin given in the Kokopu-RDC Numerics: Soft
 Detector, section "Schedule".
 
+Slot reclaim in directed reads
+==============================
+
+A read whose capture starts with every slot allocated takes the slot of the
+newest sector when that sector started fewer than ``T - floor(T/64)`` cycles
+earlier (Kokopu-RDC Interface Specification, section "Status order"). These
+tests decide from the ports alone which sectors must report the overrun flag.
+The testbench's slot account (``+reclaim_account``) holds a slot from the gate rise of a
+legal read sector's first fragment until its status word enters the two-word
+status queue, which it places at the later of the last data beat's handshake
+and the ``m_stat`` handshake that leaves room. The capture may start up to 32
+cycles after the gate rise and the entry up to 16 cycles after its handshake,
+so a sector whose outcome turns on a free inside these spans is left open, and
+a test fails when more captures are open than it allows (none by default).
+Each sector that the account makes overrun, and each open one released with the
+overrun flag, is given to the reference model, which then expects the overrun
+status word, 512 zero beats and zero ``m_stat_tuser``. The account also fails
+every overrun flag that it does not give and every one that it gives but is
+missing. A keep or avg sector whose outcome is known before the run is marked
+with an ``overrun`` line of the case instead, so that the model's averaging
+store follows it. With ``+reclaim_hold=A/B/..`` the formatter holds ``m_rdata`` until 400
+cycles (``+reclaim_hold_after``) after the gate rise of read sector ``A - 1``,
+and again from the release of sector ``A - 1`` until after the rise of sector
+``B - 1``, so that every slot is allocated. The tests are listed in the
+following table.
+
+============================= ================================================== =====================================
+Test                          Stimulus                                           Checks beyond the model
+============================= ================================================== =====================================
+tb_reclaim_split              A split sector whose second fragment is cut, the   The cut sector overrun with zero
+                              next gate eight steps after the fall, with every   iterations and user bits, the whole
+                              other slot held                                    sectors ok, one sure reclaim
+tb_reclaim_split_first        A split sector whose first fragment is cut, with   The split sector not overrun, the
+                              its second after the wedge                         next sector overrun, no reclaim
+tb_reclaim_split_both         A split sector whose fragments are both cut, each  As tb_reclaim_split
+                              next gate eight steps after the fall
+tb_reclaim_abort              A read aborted by firmware after a cut sector,     The cut sector displaced, the
+                              and a read taken eight cycles before its gate      aborted ones aborted, the new read
+                                                                                 ok
+tb_reclaim_keep               A cut keep read displaced by a whole read, then    The displaced read adds nothing to
+                              an avg retry of its LBA                            the store, so the retry reports one
+                                                                                 read, and AVG_STAT and AVG_LBA
+tb_reclaim_avg                A cut avg read displaced by a whole read           As tb_reclaim_split
+tb_reclaim_keep_final         A keep read cut in its preamble, so final once     The keep sector not overrun, the
+                              captured, and a read 2,000 cycles after the fall   new one overrun
+tb_reclaim_avg_write          A cut avg read, a cut write of its LBA and a read  The avg sector not overrun, the new
+                              right after, with the serializer always ready      one overrun
+tb_reclaim_keep_keep          A cut keep read displaced by a keep read that      The new keep sector owns the staging
+                              fails under a noise burst, then an avg retry of    region and is swept, and the retry
+                              the new one                                        combines two reads
+tb_reclaim_decode (small)     Five groups at ratio 0.5 of a sector waiting for   Whole sectors ok, five sure
+                              ``m_rdata``, one cut 4,200 bits in while it is     reclaims
+                              decoded, and a whole sector 1,000 to 4,000 cycles
+                              after the fall
+tb_reclaim_run48              One read of 48 sectors, all cut but the 25th and   Order, no hang, both whole sectors
+                              the last                                           ok, eight sure reclaims
+tb_reclaim_fast               Eight sectors 0.5% fast, the first at its full     No overrun flag, and a capture that
+                              budget, ``m_rdata`` and ``m_stat`` always ready    finds a slot freed after the one
+                                                                                 before took the last
+tb_reclaim_formatter          Sixteen sectors, seven of them cut, with           Every overrun flag as the account
+                              ``m_rdata`` ready in one cycle of ten              gives it, at least one reclaim and
+                                                                                 one overrun with none
+tb_reclaim_rst1, _rst6,       A clk reset 1, 6 or 16 cycles after the gate rise  The reset reached, then an illegal
+_rst16                        of a sure reclaim in tb_reclaim_split              read and a cut read checked by the
+                                                                                 account
+============================= ================================================== =====================================
+
 Slot reclaim at the sector buffer
 =================================
 

@@ -1569,13 +1569,12 @@ Stand-in        Constraint
 =============== ==============================================================
 Reset           Asserted in the first cycle only
 Intake          One descriptor a cycle, and only while the release queue has
-                room. Allocations are at least five cycles apart, because a
-                first fragment's descriptor is taken at its read gate (section
-                "Queues"). An allocation takes a slot that is held by no
-                sector. A reclaim takes the slot allocated last, only while
-                every slot is held, and only when ``slot_pin`` of that slot
-                was low in the cycle before (the cycle in which the descriptor
-                is accepted)
+                room, so allocations and reclaims can come in back-to-back
+                cycles, as for descriptors that waited in a queue. An
+                allocation takes a slot that is held by no sector. A reclaim
+                takes the slot allocated last, only while every slot is held,
+                and only when ``slot_pin`` of that slot was low in the cycle
+                before (the cycle in which the descriptor is accepted)
 Captures        Each fragment outcome, stored length and capture end carries
                 the allocation tag of its fragment. It reaches the scheduler and
                 the store order only for a capturing slot whose tag it holds,
@@ -1677,18 +1676,18 @@ sector after a stale event was dropped, so the bounded check is not vacuous.
 
 The results on the RTL as it stands are given in the following table. The times
 were taken with the five tasks of ``make formal`` running side by side, which
-took 64 seconds, on a shared machine.
+took 72 seconds, on a shared machine.
 
 =========== =============================== ======================================
 Task        Method                          Result
 =========== =============================== ======================================
-bmc         Bounded model check, depth 24,  Pass, in 41 seconds
+bmc         Bounded model check, depth 24,  Pass, in 39 seconds
             release and reclaim             (``make formal-sbuf-bmc``)
-status      Bounded model check, depth 24,  Pass, in 63 seconds
+status      Bounded model check, depth 24,  Pass, in 71 seconds
             slotted status word             (``make formal-sbuf-status``)
-pass        Bounded model check, depth 24,  Pass, in 53 seconds
+pass        Bounded model check, depth 24,  Pass, in 50 seconds
             passes and store order          (``make formal-sbuf-pass``)
-cover       Reachability, depth 40          All 13 reached by step 14, in 9
+cover       Reachability, depth 40          All 13 reached by step 14, in 8
                                             seconds (``make formal-sbuf-cover``)
 prove       Unbounded, IC3 (PDR), every     Not finished. Stopped at the
             property                        target's 60-minute limit without a

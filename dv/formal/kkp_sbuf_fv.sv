@@ -59,7 +59,6 @@ module kkp_sbuf_fv (
   localparam int RUN_MAX = 3;
   localparam int REL_TIME = BEATS + 8;
   localparam int LOST_END = 2;
-  localparam int AL_GAP = 5;
 
   `include "kkp_defs.vh"
   `include "kkp_regs.vh"
@@ -72,7 +71,6 @@ module kkp_sbuf_fv (
   // inputs with it, so that every input sequence is a legal one.
   logic [SLOTS-1:0] owned;
   logic [SLOTS-1:0] capturing;
-  logic [      2:0] al_age;
   logic             newest;
   logic [      1:0] tag          [0:SLOTS-1];
   logic [SLOTS-1:0] pin_q;
@@ -116,17 +114,15 @@ module kkp_sbuf_fv (
   logic             claim;
   logic             sl_take;
 
-  // One descriptor a cycle. First fragments are allocated at least AL_GAP
-  // cycles apart, because each is taken at its read gate and gates rise at
-  // least five cycles apart. A free slot is taken when one is held by no
-  // sector, and a reclaim takes the newest slot only when every slot is held
-  // and the order did not pin it in the cycle the descriptor was accepted.
-  // The age limit is left free.
+  // One descriptor a cycle, so allocations can come in back-to-back cycles
+  // after descriptors have waited. A free slot is taken when one is held by
+  // no sector, and a reclaim takes the newest slot only when every slot is
+  // held and the order did not pin it in the cycle the descriptor was
+  // accepted. The age limit is left free.
   assign al_room = q_n < 3'(DEPTH);
   assign al_free_ok = !owned[al_slot];
   assign al_claim_ok = (&owned) && al_slot == newest && !pin_q[al_slot];
-  assign al_take = al_vld && al_room && al_age >= 3'(AL_GAP)
-                 && (al_reclaim ? al_claim_ok : al_free_ok);
+  assign al_take = al_vld && al_room && (al_reclaim ? al_claim_ok : al_free_ok);
   assign claim = al_take && al_reclaim;
 
   // ---------------------------------------------------------------------------
@@ -619,7 +615,6 @@ module kkp_sbuf_fv (
     if (!rst_n) begin
       owned     <= '0;
       capturing <= '0;
-      al_age    <= 3'(AL_GAP);
       newest    <= 1'b0;
       tag[0]    <= '0;
       tag[1]    <= '0;
@@ -678,8 +673,6 @@ module kkp_sbuf_fv (
       pin_q <= slot_pin;
 
       // intake
-      if (al_take) al_age <= 3'd1;
-      else if (al_age < 3'(AL_GAP)) al_age <= al_age + 3'd1;
       if (fr_vld) begin
         owned[fr_slot[0]]        <= 1'b0;
         other_older[!fr_slot[0]] <= 1'b0;

@@ -439,8 +439,8 @@ SR-3   medium   A keep sector whose sweep has ended, or is         A keep sector
                                                                                                                        tb_reclaim_avg_write_small,
                                                                                                                        sbuf_reclaim_large, sbuf_reclaim_small
 SR-4   medium   The age was counted from allocations, so a whole   The age is counted between first read-gate rises,   tb_reclaim_cases_large,
-                sector whose descriptor waited behind a held write which the sector buffer stamps from ctl_rd_gate,   tb_reclaim_cases_small,
-                event could be displaced.                          and the interface states it so.                     sbuf_reclaim_large, sbuf_reclaim_small
+                sector whose descriptor waited behind a held write which the sector buffer stamps from              tb_reclaim_cases_small,
+                event could be displaced.                          ``ctl_rd_gate``, and the interface states it so.    sbuf_reclaim_large, sbuf_reclaim_small
 SR-5   low      A closed split sector that is displaced lost its   The displaced sector keeps the aborted flag of a    tb_reclaim_split_both_large,
                 aborted flag, and the keep rows of the interface   close, and the keep rows and the store paragraph    tb_reclaim_keep_keep_large,
                 did not allow a displacing keep sector to take the state the reclaim cases.                            tb_reclaim_keep_keep_small,
@@ -448,8 +448,8 @@ SR-5   low      A closed split sector that is displaced lost its   The displaced
 SR-6   low      A long run of cut sectors releases 513 cycles per  The interface says that each overrun sector         tb_reclaim_run48_large,
                 overrun sector, so the three-sector bound cannot   released ahead costs 513 cycles outside the bound.  tb_reclaim_run48_small
                 hold behind it in any design.
-SR-7   medium   Reclaims accepted two cycles apart each pulled in  Only a pull-in that lowers the counter makes the    formal (harness with allocations two
-                the same oldest slot and made its fit flag stale,  fit flag stale.                                     cycles apart), a_final_by_deadline
+SR-7   medium   Reclaims accepted two cycles apart each pulled in  Only a pull-in that lowers the counter makes the    formal (allocations in back-to-back
+                the same oldest slot and made its fit flag stale,  fit flag stale.                                     cycles), sbuf_fv_rand
                 so a sector at its deadline was not forced within
                 five cycles.
 ====== ======== ================================================== =================================================== =====================================

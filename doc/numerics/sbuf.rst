@@ -992,7 +992,7 @@ S2   Every decodable sector gets at least one decoder pass unless its        yes
      deadline or a forced termination comes first
 S3   ``dj_final`` is high exactly on the pass that is the sector's last by   yes
      budget
-S4   A pass's write-out is interrupted only by a reclaim of its slot.       yes
+S4   A pass's write-out is interrupted only by a reclaim of its slot.        yes
      Otherwise, once ``dw_vld`` or ``dx_vld`` of a pass has been high, the
      pass runs to ``dj_done``
 S5   ``dj_abort`` is raised before a pass's write-out starts, for a          yes
@@ -1008,7 +1008,7 @@ S8   A pass starts only if its worst-case length fits before the deadline,   yes
      result and the forced flag
 S9   A younger sector's decoder pass is abandoned with ``dj_abort`` when an  yes
      older sector is ready, and restarts later from its slot
-S10  An allocation that leaves every slot busy pulls the oldest other       yes
+S10  An allocation that leaves every slot busy pulls the oldest other        yes
      sector's deadline in to ``T_c - floor(T_c/64) - 536`` cycles
 S11  A capture start with no free slot reclaims the newest sector's slot     yes
      when that sector's first gate rose fewer than ``T_n - floor(T_n/64)``

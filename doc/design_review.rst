@@ -439,7 +439,7 @@ SR-3   medium   A keep sector whose sweep has ended, or is         A keep sector
                                                                                                                        tb_reclaim_avg_write_small,
                                                                                                                        sbuf_reclaim_large, sbuf_reclaim_small
 SR-4   medium   The age was counted from allocations, so a whole   The age is counted between first read-gate rises,   tb_reclaim_cases_large,
-                sector whose descriptor waited behind a held write which the sector buffer stamps from              tb_reclaim_cases_small,
+                sector whose descriptor waited behind a held write which the sector buffer stamps from                 tb_reclaim_cases_small,
                 event could be displaced.                          ``ctl_rd_gate``, and the interface states it so.    sbuf_reclaim_large, sbuf_reclaim_small
 SR-5   low      A closed split sector that is displaced lost its   The displaced sector keeps the aborted flag of a    tb_reclaim_split_both_large,
                 aborted flag, and the keep rows of the interface   close, and the keep rows and the store paragraph    tb_reclaim_keep_keep_large,

@@ -147,7 +147,9 @@ below). The top changed only in one wire, the read gate into sbuf. itr, eq,
 sdet (its engine) and ctrl were laid out and proved on the RTL as it stands
 for reads after a cut preamble and for the APB access cut by a reset of `clk`,
 wr and ldpc on the RTL of release 1.2 and the other units on that of release
-1.1 or 1.0, and their RTL is unchanged since. FORMALPROVE The loop stages of the block netlists (`synth-loops`) and the loss
+1.1 or 1.0, and their RTL is unchanged since. The unbounded scheduler proof (`formal-prove`) ran for 60 minutes on the
+scheduler with slot reclaim without an answer, so only the bounded proof holds
+for it. The loop stages of the block netlists (`synth-loops`) and the loss
 run (`make loss`) were not made again. No loop's RTL changed. The misses listed
 under the known issues are those of release 1.1, with the soft-averaging items
 and later findings added. None of the known issues is a data corruption or a
@@ -223,7 +225,7 @@ table.
 | Extrinsic columns of averaged sectors compared bit for bit with the model, stores of one, three and eight reads, three global iterations | 576 columns a build, no mismatch | `test-tb_avg_sa2_large`, `test-tb_avg_sa2_small` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
 | Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 95.5% of 2,041 blocks, 97.2% of 1,962 branches (limit 90%), 113 of 113 cover points, over 223 top-level runs | `coverage` |
-| Scheduler, store order and release properties at two slots, with free keep and avg fields on the descriptors and a reduced store model | bounded to depth 24 and covered, including a sweep and a combining pass (CI); proved unbounded (PASS) in 21 minutes 53 seconds on one core of a shared machine, on the RTL as it stands | `formal`, `formal-prove` |
+| Scheduler, store order and release properties at two slots, with free keep and avg fields on the descriptors and a reduced store model | bounded to depth 24 in three tasks and covered, including a sweep, a combining pass, slot reclaims in back-to-back cycles and orphaned passes (CI); unbounded proof stopped after 60 minutes without an answer on the RTL as it stands (it passed in 21 minutes 53 seconds before slot reclaim) | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 42 one-line faults: 30 drawn across the eleven units, 4 from the servo demodulator's RRO lines and 8 from the averaging lines of sbuf, ldpc and ctrl (M46 runs `ctrl_apb`, the test that writes `CTRL.ERR_CLR`, and M01 also `ctrl_regs`) | 37 killed by their tests, 3 proved equivalent, 2 waived (`dv/mutants/waivers.tsv`, M38 and M44, whose equivalence proof did not finish) | `mutants` |
 | CI in a fresh clone with an empty HOME, on eight cores | passed in 26 minutes, 418 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
@@ -529,8 +531,10 @@ without failing.
   bit for bit). The numerics chapter gives no speed-offset range for the RRO
   field, and firmware should use an RRO value only with its flags clear.
 - **Formal proof at reduced size.** The proof uses two slots and 4 beats a
-  sector. CI runs the bounded check (depth 24) and the cover task, and the
-  unbounded proof runs outside CI (`formal-prove`, about 22 minutes).
+  sector. CI runs the bounded check (depth 24) and the cover task. The
+  unbounded proof (`formal-prove`, outside CI) has not finished within 60
+  minutes since slot reclaim joined the harness, so the scheduler with slot
+  reclaim is proved only to depth 24.
 - **Layout not complete.** sdet and ldpc are laid out only in their reduced
   forms (one engine, and the whole decoder at a quarter of the lift), so seven of
   sdet's engines and the decoder at its full lift have no layout.

@@ -254,8 +254,8 @@ constraints and every path.
 
 | Design | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|
-| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 875,353 | 154 to 256,129 | +71 to +326 ps | `synth-UNIT` |
-| itr built by parts, eq, sdet, sbuf with the averaging store, ctrl (in the row above) | 195,955 / 115,474 / 875,353 / 237,552 / 24,639 | 27,431 / 17,781 / 129,032 / 256,129 / 5,407 | +71 / +134 / +158 / +105 / +148 ps | `synth-itr`, `synth-eq`, `synth-sdet`, `synth-sbuf`, `synth-ctrl` |
+| Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 875,353 | 154 to 258,214 | +71 to +326 ps | `synth-UNIT` |
+| itr built by parts, eq, sdet, sbuf with the averaging store and slot reclaim, ctrl (in the row above) | 195,955 / 115,474 / 875,353 / 252,665 / 24,639 | 27,431 / 17,781 / 129,032 / 258,214 / 5,407 | +71 / +134 / +158 / +129 / +148 ps | `synth-itr`, `synth-eq`, `synth-sdet`, `synth-sbuf`, `synth-ctrl` |
 | ldpc with the scaled extrinsics, wr (in the row above) | 294,468 / 38,722 | 91,587 / 7,845 | +231 / +228 ps | `synth-ldpc`, `synth-wr` |
 | Whole block, large build | 2,610,017 | 660,156 | +78 ps | `synth-large` |
 | Whole block, small build | 2,243,478 | 522,209 | +105 ps | `synth-small` |
@@ -296,7 +296,7 @@ Port clock).
 | eq (`pnr-eq`) | 134,701 | 19,227 | 54% | +223 / +12 | +320 / +8 | 0 | 0 | 165 |
 | ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
 | smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
-| sbuf, whole at SLOTS=4, with the averaging store (`pnr-sbuf`) | 406,674 | 281,001 | 53% | +40 / +22 | +203 / +26 | 0 | 0 | 735 |
+| sbuf, whole at SLOTS=4, with the averaging store and slot reclaim (`pnr-sbuf`) | 428,911 | 283,650 | 53% | +48 / +23 | +202 / +23 | 0 | 0 | 1,101 |
 | itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
 | ctrl (`pnr-ctrl`) | 28,204 | 5,742 | 53% | +107 / +15 | +228 / +11 | 0 | 0 | 78 |
 | wr (`pnr-wr`) | 42,792 | 8,205 | 52% | +164 / +41 | +269 / +10 | 0 | 0 | 171 |
@@ -306,7 +306,7 @@ Port clock).
 
 Every row above is of the RTL as it stands and was laid out with the port
 clock. Every unit above met setup and hold at both corners with every net routed
-and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (101,755
+and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (95,802
 in sbuf, whose layout keeps a hold margin of 50 ps, below). itd, which had grown from
 42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
 after layout.
@@ -324,10 +324,10 @@ goal. The sector buffer is laid out whole at four slots (1,204 macros, of which 
 hold the averaging store and staging region). Its hold paths into the
 iterative detector feed and the load data missed by up to 15 ps in a trial
 layout with the new RAMs, so its layout keeps a hold margin of 50 ps
-(`syn/config.mk`), which brings the hold buffers to 101,755. Under the
+(`syn/config.mk`), which brings the hold buffers to 95,802. Under the
 earlier budget it had no layout that met timing, whole or at two slots, because
 its outputs lost the clock tree's latency of up to 822 ps. With the port clock it
-meets every goal, and it reached GDS in 735 s.
+meets every goal, and it reached GDS in 1,101 s with slot reclaim.
 
 The routed netlists were checked against the RTL as it stands by equivalence
 (`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
@@ -341,8 +341,8 @@ other parts as black boxes. The estimator is one part, with its own modules
 Every part passed (`eq-itr`, 318 s in all), where the flat routed itr had ended
 without an answer twice at 2,400 s. eq (`eq-eq`, 126 s) and ctrl (`eq-ctrl`,
 7 s) were proved on their new layouts, and wr (`eq-wr`, 25 s) on its layout of
-release 1.2. sbuf passed whole, at four slots, with the averaging store
-(`eq-sbuf`, 90 s). The reduced forms of sdet (its engine) and ldpc (the whole
+release 1.2. sbuf passed whole, at four slots, with the averaging store and
+slot reclaim (`eq-sbuf`, 376 s). The reduced forms of sdet (its engine) and ldpc (the whole
 decoder at Z=96) passed (`eq-sdet-engine`, 63 s, and `eq-ldpc-z96`, 65 s, on
 the decoder with the scaled extrinsics). Each unit was checked after its own
 layout, not in one run of `make equiv`.
@@ -575,9 +575,9 @@ without failing.
   first fragment was taken before an abort is closed and reported aborted. By
   the specification's rule an aligned first fragment that was kept is then
   swept, but no test aborts between the two fragments of such a sector.
-- **Sector buffer top.** `kkp_sbuf.v` holds 624 lines of logic after the
-  column ports moved to their own module (664 before the averaging store),
-  above the house guide of about 600.
+- **Sector buffer top.** `kkp_sbuf.v` holds 648 lines of logic with the
+  stale-fragment checks of slot reclaim (624 before them), above the house
+  guide of about 600.
 - **Independence of the unit references.** The store order's unit testbench
   (`order_*`) and the control testbench check against references written from
   the specification by the engineer who wrote the RTL. The top-level tests use

@@ -257,15 +257,15 @@ constraints and every path.
 | Each unit alone (fe, itr, gbox, eq, ldet, smd, sdet, sbuf, itd, ldpc, ctrl, wr, servo) | 992 to 875,353 | 154 to 258,214 | +71 to +326 ps | `synth-UNIT` |
 | itr built by parts, eq, sdet, sbuf with the averaging store and slot reclaim, ctrl (in the row above) | 195,955 / 115,474 / 875,353 / 252,665 / 24,639 | 27,431 / 17,781 / 129,032 / 258,214 / 5,407 | +71 / +134 / +158 / +129 / +148 ps | `synth-itr`, `synth-eq`, `synth-sdet`, `synth-sbuf`, `synth-ctrl` |
 | ldpc with the scaled extrinsics, wr (in the row above) | 294,468 / 38,722 | 91,587 / 7,845 | +231 / +228 ps | `synth-ldpc`, `synth-wr` |
-| Whole block, large build | 2,610,017 | 660,156 | +78 ps | `synth-large` |
-| Whole block, small build | 2,243,478 | 522,209 | +105 ps | `synth-small` |
+| Whole block, large build | 2,626,932 | 662,347 | +61 ps | `synth-large` |
+| Whole block, small build | 2,258,815 | 524,682 | +80 ps | `synth-small` |
 
 In the large build the worst path runs inside the acquisition estimator, from
 its window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t0_a6`, 61
 cells), and in the small build inside the front end's asymmetry correction
 (`g_fe[0].u_fe.u_corr.x2_f4` to `p_f5`, 50 cells). The large build gives no
 warning, and the small build one, on a read past the end of the equalizer's
-31-entry command FIFO that its wrapping read pointer never makes. The block syntheses took 664 s and 300 s of synthesis time on four
+31-entry command FIFO that its wrapping read pointer never makes. The block syntheses took 570 s and 288 s of synthesis time on four
 threads.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block

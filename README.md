@@ -350,10 +350,10 @@ layout, not in one run of `make equiv`.
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,831 cycles in the large build and 42,915 in the small one, the same counts as
-the RTL with the same testbench (`gl-test-large` 410 s, `gl-test-small`
-588 s, on a loaded machine). Started from X, both netlists left reset with
+the RTL with the same testbench (`gl-test-large` 431 s, `gl-test-small`
+658 s, on a loaded machine). Started from X, both netlists left reset with
 every valid, ready, interrupt and gate output known from the first cycle after
-the clk reset (`gl-reset-large` 60 s, `gl-reset-small` 20 s). These are the netlists of the synthesis table above, simulated without
+the clk reset (`gl-reset-large` 45 s, `gl-reset-small` 27 s). These are the netlists of the synthesis table above, simulated without
 delays. The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front

@@ -52,6 +52,7 @@ commands on an AXI4-Stream.
   global iterations up to the zone's budget, by deadlines kept in whole cycles,
   with early stop,
   preemption of younger decoder passes, forced termination when the buffer fills,
+  the slot of a sector whose read gate was cut short handed to the next capture,
   and in-order release of 512 beats and a status word per sector.
 - Soft averaging of retries: reads with keep copy their streaming LLRs to a
   staging region and add them to an averaging store of 384 x 96 sums when they

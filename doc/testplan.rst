@@ -845,10 +845,11 @@ between first gates.
 
 sbuf_reclaim_large, sbuf_reclaim_small and their second seeds
 (sbuf_reclaim_s2_large, sbuf_reclaim_s2_small) run the episodes listed in the
-following table. Each episode starts with every slot free, holds ``m_rdata``
-and fills all slots but one with sectors that are final at once, so the
-episode's newest sector takes the last slot. The test counts each case and
-fails when one was not reached.
+following table, apart from its last row. Each episode starts with every slot
+free, holds ``m_rdata`` and fills all slots but one with sectors that are final
+at once, so the episode's newest sector takes the last slot. The last row is
+run by sbuf_stray_large and sbuf_stray_small, twice for each of its four
+cases. Each test counts its cases and fails when one was not reached.
 
 =================== =========================================================== ===============================
 Case                Stimulus                                                    Checked
@@ -894,6 +895,12 @@ Pull-in margin      Oldest sector in its iterative pass when a whole sector     
                     takes the last slot, next sector ``ceil(0.9946 T) + 4``     sector's freed slot, which is
                     and ``T - floor(T/64)`` cycles after the whole one, with    released by ``a + T -
                     ``m_rdata`` free                                            floor(T/64) - 10``
+Stray fragment      Second fragment (split set, nocap clear) with no split      Dropped. No status word for
+                    pending. The last split sector was released and its slot    it, and every other sector's
+                    taken by a whole sector that still captures or is decoded,  samples, LLR columns,
+                    with every other slot held, or the split sector was         descriptor word and status as
+                    overrun, or it still captures in its own slot. A split      without it
+                    sector follows
 =================== =========================================================== ===============================
 
 The chain needs the displaced sectors' release entries to merge, because 70

@@ -51,6 +51,7 @@ module tb_kkp_sbuf;
   localparam int K_DISC = 2;
   localparam int K_WEV = 3;  // write event, no sector
   localparam int K_CLR = 4;  // firmware clear during a sweep, no sector
+  localparam int K_STRAY = 5;  // second fragment with no split pending, no sector
   // arrivals that wait for an event rather than a number of cycles
   localparam int WAIT_IN_IT = -3;
   localparam int WAIT_EMPTY = -4;
@@ -276,6 +277,18 @@ module tb_kkp_sbuf;
   int n_pull_free;
   int n_pull_tight;
 
+  // second fragments with no split pending, by the state of the last split
+  // sector: its slot held by a capturing or a decoded sector, the split
+  // sector overrun, or the split sector still in its own slot
+  localparam int SY_CAPT = 0;
+  localparam int SY_DECODED = 1;
+  localparam int SY_OVERRUN = 2;
+  localparam int SY_OWN = 3;
+  localparam int SY_CASES = 4;
+
+  int last_split;
+  int n_stray         [SY_CASES];
+
   task automatic fail(input string msg);
     errors++;
     $error("%0d: %s", cyc, msg);
@@ -356,6 +369,7 @@ module tb_kkp_sbuf;
     int        out_last;
     int        rel_cyc;
     int        alloc_cyc;
+    int        alloc_slot;
   } sector_t;
 
   sector_t                sect   [MAXS];
@@ -890,7 +904,8 @@ module tb_kkp_sbuf;
   function automatic int sectors_before(input int s);
     int n;
     n = 0;
-    for (int k = 0; k < s; k++) if (sect[k].kind != K_WEV && sect[k].kind != K_CLR) n++;
+    for (int k = 0; k < s; k++)
+    if (sect[k].kind != K_WEV && sect[k].kind != K_CLR && sect[k].kind != K_STRAY) n++;
     return n;
   endfunction
 
@@ -1273,6 +1288,13 @@ module tb_kkp_sbuf;
       end
       if (sect[s].kind == K_WEV) begin
         push_desc(s, 0, 0);
+        continue;
+      end
+      if (sect[s].kind == K_STRAY) begin
+        push_desc(s, 1, 0);
+        repeat ($urandom_range(4, 12)) idle_cycle();
+        stream_fragment(s, 1, 1'b1);
+        repeat (sect[s].gap[1]) idle_cycle();
         continue;
       end
       if (sect[s].kind == K_CLR) begin
@@ -2066,6 +2088,8 @@ module tb_kkp_sbuf;
         sect[s].desc_cyc[f] = cyc;
         if (int'(cyc) - fd_shown > desc_wait_max) desc_wait_max = cyc - fd_shown;
         if (sect[s].kind == K_WEV) mark_slots(s);
+        if (sect[s].kind == K_STRAY) stray_taken(s);
+        else if (f == 1) last_split = s;
         if (kind != 0) begin
           rel_order.push_back(s);
           if (kind == 1 && sect[s].kind == K_CAP) begin
@@ -2178,6 +2202,7 @@ module tb_kkp_sbuf;
           end
           slot_sid[dut.al_slot] = c;
           sect[c].alloc_cyc = cyc;
+          sect[c].alloc_slot = int'(dut.al_slot);
           stage_decide(c);
           if ((busy == SLOTS - 1 || d >= 0) && oldest >= 0) begin
             set_deadline(oldest, longint'(cyc) + 1 + pull_of(sect[c].sectime));
@@ -2975,6 +3000,157 @@ module tb_kkp_sbuf;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Second fragments with no split pending
+  // ---------------------------------------------------------------------------
+  // Such a fragment is dropped. Its streams arrive, but nothing of it reaches
+  // a slot and it has no release entry, so the reference gives it no sector
+  // and checks every other sector as if it had not come.
+  function automatic int stray_fragment();
+    int s;
+    int r;
+    s = new_sector(K_STRAY);
+    sect[s].split = 1;
+    sect[s].sb = $urandom_range(256, 4352);
+    r = $urandom_range(0, 9);
+    sect[s].outc[1] = r < 6 ? OUT_SM1 : (r < 9 ? OUT_SM2 : OUT_FAIL);
+    return s;
+  endfunction
+
+  // the state of the last split sector and of its slot when a stray is taken
+  task automatic stray_taken(input int s);
+    int p;
+    int h;
+    int busy;
+    p = last_split;
+    busy = 0;
+    for (int k = 0; k < SLOTS; k++) if (slot_sid[k] >= 0) busy++;
+    $display("%0d: stray second fragment %0d after split sector %0d, %0d slots held", cyc, s, p,
+             busy);
+    if (p < 0 || sect[p].closed || sect[p].displaced) return;
+    if (sect[p].overrun) begin
+      n_stray[SY_OVERRUN]++;
+      return;
+    end
+    h = slot_sid[sect[p].alloc_slot];
+    if (h < 0 || sect[h].rel_done || busy < 2) return;
+    if (h == p) n_stray[SY_OWN]++;
+    else if (sect[h].done && sect[h].passes > 0) n_stray[SY_DECODED]++;
+    else if (sect[h].sd_last < 0 || int'(cyc) <= sect[h].sd_last + 6) n_stray[SY_CAPT]++;
+  endtask
+
+  function automatic int split_sector();
+    int s;
+    s = new_sector(K_CAP);
+    sect[s].split  = 1;
+    sect[s].sb     = $urandom_range(256, 4352);
+    sect[s].budget = 1;
+    return s;
+  endfunction
+
+  // A split sector completes and is released alone while younger sectors hold
+  // every other slot. A whole sector then takes its slot, and the stray
+  // follows while that sector still captures its LLRs, or once it is decoded.
+  // A split sector after the stray must be captured as usual.
+  task automatic episode_stray_reused(input int st);
+    int first;
+    int s;
+    int h;
+    int x;
+    int reached;
+    reached = n_stray[st];
+    hold_rdata = 1;
+    first = nsect;
+    s = split_sector();
+    for (int k = 0; k < SLOTS - 1; k++) void'(cut_sector(1100, 4000, 1));
+    run_plan(first, nsect);
+    hold_rdata = 0;
+    while (!sect[s].rel_done) idle_cycle();
+    hold_rdata = 1;
+    first = nsect;
+    h = new_sector(K_CAP);
+    sect[h].budget = 1;
+    sect[h].gap[0] = 20;
+    x = stray_fragment();
+    if (st == SY_CAPT) begin
+      run_plan(first, nsect);
+    end else begin
+      run_plan(h, h + 1);
+      while (!(sect[h].done && sect[h].passes > 0)) idle_cycle();
+      run_plan(x, x + 1);
+    end
+    if (sect[h].alloc_slot != sect[s].alloc_slot)
+      fail($sformatf("sector %0d took slot %0d, not the lowest free slot %0d", h,
+                     sect[h].alloc_slot, sect[s].alloc_slot));
+    hold_rdata = 0;
+    wait_released(sectors_before(nsect));
+    first = nsect;
+    void'(split_sector());
+    run_plan(first, nsect);
+    wait_released(sectors_before(nsect));
+    if (n_stray[st] == reached) fail($sformatf("stray case %0d not reached", st));
+  endtask
+
+  // every slot held by whole sectors, so a split sector is overrun and both
+  // its fragments are dropped, then the stray
+  task automatic episode_stray_overrun();
+    int first;
+    int s;
+    int w;
+    int reached;
+    reached = n_stray[SY_OVERRUN];
+    hold_rdata = 1;
+    first = nsect;
+    for (int k = 0; k < SLOTS; k++) begin
+      w = new_sector(K_CAP);
+      sect[w].budget = 1;
+      sect[w].gap[0] = 400;
+    end
+    s = split_sector();
+    void'(stray_fragment());
+    run_plan(first, nsect);
+    expect_overrun(s, "split sector with every slot held");
+    hold_rdata = 0;
+    wait_released(sectors_before(nsect));
+    first = nsect;
+    void'(split_sector());
+    run_plan(first, nsect);
+    wait_released(sectors_before(nsect));
+    if (n_stray[SY_OVERRUN] == reached) fail("stray after an overrun split sector not reached");
+  endtask
+
+  // the stray right behind the split sector's second fragment, which still
+  // captures in its own slot, then a split sector
+  task automatic episode_stray_own();
+    int first;
+    int s;
+    int reached;
+    reached = n_stray[SY_OWN];
+    hold_rdata = 1;
+    first = nsect;
+    void'(cut_sector(1100, 4000, 1));
+    s = split_sector();
+    sect[s].gap[1] = 20;
+    void'(stray_fragment());
+    run_plan(first, nsect);
+    hold_rdata = 0;
+    wait_released(sectors_before(nsect));
+    first = nsect;
+    void'(split_sector());
+    run_plan(first, nsect);
+    wait_released(sectors_before(nsect));
+    if (n_stray[SY_OWN] == reached) fail("stray behind its split sector not reached");
+  endtask
+
+  task automatic run_stray();
+    for (int k = 0; k < 2; k++) begin
+      episode_stray_reused(SY_CAPT);
+      episode_stray_reused(SY_DECODED);
+      episode_stray_overrun();
+      episode_stray_own();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
   task automatic reset_tb_state();
@@ -3000,6 +3176,7 @@ module tb_kkp_sbuf;
     it_sid = -1;
     it_orphan = 0;
     newest = -1;
+    last_split = -1;
     stage_freed = 0;
     gate_last = -1;
     recl_at = -1;
@@ -3306,6 +3483,13 @@ module tb_kkp_sbuf;
           fail("no staging region freed by a reclaim and taken by the next keep sector");
         if (n_edge_in < 2 || n_edge_out < 2) fail("age limit edge not reached at two steps");
         if (n_pull_free == 0 || n_pull_tight == 0) fail("pull-in margin not reached");
+      end
+      "stray": begin
+        run_stray();
+        $display("stray second fragments: %0d over a capturing sector, %0d over a decoded one, %0d after an overrun, %0d behind their split sector",
+                 n_stray[SY_CAPT], n_stray[SY_DECODED], n_stray[SY_OVERRUN], n_stray[SY_OWN]);
+        for (int k = 0; k < SY_CASES; k++)
+        if (n_stray[k] == 0) fail($sformatf("stray case %0d not reached", k));
       end
       default: fail({"unknown scenario ", scenario});
     endcase

@@ -188,3 +188,19 @@ sbuf_reclaim_s2_small_TOP  := tb_kkp_sbuf
 sbuf_reclaim_s2_small_DUT  := kkp_sbuf
 sbuf_reclaim_s2_small_ARGS := +scenario=reclaim +cycles=3000000
 sbuf_reclaim_s2_small_SEED := 2
+
+# second fragments with no split pending, after a split sector whose slot
+# another sector holds and after an overrun split sector
+TESTS += sbuf_stray_large
+sbuf_stray_large_F    := dv/sbuf/sbuf_large.f
+sbuf_stray_large_TOP  := tb_kkp_sbuf
+sbuf_stray_large_DUT  := kkp_sbuf
+sbuf_stray_large_ARGS := +scenario=stray +cycles=400000
+sbuf_stray_large_SEED := 1
+
+TESTS += sbuf_stray_small
+sbuf_stray_small_F    := dv/sbuf/sbuf_small.f
+sbuf_stray_small_TOP  := tb_kkp_sbuf
+sbuf_stray_small_DUT  := kkp_sbuf
+sbuf_stray_small_ARGS := +scenario=stray +cycles=800000
+sbuf_stray_small_SEED := 1

@@ -226,7 +226,12 @@
       rc_capture.push_back(read_legal(rc_first_word));
       rc_store.push_back(rc_first_word[22] || rc_first_word[21]);
       rc_keep.push_back(rc_first_word[22]);
-      rc_capture_n.push_back(rc_capture[r] ? rc_captures++ : -1);
+      if (rc_capture[r]) begin
+        rc_capture_n.push_back(rc_captures);
+        rc_captures++;
+      end else begin
+        rc_capture_n.push_back(-1);
+      end
       rc_marked.push_back(1'b0);
       rc_writes.push_back(rc_writes_seen);
       rc_sectime.push_back(sector_cycles_floor(zone_table[rc_first_word[59:54]][23:0]));

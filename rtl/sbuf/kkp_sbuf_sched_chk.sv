@@ -227,13 +227,15 @@ module kkp_sbuf_sched_chk #(
       else $error("kkp_sbuf_sched: slot %0d not final at its deadline", g);
 
       // Loads at capture end and pull-ins both take the smaller value, so a
-      // running counter, pulled in or not, never rises.
+      // running counter, pulled in or not, never rises. The previous value is
+      // kept here because $past of an array element does not build in every
+      // simulator.
+      logic [16:0] left_was;
+      always_ff @(posedge clk) left_was <= sl_left[g];
+
       a_left_no_rise :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sl_run[g] && !(al_vld && al_slot == g) |=>
-          sl_left[g] <= $past(
-          sl_left[g]
-      ))
+          sl_run[g] && !(al_vld && al_slot == g) |=> sl_left[g] <= left_was)
       else $error("kkp_sbuf_sched: deadline counter of slot %0d rose", g);
     end
   endgenerate

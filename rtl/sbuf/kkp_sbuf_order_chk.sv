@@ -168,12 +168,20 @@ module kkp_sbuf_order_chk #(
   ))
   else $error("kkp_sbuf_order: staging cleared without a new owner");
 
-  // Only a reclaim allocates a busy slot, and never one with a running sweep
-  // or a mark.
+  // slot k holds the newest of the busy slots
+  function automatic logic newest(int k);
+    newest = 1'b1;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (j != k && busy[j] && seq[j] >= seq[k]) newest = 1'b0;
+    end
+  endfunction
+
+  // Only a reclaim allocates a busy slot, which is the newest, and never one
+  // with a running sweep or a mark.
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      al_vld && busy[al_slot] |-> !step_run[al_slot] && !mark[al_slot])
-  else $error("kkp_sbuf_order: slot reclaimed with a running sweep or a mark");
+      al_vld && busy[al_slot] |-> newest(al_slot) && !step_run[al_slot] && !mark[al_slot])
+  else $error("kkp_sbuf_order: slot reclaimed that is not the newest, or with a sweep or a mark");
 
   a_release_done :
   assert property (@(posedge clk) disable iff (!rst_n)

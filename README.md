@@ -225,11 +225,11 @@ table.
 | Sector failure rate of retries with soft averaging, bit-true model on the nominal medium with 2% jitter, budget 3, each sector read up to eight times with independent noise, every read kept and the retries averaged, 1,000 sectors a point: failed after 1 / 2 / 4 / 8 reads | 18.0 dB: 1,000 / 738 / 324 / 89; 19.0 dB: 1,000 / 326 / 68 / 4 (of these, 33 and 1 lost both sync marks on their eighth read) | `avg-sfr` |
 | Extrinsic columns of averaged sectors compared bit for bit with the model, stores of one, three and eight reads, three global iterations | 576 columns a build, no mismatch | `test-tb_avg_sa2_large`, `test-tb_avg_sa2_small` |
 | Longest iterative soft-detector pass against its budgeted length, large / small build | 4,857 of 4,892 / 9,444 of 9,648 cycles | `test-sbuf_sched_large`, `test-sbuf_sched_s4_small` |
-| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 95.5% of 2,041 blocks, 97.2% of 1,962 branches (limit 90%), 113 of 113 cover points, over 223 top-level runs | `coverage` |
+| Line and branch coverage of the RTL by the top-level tests (Verilator's line blocks and branches, bound checkers left out) | 95.6% of 2,049 blocks, 97.4% of 2,006 branches (limit 90%), 113 of 113 cover points, over 260 top-level runs | `coverage` |
 | Scheduler, store order and release properties at two slots, with free keep and avg fields on the descriptors and a reduced store model | bounded to depth 24 in three tasks and covered, including a sweep, a combining pass, slot reclaims in back-to-back cycles and orphaned passes (CI); unbounded proof stopped after 60 minutes without an answer on the RTL as it stands (it passed in 21 minutes 53 seconds before slot reclaim) | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
-| Mutants, 42 one-line faults: 30 drawn across the eleven units, 4 from the servo demodulator's RRO lines and 8 from the averaging lines of sbuf, ldpc and ctrl (M46 runs `ctrl_apb`, the test that writes `CTRL.ERR_CLR`, and M01 also `ctrl_regs`) | 37 killed by their tests, 3 proved equivalent, 2 waived (`dv/mutants/waivers.tsv`, M38 and M44, whose equivalence proof did not finish) | `mutants` |
-| CI in a fresh clone with an empty HOME, on eight cores | passed in 26 minutes, 418 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
+| Mutants, 46 one-line faults: 30 drawn across the eleven units, 4 from the servo demodulator's RRO lines, 8 from the averaging lines of sbuf, ldpc and ctrl and 4 from the slot-reclaim lines of sbuf (M46 runs `ctrl_apb`, the test that writes `CTRL.ERR_CLR`, M01 also `ctrl_regs`, M48 and M49 also `sbuf_ctl_small`, and M48 `sbuf_stray_small`) | 41 killed by their tests, 3 proved equivalent, 2 waived (`dv/mutants/waivers.tsv`, M38 and M44, whose equivalence proof did not finish) | `mutants` |
+| CI in a fresh clone with an empty HOME, on eight cores | passed in 35 minutes, 462 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
 32 sectors, at the reset gains) counts the sectors that slipped against every

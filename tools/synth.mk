@@ -301,7 +301,7 @@ $(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
 	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
 	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) KKP_PORTS=$(or $($*_SYN_PORTS),unit) \
 	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) KKP_PARTS='$($*_SYN_PARTS)' \
-	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile -f $(CURDIR)/syn/flow_rules.mk DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
 	      NUM_CORES=$(SYNTH_THREADS) $(if $($*_SYN_PARTS),POST_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl) $(PNR_STAGE) > flow.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \

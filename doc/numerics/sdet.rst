@@ -262,7 +262,9 @@ Schedule
 --------
 
 Windows are numbered across fragments from 0 after reset, and window ``w``
-goes to engine ``w mod 8``. The first window of a fragment takes the number
+goes to engine ``w mod 8``. Each engine takes its number as an input tied at its
+instance, not as a parameter, so the eight engines are one design and one
+layout serves them all. The first window of a fragment takes the number
 after the last window of the previous fragment. Window ``k`` of a fragment is dispatched in
 the cycle whose group completes baud ``32k+63``, or in the ``pk_eof`` cycle if
 the fragment ends first, so up to two windows are dispatched in one cycle.

@@ -251,13 +251,15 @@ module kkp_sdet #(
   genvar e;
   generate
     for (e = 0; e < ENGINES; e = e + 1) begin : g_engine
+      localparam [2:0] ENGINE_ID = e;
+
       kkp_sdet_engine #(
-          .LANES (LANES),
-          .ENGINE(e),
-          .CW    (CW)
+          .LANES(LANES),
+          .CW   (CW)
       ) u_engine (
           .clk      (clk),
           .rst_n    (rst_n),
+          .eng_id   (ENGINE_ID),
           .wr_vld   (wr_vld),
           .wr_win   (wr_win),
           .wr_off   (wr_off),

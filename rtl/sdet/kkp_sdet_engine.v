@@ -3,12 +3,15 @@
 // ============================================================================
 
 module kkp_sdet_engine #(
-    parameter integer LANES  = 8,
-    parameter integer ENGINE = 0,
-    parameter integer CW     = 19
+    parameter integer LANES = 8,
+    parameter integer CW    = 19
 ) (
     input wire clk,
     input wire rst_n,
+
+    // number of this engine, tied at its instance: windows w with
+    // w mod 8 equal to it are this engine's
+    input wire [2:0] eng_id,
 
     // window data, one packed group per cycle
     input wire                wr_vld,
@@ -63,7 +66,6 @@ module kkp_sdet_engine #(
   localparam integer T_GEN = 13;
   localparam integer T_HALF = 15;
 
-  localparam [2:0] ENGINE_ID = ENGINE[2:0];
   localparam [EW-1:0] MISSING = {6'd0, 1'b1, 8'd0};
 
   // ===========================================================================
@@ -83,14 +85,14 @@ module kkp_sdet_engine #(
   wire [4:0] win_up2 = wr_win + 5'd2;
   wire [3:0] win_dn1 = wr_win[3:0] - 4'd1;
 
-  wire main_blk = wr_vld && (wr_win[2:0] == ENGINE_ID);
-  wire prev_blk = wr_vld && (win_up1[2:0] == ENGINE_ID);
-  wire next_blk = wr_vld && !wr_first && (win_dn1[2:0] == ENGINE_ID);
-  wire main_tail = wr_vld && wr_tail && (win_up1[2:0] == ENGINE_ID);
-  wire prev_tail = wr_vld && wr_tail && (win_up2[2:0] == ENGINE_ID);
-  wire next_tail = wr_vld && wr_tail && (wr_win[2:0] == ENGINE_ID);
-  wire main_sof = wr_vld && wr_sof && (wr_win[2:0] == ENGINE_ID);
-  wire prev_sof = wr_vld && wr_sof && (win_up1[2:0] == ENGINE_ID);
+  wire main_blk = wr_vld && (wr_win[2:0] == eng_id);
+  wire prev_blk = wr_vld && (win_up1[2:0] == eng_id);
+  wire next_blk = wr_vld && !wr_first && (win_dn1[2:0] == eng_id);
+  wire main_tail = wr_vld && wr_tail && (win_up1[2:0] == eng_id);
+  wire prev_tail = wr_vld && wr_tail && (win_up2[2:0] == eng_id);
+  wire next_tail = wr_vld && wr_tail && (wr_win[2:0] == eng_id);
+  wire main_sof = wr_vld && wr_sof && (wr_win[2:0] == eng_id);
+  wire prev_sof = wr_vld && wr_sof && (win_up1[2:0] == eng_id);
 
   wire [1:0] main_head_gen = main_sof ? wr_win[4:3] : win_up1[4:3];
   wire [1:0] prev_head_gen = prev_sof ? win_up1[4:3] : win_up2[4:3];

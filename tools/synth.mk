@@ -78,6 +78,12 @@ kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8 FRAG_W=5
 kkp_itr_nco_SYN_PARAMS = LANES=8
 kkp_itr_mm_SYN_PARAMS  = LANES=8
 
+# The soft detector is built by parts as well: its engine, of which the top
+# holds eight copies, and its top. It is laid out by blocks (below).
+sdet_SYN_PARTS             = kkp_sdet_engine
+kkp_sdet_engine_SYN_PARAMS = LANES=8 CW=19
+sdet_PNR_BLOCKS            = 1
+
 SYNTH_PARTED   = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_SYN_PARTS),$(u)))
 synth_parts    = $(1).top $(addprefix $(1).,$($(1)_SYN_PARTS))
 part_unit      = $(firstword $(subst ., ,$(1)))
@@ -268,19 +274,14 @@ PNR_JOBS   ?= 2
 
 # A unit that can't be laid out whole within PNR_LIMIT is laid out reduced,
 # as UNIT-PART, synthesized with the top and parameters below: its own top at
-# a smaller parameter, or one module of its RTL where no parameter of the top
-# shrinks it. make pnr takes that form, and pnr-UNIT still tries the unit whole.
-sdet_PNR_PART        = engine
-sdet_PNR_PART_TOP    = kkp_sdet_engine
-sdet_PNR_PART_PARAMS = LANES=8 ENGINE=0
-sdet_PNR_PART_PORTS  = part
+# a smaller parameter. make pnr takes that form, and pnr-UNIT still tries the
+# unit whole.
 ldpc_PNR_PART        = z96
 ldpc_PNR_PART_TOP    = kkp_ldpc
 ldpc_PNR_PART_PARAMS = SLOT_W=2 Z=96
 
 PNR_PARTED     = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_PART),$(u)))
 PNR_PARTS      = $(foreach u,$(PNR_PARTED),$(u)-$($(u)_PNR_PART))
-PNR_UNITS      = $(filter-out $(PNR_PARTED),$(SYNTH_UNITS)) $(PNR_PARTS)
 $(foreach u,$(PNR_PARTED), \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_TOP    = $($(u)_PNR_PART_TOP)) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_PARAMS = $($(u)_PNR_PART_PARAMS)) \
@@ -288,35 +289,67 @@ $(foreach u,$(PNR_PARTED), \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_PORTS  = $(or $($(u)_PNR_PART_PORTS),unit)))
 
+# A unit laid out by blocks (UNIT_PNR_BLOCKS = 1) is built by parts. Each kept
+# module is laid out once, alone, as UNIT.MODULE from its part's netlist with
+# the part budget, and written as a block: its outline and pins, and a timing
+# model at each corner. The unit's top is then laid out from its own netlist,
+# in which the kept modules are black boxes, with every instance placed as a
+# copy of its block. Both layouts are rows of the table and must meet.
+PNR_BLOCKED    = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_BLOCKS),$(u)))
+PNR_BLOCKS     = $(foreach u,$(PNR_BLOCKED),$(addprefix $(u).,$($(u)_SYN_PARTS)))
+PNR_UNITS      = $(filter-out $(PNR_PARTED),$(SYNTH_UNITS)) $(PNR_PARTS)
+# Rows of the table: every unit, each block before its unit
+PNR_ROWS       = $(foreach u,$(PNR_UNITS),$(if $(filter $(u),$(PNR_BLOCKED)),$(addprefix $(u).,$($(u)_SYN_PARTS))) $(u))
+block_folder   = $(abspath $(SYNTH_DIR)/pnr-$(1)/results/asap7/$(call part_module,$(1))/base)
+
 $(addprefix synth-,$(PNR_PARTS)): synth-%:
 	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),$($*_SYN_PORTS))
 
-# The layout stops at PNR_LIMIT seconds, and every process of the run with it.
-$(addprefix pnr-,$(SYNTH_UNITS) $(PNR_PARTS)): pnr-%:
-	@test -x "$(LAYPNR)" || { echo "layout $*: laypnr not found: FAILED"; exit 1; }
-	@test -f $(SYNTH_DIR)/$*/$($*_SYN_TOP).v || \
-	  { echo "layout $*: no netlist (make synth-$*): FAILED"; exit 1; }
-	@rm -rf $(SYNTH_DIR)/pnr-$* && mkdir -p $(SYNTH_DIR)/pnr-$*
-	@echo "layout $*: $($*_SYN_TOP) to $(PNR_STAGE)"
-	@cd $(SYNTH_DIR)/pnr-$* && start=$$(date +%s) && \
-	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$($*_SYN_TOP) KKP_PORTS=$(or $($*_SYN_PORTS),unit) \
-	    KKP_NETLIST=$(abspath $(SYNTH_DIR)/$*/$($*_SYN_TOP).v) KKP_PARTS='$($*_SYN_PARTS)' \
+# One layout. $(1) folder name, $(2) top module, $(3) netlist, $(4) port
+# budget, $(5) further settings of the flow, $(6) targets of the flow. The
+# layout stops at PNR_LIMIT seconds, and every process of the run with it.
+define pnr_run
+	@test -x "$(LAYPNR)" || { echo "layout $(1): laypnr not found: FAILED"; exit 1; }
+	@test -f $(3) || { echo "layout $(1): no netlist $(3): FAILED"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/pnr-$(1) && mkdir -p $(SYNTH_DIR)/pnr-$(1)
+	@echo "layout $(1): $(2) to $(6)"
+	@cd $(SYNTH_DIR)/pnr-$(1) && start=$$(date +%s) && \
+	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$(2) KKP_PORTS=$(4) KKP_NETLIST=$(abspath $(3)) $(5) \
 	    timeout -k 60 $(PNR_LIMIT) $(MAKE) -f $(FLOW_HOME)/Makefile -f $(CURDIR)/syn/flow_rules.mk DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$*) OPENROAD_EXE=$(LAYPNR) \
-	      NUM_CORES=$(SYNTH_THREADS) $(if $($*_SYN_PARTS),POST_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl) $(PNR_STAGE) > flow.log 2>&1; \
+	      WORK_HOME=$(abspath $(SYNTH_DIR)/pnr-$(1)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(SYNTH_THREADS) $(6) > flow.log 2>&1; \
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > seconds; \
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then tail -5 flow.log; \
-	    echo "layout $*: stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \
-	  elif [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $*: FAILED (exit $$rc)"; exit 1; fi
-	@python3 $(CURDIR)/syn/pnr_table.py --check $(SYNTH_DIR) $*
+	    echo "layout $(1): stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \
+	  elif [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $(1): FAILED (exit $$rc)"; exit 1; fi
+	@python3 $(CURDIR)/syn/pnr_table.py --check $(SYNTH_DIR) $(1)
+endef
+
+$(addprefix pnr-,$(filter-out $(PNR_BLOCKED),$(SYNTH_UNITS)) $(PNR_PARTS)): pnr-%:
+	$(call pnr_run,$*,$($*_SYN_TOP),$(SYNTH_DIR)/$*/$($*_SYN_TOP).v,$(or $($*_SYN_PORTS),unit),$(if $($*_SYN_PARTS),KKP_PARTS='$($*_SYN_PARTS)'),$(if $($*_SYN_PARTS),POST_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl) $(PNR_STAGE))
+
+# A block: through GDS, then its outline, pins and timing models
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	$(call pnr_run,$*,$(call part_module,$*),$(SYNTH_DIR)/$*/$(call part_module,$*).v,part,KKP_BLOCK=1,$(PNR_STAGE) generate_abstract)
+	@for f in $(call part_module,$*).lef $(call part_module,$*)_WC.lib $(call part_module,$*)_BC.lib 6_final.gds; do \
+	  test -s $(call block_folder,$*)/$$f || { echo "layout $*: no $$f of the block: FAILED"; exit 1; }; done
+
+# The top of a unit laid out by blocks, from its netlist with the boxes'
+# parameters checked and taken off
+$(foreach u,$(PNR_BLOCKED),$(eval pnr-$(u): $(addprefix pnr-$(u).,$($(u)_SYN_PARTS))))
+$(addprefix pnr-,$(PNR_BLOCKED)): pnr-%:
+	@mkdir -p $(SYNTH_DIR)/$*.top
+	@awk -v expect='$(foreach m,$($*_SYN_PARTS),$(m):$(subst $(space),$(comma),$(sort $($(m)_SYN_PARAMS))))' \
+	  -f $(CURDIR)/syn/kkp_part_params.awk $(SYNTH_DIR)/$*.top/$($*_SYN_TOP).v > $(SYNTH_DIR)/$*.top/top.v || \
+	  { echo "layout $*: blocks built with other parameters than their instances: FAILED"; exit 1; }
+	$(call pnr_run,$*,$($*_SYN_TOP),$(SYNTH_DIR)/$*.top/top.v,unit,KKP_BLOCK_DIRS='$(foreach b,$(addprefix $*.,$($*_SYN_PARTS)),$(call block_folder,$(b)))' KKP_BLOCK_NAMES='$($*_SYN_PARTS)',$(PNR_STAGE))
 
 # Every unit: synthesis, layout through GDS, and the table of results
 pnr:
 	@rc=0; \
 	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix synth-,$(PNR_UNITS)) || rc=1; \
 	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
-	  python3 syn/pnr_table.py --check $(SYNTH_DIR) $(PNR_UNITS) > $(SYNTH_DIR)/pnr_table.txt || rc=1; \
+	  python3 syn/pnr_table.py --check $(SYNTH_DIR) $(PNR_ROWS) > $(SYNTH_DIR)/pnr_table.txt || rc=1; \
 	  cat $(SYNTH_DIR)/pnr_table.txt; exit $$rc
 
 pnr-table:
-	@python3 syn/pnr_table.py $(SYNTH_DIR) $(PNR_UNITS)
+	@python3 syn/pnr_table.py $(SYNTH_DIR) $(PNR_ROWS)

@@ -33,21 +33,21 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(KKP_BLOCK_WC_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(KKP_BLOCK_BC_LIBS)
 
-# A block of a unit laid out by blocks (KKP_BLOCK=1) takes the platform's grid
-# for blocks: a ring on M4 and M5 inside its edge, and its supplies as pins
-# on M5, which the unit's grid reaches from M6.
+# A block of a unit laid out by blocks (KKP_BLOCK=1) is routed up to M6. The
+# platform's grid gives it M6 straps as supply pins, and the unit's top runs
+# its M7 straps and wires over the block.
 ifeq ($(KKP_BLOCK),1)
-export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER   = M6
 endif
 
 # The top of a unit laid out by blocks: KKP_BLOCK_DIRS are the result folders
 # of its blocks and KKP_BLOCK_NAMES their modules, each written as an outline
 # with pins (MODULE.lef), a timing model per corner (MODULE_WC.lib,
-# MODULE_BC.lib) and its GDS. The platform's grid for a top with blocks joins
-# their M5 pins from M6.
+# MODULE_BC.lib) and its GDS. Its grid joins their M6 pins from M7.
 ifneq ($(strip $(KKP_BLOCK_DIRS)),)
+export KKP_BLOCK_NAMES
 kkp_block_files            = $(join $(addsuffix /,$(KKP_BLOCK_DIRS)),$(addsuffix $(1),$(KKP_BLOCK_NAMES)))
-export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export PDN_TCL             = $(KKP_ROOT)/syn/kkp_pdn_blocks.tcl
 export ADDITIONAL_LEFS    += $(call kkp_block_files,.lef)
 export ADDITIONAL_GDS     += $(addsuffix /6_final.gds,$(KKP_BLOCK_DIRS))
 KKP_BLOCK_WC_LIBS          = $(call kkp_block_files,_WC.lib)

@@ -115,11 +115,10 @@ def read_hold_buffers(path):
 
 
 def read_parameters(path):
-    for line in read_lines(path):
-        match = re.match(r"^Top: (\S+)  Parameters: (.*)$", line)
-        if match:
-            return match.group(2)
-    raise ReportError(f"{path}: no Top line")
+    lines = read_lines(path)
+    if len(lines) != 1 or not lines[0].strip():
+        raise ReportError(f"{path}: cannot parse the parameters")
+    return lines[0].strip()
 
 
 def read_unit(build, unit):
@@ -136,7 +135,7 @@ def read_unit(build, unit):
         raise ReportError(f"{folder}: no single routed netlist")
     figures["holds"], figures["holds_at_ports"] = read_hold_buffers(netlists[0])
     figures["seconds"] = read_seconds(os.path.join(folder, "seconds"))
-    figures["parameters"] = read_parameters(os.path.join(build, unit, "report.txt"))
+    figures["parameters"] = read_parameters(os.path.join(folder, "parameters"))
     return figures
 
 

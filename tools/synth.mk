@@ -78,17 +78,22 @@ kkp_itr_est_SYN_PARAMS = READERS=2 LANES=8 FRAG_W=5
 kkp_itr_nco_SYN_PARAMS = LANES=8
 kkp_itr_mm_SYN_PARAMS  = LANES=8
 
-# The soft detector is built by parts as well: its engine, of which the top
-# holds eight copies, and its top. It is laid out by blocks (below).
+# A unit laid out by blocks (UNIT_PNR_BLOCKS = 1) is synthesized whole for
+# its own figures, and by parts for its layout: each module of UNIT_SYN_PARTS
+# alone with the part budget, and the top with those modules as black boxes.
+# The parts are not joined, because the part budget leaves the buffers at a
+# block's ports to its layout. The soft detector's eight engines are one such
+# module.
 sdet_SYN_PARTS             = kkp_sdet_engine
 kkp_sdet_engine_SYN_PARAMS = LANES=8 CW=19
 sdet_PNR_BLOCKS            = 1
 
-SYNTH_PARTED   = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_SYN_PARTS),$(u)))
+PNR_BLOCKED    = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_BLOCKS),$(u)))
+SYNTH_PARTED   = $(filter-out $(PNR_BLOCKED),$(foreach u,$(SYNTH_UNITS),$(if $($(u)_SYN_PARTS),$(u))))
 synth_parts    = $(1).top $(addprefix $(1).,$($(1)_SYN_PARTS))
 part_unit      = $(firstword $(subst ., ,$(1)))
 part_module    = $(lastword $(subst ., ,$(1)))
-SYNTH_PART_TARGETS = $(addprefix synth-,$(foreach u,$(SYNTH_PARTED),$(call synth_parts,$(u))))
+SYNTH_PART_TARGETS = $(addprefix synth-,$(foreach u,$(SYNTH_PARTED) $(PNR_BLOCKED),$(call synth_parts,$(u))))
 
 # Sources of a unit, or of the whole block
 synth_sources  = -I $(CURDIR)/rtl/include -F $(CURDIR)/rtl/common/files.f \
@@ -289,29 +294,31 @@ $(foreach u,$(PNR_PARTED), \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_RESETS = $($(u)_SYN_RESETS)) \
   $(eval $(u)-$($(u)_PNR_PART)_SYN_PORTS  = $(or $($(u)_PNR_PART_PORTS),unit)))
 
-# A unit laid out by blocks (UNIT_PNR_BLOCKS = 1) is built by parts. Each kept
-# module is laid out once, alone, as UNIT.MODULE from its part's netlist with
-# the part budget, and written as a block: its outline and pins, and a timing
-# model at each corner. The unit's top is then laid out from its own netlist,
-# in which the kept modules are black boxes, with every instance placed as a
-# copy of its block. Both layouts are rows of the table and must meet.
-PNR_BLOCKED    = $(foreach u,$(SYNTH_UNITS),$(if $($(u)_PNR_BLOCKS),$(u)))
+# A unit laid out by blocks: each kept module is laid out once, alone, as
+# UNIT.MODULE from its part's netlist, and written as a block (its outline and
+# pins, and a timing model at each corner). The unit's top is then laid out
+# from its own netlist with every instance placed as a copy of its block. Both
+# layouts are rows of the table and must meet.
 PNR_BLOCKS     = $(foreach u,$(PNR_BLOCKED),$(addprefix $(u).,$($(u)_SYN_PARTS)))
 PNR_UNITS      = $(filter-out $(PNR_PARTED),$(SYNTH_UNITS)) $(PNR_PARTS)
 # Rows of the table: every unit, each block before its unit
 PNR_ROWS       = $(foreach u,$(PNR_UNITS),$(if $(filter $(u),$(PNR_BLOCKED)),$(addprefix $(u).,$($(u)_SYN_PARTS))) $(u))
+# Netlists that the layouts start from
+PNR_SYNTH      = $(filter-out $(PNR_BLOCKED),$(PNR_UNITS)) $(foreach u,$(PNR_BLOCKED),$(call synth_parts,$(u)))
 block_folder   = $(abspath $(SYNTH_DIR)/pnr-$(1)/results/asap7/$(call part_module,$(1))/base)
 
 $(addprefix synth-,$(PNR_PARTS)): synth-%:
 	$(call synth_run,$*,$($*_SYN_TOP),$($*_SYN_PARAMS),$(call synth_sources,$*),$($*_SYN_RESETS),$(call synth_figures,$(SYNTH_AIM)),$($*_SYN_PORTS))
 
 # One layout. $(1) folder name, $(2) top module, $(3) netlist, $(4) port
-# budget, $(5) further settings of the flow, $(6) targets of the flow. The
-# layout stops at PNR_LIMIT seconds, and every process of the run with it.
+# budget, $(5) further settings of the flow, $(6) targets of the flow, $(7)
+# parameters of the netlist for the table. The layout stops at PNR_LIMIT
+# seconds, and every process of the run with it.
 define pnr_run
 	@test -x "$(LAYPNR)" || { echo "layout $(1): laypnr not found: FAILED"; exit 1; }
 	@test -f $(3) || { echo "layout $(1): no netlist $(3): FAILED"; exit 1; }
 	@rm -rf $(SYNTH_DIR)/pnr-$(1) && mkdir -p $(SYNTH_DIR)/pnr-$(1)
+	@echo '$(or $(7),(as in the file list))' > $(SYNTH_DIR)/pnr-$(1)/parameters
 	@echo "layout $(1): $(2) to $(6)"
 	@cd $(SYNTH_DIR)/pnr-$(1) && start=$$(date +%s) && \
 	  env TMPDIR=/tmp KKP_ROOT=$(CURDIR) KKP_UNIT_TOP=$(2) KKP_PORTS=$(4) KKP_NETLIST=$(abspath $(3)) $(5) \
@@ -325,11 +332,11 @@ define pnr_run
 endef
 
 $(addprefix pnr-,$(filter-out $(PNR_BLOCKED),$(SYNTH_UNITS)) $(PNR_PARTS)): pnr-%:
-	$(call pnr_run,$*,$($*_SYN_TOP),$(SYNTH_DIR)/$*/$($*_SYN_TOP).v,$(or $($*_SYN_PORTS),unit),$(if $($*_SYN_PARTS),KKP_PARTS='$($*_SYN_PARTS)'),$(if $($*_SYN_PARTS),POST_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl) $(PNR_STAGE))
+	$(call pnr_run,$*,$($*_SYN_TOP),$(SYNTH_DIR)/$*/$($*_SYN_TOP).v,$(or $($*_SYN_PORTS),unit),$(if $($*_SYN_PARTS),KKP_PARTS='$($*_SYN_PARTS)'),$(if $($*_SYN_PARTS),POST_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl) $(PNR_STAGE),$($*_SYN_PARAMS))
 
 # A block: through GDS, then its outline, pins and timing models
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
-	$(call pnr_run,$*,$(call part_module,$*),$(SYNTH_DIR)/$*/$(call part_module,$*).v,part,KKP_BLOCK=1,$(PNR_STAGE) generate_abstract)
+	$(call pnr_run,$*,$(call part_module,$*),$(SYNTH_DIR)/$*/$(call part_module,$*).v,part,KKP_BLOCK=1,$(PNR_STAGE) generate_abstract,$($(call part_module,$*)_SYN_PARAMS))
 	@for f in $(call part_module,$*).lef $(call part_module,$*)_WC.lib $(call part_module,$*)_BC.lib 6_final.gds; do \
 	  test -s $(call block_folder,$*)/$$f || { echo "layout $*: no $$f of the block: FAILED"; exit 1; }; done
 
@@ -341,12 +348,12 @@ $(addprefix pnr-,$(PNR_BLOCKED)): pnr-%:
 	@awk -v expect='$(foreach m,$($*_SYN_PARTS),$(m):$(subst $(space),$(comma),$(sort $($(m)_SYN_PARAMS))))' \
 	  -f $(CURDIR)/syn/kkp_part_params.awk $(SYNTH_DIR)/$*.top/$($*_SYN_TOP).v > $(SYNTH_DIR)/$*.top/top.v || \
 	  { echo "layout $*: blocks built with other parameters than their instances: FAILED"; exit 1; }
-	$(call pnr_run,$*,$($*_SYN_TOP),$(SYNTH_DIR)/$*.top/top.v,unit,KKP_BLOCK_DIRS='$(foreach b,$(addprefix $*.,$($*_SYN_PARTS)),$(call block_folder,$(b)))' KKP_BLOCK_NAMES='$($*_SYN_PARTS)',$(PNR_STAGE))
+	$(call pnr_run,$*,$($*_SYN_TOP),$(SYNTH_DIR)/$*.top/top.v,unit,KKP_BLOCK_DIRS='$(foreach b,$(addprefix $*.,$($*_SYN_PARTS)),$(call block_folder,$(b)))' KKP_BLOCK_NAMES='$($*_SYN_PARTS)',$(PNR_STAGE),$($*_SYN_PARAMS))
 
 # Every unit: synthesis, layout through GDS, and the table of results
 pnr:
 	@rc=0; \
-	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix synth-,$(PNR_UNITS)) || rc=1; \
+	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix synth-,$(PNR_SYNTH)) || rc=1; \
 	  $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || rc=1; \
 	  python3 syn/pnr_table.py --check $(SYNTH_DIR) $(PNR_ROWS) > $(SYNTH_DIR)/pnr_table.txt || rc=1; \
 	  cat $(SYNTH_DIR)/pnr_table.txt; exit $$rc

@@ -19,8 +19,11 @@ ctrl_EQ_CLOCKS = clk pclk
 # weaker claim that the result line names
 
 eq_synth_dir   = $(PNR_BUILD)/synth/$(1)
-eq_routed      = $(PNR_BUILD)/synth/pnr-$(1)/results/asap7/$($(1)_SYN_TOP)/base/6_final.v
-eq_netlist     = $(if $(filter synth,$(EQ_NETLIST)),$(call eq_synth_dir,$(1))/$($(1)_SYN_TOP).v,$(call eq_routed,$(1)))
+eq_routed      = $(PNR_BUILD)/synth/pnr-$(1)/results/asap7/$(or $($(1)_SYN_TOP),$(call part_module,$(1)))/base/6_final.v
+# Routed layout of a check; $(1) run folder, $(2) unit
+eq_blocked     = $(and $(filter-out synth,$(EQ_NETLIST)),$(filter $(1),$(PNR_BLOCKED)))
+eq_layout      = $(if $(and $(call eq_blocked,$(2)),$(filter-out top,$(call part_module,$(1)))),$(1),$(2))
+eq_netlist     = $(if $(filter synth,$(EQ_NETLIST)),$(call eq_synth_dir,$(2))/$($(2)_SYN_TOP).v,$(call eq_routed,$(call eq_layout,$(1),$(2))))
 eq_rtl_dirs    = rtl/include rtl/common rtl/$(or $($(1)_SYN_DIR),$(1))
 eq_clocks      = $(or $($(1)_EQ_CLOCKS),clk)
 eq_mode        = $(or $($(1)_EQ_MODE),replace)
@@ -49,14 +52,17 @@ EQ_TARGETS = $(addprefix eq-,$(filter-out $(EQ_PARTED),$(EQ_ALL)))
 # synthesis folder whose stages and netlist guide the proof
 define eq_run
 	@rm -rf $(EQ_DIR)/$(1) && mkdir -p $(EQ_DIR)/$(1)/in
-	@net=$(call eq_netlist,$(2)); stages=$(call eq_synth_dir,$(6))/stages; \
+	@net=$(call eq_netlist,$(1),$(2)); stages=$(call eq_synth_dir,$(6))/stages; \
 	  if [ ! -f $$net ]; then echo "NO-NETLIST $$net" > $(EQ_DIR)/$(1)/result; \
 	    echo "eqcheck $(1): no netlist at $$net: FAILED"; exit 1; fi; \
 	  if [ ! -d $$stages ]; then echo "NO-STAGES $$stages" > $(EQ_DIR)/$(1)/result; \
 	    echo "eqcheck $(1): no stages at $$stages: FAILED"; exit 1; fi; \
-	  for module in $(3) $(5); do grep -qE "^module $$module( |\(|$$)" $$net || \
+	  for module in $(3) $(if $(call eq_blocked,$(2)),,$(5)); do grep -qE "^module $$module( |\(|$$)" $$net || \
 	    { echo "NO-MODULE $$module" > $(EQ_DIR)/$(1)/result; \
 	      echo "eqcheck $(1): $$module is not in the netlist: FAILED"; exit 1; }; done; \
+	  $(if $(call eq_blocked,$(2)),for module in $(5); do grep -qE "^[[:space:]]*$$module[[:space:]]+[[:alpha:]_\\]" $$net || \
+	    { echo "NO-INSTANCE $$module" > $(EQ_DIR)/$(1)/result; \
+	      echo "eqcheck $(1): no instance of $$module in the netlist: FAILED"; exit 1; }; done;) \
 	  awk -v module=$(3) -f $(CURDIR)/syn/kkp_eq_netlist.awk $$net > $(EQ_DIR)/$(1)/in/net.v && \
 	  cp -rL $$stages $(EQ_DIR)/$(1)/in/stages && \
 	  cp $(call eq_synth_dir,$(6))/$(3).v $(EQ_DIR)/$(1)/in/synth.v
@@ -112,7 +118,11 @@ $(EQ_TARGETS): eq-%:
 # black boxes on both sides, so every gate is proved once, and every border
 # between parts is checked from the side that drives it. Each part is guided
 # by the stages of its own synthesis. eq-UNIT runs them all and passes only if
-# every part passes. Its result line adds up cells and time.
+# every part passes. Its result line adds up cells and time. A unit laid out
+# by blocks (UNIT_PNR_BLOCKS) is proved from its layouts, each kept module from
+# its block's own and the top from its own, in which the blocks are instances
+# with no definition. There the top's netlist must hold an instance of every
+# black box instead of its definition.
 EQ_PART_TARGETS = $(addprefix eq-,$(foreach u,$(EQ_PARTED),$(call synth_parts,$(u))))
 .PHONY: $(EQ_PART_TARGETS) $(addprefix eq-,$(EQ_PARTED))
 

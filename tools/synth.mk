@@ -313,7 +313,9 @@ $(addprefix synth-,$(PNR_PARTS)): synth-%:
 # One layout. $(1) folder name, $(2) top module, $(3) netlist, $(4) port
 # budget, $(5) further settings of the flow, $(6) targets of the flow, $(7)
 # parameters of the netlist for the table. The layout stops at PNR_LIMIT
-# seconds, and every process of the run with it.
+# seconds, and every process of the run with it. A layout that meets keeps
+# only its final views, because the databases of the steps before take up to
+# 10 GB in sbuf; one that misses keeps them all.
 define pnr_run
 	@test -x "$(LAYPNR)" || { echo "layout $(1): laypnr not found: FAILED"; exit 1; }
 	@test -f $(3) || { echo "layout $(1): no netlist $(3): FAILED"; exit 1; }
@@ -329,6 +331,8 @@ define pnr_run
 	    echo "layout $(1): stopped at the limit of $(PNR_LIMIT) s: FAILED"; exit 1; \
 	  elif [ $$rc -ne 0 ]; then tail -30 flow.log; echo "layout $(1): FAILED (exit $$rc)"; exit 1; fi
 	@python3 $(CURDIR)/syn/pnr_table.py --check $(SYNTH_DIR) $(1)
+	@rm -f $(SYNTH_DIR)/pnr-$(1)/results/asap7/$(2)/base/[1-5]_*.odb \
+	  $(SYNTH_DIR)/pnr-$(1)/results/asap7/$(2)/base/6_1_*.odb $(SYNTH_DIR)/pnr-$(1)/results/asap7/$(2)/base/6_1_merged.gds
 endef
 
 $(addprefix pnr-,$(filter-out $(PNR_BLOCKED),$(SYNTH_UNITS)) $(PNR_PARTS)): pnr-%:

@@ -266,8 +266,9 @@ its window sets into the moments (`u_itr.u_est.u_set.set_a3` to `t0_a6`, 61
 cells), and in the small build inside the front end's asymmetry correction
 (`g_fe[0].u_fe.u_corr.x2_f4` to `p_f5`, 50 cells). The large build gives no
 warning, and the small build one, on a read past the end of the equalizer's
-31-entry command FIFO that its wrapping read pointer never makes. The block syntheses took 570 s and 288 s of synthesis time on four
-threads.
+31-entry command FIFO that its wrapping read pointer never makes. The block syntheses took 659 s and 503 s of synthesis time on eight
+threads in the last run of `make synth`, with the same cells and slacks as before
+the soft detector's engines took their number as an input.
 
 Every stage of the timing, gain and LMS loops closes at 3.0 ns in both block
 netlists of release 1.1, whose loop RTL is unchanged (`synth-loop-top-large`, `synth-loop-top-small`, summarized by
@@ -282,80 +283,93 @@ compared with the per-stage delay estimates of the timing-recovery chapter.
 
 The block is far past 40,000 cells, so it is laid out unit by unit (`make pnr`,
 `pnr-UNIT`), each unit alone at the large build's parameters, by the stock flow
-for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. The units
-that were laid out are listed in the following table (`make pnr-table`, slacks
-in ps, run time on three or four threads of a shared machine). A unit's port delays are counted from the clock at one of its own
-flip-flops, so that a path through a port sees the clock tree's latency at both
-ends, as it will between two units inside the block's tree (`syn/README.rst`,
-Port clock).
+for ASAP7 through GDS at 3.0 ns, and timed at the WC and BC corners. `make pnr`
+synthesizes the netlists that the layouts start from, lays out every unit, and
+fails when any layout misses setup or hold at either corner, leaves a router DRC
+violation or an unrouted net, stops at its one-hour limit, or lacks a report.
+The units are listed in the following table (`make pnr-table`, slacks in ps,
+run time on eight threads with two layouts at once, while the CI suite and the
+gate-level runs shared the machine). A unit's port delays are
+counted from the clock at one of its own flip-flops, so that a path through a
+port sees the clock tree's latency at both ends, as it will between two units
+inside the block's tree (`syn/README.rst`, Port clock).
 
 | Unit | Cells | Area (um2) | Utilization | WC setup / hold | BC setup / hold | DRC | Unrouted | Run time (s) |
 |---|---|---|---|---|---|---|---|---|
-| fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 68 |
-| itr, built by parts (`pnr-itr`) | 208,820 | 28,418 | 52% | +56 / +21 | +326 / +7 | 0 | 0 | 265 |
-| gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 65 |
-| eq (`pnr-eq`) | 134,701 | 19,227 | 54% | +223 / +12 | +320 / +8 | 0 | 0 | 165 |
-| ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 210 |
-| smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 77 |
-| sbuf, whole at SLOTS=4, with the averaging store and slot reclaim (`pnr-sbuf`) | 428,911 | 283,650 | 53% | +48 / +23 | +202 / +23 | 0 | 0 | 1,101 |
-| itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 181 |
-| ctrl (`pnr-ctrl`) | 28,204 | 5,742 | 53% | +107 / +15 | +228 / +11 | 0 | 0 | 78 |
-| wr (`pnr-wr`) | 42,792 | 8,205 | 52% | +164 / +41 | +269 / +10 | 0 | 0 | 171 |
-| servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 117 |
-| sdet, one of its eight engines (`pnr-sdet-engine`) | 115,353 | 16,987 | 53% | +545 / +31 | +756 / +7 | 0 | 0 | 150 |
-| ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 106,453 | 30,068 | 53% | +41 / +31 | +198 / +6 | 0 | 0 | 302 |
+| fe (`pnr-fe`) | 14,377 | 2,388 | 53% | +222 / +8 | +319 / +4 | 0 | 0 | 108 |
+| itr, built by parts (`pnr-itr`) | 208,820 | 28,418 | 52% | +56 / +21 | +326 / +7 | 0 | 0 | 678 |
+| gbox (`pnr-gbox`) | 1,243 | 173 | 57% | +162 / +20 | +287 / +16 | 0 | 0 | 82 |
+| eq (`pnr-eq`) | 134,701 | 19,227 | 54% | +223 / +12 | +320 / +8 | 0 | 0 | 800 |
+| ldet (`pnr-ldet`) | 47,451 | 6,211 | 52% | +81 / +29 | +316 / +7 | 0 | 0 | 500 |
+| smd (`pnr-smd`) | 3,418 | 414 | 53% | +174 / +45 | +292 / +26 | 0 | 0 | 201 |
+| sdet's engine, laid out once as a block (`pnr-sdet.kkp_sdet_engine`) | 115,871 | 16,959 | 53% | +553 / +35 | +764 / +7 | 0 | 0 | 2,138 |
+| sdet's top with its eight engines placed as that block (`pnr-sdet`) | 53,842 | 274,258 | 50% | +221 / +38 | +327 / +13 | 0 | 0 | 306 |
+| sbuf, whole at SLOTS=4, with the averaging store and slot reclaim (`pnr-sbuf`) | 428,911 | 283,650 | 53% | +48 / +23 | +202 / +23 | 0 | 0 | 2,938 |
+| itd (`pnr-itd`) | 49,831 | 6,757 | 55% | +180 / +17 | +284 / +12 | 0 | 0 | 186 |
+| ctrl (`pnr-ctrl`) | 28,204 | 5,742 | 53% | +107 / +15 | +228 / +11 | 0 | 0 | 139 |
+| wr (`pnr-wr`) | 42,792 | 8,205 | 52% | +164 / +41 | +269 / +10 | 0 | 0 | 218 |
+| servo (`pnr-servo`) | 35,199 | 5,674 | 52% | +146 / +25 | +265 / +7 | 0 | 0 | 134 |
+| ldpc, the whole decoder at a quarter of the lift, Z=96 (`pnr-ldpc-z96`) | 106,453 | 30,068 | 53% | +41 / +31 | +198 / +6 | 0 | 0 | 255 |
 
-Every row above is of the RTL as it stands and was laid out with the port
-clock. Every unit above met setup and hold at both corners with every net routed
-and no DRC violation. The hold repair added 22 to 2,493 buffers a unit (95,802
-in sbuf, whose layout keeps a hold margin of 50 ps, below). itd, which had grown from
-42,404 cells in synthesis to 76,886 under the earlier budget, now has 49,831
-after layout.
+Every row above comes from one run of `make pnr` in a clean checkout of the RTL
+and scripts as they stand, after `make synth` in the same checkout. Every unit
+met setup and hold at both corners with every net routed and no DRC violation.
+The hold repair added 22 to 2,740 buffers a unit (95,802 in sbuf, whose layout
+keeps a hold margin of 50 ps, below). The run took 4,663 s after `make synth`, which took 1,408 s. Its layouts
+leave 11 GB on disk, because each layout that meets drops the databases of its
+earlier steps, but a layout holds all of them while it runs (14 GB in sbuf). In
+the same checkout `make synth` reached 17.8 GB of resident memory in
+`synth-large` on eight threads.
 
-Two units could not be laid out whole within about an hour on this machine, so
-each is laid out at a reduced size of its own RTL, set by a parameter
-(`syn/README.rst` gives the details). sdet (824,331 cells) was ended by the
-out-of-memory killer in global placement after 2,131 s, and its reduced form is
-one of its eight engines (`kkp_sdet_engine`, ENGINE=0), because the engines stay
-eight for every LANES. ldpc (281,564 cells, 522 macros) stopped at the one-hour
-limit in global route's timing repair, and its reduced form is the whole decoder,
+The soft detector is laid out by blocks (`syn/README.rst`, Units laid out by
+blocks). Its eight engines are one design, each taking its number as an input
+tied at its instance, so the engine is laid out once, alone, routed up to M6
+with the part budget, and written as a block (outline and pins, a timing model
+at each corner, and its GDS). The top of sdet, which holds the window
+dispatch, the parameter sets and the LLR output stage, is then laid out with
+the eight engines placed as copies of that block, its M7 power straps joined to
+the block's M6 supply pins. The top's timing reaches into each engine through
+the block's timing model at both corners, so every path between the top and an
+engine is timed in the top's layout, and every path inside an engine in the
+block's. The cells of the top's row count each engine as one cell, and its area
+holds the eight blocks. The unit as a whole holds 980,802 cells after layout.
+
+ldpc could not be laid out whole within the one-hour limit (281,564 cells and
+522 macros, stopped in global route's timing repair), so it is laid out at a
+reduced size, as the requirements allow past 40,000 cells: the whole decoder,
 its column output stage and FIFOs included, at a lift of Z=96 in place of 384
-(161 macros), the lift being a parameter of its top. Both reduced forms met every
-goal. The sector buffer is laid out whole at four slots (1,204 macros, of which 72
-hold the averaging store and staging region). Its hold paths into the
-iterative detector feed and the load data missed by up to 15 ps in a trial
-layout with the new RAMs, so its layout keeps a hold margin of 50 ps
-(`syn/config.mk`), which brings the hold buffers to 95,802. Under the
-earlier budget it had no layout that met timing, whole or at two slots, because
-its outputs lost the clock tree's latency of up to 822 ps. With the port clock it
-meets every goal, and it reached GDS in 1,101 s with slot reclaim.
+(161 macros), the lift being a parameter of its top. The sector buffer is laid
+out whole at four slots (1,204 macros, of which 72 hold the averaging store and
+staging region). Its hold paths into the iterative detector feed and the load
+data missed by up to 15 ps in a trial layout with the new RAMs, so its layout
+keeps a hold margin of 50 ps (`syn/config.mk`), which brings the hold buffers to
+95,802.
 
-The routed netlists were checked against the RTL as it stands by equivalence
-(`eq-UNIT`, `make equiv` for all). fe, gbox, eq, ldet, smd, itd, ctrl, wr and
-servo passed, each with the netlist bound to every value that an unknown of the
-RTL could take, which shows that every power-up of the netlist behaves as some
-power-up of the RTL. ctrl has two clocks, so glitches and crossings between them
-are not checked there. itr is synthesized and laid out in parts (its estimator,
-NCO and loop error modules, and its top) and proved part by part, each with the
-other parts as black boxes. The estimator is one part, with its own modules
-(window sums, lead reader, gain, window sets, fits and loads) flattened in it.
-Every part passed (`eq-itr`, 318 s in all), where the flat routed itr had ended
-without an answer twice at 2,400 s. eq (`eq-eq`, 126 s) and ctrl (`eq-ctrl`,
-7 s) were proved on their new layouts, and wr (`eq-wr`, 25 s) on its layout of
-release 1.2. sbuf passed whole, at four slots, with the averaging store and
-slot reclaim (`eq-sbuf`, 376 s). The reduced forms of sdet (its engine) and ldpc (the whole
-decoder at Z=96) passed (`eq-sdet-engine`, 63 s, and `eq-ldpc-z96`, 65 s, on
-the decoder with the scaled extrinsics). Each unit was checked after its own
-layout, not in one run of `make equiv`.
+The routed netlists were checked against the RTL by equivalence (`eq-UNIT`,
+`make equiv` for all). sdet, whose RTL and layout are new, was proved on the
+routed netlists of the run above: the engine block's against the engine's RTL,
+and the top's against the RTL of sdet with the engine a black box on both
+sides, its eight copies compared at their pins (`eq-sdet`, 95 s). The other
+units were proved on the routed netlists of earlier runs of the same RTL and
+layout settings, which gave the same cells and slacks as the run above, and were
+not proved again on it. fe, gbox, eq, ldet, smd, sbuf, itd, ctrl, wr, servo and
+ldpc at Z=96 passed, each with the netlist bound to every value that an unknown
+of the RTL could take, which shows that every power-up of the netlist behaves as
+some power-up of the RTL. ctrl has two clocks, so glitches and crossings between
+them are not checked there. itr is synthesized and laid out in parts (its
+estimator, NCO and loop error modules, and its top) and proved part by part,
+each with the other parts as black boxes (`eq-itr`, 318 s in all). The times of
+the earlier checks are in `syn/signoff.rst`.
 
 The synthesized netlist of the whole block passed the short read and write case
 (`gl_short`, several sectors, a split and a write, compared with the model) in
 22,831 cycles in the large build and 42,915 in the small one, the same counts as
-the RTL with the same testbench (`gl-test-large` 431 s, `gl-test-small`
-658 s, on a loaded machine). Started from X, both netlists left reset with
-every valid, ready, interrupt and gate output known from the first cycle after
-the clk reset (`gl-reset-large` 45 s, `gl-reset-small` 27 s). These are the netlists of the synthesis table above, simulated without
-delays. The block netlists were not checked for equivalence, only the units'.
+the RTL with the same testbench (`gl-test-large` 1,615 s, `gl-test-small`
+2,305 s, on a machine shared with the layouts). Started from X, both netlists
+left reset with every valid, ready, interrupt and gate output known from the
+first cycle after the clk reset (`gl-reset-large` 105 s, `gl-reset-small`
+153 s). These are the netlists of the synthesis table above, from the last run
+of `make synth`, simulated without delays. The block netlists were not checked for equivalence, only the units'.
 
 The top-level tests compare every unit-boundary stream of the read path (front
 end, baud, equalized, decision, packed, sync events, streaming LLRs, and the
@@ -536,17 +550,25 @@ without failing.
   unbounded proof (`formal-prove`, outside CI) has not finished within 60
   minutes since slot reclaim joined the harness, so the scheduler with slot
   reclaim is proved only to depth 24.
-- **Layout not complete.** sdet and ldpc are laid out only in their reduced
-  forms (one engine, and the whole decoder at a quarter of the lift), so seven of
-  sdet's engines and the decoder at its full lift have no layout.
-- **Equivalence of reduced forms.** sdet and ldpc were checked only in their
-  reduced forms, and itr is proved by parts (`eq-itr`). ctrl's two clocks are
-  not checked for glitches or crossings.
-- **Memory of the block synthesis.** In an earlier run of the same flow
-  `synth-large` reached 14.5 GiB of resident memory on four threads and
-  `synth-small` 10.3 GiB, and the runs on the RTL as it stands were not
-  measured. The out-of-memory killer
-  ended three earlier attempts at the large build on a shared machine of 23 GB.
+- **ldpc laid out at a reduced size.** The decoder is laid out and proved
+  only at a lift of Z=96, because at its full lift of 384 the layout stopped at
+  the one-hour limit in global route's timing repair. Its full lift has no
+  layout.
+- **Units proved by parts.** itr and sdet are proved part by part, each part
+  with the others as black boxes (`eq-itr`, `eq-sdet`). That the eight placed
+  engines of sdet are copies of the proved block rests on the layout flow,
+  which places the block's own views. ctrl's two clocks are not checked for
+  glitches or crossings.
+- **Model self-test time limit.** `model_cut_pre` runs 57 s alone against
+  the 120 s limit of the model's self-tests, and timed out once in a CI run
+  while layouts and gate-level runs held the machine. CI should run on a
+  machine of its own.
+- **Memory and disk of synthesis and layout.** `synth-large` reached 17.8 GB
+  of resident memory on eight threads in the last run of `make synth`, on a
+  machine of 23 GB. The out-of-memory killer ended three earlier attempts at
+  the large build on that machine while other jobs ran. `make pnr` leaves 11 GB of
+  layouts and holds up to 14 GB more while sbuf is laid out. An earlier run
+  that kept every step's database filled the disk and stopped two layouts.
 - **Soft-detector table.** The reset table (LLR shift 7) suits the nominal
   channel of the test plan, and firmware loads another for another channel.
 - **Averaged sector behind a failing keep read.** An avg read issued right

@@ -264,14 +264,21 @@ static void run_one_command(const char *root, const build_t *b, int seed)
     kkp_model_free(m);
 }
 
+/* argv[1] is the checkout; argv[2] and argv[3], when given, pick one build
+ * (large or small) and one part: a cut (8, 64 or 127) or the one-command run.
+ * Every part keeps the seeds, offsets and takes of the whole sweep. */
 int main(int argc, char **argv)
 {
     static const int cuts[3] = {8, 64, 127};
     static const int same[] = {4, 5, 6, 8, 12, 16, 24, 32, 40, 48, 64, 96, 128, 160};
     static const int other[] = {32, 33, 40, 47, 51, 64, 96, 128, 160};
     static const char *offsets[3] = {"0.5%", "-0.5%", "0"};
+    const int n_same = (int)(sizeof same / sizeof same[0]);
+    const int n_other = (int)(sizeof other / sizeof other[0]);
     const char *root = argc > 1 ? argv[1] : ".";
-    int index = 0;
+    const char *want_build = argc > 2 ? argv[2] : NULL;
+    const char *want_part = argc > 3 ? argv[3] : NULL;
+    int parts = 0;
     int bi;
     int c;
     int s;
@@ -279,25 +286,44 @@ int main(int argc, char **argv)
     for (bi = 0; bi < 2; bi++) {
         reach_t reach[2];
 
+        if (want_build && strcmp(want_build, builds[bi].name) != 0)
+            continue;
         memset(reach, 0, sizeof reach);
         for (c = 0; c < 3; c++) {
-            for (s = 0; s < (int)(sizeof same / sizeof same[0]); s++, index++) {
+            char part[16];
+
+            snprintf(part, sizeof part, "%d", cuts[c]);
+            if (want_part && strcmp(want_part, part) != 0)
+                continue;
+            parts++;
+            for (s = 0; s < n_same; s++) {
+                int index = (bi * 3 + c) * (n_same + n_other) + s;
                 int take = 4 + index % 7;
 
                 run(root, &builds[bi], 1, cuts[c], same[s], take > same[s] ? same[s] : take,
                     offsets[index % 3], 700 + index, &reach[0]);
             }
-            for (s = 0; s < (int)(sizeof other / sizeof other[0]); s++, index++)
+            for (s = 0; s < n_other; s++) {
+                int index = (bi * 3 + c) * (n_same + n_other) + n_same + s;
+
                 run(root, &builds[bi], 0, cuts[c], other[s], 4 + index % 7, offsets[index % 3],
                     700 + index, &reach[1]);
+            }
         }
-        run_one_command(root, &builds[bi], 900 + bi);
+        if (!want_part || strcmp(want_part, "run") == 0) {
+            parts++;
+            run_one_command(root, &builds[bi], 900 + bi);
+        }
         for (c = 0; c < 2; c++) {
+            if (reach[c].runs == 0)
+                continue;
             printf("%s case %c: %d runs, load records overlapped in %d, soft-detector "
                    "fragments in %d, equalizer entries in %d\n",
                    builds[bi].name, 'a' + c, reach[c].runs, reach[c].loads_overlap,
                    reach[c].sdet_overlap, reach[c].eq_overlap);
         }
     }
+    CHECK(parts > 0, "no part named '%s %s'", want_build ? want_build : "",
+          want_part ? want_part : "");
     return test_finish("model_cut_pre");
 }

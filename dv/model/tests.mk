@@ -11,8 +11,15 @@ MODEL_SRC    := $(MODEL_DIR)/kkp_mdl_wr.c $(MODEL_DIR)/kkp_mdl_code.c \
 MODEL_HDR    := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -I$(MODEL_DIR)
 MODEL_TESTS  := model_crc_scr model_ldpc_enc model_frame model_loopback model_cmd model_avg \
-                model_readchain model_ldpc_dec model_customer model_timing model_cut_pre \
+                model_readchain model_ldpc_dec model_customer model_timing \
                 model_channel model_acq model_acq_image model_servo model_iter model_rro
+# The sweep of reads after a gate cut in the preamble runs as eight tests, one
+# build and one cut (or the one-command run) each, so that each part stays well
+# inside the time limit on a loaded machine
+MODEL_CUT_PARTS := large_8 large_64 large_127 large_run small_8 small_64 small_127 small_run
+MODEL_TESTS  += $(addprefix model_cut_pre_,$(MODEL_CUT_PARTS))
+$(foreach p,$(MODEL_CUT_PARTS),$(eval model_cut_pre_$(p)_BIN := model_cut_pre) \
+  $(eval model_cut_pre_$(p)_ARGS := $(subst _, ,$(p))))
 MODEL_BIN    := $(abspath $(BUILD))/model
 MODEL_RUN    := $(abspath $(BUILD))/test
 
@@ -40,10 +47,12 @@ define MODEL_TEST_RULE
 test-$(1):
 	@mkdir -p $(MODEL_RUN)/$(1)
 	@rm -f $(MODEL_RUN)/$(1)/result
-	@$(MAKE) --no-print-directory $(MODEL_BIN)/$(1) > $(MODEL_RUN)/$(1)/build.log 2>&1; \
+	@mkdir -p $(MODEL_BIN)
+	@flock $(MODEL_BIN)/.$(or $($(1)_BIN),$(1)).lock $(MAKE) --no-print-directory $(MODEL_BIN)/$(or $($(1)_BIN),$(1)) \
+	    > $(MODEL_RUN)/$(1)/build.log 2>&1; \
 	  if [ $$$$? -ne 0 ]; then cat $(MODEL_RUN)/$(1)/build.log; echo FAIL > $(MODEL_RUN)/$(1)/result; \
 	  else cd $(MODEL_RUN)/$(1) && \
-	    timeout 120 $(MODEL_BIN)/$(1) $(CURDIR) > sim.log 2>&1; \
+	    timeout 120 $(MODEL_BIN)/$(or $($(1)_BIN),$(1)) $(CURDIR) $($(1)_ARGS) > sim.log 2>&1; \
 	    rc=$$$$?; \
 	    if [ $$$$rc -eq 0 ] && tail -n 1 sim.log | grep -q '^TEST PASSED'; then echo PASS > result; \
 	    elif [ $$$$rc -eq 124 ]; then echo TIMEOUT > result; \

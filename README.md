@@ -559,10 +559,6 @@ without failing.
   engines of sdet are copies of the proved block rests on the layout flow,
   which places the block's own views. ctrl's two clocks are not checked for
   glitches or crossings.
-- **Model self-test time limit.** `model_cut_pre` runs 57 s alone against
-  the 120 s limit of the model's self-tests, and timed out once in a CI run
-  while layouts and gate-level runs held the machine. CI should run on a
-  machine of its own.
 - **Memory and disk of synthesis and layout.** `synth-large` reached 17.8 GB
   of resident memory on eight threads in the last run of `make synth`, on a
   machine of 23 GB. The out-of-memory killer ended three earlier attempts at

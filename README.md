@@ -229,7 +229,7 @@ table.
 | Scheduler, store order and release properties at two slots, with free keep and avg fields on the descriptors and a reduced store model | bounded to depth 24 in three tasks and covered, including a sweep, a combining pass, slot reclaims in back-to-back cycles and orphaned passes (CI); unbounded proof stopped after 60 minutes without an answer on the RTL as it stands (it passed in 21 minutes 53 seconds before slot reclaim) | `formal`, `formal-prove` |
 | Release beat select and column fetch within their arrays, release alone at full size | proved unbounded in about a second (CI) | `formal-sbuf-bound` |
 | Mutants, 46 one-line faults: 30 drawn across the eleven units, 4 from the servo demodulator's RRO lines, 8 from the averaging lines of sbuf, ldpc and ctrl and 4 from the slot-reclaim lines of sbuf (M46 runs `ctrl_apb`, the test that writes `CTRL.ERR_CLR`, M01 also `ctrl_regs`, M48 and M49 also `sbuf_ctl_small`, and M48 `sbuf_stray_small`) | 41 killed by their tests, 3 proved equivalent, 2 waived (`dv/mutants/waivers.tsv`, M38 and M44, whose equivalence proof did not finish) | `mutants` |
-| CI in a fresh clone with an empty HOME, on eight cores | passed in 56 minutes, 462 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, on eight cores | passed in 61 minutes, 469 tests passing and the 26 known failures listed below | `.ci/run` (`make ci`) |
 
 The slip run's sweep below the nominal SNR (`slip`, ratio 0.9375 at +0.5%, reads of
 32 sectors, at the reset gains) counts the sectors that slipped against every
